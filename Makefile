@@ -1,0 +1,43 @@
+# Goldsinny-TMR build and test entry points. Run from the repository root.
+SHELL     := /bin/bash
+BUILD     ?= build
+export TMPDIR ?= /tmp
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+JOBS      ?= $(shell nproc)
+
+RTL_F     := rtl/gs_subsystem.f
+SIM_F     := rtl/gs_sim.f
+COMMON_F  := rtl/gs_common.f
+TOP       := gs_subsystem
+
+# Verilator options shared by every simulation build
+VSIM      := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
+             -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+
+# Each test fragment appends its targets to UNIT_TESTS or TOP_TESTS
+UNIT_TESTS :=
+TOP_TESTS  :=
+include $(sort $(wildcard dv/mk/*.mk))
+
+.PHONY: all lint elab test unit-tests top-tests clean
+
+all: lint elab test
+
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(SIM_F)
+	$(SLANG) --top $(TOP) -f $(SIM_F) --error-limit=20 -Wextra
+
+elab:
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+test: unit-tests top-tests
+
+unit-tests: $(UNIT_TESTS)
+
+top-tests: $(TOP_TESTS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,186 @@
+Microarchitecture
+=================
+
+Goldsinny-TMR is an in-order RV32IMC core with seven stages (F1, F2, F3, D,
+X, M, W), two 64 KiB tightly coupled memories and a checkpoint unit that rolls
+the core back on an uncorrectable error. Every flip-flop outside the arrays is
+a ``gs_tmr_reg``. The arrays (register file, journal, checkpoint register file,
+TCMs) carry the Hsiao (39,32) code, or the (45,38) code for the journal.
+
+This note is written for the designers of the units. What is seen at the ports
+and registers is specified in the interface specification.
+
+Units and files
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - top module
+     - stages
+   * - Front end
+     - ``gs_frontend``
+     - F1, F2, F3 and the instruction held in D
+   * - Decode
+     - ``gs_decode``, ``gs_regfile``
+     - D, the D-to-X register
+   * - Execute
+     - ``gs_execute`` (``gs_alu``, ``gs_mul``, ``gs_div``)
+     - X, M, the X-to-M and M-to-W registers
+   * - Load-store
+     - ``gs_lsu`` (``gs_store_buffer``, ``gs_axi_master``)
+     - X request, M data, W commit, store drain
+   * - Writeback, trap and CSR
+     - ``gs_writeback`` (``gs_csr``, ``gs_pmp``)
+     - W
+   * - Checkpoint
+     - ``gs_checkpoint``
+     - journal, drain, banks, rollback
+   * - Pipeline control
+     - ``gs_pipe_ctrl``, wiring in ``gs_core``
+     - all
+
+The boundaries are SystemVerilog interfaces with modports in ``rtl/if``. The
+pipeline packets, decoded control and the restorable state are structs in
+``gs_pkg``.
+
+Stage registers
+---------------
+
+Each unit owns the register at the end of its stage. The front end owns the
+instruction in D (``gs_fetch_if``), decode owns D-to-X (``gs_issue_if``),
+execute owns X-to-M and M-to-W (``gs_wb_if``). W has no register after it.
+
+``gs_pipe_ctrl`` turns four requests into per-stage decisions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - from
+     - meaning
+   * - ``stall_d``
+     - decode
+     - a hazard, the device-load scoreboard or a register restore holds D
+   * - ``stall_x``
+     - execute, load-store
+     - the divider runs, or the DTCM port was refused to a load or store in X
+   * - ``stall_w``
+     - writeback
+     - the instruction in W cannot commit yet
+   * - ``redirect_x``
+     - execute
+     - the control transfer in X was mispredicted
+   * - ``redirect_w``
+     - writeback
+     - trap, ``mret``, ``fence.i`` or rollback
+
+Every stage register obeys the same rule at each clock edge, in priority
+order:
+
+1. ``flush`` (a W redirect): X, M and W become empty, and the front end drops
+   everything it holds, including the instruction in D.
+2. ``hold_S``: the register keeps its content.
+3. ``bubble_S``: the register becomes empty.
+4. Otherwise the register takes the instruction of the stage before it.
+
+The decisions are ``hold_w = hold_m = stall_w``, ``hold_x = stall_w | stall_x``,
+``hold_d = hold_x | stall_d``, ``bubble_m = stall_x & !stall_w`` and
+``bubble_x = !hold_x & (stall_d | redirect_x)``. An X redirect is accepted
+(``redirect_x_taken``) only in the cycle its instruction leaves X and no W
+redirect fires. The front end drops the instruction in D and everything in F1
+to F3 on any accepted redirect. Decode drives ``fetch.ready = !hold_d``.
+
+A request must not depend on a hold decision, which would close a
+combinational loop. ``stall_w`` is asserted only while W holds a live
+instruction, and is dropped in a cycle in which writeback raises
+``redirect_w``.
+
+Redirect timing
+---------------
+
+A redirect that is accepted in cycle *t* loads the fetch PC at the end of
+cycle *t*. F1 sends the ITCM request for the target in cycle *t+1*, so the
+target reaches F2 in *t+2*, F3 in *t+3*, D in *t+4* and X in *t+5*. A
+misprediction resolved in X therefore costs four bubbles. A correct BTB
+prediction costs none: F1 selects the predicted target for the request of the
+next cycle.
+
+Forwarding and hazards
+----------------------
+
+Operands are read and forwarded in D and leave D in the D-to-X register, so
+X has no forwarding mux. Each of X, M and W reports a ``fwd_t`` for the
+instruction it holds: whether it writes ``rd``, and whether the value is
+final this cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - producer
+     - value final in
+     - bubbles before a dependent instruction
+   * - ALU, link
+     - X
+     - 0
+   * - DTCM load
+     - M
+     - 1
+   * - multiply, CSR read
+     - W
+     - 2
+   * - divide
+     - X, in its last cycle there
+     - 0 after the divide leaves X
+   * - AXI memory load
+     - W, once the data returns
+     - until then
+   * - device load
+     - after commit, on its return
+     - the scoreboard holds a reader or writer of ``rd``
+
+Decode takes the youngest match among X, M, W and the register file, and
+stalls while the youngest match is not ready. The device-load scoreboard
+(``fwd.dev_pending``) holds any instruction that reads or writes that
+register, until the load's journal entry has reached the checkpoint bank.
+
+Commit and traps
+----------------
+
+The instruction in W commits at the edge where writeback neither stalls nor
+redirects for a trap. At commit it writes the register file, appends a
+journal entry, lets a store enter the store buffer (``lsu.w_commit``) and
+issues a device load. An instruction whose ``rf_uncorr`` or ``dtcm_uncorr``
+flag is set never commits: writeback raises ``ckpt.rollback_req``.
+
+Interrupts are sampled into a pending register. In the cycle after, the trap
+is taken at W whatever W holds: the instruction in W, if any, does not commit
+and ``mepc`` receives its PC; with W empty, ``mepc`` receives the PC of the
+next instruction to commit. The handler fetch follows one cycle later.
+
+Checkpoints
+-----------
+
+Commits are grouped into intervals numbered by a 4-bit sequence. Stores are
+tagged with ``ckpt.open_seq`` when they enter the store buffer and leave it
+only after ``ckpt.release_valid`` names their interval. A device load,
+side-effecting CSR write, ``fence`` or ``wfi`` raises ``ckpt.close_req`` while
+it waits in W, and commits only once ``ckpt.quiesced`` is high. A device
+store, a side-effecting CSR write and a device load end their own interval
+(``commit_close``).
+
+A rollback is started by the checkpoint unit (``ckpt.rollback``) in the cycle
+writeback requests it or the drain finds an uncorrectable journal entry.
+Writeback then redirects to ``ckpt.target.pc`` and loads the CSRs from
+``ckpt.target``, the store buffer drops every entry not yet released, and
+decode holds while ``ckpt.restore_busy`` is high.
+
+Disagreement flags and error reports
+------------------------------------
+
+Every unit ORs the ``err_o`` outputs of its ``gs_tmr_reg`` instances by
+stage into ``tmr_err_o`` (bit ``STAGE_SYS`` for state outside the pipeline).
+``gs_core`` registers the OR per stage and per unit. Each unit reports at
+most one ``err_event_t`` per cycle: a corrected array error, an error that
+forces a rollback, or a fatal error, with the address or register concerned.

@@ -1,0 +1,15 @@
+// Scrubber access to one TCM port through its owner's arbiter.
+interface gs_scrub_if;
+  import gs_pkg::*;
+
+  logic      req;     // scrubber wants this cycle's port slot
+  logic      we;
+  tcm_addr_t addr;
+  code_t     wdata;
+  logic      gnt;     // slot granted; read data in the next cycle
+  code_t     rdata;
+  logic      init_done;  // power-on initialization finished
+
+  modport scrubber(output req, we, addr, wdata, init_done, input gnt, rdata);
+  modport owner(input req, we, addr, wdata, init_done, output gnt, rdata);
+endinterface

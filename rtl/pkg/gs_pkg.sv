@@ -121,8 +121,15 @@ package gs_pkg;
   // Interrupt causes: machine timer 7, external line n at 16 + n
   localparam int unsigned IRQ_CAUSE_TIMER = 7;
   localparam int unsigned IRQ_CAUSE_LINE0 = 16;
-  // Bus error interrupt for an AXI error on an access that already committed
-  localparam int unsigned IRQ_CAUSE_BUS_ERROR = 11;
+  // Bus error interrupt for an AXI error on an access that already committed,
+  // below every external line and above the timer
+  localparam int unsigned IRQ_CAUSE_BUS_ERROR = 48;
+
+  // Custom machine CSRs for the 32 external lines and the bus error
+  localparam logic [11:0] CSR_MXIE = 12'h7C0;        // per-line enables
+  localparam logic [11:0] CSR_MBUSERR = 12'h7C1;     // bit 0 enable, bit 1 pending (write 1 clears)
+  localparam logic [11:0] CSR_MXIP = 12'hFC0;        // per-line levels, read-only
+  localparam logic [11:0] CSR_MBUSERRADDR = 12'hFC1; // address of the failed access, read-only
 
   typedef struct packed {
     logic       valid;

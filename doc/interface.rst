@@ -1,0 +1,216 @@
+Goldsinny-TMR interface specification
+=====================================
+
+Goldsinny-TMR is an RV32IMC control processor subsystem for radiation
+environments. It executes from a 64 KiB instruction TCM, keeps data in a 64 KiB
+data TCM, reaches external memory and devices through one AXI4 master port, and
+is managed over an APB4 slave port. Every flip-flop outside the memory arrays is
+triplicated with feedback voting, so a single upset costs no cycle. An
+uncorrectable error in the register file, the DTCM load data or the checkpoint
+journal rolls the core back to its last committed checkpoint.
+
+This document states what is seen at the ports, in the memory map and in the
+registers. The sections per unit follow the common part.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` except ``pps_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 72
+
+   * - port
+     - dir
+     - description
+   * - ``clk_i``
+     - in
+     - core clock, also the APB clock
+   * - ``rst_ni``
+     - in
+     - system reset, active low, sampled at the rising edge
+   * - ``boot_run_i``
+     - in
+     - the core fetches after reset while high; held otherwise
+   * - ``hart_id_i[31:0]``
+     - in
+     - static value read as ``mhartid``
+   * - ``irq_i[31:0]``
+     - in
+     - level-sensitive external interrupt lines, line 0 has the highest priority
+   * - ``pps_i``
+     - in
+     - asynchronous pulse per second
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - master
+     - AXI4 write channels: ``awid[3:0]``, ``awaddr[31:0]``, ``awlen[7:0]``,
+       ``awsize[2:0]``, ``awburst[1:0]``, ``awlock``, ``awcache[3:0]``,
+       ``awprot[2:0]``, ``wdata[31:0]``, ``wstrb[3:0]``, ``wlast``, ``bid[3:0]``,
+       ``bresp[1:0]``
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - master
+     - AXI4 read channels: ``arid[3:0]``, ``araddr[31:0]``, ``arlen[7:0]``,
+       ``arsize[2:0]``, ``arburst[1:0]``, ``arlock``, ``arcache[3:0]``,
+       ``arprot[2:0]``, ``rid[3:0]``, ``rdata[31:0]``, ``rresp[1:0]``, ``rlast``
+   * - ``s_apb_*``
+     - slave
+     - APB4: ``psel``, ``penable``, ``pwrite``, ``paddr[19:0]``, ``pprot[2:0]``,
+       ``pstrb[3:0]``, ``pwdata[31:0]``, ``prdata[31:0]``, ``pready``, ``pslverr``
+   * - ``tt_o[7:0]``
+     - out
+     - time-tagged outputs
+   * - ``fatal_o``
+     - out
+     - fatal error, held until ``rst_ni``
+
+Every AXI transfer is a single beat (``awlen`` and ``arlen`` zero, ``INCR``
+burst, ``wlast`` high) with ID 0. The master keeps every valid signal low while
+``rst_ni`` is low.
+
+Units not yet built
+~~~~~~~~~~~~~~~~~~~
+
+The scrubber, the timebase with its time-tag unit and the safety manager are not
+built yet. Until they are, their outputs sit at fixed values:
+
+- ``tt_o`` and ``fatal_o`` are low.
+- ``s_apb_pready`` is low, so an APB transfer never completes.
+- ``mtime`` and the ``time`` CSR read zero and the timer interrupt never fires.
+- Every access to the local device region (``0x0300_0000``) gets an error
+  response, handled like an error response from an AXI device.
+- There is no power-on initialization of the TCMs. Their contents after power-up
+  are unknown, so a test environment writes every word of both TCMs through the
+  test access path while ``rst_ni`` is low.
+- ``pps_i`` is not used.
+
+Reset
+-----
+
+``rst_ni`` is a synchronous system reset. While it is low, no port accepts a
+transfer and every AXI valid signal is low. Every control register returns to
+its reset value, the register file and both checkpoint banks hold the zero
+codeword, and interval 0 is committed with PC ``0x1000_0000`` in M mode. The
+contents of the TCMs are kept. The first instruction fetch is requested in the
+first cycle after ``rst_ni`` rises in which ``boot_run_i`` is high.
+
+The controlled reset of the core alone belongs to the safety manager and is
+not built yet.
+
+Memory map
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - region
+     - base
+     - size
+     - access
+   * - ITCM
+     - ``0x1000_0000``
+     - 64 KiB
+     - fetch only, reset vector at the base
+   * - DTCM
+     - ``0x2000_0000``
+     - 64 KiB
+     - loads and stores
+   * - local devices
+     - ``0x0300_0000``
+     - 64 KiB
+     - device ordering
+   * - AXI memory
+     - ``0x4000_0000``
+     - 1 GiB
+     - idempotent, loads may be issued more than once
+   * - AXI devices
+     - ``0x8000_0000``
+     - 2 GiB
+     - strongly ordered, every access issued exactly once
+
+A fetch outside the ITCM takes an instruction access fault. A load or store to
+the ITCM or outside every region takes a load or store access fault.
+
+Error-correcting code
+---------------------
+
+The TCMs, the register file and the checkpoint register file store 39-bit
+codewords ``{check[6:0], data[31:0]}`` of a Hsiao SEC-DED code. The journal
+uses the same construction with 38 data bits ``{end, register[4:0],
+value[31:0]}``. Column *i* of the parity matrix for data bit *i* is the *i*-th
+7-bit value of odd weight at least three, taking every value of weight three
+in increasing numeric order, then weight five, then weight seven. Check bit *j*
+is the parity of the data bits whose column has bit *j* set. The zero word
+encodes to the zero codeword.
+
+A syndrome equal to a data or check column is corrected. Any other non-zero
+syndrome is uncorrectable.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests
+     - outcome
+   * - a load and an older store to the same bytes, the store still in W or in
+       the store buffer
+     - the load returns the bytes of the youngest older store
+   * - a device load and an older device store, to the same or another address
+     - the store reaches the bus first, the load never takes its data from the
+       store buffer
+   * - an AXI memory load and an older AXI store to the same word
+     - the load is issued only after the store's write response
+   * - an interrupt and an instruction waiting in W (full store buffer, AXI
+       load, divider, device load not yet issued, interval commit)
+     - the interrupt wins, the instruction does not commit and ``mepc`` holds
+       its PC
+   * - an interrupt and a device load that could issue in the same cycle
+     - the interrupt wins, the load is not issued
+   * - an interrupt and a rollback
+     - both take effect, ``mepc`` holds the rollback target PC
+   * - an ITCM fetch after a redirect and a scrubber slot
+     - the fetch gets the port
+
+Test access
+-----------
+
+The test build makes these signals public through Verilator. No product port
+reaches them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - content
+   * - ``u_itcm.g_bank[b].u_ram.mem[i]``
+     - ITCM codeword of word address ``a`` with ``b = a[13:11]``, ``i = a[10:0]``
+   * - ``u_dtcm.g_bank[b].u_ram.mem[i]``
+     - DTCM codeword, the same layout
+   * - ``u_core.u_regfile.word_q[r]``
+     - register ``r`` codeword
+   * - ``u_core.u_checkpoint.journal_q[e]``
+     - journal entry codeword
+   * - ``u_core.u_checkpoint.bank_q[k]``
+     - checkpoint register file codeword
+   * - ``rep_a_q``, ``rep_b_q``, ``rep_c_q`` in every ``gs_tmr_reg``
+     - the three replicas of a voted register
+   * - ``u_core.trace``
+     - the commit trace (``gs_trace_if``), sampled at the rising edge
+
+Paths are relative to ``gs_subsystem``. A monitor binds into ``gs_core`` and
+reads ``trace``.
+
+.. include:: spec/frontend.rst
+
+.. include:: spec/decode.rst
+
+.. include:: spec/execute.rst
+
+.. include:: spec/lsu.rst
+
+.. include:: spec/writeback.rst
+
+.. include:: spec/checkpoint.rst

@@ -1,0 +1,1 @@
+rtl/core/gs_pmp.sv

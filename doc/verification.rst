@@ -1,0 +1,244 @@
+Verification
+============
+
+The top level is verified by a C++ harness on Verilator that runs test
+programs on ``gs_subsystem`` and records what the block does at its ports and
+at the commit trace. Spike is the reference for every committed instruction,
+and a transaction-level model predicts the cycle of every event. Tests are
+written from the interface specification only.
+
+Harness
+-------
+
+The harness binary (``build/harness/gs_harness``) is built by Verilator from
+the top, the bound monitors in ``dv/monitors`` and the C++ sources in
+``dv/harness``. The test-only configuration ``dv/harness/public.vlt`` makes the
+test access signals of the interface specification public. No product port is
+added for the tests.
+
+A run goes through these steps:
+
+1. The model is built with random initial state (``--x-initial unique``,
+   ``--x-assign unique``) and seeded from the run seed.
+2. With ``rst_ni`` low for 8 cycles, every word of both TCMs is written
+   through test access, with the program image where the ELF has bytes and the
+   zero codeword elsewhere.
+3. ``rst_ni`` rises with ``boot_run_i`` high and ``hart_id_i`` zero.
+4. The clock runs until the program writes TOHOST, the cycle watchdog expires
+   or a check fails.
+
+The exit status is 0 only when TOHOST reports a pass and every check in the
+run is clean. Every failure prints one line starting with ``FAIL`` and the
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - meaning
+   * - ``+elf=<path>``
+     - program to load (ELF32, loadable segments in the ITCM, DTCM and AXI
+       memory)
+   * - ``+seed=<name>``
+     - run seed, hashed with 64-bit FNV-1a, default ``default``
+   * - ``+max_cycles=<n>``
+     - cycle watchdog, reaching it fails the run, default 200000
+   * - ``+out=<dir>``
+     - run folder for the trace files, default ``build/harness/run``
+   * - ``+axi_latency=<min>:<max>``
+     - response latency range of the AXI slave in cycles, default ``0:0``
+   * - ``+inject=<file>``
+     - upset schedule
+   * - ``+pps=<period>:<phase>``
+     - PPS pulse train, off by default
+   * - ``+reset_at=<cycle>:<length>``
+     - extra system reset pulse in mid-run
+
+Every random choice of the harness comes from a generator seeded with the
+hash of the run seed and the name of its stream (``axi``, ``pps``), so a run
+repeats exactly for a given seed and build.
+
+Test devices
+------------
+
+The AXI slave model answers the AXI memory and the AXI device regions. The
+memory at ``0x4000_0000`` is backed for 1 MiB and reads as zero until written.
+Addresses ``0x7FF0_0000`` to ``0x7FFF_FFFF`` answer SLVERR. Other addresses
+of the AXI memory region answer DECERR.
+
+The device model lives in ``dv/harness/gs_test_devices.cpp`` and is shared by
+the harness, the Spike plugin and the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - behaviour
+   * - ``0x8000_0000``
+     - TOHOST
+     - write 1 passes the test, write ``(code << 1) | 1`` with a non-zero code
+       fails it with that code
+   * - ``0x8000_0004``
+     - CONSOLE
+     - each written byte is printed
+   * - ``0x8000_0008``
+     - IRQ_SET
+     - write ``line | delay << 8``, then ``irq_i[line]`` rises ``delay``
+       cycles after the write handshake and stays high
+   * - ``0x8000_000C``
+     - IRQ_CLEAR
+     - write ``line``, then ``irq_i[line]`` falls in the next cycle
+   * - ``0x8000_0010``
+     - FIFO
+     - a read pops the next value, a write pushes a value that a later read
+       returns first
+   * - ``0x8000_0014``
+     - SCRATCH
+     - plain read and write register
+   * - ``0x8000_0018``
+     - ACCESS_COUNT
+     - reads the number of device accesses before this one
+
+The FIFO sequence starts at ``0x1000_0001`` and adds ``0x0101_0101`` per pop
+of a generated value. Every access to the device region counts for
+ACCESS_COUNT, error responses included. Write-only registers read as zero.
+Addresses ``0x8FFF_F000`` to ``0x8FFF_FFFF`` answer SLVERR and the rest of the
+device region answers DECERR.
+
+A device write takes effect at the later of its AW and W handshakes, and a
+device read at its AR handshake, so side effects follow the order of the
+handshakes whatever the response latency. The harness drives ``irq_i`` right
+after a rising edge. For IRQ_SET the line is driven high after edge
+``c + delay``, where ``c`` is the edge of the write handshake, so the block
+first samples it high at edge ``c + delay + 1``. IRQ_CLEAR drives the line low
+after edge ``c``.
+
+Read and write latency are drawn per transfer, uniformly in the
+``+axi_latency`` range. When the range is not ``0:0``, ``awready``,
+``wready``, ``arready``, and the response valid signals are also held low on
+one cycle in four, from the same generator.
+
+Trace files
+-----------
+
+Every run writes ``commits.log`` and ``events.log`` into its run folder.
+
+``commits.log`` has one line per committed instruction in the format of
+Spike's ``--log-commits``, so the two files can be compared line by line::
+
+   core   0: 3 0x10000004 (0x00b50633) x12 0x0000000c
+   core   0: 3 0x10000008 (0x0605) x12 0x0000000d
+   core   0: 3 0x1000000e (0x00c2a023) mem 0x20000000 0x0000000d
+   core   0: 3 0x10000012 (0x00c282a3) mem 0x20000005 0x0d
+
+The mode is 3 for M and 0 for U. A compressed instruction is printed with
+four hex digits, others with eight. A register write is printed as ``x<rd>``
+(left-aligned in two columns) and its value, and never for ``x0``. A store is
+printed with its byte address and its value in as many hex digits as it has
+bytes. The line of a device load is written when its value returns and keeps
+its place in program order. Load addresses and CSR writes, which Spike also
+prints, are not recorded.
+
+``events.log`` has one line per event, ``<cycle> <kind>`` followed by
+``key=value`` fields. The cycle is the number of rising edges of ``clk_i``
+since the start of the simulation, and an event sampled at an edge carries the
+number of that edge. Values are hexadecimal with ``0x`` where they are
+addresses or data, decimal otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - fields
+     - recorded
+   * - ``reset``
+     - ``level``
+     - ``rst_ni`` driven, after the edge
+   * - ``commit``
+     - ``pc``, ``instr``, ``priv``, and ``rd``, ``data`` for a register write,
+       ``addr``, ``data``, ``strb`` for a store, ``devload=1`` for a device
+       load
+     - trace ``commit`` at the edge
+   * - ``devret``
+     - ``rd``, ``data``
+     - trace ``dev_ret`` at the edge
+   * - ``trap``
+     - ``interrupt``, ``cause``, ``epc``, ``tval``
+     - trace ``trap`` at the edge
+   * - ``rollback``
+     - ``pc``
+     - trace ``rollback`` at the edge
+   * - ``irq``
+     - ``line``, ``level``
+     - ``irq_i`` driven, after the edge
+   * - ``pps``
+     - ``level``
+     - ``pps_i`` driven, after the edge
+   * - ``axi``
+     - ``ch`` (``aw``, ``w``, ``b``, ``ar``, ``r``), then ``addr``, ``size``,
+       ``prot`` for AW and AR, ``data``, ``strb`` for W, ``resp`` for B,
+       ``data``, ``resp`` for R
+     - each handshake at the edge
+   * - ``tt``
+     - ``bit``, ``level``
+     - each change of a ``tt_o`` bit at the edge
+   * - ``fatal``
+     - ``level``
+     - each change of ``fatal_o`` at the edge
+   * - ``inject``
+     - ``path``, ``replica``, ``bit``
+     - an upset applied, after the edge
+   * - ``end``
+     - ``status`` (``pass``, ``fail``, ``timeout``), ``code``
+     - end of the run
+
+Upset schedule
+--------------
+
+The ``+inject`` file has one upset per line, ``<cycle> <path> <replica>
+<bit>``, and ``#`` starts a comment. The path is the hierarchical name of a
+``gs_tmr_reg`` instance from ``gs_subsystem`` down, written with the
+generate-block indices in brackets (``gs_subsystem.u_core.u_frontend.u_pc``),
+and the replica is ``a``, ``b`` or ``c``. The bit is inverted right after
+rising edge ``<cycle>``, so the replica holds the wrong value until the next
+edge reloads it. For an array, the path names the test access signal with
+its index (``gs_subsystem.u_core.u_regfile.word_q[5]``) and the replica is
+``-``.
+
+The list of replicas is taken from the Verilator scope table of the build,
+never from a hand-written list: ``gs_harness +list_tmr`` prints one line per
+instance with its path and width.
+
+Spike
+-----
+
+Spike comes from the PyPI package ``spike``, which ships the simulator binary
+at ``riscv/data/bin/spike`` inside the installed package and the headers for
+extension libraries. It needs ``dtc`` from the Debian package
+``device-tree-compiler`` at run time. The package's binary is built with the
+old C++ string ABI, so the device plugin is compiled with
+``-D_GLIBCXX_USE_CXX11_ABI=0``.
+
+Spike's default platform places a UART at ``0x1000_0000``, on top of the ITCM,
+so the runner gives Spike its own device tree with the hart and no platform
+devices. The runner ``dv/spike/run_spike.sh`` calls::
+
+   spike --isa=rv32imc --priv=mu --dtb=gs.dtb --log-commits \
+         -m0x10000000:0x10000,0x20000000:0x10000,0x40000000:0x100000 \
+         --extlib=libgs_spike_devices.so --device=gs_test_devices \
+         --pc=0x10000000 program.elf
+
+The plugin maps the device model at ``0x8000_0000``. It ends Spike when
+TOHOST is written, before Spike prints the commit line of that store.
+
+Spike first runs five instructions of its boot ROM at ``0x1000``, which write
+``x5``, ``x10`` and ``x11``. The comparison starts at the first commit at
+``0x1000_0000``, and a program must not read these registers before writing
+them.
+
+The comparison script ``dv/scripts/compare_commits.py`` compares the two logs
+line by line: PC, instruction, register write and store address and value.
+The value of a register read from ``mcycle``, ``cycle``, ``time`` or their
+high halves is masked. A missing TOHOST store at the end of the Spike log is
+expected.

@@ -1,0 +1,140 @@
+Design review
+=============
+
+The plan was reviewed before design work by reading it against the
+requirements, working concrete cases through it, and recomputing its budgets.
+Each row gives the failing case, its severity, the fix now in the design, and
+the test or run that covers it. "Not yet covered" means no test exercises the
+case yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - ``sw a1,0(a0)`` then ``lw a2,0(a0)``: the load is in M while the store is
+       still in W, so the load reads the old word
+     - high
+     - a load in M also compares against the store in W, byte by byte, and the
+       youngest store wins
+     - not yet covered
+   * - 2
+     - ``csrr t0,mcause`` then ``bltz t0``, or an AXI memory load and its use:
+       the value exists only in W but the consumer could take it from X or M
+     - high
+     - CSR reads forward from W with two bubbles, an AXI memory load holds its
+       consumer until the data reaches W
+     - not yet covered
+   * - 3
+     - a device load forwards from or overtakes a buffered device store; an AXI
+       memory load overtakes the write response of an older store to its word
+     - high
+     - device loads never forward and issue only with no device store left and
+       no device access outstanding; an AXI store stays in the buffer until its
+       write response
+     - not yet covered
+   * - 4
+     - an interrupt kills a device load that has already been issued from M, so
+       the read is issued again after ``mret``
+     - high
+     - device loads issue from W as their commit, and a trap in the same cycle
+       wins before issue
+     - not yet covered
+   * - 5
+     - a device load is outstanding while younger writes commit and drain, so
+       its interval commits without its result or with younger results
+     - high
+     - the load reserves its journal slot at issue and the drain waits at it; its
+       interval is never dropped; the restore skips its register and never
+       waits on AXI
+     - not yet covered
+   * - 6
+     - a double-bit error corrupts the base register of a device load, which
+       still issues to a device address
+     - high
+     - an instruction with an uncorrectable flag never issues or enters the
+       store buffer; it rolls back at W
+     - not yet covered
+   * - 7
+     - a controlled reset drops an accepted write address whose data is owed and
+       an outstanding read, so stale data meets the next access
+     - high
+     - AXI channel state sits on the system reset only; owed beats are sent with
+       zero strobes and stale responses are absorbed
+     - not yet covered
+   * - 8
+     - after reset the register file and checkpoint banks hold random words, so
+       the walker raises a fatal error and a rollback has no target
+     - high
+     - reset writes zero codewords and commits interval 0 at the reset PC in M
+       mode
+     - not yet covered
+   * - 9
+     - a compare match during a rollback that waits for a device load moves the
+       handler fetch by the restore time plus the AXI latency
+     - medium
+     - the rollback never waits on AXI; the interrupt is taken at the usual
+       distance with ``mepc`` at the target PC
+     - not yet covered
+   * - 10
+     - a controlled reset restarts the scrubber walk, so high words wait more
+       than 2^19 cycles
+     - medium
+     - the scrubber sits on the system reset only
+     - not yet covered (scrubber not built)
+   * - 11
+     - a double-bit error in a committed checkpoint slot is overwritten by the
+       drain before the walker reaches it
+     - medium
+     - the drain checks the word it overwrites, the walker covers the rest
+     - not yet covered
+   * - 12
+     - fetch replay, DTCM write-back slots and register file write-back
+       collisions cost cycles on a single-bit error
+     - medium
+     - in-line correction, idle-slot write-back buffers and a second register
+       file write port
+     - not yet covered
+   * - 13
+     - 80,000 to 95,000 cells exceed what the layout flow takes in one run
+     - medium
+     - the whole block is synthesized and timed, layout runs unit by unit
+     - not yet covered (no synthesis run yet)
+   * - 14
+     - the multiplier's final add in W leaves about 20 ps of slack
+     - low
+     - the final add sits in M
+     - not yet covered (no synthesis run yet)
+   * - 15
+     - an end marker in its own journal cycle costs about 1.6% of cycles on
+       the DCT program
+     - low
+     - the end flag rides on the interval's last entry
+     - not yet covered
+   * - 16
+     - a store to AXI memory followed by ``wfi`` or ``fence`` stays in the store
+       buffer, because the open interval never closes
+     - high
+     - ``wfi`` and ``fence`` close the open interval and wait in W for it to
+       commit; ``fence`` also waits for the buffer to drain, both stay
+       interruptible
+     - not yet covered
+   * - 17
+     - a device load's data returns one cycle before the rollback copy reaches
+       its register, and the copy overwrites it with the older bank value
+     - high
+     - the scoreboard keeps the register until its journal entry has reached the
+       checkpoint bank, and the copy skips it until then
+     - not yet covered
+   * - 18
+     - a PMP write commits, then a rollback drops its interval, so the write is
+       applied twice and the replayed instruction reads the new value
+     - high
+     - a side-effecting CSR write takes effect only when its own interval
+       commits, and the younger instructions are refetched
+     - not yet covered

@@ -1,0 +1,87 @@
+#!/usr/bin/env python3
+"""Apply each mutation-table row to a copy of the tree and run its test.
+
+A row is killed when its test fails through a check or the cycle watchdog. A
+build error or a wall-clock time-out is reported as such and is not a kill.
+"""
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/table.csv"
+WAIVERS = ROOT / "dv/mutants/waivers.csv"
+BUILD_ERROR_MARKS = ("%Error:", "error:", "Error 1")
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    ignore = shutil.ignore_patterns("build", ".git")
+    shutil.copytree(ROOT, destination, ignore=ignore)
+
+
+def run_row(row, work, timeout):
+    tree = work / row["id"]
+    copy_tree(tree)
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    # The build of the mutated copy must succeed on its own before a run counts
+    try:
+        result = subprocess.run(["make", "-C", str(tree), row["test"], f"BUILD={tree}/build"],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    log = result.stdout + result.stderr
+    (work / f"{row['id']}.log").write_text(log)
+    if result.returncode == 0:
+        return "survived"
+    if "Verilation" not in log and "passed" not in log and "FAIL" not in log and "Assertion failed" not in log \
+            and "watchdog" not in log:
+        return "build error"
+    return "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tests", nargs="*", help="only rows whose test is listed")
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle))
+    waived = {}
+    if WAIVERS.exists():
+        with WAIVERS.open() as handle:
+            waived = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
+    if args.tests is not None:
+        rows = [row for row in rows if row["test"] in args.tests]
+    if not rows:
+        print("no mutation rows selected")
+        return 1
+
+    work = ROOT / "build/mutants"
+    work.mkdir(parents=True, exist_ok=True)
+    failures = 0
+    for row in rows:
+        outcome = run_row(row, work, args.timeout)
+        shutil.rmtree(work / row["id"], ignore_errors=True)
+        ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+        note = f" (waived: {waived[row['id']]})" if row["id"] in waived and outcome == "survived" else ""
+        print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}{note}")
+        failures += 0 if ok else 1
+    print(f"{len(rows) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

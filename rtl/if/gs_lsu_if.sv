@@ -32,6 +32,7 @@ interface gs_lsu_if;
   word_t     dev_ret_data;
   logic      bus_error_irq;  // AXI error on a store or device load, level until taken
   logic      bus_error_ack;
+  word_t     bus_error_addr; // address of the failed access, valid with bus_error_irq
 
   // FENCE support
   logic      stores_idle;    // store buffer empty and no write response owed
@@ -44,7 +45,7 @@ interface gs_lsu_if;
   modport writeback(
       output w_commit, bus_error_ack,
       input w_wait, w_load_data, w_exc,
-      input dev_ret_valid, dev_ret_rd, dev_ret_data, bus_error_irq, stores_idle
+      input dev_ret_valid, dev_ret_rd, dev_ret_data, bus_error_irq, bus_error_addr, stores_idle
   );
   modport lsu(
       input x_valid, x_load, x_store, x_addr, x_size, x_unsigned, x_store_data, x_uncorr,
@@ -52,7 +53,7 @@ interface gs_lsu_if;
       output m_data_ready, m_load_data, m_exc, m_dtcm_uncorr, m_region,
       input w_commit,
       output w_wait, w_load_data, w_exc,
-      output dev_ret_valid, dev_ret_rd, dev_ret_data, bus_error_irq, stores_idle,
+      output dev_ret_valid, dev_ret_rd, dev_ret_data, bus_error_irq, bus_error_addr, stores_idle,
       input bus_error_ack
   );
 endinterface

@@ -284,6 +284,7 @@ package gs_pkg;
     exc_t                 exc;
     logic                 itcm_fatal;
     logic                 rf_uncorr;    // an operand read had an uncorrectable error
+    logic [15:0]          parcel;       // original parcel of a compressed instruction, for the trace
   } issue_pkt_t;
 
   // X to M and M to W
@@ -302,6 +303,7 @@ package gs_pkg;
     logic        itcm_fatal;
     logic        rf_uncorr;
     logic        dtcm_uncorr;  // load data had an uncorrectable error (M onward)
+    logic [15:0] parcel;       // original parcel of a compressed instruction, for the trace
   } exec_pkt_t;
 
   // Value in flight for forwarding into D
@@ -333,6 +335,8 @@ package gs_pkg;
     word_t       mie;
     logic [2:0]  mcounteren;
     logic [63:0] minstret;
+    word_t       mxie;
+    logic        mbuserr_en;
   } snapshot_t;
 
   // ---------------------------------------------------------------------------

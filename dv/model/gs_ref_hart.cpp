@@ -1,0 +1,548 @@
+// Instruction-set model of the RV32IMC hart with M and U modes, PMP and the custom interrupt CSRs.
+#include "gs_ref_model.h"
+
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+
+namespace gs_ref {
+
+namespace {
+
+// CSR NUMBERS
+enum : uint32_t {
+    CSR_MSTATUS = 0x300,
+    CSR_MISA = 0x301,
+    CSR_MIE = 0x304,
+    CSR_MTVEC = 0x305,
+    CSR_MCOUNTEREN = 0x306,
+    CSR_MSTATUSH = 0x310,
+    CSR_MSCRATCH = 0x340,
+    CSR_MEPC = 0x341,
+    CSR_MCAUSE = 0x342,
+    CSR_MTVAL = 0x343,
+    CSR_MIP = 0x344,
+    CSR_PMPCFG0 = 0x3A0,
+    CSR_PMPADDR0 = 0x3B0,
+    CSR_MXIE = 0x7C0,
+    CSR_MBUSERR = 0x7C1,
+    CSR_MCYCLE = 0xB00,
+    CSR_MINSTRET = 0xB02,
+    CSR_MCYCLEH = 0xB80,
+    CSR_MINSTRETH = 0xB82,
+    CSR_CYCLE = 0xC00,
+    CSR_TIME = 0xC01,
+    CSR_INSTRET = 0xC02,
+    CSR_CYCLEH = 0xC80,
+    CSR_TIMEH = 0xC81,
+    CSR_INSTRETH = 0xC82,
+    CSR_MVENDORID = 0xF11,
+    CSR_MARCHID = 0xF12,
+    CSR_MIMPID = 0xF13,
+    CSR_MHARTID = 0xF14,
+    CSR_MXIP = 0xFC0,
+    CSR_MBUSERRADDR = 0xFC1,
+};
+
+constexpr uint32_t MSTATUS_MIE = 1u << 3;
+constexpr uint32_t MSTATUS_MPIE = 1u << 7;
+constexpr uint32_t MSTATUS_MPP_SHIFT = 11;
+constexpr uint32_t MSTATUS_MPP = 3u << MSTATUS_MPP_SHIFT;
+constexpr uint32_t MSTATUS_MPRV = 1u << 17;
+constexpr uint32_t MIE_MTIE = 1u << 7;
+constexpr uint32_t MIE_MEIE = 1u << 11;
+constexpr uint32_t MISA_VALUE = 0x40101104u;  // RV32 I M C U
+
+uint32_t bits(uint32_t value, int high, int low) { return (value >> low) & ((1u << (high - low + 1)) - 1u); }
+
+}  // namespace
+
+// REGIONS
+Region region_of(uint32_t address)
+{
+    if (address >= ITCM_BASE && address < ITCM_BASE + TCM_SIZE) return Region::Itcm;
+    if (address >= DTCM_BASE && address < DTCM_BASE + TCM_SIZE) return Region::Dtcm;
+    if (address >= LOCAL_DEV_BASE && address < LOCAL_DEV_BASE + LOCAL_DEV_SIZE) return Region::LocalDevice;
+    if (address >= AXI_MEM_BASE && address - AXI_MEM_BASE < AXI_MEM_SIZE) return Region::AxiMemory;
+    if (address >= AXI_DEV_BASE) return Region::AxiDevice;
+    return Region::None;
+}
+
+bool is_device(Region region) { return region == Region::LocalDevice || region == Region::AxiDevice; }
+
+// TEST DEVICES
+uint32_t Devices::read(uint32_t address, bool &error)
+{
+    uint32_t word = address & ~3u;
+    uint32_t data = 0;
+    error = model.read(word, data) != gs::Resp::okay;
+    accesses.push_back({false, word, data, 0});
+    return data;
+}
+
+void Devices::write(uint32_t address, uint32_t data, uint32_t strobe, uint64_t now, bool &error)
+{
+    uint32_t word = address & ~3u;
+    accesses.push_back({true, word, data, strobe});
+    error = model.write(word, data, static_cast<uint8_t>(strobe)) != gs::Resp::okay;
+    for (const gs::IrqRequest &request : model.take_irq_requests()) {
+        if (!drive_irq) continue;
+        if (request.set)
+            irq_rise[request.line] = now + request.delay + 1;
+        else
+            irq_rise.erase(request.line);
+    }
+}
+
+uint32_t Devices::irq_levels(uint64_t now) const
+{
+    uint32_t levels = 0;
+    for (auto &[line, cycle] : irq_rise)
+        if (cycle <= now) levels |= 1u << line;
+    return levels;
+}
+
+std::optional<uint64_t> Devices::next_irq_rise(uint64_t now) const
+{
+    std::optional<uint64_t> next;
+    for (auto &[line, cycle] : irq_rise)
+        if (cycle > now && (!next || cycle < *next)) next = cycle;
+    return next;
+}
+
+// MEMORY
+Hart::Hart() : itcm_(TCM_SIZE, 0), dtcm_(TCM_SIZE, 0) {}
+
+uint8_t Hart::read_byte(uint32_t address) const
+{
+    switch (region_of(address)) {
+    case Region::Itcm:
+        return itcm_[address - ITCM_BASE];
+    case Region::Dtcm:
+        return dtcm_[address - DTCM_BASE];
+    case Region::AxiMemory: {
+        auto page = axi_memory_.find(address >> 12);
+        return page == axi_memory_.end() ? 0 : page->second[address & 0xFFF];
+    }
+    default:
+        return 0;
+    }
+}
+
+void Hart::write_byte(uint32_t address, uint8_t value)
+{
+    switch (region_of(address)) {
+    case Region::Itcm:
+        itcm_[address - ITCM_BASE] = value;
+        break;
+    case Region::Dtcm:
+        dtcm_[address - DTCM_BASE] = value;
+        break;
+    case Region::AxiMemory: {
+        auto [page, inserted] = axi_memory_.try_emplace(address >> 12);
+        if (inserted) page->second.fill(0);
+        page->second[address & 0xFFF] = value;
+        break;
+    }
+    default:
+        break;
+    }
+}
+
+std::vector<uint8_t> Hart::read_range(uint32_t address, uint32_t length) const
+{
+    std::vector<uint8_t> out(length);
+    for (uint32_t i = 0; i < length; i++) out[i] = read_byte(address + i);
+    return out;
+}
+
+// ELF LOADING
+bool Hart::load_elf(const std::string &path, std::string &error)
+{
+    std::ifstream file(path, std::ios::binary);
+    if (!file) {
+        error = "cannot open " + path;
+        return false;
+    }
+    std::vector<uint8_t> image((std::istreambuf_iterator<char>(file)), std::istreambuf_iterator<char>());
+    auto u16 = [&](size_t at) { return static_cast<uint32_t>(image[at] | image[at + 1] << 8); };
+    auto u32 = [&](size_t at) { return u16(at) | u16(at + 2) << 16; };
+    if (image.size() < 52 || std::memcmp(image.data(), "\x7f" "ELF", 4) != 0 || image[4] != 1) {
+        error = path + " is not a 32-bit ELF file";
+        return false;
+    }
+    uint32_t entry = u32(24), phoff = u32(28), shoff = u32(32);
+    uint32_t phentsize = u16(42), phnum = u16(44), shentsize = u16(46), shnum = u16(48);
+
+    // Loadable segments
+    for (uint32_t i = 0; i < phnum; i++) {
+        size_t header = phoff + i * phentsize;
+        if (u32(header) != 1) continue;
+        uint32_t offset = u32(header + 4), paddr = u32(header + 12);
+        uint32_t filesz = u32(header + 16);
+        for (uint32_t b = 0; b < filesz; b++) {
+            Region region = region_of(paddr + b);
+            if (region != Region::Itcm && region != Region::Dtcm && region != Region::AxiMemory) {
+                char text[96];
+                std::snprintf(text, sizeof text, "segment byte at 0x%08x is outside the loadable memories", paddr + b);
+                error = text;
+                return false;
+            }
+            write_byte(paddr + b, image[offset + b]);
+        }
+    }
+
+    // Symbols
+    for (uint32_t i = 0; i < shnum; i++) {
+        size_t header = shoff + i * shentsize;
+        if (u32(header + 4) != 2) continue;
+        uint32_t symoff = u32(header + 16), symsize = u32(header + 20), link = u32(header + 24);
+        uint32_t stroff = u32(shoff + link * shentsize + 16);
+        for (uint32_t at = symoff; at + 16 <= symoff + symsize; at += 16) {
+            const char *name = reinterpret_cast<const char *>(&image[stroff + u32(at)]);
+            if (*name) {
+                symbols_[name] = u32(at + 4);
+                symbol_sizes_[name] = u32(at + 8);
+            }
+        }
+    }
+    state.pc = entry;
+    return true;
+}
+
+std::optional<uint32_t> Hart::symbol(const std::string &name) const
+{
+    auto found = symbols_.find(name);
+    if (found == symbols_.end()) return std::nullopt;
+    return found->second;
+}
+
+uint32_t Hart::symbol_size(const std::string &name) const
+{
+    auto found = symbol_sizes_.find(name);
+    return found == symbol_sizes_.end() ? 0 : found->second;
+}
+
+// PMP
+bool Hart::pmp_allows(uint32_t address, int size, int access, int priv) const
+{
+    uint64_t low = address, high = static_cast<uint64_t>(address) + size;
+    uint64_t previous_top = 0;
+    for (int i = 0; i < 16; i++) {
+        uint8_t cfg = state.csr.pmpcfg[i];
+        int mode = (cfg >> 3) & 3;
+        uint64_t base = 0, top = 0;
+        uint64_t addr = static_cast<uint64_t>(state.csr.pmpaddr[i]) << 2;
+        if (mode == 1) {
+            base = previous_top;
+            top = addr;
+        } else if (mode == 2) {
+            base = addr;
+            top = addr + 4;
+        } else if (mode == 3) {
+            uint64_t ones = 0;
+            while ((state.csr.pmpaddr[i] >> ones) & 1u) ones++;
+            uint64_t span = 8ull << ones;
+            base = addr & ~(span - 1);
+            top = base + span;
+        }
+        previous_top = addr;
+        if (mode == 0) continue;
+
+        bool any = low < top && high > base;
+        if (!any) continue;
+        bool all = low >= base && high <= top;
+        if (!all) return false;
+        bool locked = cfg & 0x80;
+        if (priv == 3 && !locked) return true;
+        return (cfg >> access) & 1u;
+    }
+    return priv == 3;
+}
+
+// CSRS
+std::optional<uint32_t> Hart::csr_read(uint32_t number, bool &illegal, bool &nondeterministic)
+{
+    illegal = false;
+    int required = bits(number, 9, 8);
+    if (state.priv < required) {
+        illegal = true;
+        return std::nullopt;
+    }
+    CsrFile &c = state.csr;
+    if (number >= CSR_PMPCFG0 && number < CSR_PMPCFG0 + 4) {
+        int base = (number - CSR_PMPCFG0) * 4;
+        return c.pmpcfg[base] | c.pmpcfg[base + 1] << 8 | c.pmpcfg[base + 2] << 16 |
+               static_cast<uint32_t>(c.pmpcfg[base + 3]) << 24;
+    }
+    if (number >= CSR_PMPADDR0 && number < CSR_PMPADDR0 + 16) return c.pmpaddr[number - CSR_PMPADDR0];
+
+    // User counters follow mcounteren
+    if ((number >= CSR_CYCLE && number <= CSR_INSTRET) || (number >= CSR_CYCLEH && number <= CSR_INSTRETH)) {
+        if (state.priv < 3 && !((c.mcounteren >> (number & 31)) & 1u)) {
+            illegal = true;
+            return std::nullopt;
+        }
+        nondeterministic = true;
+        if ((number & 0x7F) == 2) return static_cast<uint32_t>(c.minstret >> ((number & 0x80) ? 32 : 0));
+        return static_cast<uint32_t>(now >> ((number & 0x80) ? 32 : 0));
+    }
+    switch (number) {
+    case CSR_MSTATUS:
+        return c.mstatus;
+    case CSR_MSTATUSH:
+        return 0;
+    case CSR_MISA:
+        return MISA_VALUE;
+    case CSR_MIE:
+        return c.mie;
+    case CSR_MTVEC:
+        return c.mtvec;
+    case CSR_MCOUNTEREN:
+        return c.mcounteren;
+    case CSR_MSCRATCH:
+        return c.mscratch;
+    case CSR_MEPC:
+        return c.mepc;
+    case CSR_MCAUSE:
+        return c.mcause;
+    case CSR_MTVAL:
+        return c.mtval;
+    case CSR_MIP:
+        nondeterministic = true;
+        return (timer_pending ? MIE_MTIE : 0) | (((irq_lines & c.mxie) || ((c.buserr & 3u) == 3u)) ? MIE_MEIE : 0);
+    case CSR_MXIE:
+        return c.mxie;
+    case CSR_MBUSERR:
+        return c.buserr;
+    case CSR_MCYCLE:
+    case CSR_MCYCLEH:
+        nondeterministic = true;
+        return static_cast<uint32_t>(now >> (number == CSR_MCYCLEH ? 32 : 0));
+    case CSR_MINSTRET:
+    case CSR_MINSTRETH:
+        nondeterministic = true;
+        return static_cast<uint32_t>(c.minstret >> (number == CSR_MINSTRETH ? 32 : 0));
+    case CSR_MVENDORID:
+    case CSR_MARCHID:
+    case CSR_MIMPID:
+        return 0;
+    case CSR_MHARTID:
+        nondeterministic = true;
+        return 0;
+    case CSR_MXIP:
+        nondeterministic = true;
+        return irq_lines;
+    case CSR_MBUSERRADDR:
+        return c.buserr_address;
+    default:
+        illegal = true;
+        return std::nullopt;
+    }
+}
+
+void Hart::csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector<std::pair<uint32_t, uint32_t>> &log)
+{
+    illegal = false;
+    if (bits(number, 11, 10) == 3 || state.priv < static_cast<int>(bits(number, 9, 8))) {
+        illegal = true;
+        return;
+    }
+    CsrFile &c = state.csr;
+    uint32_t logged = value;
+    if (number >= CSR_PMPCFG0 && number < CSR_PMPCFG0 + 4) {
+        int base = (number - CSR_PMPCFG0) * 4;
+        for (int i = 0; i < 4; i++) {
+            if (c.pmpcfg[base + i] & 0x80) continue;
+            uint8_t cfg = (value >> (8 * i)) & 0x9F;
+            if ((cfg & 3) == 2) cfg &= ~3;  // W without R is reserved
+            c.pmpcfg[base + i] = cfg;
+        }
+        logged = c.pmpcfg[base] | c.pmpcfg[base + 1] << 8 | c.pmpcfg[base + 2] << 16 |
+                 static_cast<uint32_t>(c.pmpcfg[base + 3]) << 24;
+    } else if (number >= CSR_PMPADDR0 && number < CSR_PMPADDR0 + 16) {
+        int i = number - CSR_PMPADDR0;
+        bool locked = c.pmpcfg[i] & 0x80;
+        bool next_tor_locked = i < 15 && (c.pmpcfg[i + 1] & 0x80) && ((c.pmpcfg[i + 1] >> 3) & 3) == 1;
+        if (!locked && !next_tor_locked) c.pmpaddr[i] = value;
+        logged = c.pmpaddr[i];
+    } else {
+        switch (number) {
+        case CSR_MSTATUS: {
+            uint32_t mpp = bits(value, 12, 11) == 3 ? MSTATUS_MPP : 0;
+            c.mstatus = (value & (MSTATUS_MIE | MSTATUS_MPIE | MSTATUS_MPRV)) | mpp;
+            logged = c.mstatus;
+            break;
+        }
+        case CSR_MSTATUSH:
+        case CSR_MISA:
+        case CSR_MIP:
+            logged = 0;
+            break;
+        case CSR_MIE:
+            c.mie = value & (MIE_MTIE | MIE_MEIE);
+            logged = c.mie;
+            break;
+        case CSR_MTVEC:
+            c.mtvec = value & ~2u;
+            logged = c.mtvec;
+            break;
+        case CSR_MCOUNTEREN:
+            c.mcounteren = value & 7u;
+            logged = c.mcounteren;
+            break;
+        case CSR_MSCRATCH:
+            c.mscratch = value;
+            break;
+        case CSR_MEPC:
+            c.mepc = value & ~1u;
+            logged = c.mepc;
+            break;
+        case CSR_MCAUSE:
+            c.mcause = value;
+            break;
+        case CSR_MTVAL:
+            c.mtval = value;
+            break;
+        case CSR_MXIE:
+            c.mxie = value;
+            break;
+        case CSR_MBUSERR:
+            c.buserr = (value & 1u) | (c.buserr & 2u & ~value);
+            logged = c.buserr;
+            break;
+        case CSR_MCYCLE:
+        case CSR_MCYCLEH:
+            break;
+        case CSR_MINSTRET:
+            c.minstret = (c.minstret & ~0xFFFFFFFFull) | value;
+            break;
+        case CSR_MINSTRETH:
+            c.minstret = (c.minstret & 0xFFFFFFFFull) | static_cast<uint64_t>(value) << 32;
+            break;
+        default:
+            illegal = true;
+            return;
+        }
+    }
+    log.emplace_back(number, logged);
+}
+
+// TRAPS
+Trap Hart::enter_trap(uint32_t cause, uint32_t tval, uint32_t epc)
+{
+    CsrFile &c = state.csr;
+    c.mepc = epc;
+    c.mcause = cause;
+    c.mtval = tval;
+    uint32_t mie = (c.mstatus & MSTATUS_MIE) ? MSTATUS_MPIE : 0;
+    c.mstatus = (c.mstatus & ~(MSTATUS_MIE | MSTATUS_MPIE | MSTATUS_MPP)) | mie |
+                (static_cast<uint32_t>(state.priv) << MSTATUS_MPP_SHIFT);
+    state.priv = 3;
+    uint32_t base = c.mtvec & ~3u;
+    bool vectored = (c.mtvec & 3u) == 1;
+    state.pc = (vectored && (cause & CAUSE_INTERRUPT)) ? base + 4 * (cause & 0x3F) : base;
+    wfi_waiting = false;
+    return Trap{cause, epc, tval, state.pc};
+}
+
+bool Hart::interrupts_globally_enabled() const { return state.priv < 3 || (state.csr.mstatus & MSTATUS_MIE); }
+
+std::optional<uint32_t> Hart::highest_enabled_interrupt() const
+{
+    const CsrFile &c = state.csr;
+    if (c.mie & MIE_MEIE) {
+        uint32_t lines = irq_lines & c.mxie;
+        for (uint32_t line = 0; line < 32; line++)
+            if ((lines >> line) & 1u) return IRQ_LINE0 + line;
+        if ((c.buserr & 3u) == 3u) return IRQ_BUS_ERROR;
+    }
+    if ((c.mie & MIE_MTIE) && timer_pending) return IRQ_TIMER;
+    return std::nullopt;
+}
+
+std::optional<Trap> Hart::take_interrupt()
+{
+    if (!interrupts_globally_enabled()) return std::nullopt;
+    auto cause = highest_enabled_interrupt();
+    if (!cause) return std::nullopt;
+    return enter_trap(CAUSE_INTERRUPT | *cause, 0, state.pc);
+}
+
+// FETCH AND STEP
+uint32_t Hart::fetch16(uint32_t address, bool &fault)
+{
+    fault = region_of(address) != Region::Itcm || !pmp_allows(address, 2, 2, state.priv);
+    if (fault) return 0;
+    return read_byte(address) | read_byte(address + 1) << 8;
+}
+
+StepResult Hart::step()
+{
+    StepResult result;
+    if (devices.halted()) {
+        result.kind = StepResult::Halted;
+        return result;
+    }
+    uint32_t pc = state.pc;
+    bool fault = false;
+    uint32_t low = fetch16(pc, fault);
+    if (fault) {
+        result.kind = StepResult::Trapped;
+        result.trap = enter_trap(CAUSE_FETCH_FAULT, pc, pc);
+        return result;
+    }
+    uint32_t insn = low;
+    int length = 2;
+    if ((low & 3u) == 3u) {
+        uint32_t high = fetch16(pc + 2, fault);
+        if (fault) {
+            result.kind = StepResult::Trapped;
+            result.trap = enter_trap(CAUSE_FETCH_FAULT, pc + 2, pc);
+            return result;
+        }
+        insn |= high << 16;
+        length = 4;
+    }
+    result.commit.pc = pc;
+    result.commit.insn = insn;
+    result.commit.length = length;
+    result.commit.priv = state.priv;
+
+    uint32_t expanded = insn;
+    if (length == 2) {
+        bool illegal = false;
+        expanded = expand_compressed(static_cast<uint16_t>(insn), illegal);
+        if (illegal) {
+            result.kind = StepResult::Trapped;
+            result.trap = enter_trap(CAUSE_ILLEGAL, insn, pc);
+            return result;
+        }
+    }
+    if (!execute(expanded, length, result)) return result;
+
+    state.x[0] = 0;
+    state.csr.minstret++;
+    result.commit.index = commit_count++;
+    return result;
+}
+
+std::string commit_line(const Commit &commit)
+{
+    char text[160];
+    int n = std::snprintf(text, sizeof text, "core   0: %d 0x%08x (0x%0*x)", commit.priv, commit.pc,
+                          commit.length == 2 ? 4 : 8, commit.insn);
+    std::string line(text, n);
+    if (commit.rd > 0) {
+        n = std::snprintf(text, sizeof text, " x%-2d 0x%08x", commit.rd, commit.rd_value);
+        line.append(text, n);
+    }
+    if (commit.has_mem && commit.mem_write) {
+        n = std::snprintf(text, sizeof text, " mem 0x%08x 0x%0*x", commit.mem_address, commit.mem_size * 2,
+                          commit.mem_value);
+        line.append(text, n);
+    }
+    return line;
+}
+
+}  // namespace gs_ref

@@ -1,0 +1,583 @@
+// Command line of the reference model: standalone runs and checks of a harness run folder.
+#include "gs_ref_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <sstream>
+
+using namespace gs_ref;
+
+namespace {
+
+struct Options {
+    std::string elf;
+    std::string events;
+    std::string log;
+    std::string dump_file;
+    std::vector<std::string> dump_symbols;
+    uint64_t max_steps = 5000000;
+    unsigned trap_delay = 1;  // sampling edge of the pending register to the trap edge
+    unsigned rollback_window = 128;
+    bool quiet = false;
+};
+
+void usage()
+{
+    std::fprintf(stderr,
+                 "usage: gs_ref_model <program.elf> [--events events.log] [--log commits.log]\n"
+                 "                    [--dump symbol]... [--dump-file file] [--max-steps n]\n"
+                 "                    [--trap-delay n] [--quiet]\n");
+}
+
+// EVENTS
+struct Event {
+    uint64_t cycle = 0;
+    std::string kind;
+    std::map<std::string, std::string> fields;
+    int line = 0;
+
+    bool has(const std::string &key) const { return fields.count(key) != 0; }
+    uint64_t number(const std::string &key, uint64_t otherwise = 0) const
+    {
+        auto found = fields.find(key);
+        if (found == fields.end()) return otherwise;
+        return std::strtoull(found->second.c_str(), nullptr, 0);
+    }
+    std::string text(const std::string &key) const
+    {
+        auto found = fields.find(key);
+        return found == fields.end() ? std::string() : found->second;
+    }
+};
+
+bool read_events(const std::string &path, std::vector<Event> &events)
+{
+    std::ifstream file(path);
+    if (!file) return false;
+    std::string line;
+    int number = 0;
+    while (std::getline(file, line)) {
+        number++;
+        std::istringstream words(line);
+        Event event;
+        event.line = number;
+        if (!(words >> event.cycle >> event.kind)) continue;
+        std::string word;
+        while (words >> word) {
+            auto equals = word.find('=');
+            if (equals != std::string::npos) event.fields[word.substr(0, equals)] = word.substr(equals + 1);
+        }
+        events.push_back(std::move(event));
+    }
+    return true;
+}
+
+class EventOracle : public ValueOracle {
+  public:
+    std::optional<uint32_t> value;
+    std::optional<uint32_t> next_rd_value() override { return value; }
+};
+
+std::string hex(uint32_t value)
+{
+    char text[16];
+    std::snprintf(text, sizeof text, "0x%08x", value);
+    return text;
+}
+
+// STANDALONE RUN
+int run_standalone(Hart &hart, const Options &options, std::FILE *log)
+{
+    for (uint64_t steps = 0; steps < options.max_steps; steps++) {
+        hart.irq_lines = hart.devices.irq_levels(hart.now);
+
+        if (hart.wfi_waiting) {
+            if (hart.highest_enabled_interrupt()) {
+                hart.wfi_waiting = false;
+            } else if (auto next = hart.devices.next_irq_rise(hart.now)) {
+                hart.now = *next;
+                continue;
+            } else {
+                std::printf("FAIL wfi at %s with no interrupt scheduled\n", hex(hart.state.pc).c_str());
+                return 2;
+            }
+        }
+
+        if (auto trap = hart.take_interrupt()) {
+            if (!options.quiet)
+                std::fprintf(log ? log : stdout, "# %lu interrupt cause %u epc %s\n", hart.now, trap->cause & 0x3F,
+                             hex(trap->epc).c_str());
+            hart.now++;
+            continue;
+        }
+
+        StepResult result = hart.step();
+        hart.now++;
+        if (result.kind == StepResult::Committed && log) std::fprintf(log, "%s\n", commit_line(result.commit).c_str());
+        if (hart.devices.halted()) break;
+    }
+    if (!hart.devices.halted()) {
+        std::printf("FAIL no TOHOST write after %lu steps, pc %s\n", options.max_steps, hex(hart.state.pc).c_str());
+        return 2;
+    }
+    if (hart.devices.tohost_code() != 0) {
+        std::printf("FAIL TOHOST code %u after %lu commits\n", hart.devices.tohost_code(), hart.commit_count);
+        return 1;
+    }
+    std::printf("PASS after %lu commits\n", hart.commit_count);
+    return 0;
+}
+
+// CHECKED RUN
+class Checker {
+  public:
+    Checker(Hart &hart, const Options &options, std::FILE *log) : hart_(hart), options_(options), log_(log) {}
+
+    int run(const std::vector<Event> &events);
+
+  private:
+    struct Snapshot {
+        ArchState state;
+        uint64_t commits;
+        size_t device_accesses;
+    };
+
+    Hart &hart_;
+    const Options &options_;
+    std::FILE *log_;
+    EventOracle oracle_;
+    std::deque<Snapshot> snapshots_;
+    uint64_t hard_boundary_ = 0;  // commits before the last interval that can never be dropped
+    std::vector<std::pair<uint64_t, std::pair<uint32_t, uint32_t>>> irq_changes_;  // edge sampled, line, level
+    std::optional<uint64_t> predicted_trap_;
+    uint32_t predicted_cause_ = 0;
+    uint64_t scanned_to_ = 0;
+    int mismatches_ = 0;
+
+    // Array upsets that must end in a rollback
+    std::map<std::string, std::vector<unsigned>> array_upsets_;
+    uint64_t last_upset_cycle_ = 0;
+    bool double_upset_pending_ = false;
+
+    void mismatch(uint64_t cycle, const std::string &what, const std::string &expected, const std::string &seen)
+    {
+        mismatches_++;
+        if (mismatches_ <= 10)
+            std::printf("MISMATCH cycle %lu %s: expected %s, seen %s\n", cycle, what.c_str(), expected.c_str(),
+                        seen.c_str());
+    }
+
+    uint32_t levels_at(uint64_t edge) const
+    {
+        uint32_t levels = 0;
+        for (auto &[sampled, change] : irq_changes_) {
+            if (sampled > edge) break;
+            if (change.second)
+                levels |= 1u << change.first;
+            else
+                levels &= ~(1u << change.first);
+        }
+        return levels;
+    }
+
+    std::optional<uint32_t> line_interrupt_at(uint64_t edge)
+    {
+        hart_.irq_lines = levels_at(edge);
+        if (!hart_.interrupts_globally_enabled()) return std::nullopt;
+        auto cause = hart_.highest_enabled_interrupt();
+        if (cause && *cause >= IRQ_LINE0 && *cause < IRQ_LINE0 + 32) return cause;
+        return std::nullopt;
+    }
+
+    // The pending register samples the lines and enables at edge k, and the trap follows at k + trap_delay.
+    void scan_interrupts(uint64_t up_to)
+    {
+        if (predicted_trap_) return;
+        for (uint64_t edge = scanned_to_ + 1; edge <= up_to; edge++) {
+            scanned_to_ = edge;
+            if (auto cause = line_interrupt_at(edge)) {
+                predicted_trap_ = edge + options_.trap_delay;
+                predicted_cause_ = *cause;
+                return;
+            }
+        }
+    }
+
+    void save_snapshot()
+    {
+        snapshots_.push_back({hart_.state, hart_.commit_count, hart_.devices.accesses.size()});
+        while (snapshots_.size() > 4 * options_.rollback_window) snapshots_.pop_front();
+    }
+
+    void check_commit(const Event &event, const Commit &commit, const std::vector<Event> &events, size_t at);
+    void rollback(const Event &event);
+    void check_device_order(const std::vector<Event> &events);
+};
+
+void Checker::check_commit(const Event &event, const Commit &commit, const std::vector<Event> &events, size_t at)
+{
+    uint64_t cycle = event.cycle;
+    if (event.number("pc") != commit.pc) mismatch(cycle, "commit pc", hex(commit.pc), event.text("pc"));
+    if (event.has("instr") && event.number("instr") != commit.insn)
+        mismatch(cycle, "commit instr at " + hex(commit.pc), hex(commit.insn), event.text("instr"));
+    if (event.has("priv") && static_cast<int>(event.number("priv")) != commit.priv)
+        mismatch(cycle, "commit priv at " + hex(commit.pc), std::to_string(commit.priv), event.text("priv"));
+
+    if (commit.has_mem && commit.mem_write) {
+        uint32_t lane = commit.mem_address & 3;
+        uint32_t strobe = ((1u << commit.mem_size) - 1) << lane;
+        uint32_t data = commit.mem_value << (8 * lane);
+        bool byte_view = event.has("strb");
+        uint32_t seen_address = event.number("addr");
+        uint32_t seen_data = event.number("data");
+        bool same = byte_view ? (seen_address & ~3u) == (commit.mem_address & ~3u) &&
+                                    event.number("strb") == strobe &&
+                                    ((seen_data ^ data) & [&] {
+                                        uint32_t mask = 0;
+                                        for (int i = 0; i < 4; i++)
+                                            if (strobe >> i & 1u) mask |= 0xFFu << (8 * i);
+                                        return mask;
+                                    }()) == 0
+                              : seen_address == commit.mem_address && seen_data == commit.mem_value;
+        if (!same)
+            mismatch(cycle, "store at " + hex(commit.pc),
+                     hex(commit.mem_address) + " " + hex(data) + " strb " + std::to_string(strobe),
+                     event.text("addr") + " " + event.text("data") + " strb " + event.text("strb"));
+        return;
+    }
+
+    // Device load data arrives later in a devret event
+    std::optional<uint32_t> seen_rd, seen_data;
+    if (event.has("devload")) {
+        for (size_t next = at + 1; next < events.size(); next++)
+            if (events[next].kind == "devret") {
+                seen_rd = events[next].number("rd");
+                seen_data = events[next].number("data");
+                break;
+            }
+    } else if (event.has("rd")) {
+        seen_rd = event.number("rd");
+        seen_data = event.number("data");
+    }
+    if (commit.rd > 0) {
+        if (!seen_rd || *seen_rd != static_cast<uint32_t>(commit.rd) || *seen_data != commit.rd_value)
+            mismatch(cycle, "register write at " + hex(commit.pc),
+                     "x" + std::to_string(commit.rd) + " " + hex(commit.rd_value),
+                     seen_rd ? "x" + std::to_string(*seen_rd) + " " + hex(*seen_data) : std::string("none"));
+    } else if (seen_rd && *seen_rd != 0) {
+        mismatch(cycle, "register write at " + hex(commit.pc), "none",
+                 "x" + std::to_string(*seen_rd) + " " + hex(*seen_data));
+    }
+}
+
+void Checker::rollback(const Event &event)
+{
+    uint32_t target = event.number("pc");
+    if (!double_upset_pending_)
+        mismatch(event.cycle, "rollback", "no rollback without an uncorrectable error", "rollback to " + hex(target));
+    double_upset_pending_ = false;
+    array_upsets_.clear();
+
+    uint64_t oldest = hart_.commit_count > options_.rollback_window ? hart_.commit_count - options_.rollback_window : 0;
+    oldest = std::max(oldest, hard_boundary_);
+    const Snapshot *found = nullptr;
+    for (auto it = snapshots_.rbegin(); it != snapshots_.rend(); ++it) {
+        if (it->commits < oldest) break;
+        if (it->state.pc == target) {
+            found = &*it;
+            break;
+        }
+    }
+    if (!found) {
+        mismatch(event.cycle, "rollback target",
+                 "a checkpoint boundary within the last " + std::to_string(hart_.commit_count - oldest) + " commits",
+                 hex(target));
+        return;
+    }
+    if (found->device_accesses != hart_.devices.accesses.size())
+        mismatch(event.cycle, "rollback target " + hex(target), "no device access after the target",
+                 std::to_string(hart_.devices.accesses.size() - found->device_accesses) + " device accesses");
+
+    // Restore registers, CSRs and the memory written since the target
+    uint64_t commits = found->commits;
+    while (!hart_.undo_log.empty() && hart_.undo_log.back().commit_index >= commits) {
+        hart_.write_byte(hart_.undo_log.back().address, hart_.undo_log.back().old_value);
+        hart_.undo_log.pop_back();
+    }
+    ArchState restored = found->state;
+    restored.csr.minstret = hart_.state.csr.minstret;
+    hart_.state = restored;
+    hart_.commit_count = commits;
+    while (!snapshots_.empty() && snapshots_.back().commits > commits) snapshots_.pop_back();
+}
+
+void Checker::check_device_order(const std::vector<Event> &events)
+{
+    // Pair AW and W handshakes in order, as the slave sees them
+    std::deque<uint32_t> write_addresses;
+    std::deque<std::pair<uint32_t, uint32_t>> write_beats;
+    std::vector<DeviceAccess> seen;
+    for (const Event &event : events) {
+        if (event.kind != "axi") continue;
+        std::string channel = event.text("ch");
+        if (channel == "aw") write_addresses.push_back(event.number("addr"));
+        if (channel == "w") write_beats.emplace_back(event.number("data"), event.number("strb"));
+        if (channel == "ar" && event.number("addr") >= AXI_DEV_BASE)
+            seen.push_back({false, static_cast<uint32_t>(event.number("addr")) & ~3u, 0, 0});
+        while (!write_addresses.empty() && !write_beats.empty()) {
+            uint32_t address = write_addresses.front();
+            auto [data, strobe] = write_beats.front();
+            write_addresses.pop_front();
+            write_beats.pop_front();
+            if (address >= AXI_DEV_BASE) seen.push_back({true, address & ~3u, data, strobe});
+        }
+    }
+    const auto &expected = hart_.devices.accesses;
+    size_t count = std::min(seen.size(), expected.size());
+    for (size_t i = 0; i < count; i++) {
+        const DeviceAccess &a = expected[i], &b = seen[i];
+        bool same = a.write == b.write && a.address == b.address && (!a.write || (a.strobe == b.strobe && a.data == b.data));
+        if (!same) {
+            mismatch(0, "device access " + std::to_string(i),
+                     std::string(a.write ? "write " : "read ") + hex(a.address) + (a.write ? " " + hex(a.data) : ""),
+                     std::string(b.write ? "write " : "read ") + hex(b.address) + (b.write ? " " + hex(b.data) : ""));
+            return;
+        }
+    }
+    if (seen.size() != expected.size())
+        mismatch(0, "device access count", std::to_string(expected.size()), std::to_string(seen.size()));
+}
+
+int Checker::run(const std::vector<Event> &events)
+{
+    hart_.devices.drive_irq = false;
+    hart_.oracle = &oracle_;
+
+    // Lines are first sampled at the edge after the one they were driven
+    for (const Event &event : events)
+        if (event.kind == "irq")
+            irq_changes_.push_back({event.cycle + 1, {static_cast<uint32_t>(event.number("line")),
+                                                      static_cast<uint32_t>(event.number("level"))}});
+    std::stable_sort(irq_changes_.begin(), irq_changes_.end(),
+                     [](auto &a, auto &b) { return a.first < b.first; });
+
+    bool ended = false;
+    std::string end_status;
+    save_snapshot();
+
+    for (size_t at = 0; at < events.size() && mismatches_ < 10; at++) {
+        const Event &event = events[at];
+        const std::string &kind = event.kind;
+
+        if (kind == "inject") {
+            if (event.text("replica") == "-") {
+                auto &bits = array_upsets_[event.text("path")];
+                bits.push_back(static_cast<unsigned>(event.number("bit")));
+                if (bits.size() >= 2) double_upset_pending_ = true;
+                last_upset_cycle_ = event.cycle;
+            }
+            continue;
+        }
+        if (kind == "end") {
+            ended = true;
+            end_status = event.text("status");
+            break;
+        }
+        if (kind != "commit" && kind != "trap" && kind != "rollback") continue;
+
+        // Interrupts due before this event
+        scan_interrupts(event.cycle);
+        if (predicted_trap_ && *predicted_trap_ < event.cycle) {
+            mismatch(*predicted_trap_, "interrupt entry",
+                     "trap cause " + std::to_string(predicted_cause_) + " at cycle " + std::to_string(*predicted_trap_),
+                     kind + " at cycle " + std::to_string(event.cycle));
+            predicted_trap_.reset();
+            break;
+        }
+
+        if (kind == "rollback") {
+            rollback(event);
+            continue;
+        }
+
+        if (kind == "trap") {
+            bool interrupt = event.number("interrupt") != 0;
+            uint32_t cause = static_cast<uint32_t>(event.number("cause"));
+            Trap trap;
+            if (interrupt) {
+                if (predicted_trap_ && *predicted_trap_ == event.cycle) {
+                    if (cause != predicted_cause_)
+                        mismatch(event.cycle, "interrupt cause", std::to_string(predicted_cause_), std::to_string(cause));
+                } else if (cause == IRQ_BUS_ERROR || cause == IRQ_TIMER) {
+                    // Their timing depends on the bus and the timebase, so only the enables are checked.
+                    if (cause == IRQ_TIMER) hart_.timer_pending = true;
+                } else {
+                    mismatch(event.cycle, "interrupt entry", "no interrupt due", "trap cause " + std::to_string(cause));
+                }
+                predicted_trap_.reset();
+                auto taken = hart_.take_interrupt();
+                hart_.timer_pending = false;
+                if (!taken) {
+                    mismatch(event.cycle, "interrupt", "interrupt not enabled", "cause " + std::to_string(cause));
+                    break;
+                }
+                trap = *taken;
+                if ((trap.cause & 0x3F) != cause)
+                    mismatch(event.cycle, "interrupt cause", std::to_string(trap.cause & 0x3F), std::to_string(cause));
+            } else {
+                StepResult result = hart_.step();
+                if (result.kind != StepResult::Trapped) {
+                    mismatch(event.cycle, "exception at " + event.text("epc"), "commit of " + hex(result.commit.pc),
+                             "trap cause " + std::to_string(cause));
+                    break;
+                }
+                trap = result.trap;
+                if (trap.cause != cause)
+                    mismatch(event.cycle, "exception cause at " + hex(trap.epc), std::to_string(trap.cause),
+                             std::to_string(cause));
+                if (event.has("tval") && event.number("tval") != trap.tval)
+                    mismatch(event.cycle, "mtval at " + hex(trap.epc), hex(trap.tval), event.text("tval"));
+            }
+            if (event.has("epc") && event.number("epc") != trap.epc)
+                mismatch(event.cycle, "mepc", hex(trap.epc), event.text("epc"));
+            if (log_) std::fprintf(log_, "# %lu trap cause %u epc %s\n", event.cycle, trap.cause & 0x3F, hex(trap.epc).c_str());
+            save_snapshot();
+            continue;
+        }
+
+        // Commit
+        oracle_.value.reset();
+        if (event.has("rd")) oracle_.value = static_cast<uint32_t>(event.number("data"));
+        if (predicted_trap_ && *predicted_trap_ == event.cycle) {
+            mismatch(event.cycle, "interrupt entry",
+                     "trap cause " + std::to_string(predicted_cause_), "commit of " + event.text("pc"));
+            break;
+        }
+        StepResult result = hart_.step();
+        if (result.kind != StepResult::Committed) {
+            mismatch(event.cycle, "commit of " + event.text("pc"),
+                     result.kind == StepResult::Trapped ? "trap cause " + std::to_string(result.trap.cause) : "halt",
+                     "commit");
+            break;
+        }
+        check_commit(event, result.commit, events, at);
+        if (log_) std::fprintf(log_, "%s\n", commit_line(result.commit).c_str());
+
+        // Reads of a register that holds a double-bit error must roll back
+        if (double_upset_pending_ && event.cycle > last_upset_cycle_ + 8) {
+            uint32_t insn = result.commit.insn;
+            for (auto &[path, bits] : array_upsets_) {
+                auto open = path.find("word_q[");
+                if (bits.size() < 2 || open == std::string::npos) continue;
+                uint32_t reg = std::atoi(path.c_str() + open + 7);
+                bool compressed = result.commit.length == 2;
+                bool reads = !compressed && reg != 0 && (((insn >> 15) & 31) == reg || ((insn >> 20) & 31) == reg);
+                if (reads)
+                    mismatch(event.cycle, "rollback", "rollback before " + hex(result.commit.pc) + " reads x" +
+                             std::to_string(reg), "commit");
+            }
+        }
+
+        if (result.commit.device_access || result.commit.closes_interval)
+            hard_boundary_ = result.commit.device_access ? hart_.commit_count : hard_boundary_;
+        save_snapshot();
+    }
+
+    check_device_order(events);
+    if (!ended) mismatch(0, "end of run", "an end event", "none");
+    if (ended && end_status == "pass" && !hart_.devices.halted())
+        mismatch(0, "end of run", "model still running", "pass");
+    if (mismatches_ == 0) {
+        std::printf("PASS %lu commits match, end %s\n", hart_.commit_count, end_status.c_str());
+        return 0;
+    }
+    std::printf("FAIL %d mismatches\n", mismatches_);
+    return 1;
+}
+
+bool dump_symbols(const Hart &hart, const Options &options)
+{
+    std::FILE *out = options.dump_file.empty() ? stdout : std::fopen(options.dump_file.c_str(), "w");
+    if (!out) return false;
+    for (const std::string &name : options.dump_symbols) {
+        auto address = hart.symbol(name);
+        if (!address) {
+            std::fprintf(stderr, "error: no symbol %s\n", name.c_str());
+            return false;
+        }
+        uint32_t size = hart.symbol_size(name);
+        std::fprintf(out, "symbol %s 0x%08x %u\n", name.c_str(), *address, size);
+        auto bytes = hart.read_range(*address, size);
+        for (uint32_t i = 0; i + 3 < size; i += 4) {
+            uint32_t word = bytes[i] | bytes[i + 1] << 8 | bytes[i + 2] << 16 | static_cast<uint32_t>(bytes[i + 3]) << 24;
+            std::fprintf(out, "%08x%c", word, (i / 4) % 8 == 7 ? '\n' : ' ');
+        }
+        if (size % 32) std::fprintf(out, "\n");
+    }
+    if (out != stdout) std::fclose(out);
+    return true;
+}
+
+}  // namespace
+
+int main(int argc, char **argv)
+{
+    Options options;
+    for (int i = 1; i < argc; i++) {
+        std::string arg = argv[i];
+        auto value = [&]() -> std::string {
+            if (i + 1 >= argc) {
+                usage();
+                std::exit(3);
+            }
+            return argv[++i];
+        };
+        if (arg == "--events") options.events = value();
+        else if (arg == "--log") options.log = value();
+        else if (arg == "--dump") options.dump_symbols.push_back(value());
+        else if (arg == "--dump-file") options.dump_file = value();
+        else if (arg == "--max-steps") options.max_steps = std::strtoull(value().c_str(), nullptr, 0);
+        else if (arg == "--trap-delay") options.trap_delay = std::atoi(value().c_str());
+        else if (arg == "--quiet") options.quiet = true;
+        else if (!arg.empty() && arg[0] != '-' && options.elf.empty()) options.elf = arg;
+        else {
+            usage();
+            return 3;
+        }
+    }
+    if (options.elf.empty()) {
+        usage();
+        return 3;
+    }
+
+    Hart hart;
+    hart.devices.model.echo_console = !options.quiet;
+    std::string error;
+    if (!hart.load_elf(options.elf, error)) {
+        std::fprintf(stderr, "error: %s\n", error.c_str());
+        return 3;
+    }
+    std::FILE *log = nullptr;
+    if (!options.log.empty() && !(log = std::fopen(options.log.c_str(), "w"))) {
+        std::fprintf(stderr, "error: cannot write %s\n", options.log.c_str());
+        return 3;
+    }
+
+    int status;
+    if (options.events.empty()) {
+        status = run_standalone(hart, options, log);
+    } else {
+        std::vector<Event> events;
+        if (!read_events(options.events, events)) {
+            std::fprintf(stderr, "error: cannot read %s\n", options.events.c_str());
+            return 3;
+        }
+        Checker checker(hart, options, log);
+        status = checker.run(events);
+    }
+    if (log) std::fclose(log);
+    if (!options.dump_symbols.empty() && !dump_symbols(hart, options)) return 3;
+    return status;
+}

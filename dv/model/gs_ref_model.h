@@ -1,0 +1,200 @@
+// Transaction-level reference model of the Goldsinny-TMR hart, memory map and test devices.
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "gs_test_devices.h"
+
+namespace gs_ref {
+
+// MEMORY MAP
+constexpr uint32_t ITCM_BASE = 0x10000000u;
+constexpr uint32_t DTCM_BASE = 0x20000000u;
+constexpr uint32_t TCM_SIZE = 0x10000u;
+constexpr uint32_t LOCAL_DEV_BASE = 0x03000000u;
+constexpr uint32_t LOCAL_DEV_SIZE = 0x10000u;
+constexpr uint32_t AXI_MEM_BASE = 0x40000000u;
+constexpr uint32_t AXI_MEM_SIZE = 0x40000000u;
+constexpr uint32_t AXI_MEM_BACKED = 0x100000u;  // test environment, the rest answers an error
+constexpr uint32_t AXI_DEV_BASE = 0x80000000u;
+constexpr uint32_t AXI_DEV_SLVERR = 0x8FFFF000u;
+
+// TEST DEVICES
+constexpr uint32_t DEV_TOHOST = 0x80000000u;
+constexpr uint32_t DEV_CONSOLE = 0x80000004u;
+constexpr uint32_t DEV_IRQ_SET = 0x80000008u;
+constexpr uint32_t DEV_IRQ_CLEAR = 0x8000000Cu;
+constexpr uint32_t DEV_FIFO = 0x80000010u;
+constexpr uint32_t DEV_SCRATCH = 0x80000014u;
+constexpr uint32_t DEV_ACCESS_COUNT = 0x80000018u;
+constexpr uint32_t FIFO_FIRST = 0x10000001u;
+constexpr uint32_t FIFO_STEP = 0x01010101u;
+
+// CAUSES
+enum Cause : uint32_t {
+    CAUSE_FETCH_FAULT = 1,
+    CAUSE_ILLEGAL = 2,
+    CAUSE_BREAKPOINT = 3,
+    CAUSE_LOAD_MISALIGNED = 4,
+    CAUSE_LOAD_FAULT = 5,
+    CAUSE_STORE_MISALIGNED = 6,
+    CAUSE_STORE_FAULT = 7,
+    CAUSE_ECALL_U = 8,
+    CAUSE_ECALL_M = 11,
+};
+constexpr uint32_t CAUSE_INTERRUPT = 0x80000000u;
+constexpr uint32_t IRQ_TIMER = 7;
+constexpr uint32_t IRQ_LINE0 = 16;
+constexpr uint32_t IRQ_BUS_ERROR = 48;
+
+enum class Region { None, Itcm, Dtcm, LocalDevice, AxiMemory, AxiDevice };
+Region region_of(uint32_t address);
+bool is_device(Region region);
+
+struct DeviceAccess {
+    bool write = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    uint32_t strobe = 0;
+};
+
+struct Commit {
+    uint64_t index = 0;
+    uint32_t pc = 0;
+    uint32_t insn = 0;
+    int length = 4;
+    int priv = 3;
+    int rd = -1;
+    uint32_t rd_value = 0;
+    bool has_mem = false;
+    bool mem_write = false;
+    uint32_t mem_address = 0;
+    uint32_t mem_value = 0;
+    int mem_size = 0;
+    std::vector<std::pair<uint32_t, uint32_t>> csr_writes;
+    bool nondeterministic = false;  // rd holds a value that only the hardware knows
+    bool device_access = false;
+    bool closes_interval = false;
+};
+
+struct Trap {
+    uint32_t cause = 0;
+    uint32_t epc = 0;
+    uint32_t tval = 0;
+    uint32_t target = 0;
+};
+
+struct StepResult {
+    enum Kind { Committed, Trapped, Halted } kind = Committed;
+    Commit commit;
+    Trap trap;
+};
+
+// Supplies values the model cannot compute (counters, timebase registers).
+struct ValueOracle {
+    virtual ~ValueOracle() = default;
+    virtual std::optional<uint32_t> next_rd_value() = 0;
+};
+
+class Devices {
+  public:
+    uint32_t read(uint32_t address, bool &error);
+    void write(uint32_t address, uint32_t data, uint32_t strobe, uint64_t now, bool &error);
+    uint32_t irq_levels(uint64_t now) const;
+    std::optional<uint64_t> next_irq_rise(uint64_t now) const;
+    bool halted() const { return model.done(); }
+    uint32_t tohost_code() const { return model.fail_code(); }
+    const std::string &console() const { return model.console(); }
+
+    gs::TestDevices model;
+    std::vector<DeviceAccess> accesses;
+
+    // IRQ_SET requests in model time, used when no harness schedule is given
+    std::map<uint32_t, uint64_t> irq_rise;  // line -> first cycle it is high
+    bool drive_irq = true;
+};
+
+struct CsrFile {
+    uint32_t mstatus = 0;
+    uint32_t mie = 0;
+    uint32_t mtvec = 0;
+    uint32_t mscratch = 0;
+    uint32_t mepc = 0;
+    uint32_t mcause = 0;
+    uint32_t mtval = 0;
+    uint32_t mcounteren = 0;
+    uint32_t mxie = 0;
+    uint32_t buserr = 0;  // bit 0 enable, bit 1 pending
+    uint32_t buserr_address = 0;
+    uint64_t minstret = 0;
+    std::array<uint8_t, 16> pmpcfg{};
+    std::array<uint32_t, 16> pmpaddr{};
+};
+
+struct ArchState {
+    std::array<uint32_t, 32> x{};
+    uint32_t pc = ITCM_BASE;
+    int priv = 3;
+    CsrFile csr;
+};
+
+class Hart {
+  public:
+    Hart();
+
+    bool load_elf(const std::string &path, std::string &error);
+    std::optional<uint32_t> symbol(const std::string &name) const;
+    uint32_t symbol_size(const std::string &name) const;
+
+    StepResult step();
+    // Takes the highest priority enabled interrupt, if any, instead of an instruction.
+    std::optional<Trap> take_interrupt();
+    uint32_t pending_interrupts() const;  // bit per cause: lines as 16 + n, bus error 48 as bit 63
+    std::optional<uint32_t> highest_enabled_interrupt() const;
+    bool interrupts_globally_enabled() const;
+
+    ArchState state;
+    Devices devices;
+    uint64_t now = 0;        // model time in cycles, one per step in standalone runs
+    uint32_t irq_lines = 0;  // irq_i levels, from the devices or the harness
+    bool timer_pending = false;
+    ValueOracle *oracle = nullptr;
+    uint64_t commit_count = 0;
+    bool wfi_waiting = false;
+
+    // Memory writes for undo on rollback
+    struct MemoryWrite {
+        uint64_t commit_index;
+        uint32_t address;
+        uint8_t old_value;
+    };
+    std::vector<MemoryWrite> undo_log;
+
+    uint8_t read_byte(uint32_t address) const;
+    void write_byte(uint32_t address, uint8_t value);
+    std::vector<uint8_t> read_range(uint32_t address, uint32_t length) const;
+
+  private:
+    std::vector<uint8_t> itcm_, dtcm_;
+    std::map<uint32_t, std::array<uint8_t, 4096>> axi_memory_;
+    std::map<std::string, uint32_t> symbols_;
+    std::map<std::string, uint32_t> symbol_sizes_;
+
+    uint32_t fetch16(uint32_t address, bool &fault);
+    bool pmp_allows(uint32_t address, int size, int access, int priv) const;  // access: 0 read, 1 write, 2 exec
+    std::optional<uint32_t> csr_read(uint32_t number, bool &illegal, bool &nondeterministic);
+    void csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector<std::pair<uint32_t, uint32_t>> &log);
+    Trap enter_trap(uint32_t cause, uint32_t tval, uint32_t epc);
+    uint32_t expand_compressed(uint16_t parcel, bool &illegal) const;
+    bool execute(uint32_t insn, int length, StepResult &result);
+};
+
+std::string commit_line(const Commit &commit);
+
+}  // namespace gs_ref

@@ -11,7 +11,8 @@ module gs_tmr_reg #(
     output logic             err_o
 );
 
-  // Kept apart through synthesis; the flow must not merge the replicas
+  // The keep attributes on the wires and on the processes stop synthesis
+  // from merging the three identical replicas into one flop
   (* keep *) logic [WIDTH-1:0] rep_a_q;
   (* keep *) logic [WIDTH-1:0] rep_b_q;
   (* keep *) logic [WIDTH-1:0] rep_c_q;
@@ -26,16 +27,19 @@ module gs_tmr_reg #(
   assign err_o = |((rep_a_q ^ rep_b_q) | (rep_b_q ^ rep_c_q));
 
   // REPLICAS
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) rep_a_q <= RESET_VALUE;
     else rep_a_q <= next;
   end
 
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) rep_b_q <= RESET_VALUE;
     else rep_b_q <= next;
   end
 
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) rep_c_q <= RESET_VALUE;
     else rep_c_q <= next;

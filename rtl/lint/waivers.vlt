@@ -7,3 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*stage_flag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*unit_flag*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*stores_idle*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*_err*"
+// Package constants serve every unit and the software header; not every
+// build uses all of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gs_pkg.sv"

@@ -1,1 +1,3 @@
 rtl/core/gs_pmp.sv
+rtl/core/gs_csr.sv
+rtl/core/gs_writeback.sv

@@ -63,7 +63,9 @@ package tb_execute_pkg;
 
     // Mostly uniform words, sometimes a corner or a small value
     function word_t operand();
-      unique case (below(4))
+      unique case (below(
+          4
+      ))
         0: return CORNERS[below(NUM_CORNERS)];
         1: return word_t'(below(64)) - word_t'(32);
         default: return word();
@@ -119,13 +121,13 @@ package tb_execute_pkg;
     int unsigned shamt;
     shamt = int'(b[4:0]);
     unique case (op)
-      ALU_ADD:  return a + b;
-      ALU_SUB:  return a - b;
-      ALU_SLL:  return a << shamt;
-      ALU_SLT:  return ($signed(a) < $signed(b)) ? 32'd1 : 32'd0;
-      ALU_SLTU: return (a < b) ? 32'd1 : 32'd0;
-      ALU_XOR:  return a ^ b;
-      ALU_SRL:  return a >> shamt;
+      ALU_ADD:    return a + b;
+      ALU_SUB:    return a - b;
+      ALU_SLL:    return a << shamt;
+      ALU_SLT:    return ($signed(a) < $signed(b)) ? 32'd1 : 32'd0;
+      ALU_SLTU:   return (a < b) ? 32'd1 : 32'd0;
+      ALU_XOR:    return a ^ b;
+      ALU_SRL:    return a >> shamt;
       ALU_SRA: begin
         longint extended;
         extended = longint'($signed(a)) >>> shamt;

@@ -31,8 +31,14 @@ module tb_gs_alu;
     if (result !== expected) begin
       errors++;
       if (errors < 10)
-        $display("ALU MISMATCH op=%s a=%h b=%h got=%h expected=%h", check_op.name(), check_a,
-                 check_b, result, expected);
+        $display(
+            "ALU MISMATCH op=%s a=%h b=%h got=%h expected=%h",
+            check_op.name(),
+            check_a,
+            check_b,
+            result,
+            expected
+        );
     end
   endtask
 
@@ -44,18 +50,17 @@ module tb_gs_alu;
 
     // Corners
     for (int op_index = 0; op_index < NUM_OPS; op_index++)
-      for (int i = 0; i < NUM_CORNERS; i++)
-        for (int j = 0; j < NUM_CORNERS; j++)
-          check_one(alu_op_e'(op_index), CORNERS[i], CORNERS[j]);
+    for (int i = 0; i < NUM_CORNERS; i++)
+    for (int j = 0; j < NUM_CORNERS; j++) check_one(alu_op_e'(op_index), CORNERS[i], CORNERS[j]);
 
     // Every shift amount
     for (int op_index = 0; op_index < NUM_OPS; op_index++)
-      for (int shift = 0; shift < 64; shift++)
-        check_one(alu_op_e'(op_index), 32'hB1E5_0F0F, word_t'(shift));
+    for (int shift = 0; shift < 64; shift++)
+    check_one(alu_op_e'(op_index), 32'hB1E5_0F0F, word_t'(shift));
 
     // Random
     for (int n = 0; n < RANDOM_VECTORS; n++)
-      check_one(alu_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand());
+    check_one(alu_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand());
 
     if (errors == 0 && checks > 0) $display("PASS tb_gs_alu: %0d checks", checks);
     else $fatal(1, "FAIL tb_gs_alu: %0d of %0d checks failed", errors, checks);

@@ -76,8 +76,8 @@ module tb_gs_div;
     end
     divides++;
     if (cycles != DIV_CYCLES)
-      fail($sformatf("%s %h %h took %0d cycles, expected %0d", run_op.name(), a, b, cycles,
-                     DIV_CYCLES));
+      fail($sformatf(
+           "%s %h %h took %0d cycles, expected %0d", run_op.name(), a, b, cycles, DIV_CYCLES));
     if (result !== expected)
       fail($sformatf("%s %h %h got %h expected %h", run_op.name(), a, b, result, expected));
     if (stall) fail("stall high while done");
@@ -114,9 +114,9 @@ module tb_gs_div;
 
     // Corners, including divide by zero and INT_MIN / -1, back to back
     for (int op_index = 0; op_index < NUM_OPS; op_index++)
-      for (int i = 0; i < NUM_CORNERS; i++)
-        for (int j = 0; j < NUM_CORNERS; j++)
-          run_divide(div_op_e'(op_index), CORNERS[i], CORNERS[j], 0);
+    for (int i = 0; i < NUM_CORNERS; i++)
+    for (int j = 0; j < NUM_CORNERS; j++)
+    run_divide(div_op_e'(op_index), CORNERS[i], CORNERS[j], 0);
 
     // Random operands, random gaps and holds at done
     for (int n = 0; n < RANDOM_VECTORS; n++) begin
@@ -124,8 +124,8 @@ module tb_gs_div;
         valid = 1'b0;
         repeat (1 + rng.below(3)) @(negedge clk);
       end
-      run_divide(div_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand(),
-                 rng.chance(20) ? rng.below(4) : 0);
+      run_divide(div_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand(), rng.chance(20
+                 ) ? rng.below(4) : 0);
     end
 
     // Abort by flush at every point of a divide, then a full divide after it

@@ -44,7 +44,7 @@ module tb_gs_mul;
   always #5 clk = !clk;
 
   // Operand list: every corner pair for every op, then random operands
-  stage_t vectors[$];
+  stage_t vectors [$];
   stage_t m_stage;
   stage_t w_stage;
   int     errors;
@@ -53,9 +53,9 @@ module tb_gs_mul;
   initial begin
     tb_random rng;
     tb_random stall_rng;
-    int      next_vector;
-    bit      advance;
-    word_t   expected;
+    int       next_vector;
+    bit       advance;
+    word_t    expected;
 
     rng       = new("mul-operands");
     stall_rng = new("mul-writeback-stalls");
@@ -63,11 +63,11 @@ module tb_gs_mul;
     checks    = 0;
 
     for (int op_index = 0; op_index < NUM_OPS; op_index++)
-      for (int i = 0; i < NUM_CORNERS; i++)
-        for (int j = 0; j < NUM_CORNERS; j++)
-          vectors.push_back('{1'b1, mul_op_e'(op_index), CORNERS[i], CORNERS[j]});
+    for (int i = 0; i < NUM_CORNERS; i++)
+    for (int j = 0; j < NUM_CORNERS; j++)
+    vectors.push_back('{1'b1, mul_op_e'(op_index), CORNERS[i], CORNERS[j]});
     for (int n = 0; n < RANDOM_VECTORS; n++)
-      vectors.push_back('{1'b1, mul_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand()});
+    vectors.push_back('{1'b1, mul_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand()});
 
     rst_n   = 1'b0;
     x_take  = 1'b0;
@@ -94,8 +94,14 @@ module tb_gs_mul;
         if (w_result !== expected) begin
           errors++;
           if (errors < 10)
-            $display("MUL MISMATCH op=%s a=%h b=%h got=%h expected=%h", w_stage.op.name(),
-                     w_stage.a, w_stage.b, w_result, expected);
+            $display(
+                "MUL MISMATCH op=%s a=%h b=%h got=%h expected=%h",
+                w_stage.op.name(),
+                w_stage.a,
+                w_stage.b,
+                w_result,
+                expected
+            );
         end
       end
       if (m_err || w_err) begin

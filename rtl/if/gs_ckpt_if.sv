@@ -54,7 +54,7 @@ interface gs_ckpt_if;
       input rollback, target, restore_busy
   );
   modport store_buffer(
-      input open_seq, release_valid, release_seq, discard, quiesced, rollback,
+      input open_seq, release_valid, release_seq, discard, quiesced, rollback, commit_dev_rd,
       output sb_full, dev_ret_valid, dev_ret_data,
       input dev_slot_committed
   );

@@ -373,7 +373,8 @@ package gs_pkg;
   typedef enum logic [1:0] {
     ERR_CORRECTED  = 2'd0,
     ERR_ROLLED_BACK = 2'd1,
-    ERR_FATAL      = 2'd2
+    ERR_FATAL      = 2'd2,
+    ERR_BUS        = 2'd3   // bus error response on a committed access
   } err_class_e;
 
   typedef struct packed {

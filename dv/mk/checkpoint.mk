@@ -9,7 +9,7 @@ $(CKPT_BUILD)/tb/Vgs_checkpoint_tb: rtl/ckpt/checkpoint.f $(wildcard rtl/ckpt/*.
 	@mkdir -p $(CKPT_BUILD)/tb
 	$(VSIM) --top-module gs_checkpoint_tb --Mdir $(CKPT_BUILD)/tb -o Vgs_checkpoint_tb \
 	  dv/tb/checkpoint/checkpoint.vlt -f $(COMMON_F) -f rtl/ckpt/checkpoint.f \
-	  rtl/ckpt/gs_checkpoint_checker.sv -f dv/tb/checkpoint/tb.f
+	  -f dv/tb/checkpoint/tb.f
 
 test-checkpoint: $(CKPT_BUILD)/tb/Vgs_checkpoint_tb
 	@set -e; for seed in $(CKPT_SEEDS); do \

@@ -1,0 +1,2 @@
+rtl/ckpt/gs_checkpoint.sv
+rtl/ckpt/gs_checkpoint_checker.sv

@@ -1,0 +1,732 @@
+// Checkpoint intervals, register journal, two-bank checkpoint register file and rollback.
+module gs_checkpoint (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+           gs_ckpt_if.checkpoint ckpt,
+           gs_rf_if.restorer     rf,
+    output gs_pkg::err_event_t   event_o,
+    output gs_pkg::stage_flags_t tmr_err_o
+);
+  import gs_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // PARAMETERS AND TYPES
+  // ---------------------------------------------------------------------------
+  localparam int unsigned INTERVAL_COMMITS = 64;
+  localparam int unsigned COUNT_W = $clog2(INTERVAL_COMMITS + 1);
+  localparam int unsigned JOURNAL_DEPTH = 8;
+  localparam int unsigned JOURNAL_PTR_W = $clog2(JOURNAL_DEPTH);
+  localparam int unsigned JOURNAL_FILL_W = JOURNAL_PTR_W + 1;
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned WALK_W = REG_ADDR_W + 1;  // {bank, register}
+  localparam logic [31:0] JOURNAL_ADDR_BASE = 32'h0000_0100;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [JOURNAL_PTR_W-1:0] journal_ptr_t;
+  typedef logic [JOURNAL_FILL_W-1:0] journal_fill_t;
+  typedef logic [JOURNAL_CODE_W-1:0] journal_code_t;
+  typedef logic [WALK_W-1:0] walk_t;
+
+  typedef struct packed {
+    logic      last;   // end flag of the interval
+    reg_addr_t rd;     // zero for an entry without a register write
+    word_t     value;
+  } journal_entry_t;
+
+  localparam snapshot_t RESET_SNAPSHOT = '{
+      pc: RESET_PC,
+      priv: PRIV_M,
+      mstatus_mpp: PRIV_U,
+      default: '0
+  };
+
+  // ---------------------------------------------------------------------------
+  // ARRAYS
+  // ---------------------------------------------------------------------------
+  journal_code_t journal_q[JOURNAL_DEPTH];
+  code_t bank_q[NUM_BANKS][NUM_REGS];
+
+  // ---------------------------------------------------------------------------
+  // REGISTERED STATE
+  // ---------------------------------------------------------------------------
+  seq_t open_seq_q;
+  count_t open_count_q;
+  logic owed_close_q;
+  logic closed_q;
+  seq_t closed_seq_q;
+  logic closed_dev_q;
+  logic capture_q;
+  snapshot_t pending_snapshot_q;
+  snapshot_t committed_snapshot_q;
+  journal_ptr_t head_q;
+  journal_ptr_t tail_q;
+  journal_fill_t fill_q;
+  logic dev_slot_q;  // reserved slot at the head, not yet drained
+  logic dev_wait_q;  // reserved slot not yet filled
+  reg_addr_t dev_rd_q;
+  logic [NUM_REGS-1:0] select_q;  // bank holding the committed word
+  logic [NUM_REGS-1:0] pending_q;  // drained word waits in the other bank
+  logic restore_busy_q;
+  reg_addr_t restore_index_q;
+  logic skip_valid_q;
+  reg_addr_t skip_rd_q;
+  walk_t walk_q;
+  err_event_t event_q;
+
+  // ---------------------------------------------------------------------------
+  // DRAIN
+  // ---------------------------------------------------------------------------
+  journal_code_t head_code;
+  logic [JOURNAL_DATA_W-1:0] head_data;
+  logic head_single;
+  logic head_double;
+  journal_entry_t head_entry;
+
+  journal_code_t unused_head_fixed;
+
+  assign head_code = journal_q[head_q];
+
+  gs_secded_dec #(
+      .DATA_W(JOURNAL_DATA_W)
+  ) u_head_dec (
+      .code_i  (head_code),
+      .data_o  (head_data),
+      .code_o  (unused_head_fixed),
+      .single_o(head_single),
+      .double_o(head_double)
+  );
+
+  assign head_entry = journal_entry_t'(head_data);
+
+  logic drain_valid;
+  logic drain_double;
+  logic dev_lost;
+  logic rollback;
+  logic keep_closed;
+  logic drain_fire;
+  logic drain_end;
+  logic drain_write;
+
+  // The reserved slot of a device load is always the head, because the load
+  // issues only into an empty journal
+  assign drain_valid  = (fill_q != '0) && !(dev_slot_q && dev_wait_q);
+  assign drain_double = drain_valid && head_double;
+  assign dev_lost     = drain_double && dev_slot_q;
+  assign rollback     = ckpt.rollback_req || (drain_double && !dev_slot_q);
+  assign keep_closed  = closed_q && closed_dev_q;
+  assign drain_fire   = drain_valid && !rollback;
+  assign drain_end    = drain_fire && (head_entry.last || dev_lost);
+  assign drain_write  = drain_fire && !head_double && (head_entry.rd != '0);
+
+  // Drained word and the word it overwrites
+  code_t drain_code;
+  logic  drain_bank;
+  code_t overwrite_code;
+  word_t unused_overwrite_data;
+  code_t unused_overwrite_fixed;
+  logic  overwrite_single;
+  logic  overwrite_double;
+
+  gs_secded_enc #(
+      .DATA_W(XLEN)
+  ) u_drain_enc (
+      .data_i(head_entry.value),
+      .code_o(drain_code)
+  );
+
+  assign drain_bank     = !select_q[head_entry.rd];
+  assign overwrite_code = bank_q[drain_bank][head_entry.rd];
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_overwrite_dec (
+      .code_i  (overwrite_code),
+      .data_o  (unused_overwrite_data),
+      .code_o  (unused_overwrite_fixed),
+      .single_o(overwrite_single),
+      .double_o(overwrite_double)
+  );
+
+  // ---------------------------------------------------------------------------
+  // INTERVALS
+  // ---------------------------------------------------------------------------
+  logic commit;
+  logic has_write;
+  logic close_due;
+  logic end_at_commit;
+  logic bare_end;
+  logic close_now;
+  logic journal_full;
+  logic append;
+
+  assign commit = ckpt.commit;
+  assign has_write = ckpt.commit_rd_we && (ckpt.commit_rd != '0) && !ckpt.commit_dev_load;
+  assign journal_full = (fill_q == journal_fill_t'(JOURNAL_DEPTH));
+  assign close_due    = owed_close_q || ckpt.sb_full || ckpt.close_req ||
+                        (open_count_q >= count_t'(INTERVAL_COMMITS));
+
+  // A second close waits for the closed interval to commit. Commits keep
+  // joining the open interval meanwhile, and a device store or CSR write
+  // that could not end its own interval leaves an owed close behind.
+  assign end_at_commit = commit && !closed_q &&
+                         (close_due || ckpt.commit_close || ckpt.commit_dev_load ||
+                          (open_count_q == count_t'(INTERVAL_COMMITS - 1)));
+  assign bare_end = !commit && !rollback && close_due && (open_count_q != '0) && !closed_q &&
+                    !journal_full;
+  assign close_now = end_at_commit || bare_end;
+  assign append = (commit && (has_write || end_at_commit || ckpt.commit_dev_load)) || bare_end;
+
+  count_t open_count_d;
+  logic   owed_close_d;
+  logic   closed_d;
+
+  always_comb begin
+    open_count_d = open_count_q;
+    if (rollback || close_now) open_count_d = '0;
+    else if (commit && (open_count_q != count_t'(INTERVAL_COMMITS)))
+      open_count_d = open_count_q + 1'b1;
+  end
+
+  always_comb begin
+    owed_close_d = owed_close_q;
+    if (rollback || close_now) owed_close_d = 1'b0;
+    else if (commit && ckpt.commit_close) owed_close_d = 1'b1;
+  end
+
+  always_comb begin
+    closed_d = closed_q;
+    if (close_now) closed_d = 1'b1;
+    else if (drain_end) closed_d = 1'b0;
+    else if (rollback && !keep_closed) closed_d = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // JOURNAL WRITE
+  // ---------------------------------------------------------------------------
+  journal_entry_t append_entry;
+  journal_code_t  append_code;
+  journal_entry_t fill_entry;
+  journal_code_t  fill_code;
+  logic           fill;
+
+  always_comb begin
+    append_entry.last  = close_now || ckpt.commit_dev_load;
+    append_entry.rd    = '0;
+    append_entry.value = '0;
+    if (commit && ckpt.commit_dev_load) begin
+      append_entry.rd = ckpt.commit_dev_rd;
+    end else if (commit && has_write) begin
+      append_entry.rd    = ckpt.commit_rd;
+      append_entry.value = ckpt.commit_rd_data;
+    end
+  end
+
+  gs_secded_enc #(
+      .DATA_W(JOURNAL_DATA_W)
+  ) u_append_enc (
+      .data_i(append_entry),
+      .code_o(append_code)
+  );
+
+  assign fill             = ckpt.dev_ret_valid && dev_wait_q;
+  assign fill_entry.last  = 1'b1;
+  assign fill_entry.rd    = dev_rd_q;
+  assign fill_entry.value = ckpt.dev_ret_data;
+
+  gs_secded_enc #(
+      .DATA_W(JOURNAL_DATA_W)
+  ) u_fill_enc (
+      .data_i(fill_entry),
+      .code_o(fill_code)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (append) journal_q[tail_q] <= append_code;
+    if (fill) journal_q[head_q] <= fill_code;
+  end
+
+  journal_ptr_t  head_d;
+  journal_ptr_t  tail_d;
+  journal_fill_t fill_d;
+
+  always_comb begin
+    head_d = head_q;
+    tail_d = tail_q;
+    fill_d = fill_q;
+    if (rollback) begin
+      tail_d = keep_closed ? head_q + 1'b1 : head_q;
+      fill_d = keep_closed ? journal_fill_t'(1) : '0;
+    end else begin
+      if (drain_fire) head_d = head_q + 1'b1;
+      if (append) tail_d = tail_q + 1'b1;
+      fill_d = fill_q + journal_fill_t'(append) - journal_fill_t'(drain_fire);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DEVICE LOAD SLOT
+  // ---------------------------------------------------------------------------
+  logic dev_issue;
+  logic dev_slot_d;
+  logic dev_wait_d;
+
+  assign dev_issue = commit && ckpt.commit_dev_load;
+
+  always_comb begin
+    dev_slot_d = dev_slot_q;
+    if (dev_issue) dev_slot_d = 1'b1;
+    else if (drain_fire && dev_slot_q) dev_slot_d = 1'b0;
+  end
+
+  always_comb begin
+    dev_wait_d = dev_wait_q;
+    if (dev_issue) dev_wait_d = 1'b1;
+    else if (fill) dev_wait_d = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // BANK SELECT AND PENDING BITS
+  // ---------------------------------------------------------------------------
+  logic [NUM_REGS-1:0] drain_onehot;
+  logic [NUM_REGS-1:0] select_d;
+  logic [NUM_REGS-1:0] pending_d;
+
+  always_comb begin
+    drain_onehot = '0;
+    drain_onehot[head_entry.rd] = drain_write;
+  end
+
+  always_comb begin
+    select_d  = select_q;
+    pending_d = pending_q | drain_onehot;
+    if (rollback) begin
+      pending_d = '0;
+    end else if (drain_end) begin
+      select_d  = select_q ^ pending_d;
+      pending_d = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SNAPSHOTS
+  // ---------------------------------------------------------------------------
+  // The closed snapshot is taken one cycle after the close, when arch_state
+  // includes the closing commit. A drain or rollback in that cycle bypasses it.
+  snapshot_t closed_snapshot;
+
+  assign closed_snapshot = capture_q ? ckpt.arch_state : pending_snapshot_q;
+
+  // ---------------------------------------------------------------------------
+  // WALKER AND RESTORE READ
+  // ---------------------------------------------------------------------------
+  logic      walk_bank;
+  reg_addr_t walk_rd;
+  code_t     walk_code;
+  code_t     walk_fixed;
+  logic      walk_single;
+  logic      walk_double;
+  word_t     unused_walk_data;
+  logic      walk_collide;
+  logic      walk_fix;
+
+  assign {walk_bank, walk_rd} = walk_q;
+  assign walk_code = bank_q[walk_bank][walk_rd];
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_walk_dec (
+      .code_i  (walk_code),
+      .data_o  (unused_walk_data),
+      .code_o  (walk_fixed),
+      .single_o(walk_single),
+      .double_o(walk_double)
+  );
+
+  assign walk_collide = drain_write && (walk_bank == drain_bank) && (walk_rd == head_entry.rd);
+  assign walk_fix     = walk_single && !walk_collide;
+
+  word_t restore_data;
+  code_t unused_restore_fixed;
+  logic  unused_restore_single;
+  logic  unused_restore_double;
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_restore_dec (
+      .code_i  (bank_q[select_q[restore_index_q]][restore_index_q]),
+      .data_o  (restore_data),
+      .code_o  (unused_restore_fixed),
+      .single_o(unused_restore_single),
+      .double_o(unused_restore_double)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int index = 0; index < NUM_REGS; index++) bank_q[bank][index] <= ZERO_CODEWORD;
+      end
+    end else begin
+      if (walk_fix) bank_q[walk_bank][walk_rd] <= walk_fixed;
+      if (drain_write) bank_q[drain_bank][head_entry.rd] <= drain_code;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESTORE SEQUENCER
+  // ---------------------------------------------------------------------------
+  logic      restore_last;
+  logic      restore_busy_d;
+  reg_addr_t restore_index_d;
+
+  assign restore_last = restore_busy_q && (restore_index_q == reg_addr_t'(NUM_REGS - 1));
+
+  always_comb begin
+    restore_busy_d  = restore_busy_q;
+    restore_index_d = restore_index_q;
+    if (rollback) begin
+      restore_busy_d  = 1'b1;
+      restore_index_d = '0;
+    end else if (restore_busy_q) begin
+      restore_busy_d  = !restore_last;
+      restore_index_d = restore_index_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ERROR EVENTS
+  // ---------------------------------------------------------------------------
+  // One event per cycle: fatal before rolled back before corrected
+  err_event_t event_d;
+  word_t      journal_addr;
+  word_t      walk_addr;
+  word_t      overwrite_addr;
+
+  assign journal_addr   = JOURNAL_ADDR_BASE | word_t'(head_q);
+  assign walk_addr      = word_t'(walk_q);
+  assign overwrite_addr = word_t'({drain_bank, head_entry.rd});
+
+  always_comb begin
+    event_d      = '0;
+    event_d.unit = UNIT_CHECKPOINT;
+    if (walk_double && !walk_collide) begin
+      event_d.valid     = 1'b1;
+      event_d.err_class = ERR_FATAL;
+      event_d.addr      = walk_addr;
+    end else if (drain_write && overwrite_double) begin
+      event_d.valid     = 1'b1;
+      event_d.err_class = ERR_FATAL;
+      event_d.addr      = overwrite_addr;
+    end else if (dev_lost) begin
+      event_d.valid     = 1'b1;
+      event_d.err_class = ERR_FATAL;
+      event_d.addr      = journal_addr;
+    end else if (drain_double) begin
+      event_d.valid     = 1'b1;
+      event_d.err_class = ERR_ROLLED_BACK;
+      event_d.addr      = journal_addr;
+    end else if (drain_fire && head_single) begin
+      event_d.valid     = 1'b1;
+      event_d.err_class = ERR_CORRECTED;
+      event_d.addr      = journal_addr;
+    end else if (walk_fix) begin
+      event_d.valid     = 1'b1;
+      event_d.err_class = ERR_CORRECTED;
+      event_d.addr      = walk_addr;
+    end else if (drain_write && overwrite_single) begin
+      event_d.valid     = 1'b1;
+      event_d.err_class = ERR_CORRECTED;
+      event_d.addr      = overwrite_addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // VOTED REGISTERS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_W_REGS = 22;
+  logic [NUM_W_REGS-1:0] w_err;
+  logic walk_err;
+
+  gs_tmr_reg #(
+      .WIDTH      (SEQ_W),
+      .RESET_VALUE(SEQ_W'(1))
+  ) u_open_seq_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (close_now),
+      .d_i   (open_seq_q + 1'b1),
+      .q_o   (open_seq_q),
+      .err_o (w_err[0])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(COUNT_W)
+  ) u_open_count_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (open_count_d),
+      .q_o   (open_count_q),
+      .err_o (w_err[1])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_owed_close_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (owed_close_d),
+      .q_o   (owed_close_q),
+      .err_o (w_err[2])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_closed_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (closed_d),
+      .q_o   (closed_q),
+      .err_o (w_err[3])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(SEQ_W)
+  ) u_closed_seq_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (close_now),
+      .d_i   (open_seq_q),
+      .q_o   (closed_seq_q),
+      .err_o (w_err[4])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_closed_dev_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (close_now),
+      .d_i   (dev_issue),
+      .q_o   (closed_dev_q),
+      .err_o (w_err[5])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_capture_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (close_now),
+      .q_o   (capture_q),
+      .err_o (w_err[6])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH      ($bits(snapshot_t)),
+      .RESET_VALUE(RESET_SNAPSHOT)
+  ) u_pending_snapshot_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (capture_q),
+      .d_i   (ckpt.arch_state),
+      .q_o   (pending_snapshot_q),
+      .err_o (w_err[7])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH      ($bits(snapshot_t)),
+      .RESET_VALUE(RESET_SNAPSHOT)
+  ) u_committed_snapshot_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (drain_end),
+      .d_i   (closed_snapshot),
+      .q_o   (committed_snapshot_q),
+      .err_o (w_err[8])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(JOURNAL_PTR_W)
+  ) u_head_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (head_d),
+      .q_o   (head_q),
+      .err_o (w_err[9])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(JOURNAL_PTR_W)
+  ) u_tail_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (tail_d),
+      .q_o   (tail_q),
+      .err_o (w_err[10])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(JOURNAL_FILL_W)
+  ) u_fill_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (fill_d),
+      .q_o   (fill_q),
+      .err_o (w_err[11])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_dev_slot_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (dev_slot_d),
+      .q_o   (dev_slot_q),
+      .err_o (w_err[12])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_dev_wait_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (dev_wait_d),
+      .q_o   (dev_wait_q),
+      .err_o (w_err[13])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(REG_ADDR_W)
+  ) u_dev_rd_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (dev_issue),
+      .d_i   (ckpt.commit_dev_rd),
+      .q_o   (dev_rd_q),
+      .err_o (w_err[14])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(NUM_REGS)
+  ) u_select_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (select_d),
+      .q_o   (select_q),
+      .err_o (w_err[15])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(NUM_REGS)
+  ) u_pending_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (pending_d),
+      .q_o   (pending_q),
+      .err_o (w_err[16])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_restore_busy_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (restore_busy_d),
+      .q_o   (restore_busy_q),
+      .err_o (w_err[17])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(REG_ADDR_W)
+  ) u_restore_index_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (restore_index_d),
+      .q_o   (restore_index_q),
+      .err_o (w_err[18])
+  );
+
+  // The register of a device load still in flight is skipped by the copy
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_skip_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (rollback),
+      .d_i   (dev_slot_q),
+      .q_o   (skip_valid_q),
+      .err_o (w_err[19])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(REG_ADDR_W)
+  ) u_skip_rd_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (rollback),
+      .d_i   (dev_rd_q),
+      .q_o   (skip_rd_q),
+      .err_o (w_err[20])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(err_event_t))
+  ) u_event_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (event_d),
+      .q_o   (event_q),
+      .err_o (w_err[21])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(WALK_W)
+  ) u_walk_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (walk_q + 1'b1),
+      .q_o   (walk_q),
+      .err_o (walk_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  assign ckpt.journal_full = journal_full;
+  assign ckpt.quiesced = (open_count_q == '0) && !closed_q;
+  assign ckpt.open_seq = open_seq_q;
+  assign ckpt.release_valid = drain_end;
+  assign ckpt.release_seq = closed_seq_q;
+  assign ckpt.discard = rollback;
+  assign ckpt.dev_slot_committed = drain_fire && dev_slot_q;
+  assign ckpt.rollback = rollback;
+  assign ckpt.target = keep_closed ? closed_snapshot : committed_snapshot_q;
+  assign ckpt.restore_busy = restore_busy_q;
+
+  assign rf.restore_en = restore_busy_q && !(skip_valid_q && (skip_rd_q == restore_index_q));
+  assign rf.restore_addr = restore_index_q;
+  assign rf.restore_data = restore_data;
+
+  assign event_o = event_q;
+
+  always_comb begin
+    tmr_err_o            = '0;
+    tmr_err_o[STAGE_W]   = |w_err;
+    tmr_err_o[STAGE_SYS] = walk_err;
+  end
+
+endmodule

@@ -1,0 +1,119 @@
+// Assertions on the checkpoint unit, bound into every gs_checkpoint.
+`ifndef SYNTHESIS
+module gs_checkpoint_checker (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+          gs_ckpt_if.checkpoint       ckpt,
+          gs_rf_if.restorer           rf,
+    input logic                       closed_q,
+    input logic                       closed_dev_q,
+    input logic                       dev_slot_q,
+    input logic                       dev_wait_q,
+    input logic                 [3:0] fill_q,
+    input logic                       drain_end,
+    input logic                       bare_end,
+    input logic                       end_at_commit,
+    input logic                       restore_busy_q,
+    input gs_pkg::err_event_t         event_o
+);
+  import gs_pkg::*;
+
+  localparam int unsigned RESTORE_CYCLES = NUM_REGS;
+  localparam int unsigned JOURNAL_DEPTH = 8;
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // WRITEBACK SIDE
+  // ---------------------------------------------------------------------------
+  no_commit_when_full :
+  assert property (ckpt.journal_full |-> !ckpt.commit);
+  no_commit_in_rollback :
+  assert property (ckpt.rollback |-> !ckpt.commit);
+  no_commit_during_restore :
+  assert property (ckpt.restore_busy |-> !ckpt.commit);
+  device_load_when_quiesced :
+  assert property (ckpt.commit && ckpt.commit_dev_load |-> ckpt.quiesced && !dev_slot_q);
+  no_rollback_request_during_restore :
+  assert property (ckpt.restore_busy |-> !ckpt.rollback_req);
+  return_only_when_owed :
+  assert property (ckpt.dev_ret_valid |-> dev_wait_q);
+
+  // ---------------------------------------------------------------------------
+  // INTERVALS AND JOURNAL
+  // ---------------------------------------------------------------------------
+  one_closed_interval :
+  assert property ((bare_end || end_at_commit) |-> !closed_q);
+  end_only_for_closed :
+  assert property (drain_end |-> closed_q);
+  journal_bounded :
+  assert property (fill_q <= 4'(JOURNAL_DEPTH));
+  device_slot_in_journal :
+  assert property (dev_slot_q |-> fill_q != '0 && closed_q && closed_dev_q);
+  quiesced_means_empty :
+  assert property (ckpt.quiesced |-> fill_q == '0);
+  release_not_in_rollback :
+  assert property (ckpt.rollback |-> !ckpt.release_valid);
+  discard_with_rollback :
+  assert property (ckpt.discard == ckpt.rollback);
+  slot_committed_releases :
+  assert property (ckpt.dev_slot_committed |-> ckpt.release_valid);
+  device_interval_kept :
+  assert property (ckpt.rollback && dev_slot_q |=> closed_q && dev_slot_q);
+
+  // ---------------------------------------------------------------------------
+  // RESTORE
+  // ---------------------------------------------------------------------------
+  restore_starts :
+  assert property (ckpt.rollback |=> ckpt.restore_busy && rf.restore_addr == '0);
+  restore_constant :
+  assert property (ckpt.rollback |=> ckpt.restore_busy [* RESTORE_CYCLES] ##1 !ckpt.restore_busy);
+  restore_steps :
+  assert property (ckpt.restore_busy && $past(
+      ckpt.restore_busy
+  ) |-> rf.restore_addr == $past(
+      rf.restore_addr
+  ) + 1'b1);
+  restore_only_when_busy :
+  assert property (rf.restore_en |-> ckpt.restore_busy);
+  restore_busy_matches :
+  assert property (ckpt.restore_busy == restore_busy_q);
+
+  // ---------------------------------------------------------------------------
+  // EVENTS
+  // ---------------------------------------------------------------------------
+  event_unit :
+  assert property (event_o.valid |-> event_o.unit == UNIT_CHECKPOINT);
+  event_address :
+  assert property (event_o.valid |-> event_o.addr < 32'h0000_0200);
+
+  cover_device_load_rollback :
+  cover property (ckpt.rollback && dev_slot_q);
+  cover_rollback_at_release :
+  cover property (ckpt.rollback_req && closed_q && !dev_slot_q && fill_q == 4'd1);
+  cover_full_journal :
+  cover property (ckpt.journal_full);
+  cover_fatal :
+  cover property (event_o.valid && event_o.err_class == ERR_FATAL);
+
+endmodule
+
+bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ckpt          (ckpt),
+    .rf            (rf),
+    .closed_q      (closed_q),
+    .closed_dev_q  (closed_dev_q),
+    .dev_slot_q    (dev_slot_q),
+    .dev_wait_q    (dev_wait_q),
+    .fill_q        (fill_q),
+    .drain_end     (drain_end),
+    .bare_end      (bare_end),
+    .end_at_commit (end_at_commit),
+    .restore_busy_q(restore_busy_q),
+    .event_o       (event_o)
+);
+`endif

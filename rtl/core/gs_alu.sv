@@ -18,7 +18,7 @@ module gs_alu (
   assign less_unsigned = a_i < b_i;
 
   always_comb begin
-    unique case (op_i)
+    case (op_i)
       ALU_ADD:    result_o = a_i + b_i;
       ALU_SUB:    result_o = a_i - b_i;
       ALU_SLL:    result_o = a_i << shamt;

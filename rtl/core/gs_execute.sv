@@ -59,7 +59,7 @@ module gs_execute (
   word_t alu_result;
 
   always_comb begin
-    unique case (x_ctrl.opa_sel)
+    case (x_ctrl.opa_sel)
       OPA_PC:   alu_a = x_pkt.pc;
       OPA_ZERO: alu_a = '0;
       default:  alu_a = x_pkt.rs1_val;
@@ -100,7 +100,7 @@ module gs_execute (
   assign operands_less_unsigned = x_pkt.rs1_val < x_pkt.rs2_val;
 
   always_comb begin
-    unique case (x_ctrl.branch)
+    case (x_ctrl.branch)
       BR_EQ:   x_condition = operands_equal;
       BR_NE:   x_condition = !operands_equal;
       BR_LT:   x_condition = operands_less;
@@ -127,7 +127,7 @@ module gs_execute (
   assign prediction_wrong   = x_pkt.pred_target != x_sequential_pc;
 
   always_comb begin
-    unique case ({
+    case ({
       x_taken, x_pkt.pred_taken
     })
       2'b11:   x_mispredict = target_missed;
@@ -215,7 +215,7 @@ module gs_execute (
   exec_pkt_t x_out;
 
   always_comb begin
-    unique case (x_ctrl.result_src)
+    case (x_ctrl.result_src)
       RES_LINK: x_result = x_sequential_pc;
       RES_DIV:  x_result = div_result;
       default:  x_result = alu_result;

@@ -1,4 +1,5 @@
 // Assertions on the execute stages, bound into gs_execute.
+`ifndef SYNTHESIS
 module gs_execute_checker (
     input logic              clk_i,
     input logic              rst_ni,
@@ -123,3 +124,4 @@ bind gs_execute gs_execute_checker u_execute_checker (
     .mw_valid_q    (mw_valid_q),
     .mw_pkt_q      (mw_pkt_q)
 );
+`endif

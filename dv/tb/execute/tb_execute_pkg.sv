@@ -63,7 +63,7 @@ package tb_execute_pkg;
 
     // Mostly uniform words, sometimes a corner or a small value
     function word_t operand();
-      unique case (below(
+      case (below(
           4
       ))
         0: return CORNERS[below(NUM_CORNERS)];
@@ -86,7 +86,7 @@ package tb_execute_pkg;
     signed_b   = longint'($signed(b));
     unsigned_a = longint'({32'b0, a});
     unsigned_b = longint'({32'b0, b});
-    unique case (op)
+    case (op)
       MUL_MUL:    product = signed_a * signed_b;
       MUL_MULH:   product = signed_a * signed_b;
       MUL_MULHSU: product = signed_a * unsigned_b;
@@ -108,7 +108,7 @@ package tb_execute_pkg;
     if (b == 0) return (op == DIV_DIV || op == DIV_DIVU) ? MINUS_ONE : a;
     if (op == DIV_DIV && a == INT_MIN && b == MINUS_ONE) return INT_MIN;
     if (op == DIV_REM && a == INT_MIN && b == MINUS_ONE) return '0;
-    unique case (op)
+    case (op)
       DIV_DIV:  value = signed_a / signed_b;
       DIV_REM:  value = signed_a % signed_b;
       DIV_DIVU: value = unsigned_a / unsigned_b;
@@ -120,7 +120,7 @@ package tb_execute_pkg;
   function automatic word_t alu_ref(alu_op_e op, word_t a, word_t b);
     int unsigned shamt;
     shamt = int'(b[4:0]);
-    unique case (op)
+    case (op)
       ALU_ADD:    return a + b;
       ALU_SUB:    return a - b;
       ALU_SLL:    return a << shamt;

@@ -49,18 +49,25 @@ module tb_gs_alu;
     rng = new("alu-operands");
 
     // Corners
-    for (int op_index = 0; op_index < NUM_OPS; op_index++)
-    for (int i = 0; i < NUM_CORNERS; i++)
-    for (int j = 0; j < NUM_CORNERS; j++) check_one(alu_op_e'(op_index), CORNERS[i], CORNERS[j]);
+    for (int op_index = 0; op_index < NUM_OPS; op_index++) begin
+      for (int i = 0; i < NUM_CORNERS; i++) begin
+        for (int j = 0; j < NUM_CORNERS; j++) begin
+          check_one(alu_op_e'(op_index), CORNERS[i], CORNERS[j]);
+        end
+      end
+    end
 
     // Every shift amount
-    for (int op_index = 0; op_index < NUM_OPS; op_index++)
-    for (int shift = 0; shift < 64; shift++)
-    check_one(alu_op_e'(op_index), 32'hB1E5_0F0F, word_t'(shift));
+    for (int op_index = 0; op_index < NUM_OPS; op_index++) begin
+      for (int shift = 0; shift < 64; shift++) begin
+        check_one(alu_op_e'(op_index), 32'hB1E5_0F0F, word_t'(shift));
+      end
+    end
 
     // Random
-    for (int n = 0; n < RANDOM_VECTORS; n++)
-    check_one(alu_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand());
+    for (int n = 0; n < RANDOM_VECTORS; n++) begin
+      check_one(alu_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand());
+    end
 
     if (errors == 0 && checks > 0) $display("PASS tb_gs_alu: %0d checks", checks);
     else $fatal(1, "FAIL tb_gs_alu: %0d of %0d checks failed", errors, checks);

@@ -113,10 +113,13 @@ module tb_gs_div;
     @(negedge clk);
 
     // Corners, including divide by zero and INT_MIN / -1, back to back
-    for (int op_index = 0; op_index < NUM_OPS; op_index++)
-    for (int i = 0; i < NUM_CORNERS; i++)
-    for (int j = 0; j < NUM_CORNERS; j++)
-    run_divide(div_op_e'(op_index), CORNERS[i], CORNERS[j], 0);
+    for (int op_index = 0; op_index < NUM_OPS; op_index++) begin
+      for (int i = 0; i < NUM_CORNERS; i++) begin
+        for (int j = 0; j < NUM_CORNERS; j++) begin
+          run_divide(div_op_e'(op_index), CORNERS[i], CORNERS[j], 0);
+        end
+      end
+    end
 
     // Random operands, random gaps and holds at done
     for (int n = 0; n < RANDOM_VECTORS; n++) begin

@@ -136,7 +136,7 @@ module tb_gs_execute;
     item.pkt.bp_meta    = BP_META_W'(rng.below(256));
     item.pkt.instr      = rng.word();
 
-    unique case (item.kind)
+    case (item.kind)
       KIND_ALU_REG: begin
         ctrl.alu_op  = alu_op_e'(rng.below(10));
         ctrl.opb_sel = OPB_RS2;
@@ -224,7 +224,7 @@ module tb_gs_execute;
     b                  = item.pkt.rs2_val;
     length             = item.pkt.compressed ? 32'd2 : 32'd4;
     sequential         = item.pkt.pc + length;
-    unique case (ctrl.branch)
+    case (ctrl.branch)
       BR_EQ:   condition = a == b;
       BR_NE:   condition = a != b;
       BR_LT:   condition = $signed(a) < $signed(b);
@@ -239,7 +239,7 @@ module tb_gs_execute;
     item.npc     = item.taken ? target : sequential;
 
     // Prediction: mostly right for control transfers, sometimes stale
-    unique case (rng.below(
+    case (rng.below(
         4
     ))
       0: begin
@@ -283,7 +283,7 @@ module tb_gs_execute;
 
     // Value written to rd
     item.check_result = item.live && !ctrl.csr && !ctrl.store;
-    unique case (ctrl.result_src)
+    case (ctrl.result_src)
       RES_LINK: item.result = sequential;
       RES_LOAD: item.result = load_value(item.addr);
       RES_MUL:  item.result = mul_ref(ctrl.mul_op, a, b);
@@ -346,7 +346,7 @@ module tb_gs_execute;
     if (fwd.x.valid && fwd.x.ready && x_item.check_result && fwd.x.value !== x_item.result)
       fail($sformatf("id %0d fwd.x value %h expected %h", x_item.id, fwd.x.value, x_item.result));
     if (fwd.x.valid && x_item.live) begin
-      unique case (x_item.pkt.ctrl.result_src)
+      case (x_item.pkt.ctrl.result_src)
         RES_ALU, RES_LINK: if (!fwd.x.ready) fail("fwd.x not ready for ALU or link");
         RES_DIV: if (fwd.x.ready !== !stall) fail("fwd.x ready before the divide finished");
         default: if (fwd.x.ready) fail("fwd.x ready for a value final later");
@@ -376,7 +376,7 @@ module tb_gs_execute;
     if (fwd.m.valid !== (m_item.valid && writes(m_item))) fail("fwd.m valid");
     if (!fwd.m.valid) return;
     if (fwd.m.rd !== m_item.pkt.ctrl.rd) fail("fwd.m rd");
-    unique case (m_item.pkt.ctrl.result_src)
+    case (m_item.pkt.ctrl.result_src)
       RES_ALU, RES_LINK, RES_DIV: if (!fwd.m.ready) fail("fwd.m not ready");
       RES_LOAD: if (fwd.m.ready !== m_item.data_ready) fail("fwd.m ready differs for a load");
       default: if (fwd.m.ready) fail("fwd.m ready for multiply or CSR");

@@ -62,12 +62,16 @@ module tb_gs_mul;
     errors    = 0;
     checks    = 0;
 
-    for (int op_index = 0; op_index < NUM_OPS; op_index++)
-    for (int i = 0; i < NUM_CORNERS; i++)
-    for (int j = 0; j < NUM_CORNERS; j++)
-    vectors.push_back('{1'b1, mul_op_e'(op_index), CORNERS[i], CORNERS[j]});
-    for (int n = 0; n < RANDOM_VECTORS; n++)
-    vectors.push_back('{1'b1, mul_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand()});
+    for (int op_index = 0; op_index < NUM_OPS; op_index++) begin
+      for (int i = 0; i < NUM_CORNERS; i++) begin
+        for (int j = 0; j < NUM_CORNERS; j++) begin
+          vectors.push_back('{1'b1, mul_op_e'(op_index), CORNERS[i], CORNERS[j]});
+        end
+      end
+    end
+    for (int n = 0; n < RANDOM_VECTORS; n++) begin
+      vectors.push_back('{1'b1, mul_op_e'(rng.below(NUM_OPS)), rng.operand(), rng.operand()});
+    end
 
     rst_n   = 1'b0;
     x_take  = 1'b0;

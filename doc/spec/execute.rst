@@ -1,0 +1,221 @@
+Execute
+-------
+
+The execute unit holds stages X and M and owns the X-to-M and M-to-W
+registers. X works on the operands in the D-to-X register, which decode has
+already forwarded, so X has no forwarding mux of its own. In X we compute the
+ALU result, resolve branches and jumps, send the load-store request, form the
+multiplier partial products and run the divider. In M we merge the load-store
+result and do the final add of the multiplier. W selects the multiply word
+after the M-to-W register.
+
+Results and latencies
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - instruction
+     - value final in
+     - cycles in X
+     - bubbles before a dependent instruction
+   * - ALU, ``lui``, ``auipc``
+     - X
+     - 1
+     - 0
+   * - ``jal``, ``jalr`` (link value ``pc + 2`` compressed, ``pc + 4`` otherwise)
+     - X
+     - 1
+     - 0
+   * - ``mul``, ``mulh``, ``mulhsu``, ``mulhu``
+     - W
+     - 1
+     - 2
+   * - ``div``, ``divu``, ``rem``, ``remu``
+     - X, in its last cycle there
+     - 34
+     - 0 after the divide leaves X
+   * - DTCM load
+     - M
+     - 1
+     - 1
+
+The cycles in X are counted with no stall from W or the load-store unit. A
+later stage can hold X longer, but never shorter.
+
+Multiplier
+~~~~~~~~~~
+
+The multiplier is three stages deep and takes a new multiply every cycle. In
+X the operands are split into 16-bit halves and the four 16x16 products are
+formed. A signed operand with its sign bit set contributes the complement of
+the other operand one word up, plus one. The six rows are reduced to a sum and
+a carry word of 64 bits, which the X-to-M register holds. The 64-bit
+carry-propagate add sits in M, because W already carries the result select,
+the ECC encode and the journal write. W takes the low word for ``mul`` and the
+high word for the other three, so ``wb.pkt.result`` always holds the final
+value.
+
+Divider
+~~~~~~~
+
+The divider is a radix-2 restoring array that occupies X for 34 cycles for
+every operand, divide by zero and signed overflow included. It raises the X
+stall (``stall_x``) in the first 33 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle in X
+     - work
+   * - 1
+     - take the magnitudes of both operands and the result signs
+   * - 2 to 33
+     - one quotient bit per cycle, most significant first
+   * - 34
+     - negate the quotient or remainder if needed, stall low, value forwarded
+
+Corner operands give these results, which follow from the array without a
+separate path (only the quotient sign correction is suppressed for a zero
+divisor):
+
+.. list-table::
+   :header-rows: 1
+
+   * - operands
+     - ``div``
+     - ``divu``
+     - ``rem``
+     - ``remu``
+   * - divisor 0, dividend ``x``
+     - ``0xFFFF_FFFF``
+     - ``0xFFFF_FFFF``
+     - ``x``
+     - ``x``
+   * - ``0x8000_0000 / 0xFFFF_FFFF``
+     - ``0x8000_0000``
+     - 0
+     - 0
+     - ``0x8000_0000``
+
+A flush (``pipe.flush``) in any cycle aborts the divide, and the next divide
+that enters X starts again at cycle 1 and takes the full 34 cycles. A divide
+that carries an exception or an uncorrectable operand does not start the
+divider and leaves X after one cycle, because W will trap or roll back on it.
+If W holds X after cycle 34, the result stays in place and forwarding keeps
+it.
+
+Branches and redirects
+~~~~~~~~~~~~~~~~~~~~~~
+
+X computes the architectural next PC (``npc``). A taken branch and ``jal`` go to
+``pc + imm``, ``jalr`` goes to ``rs1 + imm`` with bit 0 cleared, and every other
+instruction goes to ``pc + 2`` or ``pc + 4``. The predicted next PC is
+``pred_target`` if ``pred_taken`` is set and the sequential PC otherwise. When
+the two differ, X raises ``redirect_o`` with ``redirect_pc_o = npc`` and the
+instruction's ``bp_meta``. The request may stay high while X is held, and the
+pipeline control accepts it only in the cycle the instruction leaves X
+(``redirect_x_taken``). A mispredicted control transfer costs four bubbles.
+
+An instruction with an exception, ``rf_uncorr`` or ``itcm_fatal`` set never
+redirects, trains the predictor or sends a load-store request, because W
+traps or rolls back on it and its operands cannot be trusted.
+
+Predictor training
+~~~~~~~~~~~~~~~~~~
+
+X trains the predictor once per instruction, in the cycle it leaves X, for
+every ``jal``, ``jalr`` and conditional branch, and for any other instruction
+that was predicted taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``update_pc``
+     - PC of the instruction
+   * - ``update_target``
+     - branch or jump target (also for a branch not taken), or the sequential PC
+       for an instruction that is not a control transfer
+   * - ``update_taken``
+     - the outcome, low for an instruction that is not a control transfer
+   * - ``update_kind``
+     - ``BP_CALL`` for ``jal`` or ``jalr`` writing ``x1`` or ``x5``,
+       ``BP_RETURN`` for any other ``jalr`` reading ``x1`` or ``x5``,
+       ``BP_BRANCH`` for a conditional branch, ``BP_JUMP`` otherwise
+   * - ``update_compressed``, ``update_bp_meta``
+     - copied from the instruction
+
+An update with ``BP_JUMP`` and ``update_taken`` low can only come from an
+instruction that is not a control transfer but was predicted taken. The front
+end must then invalidate the entry.
+
+Load-store request
+~~~~~~~~~~~~~~~~~~
+
+X drives ``lsu.x_valid`` for a load or store that carries no fetch exception,
+with the address ``rs1 + imm``, the size, the unsigned flag, ``rs2`` as store
+data and ``x_uncorr = rf_uncorr``. The load-store unit returns ``x_stall``,
+which the pipeline control combines with the execute stall. In M the packet
+takes ``m_load_data`` into ``result`` for a load while ``m_data_ready`` is high,
+``m_exc`` unless the instruction already carries an exception,
+``m_dtcm_uncorr`` for a load, and ``m_region``.
+
+Forwarding
+~~~~~~~~~~
+
+``fwd.x`` and ``fwd.m`` describe the instructions in X and M. ``valid`` is set
+for an instruction in the stage that writes a register other than ``x0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result source
+     - ``fwd.x.ready``
+     - ``fwd.m.ready``
+   * - ALU, link
+     - high
+     - high
+   * - divide
+     - in cycle 34 and while held there
+     - high
+   * - load
+     - low
+     - ``m_data_ready``
+   * - multiply, CSR read
+     - low
+     - low
+
+Disagreement flags
+~~~~~~~~~~~~~~~~~~
+
+Every register of the unit is a ``gs_tmr_reg``. Its flag is reported in the
+bit of the stage whose instruction it holds: the divider state in
+``STAGE_X``, the X-to-M register and the multiplier sum and carry in
+``STAGE_M``, the M-to-W register and the 64-bit product in ``STAGE_W``.
+
+Verification
+~~~~~~~~~~~~
+
+``make test-execute`` runs four testbenches under Verilator with assertions on
+and every register randomized before reset. Expected values come from
+reference arithmetic written in the testbench from the RISC-V specification.
+
+- ``tb_gs_alu`` checks every ALU operation on all pairs of nine corner operands
+  (0, 1, -1, ``INT_MIN``, ``INT_MAX`` and neighbours), every shift amount and
+  20,000 random operands.
+- ``tb_gs_mul`` runs the same corner pairs and 20,000 random operands for all
+  four operations through the pipeline under random W stalls and bubbles.
+- ``tb_gs_div`` checks the result and the 34-cycle latency of every divide: all
+  corner pairs back to back, 3,000 random operands with gaps and holds after
+  the last cycle, and 300 divides aborted by a flush at a random cycle, each
+  followed by a full divide.
+- ``tb_gs_execute`` runs 30,000 cycles of a random instruction stream through
+  X, M and W with random decode, W and load-store stalls and W redirects. It
+  checks redirects, training, load-store requests, forwarding, the divide
+  stall count and every packet in W.
+
+The bound checker (``gs_execute_checker``) asserts the stage register rules,
+the fixed divide stall and that redirects and training come only from a live
+instruction leaving X.

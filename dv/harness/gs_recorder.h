@@ -1,0 +1,47 @@
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <string>
+
+namespace gs {
+
+// Writes commits.log and events.log for one run. The monitors reach it
+// through the DPI functions in gs_recorder.cpp.
+class Recorder {
+ public:
+  bool open(const std::string &folder);
+  void close();
+
+  void event(const char *format, ...) __attribute__((format(printf, 2, 3)));
+  void fail(const char *format, ...) __attribute__((format(printf, 2, 3)));
+
+  void commit(uint32_t pc, uint32_t instr, uint32_t priv, bool rd_we, uint32_t rd,
+              uint32_t rd_data, bool mem_we, uint32_t mem_addr, uint32_t mem_wdata,
+              uint32_t mem_strb, bool dev_load);
+  void device_return(uint32_t rd, uint32_t data);
+
+  // Writes lines still waiting for a device load value, marked as such.
+  void flush_pending();
+
+  uint64_t cycle = 0;
+  uint64_t commits = 0;
+  unsigned failures = 0;
+  bool tohost_seen = false;
+
+ private:
+  struct Line {
+    std::string text;
+    bool waiting;
+  };
+  void release();
+
+  std::FILE *commit_file_ = nullptr;
+  std::FILE *event_file_ = nullptr;
+  std::deque<Line> lines_;
+};
+
+extern Recorder *recorder;
+
+}  // namespace gs

@@ -32,6 +32,7 @@
 #define GS_MCAUSE_LINE0     16
 #define GS_MCAUSE_BUSERR    48
 #define GS_MCAUSE_TIMER     7
+#define GS_MCAUSE_ECALL_U   8
 
 #define GS_MIE_MEIE         (1 << 11)
 #define GS_MIE_MTIE         (1 << 7)

@@ -13,7 +13,7 @@ PROG_HEADERS  := $(wildcard $(PROG_DIR)/common/*.h) $(PROG_DIR)/common/link.ld
 
 # One program per ISA source, one per workload folder
 ISA_PROGRAMS  := $(patsubst $(PROG_DIR)/isa/%.S,isa_%,$(wildcard $(PROG_DIR)/isa/*.S))
-WORK_PROGRAMS := $(foreach d,dct ctrl_loop dev_exerciser,$(if $(wildcard $(PROG_DIR)/$(d)/*.c $(PROG_DIR)/$(d)/*.S),$(d)))
+WORK_PROGRAMS := dct ctrl_loop dev_exerciser
 PROGRAMS      := $(ISA_PROGRAMS) $(WORK_PROGRAMS)
 PROGRAM_ELFS  := $(addprefix $(PROG_BUILD)/,$(addsuffix .elf,$(PROGRAMS)))
 

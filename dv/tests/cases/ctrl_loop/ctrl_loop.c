@@ -1,0 +1,153 @@
+/* Control loop driven by periodic interrupts on four lines, with line 0 nested into the lowest-priority handler. */
+#include <stdint.h>
+
+#include "gs_test.h"
+
+#define LINES 5
+#define NEST_LINE 0
+#define NEST_WAIT 2000
+
+/* Line 0 is raised only from inside the line 4 handler. */
+static const uint32_t period[LINES] = {5, 150, 230, 310, 90};
+static const uint32_t target[LINES] = {6, 24, 14, 10, 6};
+
+static volatile uint32_t count[LINES];
+static volatile uint32_t depth;
+static volatile uint32_t max_depth;
+static volatile uint32_t pops;
+static volatile uint32_t pop_sum;
+static volatile uint32_t pushed_sum;
+static volatile uint32_t scratch_errors;
+static volatile uint32_t fifo_errors;
+static volatile uint32_t nested_seen;
+
+static uint32_t fifo_pop(void)
+{
+    uint32_t value = GS_REG(GS_FIFO);
+    pops++;
+    pop_sum += value;
+    return value;
+}
+
+static void service(uint32_t line)
+{
+    switch (line) {
+    case NEST_LINE:
+        break;
+    case 1:
+        fifo_pop();
+        break;
+    case 2: {
+        uint32_t stamp = 0xC0DE0000u | count[2];
+        GS_REG(GS_SCRATCH) = stamp;
+        if (GS_REG(GS_SCRATCH) != stamp)
+            scratch_errors++;
+        break;
+    }
+    case 3: {
+        /* A pushed value comes back on the next pop, so no other handler may pop in between. */
+        uint32_t value = 0xA5000000u | count[3];
+        GS_REG(GS_FIFO) = value;
+        pushed_sum += value;
+        if (fifo_pop() != value)
+            fifo_errors++;
+        break;
+    }
+    default: {
+        /* Open a nesting window and force line 0 into it. */
+        uint32_t before = count[NEST_LINE];
+        gs_csr_write(0x7C0, 1u << NEST_LINE);
+        gs_irq_set(NEST_LINE, period[NEST_LINE]);
+        gs_csr_set(mstatus, GS_MSTATUS_MIE);
+        for (int i = 0; i < NEST_WAIT && count[NEST_LINE] == before; i++)
+            __asm__ volatile("nop");
+        gs_csr_clear(mstatus, GS_MSTATUS_MIE);
+        if (count[NEST_LINE] != before)
+            nested_seen++;
+        break;
+    }
+    }
+}
+
+void __attribute__((interrupt("machine"))) irq_handler(void)
+{
+    uint32_t cause = gs_csr_read(mcause);
+    uint32_t epc = gs_csr_read(mepc);
+    uint32_t status = gs_csr_read(mstatus);
+    uint32_t enables = gs_csr_read(0x7C0);
+
+    if ((cause & GS_MCAUSE_IRQ) == 0 || (cause & 0x3F) < GS_MCAUSE_LINE0 || (cause & 0x3F) >= GS_MCAUSE_LINE0 + LINES)
+        gs_fail(0x500 | (cause & 0x3F));
+    uint32_t line = (cause & 0x3F) - GS_MCAUSE_LINE0;
+
+    depth++;
+    if (depth > max_depth)
+        max_depth = depth;
+
+    /* Clear the line and read a device so that the clear has landed before mret. */
+    gs_irq_clear(line);
+    (void)GS_REG(GS_ACCESS_COUNT);
+
+    count[line]++;
+    service(line);
+    if (line != NEST_LINE && count[line] < target[line])
+        gs_irq_set(line, period[line]);
+
+    depth--;
+    gs_csr_write(0x7C0, enables);
+    gs_csr_write(mepc, epc);
+    gs_csr_write(mstatus, status);
+}
+
+static int32_t plant_step(int32_t state, int32_t command)
+{
+    return state + ((command - state) >> 3);
+}
+
+int main(void)
+{
+    gs_csr_write(mtvec, (uint32_t)(uintptr_t)irq_handler);
+    gs_csr_write(0x7C0, (1u << LINES) - 1);
+    gs_csr_write(mie, GS_MIE_MEIE);
+    for (uint32_t line = 1; line < LINES; line++)
+        gs_irq_set(line, period[line]);
+    gs_csr_set(mstatus, GS_MSTATUS_MIE);
+
+    /* CONTROL LOOP */
+    int32_t state = 0, integral = 0;
+    uint32_t iterations = 0;
+    for (;;) {
+        int32_t error = 1000 - state;
+        integral += error;
+        int32_t command = error * 3 + (integral >> 4);
+        state = plant_step(state, command);
+        iterations++;
+
+        uint32_t done = 1;
+        for (uint32_t line = 0; line < LINES; line++)
+            done &= count[line] >= target[line];
+        if (done)
+            break;
+        if ((iterations & 7) == 0)
+            __asm__ volatile("wfi");
+    }
+    gs_csr_clear(mstatus, GS_MSTATUS_MIE);
+
+    /* CHECKS */
+    for (uint32_t line = 0; line < LINES; line++)
+        if (count[line] != target[line])
+            return 1 + line;
+    if (nested_seen != target[4] || max_depth != 2)
+        return 10;
+    if (scratch_errors || fifo_errors)
+        return 11;
+
+    /* Generated pops follow 0x1000_0001 + k * 0x0101_0101, pushed values return once each. */
+    uint32_t generated = pops - target[3];
+    uint32_t expected = pushed_sum;
+    for (uint32_t k = 0; k < generated; k++)
+        expected += GS_FIFO_FIRST + k * GS_FIFO_STEP;
+    if (pop_sum != expected)
+        return 12;
+    return 0;
+}

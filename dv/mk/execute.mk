@@ -3,7 +3,7 @@ EXECUTE_BUILD   := $(BUILD)/execute
 EXECUTE_BENCHES := alu mul div execute
 EXECUTE_RTL     := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/core/gs_pipe_ctrl.sv \
                    $(shell cat rtl/core/execute.f)
-EXECUTE_TB_PKG  := dv/tb/execute/tb_execute_pkg.sv
+EXECUTE_TB_PKG  := dv/tb/execute/upset.vlt dv/tb/execute/tb_execute_pkg.sv
 
 # Every register starts from random values before reset
 EXECUTE_VFLAGS  := --x-assign unique --x-initial unique

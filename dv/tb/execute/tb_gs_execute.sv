@@ -4,6 +4,8 @@ module tb_gs_execute;
   import tb_execute_pkg::*;
 
   localparam int unsigned RUN_CYCLES = 30000;
+  localparam int unsigned UPSET_FROM_CYCLE = RUN_CYCLES / 2;  // second half runs with upsets
+  localparam int unsigned NUM_UPSET_TARGETS = 8;
   localparam int unsigned DIV_STALL_CYCLES = 33;
 
   typedef enum {
@@ -422,6 +424,47 @@ module tb_gs_execute;
   endtask
 
   // ---------------------------------------------------------------------------
+  // UPSETS
+  // ---------------------------------------------------------------------------
+  // One replica bit of one voted register is flipped. The outputs must not
+  // change and the stage flag must show the disagreement until the next edge.
+  tb_random upset_rng;
+  int       upsets;
+
+  `define TB_FLIP(path, stage_bit)                                         \
+    begin                                                                 \
+      int unsigned index;                                                 \
+      index = upset_rng.below($bits(path.rep_a_q));                       \
+      case (replica)                                                      \
+        0: path.rep_a_q[index] = ~path.rep_a_q[index];                    \
+        1: path.rep_b_q[index] = ~path.rep_b_q[index];                    \
+        default: path.rep_c_q[index] = ~path.rep_c_q[index];              \
+      endcase                                                             \
+      stage = stage_bit;                                                  \
+    end
+
+  task automatic inject_upset();
+    int unsigned replica;
+    stage_e      stage;
+    replica = upset_rng.below(3);
+    case (upset_rng.below(
+        NUM_UPSET_TARGETS
+    ))
+      0: `TB_FLIP(u_execute.u_div.u_count_q, STAGE_X)
+      1: `TB_FLIP(u_execute.u_div.u_state_q, STAGE_X)
+      2: `TB_FLIP(u_execute.u_xm_valid_q, STAGE_M)
+      3: `TB_FLIP(u_execute.u_xm_pkt_q, STAGE_M)
+      4: `TB_FLIP(u_execute.u_mul.u_m_partial_q, STAGE_M)
+      5: `TB_FLIP(u_execute.u_mw_valid_q, STAGE_W)
+      6: `TB_FLIP(u_execute.u_mw_pkt_q, STAGE_W)
+      default: `TB_FLIP(u_execute.u_mul.u_w_product_q, STAGE_W)
+    endcase
+    upsets++;
+    #1;
+    if (!tmr_err[stage]) fail($sformatf("upset in stage %s not flagged", stage.name()));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
   // Requests from the other stages are driven at the negedge from the model
@@ -458,6 +501,8 @@ module tb_gs_execute;
     trainings       = 0;
     retired         = 0;
     rng             = new("execute-instruction-mix");
+    upset_rng       = new("execute-replica-upsets");
+    upsets          = 0;
     env_rng         = new("execute-pipeline-stalls");
     x_item          = '0;
     m_item          = '0;
@@ -489,7 +534,8 @@ module tb_gs_execute;
       check_x();
       check_m();
       check_w();
-      if (tmr_err !== '0) fail("replica disagreement without an upset");
+      if (tmr_err !== '0) fail("replica disagreement left after an edge");
+      if (cycle >= UPSET_FROM_CYCLE && upset_rng.chance(30)) inject_upset();
 
       // Stage rule of the microarchitecture, applied to the model after the
       // edge with the decisions that were settled before it
@@ -525,9 +571,10 @@ module tb_gs_execute;
     end
 
     $display(
-        "tb_gs_execute: %0d instructions, %0d retired, %0d divides, %0d redirects, %0d trainings",
-        next_id, retired, divides_checked, redirects_taken, trainings);
-    if (errors == 0 && retired > RUN_CYCLES / 4 && divides_checked > 50 && redirects_taken > 100)
+        "tb_gs_execute: %0d instructions, %0d retired, %0d divides, %0d redirects, %0d trainings, %0d upsets",
+        next_id, retired, divides_checked, redirects_taken, trainings, upsets);
+    if (errors == 0 && retired > RUN_CYCLES / 4 && divides_checked > 50 && redirects_taken > 100
+        && upsets > 1000)
       $display("PASS tb_gs_execute");
     else $fatal(1, "FAIL tb_gs_execute: %0d errors", errors);
     $finish;

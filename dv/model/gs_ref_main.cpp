@@ -485,8 +485,10 @@ int Checker::run(const std::vector<Event> &events)
         save_snapshot();
     }
 
-    check_device_order(events);
-    if (!ended) mismatch(0, "end of run", "an end event", "none");
+    // After a divergence the rest of the run says nothing new
+    bool diverged = mismatches_ > 0;
+    if (!diverged) check_device_order(events);
+    if (!ended && !diverged) mismatch(0, "end of run", "an end event", "none");
     if (ended && end_status == "pass" && !hart_.devices.halted())
         mismatch(0, "end of run", "model still running", "pass");
     if (mismatches_ == 0) {

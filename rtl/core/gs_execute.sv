@@ -238,6 +238,7 @@ module gs_execute (
     x_out.itcm_fatal  = x_pkt.itcm_fatal;
     x_out.rf_uncorr   = x_pkt.rf_uncorr;
     x_out.dtcm_uncorr = 1'b0;
+    x_out.parcel      = x_pkt.parcel;
   end
 
   // ---------------------------------------------------------------------------
@@ -276,21 +277,19 @@ module gs_execute (
   // ---------------------------------------------------------------------------
   // M: LOAD-STORE RESULT
   // ---------------------------------------------------------------------------
-  ctrl_t     m_ctrl;
   logic      m_memory;
   exec_pkt_t m_out;
 
-  assign m_ctrl   = xm_pkt_q.ctrl;
-  assign m_memory = m_ctrl.load || m_ctrl.store;
+  assign m_memory = xm_pkt_q.ctrl.load || xm_pkt_q.ctrl.store;
 
   always_comb begin
     m_out = xm_pkt_q;
     if (m_memory) begin
       m_out.mem_region  = lsu.m_region;
-      m_out.dtcm_uncorr = m_ctrl.load && lsu.m_dtcm_uncorr;
+      m_out.dtcm_uncorr = xm_pkt_q.ctrl.load && lsu.m_dtcm_uncorr;
       if (lsu.m_exc.valid && !xm_pkt_q.exc.valid) m_out.exc = lsu.m_exc;
     end
-    if (m_ctrl.load && lsu.m_data_ready) m_out.result = lsu.m_load_data;
+    if (xm_pkt_q.ctrl.load && lsu.m_data_ready) m_out.result = lsu.m_load_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -340,7 +339,7 @@ module gs_execute (
       .x_op_i    (x_ctrl.mul_op),
       .x_a_i     (x_pkt.rs1_val),
       .x_b_i     (x_pkt.rs2_val),
-      .m_take_i  (mw_take && m_ctrl.mul),
+      .m_take_i  (mw_take && xm_pkt_q.ctrl.mul),
       .w_op_i    (mw_pkt_q.ctrl.mul_op),
       .w_result_o(w_mul_result),
       .m_err_o   (mul_m_err),
@@ -370,10 +369,10 @@ module gs_execute (
       || (x_ctrl.result_src == RES_DIV && div_done);
   assign fwd.x.value = x_result;
 
-  assign fwd.m.valid = xm_valid_q && writes_register(m_ctrl.rd_we, m_ctrl.rd);
-  assign fwd.m.rd = m_ctrl.rd;
-  assign fwd.m.ready = (m_ctrl.result_src == RES_ALU) || (m_ctrl.result_src == RES_LINK)
-      || (m_ctrl.result_src == RES_DIV) || (m_ctrl.result_src == RES_LOAD && lsu.m_data_ready);
+  assign fwd.m.valid = xm_valid_q && writes_register(xm_pkt_q.ctrl.rd_we, xm_pkt_q.ctrl.rd);
+  assign fwd.m.rd = xm_pkt_q.ctrl.rd;
+  assign fwd.m.ready = (xm_pkt_q.ctrl.result_src == RES_ALU) || (xm_pkt_q.ctrl.result_src == RES_LINK)
+      || (xm_pkt_q.ctrl.result_src == RES_DIV) || (xm_pkt_q.ctrl.result_src == RES_LOAD && lsu.m_data_ready);
   assign fwd.m.value = m_out.result;
 
   // ---------------------------------------------------------------------------

@@ -137,6 +137,7 @@ module tb_gs_execute;
     item.pkt.rs2_val    = rng.operand();
     item.pkt.bp_meta    = BP_META_W'(rng.below(256));
     item.pkt.instr      = rng.word();
+    item.pkt.parcel     = 16'(rng.word());
 
     case (item.kind)
       KIND_ALU_REG: begin
@@ -413,6 +414,9 @@ module tb_gs_execute;
            w_item.result,
            w_item.kind.name()
            ));
+    if (pkt.instr !== w_item.pkt.instr || pkt.parcel !== w_item.pkt.parcel
+        || pkt.compressed !== w_item.pkt.compressed || pkt.rs1_val !== w_item.pkt.rs1_val)
+      fail($sformatf("id %0d W instruction fields", w_item.id));
     if (pkt.exc !== w_item.exc || pkt.rf_uncorr !== w_item.pkt.rf_uncorr)
       fail($sformatf("id %0d W exception", w_item.id));
     if ((w_item.pkt.ctrl.load || w_item.pkt.ctrl.store)

@@ -214,7 +214,9 @@ reference arithmetic written in the testbench from the RISC-V specification.
 - ``tb_gs_execute`` runs 30,000 cycles of a random instruction stream through
   X, M and W with random decode, W and load-store stalls and W redirects. It
   checks redirects, training, load-store requests, forwarding, the divide
-  stall count and every packet in W.
+  stall count and every packet in W. In the second half it flips one replica
+  bit of a random execute register in 30% of the cycles (about 4,500 upsets),
+  and checks that the stage flag is raised and that nothing else changes.
 
 The bound checker (``gs_execute_checker``) asserts the stage register rules,
 the fixed divide stall and that redirects and training come only from a live

@@ -1,0 +1,500 @@
+// Decode stage testbench: forwarding, hazards, scoreboard, errors and the D-to-X register.
+module tb_decode;
+  import gs_pkg::*;
+
+  localparam time PERIOD = 10ns;
+  localparam int unsigned CYCLES = 20000;
+
+  logic         clk;
+  logic         rst_n;
+  logic         stall;
+  stage_flags_t tmr_err;
+  err_event_t   rf_event;
+
+  gs_fetch_if fetch ();
+  gs_rf_if rf ();
+  gs_fwd_if fwd ();
+  gs_ckpt_if ckpt ();
+  gs_pipe_if pipe ();
+  gs_issue_if issue ();
+
+  gs_decode dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .fetch    (fetch),
+      .rf       (rf),
+      .fwd      (fwd),
+      .ckpt     (ckpt),
+      .pipe     (pipe),
+      .issue    (issue),
+      .stall_o  (stall),
+      .tmr_err_o(tmr_err)
+  );
+
+  gs_regfile u_regfile (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .rf     (rf),
+      .event_o(rf_event)
+  );
+
+  assign pipe.stall_d = stall;
+
+  gs_pipe_ctrl u_pipe_ctrl (.pipe(pipe));
+
+  initial clk = 1'b0;
+  always #(PERIOD / 2) clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // CHECKING
+  // ---------------------------------------------------------------------------
+  int unsigned checks;
+  int unsigned failures;
+
+  task automatic check(input logic condition, input string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      if (failures < 20) $display("FAIL %0t: %s", $time, what);
+    end
+  endtask
+
+  function automatic int unsigned seed_of(input string name);
+    int unsigned hash;
+    hash = 32'h811C_9DC5;
+    for (int index = 0; index < name.len(); index++) begin
+      hash = (hash ^ int'(name[index])) * 32'h0100_0193;
+    end
+    return hash;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // INSTRUCTION MIX
+  // ---------------------------------------------------------------------------
+  // Each entry states the operand use that the RISC-V specification gives it
+  typedef struct {
+    word_t       word;
+    logic        rs1_used;
+    logic        rs2_used;
+    logic        rd_writes;
+    logic        zimm;
+    logic        illegal;
+    logic        compressed;
+    logic [15:0] parcel;
+    logic        fault;
+  } instr_t;
+
+  function automatic reg_addr_t pick_reg();
+    // Half of the picks come from x0 to x3 so that producers collide often
+    return ($urandom_range(
+        1, 0
+    ) == 0) ? reg_addr_t'($urandom_range(
+        3, 0
+    )) : reg_addr_t'($urandom());
+  endfunction
+
+  function automatic instr_t random_instr();
+    instr_t    item;
+    reg_addr_t rd;
+    reg_addr_t rs1;
+    reg_addr_t rs2;
+    item = '{default: '0};
+    rd   = pick_reg();
+    rs1  = pick_reg();
+    rs2  = pick_reg();
+    unique case ($urandom_range(
+        8, 0
+    ))
+      0: begin
+        item.word      = {7'h00, rs2, rs1, 3'b000, rd, 7'h33};  // add
+        item.rs1_used  = 1'b1;
+        item.rs2_used  = 1'b1;
+        item.rd_writes = 1'b1;
+      end
+      1: begin
+        item.word      = {12'($urandom()), rs1, 3'b000, rd, 7'h13};  // addi
+        item.rs1_used  = 1'b1;
+        item.rd_writes = 1'b1;
+      end
+      2: begin
+        item.word     = {7'h00, rs2, rs1, 3'b010, 5'd4, 7'h23};  // sw
+        item.rs1_used = 1'b1;
+        item.rs2_used = 1'b1;
+      end
+      3: begin
+        item.word      = {12'($urandom()), rs1, 3'b010, rd, 7'h03};  // lw
+        item.rs1_used  = 1'b1;
+        item.rd_writes = 1'b1;
+      end
+      4: begin
+        item.word      = {12'h340, rs1, 3'b101, rd, 7'h73};  // csrrwi
+        item.zimm      = 1'b1;
+        item.rd_writes = 1'b1;
+      end
+      5: begin
+        item.word      = {20'($urandom()), rd, 7'h37};  // lui
+        item.rd_writes = 1'b1;
+      end
+      6: begin
+        item.word     = {7'h00, rs2, rs1, 3'b001, 5'h08, 7'h63};  // bne
+        item.rs1_used = 1'b1;
+        item.rs2_used = 1'b1;
+      end
+      7: begin
+        item.word = ($urandom_range(1, 0) == 0) ?
+            32'h0000_0000 : {7'h00, rs2, rs1, 3'b010, rd, 7'h2F};
+        item.illegal = 1'b1;
+        if ($urandom_range(1, 0) == 0) begin
+          item.compressed = 1'b1;
+          item.parcel     = 16'($urandom());
+        end
+      end
+      default: begin
+        item.word  = {7'h00, rs2, rs1, 3'b000, rd, 7'h33};
+        item.fault = 1'b1;
+      end
+    endcase
+    return item;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE STATE
+  // ---------------------------------------------------------------------------
+  word_t  arch    [NUM_REGS];  // values written through the write port
+  logic   broken  [NUM_REGS];  // double-bit error injected and not yet rewritten
+  logic   touched [NUM_REGS];  // any injection since the last write
+  instr_t in_d;
+  logic   d_valid;
+  word_t  d_pc;
+
+  typedef struct {
+    word_t value;
+    logic  waiting;
+    logic  uncorr;
+  } operand_t;
+
+  function automatic operand_t resolve(input reg_addr_t addr);
+    operand_t result;
+    result = '{value: '0, waiting: 1'b0, uncorr: 1'b0};
+    if (addr == 0) return result;
+    if (fwd.x.valid && fwd.x.rd == addr) begin
+      result.value   = fwd.x.value;
+      result.waiting = !fwd.x.ready;
+    end else if (fwd.m.valid && fwd.m.rd == addr) begin
+      result.value   = fwd.m.value;
+      result.waiting = !fwd.m.ready;
+    end else if (fwd.w.valid && fwd.w.rd == addr) begin
+      result.value   = fwd.w.value;
+      result.waiting = !fwd.w.ready;
+    end else begin
+      result.value  = arch[addr];
+      result.uncorr = broken[addr];
+    end
+    return result;
+  endfunction
+
+  function automatic fwd_t random_fwd();
+    fwd_t item;
+    item.valid = ($urandom_range(2, 0) != 0);
+    item.rd    = pick_reg();
+    if (item.rd == 0) item.valid = 1'b0;
+    item.ready = ($urandom_range(3, 0) != 0);
+    item.value = $urandom();
+    return item;
+  endfunction
+
+  // Flip one or two bits of a stored word behind the write port
+  task automatic inject(input reg_addr_t addr, input logic two_bits);
+    int first;
+    int second;
+    first = $urandom_range(CODE_W - 1, 0);
+    second = (first + 1 + $urandom_range(CODE_W - 2, 0)) % CODE_W;
+    u_regfile.word_q[addr][first] = !u_regfile.word_q[addr][first];
+    if (two_bits) u_regfile.word_q[addr][second] = !u_regfile.word_q[addr][second];
+  endtask
+
+  task automatic new_instr();
+    d_valid = ($urandom_range(4, 0) != 0);
+    in_d    = random_instr();
+    d_pc    = $urandom() & ~32'h1;
+  endtask
+
+  task automatic drive_fetch();
+    fetch.valid           = d_valid;
+    fetch.pkt             = '0;
+    fetch.pkt.pc          = d_pc;
+    fetch.pkt.instr       = in_d.word;
+    fetch.pkt.compressed  = in_d.compressed;
+    fetch.pkt.parcel      = in_d.parcel;
+    fetch.pkt.pred_taken  = d_pc[2];
+    fetch.pkt.pred_target = ~d_pc;
+    fetch.pkt.bp_meta     = d_pc[10:3];
+    fetch.pkt.exc.valid   = in_d.fault;
+    fetch.pkt.exc.cause   = EXC_INSTR_ACCESS;
+    fetch.pkt.exc.tval    = d_pc;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM TRAFFIC
+  // ---------------------------------------------------------------------------
+  task automatic run_traffic(input int unsigned cycles);
+    logic        expect_valid;
+    issue_pkt_t  expect_pkt;
+    logic        expect_zimm;
+    int unsigned stalls;
+    int unsigned forwards;
+    int unsigned uncorr_seen;
+    int unsigned issued;
+    int unsigned reports;
+    reports      = 0;
+    stalls       = 0;
+    forwards     = 0;
+    uncorr_seen  = 0;
+    issued       = 0;
+    expect_valid = 1'b0;
+    expect_zimm  = 1'b0;
+    expect_pkt   = '0;
+    new_instr();
+
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      operand_t  rs1;
+      operand_t  rs2;
+      logic      want_stall;
+      logic      hold_x;
+      logic      hold_d;
+      logic      bubble_x;
+      logic      flush;
+      logic      taken_x;
+      logic      device_hit;
+      reg_addr_t rs1_addr;
+      reg_addr_t rs2_addr;
+      reg_addr_t rd_addr;
+      reg_addr_t write_addr;
+      word_t     write_value;
+      logic      write_enable;
+
+      // Stimulus for this cycle
+      drive_fetch();
+      fwd.x              = random_fwd();
+      fwd.m              = random_fwd();
+      fwd.w              = random_fwd();
+      fwd.dev_pending    = ($urandom_range(5, 0) == 0);
+      fwd.dev_pending_rd = pick_reg();
+      ckpt.restore_busy  = ($urandom_range(40, 0) == 0);
+      ckpt.rollback      = 1'b0;
+      pipe.stall_x       = ($urandom_range(5, 0) == 0);
+      pipe.stall_w       = ($urandom_range(7, 0) == 0);
+      pipe.redirect_x    = ($urandom_range(9, 0) == 0);
+      pipe.redirect_x_pc = '0;
+      pipe.redirect_w    = ($urandom_range(29, 0) == 0);
+      pipe.redirect_w_pc = '0;
+      if (pipe.redirect_w) pipe.stall_w = 1'b0;
+      write_enable    = ($urandom_range(2, 0) == 0);
+      write_addr      = pick_reg();
+      write_value     = $urandom();
+      rf.wen          = write_enable;
+      rf.waddr        = write_addr;
+      rf.wdata        = write_value;
+      rf.restore_en   = 1'b0;
+      rf.restore_addr = '0;
+      rf.restore_data = '0;
+      if ($urandom_range(15, 0) == 0) begin
+        reg_addr_t target;
+        logic      two_bits;
+        target   = reg_addr_t'($urandom_range(NUM_REGS - 1, 1));
+        two_bits = ($urandom_range(1, 0) == 0);
+        // One injection per word between writes, so no word carries three flips
+        if (!touched[target]) begin
+          inject(target, two_bits);
+          touched[target] = 1'b1;
+          broken[target]  = two_bits;
+        end
+      end
+      #1;
+
+      // Expected stall
+      rs1_addr = in_d.word[19:15];
+      rs2_addr = in_d.word[24:20];
+      rd_addr = in_d.word[11:7];
+      rs1 = resolve(rs1_addr);
+      rs2 = resolve(rs2_addr);
+      device_hit = fwd.dev_pending && fwd.dev_pending_rd != 0
+                && ((in_d.rs1_used && rs1_addr == fwd.dev_pending_rd)
+                 || (in_d.rs2_used && rs2_addr == fwd.dev_pending_rd)
+                 || (in_d.rd_writes && rd_addr == fwd.dev_pending_rd));
+      want_stall = ckpt.restore_busy
+                || (d_valid && ((in_d.rs1_used && rs1.waiting) || (in_d.rs2_used && rs2.waiting)
+                                || device_hit));
+      check(stall == want_stall, $sformatf(
+            "stall %0b expected %0b for %08h", stall, want_stall, in_d.word));
+      if (stall) stalls++;
+
+      // Expected stage decisions
+      flush    = pipe.redirect_w;
+      hold_x   = pipe.stall_w || pipe.stall_x;
+      hold_d   = hold_x || want_stall;
+      bubble_x = !hold_x && (want_stall || pipe.redirect_x);
+      taken_x  = pipe.redirect_x && !hold_x && !pipe.redirect_w;
+      check(fetch.ready == !hold_d, "fetch.ready is the inverse of hold_d");
+
+      // Packet that D should hand to X
+      if (flush) begin
+        expect_valid = 1'b0;
+      end else if (hold_x) begin
+        expect_valid = expect_valid;
+      end else if (bubble_x) begin
+        expect_valid = 1'b0;
+      end else begin
+        expect_valid             = d_valid;
+        expect_zimm              = in_d.zimm;
+        expect_pkt               = '0;
+        expect_pkt.pc            = d_pc;
+        expect_pkt.instr         = in_d.word;
+        expect_pkt.compressed    = in_d.compressed;
+        expect_pkt.pred_taken    = d_pc[2];
+        expect_pkt.pred_target   = ~d_pc;
+        expect_pkt.bp_meta       = d_pc[10:3];
+        expect_pkt.rs1_val       = in_d.zimm ? word_t'(rs1_addr) : rs1.value;
+        expect_pkt.rs2_val       = rs2.value;
+        expect_pkt.rf_uncorr     = (in_d.rs1_used && rs1.uncorr) || (in_d.rs2_used && rs2.uncorr);
+        expect_pkt.ctrl.rs1_used = in_d.rs1_used;
+        expect_pkt.ctrl.rs2_used = in_d.rs2_used;
+        expect_pkt.ctrl.rd_we    = in_d.rd_writes && rd_addr != 0;
+        expect_pkt.ctrl.illegal  = in_d.illegal;
+        if (in_d.fault) begin
+          expect_pkt.exc.valid = 1'b1;
+          expect_pkt.exc.cause = EXC_INSTR_ACCESS;
+          expect_pkt.exc.tval  = d_pc;
+        end else if (in_d.illegal) begin
+          expect_pkt.exc.valid = 1'b1;
+          expect_pkt.exc.cause = EXC_ILLEGAL;
+          expect_pkt.exc.tval  = in_d.compressed ? word_t'(in_d.parcel) : in_d.word;
+        end
+        if (d_valid && (in_d.rs1_used || in_d.rs2_used)) begin
+          if ((in_d.rs1_used && rs1_addr != 0 && !rs1.uncorr && rs1.value != arch[rs1_addr])
+              || (in_d.rs2_used && rs2_addr != 0 && !rs2.uncorr && rs2.value != arch[rs2_addr])) begin
+            forwards++;
+          end
+        end
+        if (d_valid) issued++;
+        if (d_valid && expect_pkt.rf_uncorr) uncorr_seen++;
+      end
+
+      if (rf_event.valid) begin
+        reports++;
+        check(rf.corr_a || rf.corr_b, "register file reports only corrections");
+      end
+
+      // Edge
+      @(posedge clk);
+      if (write_enable && write_addr != 0) begin
+        arch[write_addr]    = write_value;
+        broken[write_addr]  = 1'b0;
+        touched[write_addr] = 1'b0;
+      end
+      #1;
+
+      check(issue.valid == expect_valid, $sformatf(
+            "issue.valid %0b expected %0b", issue.valid, expect_valid));
+      if (issue.valid && expect_valid) begin
+        check(
+            issue.pkt.pc == expect_pkt.pc && issue.pkt.instr == expect_pkt.instr
+              && issue.pkt.compressed == expect_pkt.compressed
+              && issue.pkt.pred_taken == expect_pkt.pred_taken
+              && issue.pkt.pred_target == expect_pkt.pred_target
+              && issue.pkt.bp_meta == expect_pkt.bp_meta,
+            "packet carries the fetch fields");
+        check(issue.pkt.exc.valid == expect_pkt.exc.valid, "exception flag");
+        if (expect_pkt.exc.valid) begin
+          check(
+              issue.pkt.exc.cause == expect_pkt.exc.cause && issue.pkt.exc.tval == expect_pkt.exc.tval,
+              $sformatf(
+              "exception %0d/%08h expected %0d/%08h",
+              issue.pkt.exc.cause,
+              issue.pkt.exc.tval,
+              expect_pkt.exc.cause,
+              expect_pkt.exc.tval
+              ));
+        end
+        check(issue.pkt.ctrl.illegal == expect_pkt.ctrl.illegal, "illegal flag");
+        check(issue.pkt.ctrl.rd_we == (expect_pkt.ctrl.rd_we && !expect_pkt.exc.valid),
+              "rd_we only for a writing, trap-free instruction");
+        check(issue.pkt.rf_uncorr == (expect_pkt.rf_uncorr && !expect_pkt.exc.valid),
+              "uncorrectable operand flag");
+        if (!expect_pkt.exc.valid && (expect_pkt.ctrl.rs1_used || expect_zimm)) begin
+          check(issue.pkt.rs1_val == expect_pkt.rs1_val || expect_pkt.rf_uncorr, $sformatf(
+                "rs1 %08h expected %08h", issue.pkt.rs1_val, expect_pkt.rs1_val));
+        end
+        if (!expect_pkt.exc.valid && expect_pkt.ctrl.rs2_used) begin
+          check(issue.pkt.rs2_val == expect_pkt.rs2_val || expect_pkt.rf_uncorr, $sformatf(
+                "rs2 %08h expected %08h", issue.pkt.rs2_val, expect_pkt.rs2_val));
+        end
+      end
+      check(tmr_err == '0, "no replica disagreement without upsets");
+
+      // Front end: a new instruction when D moved, was dropped or flushed
+      if (flush || taken_x || !hold_d) new_instr();
+    end
+
+    $display(
+        "traffic: %0d cycles, %0d issued, %0d stall cycles, %0d forwarded, %0d uncorrectable, %0d corrected",
+        cycles, issued, stalls, forwards, uncorr_seen, reports);
+    check(stalls > cycles / 20, "traffic produced stalls");
+    check(forwards > cycles / 50, "traffic produced forwarding");
+    check(uncorr_seen > 0, "traffic produced uncorrectable operands");
+    check(reports > 0, "traffic produced corrected reads");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    void'($urandom(seed_of("decode-forwarding")));
+    checks   = 0;
+    failures = 0;
+    foreach (arch[index]) begin
+      arch[index]    = '0;
+      broken[index]  = 1'b0;
+      touched[index] = 1'b0;
+    end
+    in_d    = '{default: '0};
+    d_valid = 1'b0;
+    d_pc    = '0;
+    drive_fetch();
+    fwd.x              = '0;
+    fwd.m              = '0;
+    fwd.w              = '0;
+    fwd.dev_pending    = 1'b0;
+    fwd.dev_pending_rd = '0;
+    ckpt.restore_busy  = 1'b0;
+    ckpt.rollback      = 1'b0;
+    pipe.stall_x       = 1'b0;
+    pipe.stall_w       = 1'b0;
+    pipe.redirect_x    = 1'b0;
+    pipe.redirect_x_pc = '0;
+    pipe.redirect_w    = 1'b0;
+    pipe.redirect_w_pc = '0;
+    rf.wen             = 1'b0;
+    rf.waddr           = '0;
+    rf.wdata           = '0;
+    rf.restore_en      = 1'b0;
+    rf.restore_addr    = '0;
+    rf.restore_data    = '0;
+
+    rst_n              = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    check(!issue.valid, "D-to-X register empty during reset");
+    rst_n = 1'b1;
+    #1;
+    check(!issue.valid, "D-to-X register empty after reset");
+
+    run_traffic(CYCLES);
+
+    $display("tb_decode: %0d checks, %0d failures", checks, failures);
+    if (failures != 0 || checks == 0) $fatal(1, "tb_decode FAILED");
+    $display("tb_decode PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,425 @@
+// Register file testbench: reset, writes, single-bit correction and write-back, double-bit detection.
+module tb_regfile;
+  import gs_pkg::*;
+
+  localparam int unsigned BITS = CODE_W;
+  localparam time PERIOD = 10ns;
+
+  logic clk;
+  logic rst_n;
+  err_event_t event_out;
+
+  gs_rf_if rf ();
+
+  gs_regfile dut (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .rf     (rf),
+      .event_o(event_out)
+  );
+
+  initial clk = 1'b0;
+  always #(PERIOD / 2) clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE CODE
+  // ---------------------------------------------------------------------------
+  localparam int WEIGHTS[3] = '{3, 5, 7};
+
+  // Hsiao columns: weight-3 check patterns in increasing value, then weight 5,
+  // then weight 7, one per data bit; check bit j has the unit column.
+  function automatic logic [6:0] ref_column(input int unsigned data_bit);
+    int unsigned seen;
+    seen = 0;
+    foreach (WEIGHTS[w]) begin
+      for (int pattern = 0; pattern < 128; pattern++) begin
+        if ($countones(7'(pattern)) == WEIGHTS[w]) begin
+          if (seen == data_bit) return 7'(pattern);
+          seen++;
+        end
+      end
+    end
+    return 7'h0;
+  endfunction
+
+  function automatic code_t ref_encode(input word_t data);
+    logic [6:0] check;
+    check = '0;
+    for (int unsigned index = 0; index < XLEN; index++) begin
+      if (data[index]) check ^= ref_column(index);
+    end
+    return {check, data};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CHECKING
+  // ---------------------------------------------------------------------------
+  int unsigned checks;
+  int unsigned failures;
+
+  task automatic check(input logic condition, input string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endtask
+
+  // Readable seed names hashed with FNV-1a
+  function automatic int unsigned seed_of(input string name);
+    int unsigned hash;
+    hash = 32'h811C_9DC5;
+    for (int index = 0; index < name.len(); index++) begin
+      hash = (hash ^ int'(name[index])) * 32'h0100_0193;
+    end
+    return hash;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS HELPERS
+  // ---------------------------------------------------------------------------
+  task automatic idle_inputs();
+    rf.raddr_a      = '0;
+    rf.raddr_b      = '0;
+    rf.wen          = 1'b0;
+    rf.waddr        = '0;
+    rf.wdata        = '0;
+    rf.restore_en   = 1'b0;
+    rf.restore_addr = '0;
+    rf.restore_data = '0;
+  endtask
+
+  // Inputs change just after the rising edge; checks run before the next one
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic write_reg(input reg_addr_t addr, input word_t data);
+    rf.wen   = 1'b1;
+    rf.waddr = addr;
+    rf.wdata = data;
+    tick();
+    rf.wen = 1'b0;
+  endtask
+
+  task automatic flip(input reg_addr_t addr, input int unsigned bit_index);
+    dut.word_q[addr][bit_index] = !dut.word_q[addr][bit_index];
+  endtask
+
+  task automatic read_port(input logic port_b, input reg_addr_t addr);
+    if (port_b) rf.raddr_b = addr;
+    else rf.raddr_a = addr;
+    #1;
+  endtask
+
+  function automatic word_t port_data(input logic port_b);
+    return port_b ? rf.rdata_b : rf.rdata_a;
+  endfunction
+
+  function automatic logic port_corr(input logic port_b);
+    return port_b ? rf.corr_b : rf.corr_a;
+  endfunction
+
+  function automatic logic port_uncorr(input logic port_b);
+    return port_b ? rf.uncorr_b : rf.uncorr_a;
+  endfunction
+
+  function automatic reg_addr_t random_reg();
+    return reg_addr_t'($urandom_range(NUM_REGS - 1, 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  task automatic test_reset();
+    // Random contents before reset stand in for the power-up state
+    for (int index = 0; index < NUM_REGS; index++) begin
+      dut.word_q[index] = code_t'({$urandom(), $urandom()});
+    end
+    rst_n = 1'b0;
+    for (int cycle = 0; cycle < 2; cycle++) begin
+      rf.raddr_a = random_reg();
+      rf.raddr_b = random_reg();
+      #1;
+      check(!event_out.valid, "no error report during reset");
+      tick();
+    end
+    rst_n = 1'b1;
+    for (int index = 0; index < NUM_REGS; index++) begin
+      check(dut.word_q[index] == '0, $sformatf("x%0d holds the zero codeword after reset", index));
+    end
+    for (int index = 0; index < NUM_REGS; index++) begin
+      rf.raddr_a = reg_addr_t'(index);
+      rf.raddr_b = reg_addr_t'(NUM_REGS - 1 - index);
+      #1;
+      check(rf.rdata_a == '0 && rf.rdata_b == '0, "reads zero after reset");
+      check(!rf.corr_a && !rf.corr_b && !rf.uncorr_a && !rf.uncorr_b, "no flags after reset");
+      check(!event_out.valid, "no report after reset");
+    end
+    idle_inputs();
+  endtask
+
+  task automatic test_writes();
+    word_t expected[NUM_REGS];
+    expected[0] = '0;
+    for (int index = 1; index < NUM_REGS; index++) begin
+      expected[index] = $urandom();
+      write_reg(reg_addr_t'(index), expected[index]);
+      check(dut.word_q[index] == ref_encode(expected[index]), $sformatf(
+            "x%0d stores the Hsiao codeword", index));
+    end
+    write_reg('0, 32'hDEAD_BEEF);
+    for (int index = 0; index < NUM_REGS; index++) begin
+      rf.raddr_a = reg_addr_t'(index);
+      rf.raddr_b = reg_addr_t'(index ^ 5);
+      #1;
+      check(rf.rdata_a == expected[index], $sformatf("port A reads x%0d", index));
+      check(rf.rdata_b == expected[index^5], $sformatf("port B reads x%0d", index ^ 5));
+      check(!rf.corr_a && !rf.uncorr_a && !rf.corr_b && !rf.uncorr_b, "clean words raise no flag");
+    end
+
+    // Restore port, and the architectural port winning over it
+    for (int index = 1; index < NUM_REGS; index++) begin
+      word_t restored;
+      restored        = $urandom();
+      rf.restore_en   = 1'b1;
+      rf.restore_addr = reg_addr_t'(index);
+      rf.restore_data = restored;
+      tick();
+      check(dut.word_q[index] == ref_encode(restored), $sformatf("restore writes x%0d", index));
+    end
+    begin
+      word_t arch_value;
+      word_t restore_value;
+      reg_addr_t addr;
+      arch_value      = $urandom();
+      restore_value   = $urandom();
+      addr            = random_reg();
+      rf.wen          = 1'b1;
+      rf.waddr        = addr;
+      rf.wdata        = arch_value;
+      rf.restore_en   = 1'b1;
+      rf.restore_addr = addr;
+      rf.restore_data = restore_value;
+      tick();
+      check(dut.word_q[addr] == ref_encode(arch_value), "architectural write wins over restore");
+    end
+    rf.restore_en   = 1'b0;
+    rf.restore_addr = '0;
+    rf.restore_data = 32'hFFFF_FFFF;
+    rf.restore_en   = 1'b1;
+    tick();
+    rf.raddr_a = '0;
+    #1;
+    check(rf.rdata_a == '0, "restore of x0 is ignored");
+    idle_inputs();
+  endtask
+
+  task automatic test_single_bit();
+    for (int addr = 1; addr < NUM_REGS; addr++) begin
+      for (int bit_index = 0; bit_index < BITS; bit_index++) begin
+        word_t value;
+        code_t clean;
+        logic  port_b;
+        value  = $urandom();
+        port_b = 1'((addr + bit_index) % 2);
+        write_reg(reg_addr_t'(addr), value);
+        clean = ref_encode(value);
+        flip(reg_addr_t'(addr), bit_index);
+        read_port(port_b, reg_addr_t'(addr));
+        check(port_data(port_b) == value, $sformatf(
+              "x%0d bit %0d corrected on read", addr, bit_index));
+        check(port_corr(port_b) && !port_uncorr(port_b), "single error flagged as corrected");
+        check(
+            event_out.valid && event_out.err_class == ERR_CORRECTED && event_out.unit == UNIT_DECODE
+              && event_out.addr == word_t'(addr),
+            "single error reported with the register");
+        tick();
+        check(dut.word_q[addr] == clean, $sformatf("x%0d bit %0d written back", addr, bit_index));
+        check(!port_corr(port_b) && !event_out.valid, "word clean after write-back");
+        idle_inputs();
+      end
+    end
+  endtask
+
+  task automatic test_cancel();
+    for (int round = 0; round < 64; round++) begin
+      reg_addr_t addr;
+      reg_addr_t other;
+      word_t     value;
+      word_t     arch_value;
+      word_t     restore_value;
+      int        bit_index;
+      int        mode;
+      addr          = random_reg();
+      other         = reg_addr_t'((int'(addr) % (NUM_REGS - 1)) + 1);
+      value         = $urandom();
+      arch_value    = $urandom();
+      restore_value = $urandom();
+      bit_index     = $urandom_range(BITS - 1, 0);
+      mode          = round % 4;
+      write_reg(addr, value);
+      flip(addr, bit_index);
+      rf.raddr_a = addr;
+      unique case (mode)
+        0: begin
+          rf.wen   = 1'b1;
+          rf.waddr = addr;
+          rf.wdata = arch_value;
+        end
+        1: begin
+          rf.restore_en   = 1'b1;
+          rf.restore_addr = addr;
+          rf.restore_data = restore_value;
+        end
+        2: begin
+          rf.wen          = 1'b1;
+          rf.waddr        = addr;
+          rf.wdata        = arch_value;
+          rf.restore_en   = 1'b1;
+          rf.restore_addr = addr;
+          rf.restore_data = restore_value;
+        end
+        default: begin
+          rf.wen          = 1'b1;
+          rf.waddr        = other;
+          rf.wdata        = arch_value;
+          rf.restore_en   = 1'b1;
+          rf.restore_addr = other;
+          rf.restore_data = restore_value;
+        end
+      endcase
+      #1;
+      check(rf.rdata_a == value && rf.corr_a, "corrected read beside a write");
+      check(event_out.valid && event_out.addr == word_t'(addr),
+            "correction reported beside a write");
+      tick();
+      unique case (mode)
+        0: check(dut.word_q[addr] == ref_encode(arch_value), "write-back cancelled by a write");
+        1:
+        check(dut.word_q[addr] == ref_encode(restore_value), "write-back cancelled by a restore");
+        2:
+        check(dut.word_q[addr] == ref_encode(arch_value), "write wins over restore and write-back");
+        default: begin
+          check(dut.word_q[addr] == ref_encode(value), "write-back beside a write elsewhere");
+          check(dut.word_q[other] == ref_encode(arch_value), "other register takes the write");
+        end
+      endcase
+      idle_inputs();
+    end
+  endtask
+
+  task automatic test_both_ports();
+    for (int round = 0; round < 32; round++) begin
+      reg_addr_t addr_a;
+      reg_addr_t addr_b;
+      word_t     value_a;
+      word_t     value_b;
+      code_t     broken_b;
+      addr_a  = random_reg();
+      addr_b  = reg_addr_t'((int'(addr_a) % (NUM_REGS - 1)) + 1);
+      value_a = $urandom();
+      value_b = $urandom();
+      write_reg(addr_a, value_a);
+      write_reg(addr_b, value_b);
+      flip(addr_a, $urandom_range(BITS - 1, 0));
+      flip(addr_b, $urandom_range(BITS - 1, 0));
+      broken_b   = dut.word_q[addr_b];
+      rf.raddr_a = addr_a;
+      rf.raddr_b = addr_b;
+      #1;
+      check(rf.rdata_a == value_a && rf.rdata_b == value_b, "both ports corrected in line");
+      check(rf.corr_a && rf.corr_b, "both ports flag a correction");
+      check(event_out.valid && event_out.addr == word_t'(addr_a), "port A takes the report");
+      tick();
+      check(dut.word_q[addr_a] == ref_encode(value_a), "port A word written back");
+      check(dut.word_q[addr_b] == broken_b, "port B word waits for its next read");
+      rf.raddr_a = '0;
+      #1;
+      check(event_out.valid && event_out.addr == word_t'(addr_b), "port B reported once alone");
+      tick();
+      check(dut.word_q[addr_b] == ref_encode(value_b), "port B word written back");
+      idle_inputs();
+    end
+  endtask
+
+  task automatic test_double_bit();
+    int unsigned pairs;
+    pairs = 0;
+    for (int first = 0; first < BITS; first++) begin
+      for (int second = first + 1; second < BITS; second++) begin
+        reg_addr_t addr;
+        word_t     value;
+        code_t     broken;
+        logic      port_b;
+        addr   = random_reg();
+        value  = $urandom();
+        port_b = 1'(pairs % 2);
+        write_reg(addr, value);
+        flip(addr, first);
+        flip(addr, second);
+        broken = dut.word_q[addr];
+        read_port(port_b, addr);
+        check(port_uncorr(port_b) && !port_corr(port_b), $sformatf(
+              "bits %0d and %0d flagged uncorrectable", first, second));
+        check(!event_out.valid, "double error is not reported as corrected");
+        tick();
+        check(dut.word_q[addr] == broken, "double error is never written back");
+        pairs++;
+        idle_inputs();
+      end
+    end
+    check(pairs == BITS * (BITS - 1) / 2, "every bit pair tried");
+  endtask
+
+  task automatic test_reset_in_traffic();
+    rf.wen = 1'b1;
+    rf.waddr = random_reg();
+    rf.wdata = $urandom();
+    rf.restore_en = 1'b1;
+    rf.restore_addr = random_reg();
+    rf.restore_data = $urandom();
+    flip(random_reg(), 3);
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    idle_inputs();
+    for (int index = 0; index < NUM_REGS; index++) begin
+      check(dut.word_q[index] == '0, "reset during writes leaves zero codewords");
+    end
+    rf.wen   = 1'b1;
+    rf.waddr = 5'd7;
+    rf.wdata = 32'h1234_5678;
+    tick();
+    idle_inputs();
+    rf.raddr_a = 5'd7;
+    #1;
+    check(rf.rdata_a == 32'h1234_5678, "write in the first cycle after reset lands");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    seed = seed_of("regfile-upsets");
+    void'($urandom(seed));
+    checks   = 0;
+    failures = 0;
+    rst_n    = 1'b0;
+    idle_inputs();
+    tick();
+
+    test_reset();
+    test_writes();
+    test_single_bit();
+    test_cancel();
+    test_both_ports();
+    test_double_bit();
+    test_reset_in_traffic();
+
+    $display("tb_regfile: %0d checks, %0d failures", checks, failures);
+    if (failures != 0 || checks == 0) $fatal(1, "tb_regfile FAILED");
+    $display("tb_regfile PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,168 @@
+// Decode stage: register read, forwarding, hazards and the D-to-X register.
+module gs_decode (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+           gs_fetch_if.decode    fetch,
+           gs_rf_if.reader       rf,
+           gs_fwd_if.decode      fwd,
+           gs_ckpt_if.decode     ckpt,
+           gs_pipe_if.stage      pipe,
+           gs_issue_if.decode    issue,
+    output logic                 stall_o,
+    output gs_pkg::stage_flags_t tmr_err_o
+);
+  import gs_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // DECODE
+  // ---------------------------------------------------------------------------
+  ctrl_t decoded;
+  ctrl_t ctrl;
+  logic  fetch_fault;
+
+  gs_decoder u_decoder (
+      .instr_i(fetch.pkt.instr),
+      .ctrl_o (decoded)
+  );
+
+  // An instruction that already carries a fetch fault is trapped at W, so it
+  // must not read, write or wait on any register.
+  assign fetch_fault = fetch.pkt.exc.valid || fetch.pkt.itcm_fatal;
+
+  always_comb begin
+    ctrl = decoded;
+    if (fetch_fault) begin
+      ctrl         = '0;
+      ctrl.illegal = decoded.illegal;
+      ctrl.csr_op  = CSR_RW;
+      ctrl.rd      = decoded.rd;
+      ctrl.rs1     = decoded.rs1;
+      ctrl.rs2     = decoded.rs2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OPERANDS
+  // ---------------------------------------------------------------------------
+  assign rf.raddr_a = ctrl.rs1;
+  assign rf.raddr_b = ctrl.rs2;
+
+  typedef struct packed {
+    word_t value;
+    logic  wait_ready;  // youngest producer has no final value yet
+    logic  uncorr;      // value came from a register with a double-bit error
+  } operand_t;
+
+  // Youngest producer wins, x0 reads zero and is never forwarded
+  function automatic operand_t resolve(input reg_addr_t addr, input fwd_t fwd_x, input fwd_t fwd_m,
+                                       input fwd_t fwd_w, input word_t rf_data,
+                                       input logic rf_uncorr);
+    operand_t result;
+    result = '0;
+    if (addr == '0) begin
+      result.value = '0;
+    end else if (fwd_x.valid && (fwd_x.rd == addr)) begin
+      result.value      = fwd_x.value;
+      result.wait_ready = !fwd_x.ready;
+    end else if (fwd_m.valid && (fwd_m.rd == addr)) begin
+      result.value      = fwd_m.value;
+      result.wait_ready = !fwd_m.ready;
+    end else if (fwd_w.valid && (fwd_w.rd == addr)) begin
+      result.value      = fwd_w.value;
+      result.wait_ready = !fwd_w.ready;
+    end else begin
+      result.value  = rf_data;
+      result.uncorr = rf_uncorr;
+    end
+    return result;
+  endfunction
+
+  operand_t rs1;
+  operand_t rs2;
+
+  assign rs1 = resolve(ctrl.rs1, fwd.x, fwd.m, fwd.w, rf.rdata_a, rf.uncorr_a);
+  assign rs2 = resolve(ctrl.rs2, fwd.x, fwd.m, fwd.w, rf.rdata_b, rf.uncorr_b);
+
+  // ---------------------------------------------------------------------------
+  // HAZARDS
+  // ---------------------------------------------------------------------------
+  logic operand_wait;
+  logic device_wait;
+
+  assign operand_wait = (ctrl.rs1_used && rs1.wait_ready) || (ctrl.rs2_used && rs2.wait_ready);
+
+  assign device_wait = fwd.dev_pending && (fwd.dev_pending_rd != '0)
+                    && ((ctrl.rs1_used && (ctrl.rs1 == fwd.dev_pending_rd))
+                     || (ctrl.rs2_used && (ctrl.rs2 == fwd.dev_pending_rd))
+                     || (ctrl.rd_we && (ctrl.rd == fwd.dev_pending_rd)));
+
+  assign stall_o = ckpt.restore_busy || (fetch.valid && (operand_wait || device_wait));
+
+  assign fetch.ready = !pipe.hold_d;
+
+  // ---------------------------------------------------------------------------
+  // ISSUE PACKET
+  // ---------------------------------------------------------------------------
+  issue_pkt_t next_pkt;
+
+  always_comb begin
+    next_pkt             = '0;
+    next_pkt.pc          = fetch.pkt.pc;
+    next_pkt.instr       = fetch.pkt.instr;
+    next_pkt.compressed  = fetch.pkt.compressed;
+    next_pkt.ctrl        = ctrl;
+    next_pkt.rs1_val     = ctrl.csr_imm ? word_t'(ctrl.rs1) : rs1.value;
+    next_pkt.rs2_val     = rs2.value;
+    next_pkt.pred_taken  = fetch.pkt.pred_taken;
+    next_pkt.pred_target = fetch.pkt.pred_target;
+    next_pkt.bp_meta     = fetch.pkt.bp_meta;
+    next_pkt.itcm_fatal  = fetch.pkt.itcm_fatal;
+    next_pkt.rf_uncorr   = (ctrl.rs1_used && rs1.uncorr) || (ctrl.rs2_used && rs2.uncorr);
+    next_pkt.exc         = fetch.pkt.exc;
+    if (!fetch.pkt.exc.valid && decoded.illegal) begin
+      next_pkt.exc.valid = 1'b1;
+      next_pkt.exc.cause = EXC_ILLEGAL;
+      next_pkt.exc.tval  = fetch.pkt.compressed ? word_t'(fetch.pkt.parcel) : fetch.pkt.instr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // D-TO-X REGISTER
+  // ---------------------------------------------------------------------------
+  logic take_d;
+  logic valid_d;
+  logic valid_err;
+  logic pkt_err;
+
+  // Flush first, then hold, then bubble, then take D
+  assign take_d  = !pipe.flush && !pipe.hold_x && !pipe.bubble_x;
+  assign valid_d = take_d && fetch.valid;
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (pipe.flush || !pipe.hold_x),
+      .d_i   (valid_d),
+      .q_o   (issue.valid),
+      .err_o (valid_err)
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(issue_pkt_t))
+  ) u_pkt_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (valid_d),
+      .d_i   (next_pkt),
+      .q_o   (issue.pkt),
+      .err_o (pkt_err)
+  );
+
+  always_comb begin
+    tmr_err_o          = '0;
+    tmr_err_o[STAGE_D] = valid_err || pkt_err;
+  end
+
+endmodule

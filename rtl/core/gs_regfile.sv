@@ -1,0 +1,121 @@
+// SEC-DED register file with in-line correction and corrected-word write-back.
+module gs_regfile (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+           gs_rf_if.regfile    rf,
+    output gs_pkg::err_event_t event_o
+);
+  import gs_pkg::*;
+
+  // Flipped by the fault-injection harness through public access
+  code_t word_q[NUM_REGS];
+
+  // ---------------------------------------------------------------------------
+  // READ PORTS
+  // ---------------------------------------------------------------------------
+  code_t read_code_a;
+  code_t read_code_b;
+  code_t fixed_code_a;
+  code_t fixed_code_b;
+  word_t data_a;
+  word_t data_b;
+  logic single_a;
+  logic single_b;
+  logic double_a;
+  logic double_b;
+  logic zero_a;
+  logic zero_b;
+
+  assign zero_a      = (rf.raddr_a == '0);
+  assign zero_b      = (rf.raddr_b == '0);
+  assign read_code_a = zero_a ? ZERO_CODEWORD : word_q[rf.raddr_a];
+  assign read_code_b = zero_b ? ZERO_CODEWORD : word_q[rf.raddr_b];
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_dec_a (
+      .code_i  (read_code_a),
+      .data_o  (data_a),
+      .code_o  (fixed_code_a),
+      .single_o(single_a),
+      .double_o(double_a)
+  );
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_dec_b (
+      .code_i  (read_code_b),
+      .data_o  (data_b),
+      .code_o  (fixed_code_b),
+      .single_o(single_b),
+      .double_o(double_b)
+  );
+
+  assign rf.rdata_a  = data_a;
+  assign rf.rdata_b  = data_b;
+  assign rf.corr_a   = single_a;
+  assign rf.corr_b   = single_b;
+  assign rf.uncorr_a = double_a;
+  assign rf.uncorr_b = double_b;
+
+  // ---------------------------------------------------------------------------
+  // WRITE PORTS
+  // ---------------------------------------------------------------------------
+  code_t     arch_code;
+  code_t     restore_code;
+  logic      fix_valid;
+  reg_addr_t fix_addr;
+  code_t     fix_code;
+  logic      fix_cancel;
+
+  gs_secded_enc #(
+      .DATA_W(XLEN)
+  ) u_enc_arch (
+      .data_i(rf.wdata),
+      .code_o(arch_code)
+  );
+
+  gs_secded_enc #(
+      .DATA_W(XLEN)
+  ) u_enc_restore (
+      .data_i(rf.restore_data),
+      .code_o(restore_code)
+  );
+
+  // Port A takes the write-back slot when both ports correct. A word that
+  // loses the slot stays correctable and is fixed on a later read.
+  assign fix_valid = single_a || single_b;
+  assign fix_addr = single_a ? rf.raddr_a : rf.raddr_b;
+  assign fix_code = single_a ? fixed_code_a : fixed_code_b;
+  assign fix_cancel = (rf.wen && (rf.waddr == fix_addr))
+                   || (rf.restore_en && (rf.restore_addr == fix_addr));
+
+  // ARRAY
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < NUM_REGS; index++) begin
+        word_q[index] <= ZERO_CODEWORD;
+      end
+    end else begin
+      for (int unsigned index = 1; index < NUM_REGS; index++) begin
+        if (rf.wen && (rf.waddr == reg_addr_t'(index))) begin
+          word_q[index] <= arch_code;
+        end else if (rf.restore_en && (rf.restore_addr == reg_addr_t'(index))) begin
+          word_q[index] <= restore_code;
+        end else if (fix_valid && !fix_cancel && (fix_addr == reg_addr_t'(index))) begin
+          word_q[index] <= fix_code;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ERROR REPORT
+  // ---------------------------------------------------------------------------
+  // Reads during reset see the old contents, so nothing is reported then
+  assign event_o.valid     = fix_valid && rst_ni;
+  assign event_o.err_class = ERR_CORRECTED;
+  assign event_o.unit      = UNIT_DECODE;
+  assign event_o.addr      = word_t'(fix_addr);
+
+endmodule

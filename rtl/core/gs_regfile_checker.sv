@@ -1,0 +1,144 @@
+// Assertions on the register file, bound into every gs_regfile.
+`ifndef SYNTHESIS
+module gs_regfile_checker (
+    input logic               clk_i,
+    input logic               rst_ni,
+          gs_rf_if.regfile    rf,
+    input gs_pkg::code_t      word_q    [gs_pkg::NUM_REGS],
+    input logic               fix_valid,
+    input logic               fix_cancel,
+    input gs_pkg::reg_addr_t  fix_addr,
+    input gs_pkg::err_event_t event_o
+);
+  import gs_pkg::*;
+
+  // Array words are compared after decoding, and a word that decodes as a
+  // double error is skipped, because the fault-injection harness may flip
+  // stored bits in any cycle while these checks run.
+
+  // ---------------------------------------------------------------------------
+  // LAST WRITE
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    WROTE_NONE,
+    WROTE_ARCH,
+    WROTE_RESTORE,
+    WROTE_FIX
+  } write_kind_e;
+
+  write_kind_e last_kind;
+  reg_addr_t   last_addr;
+  word_t       last_data;
+  word_t       landed_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  code_t       landed_code;  // only the decoded data is compared
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        landed_single;
+  logic        landed_double;
+  reg_addr_t   reported_addr;
+  logic        all_zero;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_kind <= WROTE_NONE;
+    end else if (rf.wen && rf.waddr != '0) begin
+      last_kind <= WROTE_ARCH;
+      last_addr <= rf.waddr;
+      last_data <= rf.wdata;
+    end else if (rf.restore_en && rf.restore_addr != '0) begin
+      last_kind <= WROTE_RESTORE;
+      last_addr <= rf.restore_addr;
+      last_data <= rf.restore_data;
+    end else if (fix_valid && !fix_cancel) begin
+      last_kind <= WROTE_FIX;
+      last_addr <= fix_addr;
+      last_data <= rf.corr_a ? rf.rdata_a : rf.rdata_b;
+    end else begin
+      last_kind <= WROTE_NONE;
+    end
+  end
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_dec_landed (
+      .code_i  (word_q[last_addr]),
+      .data_o  (landed_data),
+      .code_o  (landed_code),
+      .single_o(landed_single),
+      .double_o(landed_double)
+  );
+
+  assign reported_addr = rf.corr_a ? rf.raddr_a : rf.raddr_b;
+
+  always_comb begin
+    all_zero = 1'b1;
+    for (int unsigned index = 0; index < NUM_REGS; index++) begin
+      if (word_q[index] != ZERO_CODEWORD) all_zero = 1'b0;
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // RESET
+  reset_zero :
+  assert property ($rose(rst_ni) |-> all_zero)
+  else $error("register file not all zero codewords after reset");
+
+  // READ PORTS
+  x0_read_a :
+  assert property (rf.raddr_a == '0 |-> rf.rdata_a == '0 && !rf.corr_a && !rf.uncorr_a);
+  x0_read_b :
+  assert property (rf.raddr_b == '0 |-> rf.rdata_b == '0 && !rf.corr_b && !rf.uncorr_b);
+  flags_exclusive_a :
+  assert property (!(rf.corr_a && rf.uncorr_a));
+  flags_exclusive_b :
+  assert property (!(rf.corr_b && rf.uncorr_b));
+  flags_known :
+  assert property (!$isunknown({rf.corr_a, rf.corr_b, rf.uncorr_a, rf.uncorr_b}));
+
+  // WRITE PORTS
+  write_lands :
+  assert property (last_kind != WROTE_NONE && !landed_double |-> landed_data == last_data)
+  else $error("x%0d does not hold the value last written", last_addr);
+  write_wins_over_restore :
+  assert property (rf.wen && rf.restore_en && rf.waddr == rf.restore_addr && rf.waddr != '0
+                   |=> last_kind == WROTE_ARCH);
+  write_back_cancelled :
+  assert property (fix_valid && fix_cancel
+                   |-> (rf.wen && rf.waddr == fix_addr)
+                       || (rf.restore_en && rf.restore_addr == fix_addr));
+  uncorrectable_not_written_back_a :
+  assert property (rf.uncorr_a |-> !(fix_valid && fix_addr == rf.raddr_a));
+  uncorrectable_not_written_back_b :
+  assert property (rf.uncorr_b |-> !(fix_valid && fix_addr == rf.raddr_b));
+
+  // ERROR REPORT
+  report_on_correction :
+  assert property (event_o.valid == (rf.corr_a || rf.corr_b));
+  report_register :
+  assert property (event_o.valid
+                   |-> event_o.err_class == ERR_CORRECTED && event_o.unit == UNIT_DECODE
+                       && event_o.addr == word_t'(reported_addr));
+
+  cover_write_back_cancelled :
+  cover property (fix_valid && fix_cancel);
+  cover_upset_after_write :
+  cover property (last_kind != WROTE_NONE && landed_single);
+  cover_both_ports_correct :
+  cover property (rf.corr_a && rf.corr_b && rf.raddr_a != rf.raddr_b);
+
+endmodule
+
+bind gs_regfile gs_regfile_checker u_regfile_checker (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rf        (rf),
+    .word_q    (word_q),
+    .fix_valid (fix_valid),
+    .fix_cancel(fix_cancel),
+    .fix_addr  (fix_addr),
+    .event_o   (event_o)
+);
+`endif

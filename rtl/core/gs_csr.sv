@@ -455,10 +455,10 @@ module gs_csr (
           state_d.mtie = write_value[MIE_MTIE];
           state_d.meie = write_value[MIE_MEIE];
         end
-        CSR_MTVEC:      state_d.mtvec = {write_value[31:2], 1'b0, write_value[0]};
+        CSR_MTVEC:      state_d.mtvec = write_value & ~word_t'(2);
         CSR_MCOUNTEREN: state_d.mcounteren = write_value[2:0];
         CSR_MSCRATCH:   state_d.mscratch = write_value;
-        CSR_MEPC:       state_d.mepc = {write_value[31:1], 1'b0};
+        CSR_MEPC:       state_d.mepc = write_value & ~word_t'(1);
         CSR_MCAUSE:     state_d.mcause = write_value;
         CSR_MTVAL:      state_d.mtval = write_value;
         CSR_MXIE:       state_d.mxie = write_value;

@@ -416,9 +416,17 @@ int main(int argc, char **argv) {
     for (const auto &[edge, length] : options.resets)
       if (cycle >= edge && cycle < edge + length) next_rst = false;
     if (next_rst != rst_level) recorder.event("reset level=%u", next_rst);
+    if (!next_rst && rst_level) {
+      recorder.rotate();
+      devices.reset();
+      irq_due.clear();
+      for (unsigned line = 0; line < 32; line++)
+        if (irq_level & (1u << line)) recorder.event("irq line=%u level=0", line);
+      irq_level = 0;
+    }
     rst_level = next_rst;
 
-    apb.step(cycle, in_reset, *top, recorder);
+    apb.step(cycle, !rst_level, *top, recorder);
 
     // END OF RUN
     if (devices.done()) {

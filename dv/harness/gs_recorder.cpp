@@ -1,6 +1,7 @@
 #include "gs_recorder.h"
 
 #include <cstdarg>
+#include <cstdio>
 #include <sys/stat.h>
 
 #include "svdpi.h"
@@ -21,9 +22,20 @@ static bool make_folders(const std::string &path) {
 
 bool Recorder::open(const std::string &folder) {
   if (!make_folders(folder)) return false;
+  folder_ = folder;
   commit_file_ = std::fopen((folder + "/commits.log").c_str(), "w");
   event_file_ = std::fopen((folder + "/events.log").c_str(), "w");
   return commit_file_ && event_file_;
+}
+
+void Recorder::rotate() {
+  flush_pending();
+  if (commit_file_) std::fclose(commit_file_);
+  const std::string current = folder_ + "/commits.log";
+  const std::string kept = folder_ + "/commits." + std::to_string(rotations_++) + ".log";
+  std::rename(current.c_str(), kept.c_str());
+  commit_file_ = std::fopen(current.c_str(), "w");
+  tohost_seen = false;
 }
 
 void Recorder::close() {
@@ -75,7 +87,8 @@ void Recorder::commit(uint32_t pc, uint32_t instr, uint32_t priv, bool rd_we, ui
     while (lane < 3 && !(mem_strb & (1u << lane))) lane++;
     const unsigned size = __builtin_popcount(mem_strb & 0xFu);
     const uint32_t address = (mem_addr & ~3u) | lane;
-    const uint32_t value = size >= 4 ? mem_wdata : (mem_wdata >> (8 * lane)) & ((1u << (8 * size)) - 1);
+    // The trace carries the store value in its low bits, as read from rs2.
+    const uint32_t value = size >= 4 ? mem_wdata : mem_wdata & ((1u << (8 * size)) - 1);
     length += std::snprintf(text + length, sizeof text - length, " mem 0x%08x 0x%0*x", address, 2 * size, value);
     field_length += std::snprintf(fields + field_length, sizeof fields - field_length,
                                   " addr=0x%08x data=0x%08x strb=0x%x", mem_addr, mem_wdata, mem_strb);

@@ -12,6 +12,10 @@ namespace gs {
 class Recorder {
  public:
   bool open(const std::string &folder);
+
+  // Starts a new commits.log after a system reset in mid-run. The log so
+  // far is kept as commits.<n>.log.
+  void rotate();
   void close();
 
   void event(const char *format, ...) __attribute__((format(printf, 2, 3)));
@@ -37,6 +41,8 @@ class Recorder {
   };
   void release();
 
+  std::string folder_;
+  unsigned rotations_ = 0;
   std::FILE *commit_file_ = nullptr;
   std::FILE *event_file_ = nullptr;
   std::deque<Line> lines_;

@@ -111,6 +111,14 @@ bool TestDevices::load_bytes(uint32_t address, size_t length, uint8_t *bytes) {
   return resp == Resp::okay;
 }
 
+void TestDevices::reset() {
+  access_count_ = 0;
+  scratch_ = 0;
+  fifo_next_ = kFifoFirst;
+  fifo_pushed_.clear();
+  irq_requests_.clear();
+}
+
 std::vector<IrqRequest> TestDevices::take_irq_requests() {
   std::vector<IrqRequest> requests;
   requests.swap(irq_requests_);

@@ -48,6 +48,10 @@ class TestDevices {
   uint32_t access_count() const { return access_count_; }
   const std::string &console() const { return console_; }
 
+  // System reset: registers return to their initial values. The console
+  // text and a TOHOST result already written are kept.
+  void reset();
+
   // Interrupt requests since the last call, in write order.
   std::vector<IrqRequest> take_irq_requests();
 

@@ -52,6 +52,15 @@ module gs_port_monitor (
   logic        fatal_q;
   logic        known_q;
 
+  // Testbench state, so it starts known even with random initial state.
+  initial begin
+    in_reset_q = 1'b0;
+    known_q    = 1'b0;
+    awpend_q   = 1'b0;
+    wpend_q    = 1'b0;
+    arpend_q   = 1'b0;
+  end
+
   always @(posedge clk_i) begin
     // RESET RULES
     if (!rst_ni && in_reset_q) begin

@@ -457,7 +457,7 @@ module gs_core
     trace.rd_data        = commit_now ? result : axi_load_value;
     trace.mem_we         = (commit_now && is_store) || memory_write_done;
     trace.mem_addr       = eff_addr;
-    trace.mem_wdata      = store_data;
+    trace.mem_wdata      = rs2_value;
     trace.mem_strb       = store_strb;
     trace.dev_load       = device_read_issue;
     trace.dev_ret        = state_q == 3'(S_READ_DATA) && axi_rvalid_i && device_access;

@@ -1,0 +1,73 @@
+# Top-level harness on Verilator, Spike comparison and upset runs
+HARNESS_BUILD   := $(BUILD)/harness
+HARNESS_TOP     ?= real
+HARNESS_SRCS    := $(wildcard dv/harness/*.cpp dv/harness/*.h)
+HARNESS_CPP     := $(wildcard dv/harness/*.cpp)
+HARNESS_MON     := dv/monitors/gs_commit_monitor.sv dv/monitors/gs_port_monitor.sv
+HARNESS_BIN     := $(HARNESS_BUILD)/obj_$(HARNESS_TOP)/gs_harness
+HARNESS_RUNS    := $(HARNESS_BUILD)/runs
+HARNESS_LATENCY ?= 0:6
+
+ifeq ($(HARNESS_TOP),standin)
+HARNESS_RTL     := dv/harness/standin/standin.vlt -f dv/harness/standin/standin.f
+HARNESS_DEPS    := $(wildcard dv/harness/standin/*)
+else
+HARNESS_RTL     := rtl/lint/waivers.vlt -f $(SIM_F)
+HARNESS_DEPS    := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt')
+endif
+
+# Random initial state and assertions on, no host-specific code generation
+HARNESS_VFLAGS  := --cc --exe --build -j $(JOBS) -O2 --x-initial unique --x-assign unique --assert \
+                   -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) \
+                   -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/harness"
+
+SMOKE_ELF       := $(HARNESS_BUILD)/programs/smoke.elf
+ISA_ELFS         = $(sort $(wildcard $(BUILD)/programs/isa_*.elf))
+RUN_TOP_TEST    := dv/scripts/run_top_test.sh
+
+.PHONY: harness test-top-smoke test-top-isa test-top-reset test-top-upset-slice campaign-upsets
+
+harness: $(HARNESS_BIN)
+
+$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_MON) dv/harness/public.vlt $(HARNESS_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(@D) -o gs_harness \
+	    $(HARNESS_RTL) dv/harness/public.vlt $(HARNESS_MON) $(HARNESS_CPP) > $(@D)/build.log 2>&1 || \
+	    { grep -m 20 -E '%Error|error:' $(@D)/build.log; exit 1; }
+
+$(SMOKE_ELF): dv/tests/cases/smoke/smoke.S
+	@mkdir -p $(@D)
+	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
+	    -Ttext=0x10000000 -o $@ $<
+
+test-top-smoke: $(HARNESS_BIN) $(SMOKE_ELF)
+	$(RUN_TOP_TEST) $(HARNESS_BIN) $(SMOKE_ELF) $(HARNESS_RUNS)/smoke \
+	    +seed=smoke +axi_latency=$(HARNESS_LATENCY) +max_cycles=20000
+
+test-top-isa: $(HARNESS_BIN) programs
+	@status=0; count=0; \
+	for elf in $(ISA_ELFS); do \
+	  name=$$(basename $$elf .elf); count=$$((count + 1)); \
+	  $(RUN_TOP_TEST) $(HARNESS_BIN) $$elf $(HARNESS_RUNS)/$$name \
+	      +seed=$$name +axi_latency=$(HARNESS_LATENCY) +max_cycles=500000 || status=1; \
+	done; \
+	[ $$count -gt 0 ] || { echo "FAIL no ISA program in $(BUILD)/programs"; status=1; }; \
+	exit $$status
+
+test-top-reset: $(HARNESS_BIN) $(SMOKE_ELF)
+	python3 dv/scripts/reset_test.py --harness $(HARNESS_BIN) --elf $(SMOKE_ELF) \
+	    --out $(HARNESS_RUNS)/reset --latency $(HARNESS_LATENCY)
+
+test-top-upset-slice: $(HARNESS_BIN) $(SMOKE_ELF)
+	python3 dv/scripts/upset_campaign.py --harness $(HARNESS_BIN) --out $(HARNESS_RUNS)/upset_slice \
+	    --seed upset-slice --runs 40 --corner-cases --program smoke=$(SMOKE_ELF)
+
+# Outside TOP_TESTS: the acceptance run for single-replica upsets
+campaign-upsets: $(HARNESS_BIN) programs
+	python3 dv/scripts/upset_campaign.py --harness $(HARNESS_BIN) --out $(HARNESS_RUNS)/campaign \
+	    --seed upset-campaign --runs 20000 --corner-cases --jobs $(JOBS) --target 0.999 \
+	    --program dct=$(BUILD)/programs/dct.elf \
+	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf \
+	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
+
+TOP_TESTS += test-top-smoke test-top-isa test-top-reset test-top-upset-slice

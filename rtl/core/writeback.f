@@ -1,3 +1,4 @@
 rtl/core/gs_pmp.sv
 rtl/core/gs_csr.sv
 rtl/core/gs_writeback.sv
+rtl/core/gs_writeback_checker.sv

@@ -1,0 +1,132 @@
+// Assertions on commit, traps and interrupt entry, bound into gs_writeback.
+`ifndef SYNTHESIS
+module gs_writeback_checker (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              live,
+    input gs_pkg::word_t     pc,
+    input gs_pkg::word_t     arch_pc_q,
+    input logic              uncorr,
+    input logic              commit,
+    input logic              trap,
+    input logic              trap_interrupt,
+    input logic              irq_valid,
+    input logic              rollback,
+    input logic              rollback_req,
+    input logic              pmp_pending,
+    input logic              quiesced,
+    input logic              stall_o,
+    input logic              redirect_o,
+    input logic              rf_wen,
+    input gs_pkg::reg_addr_t rf_waddr,
+    input logic              dev_ret_valid,
+    input logic              lsu_commit,
+    input logic              ckpt_commit,
+    input logic              close_req
+);
+  import gs_pkg::*;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // STALL AND REDIRECT
+  // ---------------------------------------------------------------------------
+  stall_needs_live :
+  assert property (stall_o |-> live);
+
+  stall_never_with_redirect :
+  assert property (!(stall_o && redirect_o));
+
+  // W only ever holds the next instruction to commit
+  w_holds_next_pc :
+  assert property (live |-> pc == arch_pc_q);
+
+  // ---------------------------------------------------------------------------
+  // COMMIT
+  // ---------------------------------------------------------------------------
+  commit_needs_live :
+  assert property (commit |-> live && !stall_o);
+
+  commit_never_with_trap :
+  assert property (!(commit && (trap || rollback)));
+
+  uncorrectable_never_commits :
+  assert property (uncorr |-> !commit);
+
+  pmp_pending_blocks_commit :
+  assert property (pmp_pending |-> !commit);
+
+  load_store_commit_is_commit :
+  assert property (lsu_commit |-> ckpt_commit && commit);
+
+  no_write_to_zero :
+  assert property (rf_wen |-> rf_waddr != '0);
+
+  device_return_owns_port :
+  assert property (dev_ret_valid |-> rf_waddr == dev_ret_rd && !(commit && commit_rd_we));
+
+  close_req_needs_live :
+  assert property (close_req |-> live);
+
+  rollback_request_held :
+  assert property (rollback_req && !rollback && !trap |=> rollback_req || !live);
+
+  // ---------------------------------------------------------------------------
+  // INTERRUPTS
+  // ---------------------------------------------------------------------------
+  // A sampled interrupt is taken in the next cycle, whatever W holds
+  sampled_interrupt_taken :
+  assert property (irq_valid |-> trap && trap_interrupt && redirect_o);
+
+  one_interrupt_per_event :
+  assert property (trap && trap_interrupt |=> !irq_valid);
+
+  // The checkpoint unit drops quiesced once a closing commit is in flight,
+  // which the PMP write relies on to wait for its own interval
+  quiesced_drops_after_pmp_write :
+  assert property ($rose(pmp_pending) |-> !quiesced);
+
+  // ---------------------------------------------------------------------------
+  // COVERAGE
+  // ---------------------------------------------------------------------------
+  interrupt_kills_waiting_instruction :
+  cover property (irq_valid && live);
+
+  interrupt_with_rollback :
+  cover property (irq_valid && rollback);
+
+  pmp_write_applied :
+  cover property (pmp_pending ##1 !pmp_pending && !rollback);
+
+endmodule
+
+bind gs_writeback gs_writeback_checker u_writeback_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .live          (live),
+    .pc            (pkt.pc),
+    .arch_pc_q     (arch_pc_q),
+    .uncorr        (uncorr),
+    .commit        (commit),
+    .trap          (trap),
+    .trap_interrupt(trap_interrupt),
+    .irq_valid     (irq_valid),
+    .rollback      (rollback),
+    .rollback_req  (ckpt.rollback_req),
+    .pmp_pending   (pmp_pending),
+    .quiesced      (ckpt.quiesced),
+    .stall_o       (stall_o),
+    .redirect_o    (redirect_o),
+    .rf_wen        (rf.wen),
+    .rf_waddr      (rf.waddr),
+    .dev_ret_valid (lsu.dev_ret_valid),
+    .dev_ret_rd    (lsu.dev_ret_rd),
+    .commit_rd_we  (ckpt.commit_rd_we),
+    .lsu_commit    (lsu.w_commit),
+    .ckpt_commit   (ckpt.commit),
+    .close_req     (ckpt.close_req)
+);
+`endif

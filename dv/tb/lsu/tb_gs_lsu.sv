@@ -1,0 +1,1128 @@
+// Load-store unit testbench with pipeline, checkpoint, AXI slave and device stand-ins.
+module tb_gs_lsu;
+  import gs_pkg::*;
+
+  localparam word_t DTCM_POISON_WORD = 32'h2000_0100;  // loads only, double-bit errors land here
+  localparam word_t AXIMEM_ERR_WORD = 32'h4000_0F00;
+  localparam word_t AXIDEV_ERR_WORD = 32'h8000_0F00;
+  localparam word_t LDEV_ERR_WORD = 32'h0300_0F00;
+  localparam int unsigned TIMEOUT_CYCLES = 200000;
+
+  typedef enum int {
+    OP_NOP,
+    OP_LOAD,
+    OP_STORE
+  } op_e;
+
+  typedef struct {
+    bit        valid;
+    int        id;
+    op_e       op;
+    word_t     addr;
+    mem_size_e size;
+    bit        zext;
+    word_t     data;
+    bit        uncorr;
+    priv_e     priv;
+    reg_addr_t rd;
+    bit        replay;       // re-execution after a rollback
+    // filled at the M-to-W edge
+    bit        m_ready;
+    word_t     m_data;
+    exc_t      m_exc;
+    bit        dtcm_uncorr;
+  } instr_t;
+
+  typedef struct {
+    seq_t  seq;
+    word_t addr;
+    logic [3:0] strb;
+    word_t data;  // on its lanes
+    priv_e priv;
+  } store_t;
+
+  typedef struct {
+    bit    write;
+    word_t addr;
+  } dev_access_t;
+
+  typedef struct {
+    seq_t seq;
+    int   delay;
+    bit   dev_load;  // waits for the device load return
+  } interval_t;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, RESET, SETTINGS
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_ni;
+  logic core_rst_ni;
+
+  string test_name;
+  int    seed;
+  int    num_ops;
+  int    errors;
+  int    cycle;
+  int    axi_ready_pct;    // channel ready probability
+  int    axi_max_latency;
+  int    irq_permille;
+  int    rollback_permille;
+  int    flip_permille;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  gs_pipe_if    pipe ();
+  gs_lsu_if     lsu ();
+  gs_fwd_if     fwd ();
+  gs_ckpt_if    ckpt ();
+  gs_pmp_if     pmp ();
+  gs_tcm_if     dtcm ();
+  gs_scrub_if   scrub ();
+  gs_axi_if     axi ();
+  gs_dev_if     dev ();
+  err_event_t   event_o;
+  stage_flags_t tmr_err;
+
+  gs_pipe_ctrl u_pipe_ctrl (.pipe(pipe));
+
+  gs_lsu dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_ni),
+      .core_rst_ni(core_rst_ni),
+      .pipe       (pipe),
+      .lsu        (lsu),
+      .fwd        (fwd),
+      .ckpt       (ckpt),
+      .pmp        (pmp),
+      .dtcm       (dtcm),
+      .scrub      (scrub),
+      .axi        (axi),
+      .dev        (dev),
+      .event_o    (event_o),
+      .tmr_err_o  (tmr_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE MEMORY
+  // ---------------------------------------------------------------------------
+  // Bytes never written read as a function of their address
+  function automatic logic [7:0] initial_byte(input word_t addr);
+    if ((addr & DTCM_MASK) == DTCM_BASE) return 8'h00;
+    if (region_is_device(addr_region(addr))) return 8'h00;
+    return addr[7:0] ^ addr[15:8] ^ 8'h5A;
+  endfunction
+
+  logic [7:0] released_img[word_t];  // released stores, program order
+  store_t     pending[$];            // committed, not yet released
+  store_t     exp_axi_wr[$];
+  dev_access_t exp_dev[$];
+  store_t     exp_ldev_wr[$];
+  int         exp_bus_errors;
+  int         got_bus_errors;
+
+  function automatic logic [7:0] ref_byte(input word_t addr);
+    logic [7:0] value;
+    value = released_img.exists(addr) ? released_img[addr] : initial_byte(addr);
+    foreach (pending[i]) begin
+      if ((pending[i].addr[31:2] == addr[31:2]) && pending[i].strb[addr[1:0]]) begin
+        value = pending[i].data[addr[1:0]*8+:8];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic word_t ref_load(input word_t addr, input mem_size_e size, input bit zext);
+    word_t value;
+    int    bytes;
+    value = '0;
+    bytes = 1 << size;
+    for (int i = 0; i < bytes; i++) value[i*8+:8] = ref_byte(addr + word_t'(i));
+    if (!zext && size == MEM_BYTE) value = {{24{value[7]}}, value[7:0]};
+    if (!zext && size == MEM_HALF) value = {{16{value[15]}}, value[15:0]};
+    return value;
+  endfunction
+
+  function automatic logic [3:0] lanes(input word_t addr, input mem_size_e size);
+    case (size)
+      MEM_BYTE: return 4'b0001 << addr[1:0];
+      MEM_HALF: return 4'b0011 << addr[1:0];
+      default:  return 4'b1111;
+    endcase
+  endfunction
+
+  function automatic exc_t expected_exc(input instr_t instr);
+    exc_t    exc;
+    region_e region;
+    bit      misaligned;
+    region     = addr_region(instr.addr);
+    misaligned = (instr.size == MEM_HALF && instr.addr[0])
+        || (instr.size == MEM_WORD && instr.addr[1:0] != 0);
+    exc        = '0;
+    exc.tval   = instr.addr;
+    if (misaligned) begin
+      exc.valid = 1'b1;
+      exc.cause = (instr.op == OP_STORE) ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
+    end else if (region == REGION_NONE || region == REGION_ITCM || instr.priv == PRIV_U) begin
+      exc.valid = 1'b1;
+      exc.cause = (instr.op == OP_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    end
+    return exc;
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DTCM MODEL
+  // ---------------------------------------------------------------------------
+  code_t dtcm_mem[TCM_WORDS];
+  code_t dtcm_rdata_q;
+  bit    dtcm_flipped[tcm_addr_t];
+
+  function automatic code_t encode(input word_t data);
+    logic [CHECK_W-1:0] check;
+    check = '0;
+    for (int i = 0; i < XLEN; i++) if (data[i]) check ^= secded_column(i);
+    return {check, data};
+  endfunction
+
+  typedef struct {
+    tcm_addr_t addr;
+    code_t     flip;
+    bit        restore;
+    code_t     code;
+  } inject_t;
+  inject_t inject_q[$];
+
+  always @(posedge clk) begin
+    if (dtcm.req) begin
+      dtcm_rdata_q <= dtcm_mem[dtcm.addr];
+      if (dtcm.we) begin
+        dtcm_mem[dtcm.addr] = dtcm.wdata;
+        if (dtcm_flipped.exists(dtcm.addr)) dtcm_flipped.delete(dtcm.addr);
+      end
+    end
+    while (inject_q.size() != 0) begin
+      inject_t inject;
+      inject = inject_q.pop_front();
+      if (inject.restore) dtcm_mem[inject.addr] = inject.code;
+      else dtcm_mem[inject.addr] ^= inject.flip;
+      if (!inject.restore && inject.addr != DTCM_POISON_WORD[15:2]) dtcm_flipped[inject.addr] = 1;
+    end
+  end
+
+  assign dtcm.rdata = dtcm_rdata_q;
+
+  // ---------------------------------------------------------------------------
+  // SCRUBBER STAND-IN
+  // ---------------------------------------------------------------------------
+  // One slot in 16: a read of a random word, and in a later window a write of
+  // the corrected word it read, which must never undo a store in between.
+  int        scrub_phase;
+  bit        scrub_have;
+  bit        scrub_reading;
+  code_t     scrub_code;
+
+  function automatic code_t correct(input code_t code);
+    logic [CHECK_W-1:0] syndrome;
+    syndrome = code[CODE_W-1:XLEN];
+    for (int i = 0; i < XLEN; i++) if (code[i]) syndrome ^= secded_column(i);
+    for (int i = 0; i < XLEN; i++) if (syndrome == secded_column(i)) code[i] ^= 1'b1;
+    for (int j = 0; j < CHECK_W; j++) if (syndrome == CHECK_W'(1 << j)) code[XLEN+j] ^= 1'b1;
+    return code;
+  endfunction
+
+  assign scrub.init_done = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      scrub_phase   <= 0;
+      scrub_have    <= 0;
+      scrub_reading <= 0;
+      scrub.req     <= 1'b0;
+      scrub.we      <= 1'b0;
+      scrub.addr    <= '0;
+      scrub.wdata   <= '0;
+    end else begin
+      if (scrub_reading) begin
+        scrub_code    <= correct(scrub.rdata);
+        scrub_have    <= 1;
+        scrub_reading <= 0;
+      end
+      if (scrub.req && scrub.gnt) begin
+        scrub.req <= 1'b0;
+        if (!scrub.we) scrub_reading <= 1;
+        else scrub_have <= 0;
+      end
+      scrub_phase <= (scrub_phase + 1) % 16;
+      if (scrub_phase == 0 && !scrub.req && !scrub_reading) begin
+        scrub.req   <= 1'b1;
+        scrub.we    <= scrub_have;
+        scrub.wdata <= scrub_code;
+        if (!scrub_have) scrub.addr <= tcm_addr_t'($urandom_range(0, 15));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI SLAVE
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    word_t      addr;
+    logic [2:0] size;
+    logic [2:0] prot;
+    logic [3:0] cache;
+  } axi_addr_t;
+
+  typedef struct {
+    logic [3:0] strb;
+    word_t      data;
+  } axi_beat_t;
+
+  typedef struct {
+    int    ready_at;
+    word_t data;
+    logic [1:0] resp;
+  } axi_rsp_t;
+
+  logic [7:0] axi_mem[word_t];
+  axi_addr_t  aw_queue[$];
+  axi_beat_t  w_queue[$];
+  axi_rsp_t   b_queue[$];
+  axi_rsp_t   r_queue[$];
+  bit         hold_w;       // directed: keep wready low
+  bit         hold_r;       // directed: keep rvalid low
+  int         aw_count;
+  int         w_count;
+  int         ar_count;
+  int         r_count;
+  int         b_count;
+
+  function automatic logic [7:0] axi_byte(input word_t addr);
+    return axi_mem.exists(addr) ? axi_mem[addr] : initial_byte(addr);
+  endfunction
+
+  function automatic bit is_error_word(input word_t addr);
+    return (addr[31:2] == AXIMEM_ERR_WORD[31:2]) || (addr[31:2] == AXIDEV_ERR_WORD[31:2])
+        || (addr[31:2] == LDEV_ERR_WORD[31:2]);
+  endfunction
+
+  task automatic check_device_order(input bit write, input word_t addr);
+    dev_access_t expected;
+    if (exp_dev.size() == 0) begin
+      fail($sformatf("unexpected device %s at %h", write ? "write" : "read", addr));
+      return;
+    end
+    expected = exp_dev.pop_front();
+    if (expected.write != write || expected.addr != addr) begin
+      fail($sformatf("device access %s %h, expected %s %h", write ? "write" : "read", addr,
+                     expected.write ? "write" : "read", expected.addr));
+    end
+  endtask
+
+  task automatic axi_write_pair();
+    axi_addr_t a;
+    axi_beat_t w;
+    store_t    expected;
+    a = aw_queue.pop_front();
+    w = w_queue.pop_front();
+    if (exp_axi_wr.size() == 0) begin
+      fail($sformatf("AXI write to %h with nothing released", a.addr));
+    end else begin
+      expected = exp_axi_wr.pop_front();
+      if (expected.addr != a.addr || (w.strb != 0 && (expected.strb != w.strb
+          || (expected.data & {{8{w.strb[3]}}, {8{w.strb[2]}}, {8{w.strb[1]}}, {8{w.strb[0]}}})
+          != (w.data & {{8{w.strb[3]}}, {8{w.strb[2]}}, {8{w.strb[1]}}, {8{w.strb[0]}}})))) begin
+        fail($sformatf("AXI write %h strb %b data %h, expected %h strb %b data %h", a.addr,
+                       w.strb, w.data, expected.addr, expected.strb, expected.data));
+      end
+      if (a.prot[0] != (expected.priv == PRIV_M)) fail("AXI write prot");
+      if (w.strb != 0 && $countones(w.strb) != (1 << a.size)) fail("AXI write size and strobes disagree");
+    end
+    if (a.cache != (region_is_device(addr_region(a.addr)) ? AXI_CACHE_DEVICE : AXI_CACHE_MEMORY))
+      fail("AXI write cache");
+    for (int i = 0; i < 4; i++) begin
+      if (w.strb[i]) axi_mem[{a.addr[31:2], 2'(i)}] = w.data[i*8+:8];
+    end
+    b_queue.push_back('{cycle + $urandom_range(0, axi_max_latency), '0,
+                        is_error_word(a.addr) ? AXI_RESP_SLVERR : AXI_RESP_OKAY});
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      axi.awready <= 1'b0;
+      axi.wready  <= 1'b0;
+      axi.arready <= 1'b0;
+      axi.bvalid  <= 1'b0;
+      axi.rvalid  <= 1'b0;
+      aw_queue.delete();
+      w_queue.delete();
+      b_queue.delete();
+      r_queue.delete();
+    end else begin
+      // Address and data
+      if (axi.awvalid && axi.awready) begin
+        aw_count++;
+        aw_queue.push_back('{axi.awaddr, axi.awsize, axi.awprot, axi.awcache});
+        if (region_is_device(addr_region(axi.awaddr))) check_device_order(1, axi.awaddr);
+        if (axi.awlen != 0 || axi.awburst != AXI_BURST_INCR || axi.awid != 0) fail("AW attributes");
+      end
+      if (axi.wvalid && axi.wready) begin
+        w_count++;
+        w_queue.push_back('{axi.wstrb, axi.wdata});
+        if (!axi.wlast) fail("wlast low");
+      end
+      if (aw_queue.size() != 0 && w_queue.size() != 0) axi_write_pair();
+      if (axi.arvalid && axi.arready) begin
+        word_t data;
+        ar_count++;
+        for (int i = 0; i < 4; i++) data[i*8+:8] = axi_byte({axi.araddr[31:2], 2'(i)});
+        if (region_is_device(addr_region(axi.araddr))) check_device_order(0, axi.araddr);
+        if (axi.arlen != 0 || axi.arburst != AXI_BURST_INCR || axi.arid != 0) fail("AR attributes");
+        if (axi.arcache != (region_is_device(addr_region(axi.araddr)) ? AXI_CACHE_DEVICE
+                                                                       : AXI_CACHE_MEMORY))
+          fail("AR cache");
+        r_queue.push_back('{cycle + $urandom_range(1, axi_max_latency + 1), data,
+                            is_error_word(axi.araddr) ? AXI_RESP_SLVERR : AXI_RESP_OKAY});
+      end
+
+      // Responses in order
+      if (axi.bvalid && axi.bready) begin
+        b_count++;
+        void'(b_queue.pop_front());
+      end
+      if (axi.rvalid && axi.rready) begin
+        r_count++;
+        void'(r_queue.pop_front());
+      end
+      axi.bvalid <= 1'b0;
+      if (b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
+        axi.bvalid <= 1'b1;
+        axi.bresp  <= b_queue[0].resp;
+      end
+      axi.rvalid <= 1'b0;
+      if (r_queue.size() != 0 && !hold_r && r_queue[0].ready_at <= cycle) begin
+        axi.rvalid <= 1'b1;
+        axi.rdata  <= r_queue[0].data;
+        axi.rresp  <= r_queue[0].resp;
+      end
+
+      axi.awready <= ($urandom_range(0, 99) < axi_ready_pct);
+      axi.wready  <= !hold_w && ($urandom_range(0, 99) < axi_ready_pct);
+      axi.arready <= ($urandom_range(0, 99) < axi_ready_pct);
+    end
+  end
+
+  assign axi.bid   = '0;
+  assign axi.rid   = '0;
+  assign axi.rlast = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // LOCAL DEVICE
+  // ---------------------------------------------------------------------------
+  int         dev_busy_until;
+  bit         dev_owed;
+  logic [7:0] dev_mem[word_t];
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      dev.req_ready <= 1'b0;
+      dev.rsp_valid <= 1'b0;
+      dev_owed      <= 0;
+    end else begin
+      dev.rsp_valid <= 1'b0;
+      if (dev.req_valid && dev.req_ready) begin
+        word_t addr;
+        word_t data;
+        addr = LDEV_BASE | word_t'(dev.req_addr);
+        check_device_order(dev.req_write, addr);
+        if (dev_owed) fail("second local device request while one is owed");
+        if (dev.req_write) begin
+          store_t expected;
+          if (exp_ldev_wr.size() == 0) fail("local device write with nothing released");
+          else begin
+            expected = exp_ldev_wr.pop_front();
+            if (expected.strb != dev.req_strb || expected.addr[15:0] != dev.req_addr
+                || (expected.data & {{8{dev.req_strb[3]}}, {8{dev.req_strb[2]}},
+                {8{dev.req_strb[1]}}, {8{dev.req_strb[0]}}}) != (dev.req_wdata &
+                {{8{dev.req_strb[3]}}, {8{dev.req_strb[2]}}, {8{dev.req_strb[1]}},
+                {8{dev.req_strb[0]}}})) begin
+              fail($sformatf("local device write %h %b %h", addr, dev.req_strb, dev.req_wdata));
+            end
+          end
+          for (int i = 0; i < 4; i++) if (dev.req_strb[i]) dev_mem[{addr[31:2], 2'(i)}] = dev.req_wdata[i*8+:8];
+        end
+        for (int i = 0; i < 4; i++) begin
+          data[i*8+:8] = dev_mem.exists({addr[31:2], 2'(i)}) ? dev_mem[{addr[31:2], 2'(i)}] : 8'h00;
+        end
+        dev.rsp_rdata  <= data;
+        dev.rsp_err    <= is_error_word(addr);
+        dev_owed       <= 1;
+        dev_busy_until <= cycle + $urandom_range(1, axi_max_latency + 1);
+      end else if (dev_owed && cycle >= dev_busy_until) begin
+        dev.rsp_valid <= 1'b1;
+        dev_owed      <= 0;
+      end
+      dev.req_ready <= ($urandom_range(0, 99) < axi_ready_pct);
+    end
+  end
+
+  // Device loads read the local device model, so it shares the reference
+  function automatic word_t dev_model_word(input word_t addr);
+    word_t data;
+    for (int i = 0; i < 4; i++) begin
+      data[i*8+:8] = dev_mem.exists({addr[31:2], 2'(i)}) ? dev_mem[{addr[31:2], 2'(i)}] : 8'h00;
+    end
+    return data;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CHECKPOINT STAND-IN
+  // ---------------------------------------------------------------------------
+  seq_t      open_seq;
+  int        open_count;
+  interval_t closed[$];
+  bit        dev_returned;
+  bit        release_now;
+  seq_t      release_seq_now;
+  bit        slot_commit_now;
+  bit        quiesced;
+
+  seq_t      open_seq_drive;
+
+  // The stand-in changes its state inside the clock edge, so what the DUT
+  // sees is copied at the falling edge to keep the two apart
+  always @(negedge clk) begin
+    open_seq_drive <= open_seq;
+    quiesced       <= (open_count == 0) && (closed.size() == 0);
+    closed_busy    <= closed.size() >= 4;
+  end
+
+  assign ckpt.open_seq           = open_seq_drive;
+  assign ckpt.quiesced           = quiesced;
+  assign ckpt.release_valid      = release_now;
+  assign ckpt.release_seq        = release_seq_now;
+  assign ckpt.dev_slot_committed = slot_commit_now;
+
+  // ---------------------------------------------------------------------------
+  // PIPELINE AND WRITEBACK STAND-IN
+  // ---------------------------------------------------------------------------
+  instr_t x_i;
+  instr_t m_i;
+  instr_t w_i;
+  instr_t program_q[$];
+  int     next_id;
+  int     committed;
+  bit     irq_now;
+  bit     rollback_now;  // random rollback from the journal drain
+  bit     stall_d_now;
+  int     dev_ret_expected[$];
+  word_t  dev_ret_value[$];
+
+  logic w_exc_trap;
+  logic w_trap;
+  logic w_rollback;
+  logic w_stall;
+  logic w_commit;
+  logic w_device_load;
+  logic w_axi_load;
+  logic w_device_store;
+  bit   closed_busy;  // keeps sequence numbers from wrapping onto a closed interval
+
+  always_comb begin
+    w_device_load = w_i.valid && w_i.op == OP_LOAD && region_is_device(addr_region(w_i.addr));
+    w_axi_load    = w_i.valid && w_i.op == OP_LOAD && addr_region(w_i.addr) == REGION_AXIMEM;
+    w_device_store = w_i.valid && w_i.op == OP_STORE && region_is_device(addr_region(w_i.addr));
+    w_exc_trap    = w_i.valid && !w_i.uncorr && !w_i.dtcm_uncorr
+        && (w_i.m_exc.valid || (w_axi_load && !lsu.w_wait && lsu.w_exc.valid));
+    w_rollback    = (w_i.valid && (w_i.uncorr || w_i.dtcm_uncorr)) || rollback_now;
+    w_trap        = w_exc_trap || w_rollback || irq_now;
+    w_stall       = w_i.valid && !w_trap && (lsu.w_wait || (w_device_load && !quiesced)
+        || (w_device_store && closed_busy));
+    w_commit      = w_i.valid && !w_trap && !w_stall;
+  end
+
+  assign pipe.stall_d       = stall_d_now;
+  assign pipe.stall_x       = lsu.x_stall;
+  assign pipe.stall_w       = w_stall;
+  assign pipe.redirect_x    = 1'b0;
+  assign pipe.redirect_x_pc = '0;
+  assign pipe.redirect_w    = w_trap;
+  assign pipe.redirect_w_pc = '0;
+
+  assign lsu.x_valid      = x_i.valid;
+  assign lsu.x_load       = x_i.op == OP_LOAD;
+  assign lsu.x_store      = x_i.op == OP_STORE;
+  assign lsu.x_addr       = x_i.addr;
+  assign lsu.x_size       = x_i.size;
+  assign lsu.x_unsigned   = x_i.zext;
+  assign lsu.x_store_data = x_i.data;
+  assign lsu.x_uncorr     = x_i.uncorr;
+  assign lsu.w_commit     = w_commit;
+  assign pmp.data_priv    = m_i.valid ? m_i.priv : PRIV_M;
+  assign pmp.fetch_priv   = PRIV_M;
+  assign pmp.cfg          = '0;
+  assign pmp.addr         = '0;
+  assign ckpt.rollback    = w_rollback;
+  assign ckpt.discard     = w_rollback;
+  assign ckpt.commit_dev_rd = w_i.rd;
+  assign lsu.bus_error_ack = lsu.bus_error_irq;
+
+  // ---------------------------------------------------------------------------
+  // INSTRUCTION GENERATOR
+  // ---------------------------------------------------------------------------
+  function automatic word_t pick_addr(input int kind);
+    case (kind)
+      0: return DTCM_BASE + word_t'(4 * $urandom_range(0, 7));
+      1: return AXIMEM_BASE + word_t'(4 * $urandom_range(0, 7));
+      2: return AXIDEV_BASE + word_t'(4 * $urandom_range(0, 3));
+      3: return LDEV_BASE + word_t'(4 * $urandom_range(0, 3));
+      4: return DTCM_POISON_WORD;
+      5: return AXIMEM_ERR_WORD;
+      6: return ($urandom_range(0, 1) != 0) ? AXIDEV_ERR_WORD : LDEV_ERR_WORD;
+      default: return ($urandom_range(0, 1) != 0) ? ITCM_BASE : 32'h0000_1000;
+    endcase
+  endfunction
+
+  function automatic instr_t make_instr(input op_e op, input word_t addr, input mem_size_e size,
+                                        input bit zext, input word_t data);
+    instr_t instr;
+    instr       = nop();
+    instr.valid = 1;
+    instr.op    = op;
+    instr.addr  = addr;
+    instr.size  = size;
+    instr.zext  = zext;
+    instr.data  = data;
+    instr.priv  = PRIV_M;
+    instr.rd    = reg_addr_t'($urandom_range(1, 31));
+    return instr;
+  endfunction
+
+  function automatic instr_t random_instr();
+    instr_t    instr;
+    int        kind;
+    int        pick;
+    mem_size_e size;
+    word_t     addr;
+    pick = $urandom_range(0, 99);
+    if (pick < 40) kind = 0;
+    else if (pick < 70) kind = 1;
+    else if (pick < 78) kind = 2;
+    else if (pick < 86) kind = 3;
+    else if (pick < 90) kind = 4;
+    else if (pick < 93) kind = 5;
+    else if (pick < 95) kind = 6;
+    else kind = 7;
+    size = mem_size_e'($urandom_range(0, 2));
+    addr = pick_addr(kind);
+    if ($urandom_range(0, 19) == 0) addr += word_t'($urandom_range(1, 3));
+    else addr += word_t'(($urandom_range(0, 3) >> size) << size);
+    instr = make_instr((kind == 4 || $urandom_range(0, 1) == 0) ? OP_LOAD : OP_STORE, addr, size,
+                       $urandom_range(0, 1) != 0, $urandom());
+    if ($urandom_range(0, 99) == 0) instr.uncorr = 1;
+    if ($urandom_range(0, 199) == 0) instr.priv = PRIV_U;
+    return instr;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // COMMIT CHECKS
+  // ---------------------------------------------------------------------------
+  int poison_state;  // 0 clean, 1 poisoned, 2 rolled back once on it
+
+  function automatic word_t device_value(input word_t addr, input mem_size_e size, input bit zext);
+    return ref_load(addr, size, zext);
+  endfunction
+
+  task automatic close_interval(input bit dev_load);
+    interval_t interval;
+    interval.seq      = open_seq;
+    interval.delay    = $urandom_range(2, 12);
+    interval.dev_load = dev_load;
+    closed.push_back(interval);
+    open_seq   = open_seq + 1'b1;
+    open_count = 0;
+  endtask
+
+  task automatic commit_instr(input instr_t instr);
+    word_t   got;
+    word_t   expected;
+    region_e region;
+    region = addr_region(instr.addr);
+    committed++;
+    open_count++;
+    if (instr.op == OP_STORE) begin
+      store_t store;
+      store.seq  = open_seq;
+      store.addr = instr.addr;
+      store.strb = lanes(instr.addr, instr.size);
+      store.data = instr.data << (8 * instr.addr[1:0]);
+      store.priv = instr.priv;
+      pending.push_back(store);
+      if (region_is_device(region)) close_interval(0);
+    end else if (region_is_device(region)) begin
+      dev_access_t access;
+      access.write = 0;
+      access.addr  = instr.addr;
+      exp_dev.push_back(access);
+      if (is_error_word(instr.addr)) exp_bus_errors++;
+      dev_ret_expected.push_back(int'(instr.rd));
+      dev_ret_value.push_back(device_value(instr.addr, instr.size, instr.zext));
+      dev_returned = 0;
+      close_interval(1);
+    end else begin
+      got      = instr.m_ready ? instr.m_data : lsu.w_load_data;
+      expected = ref_load(instr.addr, instr.size, instr.zext);
+      if (got !== expected) begin
+        fail($sformatf("load %0d %h size %0d got %h expected %h", instr.id, instr.addr,
+                       instr.size, got, expected));
+      end
+      if (region == REGION_DTCM && !instr.m_ready) fail("DTCM load not ready in M");
+    end
+  endtask
+
+  task automatic release_interval(input seq_t seq);
+    store_t kept[$];
+    foreach (pending[i]) begin
+      if (pending[i].seq == seq) begin
+        region_e region;
+        region = addr_region(pending[i].addr);
+        for (int b = 0; b < 4; b++) begin
+          if (pending[i].strb[b]) begin
+            released_img[{pending[i].addr[31:2], 2'(b)}] = pending[i].data[b*8+:8];
+          end
+        end
+        if (region == REGION_AXIMEM || region == REGION_AXIDEV) exp_axi_wr.push_back(pending[i]);
+        if (region == REGION_LDEV) exp_ldev_wr.push_back(pending[i]);
+        if (region_is_device(region)) exp_dev.push_back('{1, pending[i].addr});
+        if (is_error_word(pending[i].addr)) exp_bus_errors++;
+      end else begin
+        kept.push_back(pending[i]);
+      end
+    end
+    pending = kept;
+  endtask
+
+  // Rollback drops the open interval and every closed one except an issued device load
+  task automatic discard_intervals();
+    interval_t kept[$];
+    foreach (closed[i]) if (closed[i].dev_load) kept.push_back(closed[i]);
+    closed = kept;
+    pending.delete();
+    open_count = 0;
+    open_seq   = open_seq + 1'b1;
+  endtask
+
+  task automatic check_trap(input instr_t instr);
+    exc_t expected;
+    expected = expected_exc(instr);
+    if (instr.uncorr) return;
+    if (instr.dtcm_uncorr) begin
+    end else if (w_axi_load && lsu.w_exc.valid) begin
+      if (!is_error_word(instr.addr)) fail("AXI load error on a clean word");
+      if (lsu.w_exc.cause != EXC_LOAD_ACCESS || lsu.w_exc.tval != instr.addr) fail("AXI load fault");
+    end else if (instr.m_exc.valid && !expected.valid) begin
+      if (instr.op == OP_LOAD && instr.m_exc.cause == EXC_LOAD_ACCESS
+          && instr.addr[31:2] == DTCM_POISON_WORD[31:2] && poison_state == 2) begin
+        inject_q.push_back('{DTCM_POISON_WORD[15:2], '0, 1,
+                             encode(ref_load(DTCM_POISON_WORD, MEM_WORD, 1))});
+        poison_state = 0;
+      end else begin
+        fail($sformatf("unexpected exception at %h cause %0d", instr.addr, instr.m_exc.cause));
+      end
+    end else if (instr.m_exc != expected) begin
+      fail($sformatf("exception at %h cause %0d, expected valid %0d cause %0d", instr.addr,
+                     instr.m_exc.cause, expected.valid, expected.cause));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CYCLE
+  // ---------------------------------------------------------------------------
+  instr_t x_after_reset;
+  bit     drain_all;  // close and release everything, end of test
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_ni) begin
+      if (axi.awvalid || axi.wvalid || axi.arvalid || dev.req_valid) fail("valid during reset");
+    end
+
+    if (event_o.valid && rst_ni) begin
+      if (event_o.unit != UNIT_LSU) fail("event unit");
+      if (event_o.err_class == ERR_BUS) got_bus_errors++;
+      if (event_o.err_class == ERR_CORRECTED && (event_o.addr & DTCM_MASK) != DTCM_BASE)
+        fail("corrected event outside the DTCM");
+    end
+
+    if (!core_rst_ni) begin
+      x_i             <= x_after_reset;
+      m_i             <= nop();
+      w_i             <= nop();
+      irq_now         <= 0;
+      rollback_now    <= 0;
+      stall_d_now     <= 0;
+      release_now     <= 0;
+      slot_commit_now <= 0;
+      pending.delete();
+      closed.delete();
+      open_count = 0;
+      dev_ret_expected.delete();
+      dev_ret_value.delete();
+    end else begin
+      instr_t new_m;
+
+      // Device load return
+      if (lsu.dev_ret_valid) begin
+        if (dev_ret_expected.size() == 0) fail("device return not owed");
+        else begin
+          reg_addr_t rd;
+          word_t     value;
+          rd    = reg_addr_t'(dev_ret_expected.pop_front());
+          value = dev_ret_value.pop_front();
+          if (lsu.dev_ret_rd != rd || lsu.dev_ret_data !== value) begin
+            fail($sformatf("device return x%0d=%h, expected x%0d=%h", lsu.dev_ret_rd,
+                           lsu.dev_ret_data, rd, value));
+          end
+        end
+        if (ckpt.dev_ret_valid !== 1'b1 || ckpt.dev_ret_data !== lsu.dev_ret_data)
+          fail("checkpoint return");
+        dev_returned = 1;
+      end
+
+      // Checkpoint: release the oldest closed interval after its delay
+      release_now     <= 0;
+      slot_commit_now <= 0;
+      if (closed.size() != 0 && !w_rollback) begin
+        if (closed[0].delay > 0) closed[0].delay--;
+        else if (!closed[0].dev_load || dev_returned) begin
+          release_now     <= 1;
+          release_seq_now <= closed[0].seq;
+          slot_commit_now <= closed[0].dev_load;
+          release_interval(closed[0].seq);
+          void'(closed.pop_front());
+        end
+      end
+
+      // W outcome
+      if (w_i.valid && w_rollback && w_i.dtcm_uncorr && !w_i.uncorr) begin
+        if (w_i.addr[31:2] != DTCM_POISON_WORD[31:2]) fail("uncorrectable flag on a clean word");
+        else if (poison_state == 0) fail("uncorrectable flag not expected");
+        else if (poison_state == 1) begin
+          instr_t replay;
+          poison_state  = 2;
+          replay        = w_i;
+          replay.replay = 1;
+          program_q.push_front(replay);
+        end
+      end
+      if (w_i.valid && w_commit) commit_instr(w_i);
+      else if (w_i.valid && w_trap && !irq_now && !rollback_now) check_trap(w_i);
+      if (w_i.valid && w_commit && expected_exc(w_i).valid) fail("committed past an exception");
+      if (w_rollback) discard_intervals();
+
+      // Interval closes
+      if (open_count > 0 && !w_rollback && closed.size() == 0 && (ckpt.sb_full
+          || open_count >= 64 || drain_all || $urandom_range(0, 15) == 0
+          || (w_device_load && !w_commit))) begin
+        close_interval(0);
+      end
+
+      // Stage registers, by the pipeline rules
+      new_m             = m_i;
+      new_m.m_ready     = lsu.m_data_ready;
+      new_m.m_data      = lsu.m_load_data;
+      new_m.m_exc       = lsu.m_exc;
+      new_m.dtcm_uncorr = (m_i.op == OP_LOAD) && lsu.m_dtcm_uncorr;
+      if (pipe.flush) begin
+        w_i <= nop();
+        m_i <= nop();
+        x_i <= nop();
+      end else begin
+        instr_t next_x;
+        if (!pipe.hold_w) w_i <= new_m;
+        if (!pipe.hold_m) m_i <= pipe.bubble_m ? nop() : x_i;
+        if (!pipe.hold_x) begin
+          next_x = nop();
+          if (!pipe.bubble_x && program_q.size() != 0) next_x = program_q.pop_front();
+          next_x.id = next_id++;
+          x_i <= next_x;
+        end
+      end
+
+      irq_now      <= !drain_all && ($urandom_range(0, 999) < irq_permille);
+      rollback_now <= !drain_all && ($urandom_range(0, 999) < rollback_permille);
+      stall_d_now  <= ($urandom_range(0, 9) == 0);
+
+      // Upsets in the DTCM array
+      if ($urandom_range(0, 999) < flip_permille) begin
+        tcm_addr_t word;
+        word = tcm_addr_t'($urandom_range(0, 7));
+        if (!dtcm_flipped.exists(word) && inject_q.size() == 0) begin
+          inject_q.push_back('{word, code_t'(1) << $urandom_range(0, CODE_W - 1), 0, '0});
+        end
+      end
+      if (poison_state == 0 && flip_permille > 0 && $urandom_range(0, 299) == 0) begin
+        inject_q.push_back('{DTCM_POISON_WORD[15:2], code_t'(3), 0, '0});
+        poison_state = 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCES
+  // ---------------------------------------------------------------------------
+  function automatic instr_t nop();
+    instr_t instr;
+    instr.valid       = 0;
+    instr.id          = 0;
+    instr.op          = OP_NOP;
+    instr.addr        = '0;
+    instr.size        = MEM_BYTE;
+    instr.zext        = 0;
+    instr.data        = '0;
+    instr.uncorr      = 0;
+    instr.priv        = PRIV_M;
+    instr.rd          = '0;
+    instr.replay      = 0;
+    instr.m_ready     = 0;
+    instr.m_data      = '0;
+    instr.m_exc       = '0;
+    instr.dtcm_uncorr = 0;
+    return instr;
+  endfunction
+
+  task automatic add_gap(input int count);
+    repeat (count) program_q.push_back(nop());
+  endtask
+
+  // Store then load the same word for every size and byte offset
+  task automatic build_store_load(input word_t base);
+    for (int store_size = 0; store_size < 3; store_size++) begin
+      for (int store_offset = 0; store_offset < 4; store_offset += (1 << store_size)) begin
+        for (int load_size = 0; load_size < 3; load_size++) begin
+          for (int load_offset = 0; load_offset < 4; load_offset += (1 << load_size)) begin
+            for (int gap = 0; gap < 4; gap++) begin
+              word_t addr;
+              addr = base + word_t'(4 * $urandom_range(0, 3));
+              program_q.push_back(make_instr(OP_STORE, addr + word_t'(store_offset),
+                                             mem_size_e'(store_size), 0, $urandom()));
+              add_gap(gap);
+              program_q.push_back(make_instr(OP_LOAD, addr + word_t'(load_offset),
+                                             mem_size_e'(load_size), gap[0], 0));
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic build_device(input word_t base);
+    for (int i = 0; i < 60; i++) begin
+      word_t     first;
+      word_t     second;
+      mem_size_e size;
+      first  = base + word_t'(4 * $urandom_range(0, 3));
+      second = ($urandom_range(0, 1) != 0) ? first : base + word_t'(4 * $urandom_range(0, 3));
+      size   = mem_size_e'($urandom_range(0, 2));
+      program_q.push_back(make_instr(OP_STORE, first, size, 0, $urandom()));
+      add_gap($urandom_range(0, 2));
+      program_q.push_back(make_instr(OP_LOAD, second, MEM_WORD, 0, 0));
+      add_gap($urandom_range(0, 2));
+    end
+  endtask
+
+  task automatic build_axi_store_load();
+    for (int i = 0; i < 300; i++) begin
+      word_t addr;
+      addr = AXIMEM_BASE + word_t'(4 * $urandom_range(0, 3));
+      program_q.push_back(make_instr(OP_STORE, addr + word_t'($urandom_range(0, 3)), MEM_BYTE, 0,
+                                     $urandom()));
+      if ($urandom_range(0, 1) != 0) program_q.push_back(make_instr(OP_STORE, addr, MEM_WORD, 0,
+                                                                    $urandom()));
+      add_gap($urandom_range(0, 3));
+      program_q.push_back(make_instr(OP_LOAD, addr, MEM_WORD, 0, 0));
+    end
+  endtask
+
+  task automatic build_uncorr_device();
+    for (int i = 0; i < 80; i++) begin
+      instr_t instr;
+      word_t  base;
+      base  = ($urandom_range(0, 1) != 0) ? AXIDEV_BASE : LDEV_BASE;
+      instr = make_instr(($urandom_range(0, 1) != 0) ? OP_LOAD : OP_STORE,
+                         base + word_t'(4 * $urandom_range(0, 3)), MEM_WORD, 0, $urandom());
+      instr.uncorr = ($urandom_range(0, 2) == 0);
+      program_q.push_back(instr);
+      add_gap($urandom_range(0, 2));
+    end
+  endtask
+
+  task automatic build_random(input int count);
+    for (int i = 0; i < count; i++) begin
+      program_q.push_back(random_instr());
+      if ($urandom_range(0, 3) == 0) add_gap($urandom_range(1, 3));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CONTROLLED RESET
+  // ---------------------------------------------------------------------------
+  // A released store has its address accepted and its beat held back, and a
+  // load has its read outstanding, when the core reset arrives. A load sits in
+  // X in the first cycle after it.
+  task automatic run_ctrl_reset();
+    instr_t load_after;
+    hold_w = 1;
+    program_q.push_back(make_instr(OP_STORE, AXIMEM_BASE + 32'h10, MEM_WORD, 0, 32'hC0DE_0001));
+    add_gap(2);
+    wait_cycles_until_aw(2000);
+    hold_r = 1;
+    program_q.push_back(make_instr(OP_LOAD, AXIMEM_BASE + 32'h20, MEM_WORD, 0, 0));
+    wait_cycles_until_ar(2000);
+    if (aw_count != 1 || w_count != 0 || ar_count != 1) fail("reset setup not reached");
+
+    load_after    = make_instr(OP_LOAD, AXIMEM_BASE + 32'h30, MEM_WORD, 0, 0);
+    x_after_reset = load_after;
+    @(negedge clk);
+    core_rst_ni = 1'b0;
+    repeat (4) @(negedge clk);
+    core_rst_ni   = 1'b1;
+    x_after_reset = nop();
+    repeat (3) @(negedge clk);
+    hold_w = 0;
+    repeat (6) @(negedge clk);
+    hold_r = 0;
+  endtask
+
+  task automatic wait_cycles_until_aw(input int limit);
+    for (int i = 0; i < limit && aw_count == 0; i++) @(negedge clk);
+  endtask
+
+  task automatic wait_cycles_until_ar(input int limit);
+    for (int i = 0; i < limit && ar_count == 0; i++) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  function automatic bit idle();
+    return program_q.size() == 0 && !x_i.valid && !m_i.valid && !w_i.valid && open_count == 0
+        && closed.size() == 0 && lsu.stores_idle && dev_ret_expected.size() == 0
+        && r_queue.size() == 0 && b_queue.size() == 0 && !axi.rvalid && !axi.bvalid && !dev_owed;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    axi_ready_pct     = 70;
+    axi_max_latency   = 8;
+    irq_permille      = 0;
+    rollback_permille = 0;
+    flip_permille     = 0;
+    errors            = 0;
+    cycle             = 0;
+    hold_w            = 0;
+    hold_r            = 0;
+    drain_all         = 0;
+    open_seq          = '0;
+    open_count        = 0;
+    poison_state      = 0;
+    x_after_reset     = nop();
+    foreach (dtcm_mem[i]) dtcm_mem[i] = ZERO_CODEWORD;
+
+    rst_ni      = 1'b0;
+    core_rst_ni = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_ni      = 1'b1;
+    core_rst_ni = 1'b1;
+
+    case (test_name)
+      "store_load": begin
+        build_store_load(DTCM_BASE);
+        build_store_load(AXIMEM_BASE);
+      end
+      "device": begin
+        build_device(LDEV_BASE);
+        build_device(AXIDEV_BASE);
+      end
+      "axi_store_load": begin
+        axi_ready_pct   = 50;
+        axi_max_latency = 20;
+        build_axi_store_load();
+      end
+      "uncorr_device": build_uncorr_device();
+      "ctrl_reset": begin
+        axi_ready_pct = 100;
+        run_ctrl_reset();
+      end
+      "random_calm": build_random(4000);
+      "random_busy": begin
+        axi_ready_pct     = 40;
+        axi_max_latency   = 24;
+        irq_permille      = 10;
+        rollback_permille = 5;
+        flip_permille     = 20;
+        build_random(4000);
+      end
+      "random_upset": begin
+        irq_permille      = 20;
+        rollback_permille = 10;
+        flip_permille     = 50;
+        build_random(4000);
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+
+    while (program_q.size() != 0 && cycle < TIMEOUT_CYCLES) @(negedge clk);
+    drain_all = 1;
+    while (!idle() && cycle < TIMEOUT_CYCLES) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (cycle >= TIMEOUT_CYCLES) fail("timeout");
+
+    // End state against the reference
+    if (exp_axi_wr.size() != 0) fail($sformatf("%0d AXI writes never seen", exp_axi_wr.size()));
+    if (exp_ldev_wr.size() != 0) fail($sformatf("%0d device writes never seen", exp_ldev_wr.size()));
+    if (exp_dev.size() != 0) fail($sformatf("%0d device accesses never seen", exp_dev.size()));
+    if (aw_count != w_count) fail($sformatf("%0d addresses and %0d beats", aw_count, w_count));
+    if (got_bus_errors != exp_bus_errors) begin
+      fail($sformatf("%0d bus error events, expected %0d", got_bus_errors, exp_bus_errors));
+    end
+    for (int word = 0; word < 8; word++) begin
+      word_t addr;
+      word_t expected;
+      code_t code;
+      addr     = DTCM_BASE + word_t'(4 * word);
+      code     = correct(dtcm_mem[word]);
+      expected = ref_load(addr, MEM_WORD, 1);
+      if (code[XLEN-1:0] != expected) fail($sformatf("DTCM %h holds %h, expected %h", addr,
+                                                     code[XLEN-1:0], expected));
+    end
+    foreach (released_img[addr]) begin
+      if (addr_region(addr) == REGION_AXIMEM && axi_byte(addr) != released_img[addr]) begin
+        fail($sformatf("AXI memory byte %h holds %h, expected %h", addr, axi_byte(addr),
+                       released_img[addr]));
+      end
+    end
+
+    $display("%s seed %0d: %0d commits, %0d AXI writes, %0d AXI reads, %0d cycles", test_name,
+             seed, committed, w_count, ar_count, cycle);
+    if (committed == 0) fail("nothing committed");
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s with %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,883 @@
+// Load-store unit: DTCM access, store buffer, AXI master and local device port.
+module gs_lsu (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,       // system reset
+    input  logic                       core_rst_ni,  // system or controlled reset
+           gs_pipe_if.stage            pipe,
+           gs_lsu_if.lsu               lsu,
+           gs_fwd_if.lsu               fwd,
+           gs_ckpt_if.store_buffer     ckpt,
+           gs_pmp_if.checker_port      pmp,
+           gs_tcm_if.requester         dtcm,
+           gs_scrub_if.owner           scrub,
+           gs_axi_if.master            axi,
+           gs_dev_if.requester         dev,
+    output gs_pkg::err_event_t         event_o,
+    output gs_pkg::stage_flags_t       tmr_err_o
+);
+  import gs_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // ACCESS HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic logic misaligned(input logic [1:0] offset, input mem_size_e size);
+    unique case (size)
+      MEM_HALF: return offset[0];
+      MEM_WORD: return offset != 2'b00;
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] lane_mask(input logic [1:0] offset, input mem_size_e size);
+    unique case (size)
+      MEM_BYTE: return 4'b0001 << offset;
+      MEM_HALF: return 4'b0011 << offset;
+      default:  return 4'b1111;
+    endcase
+  endfunction
+
+  function automatic word_t load_value(input word_t word, input logic [1:0] offset,
+                                       input mem_size_e size,
+                                       input logic zero_extend);
+    word_t shifted;
+    shifted = word >> {offset, 3'b000};
+    unique case (size)
+      MEM_BYTE: return zero_extend ? {24'b0, shifted[7:0]} : {{24{shifted[7]}}, shifted[7:0]};
+      MEM_HALF: return zero_extend ? {16'b0, shifted[15:0]} : {{16{shifted[15]}}, shifted[15:0]};
+      default:  return shifted;
+    endcase
+  endfunction
+
+  function automatic word_t merge_lanes(input logic [3:0] mask, input word_t primary,
+                                        input word_t secondary);
+    word_t merged;
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[lane*8+:8] = mask[lane] ? primary[lane*8+:8] : secondary[lane*8+:8];
+    end
+    return merged;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // STATE TYPES
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic      valid;
+    logic      capture;  // a held load was granted last cycle, its word is on the port
+    tcm_addr_t addr;
+    code_t     code;
+  } xbuf_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      load;
+    logic      store;
+    word_t     addr;
+    mem_size_e size;
+    logic      zero_extend;
+    word_t     store_data;
+    logic      uncorr;
+    logic      first;    // first cycle in M
+    logic      port;     // DTCM word is on the port, else in the X buffer
+  } m_op_t;
+
+  typedef struct packed {
+    logic [3:0] fwd_mask;
+    word_t      word;
+    logic       dtcm_single;
+    logic       dtcm_double;
+    logic       persist;  // the word failed again after its rollback
+    priv_e      priv;
+    logic       ar_issued;
+    logic       axi_back;
+    logic       axi_err;
+  } m_res_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       load;
+    logic       store;
+    word_t      addr;
+    mem_size_e  size;
+    logic       zero_extend;
+    logic       uncorr;
+    logic       dtcm_uncorr;
+    logic       exc;
+    region_e    region;
+    priv_e      priv;
+    logic [3:0] fwd_mask;
+    word_t      word;      // load data so far, or store data on its lanes
+    logic       axi_need;
+    logic       ar_issued;
+    logic       axi_back;
+    logic       axi_err;
+  } w_op_t;
+
+  typedef struct packed {
+    logic      pending;    // scoreboard, held until the journal slot commits
+    logic      returned;
+    logic      ret_valid;  // return pulse to writeback and the checkpoint
+    word_t     ret_data;
+    reg_addr_t rd;
+    word_t     addr;
+    mem_size_e size;
+    logic      zero_extend;
+  } dev_load_t;
+
+  typedef struct packed {
+    logic      valid;
+    tcm_addr_t addr;
+  } persist_t;
+
+  // Write responses and device reads can fail in the same cycle, so each
+  // source keeps its own report until the event port is free
+  typedef struct packed {
+    logic  irq;
+    word_t irq_addr;
+    logic  write_report;
+    word_t write_addr;
+    logic  read_report;
+    word_t read_addr;
+  } bus_err_t;
+
+  // ---------------------------------------------------------------------------
+  // PIPELINE DECISIONS
+  // ---------------------------------------------------------------------------
+  logic flush;
+  logic m_take;
+  logic w_take;
+
+  assign flush  = pipe.flush;
+  assign m_take = !pipe.flush && !pipe.hold_m && !pipe.bubble_m;
+  assign w_take = !pipe.flush && !pipe.hold_w;
+
+  xbuf_t     xbuf_q;
+  xbuf_t     xbuf_d;
+  m_op_t     m_op_q;
+  m_op_t     m_op_d;
+  m_res_t    m_res_q;
+  m_res_t    m_res_d;
+  w_op_t     w_q;
+  w_op_t     w_d;
+  dev_load_t dev_q;
+  dev_load_t dev_d;
+  persist_t  persist_q;
+  persist_t  persist_d;
+  bus_err_t  bus_q;
+  bus_err_t  bus_d;
+
+  // Port and bus status
+  logic          load_gnt;
+  logic          dtcm_write;
+  tcm_addr_t     dtcm_write_addr;
+  logic          sb_full;
+  logic          sb_empty;
+  logic          sb_device;
+  logic          sb_device_busy;
+  logic [3:0]    sb_fwd_mask;
+  word_t         sb_fwd_data;
+  logic          sb_fwd_inflight;
+  logic          sb_probe_inflight;
+  logic          drain_valid;
+  logic [3:0]    drain_slot;
+  word_t         drain_addr;
+  mem_size_e     drain_size;
+  logic [3:0]    drain_strb;
+  word_t         drain_data;
+  region_e       drain_region;
+  priv_e         drain_priv;
+  logic          drain_issue;
+  logic          drain_done;
+  logic          complete;
+  logic [3:0]    complete_slot;
+  word_t         complete_addr;
+  logic          wr_free;
+  logic          wr_push;
+  logic          wr_done;
+  logic [3:0]    wr_done_slot;
+  logic          wr_done_err;
+  logic          wr_idle;
+  logic          rd_free;
+  logic          rd_idle;
+  logic          rd_push;
+  word_t         rd_addr;
+  mem_size_e     rd_size;
+  logic          rd_device;
+  priv_e         rd_priv;
+  logic          rd_done;
+  logic          rd_done_device;
+  word_t         rd_done_data;
+  logic          rd_done_err;
+  logic          rd_device_busy;
+  logic          dev_free;
+  logic          dev_push;
+  logic          dev_push_write;
+  logic [15:0]   dev_push_addr;
+  word_t         dev_push_wdata;
+  logic [3:0]    dev_push_strb;
+  logic          dev_busy;
+  logic          dev_done;
+  logic          dev_done_write;
+  word_t         dev_done_rdata;
+  logic          dev_done_err;
+  logic [3:0]    dev_done_slot;
+  logic          dtcm_drain_issue;
+  logic          rmw_corrected;
+  logic          rmw_uncorr;
+  tcm_addr_t     rmw_addr;
+  logic          sb_err;
+  logic          dtcm_err;
+
+  // ---------------------------------------------------------------------------
+  // X: DTCM REQUEST
+  // ---------------------------------------------------------------------------
+  region_e   x_region;
+  logic      x_dtcm_load;
+  tcm_addr_t x_word;
+  logic      x_hit;
+  logic      load_req;
+
+  assign x_region    = addr_region(lsu.x_addr);
+  assign x_dtcm_load = lsu.x_valid && lsu.x_load && (x_region == REGION_DTCM)
+      && !misaligned(lsu.x_addr[1:0], lsu.x_size);
+  assign x_word      = lsu.x_addr[TCM_ADDR_W+1:2];
+
+  // A load held in X keeps the word it read in a buffer, so it does not take
+  // the port every cycle and starve the store drain that W may be waiting on.
+  assign x_hit    = (xbuf_q.valid || xbuf_q.capture) && (xbuf_q.addr == x_word);
+  assign load_req = x_dtcm_load && !x_hit;
+
+  assign lsu.x_stall = load_req && !load_gnt;
+
+  always_comb begin
+    xbuf_d         = xbuf_q;
+    xbuf_d.capture = 1'b0;
+    if (xbuf_q.capture) begin
+      xbuf_d.code  = dtcm.rdata;
+      xbuf_d.valid = 1'b1;
+    end
+    if (load_gnt && pipe.hold_x && !flush) begin
+      xbuf_d.capture = 1'b1;
+      xbuf_d.valid   = 1'b0;
+      xbuf_d.addr    = x_word;
+    end
+    if (dtcm_write && (dtcm_write_addr == xbuf_q.addr)) xbuf_d.valid = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // M: CHECKS
+  // ---------------------------------------------------------------------------
+  region_e   m_region;
+  logic      m_misaligned;
+  logic      m_pma_fault;
+  logic      m_pmp_allow;
+  tcm_addr_t m_word;
+  logic [3:0] m_lanes;
+  logic      m_dtcm_load;
+  logic      m_device;
+
+  assign m_region     = addr_region(m_op_q.addr);
+  assign m_misaligned = misaligned(m_op_q.addr[1:0], m_op_q.size);
+  assign m_pma_fault  = (m_region == REGION_NONE) || (m_region == REGION_ITCM);
+  assign m_word       = m_op_q.addr[TCM_ADDR_W+1:2];
+  assign m_lanes      = lane_mask(m_op_q.addr[1:0], m_op_q.size);
+  assign m_dtcm_load  = m_op_q.load && (m_region == REGION_DTCM) && !m_misaligned;
+  assign m_device     = region_is_device(m_region);
+
+  gs_pmp u_pmp (
+      .pmp    (pmp),
+      .addr_i (m_op_q.addr),
+      .priv_i (pmp.data_priv),
+      .read_i (m_op_q.load),
+      .write_i(m_op_q.store),
+      .exec_i (1'b0),
+      .allow_o(m_pmp_allow)
+  );
+
+  // ---------------------------------------------------------------------------
+  // M: DATA AND FORWARDING
+  // ---------------------------------------------------------------------------
+  code_t      m_code;
+  word_t      m_dtcm_data;
+  code_t      m_fixed_code;
+  logic       m_single;
+  logic       m_double;
+  logic [3:0] w_fwd_mask;
+  logic [3:0] fwd_mask;
+  word_t      fwd_data;
+  m_res_t     m_fresh;
+  m_res_t     m_cur;
+
+  assign m_code = m_op_q.port ? dtcm.rdata : xbuf_q.code;
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_load_dec (
+      .code_i  (m_code),
+      .data_o  (m_dtcm_data),
+      .code_o  (m_fixed_code),
+      .single_o(m_single),
+      .double_o(m_double)
+  );
+
+  // The store in W is younger than every buffered store
+  assign w_fwd_mask = (w_q.valid && w_q.store && !w_q.exc && !w_q.uncorr
+      && (w_q.addr[31:2] == m_op_q.addr[31:2])) ? lane_mask(w_q.addr[1:0], w_q.size) : 4'b0000;
+  assign fwd_mask   = w_fwd_mask | sb_fwd_mask;
+  assign fwd_data   = merge_lanes(w_fwd_mask, w_q.word, sb_fwd_data);
+
+  always_comb begin
+    m_fresh             = '0;
+    m_fresh.fwd_mask    = fwd_mask;
+    m_fresh.word        = merge_lanes(fwd_mask, fwd_data,
+                                      (m_region == REGION_DTCM) ? m_dtcm_data : '0);
+    m_fresh.dtcm_single = m_dtcm_load && m_single;
+    m_fresh.dtcm_double = m_dtcm_load && m_double && ((m_lanes & ~fwd_mask) != 4'b0000);
+    m_fresh.persist     = m_fresh.dtcm_double && persist_q.valid && (persist_q.addr == m_word);
+    m_fresh.priv        = pmp.data_priv;
+  end
+
+  // Results are taken in the first cycle and held while M is held, because
+  // buffered stores may drain and leave in the meantime.
+  assign m_cur = m_op_q.first ? m_fresh : m_res_q;
+
+  // ---------------------------------------------------------------------------
+  // M: RESULT
+  // ---------------------------------------------------------------------------
+  logic m_persist;
+  logic m_exc_valid;
+  logic m_axi_need;
+
+  assign m_persist   = m_cur.persist;
+  assign m_exc_valid = m_op_q.valid
+      && (m_misaligned || m_pma_fault || !m_pmp_allow || m_persist);
+
+  always_comb begin
+    lsu.m_exc       = '0;
+    lsu.m_exc.valid = m_exc_valid;
+    lsu.m_exc.tval  = m_op_q.addr;
+    if (m_misaligned) lsu.m_exc.cause = m_op_q.store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
+    else lsu.m_exc.cause = m_op_q.store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+  end
+
+  assign m_axi_need = m_op_q.valid && m_op_q.load && (m_region == REGION_AXIMEM) && !m_exc_valid
+      && !m_op_q.uncorr && ((m_lanes & ~m_cur.fwd_mask) != 4'b0000);
+
+  assign lsu.m_region     = m_region;
+  assign lsu.m_dtcm_uncorr = m_op_q.valid && m_cur.dtcm_double && !m_exc_valid;
+  assign lsu.m_data_ready = m_op_q.valid && m_op_q.load
+      && ((m_region == REGION_DTCM) || ((m_region == REGION_AXIMEM) && !m_axi_need));
+  assign lsu.m_load_data  = load_value(m_cur.word, m_op_q.addr[1:0], m_op_q.size, m_op_q.zero_extend);
+
+  // ---------------------------------------------------------------------------
+  // AXI MEMORY LOADS
+  // ---------------------------------------------------------------------------
+  logic w_live;
+  logic w_device_load;
+  logic dev_issue;
+  logic dev_issue_axi;
+  logic w_ar_owed;
+  logic w_ar_want;
+  logic m_ar_want;
+  logic w_ar_fire;
+  logic m_ar_fire;
+  logic mem_ret;
+  logic mem_ret_w;
+  logic mem_ret_m;
+
+  assign w_live        = w_q.valid && !w_q.exc && !w_q.uncorr;
+  assign w_device_load = w_live && w_q.load && region_is_device(w_q.region);
+  assign dev_issue     = w_device_load && lsu.w_commit;
+  assign dev_issue_axi = dev_issue && (w_q.region == REGION_AXIDEV);
+
+  // A load is not sent while an older write to its word waits for its response
+  assign w_ar_owed = w_live && w_q.axi_need && !w_q.ar_issued;
+  assign w_ar_want = w_ar_owed && !sb_probe_inflight;
+  assign m_ar_want = m_axi_need && !m_cur.ar_issued && !sb_fwd_inflight;
+  assign w_ar_fire = !dev_issue_axi && w_ar_want && rd_free && !flush;
+  assign m_ar_fire = !dev_issue_axi && !w_ar_owed && m_ar_want && rd_free && !flush;
+
+  assign rd_push   = dev_issue_axi || w_ar_fire || m_ar_fire;
+  assign rd_device = dev_issue_axi;
+  assign rd_addr   = m_ar_fire ? m_op_q.addr : w_q.addr;
+  assign rd_size   = m_ar_fire ? m_op_q.size : w_q.size;
+  assign rd_priv   = m_ar_fire ? m_cur.priv : w_q.priv;
+
+  // Memory read data goes to the oldest load still owed it
+  assign mem_ret   = rd_done && !rd_done_device;
+  assign mem_ret_w = mem_ret && w_q.valid && w_q.ar_issued && !w_q.axi_back;
+  assign mem_ret_m = mem_ret && !mem_ret_w;
+
+  always_comb begin
+    m_res_d = m_cur;
+    if (m_ar_fire) m_res_d.ar_issued = 1'b1;
+    if (mem_ret_m) begin
+      m_res_d.axi_back = 1'b1;
+      m_res_d.axi_err  = rd_done_err;
+      m_res_d.word     = merge_lanes(m_cur.fwd_mask, m_cur.word, rd_done_data);
+    end
+  end
+
+  always_comb begin
+    m_op_d       = m_op_q;
+    m_op_d.first = 1'b0;
+    if (flush || (!pipe.hold_m && pipe.bubble_m)) begin
+      m_op_d.valid = 1'b0;
+    end else if (m_take) begin
+      m_op_d.valid       = lsu.x_valid;
+      m_op_d.load        = lsu.x_load;
+      m_op_d.store       = lsu.x_store;
+      m_op_d.addr        = lsu.x_addr;
+      m_op_d.size        = lsu.x_size;
+      m_op_d.zero_extend = lsu.x_unsigned;
+      m_op_d.store_data  = lsu.x_store_data;
+      m_op_d.uncorr      = lsu.x_uncorr;
+      m_op_d.first       = 1'b1;
+      m_op_d.port        = load_gnt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // W
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    w_d = w_q;
+    if (w_ar_fire) w_d.ar_issued = 1'b1;
+    if (mem_ret_w) begin
+      w_d.axi_back = 1'b1;
+      w_d.axi_err  = rd_done_err;
+      w_d.word     = merge_lanes(w_q.fwd_mask, w_q.word, rd_done_data);
+    end
+    if (flush) begin
+      w_d.valid = 1'b0;
+    end else if (w_take) begin
+      w_d.valid       = m_op_q.valid;
+      w_d.load        = m_op_q.load;
+      w_d.store       = m_op_q.store;
+      w_d.addr        = m_op_q.addr;
+      w_d.size        = m_op_q.size;
+      w_d.zero_extend = m_op_q.zero_extend;
+      w_d.uncorr      = m_op_q.uncorr || lsu.m_dtcm_uncorr;
+      w_d.dtcm_uncorr = lsu.m_dtcm_uncorr;
+      w_d.exc         = m_exc_valid;
+      w_d.region      = m_region;
+      w_d.priv        = m_cur.priv;
+      w_d.fwd_mask    = m_cur.fwd_mask;
+      w_d.word        = m_op_q.store ? (m_op_q.store_data << {m_op_q.addr[1:0], 3'b000})
+                                     : m_res_d.word;
+      w_d.axi_need    = m_axi_need;
+      w_d.ar_issued   = m_res_d.ar_issued;
+      w_d.axi_back    = m_res_d.axi_back;
+      w_d.axi_err     = m_res_d.axi_err;
+    end
+  end
+
+  logic w_wait_axi;
+  logic w_wait_store;
+  logic w_wait_device;
+  logic dev_load_busy;
+
+  assign dev_load_busy = rd_device_busy || dev_busy || (dev_q.pending && !dev_q.returned);
+
+  assign w_wait_axi    = w_live && w_q.axi_need && !w_q.axi_back;
+  assign w_wait_store  = w_live && w_q.store && sb_full;
+  assign w_wait_device = w_device_load && (sb_device || sb_device_busy || dev_load_busy
+      || dev_q.pending || ((w_q.region == REGION_AXIDEV) ? !rd_idle : !dev_free));
+
+  assign lsu.w_wait      = w_wait_axi || w_wait_store || w_wait_device;
+  assign lsu.w_load_data = load_value(w_q.word, w_q.addr[1:0], w_q.size, w_q.zero_extend);
+
+  always_comb begin
+    lsu.w_exc       = '0;
+    lsu.w_exc.valid = w_q.valid && w_q.axi_back && w_q.axi_err;
+    lsu.w_exc.cause = EXC_LOAD_ACCESS;
+    lsu.w_exc.tval  = w_q.addr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STORE BUFFER
+  // ---------------------------------------------------------------------------
+  logic sb_push;
+
+  assign sb_push = w_live && w_q.store && lsu.w_commit;
+
+  gs_store_buffer u_store_buffer (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_ni),
+      .push_i          (sb_push),
+      .push_addr_i     (w_q.addr),
+      .push_size_i     (w_q.size),
+      .push_strb_i     (lane_mask(w_q.addr[1:0], w_q.size)),
+      .push_data_i     (w_q.word),
+      .push_region_i   (w_q.region),
+      .push_priv_i     (w_q.priv),
+      .push_seq_i      (ckpt.open_seq),
+      .release_i       (ckpt.release_valid),
+      .release_seq_i   (ckpt.release_seq),
+      .discard_i       (ckpt.discard),
+      .full_o          (sb_full),
+      .empty_o         (sb_empty),
+      .device_o        (sb_device),
+      .device_busy_o   (sb_device_busy),
+      .fwd_word_i      (m_op_q.addr[31:2]),
+      .fwd_mask_o      (sb_fwd_mask),
+      .fwd_data_o      (sb_fwd_data),
+      .fwd_inflight_o  (sb_fwd_inflight),
+      .probe_word_i    (w_q.addr[31:2]),
+      .probe_inflight_o(sb_probe_inflight),
+      .device_busy_i   (dev_load_busy),
+      .drain_valid_o   (drain_valid),
+      .drain_slot_o    (drain_slot),
+      .drain_addr_o    (drain_addr),
+      .drain_size_o    (drain_size),
+      .drain_strb_o    (drain_strb),
+      .drain_data_o    (drain_data),
+      .drain_region_o  (drain_region),
+      .drain_priv_o    (drain_priv),
+      .drain_issue_i   (drain_issue),
+      .drain_done_i    (drain_done),
+      .complete_i      (complete),
+      .complete_slot_i (complete_slot),
+      .complete_addr_o (complete_addr),
+      .tmr_err_o       (sb_err)
+  );
+
+  assign ckpt.sb_full = sb_full;
+
+  // Drain dispatch
+  logic drain_axi;
+  logic drain_dev;
+
+  assign drain_axi   = drain_valid && ((drain_region == REGION_AXIMEM) || (drain_region == REGION_AXIDEV));
+  assign drain_dev   = drain_valid && (drain_region == REGION_LDEV);
+  assign wr_push     = drain_axi && wr_free;
+  assign drain_issue = dtcm_drain_issue || wr_push || (drain_dev && dev_free);
+  assign drain_done  = dtcm_drain_issue;
+
+  assign complete      = wr_done || (dev_done && dev_done_write);
+  assign complete_slot = wr_done ? wr_done_slot : dev_done_slot;
+
+  // Device accesses share the local port, a store drain only when no load
+  // is waiting to issue, which the ordering rules already guarantee.
+  assign dev_push       = (drain_dev && dev_free) || (dev_issue && (w_q.region == REGION_LDEV));
+  assign dev_push_write = drain_dev;
+  assign dev_push_addr  = drain_dev ? drain_addr[15:0] : w_q.addr[15:0];
+  assign dev_push_wdata = drain_data;
+  assign dev_push_strb  = drain_dev ? drain_strb : lane_mask(w_q.addr[1:0], w_q.size);
+
+  assign lsu.stores_idle = sb_empty && wr_idle && !dev_busy;
+
+  // ---------------------------------------------------------------------------
+  // DTCM PORT
+  // ---------------------------------------------------------------------------
+  logic fix_valid;
+
+  assign fix_valid = m_op_q.valid && m_op_q.first && m_dtcm_load && m_single && !m_double;
+
+  gs_lsu_dtcm u_dtcm (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .core_rst_ni    (core_rst_ni),
+      .load_req_i     (load_req),
+      .load_addr_i    (x_word),
+      .load_gnt_o     (load_gnt),
+      .drain_valid_i  (drain_valid && (drain_region == REGION_DTCM)),
+      .drain_addr_i   (drain_addr[TCM_ADDR_W+1:2]),
+      .drain_strb_i   (drain_strb),
+      .drain_data_i   (drain_data),
+      .drain_issue_o  (dtcm_drain_issue),
+      .fix_valid_i    (fix_valid),
+      .fix_addr_i     (m_word),
+      .fix_code_i     (m_fixed_code),
+      .write_o        (dtcm_write),
+      .write_addr_o   (dtcm_write_addr),
+      .rmw_corrected_o(rmw_corrected),
+      .rmw_uncorr_o   (rmw_uncorr),
+      .rmw_addr_o     (rmw_addr),
+      .scrub          (scrub),
+      .dtcm           (dtcm),
+      .tmr_err_o      (dtcm_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // AXI AND DEVICE PORTS
+  // ---------------------------------------------------------------------------
+  logic axi_err;
+  logic port_err;
+
+  gs_axi_master u_axi_master (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .core_rst_ni     (core_rst_ni),
+      .wr_free_o       (wr_free),
+      .wr_push_i       (wr_push),
+      .wr_addr_i       (drain_addr),
+      .wr_size_i       (drain_size),
+      .wr_strb_i       (drain_strb),
+      .wr_data_i       (drain_data),
+      .wr_device_i     (drain_region == REGION_AXIDEV),
+      .wr_priv_i       (drain_priv),
+      .wr_slot_i       (drain_slot),
+      .wr_done_o       (wr_done),
+      .wr_done_slot_o  (wr_done_slot),
+      .wr_done_err_o   (wr_done_err),
+      .wr_idle_o       (wr_idle),
+      .rd_free_o       (rd_free),
+      .rd_idle_o       (rd_idle),
+      .rd_push_i       (rd_push),
+      .rd_addr_i       (rd_addr),
+      .rd_size_i       (rd_size),
+      .rd_device_i     (rd_device),
+      .rd_priv_i       (rd_priv),
+      .rd_kill_i       (flush),
+      .rd_done_o       (rd_done),
+      .rd_done_device_o(rd_done_device),
+      .rd_done_data_o  (rd_done_data),
+      .rd_done_err_o   (rd_done_err),
+      .rd_device_busy_o(rd_device_busy),
+      .axi             (axi),
+      .tmr_err_o       (axi_err)
+  );
+
+  gs_dev_master u_dev_master (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_rst_ni (core_rst_ni),
+      .free_o      (dev_free),
+      .push_i      (dev_push),
+      .push_write_i(dev_push_write),
+      .push_addr_i (dev_push_addr),
+      .push_wdata_i(dev_push_wdata),
+      .push_strb_i (dev_push_strb),
+      .push_slot_i (drain_slot),
+      .busy_o      (dev_busy),
+      .done_o      (dev_done),
+      .done_write_o(dev_done_write),
+      .done_rdata_o(dev_done_rdata),
+      .done_err_o  (dev_done_err),
+      .done_slot_o (dev_done_slot),
+      .dev         (dev),
+      .tmr_err_o   (port_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DEVICE LOADS
+  // ---------------------------------------------------------------------------
+  logic  dev_ret;
+  logic  dev_ret_err;
+  word_t dev_ret_raw;
+
+  assign dev_ret     = (rd_done && rd_done_device) || (dev_done && !dev_done_write);
+  assign dev_ret_raw = (rd_done && rd_done_device) ? rd_done_data : dev_done_rdata;
+  assign dev_ret_err = (rd_done && rd_done_device) ? rd_done_err : dev_done_err;
+
+  // The return is registered before it reaches writeback and the checkpoint
+  always_comb begin
+    dev_d           = dev_q;
+    dev_d.ret_valid = 1'b0;
+    if (dev_ret && dev_q.pending) begin
+      dev_d.returned  = 1'b1;
+      dev_d.ret_valid = 1'b1;
+      dev_d.ret_data  = load_value(dev_ret_raw, dev_q.addr[1:0], dev_q.size, dev_q.zero_extend);
+    end
+    if (ckpt.dev_slot_committed) dev_d.pending = 1'b0;
+    if (dev_issue) begin
+      dev_d.pending     = 1'b1;
+      dev_d.returned    = 1'b0;
+      dev_d.rd          = ckpt.commit_dev_rd;
+      dev_d.addr        = w_q.addr;
+      dev_d.size        = w_q.size;
+      dev_d.zero_extend = w_q.zero_extend;
+    end
+  end
+
+  assign fwd.dev_pending    = dev_q.pending;
+  assign fwd.dev_pending_rd = dev_q.rd;
+
+  assign lsu.dev_ret_valid  = dev_q.ret_valid;
+  assign lsu.dev_ret_rd     = dev_q.rd;
+  assign lsu.dev_ret_data   = dev_q.ret_data;
+  assign ckpt.dev_ret_valid = dev_q.ret_valid;
+  assign ckpt.dev_ret_data  = dev_q.ret_data;
+
+  // ---------------------------------------------------------------------------
+  // PERSISTENT DTCM ERRORS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    persist_d = persist_q;
+    if (m_op_q.valid && m_op_q.first && m_dtcm_load && (m_word == persist_q.addr)
+        && (!m_double || m_fresh.persist)) begin
+      persist_d.valid = 1'b0;
+    end
+    if (w_q.valid && w_q.dtcm_uncorr && ckpt.rollback) begin
+      persist_d.valid = 1'b1;
+      persist_d.addr  = w_q.addr[TCM_ADDR_W+1:2];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ERRORS AND EVENTS
+  // ---------------------------------------------------------------------------
+  logic  write_error;
+  logic  read_error;
+  word_t read_error_addr;
+  logic  dtcm_event;
+  logic  write_report_out;
+  logic  read_report_out;
+
+  assign write_error     = (wr_done && wr_done_err) || (dev_done && dev_done_write && dev_done_err);
+  assign read_error      = (rd_done && rd_done_device && rd_done_err)
+      || (dev_done && !dev_done_write && dev_done_err);
+  assign read_error_addr = dev_q.addr;
+
+  assign dtcm_event       = fix_valid || rmw_corrected || rmw_uncorr;
+  assign write_report_out = !dtcm_event && bus_q.write_report;
+  assign read_report_out  = !dtcm_event && !bus_q.write_report && bus_q.read_report;
+
+  // One report per cycle. A DTCM event goes out at once, a bus error waits
+  // in its register for a free cycle.
+  always_comb begin
+    event_o      = '0;
+    event_o.unit = UNIT_LSU;
+    if (rmw_uncorr) begin
+      event_o.valid     = 1'b1;
+      event_o.err_class = ERR_ROLLED_BACK;
+      event_o.addr      = DTCM_BASE | word_t'({rmw_addr, 2'b00});
+    end else if (rmw_corrected) begin
+      event_o.valid     = 1'b1;
+      event_o.err_class = ERR_CORRECTED;
+      event_o.addr      = DTCM_BASE | word_t'({rmw_addr, 2'b00});
+    end else if (fix_valid) begin
+      event_o.valid     = 1'b1;
+      event_o.err_class = ERR_CORRECTED;
+      event_o.addr      = DTCM_BASE | word_t'({m_word, 2'b00});
+    end else if (write_report_out) begin
+      event_o.valid     = 1'b1;
+      event_o.err_class = ERR_BUS;
+      event_o.addr      = bus_q.write_addr;
+    end else if (read_report_out) begin
+      event_o.valid     = 1'b1;
+      event_o.err_class = ERR_BUS;
+      event_o.addr      = bus_q.read_addr;
+    end
+  end
+
+  always_comb begin
+    bus_d = bus_q;
+    if (lsu.bus_error_ack) bus_d.irq = 1'b0;
+    if (write_report_out) bus_d.write_report = 1'b0;
+    if (read_report_out) bus_d.read_report = 1'b0;
+    if (write_error && !bus_d.write_report) begin
+      bus_d.write_report = 1'b1;
+      bus_d.write_addr   = complete_addr;
+    end
+    if (read_error && !bus_d.read_report) begin
+      bus_d.read_report = 1'b1;
+      bus_d.read_addr   = read_error_addr;
+    end
+    if (write_error || read_error) begin
+      bus_d.irq      = 1'b1;
+      bus_d.irq_addr = write_error ? complete_addr : read_error_addr;
+    end
+  end
+
+  assign lsu.bus_error_irq  = bus_q.irq;
+  assign lsu.bus_error_addr = bus_q.irq_addr;
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  logic xbuf_err;
+  logic m_op_err;
+  logic m_res_err;
+  logic w_err;
+  logic dev_err;
+  logic persist_err;
+  logic bus_err;
+
+  gs_tmr_reg #(
+      .WIDTH($bits(xbuf_t))
+  ) u_xbuf_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (xbuf_d),
+      .q_o   (xbuf_q),
+      .err_o (xbuf_err)
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(m_op_t))
+  ) u_m_op_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (m_op_d),
+      .q_o   (m_op_q),
+      .err_o (m_op_err)
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(m_res_t))
+  ) u_m_res_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (m_res_d),
+      .q_o   (m_res_q),
+      .err_o (m_res_err)
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(w_op_t))
+  ) u_w_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (w_d),
+      .q_o   (w_q),
+      .err_o (w_err)
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(dev_load_t))
+  ) u_dev_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (dev_d),
+      .q_o   (dev_q),
+      .err_o (dev_err)
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(persist_t))
+  ) u_persist_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (persist_d),
+      .q_o   (persist_q),
+      .err_o (persist_err)
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(bus_err_t))
+  ) u_bus_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (bus_d),
+      .q_o   (bus_q),
+      .err_o (bus_err)
+  );
+
+  always_comb begin
+    tmr_err_o            = '0;
+    tmr_err_o[STAGE_X]   = xbuf_err;
+    tmr_err_o[STAGE_M]   = m_op_err || m_res_err;
+    tmr_err_o[STAGE_W]   = w_err;
+    tmr_err_o[STAGE_SYS] = sb_err || dtcm_err || axi_err || port_err || dev_err || persist_err
+        || bus_err;
+  end
+
+endmodule

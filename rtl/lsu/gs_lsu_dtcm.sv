@@ -1,0 +1,269 @@
+// DTCM port arbiter with sub-word read-modify-write and correction write-back.
+module gs_lsu_dtcm (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,        // system reset
+    input  logic                 core_rst_ni,   // system or controlled reset
+    input  logic                 load_req_i,
+    input  gs_pkg::tcm_addr_t    load_addr_i,
+    output logic                 load_gnt_o,
+    input  logic                 drain_valid_i,
+    input  gs_pkg::tcm_addr_t    drain_addr_i,
+    input  logic          [ 3:0] drain_strb_i,
+    input  gs_pkg::word_t        drain_data_i,
+    output logic                 drain_issue_o,
+    input  logic                 fix_valid_i,
+    input  gs_pkg::tcm_addr_t    fix_addr_i,
+    input  gs_pkg::code_t        fix_code_i,
+    output logic                 write_o,
+    output gs_pkg::tcm_addr_t    write_addr_o,
+    output logic                 rmw_corrected_o,
+    output logic                 rmw_uncorr_o,
+    output gs_pkg::tcm_addr_t    rmw_addr_o,
+           gs_scrub_if.owner     scrub,
+           gs_tcm_if.requester   dtcm,
+    output logic                 tmr_err_o
+);
+  import gs_pkg::*;
+
+  localparam int unsigned SCRUB_WAIT_W = 2;
+  localparam logic [SCRUB_WAIT_W-1:0] SCRUB_URGENT = '1;  // waited cycles before it beats a load
+
+  // Two check bits flipped give an even syndrome, so the word reads back as
+  // uncorrectable.
+  localparam code_t POISON = code_t'({2'b11, XLEN'(0)});
+
+  typedef struct packed {
+    logic      valid;
+    tcm_addr_t addr;
+    code_t     code;
+  } fix_t;
+
+  typedef struct packed {
+    logic      valid;   // the scrubber read this word
+    logic      dirty;   // and it was written since
+    tcm_addr_t addr;
+  } scrub_seen_t;
+
+  logic                    rmw_q;
+  logic                    rmw_d;
+  fix_t                    fix_q;
+  fix_t                    fix_d;
+  scrub_seen_t             seen_q;
+  scrub_seen_t             seen_d;
+  logic [SCRUB_WAIT_W-1:0] wait_q;
+  logic [SCRUB_WAIT_W-1:0] wait_d;
+
+  // ---------------------------------------------------------------------------
+  // ARBITRATION
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    GRANT_NONE,
+    GRANT_RMW_WRITE,
+    GRANT_SCRUB,
+    GRANT_LOAD,
+    GRANT_DRAIN,
+    GRANT_FIX
+  } grant_e;
+
+  grant_e grant;
+  logic   drain_sub_word;
+
+  assign drain_sub_word = (drain_strb_i != 4'hF);
+
+  always_comb begin
+    if (!scrub.init_done) grant = scrub.req ? GRANT_SCRUB : GRANT_NONE;
+    else if (rmw_q) grant = GRANT_RMW_WRITE;
+    else if (scrub.req && (wait_q == SCRUB_URGENT)) grant = GRANT_SCRUB;
+    else if (load_req_i) grant = GRANT_LOAD;
+    else if (scrub.req) grant = GRANT_SCRUB;
+    else if (drain_valid_i) grant = GRANT_DRAIN;
+    else if (fix_q.valid) grant = GRANT_FIX;
+    else grant = GRANT_NONE;
+  end
+
+  assign load_gnt_o = (grant == GRANT_LOAD);
+  assign scrub.gnt  = (grant == GRANT_SCRUB);
+
+  // ---------------------------------------------------------------------------
+  // READ-MODIFY-WRITE
+  // ---------------------------------------------------------------------------
+  word_t rmw_data;
+  code_t rmw_code;
+  code_t rmw_clean;
+  logic  rmw_single;
+  logic  rmw_double;
+  word_t merged;
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_rmw_dec (
+      .code_i  (dtcm.rdata),
+      .data_o  (rmw_data),
+      .code_o  (rmw_code),
+      .single_o(rmw_single),
+      .double_o(rmw_double)
+  );
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[lane*8+:8] = drain_strb_i[lane] ? drain_data_i[lane*8+:8] : rmw_data[lane*8+:8];
+    end
+  end
+
+  gs_secded_enc #(
+      .DATA_W(XLEN)
+  ) u_rmw_enc (
+      .data_i(merged),
+      .code_o(rmw_clean)
+  );
+
+  assign rmw_corrected_o = rmw_q && rmw_single;
+  assign rmw_uncorr_o    = rmw_q && rmw_double;
+  assign rmw_addr_o      = drain_addr_i;
+
+  // ---------------------------------------------------------------------------
+  // PORT
+  // ---------------------------------------------------------------------------
+  code_t drain_code;
+  logic  scrub_blocked;
+
+  gs_secded_enc #(
+      .DATA_W(XLEN)
+  ) u_drain_enc (
+      .data_i(drain_data_i),
+      .code_o(drain_code)
+  );
+
+  // A scrubber write-back of a word written since the scrubber read it is
+  // granted but not performed, because it would restore the older value.
+  assign scrub_blocked = scrub.we && seen_q.valid && seen_q.dirty && (seen_q.addr == scrub.addr);
+
+  always_comb begin
+    dtcm.req   = 1'b0;
+    dtcm.we    = 1'b0;
+    dtcm.addr  = load_addr_i;
+    dtcm.wdata = drain_code;
+    unique case (grant)
+      GRANT_RMW_WRITE: begin
+        dtcm.req   = 1'b1;
+        dtcm.we    = 1'b1;
+        dtcm.addr  = drain_addr_i;
+        dtcm.wdata = rmw_double ? (rmw_clean ^ POISON) : rmw_clean;
+      end
+      GRANT_SCRUB: begin
+        dtcm.req   = !scrub_blocked;
+        dtcm.we    = scrub.we;
+        dtcm.addr  = scrub.addr;
+        dtcm.wdata = scrub.wdata;
+      end
+      GRANT_LOAD: begin
+        dtcm.req  = 1'b1;
+        dtcm.addr = load_addr_i;
+      end
+      GRANT_DRAIN: begin
+        dtcm.req   = 1'b1;
+        dtcm.we    = !drain_sub_word;
+        dtcm.addr  = drain_addr_i;
+        dtcm.wdata = drain_code;
+      end
+      GRANT_FIX: begin
+        dtcm.req   = 1'b1;
+        dtcm.we    = 1'b1;
+        dtcm.addr  = fix_q.addr;
+        dtcm.wdata = fix_q.code;
+      end
+      default: ;
+    endcase
+  end
+
+  assign scrub.rdata   = dtcm.rdata;
+  assign drain_issue_o = (grant == GRANT_RMW_WRITE) || ((grant == GRANT_DRAIN) && !drain_sub_word);
+  assign write_o       = dtcm.req && dtcm.we;
+  assign write_addr_o  = dtcm.addr;
+
+  // ---------------------------------------------------------------------------
+  // NEXT STATE
+  // ---------------------------------------------------------------------------
+  assign rmw_d = (grant == GRANT_DRAIN) && drain_sub_word;
+
+  // The pending correction is dropped once any write reaches its word
+  always_comb begin
+    fix_d = fix_q;
+    if (grant == GRANT_FIX) fix_d.valid = 1'b0;
+    if (fix_valid_i) begin
+      fix_d.valid = 1'b1;
+      fix_d.addr  = fix_addr_i;
+      fix_d.code  = fix_code_i;
+    end
+    if (write_o && (write_addr_o == fix_d.addr)) fix_d.valid = 1'b0;
+  end
+
+  always_comb begin
+    seen_d = seen_q;
+    if (write_o && (write_addr_o == seen_q.addr) && (grant != GRANT_SCRUB)) seen_d.dirty = 1'b1;
+    if ((grant == GRANT_SCRUB) && !scrub.we) begin
+      seen_d.valid = 1'b1;
+      seen_d.dirty = 1'b0;
+      seen_d.addr  = scrub.addr;
+    end
+  end
+
+  always_comb begin
+    wait_d = '0;
+    if (scrub.req && !scrub.gnt && (wait_q != SCRUB_URGENT)) wait_d = wait_q + 1'b1;
+    else if (scrub.req && !scrub.gnt) wait_d = wait_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  logic [3:0] err;
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_rmw_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rmw_d),
+      .q_o   (rmw_q),
+      .err_o (err[0])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(fix_t))
+  ) u_fix_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (fix_d),
+      .q_o   (fix_q),
+      .err_o (err[1])
+  );
+
+  // The scrubber runs through a controlled reset, so its bookkeeping does too
+  gs_tmr_reg #(
+      .WIDTH($bits(scrub_seen_t))
+  ) u_seen_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (seen_d),
+      .q_o   (seen_q),
+      .err_o (err[2])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(SCRUB_WAIT_W)
+  ) u_wait_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (wait_d),
+      .q_o   (wait_q),
+      .err_o (err[3])
+  );
+
+  assign tmr_err_o = |err;
+
+endmodule

@@ -20,6 +20,8 @@ module gs_writeback_checker (
     input logic              rf_wen,
     input gs_pkg::reg_addr_t rf_waddr,
     input logic              dev_ret_valid,
+    input gs_pkg::reg_addr_t dev_ret_rd,
+    input logic              commit_rd_we,
     input logic              lsu_commit,
     input logic              ckpt_commit,
     input logic              close_req

@@ -1,0 +1,773 @@
+// Unit testbench for the front end against a program-order reference.
+module tb_frontend;
+  import gs_pkg::*;
+
+  `include "tb_frontend_prog.svh"
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, RESET AND DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  gs_fe_ctrl_if ctrl ();
+  gs_fetch_if fetch ();
+  gs_tcm_if itcm ();
+  gs_scrub_if scrub ();
+  gs_pmp_if pmp ();
+  err_event_t   event_out;
+  stage_flags_t tmr_err;
+
+  gs_frontend u_dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .ctrl     (ctrl),
+      .fetch    (fetch),
+      .itcm     (itcm),
+      .scrub    (scrub),
+      .pmp      (pmp),
+      .event_o  (event_out),
+      .tmr_err_o(tmr_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ITCM MODEL
+  // ---------------------------------------------------------------------------
+  code_t itcm_mem   [TCM_WORDS];
+  code_t itcm_golden[TCM_WORDS];
+  bit    read_while_single[TCM_WORDS];
+  int    wb_writes;
+  int    errors;
+
+  function automatic code_t encode(input word_t data);
+    logic [CHECK_W-1:0] check;
+    check = '0;
+    for (int bit_index = 0; bit_index < XLEN; bit_index++) begin
+      if (data[bit_index]) check ^= secded_column(bit_index);
+    end
+    return {check, data};
+  endfunction
+
+  always @(posedge clk) begin
+    if (itcm.req) begin
+      if (itcm.we) begin
+        itcm_mem[itcm.addr] <= itcm.wdata;
+        if (!scrub.gnt) begin
+          wb_writes++;
+          if (itcm.wdata != itcm_golden[itcm.addr]) begin
+            $display("ERROR: write-back of word %0d is not the clean codeword", itcm.addr);
+            errors++;
+          end
+        end
+      end else if ($countones(itcm_mem[itcm.addr] ^ itcm_golden[itcm.addr]) == 1) begin
+        read_while_single[itcm.addr] = 1'b1;
+      end
+      itcm.rdata <= itcm_mem[itcm.addr];
+    end
+  end
+
+  task automatic load_image();
+    for (int word = 0; word < TCM_WORDS; word++) begin
+      if (word < IMAGE_HALVES / 2) itcm_golden[word] = encode({image[2*word+1], image[2*word]});
+      else itcm_golden[word] = encode('0);
+      itcm_mem[word] = itcm_golden[word];
+      read_while_single[word] = 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SCENARIO SETTINGS
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    string name;
+    int    commits;
+    int    ready_percent;
+    bit    w_sweep;        // W redirects at every offset 1 to 12 cycles apart
+    bit    timing_check;
+    bit    pred_check;     // strict prediction check against the reference
+    bit    inject_single;
+    bit    inject_double;
+    bit    pmp_deny;
+    bit    outside_fetch;
+    bit    reset_mid;
+    bit    scrub_traffic;
+  } scenario_t;
+
+  scenario_t cfg;
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE STREAM AND PREDICTOR
+  // ---------------------------------------------------------------------------
+  expect_t   expected[$];
+
+  function automatic expect_t expect_at(input int index);
+    while (expected.size() <= index) expected.push_back(walk_step());
+    return expected[index];
+  endfunction
+
+  function automatic word_t half_to_byte(input int half);
+    return ITCM_BASE + word_t'(half) * 2;
+  endfunction
+
+  bit       ref_valid   [64];
+  int       ref_tag     [64];
+  int       ref_offset  [64];
+  int       ref_target  [64];
+  bp_kind_e ref_kind    [64];
+  int       ref_counter [64];
+  int       ref_ras     [ 4];
+  int       ref_ras_ptr;
+
+  function automatic void ref_reset();
+    for (int index = 0; index < 64; index++) begin
+      ref_valid[index]   = 1'b0;
+      ref_tag[index]     = 0;
+      ref_offset[index]  = 0;
+      ref_target[index]  = 0;
+      ref_kind[index]    = BP_BRANCH;
+      ref_counter[index] = 0;
+    end
+    for (int index = 0; index < 4; index++) ref_ras[index] = 0;
+    ref_ras_ptr = 0;
+  endfunction
+
+  function automatic bp_kind_e kind_of(input cti_e cti);
+    case (cti)
+      CTI_JUMP:   return BP_JUMP;
+      CTI_CALL:   return BP_CALL;
+      CTI_RETURN: return BP_RETURN;
+      default:    return BP_BRANCH;
+    endcase
+  endfunction
+
+  // Prediction for one instruction in program order, then its training
+  function automatic void ref_step(input expect_t record, output bit taken, output int target);
+    int last_half;
+    int index;
+    bit hit;
+    last_half = record.pc_half + (record.compressed ? 0 : 1);
+    index = (last_half >> 1) & 63;
+    hit = ref_valid[index] && (ref_tag[index] == (last_half >> 7)) && (ref_offset[index] == (last_half & 1));
+    taken = hit && ((ref_kind[index] != BP_BRANCH) || (ref_counter[index] >= 2));
+    target = (ref_kind[index] == BP_RETURN) ? ref_ras[ref_ras_ptr] : ref_target[index];
+
+    if (taken && ref_kind[index] == BP_CALL) begin
+      ref_ras_ptr = (ref_ras_ptr + 1) & 3;
+      ref_ras[ref_ras_ptr] = last_half + 1;
+    end else if (taken && ref_kind[index] == BP_RETURN) begin
+      ref_ras_ptr = (ref_ras_ptr + 3) & 3;
+    end else if (!taken && record.cti == CTI_CALL) begin
+      ref_ras_ptr = (ref_ras_ptr + 1) & 3;
+      ref_ras[ref_ras_ptr] = last_half + 1;
+    end else if (!taken && record.cti == CTI_RETURN) begin
+      ref_ras_ptr = (ref_ras_ptr + 3) & 3;
+    end
+
+    if (record.cti != CTI_NONE) begin
+      if (hit) begin
+        if (record.taken) begin
+          ref_target[index] = record.next_half;
+          ref_kind[index]   = kind_of(record.cti);
+          if (ref_counter[index] < 3) ref_counter[index]++;
+        end else if (ref_counter[index] > 0) begin
+          ref_counter[index]--;
+        end
+      end else if (record.taken) begin
+        ref_valid[index]   = 1'b1;
+        ref_tag[index]     = last_half >> 7;
+        ref_offset[index]  = last_half & 1;
+        ref_target[index]  = record.next_half;
+        ref_kind[index]    = kind_of(record.cti);
+        ref_counter[index] = 2;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // X AND W STAGE MODEL
+  // ---------------------------------------------------------------------------
+  int         edge_count;
+  int         next_index;
+  bit         x_valid;
+  int         x_index;
+  fetch_pkt_t x_pkt;
+  bit         x_redirected;
+  int         last_enter_edge;
+  bit         last_redirected;
+  bit         last_taken;
+  bit         first_after_reset;
+  int         release_edge;
+  int         commits;
+  int         x_redirects;
+  int         pred_mismatches;
+  int         w_gap;
+  int         w_wait;
+  word_t      bad_pc;
+  bit         bad_pending;
+  int         pending_word;
+  int         double_word;
+  bit         double_hit;
+  int         deny_word;
+  bit         deny_hit;
+  int         inject_wait;
+  int         single_events      [int];
+  int         reported_words;
+  int         fatal_events;
+  bit         last_redirect;
+  bit         scrub_read_pending;
+  int         scrub_read_word;
+  int         scrub_grants;
+  string      trace              [$];
+  string      trace_clean        [$];
+  bit         running;
+
+  function automatic void stage_reset();
+    expected.delete();
+    walk_reset(0);
+    ref_reset();
+    next_index        = 0;
+    x_valid           = 1'b0;
+    x_redirected      = 1'b0;
+    last_redirected   = 1'b0;
+    last_taken        = 1'b0;
+    first_after_reset = 1'b1;
+    bad_pending       = 1'b0;
+  endfunction
+
+  // Every corrected word is reported exactly once per upset
+  function automatic void check_word(input int word);
+    int count;
+    count = single_events.exists(word) ? single_events[word] : 0;
+    if (read_while_single[word] ? (count != 1) : (count != 0)) begin
+      $display("ERROR: corrected word %0d read %0b and reported %0d times", word,
+               read_while_single[word], count);
+      errors++;
+    end
+    if (count != 0) reported_words++;
+    single_events.delete(word);
+    read_while_single[word] = 1'b0;
+  endfunction
+
+  function automatic word_t predicted_next(input fetch_pkt_t pkt);
+    if (pkt.pred_taken) return pkt.pred_target;
+    return pkt.pc + (pkt.compressed ? 32'd2 : 32'd4);
+  endfunction
+
+  // A trap packet in X: check it, remove its cause and replay from it
+  function automatic void handle_trap(output word_t replay_pc);
+    expect_t record;
+    if (x_index < 0) begin
+      record = expect_at(next_index);
+      replay_pc = half_to_byte(record.pc_half);
+      return;
+    end
+    record = expect_at(x_index);
+    replay_pc = half_to_byte(record.pc_half);
+    if (x_pkt.itcm_fatal) begin
+      itcm_mem[double_word] = itcm_golden[double_word];
+      double_hit = 1'b1;
+    end
+    if (x_pkt.exc.valid) begin
+      pmp.cfg  = '0;
+      deny_hit = 1'b1;
+    end
+  endfunction
+
+  // DRIVE
+  task automatic drive();
+    word_t replay_pc;
+    bit    w_redirect;
+    word_t w_pc;
+
+    ctrl.redirect_valid    = 1'b0;
+    ctrl.redirect_pc       = '0;
+    ctrl.redirect_from_x   = 1'b0;
+    ctrl.redirect_bp_meta  = '0;
+    ctrl.update_valid      = 1'b0;
+    ctrl.update_pc         = '0;
+    ctrl.update_target     = '0;
+    ctrl.update_taken      = 1'b0;
+    ctrl.update_kind       = BP_BRANCH;
+    ctrl.update_compressed = 1'b0;
+    ctrl.update_bp_meta    = '0;
+    ctrl.fetch_enable      = 1'b1;
+    fetch.ready            = (rand_range(0, 99) < cfg.ready_percent);
+    x_redirected           = 1'b0;
+    w_redirect             = 1'b0;
+    w_pc                   = '0;
+
+    if (!running) begin
+      scrub.req = 1'b0;
+      scrub.we = 1'b0;
+      scrub.addr = '0;
+      scrub.wdata = '0;
+      return;
+    end
+
+    // X: resolve and train
+    if (x_valid && !(x_pkt.exc.valid || x_pkt.itcm_fatal)) begin
+      expect_t record;
+      word_t   actual_next;
+      record = expect_at(x_index);
+      actual_next = half_to_byte(record.next_half);
+      if (predicted_next(x_pkt) != actual_next) begin
+        ctrl.redirect_valid   = 1'b1;
+        ctrl.redirect_pc      = actual_next;
+        ctrl.redirect_from_x  = 1'b1;
+        ctrl.redirect_bp_meta = x_pkt.bp_meta;
+        x_redirected          = 1'b1;
+      end
+      if (record.cti != CTI_NONE) begin
+        ctrl.update_valid = 1'b1;
+        ctrl.update_pc = x_pkt.pc;
+        ctrl.update_target = record.taken ? actual_next : half_to_byte(ins_target[record.pc_half]);
+        ctrl.update_taken = record.taken;
+        ctrl.update_kind = kind_of(record.cti);
+        ctrl.update_compressed = x_pkt.compressed;
+        ctrl.update_bp_meta = x_pkt.bp_meta;
+      end
+    end
+
+    // W: traps, sweeps and a fetch outside the ITCM
+    if (x_valid && (x_pkt.exc.valid || x_pkt.itcm_fatal)) begin
+      handle_trap(replay_pc);
+      w_redirect = 1'b1;
+      w_pc = replay_pc;
+    end else if (cfg.w_sweep && w_wait == 0) begin
+      w_redirect = 1'b1;
+      w_pc = half_to_byte(expect_at(x_valid ? x_index : next_index).pc_half);
+      w_gap = (w_gap % 12) + 1;
+      w_wait = w_gap + rand_range(0, 1) * 7;
+    end else if (cfg.outside_fetch && commits > 200 && !bad_pending && bad_pc == '0) begin
+      w_redirect = 1'b1;
+      w_pc = 32'h2000_0000;
+      bad_pc = w_pc;
+    end
+    if (w_wait > 0) w_wait--;
+
+    if (w_redirect) begin
+      ctrl.redirect_valid   = 1'b1;
+      ctrl.redirect_pc      = w_pc;
+      ctrl.redirect_from_x  = 1'b0;
+      ctrl.redirect_bp_meta = '0;
+      ctrl.update_valid     = 1'b0;
+      x_redirected          = 1'b0;
+    end
+
+    // Upsets in the ITCM
+    if (cfg.inject_single && rst_n) begin
+      if (pending_word >= 0 && itcm_mem[pending_word] == itcm_golden[pending_word])
+        pending_word = -1;
+      if (inject_wait > 0) inject_wait--;
+      else if (pending_word < 0) begin
+        pending_word = rand_range(0, cursor / 2);
+        check_word(pending_word);
+        itcm_mem[pending_word][rand_range(0, CODE_W-1)] ^= 1'b1;
+        inject_wait = rand_range(60, 200);
+      end
+    end
+    if (cfg.inject_double && rst_n && double_word < 0 && commits > 100 && x_valid) begin
+      double_word = (expect_at(next_index + 4).pc_half) >> 1;
+      itcm_mem[double_word][3] ^= 1'b1;
+      itcm_mem[double_word][30] ^= 1'b1;
+    end
+    if (cfg.pmp_deny && rst_n && deny_word < 0 && commits > 150 && x_valid) begin
+      deny_word   = ((expect_at(next_index + 5).pc_half) >> 1);
+      pmp.addr[0] = (ITCM_BASE + 32'(deny_word) * 4) >> 2;
+      pmp.addr[1] = (ITCM_BASE + 32'(deny_word) * 4 + 4) >> 2;
+      pmp.cfg[1]  = 8'b1000_1000;  // locked TOR, no permissions
+    end
+
+    // Scrubber traffic: a read or a clean rewrite every 16 cycles
+    scrub.req = 1'b0;
+    scrub.we = 1'b0;
+    scrub.addr = '0;
+    scrub.wdata = '0;
+    if (cfg.scrub_traffic && (edge_count % 16) == 5) begin
+      scrub.req = 1'b1;
+      scrub.addr = tcm_addr_t'(rand_range(0, cursor / 2));
+      scrub.we = (rand_range(0, 3) == 0);
+      scrub.wdata = itcm_golden[scrub.addr];
+    end
+  endtask
+
+  always @(negedge clk) drive();
+
+  // SAMPLE
+  always @(posedge clk) begin
+    if (!rst_n || !running) begin
+      release_edge = edge_count + 1;
+    end else begin
+      // Scrub port
+      if (scrub_read_pending) begin
+        if (scrub.rdata != itcm_mem[scrub_read_word] && scrub.rdata != itcm_golden[scrub_read_word]) begin
+          $display("ERROR: scrub read data of word %0d is wrong", scrub_read_word);
+          errors++;
+        end
+        scrub_read_pending = 1'b0;
+      end
+      if (scrub.gnt != (scrub.req && !last_redirect)) begin
+        $display("ERROR: scrub grant %0b with request %0b after redirect %0b", scrub.gnt,
+                 scrub.req, last_redirect);
+        errors++;
+      end
+      if (scrub.gnt) begin
+        scrub_grants++;
+        if (!scrub.we) begin
+          scrub_read_pending = 1'b1;
+          scrub_read_word = scrub.addr;
+        end
+      end
+      last_redirect = ctrl.redirect_valid;
+
+      // Error events
+      if (event_out.valid) begin
+        int word;
+        word = (event_out.addr - ITCM_BASE) >> 2;
+        if (event_out.unit != UNIT_FRONTEND) begin
+          $display("ERROR: event with unit %0d", event_out.unit);
+          errors++;
+        end
+        if (event_out.err_class == ERR_CORRECTED) begin
+          if (single_events.exists(word)) single_events[word]++;
+          else single_events[word] = 1;
+        end else if (event_out.err_class == ERR_FATAL) begin
+          fatal_events++;
+          if (word != double_word) begin
+            $display("ERROR: fatal event at word %0d, double error placed at %0d", word,
+                     double_word);
+            errors++;
+          end
+        end
+      end
+
+      // X leaves: commit, or killed by a W redirect
+      if (ctrl.redirect_valid && !ctrl.redirect_from_x) begin
+        if (x_valid && x_index >= 0) next_index = x_index;
+        x_valid = 1'b0;
+      end else if (x_valid) begin
+        commits++;
+        if (x_redirected) x_redirects++;
+        last_redirected = x_redirected;
+        last_taken = (x_index >= 0) && expect_at(x_index).taken;
+        x_valid = 1'b0;
+      end
+
+      // D enters X
+      if (!ctrl.redirect_valid && fetch.valid && fetch.ready) enter(fetch.pkt);
+      edge_count++;
+    end
+  end
+
+  task automatic enter(input fetch_pkt_t pkt);
+    expect_t record;
+    int      gap;
+    bit      odd_wide;
+    bit      ref_taken;
+    int      ref_target;
+
+    if (bad_pc != '0 && !bad_pending && pkt.pc == bad_pc) begin
+      // The only packet from outside the ITCM is its access fault
+      if (!pkt.exc.valid || pkt.exc.cause != EXC_INSTR_ACCESS || pkt.exc.tval != bad_pc) begin
+        $display("ERROR: fetch at %h gave no access fault", bad_pc);
+        errors++;
+      end
+      bad_pending = 1'b1;
+      x_valid = 1'b1;
+      x_index = -1;
+      x_pkt = pkt;
+      return;
+    end
+
+    record = expect_at(next_index);
+    if (pkt.pc != half_to_byte(
+            record.pc_half
+        ) || (!pkt.itcm_fatal && !pkt.exc.valid && pkt.instr != record.instr) || pkt.compressed !=
+            record.compressed || (pkt.compressed && !pkt.itcm_fatal && !pkt.exc.valid &&
+                                  pkt.parcel != record.parcel)) begin
+      $display(
+          "ERROR: %s entry %0d at edge %0d: got pc %h instr %h c%0b, expected pc %h instr %h c%0b",
+          cfg.name, next_index, edge_count, pkt.pc, pkt.instr, pkt.compressed, half_to_byte(
+          record.pc_half), record.instr, record.compressed);
+      errors++;
+    end
+
+    // Trap packets must match the placed fault
+    if (pkt.itcm_fatal) begin
+      int first_word;
+      int last_word;
+      first_word = record.pc_half >> 1;
+      last_word  = (record.pc_half + (record.compressed ? 0 : 1)) >> 1;
+      if (double_word != first_word && double_word != last_word) begin
+        $display("ERROR: itcm_fatal on pc %h, double error at word %0d", pkt.pc, double_word);
+        errors++;
+      end
+    end
+    if (pkt.exc.valid) begin
+      word_t expect_tval;
+      expect_tval = ((record.pc_half >> 1) == deny_word) ? pkt.pc : pkt.pc + 2;
+      if (!cfg.pmp_deny || pkt.exc.cause != EXC_INSTR_ACCESS || pkt.exc.tval != expect_tval) begin
+        $display("ERROR: access fault on pc %h tval %h, expected tval %h", pkt.pc, pkt.exc.tval,
+                 expect_tval);
+        errors++;
+      end
+    end else if (cfg.pmp_deny && deny_word >= 0 && !deny_hit
+        && ((record.pc_half >> 1) == deny_word
+            || ((record.pc_half + (record.compressed ? 0 : 1)) >> 1) == deny_word)) begin
+      $display("ERROR: pc %h in the denied word fetched without a fault", pkt.pc);
+      errors++;
+    end
+
+    // Timing against the fixed redirect and prediction costs
+    odd_wide = (record.pc_half % 2 == 1) && !record.compressed;
+    gap = edge_count - last_enter_edge;
+    if (cfg.timing_check) begin
+      if (first_after_reset) begin
+        if (edge_count - release_edge != 2) begin
+          $display("ERROR: first instruction entered X at edge %0d after reset, expected 4",
+                   edge_count - release_edge + 2);
+          errors++;
+        end
+      end else if (last_redirected) begin
+        if (gap != 5 + int'(odd_wide)) begin
+          $display("ERROR: %0d bubbles after a redirect at pc %h, expected %0d", gap - 1, pkt.pc,
+                   4 + int'(odd_wide));
+          errors++;
+        end
+      end else if (!(gap == 1 || (gap == 2 && last_taken && odd_wide))) begin
+        $display("ERROR: %0d bubbles before pc %h after a %s transfer", gap - 1, pkt.pc,
+                 last_taken ? "taken" : "sequential");
+        errors++;
+      end
+    end
+    first_after_reset = 1'b0;
+    last_enter_edge   = edge_count;
+
+    // Prediction against the program-order predictor
+    if (!pkt.exc.valid && !pkt.itcm_fatal) begin
+      ref_step(record, ref_taken, ref_target);
+      if (pkt.pred_taken != ref_taken || (ref_taken && pkt.pred_target != half_to_byte(
+              ref_target
+          ))) begin
+        pred_mismatches++;
+        if (cfg.pred_check) begin
+          $display("ERROR: prediction at pc %h: got %0b %h, reference %0b %h", pkt.pc,
+                   pkt.pred_taken, pkt.pred_target, ref_taken, half_to_byte(ref_target));
+          errors++;
+        end
+      end
+    end
+
+    trace.push_back($sformatf(
+                    "%0d %h %h %0b %h",
+                    edge_count - release_edge,
+                    pkt.pc,
+                    pkt.instr,
+                    pkt.pred_taken,
+                    pkt.bp_meta
+                    ));
+    x_valid = 1'b1;
+    x_index = next_index;
+    x_pkt   = pkt;
+    next_index++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SCENARIO RUNNER
+  // ---------------------------------------------------------------------------
+  task automatic run(input scenario_t settings, input string program_kind, input int min_gap);
+    int start_errors;
+    int limit;
+    int reset_at;
+    @(negedge clk);
+    running = 1'b0;
+    rst_n   = 1'b0;
+    stage_reset();
+    cfg = settings;
+    rng_state = seed_of(settings.name);
+    if (program_kind == "chain") build_call_chain(min_gap);
+    else build_random(program_kind == "long" ? 40 : 24, program_kind == "wide" ? 10 : 55, min_gap);
+    load_image();
+
+    pmp.cfg = '0;
+    pmp.addr = '0;
+    pmp.fetch_priv = PRIV_M;
+    pmp.data_priv = PRIV_M;
+    scrub.init_done = 1'b1;
+    start_errors = errors;
+    trace.delete();
+    commits = 0;
+    x_redirects = 0;
+    pred_mismatches = 0;
+    pending_word = -1;
+    double_word = -1;
+    double_hit = 1'b0;
+    deny_word = -1;
+    deny_hit = 1'b0;
+    inject_wait = 30;
+    single_events.delete();
+    reported_words = 0;
+    fatal_events = 0;
+    bad_pc = '0;
+    w_gap = 0;
+    w_wait = 20;
+    wb_writes = 0;
+    scrub_grants = 0;
+    scrub_read_pending = 1'b0;
+    last_redirect = 1'b0;
+    reset_at = settings.reset_mid ? int'(rand_range(150, 400)) : -1;
+
+    repeat (3) @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1'b1;
+
+    limit   = 0;
+    while (commits < settings.commits && limit < settings.commits * 20) begin
+      @(negedge clk);
+      limit++;
+      if (limit == reset_at) begin
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        stage_reset();
+        rst_n = 1'b1;
+      end
+    end
+    @(negedge clk);
+
+    if (commits < settings.commits) begin
+      $display("ERROR: %s stalled after %0d commits", settings.name, commits);
+      errors++;
+    end
+    if (settings.inject_single) begin
+      for (int word = 0; word < TCM_WORDS; word++) check_word(word);
+      if (reported_words == 0 || wb_writes == 0) begin
+        $display("ERROR: no corrected word was reported or written back");
+        errors++;
+      end
+    end
+    if (settings.inject_double && (!double_hit || fatal_events == 0)) begin
+      $display("ERROR: the double error was not flagged");
+      errors++;
+    end
+    if (settings.pmp_deny && !deny_hit) begin
+      $display("ERROR: the denied word raised no access fault");
+      errors++;
+    end
+    if (settings.outside_fetch && !bad_pending) begin
+      $display("ERROR: the fetch outside the ITCM raised no access fault");
+      errors++;
+    end
+    if (settings.scrub_traffic && scrub_grants == 0) begin
+      $display("ERROR: the scrubber was never granted");
+      errors++;
+    end
+    if (tmr_err != '0) begin
+      $display("ERROR: replica disagreement without an upset");
+      errors++;
+    end
+    $display(
+        "%-16s commits %5d  X redirects %4d  prediction mismatches %4d  events %0d/%0d  write-backs %0d  %s",
+        settings.name, commits, x_redirects, pred_mismatches, reported_words, fatal_events,
+        wb_writes, (errors == start_errors) ? "PASS" : "FAIL");
+  endtask
+
+  function automatic void compare_traces(input string name);
+    int length;
+    length = (trace.size() < trace_clean.size()) ? trace.size() : trace_clean.size();
+    for (int index = 0; index < length; index++) begin
+      if (trace[index] != trace_clean[index]) begin
+        $display("ERROR: %s with ITCM upsets differs at entry %0d: '%s' against clean '%s'", name,
+                 index, trace[index], trace_clean[index]);
+        errors++;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic scenario_t plain(input string name);
+    scenario_t settings;
+    settings.name          = name;
+    settings.commits       = 3000;
+    settings.ready_percent = 100;
+    settings.w_sweep       = 1'b0;
+    settings.timing_check  = 1'b1;
+    settings.pred_check    = 1'b0;
+    settings.inject_single = 1'b0;
+    settings.inject_double = 1'b0;
+    settings.pmp_deny      = 1'b0;
+    settings.outside_fetch = 1'b0;
+    settings.reset_mid     = 1'b0;
+    settings.scrub_traffic = 1'b0;
+    return settings;
+  endfunction
+
+  initial begin
+    scenario_t settings;
+    errors = 0;
+    running = 1'b0;
+    edge_count = 0;
+    last_enter_edge = 0;
+
+    // Mixed stream with fixed costs, then the same with ITCM upsets
+    settings = plain("rvc-mix");
+    run(settings, "random", 0);
+    trace_clean = trace;
+    settings.inject_single = 1'b1;
+    run(settings, "random", 0);
+    compare_traces("rvc-mix");
+
+    settings = plain("wide-stream");
+    run(settings, "wide", 0);
+    trace_clean = trace;
+    settings.inject_single = 1'b1;
+    run(settings, "wide", 0);
+    compare_traces("wide-stream");
+
+    // Predictor against the program-order reference
+    settings = plain("predictor");
+    settings.pred_check = 1'b1;
+    run(settings, "long", 16);
+    settings = plain("call-chain");
+    settings.pred_check = 1'b1;
+    run(settings, "chain", 16);
+
+    // Backpressure, redirects at every offset, reset in mid-stream
+    settings = plain("redirect-sweep");
+    settings.timing_check = 1'b0;
+    settings.w_sweep = 1'b1;
+    settings.ready_percent = 70;
+    run(settings, "random", 0);
+    settings = plain("reset-mid");
+    settings.reset_mid = 1'b1;
+    run(settings, "random", 0);
+    settings = plain("backpressure");
+    settings.timing_check = 1'b0;
+    settings.ready_percent = 40;
+    run(settings, "long", 0);
+
+    // Faults
+    settings = plain("double-bit");
+    settings.timing_check = 1'b0;
+    settings.inject_double = 1'b1;
+    run(settings, "random", 0);
+    settings = plain("pmp-deny");
+    settings.timing_check = 1'b0;
+    settings.pmp_deny = 1'b1;
+    run(settings, "random", 0);
+    settings = plain("outside-itcm");
+    settings.timing_check = 1'b0;
+    settings.outside_fetch = 1'b1;
+    run(settings, "random", 0);
+    settings = plain("scrub-slots");
+    settings.timing_check = 1'b0;
+    settings.scrub_traffic = 1'b1;
+    settings.ready_percent = 80;
+    run(settings, "random", 0);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

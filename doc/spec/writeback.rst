@@ -1,0 +1,333 @@
+Writeback, traps and CSRs
+-------------------------
+
+Stage W decides, in one cycle, whether the instruction in the M-to-W register
+commits, waits, traps or starts a rollback. It owns the CSRs, the PMP
+registers, the privilege mode and the next PC to commit, and it takes
+interrupts. Every register of the unit is a ``gs_tmr_reg`` and reports its
+disagreement on the W stage flag.
+
+Commit
+~~~~~~
+
+The instruction in W commits at the clock edge where W neither stalls nor
+redirects for a trap or a rollback. At that edge:
+
+- the register file is written when ``rd_we`` is set and ``rd`` is not
+  ``x0``, except for a device load, whose value is written when it returns,
+- ``ckpt.commit`` is raised with the register write, and with
+  ``commit_close`` for a device load, a device store and a PMP write,
+- ``lsu.w_commit`` is raised for a load or a store, which lets a store enter
+  the store buffer and issues a device load,
+- ``minstret`` counts the instruction and the next PC to commit becomes its
+  ``npc`` (the ``mepc`` value for ``mret``),
+- the trace reports it, with ``instr`` as fetched (the 16-bit parcel,
+  zero-extended, for a compressed instruction).
+
+W stalls while any of these holds for an instruction without an exception:
+
+.. list-table::
+   :header-rows: 1
+
+   * - instruction
+     - waits for
+   * - load or store
+     - ``lsu.w_wait`` low
+   * - any
+     - ``ckpt.journal_full`` low
+   * - device load, PMP write, ``fence``
+     - ``ckpt.quiesced`` (``ckpt.close_req`` is raised while it waits)
+   * - ``fence``
+     - ``lsu.stores_idle``
+   * - ``wfi``
+     - an interrupt pending and enabled in ``mie`` and ``mxie`` or
+       ``mbuserr``, whatever ``mstatus.MIE`` says
+   * - one that writes a register
+     - a cycle without ``lsu.dev_ret_valid``, because the device return
+       takes the write port
+   * - any, while a PMP write is pending
+     - the PMP write to take effect
+
+``wfi`` raises ``ckpt.close_req`` so that its interval closes and its stores
+drain during the sleep, but it does not wait for ``quiesced``. It commits in
+the cycle its wake condition holds, so an interrupt that wakes it is taken
+with ``mepc`` pointing after the ``wfi``, as on Spike.
+
+An instruction with an exception does not wait. An AXI memory load waits for
+its data, and an error response then becomes a load access fault. A commit
+that is followed by a redirect in the same cycle (``mret``, ``fence.i``, and a
+``mstatus`` write that changes the effective data privilege) refetches from
+the new PC.
+
+The result is ``wb.pkt.result`` for ALU, link, multiply, divide and DTCM
+loads, ``lsu.w_load_data`` for AXI memory loads and the old CSR value for CSR
+instructions. ``fwd.w`` reports it and is ready except for an AXI memory load
+whose data has not returned and for a device load.
+
+Traps
+~~~~~
+
+A synchronous exception is taken in the cycle its instruction sits in W. The
+highest row wins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - priority
+     - cause
+     - ``mtval``
+   * - 1
+     - instruction access fault (1), also for a fetched word with an
+       uncorrectable ITCM error
+     - fetch address
+   * - 2
+     - exception recorded by decode or M (illegal instruction, load or store
+       misaligned or access fault), in program order
+     - instruction bits or fault address
+   * - 3
+     - illegal instruction (2) found in W: CSR access that is not allowed,
+       ``mret`` in U mode
+     - instruction bits
+   * - 4
+     - ``ecall`` (8 in U mode, 11 in M mode), ``ebreak`` (3)
+     - zero for ``ecall``, the PC for ``ebreak``
+   * - 5
+     - load access fault (5) from an AXI error response
+     - load address
+
+A CSR access is illegal when the address is not in the table below, when U
+mode accesses an address whose bits 9:8 are not zero, when U mode reads a
+counter that ``mcounteren`` does not enable, or when the instruction writes an
+address whose bits 11:10 are ``11``. ``csrrs`` and ``csrrc`` with ``rs1`` (or
+the immediate) zero do not write. A write to ``misa``, ``mstatush``,
+``mconfigptr`` or an unimplemented performance counter is ignored.
+
+On trap entry ``mepc`` takes the next PC to commit, ``mcause`` the cause (bit
+31 set for an interrupt), ``mtval`` the value above (zero for an interrupt),
+``MPIE`` takes ``MIE``, ``MIE`` is cleared, ``MPP`` takes the mode and the mode
+becomes M. W redirects to ``mtvec`` with bits 1:0 cleared, or for an interrupt
+in vectored mode (``mtvec[0]`` set) to that base plus four times the cause
+number. ``mret`` sets the mode to ``MPP``, ``MIE`` to ``MPIE``, ``MPIE`` to 1
+and ``MPP`` to U, and clears ``MPRV`` when it leaves M mode.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - ``mcause``
+     - enabled by
+     - priority
+   * - ``irq_i[n]``, level-sensitive
+     - ``0x8000_0000 + 16 + n``
+     - ``mxie[n]`` and ``mie.MEIE``
+     - line 0 highest, every line above the bus error
+   * - bus error (``lsu.bus_error_irq``)
+     - ``0x8000_0030``
+     - ``mbuserr[0]``
+     - above the timer
+   * - machine timer (``timer.timer_irq``)
+     - ``0x8000_0007``
+     - ``mie.MTIE``
+     - lowest
+
+An interrupt is enabled globally in U mode, or in M mode with
+``mstatus.MIE`` set. In every cycle the highest pending and enabled source is
+sampled into a register, using the enables as they will be after that clock
+edge, so an interrupt is never taken after the instruction that disables it
+has committed. In the next cycle the trap is taken at W whatever W holds. The
+instruction there does not commit and ``mepc`` receives its PC, or with W
+empty the next PC to commit. The trap redirects in that cycle, so the handler
+fetch is requested in the cycle after.
+
+The entry latency is therefore constant. An ``irq_i`` line that is high in
+cycle *t* gives the trap and the redirect in cycle *t+1* and the ITCM request
+of the handler's first word in cycle *t+2*. ``timer.timer_irq`` is counted the
+same way from the first cycle it is high. The latency also holds while W
+waits, during ``wfi`` and during a rollback. A rollback and an interrupt trap
+in the same cycle both take effect: the CSRs are restored first, the trap is
+applied on top, and ``mepc`` receives the rollback target PC.
+
+The load-store unit holds ``bus_error_irq`` until W acknowledges it, which W
+does in the same cycle. The first error sets ``mbuserr[1]`` and captures its
+address in ``mbuserraddr``; a later error while the bit is set is
+acknowledged and not recorded. ``csrrw`` or ``csrrs`` with bit 1 of the
+source set clears the pending bit.
+
+Rollback
+~~~~~~~~
+
+An instruction whose ``rf_uncorr`` or ``dtcm_uncorr`` flag is set never
+commits and never traps. W holds it and raises ``ckpt.rollback_req`` until
+the checkpoint unit answers with ``ckpt.rollback``. At a rollback, from W or
+from the journal drain, W redirects to ``ckpt.target.pc`` and loads every
+field of ``snapshot_t`` from ``ckpt.target``. ``mcycle`` and the bus error
+pending bit and address are not restored. ``ckpt.arch_state`` always holds the
+state after every commit so far, with ``pc`` the next PC to commit. A
+rollback that W requested is reported on ``event_o`` as rolled back, with the
+PC of the instruction.
+
+PMP
+~~~
+
+There are 16 regions with the standard ``pmpcfg`` byte layout (``R`` bit 0,
+``W`` bit 1, ``X`` bit 2, ``A`` bits 4:3, ``L`` bit 7) and a 4-byte grain.
+``A`` selects OFF, TOR (``pmpaddr[i-1] <= addr[33:2] < pmpaddr[i]``, with a
+lower bound of zero for region 0), NA4 or NAPOT. The lowest-numbered matching
+region decides. A matching region grants an access when every requested
+permission bit is set, except that M mode is granted by an unlocked region.
+With no match, M mode is granted and U mode is denied. Loads and stores are
+checked in the mode ``MPP`` when ``MPRV`` is set in M mode.
+
+A write with ``W`` set and ``R`` clear stores ``W`` clear, and the reserved
+bits 6:5 read zero. A locked region ignores writes to its ``pmpcfg`` byte and
+``pmpaddr``, and a locked TOR region also protects the ``pmpaddr`` below it.
+
+The PMP registers are side-effecting. A write to one waits in W for
+``ckpt.quiesced``, commits with ``commit_close`` and returns the old value,
+but the new value takes effect only when ``quiesced`` is seen again, after its
+own interval has committed. The checkpoint unit must drop ``quiesced`` in the
+cycle after such a commit. Until the value takes effect W holds whatever
+instruction arrives, and in the cycle it does W redirects to the next PC to
+commit, so every younger instruction is fetched and checked under the new
+value. A rollback before then drops the write.
+
+CSR map
+~~~~~~~
+
+Every CSR below resets to zero except where the table says otherwise. The
+PMP registers are the only side-effecting ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - content
+   * - ``0x300``
+     - ``mstatus``
+     - M
+     -
+     - ``MIE`` (3), ``MPIE`` (7), ``MPP`` (12:11, U or M), ``MPRV`` (17)
+   * - ``0x301``
+     - ``misa``
+     - M, writes ignored
+     - ``0x4010_1104``
+     - RV32 I, M, C and U
+   * - ``0x304``
+     - ``mie``
+     - M
+     -
+     - ``MTIE`` (7), ``MEIE`` (11)
+   * - ``0x305``
+     - ``mtvec``
+     - M
+     -
+     - base (31:2), mode (0), bit 1 reads zero
+   * - ``0x306``
+     - ``mcounteren``
+     - M
+     -
+     - ``CY``, ``TM``, ``IR`` (2:0)
+   * - ``0x310``
+     - ``mstatush``
+     - M, writes ignored
+     -
+     -
+   * - ``0x340``
+     - ``mscratch``
+     - M
+     -
+     -
+   * - ``0x341``
+     - ``mepc``
+     - M
+     -
+     - bit 0 reads zero
+   * - ``0x342``
+     - ``mcause``
+     - M
+     -
+     -
+   * - ``0x343``
+     - ``mtval``
+     - M
+     -
+     -
+   * - ``0x344``
+     - ``mip``
+     - M, writes ignored
+     -
+     - ``MTIP`` (7) from the timer, ``MEIP`` (11) the OR of ``irq_i & mxie``
+   * - ``0x3A0`` to ``0x3A3``
+     - ``pmpcfg0`` to ``pmpcfg3``
+     - M, side-effecting
+     -
+     - four region bytes each
+   * - ``0x3B0`` to ``0x3BF``
+     - ``pmpaddr0`` to ``pmpaddr15``
+     - M, side-effecting
+     -
+     - address bits 33:2
+   * - ``0x7C0``
+     - ``mxie``
+     - M
+     -
+     - enable per ``irq_i`` line
+   * - ``0x7C1``
+     - ``mbuserr``
+     - M
+     -
+     - enable (0), pending (1, write 1 to clear)
+   * - ``0xB00``, ``0xB80``
+     - ``mcycle``, ``mcycleh``
+     - M
+     -
+     - counts every cycle, never restored
+   * - ``0xB02``, ``0xB82``
+     - ``minstret``, ``minstreth``
+     - M
+     -
+     - counts commits
+   * - ``0xB03`` to ``0xB1F``, ``0xB83`` to ``0xB9F``, ``0x323`` to ``0x33F``
+     - ``mhpmcounter``, ``mhpmevent``
+     - M, writes ignored
+     -
+     - read zero
+   * - ``0xC00`` to ``0xC02``, ``0xC80`` to ``0xC82``
+     - ``cycle``, ``time``, ``instret`` and high halves
+     - U with the ``mcounteren`` bit, read-only
+     -
+     - ``time`` is ``timer.mtime``
+   * - ``0xC03`` to ``0xC1F``, ``0xC83`` to ``0xC9F``
+     - ``hpmcounter``
+     - M, read-only
+     -
+     - read zero
+   * - ``0xF11`` to ``0xF13``, ``0xF15``
+     - ``mvendorid``, ``marchid``, ``mimpid``, ``mconfigptr``
+     - M, read-only
+     -
+     - zero
+   * - ``0xF14``
+     - ``mhartid``
+     - M, read-only
+     -
+     - ``hart_id_i``
+   * - ``0xFC0``
+     - ``mxip``
+     - M, read-only
+     -
+     - current level of every ``irq_i`` line
+   * - ``0xFC1``
+     - ``mbuserraddr``
+     - M, read-only
+     -
+     - address of the first recorded bus error
+
+The mode resets to M. A write to a counter replaces its increment in that
+cycle.

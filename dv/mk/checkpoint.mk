@@ -5,15 +5,16 @@ UNIT_TESTS += test-checkpoint
 
 .PHONY: test-checkpoint model
 
-$(CKPT_BUILD)/tb/Vgs_checkpoint_tb: rtl/ckpt/checkpoint.f $(wildcard rtl/ckpt/*.sv) $(wildcard dv/tb/checkpoint/*)
+$(CKPT_BUILD)/tb/Vtb_checkpoint: rtl/ckpt/checkpoint.f $(wildcard rtl/ckpt/*.sv) $(wildcard dv/tb/checkpoint/*)
 	@mkdir -p $(CKPT_BUILD)/tb
-	$(VSIM) --top-module gs_checkpoint_tb --Mdir $(CKPT_BUILD)/tb -o Vgs_checkpoint_tb \
-	  dv/tb/checkpoint/checkpoint.vlt -f $(COMMON_F) -f rtl/ckpt/checkpoint.f \
-	  -f dv/tb/checkpoint/tb.f
+	$(VSIM) --top-module tb_checkpoint --Mdir $(CKPT_BUILD)/tb -o Vtb_checkpoint \
+	  dv/tb/checkpoint/public.vlt -f $(COMMON_F) -f rtl/ckpt/checkpoint.f \
+	  dv/tb/checkpoint/tb_checkpoint.sv
 
-test-checkpoint: $(CKPT_BUILD)/tb/Vgs_checkpoint_tb
+test-checkpoint: $(CKPT_BUILD)/tb/Vtb_checkpoint
 	@set -e; for seed in $(CKPT_SEEDS); do \
-	  $< +seed=$$seed | tee $(CKPT_BUILD)/tb/$$seed.log | tail -n 3; \
+	  $< +seed=$$seed > $(CKPT_BUILD)/tb/$$seed.log; \
+	  grep -E '^(seed|device|bank|PASS|FAIL|ERROR)' $(CKPT_BUILD)/tb/$$seed.log; \
 	  grep -q '^PASS' $(CKPT_BUILD)/tb/$$seed.log; \
 	done
 

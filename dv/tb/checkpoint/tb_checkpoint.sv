@@ -1,0 +1,717 @@
+// Unit testbench of the checkpoint unit against a cycle reference written from its rules.
+module tb_checkpoint;
+  import gs_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // CONSTANTS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned JOURNAL_DEPTH = 8;
+  localparam int unsigned INTERVAL_COMMITS = 64;
+  localparam int unsigned RESTORE_CYCLES = 32;
+  localparam int unsigned FATAL_BOUND = 64;
+  localparam int unsigned SB_DEPTH_TB = 16;
+  localparam int unsigned RUN_CYCLES = 12000;
+  localparam logic [31:0] JOURNAL_ADDR_BASE = 32'h100;
+
+  typedef enum int {
+    UPSET_NONE,
+    UPSET_SINGLE,
+    UPSET_DOUBLE
+  } upset_e;
+
+  typedef struct {
+    logic      last;
+    reg_addr_t rd;
+    word_t     value;
+    logic      dev;
+    logic      filled;
+    upset_e    upset;
+  } entry_t;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, RESET, DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  gs_ckpt_if ckpt ();
+  gs_rf_if rf ();
+  err_event_t event_o;
+  stage_flags_t tmr_err;
+
+  gs_checkpoint dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .ckpt     (ckpt),
+      .rf       (rf),
+      .event_o  (event_o),
+      .tmr_err_o(tmr_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SEEDED GENERATOR
+  // ---------------------------------------------------------------------------
+  string seed_name;
+  longint unsigned state64;
+
+  function automatic longint unsigned fnv1a(string text);
+    longint unsigned hash = 64'hcbf29ce484222325;
+    for (int index = 0; index < text.len(); index++) begin
+      hash = (hash ^ longint'(text[index])) * 64'h100000001b3;
+    end
+    return hash;
+  endfunction
+
+  function automatic int unsigned next_random();
+    state64 ^= state64 << 13;
+    state64 ^= state64 >> 7;
+    state64 ^= state64 << 17;
+    return state64[47:16];
+  endfunction
+
+  function automatic logic chance(int unsigned per_thousand);
+    return (next_random() % 1000) < per_thousand;
+  endfunction
+
+  // Knobs per named seed, in per mille per cycle
+  int unsigned p_commit;
+  int unsigned p_write;
+  int unsigned p_store;
+  int unsigned p_close;
+  int unsigned p_device_load;
+  int unsigned p_fence;
+  int unsigned p_rollback;
+  int unsigned p_rollback_at_release;
+  int unsigned p_journal_upset;
+  int unsigned p_double_at_release;
+  int unsigned p_bank_upset;
+  int unsigned p_sb_drain;
+  int unsigned max_latency;
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE STATE
+  // ---------------------------------------------------------------------------
+  seq_t      m_open_seq;
+  int        m_open_count;
+  logic      m_owed;
+  logic      m_closed;
+  seq_t      m_closed_seq;
+  logic      m_closed_dev;
+  snapshot_t m_closed_snapshot;
+  snapshot_t m_committed_snapshot;
+  entry_t    m_journal[$];
+  int        m_head;
+  word_t     m_committed[NUM_REGS];
+  word_t     m_pending_value[NUM_REGS];
+  logic      m_pending[NUM_REGS];
+  logic      m_select[NUM_REGS];
+  logic      m_dev_slot;
+  reg_addr_t m_dev_rd;
+  logic      m_busy;
+  int        m_restore_index;
+  logic      m_skip;
+  reg_addr_t m_skip_rd;
+  err_event_t m_event;
+
+  // ---------------------------------------------------------------------------
+  // ENVIRONMENT STATE (W STAGE, STORE BUFFER, DEVICE)
+  // ---------------------------------------------------------------------------
+  snapshot_t arch;
+  word_t     arch_regs[NUM_REGS];
+  word_t     closed_regs[NUM_REGS];  // register state at the close of the closed interval
+  seq_t      sb_seq[$];
+  logic      sb_released[$];
+  logic      w_device_load;      // W holds a device load waiting for quiesced
+  logic      w_fence;
+  logic      dev_busy;           // load issued, data owed
+  int        dev_countdown;
+  reg_addr_t dev_rd;
+  logic      scoreboard;
+  int        rollback_countdown;
+  int        restore_length;
+  int        cycle;
+
+  // Bank upsets waiting for their report
+  logic      bank_watch;
+  int        bank_watch_bank;
+  int        bank_watch_rd;
+  upset_e    bank_watch_kind;
+  int        bank_watch_start;
+  logic      bank_poisoned[2][NUM_REGS];
+
+  // Results
+  int errors;
+  int commits;
+  int releases;
+  int rollbacks;
+  int drain_rollbacks;
+  int device_loads;
+  int device_rollbacks;
+  int double_at_release;
+  int rollback_at_release;
+  int journal_corrected;
+  int bank_fatal;
+  int bank_corrected;
+  int worst_fatal_latency;
+  int owed_closes;
+  int repeated_fatal;
+  logic  overwrite_fatal;
+  word_t overwrite_fatal_addr;
+  logic  overwrite_fatal_seen;
+  word_t overwrite_fatal_seen_addr;
+  int full_cycles;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE RESET
+  // ---------------------------------------------------------------------------
+  function automatic snapshot_t reset_snapshot();
+    snapshot_t value = '0;
+    value.pc   = RESET_PC;
+    value.priv = PRIV_M;
+    return value;
+  endfunction
+
+  function automatic void reference_reset();
+    m_open_seq = 4'd1;
+    m_open_count = 0;
+    m_owed = 1'b0;
+    m_closed = 1'b0;
+    m_closed_seq = '0;
+    m_closed_dev = 1'b0;
+    m_closed_snapshot = reset_snapshot();
+    m_committed_snapshot = reset_snapshot();
+    m_journal.delete();
+    m_head = 0;
+    for (int index = 0; index < NUM_REGS; index++) begin
+      m_committed[index] = '0;
+      m_pending[index] = 1'b0;
+      m_pending_value[index] = '0;
+      m_select[index] = 1'b0;
+      arch_regs[index] = '0;
+      bank_poisoned[0][index] = 1'b0;
+      bank_poisoned[1][index] = 1'b0;
+    end
+    m_dev_slot = 1'b0;
+    m_dev_rd = '0;
+    m_busy = 1'b0;
+    m_restore_index = 0;
+    m_skip = 1'b0;
+    m_skip_rd = '0;
+    m_event = '0;
+    arch = reset_snapshot();
+    sb_seq.delete();
+    sb_released.delete();
+    w_device_load = 1'b0;
+    w_fence = 1'b0;
+    dev_busy = 1'b0;
+    scoreboard = 1'b0;
+    bank_watch = 1'b0;
+    overwrite_fatal = 1'b0;
+    overwrite_fatal_addr = '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // INPUT DRIVE
+  // ---------------------------------------------------------------------------
+  function automatic void drive_idle();
+    ckpt.commit = 1'b0;
+    ckpt.commit_rd_we = 1'b0;
+    ckpt.commit_rd = '0;
+    ckpt.commit_rd_data = '0;
+    ckpt.commit_close = 1'b0;
+    ckpt.commit_dev_load = 1'b0;
+    ckpt.commit_dev_rd = '0;
+    ckpt.close_req = 1'b0;
+    ckpt.rollback_req = 1'b0;
+    ckpt.sb_full = 1'b0;
+    ckpt.dev_ret_valid = 1'b0;
+    ckpt.dev_ret_data = '0;
+    ckpt.arch_state = arch;
+  endfunction
+
+  function automatic reg_addr_t random_rd();
+    reg_addr_t rd;
+    do rd = reg_addr_t'(next_random()); while (scoreboard && rd == dev_rd);
+    return rd;
+  endfunction
+
+  // Next architectural state after one commit
+  function automatic snapshot_t advance(snapshot_t state);
+    snapshot_t value = state;
+    value.pc       = state.pc + 32'd4;
+    value.minstret = state.minstret + 64'd1;
+    value.mscratch = next_random();
+    if (chance(50)) value.mstatus_mie = !state.mstatus_mie;
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // JOURNAL AND BANK UPSETS
+  // ---------------------------------------------------------------------------
+  function automatic void flip_journal(int position, upset_e kind);
+    int slot = (m_head + position) % JOURNAL_DEPTH;
+    int first = next_random() % JOURNAL_CODE_W;
+    int second = (first + 1 + next_random() % (JOURNAL_CODE_W - 1)) % JOURNAL_CODE_W;
+    dut.journal_q[slot][first] = !dut.journal_q[slot][first];
+    if (kind == UPSET_DOUBLE) dut.journal_q[slot][second] = !dut.journal_q[slot][second];
+    if (m_journal[position].upset == UPSET_NONE || kind == UPSET_DOUBLE) m_journal[position].upset = kind;
+    else m_journal[position].upset = UPSET_DOUBLE;
+  endfunction
+
+  function automatic void flip_bank(int bank, int rd, upset_e kind);
+    int first = next_random() % CODE_W;
+    int second = (first + 1 + next_random() % (CODE_W - 1)) % CODE_W;
+    dut.bank_q[bank][rd][first] = !dut.bank_q[bank][rd][first];
+    if (kind == UPSET_DOUBLE) begin
+      dut.bank_q[bank][rd][second] = !dut.bank_q[bank][rd][second];
+      bank_poisoned[bank][rd] = 1'b1;
+    end
+    bank_watch = 1'b1;
+    bank_watch_bank = bank;
+    bank_watch_rd = rd;
+    bank_watch_kind = kind;
+    bank_watch_start = cycle;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ONE CYCLE OF THE REFERENCE
+  // ---------------------------------------------------------------------------
+  // Inputs are on the interface. Checks every output, then moves the
+  // reference to the state after the clock edge.
+  function automatic void reference_cycle(snapshot_t arch_next);
+    logic       commit = ckpt.commit;
+    logic       has_write;
+    logic       close_due;
+    logic       end_at_commit;
+    logic       bare_end;
+    logic       drain_valid;
+    logic       drain_double;
+    logic       dev_lost;
+    logic       rollback;
+    logic       keep;
+    logic       drain_fire;
+    logic       drain_end;
+    logic       journal_full;
+    snapshot_t  target;
+    entry_t     head;
+    err_event_t event_next;
+    logic       restore_en;
+    logic       watch_hit;
+
+    journal_full = (m_journal.size() == JOURNAL_DEPTH);
+    has_write = ckpt.commit_rd_we && ckpt.commit_rd != '0 && !ckpt.commit_dev_load;
+    close_due = m_owed || ckpt.sb_full || ckpt.close_req || m_open_count >= INTERVAL_COMMITS;
+
+    drain_valid = m_journal.size() != 0 && m_journal[0].filled;
+    if (drain_valid) head = m_journal[0];
+    drain_double = drain_valid && head.upset == UPSET_DOUBLE;
+    dev_lost = drain_double && head.dev;
+    rollback = ckpt.rollback_req || (drain_double && !head.dev);
+    keep = m_closed && m_closed_dev;
+    drain_fire = drain_valid && !rollback;
+    drain_end = drain_fire && (head.last || dev_lost);
+    end_at_commit = commit && !m_closed &&
+        (close_due || ckpt.commit_close || ckpt.commit_dev_load || m_open_count == INTERVAL_COMMITS - 1);
+    bare_end = !commit && !rollback && close_due && m_open_count != 0 && !m_closed && !journal_full;
+    target = keep ? m_closed_snapshot : m_committed_snapshot;
+    restore_en = m_busy && !(m_skip && m_skip_rd == reg_addr_t'(m_restore_index));
+
+    // OUTPUT CHECKS
+    if (ckpt.journal_full !== journal_full) fail($sformatf("journal_full %0b", ckpt.journal_full));
+    if (ckpt.quiesced !== (m_open_count == 0 && !m_closed)) fail("quiesced");
+    if (ckpt.open_seq !== m_open_seq) fail($sformatf("open_seq %0d, expected %0d", ckpt.open_seq, m_open_seq));
+    if (ckpt.release_valid !== drain_end) fail($sformatf("release_valid %0b", ckpt.release_valid));
+    if (drain_end && ckpt.release_seq !== m_closed_seq) fail($sformatf("release_seq %0d, expected %0d", ckpt.release_seq, m_closed_seq));
+    if (ckpt.discard !== rollback) fail("discard");
+    if (ckpt.rollback !== rollback) fail("rollback");
+    if (rollback && ckpt.target !== target) fail($sformatf("target pc %h, expected %h", ckpt.target.pc, target.pc));
+    if (ckpt.dev_slot_committed !== (drain_fire && head.dev)) fail("dev_slot_committed");
+    if (ckpt.restore_busy !== m_busy) fail("restore_busy");
+    if (rf.restore_en !== restore_en) fail($sformatf("restore_en at index %0d", m_restore_index));
+    if (restore_en) begin
+      if (rf.restore_addr !== reg_addr_t'(m_restore_index)) fail("restore_addr");
+      if (!bank_poisoned[m_select[m_restore_index]][m_restore_index] &&
+          rf.restore_data !== m_committed[m_restore_index])
+        fail($sformatf("restore x%0d = %h, expected %h", m_restore_index, rf.restore_data, m_committed[m_restore_index]));
+    end
+
+    overwrite_fatal_seen = overwrite_fatal;
+    overwrite_fatal_seen_addr = overwrite_fatal_addr;
+    overwrite_fatal = 1'b0;
+    watch_hit = bank_watch && event_o.valid &&
+                event_o.addr == 32'(bank_watch_bank * NUM_REGS + bank_watch_rd);
+
+    // Journal events are exact, bank events are checked against their bound
+    if (event_o.valid && event_o.addr >= JOURNAL_ADDR_BASE) begin
+      if (event_o !== m_event) fail($sformatf("event %p, expected %p", event_o, m_event));
+      if (m_event.err_class == ERR_CORRECTED) journal_corrected++;
+    end else if (m_event.valid && event_o !== m_event) begin
+      fail($sformatf("journal event missing, expected %p", m_event));
+    end
+    // A word with a double error is reported again on every walker pass
+    if (!watch_hit && overwrite_fatal_seen && event_o.valid && event_o.err_class == ERR_FATAL &&
+        event_o.addr == overwrite_fatal_seen_addr) begin
+      repeated_fatal++;
+    end else if (event_o.valid && event_o.addr < JOURNAL_ADDR_BASE && event_o.err_class == ERR_FATAL &&
+        bank_poisoned[event_o.addr[5]][event_o.addr[4:0]] &&
+        !watch_hit) begin
+      repeated_fatal++;
+    end else if (event_o.valid && event_o.addr < JOURNAL_ADDR_BASE) begin
+      if (!bank_watch || event_o.addr != 32'(bank_watch_bank * NUM_REGS + bank_watch_rd)) begin
+        fail($sformatf("unexpected bank event %p", event_o));
+      end else begin
+        if (bank_watch_kind == UPSET_DOUBLE && event_o.err_class != ERR_FATAL) fail("bank double error not fatal");
+        if (bank_watch_kind == UPSET_SINGLE && event_o.err_class != ERR_CORRECTED) fail("bank single error not corrected");
+        if (bank_watch_kind == UPSET_DOUBLE) bank_fatal++;
+        else bank_corrected++;
+        if (cycle - bank_watch_start > worst_fatal_latency) worst_fatal_latency = cycle - bank_watch_start;
+        bank_watch = 1'b0;
+      end
+    end
+
+    // NEXT EVENT
+    event_next = '0;
+    event_next.unit = UNIT_CHECKPOINT;
+    if (dev_lost) begin
+      event_next.valid = 1'b1;
+      event_next.err_class = ERR_FATAL;
+    end else if (drain_double) begin
+      event_next.valid = 1'b1;
+      event_next.err_class = ERR_ROLLED_BACK;
+    end else if (drain_fire && head.upset == UPSET_SINGLE) begin
+      event_next.valid = 1'b1;
+      event_next.err_class = ERR_CORRECTED;
+    end
+    event_next.addr = event_next.valid ? JOURNAL_ADDR_BASE | 32'(m_head) : '0;
+    if (!event_next.valid) event_next = '0;
+    m_event = event_next;
+
+    // RESTORE COPY
+    if (m_busy) begin
+      if (restore_en) arch_regs[m_restore_index] = m_committed[m_restore_index];
+      m_restore_index++;
+      if (m_restore_index == RESTORE_CYCLES) m_busy = 1'b0;
+      restore_length++;
+    end
+
+    // DRAIN AND FLIP
+    if (drain_fire) begin
+      if (!head.dev || !dev_lost) begin
+        if (head.rd != '0) begin
+          m_pending[head.rd] = 1'b1;
+          m_pending_value[head.rd] = head.value;
+          if (bank_poisoned[!m_select[head.rd]][head.rd])
+          // The drain reports the double error of the word it overwrites
+          if (bank_poisoned[!m_select[head.rd]][head.rd]) begin
+            overwrite_fatal = 1'b1;
+            overwrite_fatal_addr = 32'(int'(!m_select[head.rd]) * NUM_REGS + int'(head.rd));
+          end
+          bank_poisoned[!m_select[head.rd]][head.rd] = 1'b0;
+        end
+      end
+      if (drain_end) begin
+        if (!m_closed) fail("end entry without a closed interval");
+        for (int index = 0; index < NUM_REGS; index++) begin
+          if (m_pending[index]) begin
+            m_committed[index] = m_pending_value[index];
+            m_select[index] = !m_select[index];
+            m_pending[index] = 1'b0;
+          end
+        end
+        m_committed_snapshot = m_closed_snapshot;
+        for (int index = 1; index < NUM_REGS; index++) begin
+          if (m_committed[index] !== closed_regs[index])
+            fail($sformatf("committed x%0d = %h, register state at close %h", index, m_committed[index], closed_regs[index]));
+        end
+        m_closed = 1'b0;
+        releases++;
+        for (int index = 0; index < sb_seq.size(); index++) begin
+          if (sb_seq[index] == m_closed_seq && !sb_released[index]) sb_released[index] = 1'b1;
+        end
+      end
+      if (head.dev) begin
+        m_dev_slot = 1'b0;
+        scoreboard = 1'b0;
+      end
+      void'(m_journal.pop_front());
+      m_head = (m_head + 1) % JOURNAL_DEPTH;
+    end
+
+    // DEVICE LOAD RETURN
+    if (ckpt.dev_ret_valid) begin
+      if (!(m_journal.size() != 0 && m_journal[0].dev && !m_journal[0].filled)) fail("return without a slot");
+      else begin
+        m_journal[0].filled = 1'b1;
+        m_journal[0].value = ckpt.dev_ret_data;
+        m_journal[0].upset = UPSET_NONE;
+      end
+      arch_regs[dev_rd] = (dev_rd == '0) ? '0 : ckpt.dev_ret_data;
+      if (m_dev_slot && m_closed && m_closed_dev) closed_regs[dev_rd] = arch_regs[dev_rd];
+    end
+
+    // COMMIT AND APPEND
+    if (commit || bare_end) begin
+      entry_t entry;
+      entry.last = end_at_commit || bare_end || (commit && ckpt.commit_dev_load);
+      entry.rd = '0;
+      entry.value = '0;
+      entry.dev = commit && ckpt.commit_dev_load;
+      entry.filled = !entry.dev;
+      entry.upset = UPSET_NONE;
+      if (entry.dev) entry.rd = ckpt.commit_dev_rd;
+      else if (commit && has_write) begin
+        entry.rd = ckpt.commit_rd;
+        entry.value = ckpt.commit_rd_data;
+      end
+      if (entry.dev) begin
+        m_dev_slot = 1'b1;
+        m_dev_rd = ckpt.commit_dev_rd;
+      end
+      if (entry.dev || has_write || end_at_commit || bare_end) m_journal.push_back(entry);
+    end
+    if (end_at_commit || bare_end) begin
+      m_closed = 1'b1;
+      m_closed_seq = m_open_seq;
+      m_closed_dev = commit && ckpt.commit_dev_load;
+      m_closed_snapshot = end_at_commit ? arch_next : arch;
+      closed_regs = arch_regs;
+      m_open_seq = m_open_seq + 1'b1;
+      m_open_count = 0;
+      m_owed = 1'b0;
+    end else if (commit) begin
+      if (m_open_count != INTERVAL_COMMITS) m_open_count++;
+      if (ckpt.commit_close) begin
+        if (!m_owed) owed_closes++;
+        m_owed = 1'b1;
+      end
+    end
+
+    // ROLLBACK
+    if (rollback) begin
+      rollbacks++;
+      if (!ckpt.rollback_req) drain_rollbacks++;
+      if (keep) device_rollbacks++;
+      while (m_journal.size() > (keep ? 1 : 0)) void'(m_journal.pop_back());
+      for (int index = 0; index < NUM_REGS; index++) m_pending[index] = 1'b0;
+      if (!keep) m_closed = 1'b0;
+      m_open_count = 0;
+      m_owed = 1'b0;
+      m_busy = 1'b1;
+      m_restore_index = 0;
+      m_skip = m_dev_slot;
+      m_skip_rd = m_dev_rd;
+      restore_length = 0;
+      for (int index = sb_seq.size() - 1; index >= 0; index--) begin
+        if (!sb_released[index]) begin
+          sb_seq.delete(index);
+          sb_released.delete(index);
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS
+  // ---------------------------------------------------------------------------
+  task automatic run_cycle();
+    snapshot_t arch_next;
+    logic      want;
+    logic      journal_slot_double;
+
+    @(posedge clk);
+    #1;
+    cycle++;
+    drive_idle();
+
+    // Upsets land after the edge, before the drain reads the head
+    if (m_journal.size() != 0 && chance(p_journal_upset)) begin
+      int position = next_random() % m_journal.size();
+      if (m_journal[position].filled && !m_journal[position].dev)
+        flip_journal(position, chance(400) ? UPSET_DOUBLE : UPSET_SINGLE);
+    end
+    journal_slot_double = m_journal.size() != 0 && m_journal[0].filled && m_journal[0].last &&
+                          !m_journal[0].dev && !m_busy;
+    if (journal_slot_double && chance(p_double_at_release)) begin
+      flip_journal(0, UPSET_DOUBLE);
+      double_at_release++;
+    end
+    if (!bank_watch && chance(p_bank_upset)) begin
+      flip_bank(next_random() % 2, 1 + next_random() % (NUM_REGS - 1),
+                chance(300) ? UPSET_DOUBLE : UPSET_SINGLE);
+    end
+    if (bank_watch && cycle - bank_watch_start > FATAL_BOUND) begin
+      fail($sformatf("bank upset at %0d/%0d not reported within %0d cycles", bank_watch_bank,
+                     bank_watch_rd, FATAL_BOUND));
+      bank_watch = 1'b0;
+    end
+
+    // STORE BUFFER
+    if (sb_seq.size() != 0 && sb_released[0] && chance(p_sb_drain)) begin
+      void'(sb_seq.pop_front());
+      void'(sb_released.pop_front());
+    end
+    ckpt.sb_full = (sb_seq.size() == SB_DEPTH_TB);
+
+    // DEVICE RETURN
+    if (dev_busy) begin
+      if (dev_countdown == 0) begin
+        ckpt.dev_ret_valid = 1'b1;
+        ckpt.dev_ret_data = next_random();
+        dev_busy = 1'b0;
+      end else dev_countdown--;
+    end
+
+    // W STAGE
+    want = !m_busy && chance(p_commit);
+    if (!w_device_load && !w_fence && want && !dev_busy && !scoreboard && chance(p_device_load))
+      w_device_load = 1'b1;
+    if (!w_device_load && !w_fence && want && chance(p_fence)) w_fence = 1'b1;
+    ckpt.close_req = w_device_load || w_fence;
+
+    if (!m_busy && (want || w_device_load || w_fence)) begin
+      if (chance(p_rollback)) ckpt.rollback_req = 1'b1;
+      if (m_closed && !m_closed_dev && m_journal.size() == 1 && m_journal[0].last &&
+          m_journal[0].upset == UPSET_NONE && chance(p_rollback_at_release)) begin
+        ckpt.rollback_req = 1'b1;
+        rollback_at_release++;
+      end
+    end
+    #1;
+
+    if (!ckpt.rollback && !ckpt.journal_full && !ckpt.restore_busy) begin
+      if (w_device_load) begin
+        if (ckpt.quiesced && !ckpt.dev_ret_valid) begin
+          ckpt.commit = 1'b1;
+          ckpt.commit_dev_load = 1'b1;
+          ckpt.commit_close = 1'b1;
+          ckpt.commit_dev_rd = reg_addr_t'(next_random());
+          dev_rd = ckpt.commit_dev_rd;
+          dev_busy = 1'b1;
+          dev_countdown = 1 + next_random() % max_latency;
+          scoreboard = 1'b1;
+          w_device_load = 1'b0;
+          device_loads++;
+        end
+      end else if (w_fence) begin
+        if (ckpt.quiesced) begin
+          ckpt.commit = 1'b1;
+          w_fence = 1'b0;
+        end
+      end else if (want) begin
+        logic store = chance(p_store);
+        if (!(store && ckpt.sb_full)) begin
+          ckpt.commit = 1'b1;
+          ckpt.commit_rd_we = !store && chance(p_write);
+          ckpt.commit_rd = random_rd();
+          ckpt.commit_rd_data = next_random();
+          ckpt.commit_close = chance(p_close);
+          if (store) begin
+            sb_seq.push_back(ckpt.open_seq);
+            sb_released.push_back(1'b0);
+          end
+        end
+      end
+    end
+    if (ckpt.rollback) begin
+      w_device_load = 1'b0;
+      w_fence = 1'b0;
+    end
+    if (ckpt.journal_full) full_cycles++;
+    #1;
+
+    // Register file and architectural state after the edge
+    arch_next = ckpt.commit ? advance(arch) : arch;
+    if (ckpt.commit) begin
+      commits++;
+      if (ckpt.commit_rd_we && ckpt.commit_rd != '0 && !ckpt.commit_dev_load)
+        arch_regs[ckpt.commit_rd] = ckpt.commit_rd_data;
+    end
+    reference_cycle(arch_next);
+    if (ckpt.rollback) arch = ckpt.target;
+    else arch = arch_next;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "store-burst";
+    state64 = fnv1a(seed_name) | 64'h1;
+
+    p_commit = 700;
+    p_write = 700;
+    p_store = 150;
+    p_close = 10;
+    p_device_load = 3;
+    p_fence = 2;
+    p_rollback = 2;
+    p_rollback_at_release = 0;
+    p_journal_upset = 0;
+    p_double_at_release = 0;
+    p_bank_upset = 0;
+    p_sb_drain = 500;
+    max_latency = 12;
+    case (seed_name)
+      "store-burst": begin
+        p_store = 600;
+        p_sb_drain = 150;
+      end
+      "device-load-rollback": begin
+        p_device_load = 40;
+        max_latency = 40;
+        p_rollback = 10;
+        p_store = 400;
+        p_sb_drain = 100;
+      end
+      "close-storm": begin
+        p_close = 150;
+        p_fence = 20;
+        p_rollback_at_release = 100;
+      end
+      "journal-upset": begin
+        p_journal_upset = 15;
+        p_double_at_release = 30;
+        p_rollback_at_release = 50;
+      end
+      "bank-upset": begin
+        p_bank_upset = 20;
+      end
+      default: $display("unknown seed name %s, defaults used", seed_name);
+    endcase
+
+    rst_n = 1'b0;
+    reference_reset();
+    drive_idle();
+    errors = 0;
+    cycle = 0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    for (int step = 0; step < RUN_CYCLES; step++) run_cycle();
+
+    $display("seed %s: %0d cycles, %0d commits, %0d releases, %0d rollbacks (%0d from the drain, %0d keeping a device load)",
+             seed_name, cycle, commits, releases, rollbacks, drain_rollbacks, device_rollbacks);
+    $display("device loads %0d, owed closes %0d, rollback at release %0d, double error at release %0d, journal corrected %0d",
+             device_loads, owed_closes, rollback_at_release, double_at_release, journal_corrected);
+    $display("bank fatal %0d (%0d repeated), bank corrected %0d, worst bank report latency %0d cycles, journal full %0d cycles",
+             bank_fatal, repeated_fatal, bank_corrected, worst_fatal_latency, full_cycles);
+    if (commits == 0 || releases == 0) fail("no traffic");
+    if (seed_name == "device-load-rollback" && device_rollbacks == 0) fail("no rollback with a device load outstanding");
+    if (seed_name == "journal-upset" && (double_at_release == 0 || drain_rollbacks == 0)) fail("no double error at release");
+    if (seed_name == "close-storm" && (rollback_at_release == 0 || owed_closes == 0)) fail("no rollback at release or owed close");
+    if (seed_name == "bank-upset" && (bank_fatal == 0 || bank_corrected == 0)) fail("no bank upset reported");
+    if (errors == 0) $display("PASS %s", seed_name);
+    else $display("FAIL %s with %0d errors", seed_name, errors);
+    $finish;
+  end
+
+endmodule

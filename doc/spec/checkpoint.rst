@@ -1,0 +1,228 @@
+Checkpoint and rollback
+-----------------------
+
+The checkpoint unit (``gs_checkpoint``) groups commits into intervals, keeps a
+SEC-DED journal of every register write, drains it into a two-bank checkpoint
+register file and restores the register file on a rollback. Its control state
+is built from ``gs_tmr_reg`` and reports on the W stage flag, except the bank
+walker, which reports on ``STAGE_SYS``. The journal (``journal_q``, 8 entries of
+45 bits) and the banks (``bank_q[b][r]``, 2 x 32 words of 39 bits) are arrays.
+
+Intervals
+~~~~~~~~~
+
+Every commit joins the open interval, whose 4-bit number is ``ckpt.open_seq``.
+A store that commits in a cycle belongs to the interval shown in that cycle.
+The open interval closes at a commit, and that commit is its last one, when any
+of these holds in the commit cycle:
+
+- it is the 64th commit of the interval,
+- ``ckpt.commit_close`` or ``ckpt.commit_dev_load`` is set,
+- ``ckpt.sb_full`` or ``ckpt.close_req`` is high,
+- an earlier close was owed (see below).
+
+In a cycle without a commit, the open interval closes at its last commit so far
+when it holds at least one commit and ``ckpt.sb_full``, ``ckpt.close_req``, an
+owed close or a count of 64 asks for it. A bare end marker is then appended to
+the journal.
+
+At most one interval is closed and not yet committed. While one is, a close is
+not performed and commits keep joining the open interval. A ``commit_close``
+commit in that state leaves an owed close, and the close happens in the first
+cycle after the closed interval commits. W is never stalled for this. The
+count saturates at 64 and closes the interval as soon as it can.
+
+``ckpt.quiesced`` is high when the open interval holds no commit and no closed
+interval is pending. It implies an empty journal. After reset interval 0 is
+committed, its snapshot is the reset state (``RESET_PC``, M mode, every other
+field zero) and the open interval is 1.
+
+Journal and drain
+~~~~~~~~~~~~~~~~~
+
+An entry is ``{end, reg, value}`` with seven Hsiao check bits. A commit appends
+one entry when it writes a register other than ``x0``, when it ends its
+interval, or when it is a device load. An entry with ``reg`` zero writes no
+register. ``ckpt.journal_full`` is high while all 8 entries are in use and W
+must not commit then. The journal fills only while the drain waits at a device
+load slot.
+
+The drain takes the oldest entry in every cycle in which one is present and
+filled, and no rollback starts. It writes the corrected value into the bank not
+selected for that register and sets the register's pending bit. At an entry with
+the end flag the select bit of every pending register is inverted in the same
+cycle, the pending bits clear, the closed snapshot becomes the committed
+snapshot and ``ckpt.release_valid`` is high with ``ckpt.release_seq`` naming
+the interval. An interval that closes at cycle *t* into an empty journal is
+released in cycle *t+1*. The closed snapshot is ``ckpt.arch_state`` sampled in
+the cycle after the close, which is the state after the last commit of the
+interval because the writeback unit registers that state.
+
+A single-bit error in a drained entry is corrected and reported. A double-bit
+error starts a rollback in the same cycle and the entry is not drained.
+
+Device loads
+~~~~~~~~~~~~
+
+A device load commits only while ``ckpt.quiesced`` is high, and it forms its
+own interval. Its entry is reserved at the head of the empty journal. Younger
+entries queue behind it and the drain waits at it. ``ckpt.dev_ret_valid``
+fills it with ``ckpt.dev_ret_data``, and the drain takes it in the next cycle
+at the earliest. ``ckpt.dev_slot_committed`` is high in the cycle that entry is
+drained, together with ``release_valid``. A rollback never drops this interval,
+and it becomes the rollback target. A double-bit error in its filled entry is
+fatal, because a rollback past it would issue the load again. The entry is
+then consumed without a register write and the interval is released.
+
+Rollback and restore
+~~~~~~~~~~~~~~~~~~~~
+
+``ckpt.rollback`` and ``ckpt.discard`` are high in the cycle ``ckpt.rollback_req``
+is high or the drain finds a double-bit error. In that cycle W must not commit
+and the drain does nothing. The unit drops the open interval and the closed one,
+unless the closed one is an issued device load, together with their journal
+entries and every pending bit. ``ckpt.target`` is the committed snapshot, or the
+device load's snapshot when that interval is kept. ``ckpt.open_seq`` does not
+change, because the store buffer drops every unreleased entry at the same edge.
+
+The register copy takes a constant time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - ``restore_busy``
+     - ``rf.restore_addr``
+   * - *t* (``rollback``)
+     - 0
+     - 0
+   * - *t+1+i*, i = 0 to 31
+     - 1
+     - *i*
+   * - *t+33*
+     - 0
+     - 0
+
+``rf.restore_en`` is high in each of those 32 cycles, except for the register
+of a device load whose entry had not been drained at cycle *t*. The data comes
+from the committed bank, corrected in line. The copy never waits for AXI, so
+every rollback takes 33 cycles including the rollback cycle, and decode may
+issue in cycle *t+33*. No rollback request may arrive while ``restore_busy`` is
+high.
+
+Error reports and the fatal bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A walker reads one bank word per cycle. Its index is ``{b, r}``, starts at 0
+after reset and advances every cycle, so every word is read once in 64 cycles.
+It corrects a single-bit error by writing the word back, unless the drain writes
+the same word in that cycle. The drain also checks the word it overwrites.
+``event_o`` is registered and carries one event per cycle, in this priority:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - class
+     - ``addr``
+   * - walker finds a double-bit error
+     - ``ERR_FATAL``
+     - ``{b, r}``
+   * - drain overwrites a word with a double-bit error
+     - ``ERR_FATAL``
+     - ``{b, r}``
+   * - device load entry with a double-bit error
+     - ``ERR_FATAL``
+     - ``0x100 + e``
+   * - drained entry with a double-bit error (rollback)
+     - ``ERR_ROLLED_BACK``
+     - ``0x100 + e``
+   * - drained entry with a single-bit error
+     - ``ERR_CORRECTED``
+     - ``0x100 + e``
+   * - walker corrects a word
+     - ``ERR_CORRECTED``
+     - ``{b, r}``
+   * - drain overwrites a word with a single-bit error
+     - ``ERR_CORRECTED``
+     - ``{b, r}``
+
+Here ``e`` is the journal slot. Slots are used in order from 0 after reset and
+wrap at 8, and a rollback does not move the oldest slot. A double-bit error
+anywhere in the checkpoint register file is reported as ``ERR_FATAL`` at most
+64 cycles after the first cycle it is present. A word with a double-bit error is
+reported again on every walker pass until it is overwritten. Lower events in the
+same cycle are lost. The copy does not report errors, so every single-bit error
+is reported once, by the walker or by the drain.
+
+Models
+~~~~~~
+
+Two Murphi models were run with rumur before the RTL was written (``make
+model``). Both finish in about a second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - size
+     - states
+   * - ``protocol.m``, message level
+     - 8 instructions, intervals of 2 commits, sequence numbers modulo 2,
+       3 journal entries, 3 store buffer entries, one device load, one device
+       store, 2 faults
+     - 149,968
+   * - ``wstage.m``, one rule per clock cycle
+     - the same, with a device return latency of 1 to 3 cycles
+     - 46,473
+
+Both check that a store leaves the buffer only after its interval commits and
+at most once, that the device load and the device store are issued exactly once
+by the end of the program, that the committed bank equals the register state at
+the committed snapshot, and that the restored registers equal the target
+snapshot. ``protocol.m`` reports a deadlock as a state with no enabled rule
+before the program ends. ``wstage.m`` bounds the cycles W may wait at 12 and
+checks that no second interval closes.
+
+They leave out the CSR contents (a snapshot is the program position), register
+values (a register holds the position of its last writer), the bank walker and
+single-bit errors, traps and interrupts, AXI responses and errors, and a
+double-bit error in a device load entry, which is fatal by design.
+
+The models settled these rules:
+
+- The closed interval of an issued device load must be kept by a rollback and
+  becomes its target. Dropping it lets the load data arrive with no reserved
+  slot, or issues the load twice.
+- The restore copy must skip the register of a device load still in flight.
+- A close while another interval is pending is deferred, with commits still
+  joining the open interval, instead of stalling W.
+- The snapshot is taken one cycle after the close, so a release or rollback in
+  that cycle must use ``arch_state`` directly.
+- With sequence numbers modulo 2, a release delivered after the next store of
+  the reused number would free that store. ``release_valid`` and ``discard``
+  take effect at the edge they are asserted, and the RTL uses 4-bit numbers.
+- W must not commit in a rollback cycle, so that no store enters the buffer at
+  the edge of a discard.
+
+Each counterexample is a check in the unit testbench (``make
+test-checkpoint``), which compares every output of the unit with a cycle
+reference written from these rules on five named seeds, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - what it reaches
+   * - ``store-burst``
+     - store buffer full closes, release order
+   * - ``device-load-rollback``
+     - rollbacks with a device load outstanding and a busy store buffer, full
+       journal
+   * - ``close-storm``
+     - owed closes, fences, rollback requests in the cycle an interval commits
+   * - ``journal-upset``
+     - journal single- and double-bit errors, a double-bit error in the end
+       entry in the cycle its interval commits
+   * - ``bank-upset``
+     - bank single- and double-bit errors against the 64-cycle bound

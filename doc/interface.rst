@@ -193,8 +193,8 @@ reaches them.
      - register ``r`` codeword
    * - ``u_core.u_checkpoint.journal_q[e]``
      - journal entry codeword
-   * - ``u_core.u_checkpoint.bank_q[k]``
-     - checkpoint register file codeword
+   * - ``u_core.u_checkpoint.bank_q[b][r]``
+     - checkpoint register file codeword of register ``r`` in bank ``b``
    * - ``rep_a_q``, ``rep_b_q``, ``rep_c_q`` in every ``gs_tmr_reg``
      - the three replicas of a voted register
    * - ``u_core.trace``

@@ -1,5 +1,4 @@
 # Structural checks on the whole design: no latch, loop, undriven or multiply driven net.
-yosys -import
 read_verilog -lib syn/fakeram7_2048x39_bb.v
 read_slang --top gs_subsystem -f rtl/gs_subsystem.f
 hierarchy -check -top gs_subsystem
@@ -7,4 +6,4 @@ proc
 flatten
 opt_clean
 check -assert
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr

@@ -66,7 +66,6 @@ module gs_regfile (
   logic      fix_valid;
   reg_addr_t fix_addr;
   code_t     fix_code;
-  logic      fix_cancel;
 
   gs_secded_enc #(
       .DATA_W(XLEN)
@@ -85,12 +84,12 @@ module gs_regfile (
   // Port A takes the write-back slot when both ports correct. A word that
   // loses the slot stays correctable and is fixed on a later read.
   assign fix_valid = single_a || single_b;
-  assign fix_addr = single_a ? rf.raddr_a : rf.raddr_b;
-  assign fix_code = single_a ? fixed_code_a : fixed_code_b;
-  assign fix_cancel = (rf.wen && (rf.waddr == fix_addr))
-                   || (rf.restore_en && (rf.restore_addr == fix_addr));
+  assign fix_addr  = single_a ? rf.raddr_a : rf.raddr_b;
+  assign fix_code  = single_a ? fixed_code_a : fixed_code_b;
 
   // ARRAY
+  // Write priority per word: architectural, restore, then write-back, so a
+  // write-back is dropped whenever either port writes the same register.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned index = 0; index < NUM_REGS; index++) begin
@@ -102,7 +101,7 @@ module gs_regfile (
           word_q[index] <= arch_code;
         end else if (rf.restore_en && (rf.restore_addr == reg_addr_t'(index))) begin
           word_q[index] <= restore_code;
-        end else if (fix_valid && !fix_cancel && (fix_addr == reg_addr_t'(index))) begin
+        end else if (fix_valid && (fix_addr == reg_addr_t'(index))) begin
           word_q[index] <= fix_code;
         end
       end

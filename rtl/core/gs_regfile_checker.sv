@@ -4,9 +4,8 @@ module gs_regfile_checker (
     input logic               clk_i,
     input logic               rst_ni,
           gs_rf_if.regfile    rf,
-    input gs_pkg::code_t      word_q    [gs_pkg::NUM_REGS],
+    input gs_pkg::code_t      word_q   [gs_pkg::NUM_REGS],
     input logic               fix_valid,
-    input logic               fix_cancel,
     input gs_pkg::reg_addr_t  fix_addr,
     input gs_pkg::err_event_t event_o
 );
@@ -36,6 +35,7 @@ module gs_regfile_checker (
   logic        landed_single;
   logic        landed_double;
   reg_addr_t   reported_addr;
+  logic        fix_cancel;
   logic        all_zero;
 
   always_ff @(posedge clk_i) begin
@@ -69,6 +69,7 @@ module gs_regfile_checker (
   );
 
   assign reported_addr = rf.corr_a ? rf.raddr_a : rf.raddr_b;
+  assign fix_cancel = (rf.wen && rf.waddr == fix_addr) || (rf.restore_en && rf.restore_addr == fix_addr);
 
   always_comb begin
     all_zero = 1'b1;
@@ -105,10 +106,6 @@ module gs_regfile_checker (
   write_wins_over_restore :
   assert property (rf.wen && rf.restore_en && rf.waddr == rf.restore_addr && rf.waddr != '0
                    |=> last_kind == WROTE_ARCH);
-  write_back_cancelled :
-  assert property (fix_valid && fix_cancel
-                   |-> (rf.wen && rf.waddr == fix_addr)
-                       || (rf.restore_en && rf.restore_addr == fix_addr));
   uncorrectable_not_written_back_a :
   assert property (rf.uncorr_a |-> !(fix_valid && fix_addr == rf.raddr_a));
   uncorrectable_not_written_back_b :
@@ -132,13 +129,12 @@ module gs_regfile_checker (
 endmodule
 
 bind gs_regfile gs_regfile_checker u_regfile_checker (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .rf        (rf),
-    .word_q    (word_q),
-    .fix_valid (fix_valid),
-    .fix_cancel(fix_cancel),
-    .fix_addr  (fix_addr),
-    .event_o   (event_o)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rf       (rf),
+    .word_q   (word_q),
+    .fix_valid(fix_valid),
+    .fix_addr (fix_addr),
+    .event_o  (event_o)
 );
 `endif

@@ -179,6 +179,16 @@ module tb_regfile;
       check(!rf.corr_a && !rf.uncorr_a && !rf.corr_b && !rf.uncorr_b, "clean words raise no flag");
     end
 
+    // An upset in the unused x0 word must stay invisible
+    flip('0, 0);
+    flip('0, 17);
+    rf.raddr_a = '0;
+    rf.raddr_b = '0;
+    #1;
+    check(rf.rdata_a == '0 && rf.rdata_b == '0, "x0 reads zero over an upset word");
+    check(!rf.corr_a && !rf.uncorr_a && !rf.corr_b && !rf.uncorr_b && !event_out.valid,
+          "x0 never flags an error");
+
     // Restore port, and the architectural port winning over it
     for (int index = 1; index < NUM_REGS; index++) begin
       word_t restored;

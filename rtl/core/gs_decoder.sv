@@ -83,7 +83,7 @@ module gs_decoder (
     legal     = 1'b0;
     writes_rd = 1'b0;
 
-    unique case (opcode)
+    case (opcode)
       OPC_LUI: begin
         legal        = 1'b1;
         writes_rd    = 1'b1;
@@ -127,7 +127,7 @@ module gs_decoder (
         ctrl.opa_sel  = OPA_PC;
         ctrl.opb_sel  = OPB_IMM;
         ctrl.imm      = imm_b;
-        unique case (funct3)
+        case (funct3)
           3'b000:  ctrl.branch = BR_EQ;
           3'b001:  ctrl.branch = BR_NE;
           3'b100:  ctrl.branch = BR_LT;
@@ -166,7 +166,7 @@ module gs_decoder (
         ctrl.rs1_used = 1'b1;
         ctrl.opb_sel  = OPB_IMM;
         ctrl.imm      = imm_i;
-        unique case (funct3)
+        case (funct3)
           3'b000:  ctrl.alu_op = ALU_ADD;
           3'b010:  ctrl.alu_op = ALU_SLT;
           3'b011:  ctrl.alu_op = ALU_SLTU;
@@ -189,10 +189,10 @@ module gs_decoder (
         writes_rd     = 1'b1;
         ctrl.rs1_used = 1'b1;
         ctrl.rs2_used = 1'b1;
-        unique case (funct7)
+        case (funct7)
           FUNCT7_BASE: begin
             legal = 1'b1;
-            unique case (funct3)
+            case (funct3)
               3'b000:  ctrl.alu_op = ALU_ADD;
               3'b001:  ctrl.alu_op = ALU_SLL;
               3'b010:  ctrl.alu_op = ALU_SLT;
@@ -206,7 +206,7 @@ module gs_decoder (
           end
           FUNCT7_ALT: begin
             legal = 1'b1;
-            unique case (funct3)
+            case (funct3)
               3'b000:  ctrl.alu_op = ALU_SUB;
               3'b101:  ctrl.alu_op = ALU_SRA;
               default: legal = 1'b0;
@@ -230,7 +230,7 @@ module gs_decoder (
 
       // Reserved fields of FENCE and FENCE.I are ignored, as the base ISA asks
       OPC_MISC_MEM: begin
-        unique case (funct3)
+        case (funct3)
           3'b000: begin
             legal      = 1'b1;
             ctrl.fence = 1'b1;

@@ -1,0 +1,270 @@
+Decode and register file
+------------------------
+
+Decode (``gs_decode``) holds stage D. It decodes the instruction that the front
+end presents in D, reads both source registers from the register file
+(``gs_regfile``), forwards values in flight from X, M and W, decides the hazard
+stall and loads the D-to-X register. The D-to-X register is built from
+``gs_tmr_reg`` and reports on the ``STAGE_D`` flag. The register file is an
+array of 32 words of 39 bits (``word_q``) with in-line correction on both read
+ports.
+
+Decoding
+~~~~~~~~
+
+The decoder (``gs_decoder``) is combinational and takes the 32-bit instruction
+after RVC expansion. A compressed instruction therefore decodes exactly as its
+expansion does. The fields ``rd``, ``rs1`` and ``rs2`` of the control word
+always carry instruction bits 11:7, 19:15 and 24:20, and ``rs1_used``,
+``rs2_used`` and ``rd_we`` say whether they apply. ``rd_we`` is never set for
+``rd`` equal to ``x0``. Fields that an instruction does not use hold the idle
+values ``ALU_ADD``, ``OPA_RS1``, ``OPB_RS2``, ``BR_NONE``, ``MEM_WORD``,
+``MUL_MUL``, ``DIV_DIV``, ``CSR_RW``, ``RES_ALU``, with every flag clear and
+``imm`` zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instruction
+     - ``opa_sel``, ``opb_sel``
+     - ``imm``
+     - ``result_src``
+     - sources
+   * - ``lui``
+     - ``OPA_ZERO``, ``OPB_IMM``
+     - U
+     - ``RES_ALU``
+     - none
+   * - ``auipc``
+     - ``OPA_PC``, ``OPB_IMM``
+     - U
+     - ``RES_ALU``
+     - none
+   * - ``jal``
+     - ``OPA_PC``, ``OPB_IMM``
+     - J
+     - ``RES_LINK``
+     - none
+   * - ``jalr``
+     - ``OPA_RS1``, ``OPB_IMM``
+     - I
+     - ``RES_LINK``
+     - rs1
+   * - branches
+     - ``OPA_PC``, ``OPB_IMM``
+     - B
+     - none
+     - rs1, rs2
+   * - loads
+     - ``OPA_RS1``, ``OPB_IMM``
+     - I
+     - ``RES_LOAD``
+     - rs1
+   * - stores
+     - ``OPA_RS1``, ``OPB_IMM``
+     - S
+     - none
+     - rs1, rs2
+   * - register-immediate ALU
+     - ``OPA_RS1``, ``OPB_IMM``
+     - I
+     - ``RES_ALU``
+     - rs1
+   * - register-register ALU
+     - ``OPA_RS1``, ``OPB_RS2``
+     - zero
+     - ``RES_ALU``
+     - rs1, rs2
+   * - multiply, divide
+     - ``OPA_RS1``, ``OPB_RS2``
+     - zero
+     - ``RES_MUL``, ``RES_DIV``
+     - rs1, rs2
+   * - ``csrrw``, ``csrrs``, ``csrrc``
+     - idle
+     - CSR address
+     - ``RES_CSR``
+     - rs1
+   * - ``csrrwi``, ``csrrsi``, ``csrrci``
+     - idle
+     - CSR address
+     - ``RES_CSR``
+     - none
+   * - ``fence``, ``fence.i``, ``ecall``, ``ebreak``, ``mret``, ``wfi``
+     - idle
+     - zero
+     - none
+     - none
+
+Immediates are sign-extended, with the usual RISC-V bit placement. Shift
+immediates keep bits 31:20 of the instruction, so ``srai`` carries 0x400 above
+the shift amount. For a CSR instruction ``imm[11:0]`` holds the CSR address and
+``imm[31:12]`` is zero. The CSR unit decides whether the address exists and
+whether the access is allowed. For the immediate forms decode places the
+zero-extended 5-bit ``zimm`` in ``rs1_val``.
+
+Illegal instructions
+~~~~~~~~~~~~~~~~~~~~
+
+An instruction is illegal when any of these holds:
+
+- bits 1:0 are not ``11`` (this covers the all-zero word),
+- its major opcode is not one of LOAD, MISC-MEM, OP-IMM, AUIPC, STORE, OP, LUI,
+  BRANCH, JALR, JAL or SYSTEM,
+- ``funct3`` is not defined for the opcode (``jalr`` other than 000, branches
+  010 and 011, loads 011, 110 and 111, stores 011 and above, MISC-MEM 010 and
+  above, SYSTEM 100),
+- ``funct7`` of OP is not 0000000, 0100000 or 0000001, or is 0100000 with a
+  ``funct3`` other than 000 and 101,
+- ``funct7`` of ``slli`` is not 0000000, or that of ``srli`` and ``srai`` is
+  neither 0000000 nor 0100000 (a sixth shift-amount bit is illegal),
+- SYSTEM with ``funct3`` 000 is not exactly ``0x00000073`` (``ecall``),
+  ``0x00100073`` (``ebreak``), ``0x30200073`` (``mret``) or ``0x10500073``
+  (``wfi``).
+
+The reserved fields of ``fence`` and ``fence.i`` (``fm``, ``rs1``, ``rd`` and
+the ``fence.i`` immediate) are ignored, as the base ISA requires. The decoder
+clears every action flag, ``rd_we``, ``rs1_used`` and ``rs2_used`` of an
+illegal instruction and sets ``ctrl.illegal``.
+
+Decode raises ``EXC_ILLEGAL`` for an illegal instruction unless the fetch
+already reported an exception. ``tval``, which becomes ``mtval`` at the trap,
+holds the instruction bits as fetched: the 32-bit word, or the 16-bit parcel
+zero-extended for a compressed instruction. A fetch exception
+(``fetch.pkt.exc``) and ``itcm_fatal`` pass through unchanged. Such an
+instruction also leaves D with every action flag clear, so it never waits on a
+register, never writes one and never sets ``rf_uncorr``.
+
+Operands and forwarding
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Read port A serves ``rs1`` and port B serves ``rs2``. For each source the value
+comes from the youngest of X, M, W and the register file that holds ``rd``
+equal to the source (``fwd_t.valid`` set). ``x0`` always reads zero and is
+never forwarded. A register written by W in the same cycle is taken from
+``fwd.w``, because the register file shows the new value only from the next
+cycle.
+
+``rf_uncorr`` is set in the D-to-X packet when a source that the instruction
+uses came from the register file with an uncorrectable error. A source served
+by forwarding never sets it. The flag travels with the instruction to W, which
+requests a rollback instead of committing.
+
+Hazard stall
+~~~~~~~~~~~~
+
+``stall_o`` (``stall_d`` in the pipeline control) is high in a cycle when any
+of these holds:
+
+- ``ckpt.restore_busy`` is high, whether D holds an instruction or not,
+- D holds an instruction, a source it uses is not ``x0``, and the youngest
+  stage that matches it has ``fwd_t.ready`` low,
+- D holds an instruction, ``fwd.dev_pending`` is high with
+  ``fwd.dev_pending_rd`` not ``x0``, and the instruction reads that register
+  through a used source or writes it (``rd_we``).
+
+``stall_o`` depends on none of the hold, bubble or flush decisions. The number
+of bubbles before a dependent instruction therefore follows from the cycle in
+which its producer's value becomes ready, as tabled for the execute unit. The
+front end sees ``fetch.ready`` equal to ``!pipe.hold_d``.
+
+D-to-X register
+~~~~~~~~~~~~~~~
+
+At each rising edge, in priority order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - ``issue.valid``
+     - ``issue.pkt``
+   * - ``pipe.flush``
+     - 0
+     - kept
+   * - ``pipe.hold_x``
+     - kept
+     - kept
+   * - ``pipe.bubble_x``
+     - 0
+     - kept
+   * - otherwise
+     - ``fetch.valid``
+     - the packet formed in D, loaded only when ``fetch.valid``
+
+Reset clears ``issue.valid`` and the packet.
+
+Register file
+~~~~~~~~~~~~~
+
+Each word is the Hsiao (39,32) codeword of the register value. Reset is
+synchronous and writes the zero codeword into all 32 words. ``x0`` reads zero
+with no error flag whatever its stored word holds, and it is never written.
+
+The two read ports are combinational. Each decodes the stored word and returns
+the corrected data with ``corr`` (one bit corrected) and ``uncorr``
+(uncorrectable error). The read addresses are the ``rs1`` and ``rs2`` fields of
+the instruction in D in every cycle, whether or not D holds a valid instruction
+and whether or not it uses them.
+
+Three write sources update a word at the rising edge, the first that applies
+winning:
+
+.. list-table::
+   :header-rows: 1
+
+   * - priority
+     - source
+     - data
+   * - 1
+     - architectural port (``rf.wen``, ``rf.waddr``, ``rf.wdata``)
+     - commit or device-load return
+   * - 2
+     - restore port (``rf.restore_en``, ``rf.restore_addr``, ``rf.restore_data``)
+     - rollback copy from the committed bank
+   * - 3
+     - write-back of a corrected word
+     - the corrected codeword read in the same cycle
+
+A write-back is taken in every cycle in which a read port corrects a single-bit
+error. Port A has it when both ports correct. When both correct different
+registers, port B's word stays as it is and is corrected again on its next
+read. A write-back is dropped when the architectural or restore port writes the
+same register in that cycle, because that write replaces the word anyway.
+Writes to ``x0`` are ignored on every port. The checkpoint unit must keep
+``ckpt.restore_busy`` high in every cycle in which it drives ``rf.restore_en``,
+so that decode never reads a register while the copy is running.
+
+Error behaviour
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - error on a read port
+     - data returned
+     - array
+     - report
+   * - none
+     - stored value
+     - unchanged
+     - none
+   * - one bit
+     - corrected value, ``corr`` high
+     - corrected word written back at the edge, unless dropped as above
+     - ``ERR_CORRECTED``
+   * - two bits
+     - raw data bits, ``uncorr`` high
+     - unchanged
+     - none from the register file
+
+``event_o`` carries at most one report per cycle, with class
+``ERR_CORRECTED``, unit ``UNIT_DECODE`` and ``addr`` the register number. It is
+valid in every cycle in which port A or port B corrects, names the register of
+the port that has the write-back, and is reported even when the write-back is
+dropped. Nothing is reported while ``rst_ni`` is low. An uncorrectable word
+is not reported here. The instruction that uses it reaches W with
+``rf_uncorr`` and is reported by the rollback.
+
+A register written at edge *t* is read with its new value from cycle *t+1*.
+Correction costs no cycle: the corrected value is used in the cycle of the read.

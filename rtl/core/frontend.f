@@ -3,3 +3,4 @@ rtl/core/gs_btb.sv
 rtl/core/gs_ras.sv
 rtl/core/gs_fe_queue.sv
 rtl/core/gs_frontend.sv
+rtl/core/gs_frontend_checker.sv

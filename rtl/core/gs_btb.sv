@@ -101,6 +101,9 @@ module gs_btb #(
           entry_d.target = update_target_i;
           entry_d.kind   = update_kind_i;
           if (update_entry.counter != COUNTER_MAX) entry_d.counter = update_entry.counter + 2'd1;
+        end else if (update_kind_i != BP_BRANCH) begin
+          // Only a non-control instruction reports a jump as not taken
+          entry_d.valid = 1'b0;
         end else if (update_entry.counter != COUNTER_MIN) begin
           entry_d.counter = update_entry.counter - 2'd1;
         end

@@ -191,7 +191,8 @@ module gs_frontend (
 
   // Room for everything already in flight plus this word
   assign credit_ok = queue_count <= COUNT_W'(QUEUE_DEPTH - 2 - (f2_q.valid ? 2 : 0));
-  assign fetch_want = ctrl.fetch_enable && scrub.init_done && !halted_q && credit_ok;
+  // No fetch request leaves while the unit is held in reset
+  assign fetch_want = rst_ni && ctrl.fetch_enable && scrub.init_done && !halted_q && credit_ok;
   assign port_free = redirect_first_q || !scrub.req;
   assign f1_fire = fetch_want && (!in_itcm || port_free);
   assign fetch_port = f1_fire && in_itcm;

@@ -1,0 +1,254 @@
+Front end
+---------
+
+The front end holds stages F1, F2 and F3 and owns the instruction register of
+D (``gs_fetch_if``). F1 selects the fetch address and sends one 32-bit ITCM
+read per cycle. F2 checks and corrects the read word and applies the fetch
+PMP check. F2 writes the useful 16-bit parcels of the word into an 8-parcel
+queue, and F3 takes one instruction per cycle from the head of that queue,
+joins parcels across word boundaries and expands compressed instructions. The
+expanded instruction is loaded into D when D is empty or ``fetch.ready`` is
+high. Every register of the unit, the branch target buffer and the return
+stack included, is a ``gs_tmr_reg``.
+
+Fetch timing
+~~~~~~~~~~~~
+
+F1 sends a request only while ``ctrl.fetch_enable`` and ``scrub.init_done``
+are high, the unit is out of reset, and the queue has room for the word and
+every word already in flight. Cycle counts below assume that D is never held
+and that the scrubber does not take the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event in cycle *t*
+     - ITCM request
+     - instruction in D
+     - bubbles in X
+   * - last cycle of reset
+     - *t+1* for ``RESET_PC``
+     - *t+4*
+     - n/a
+   * - redirect accepted (``ctrl.redirect_valid``)
+     - *t+1* for the target
+     - *t+4*
+     - 4
+   * - redirect to a 32-bit instruction at an address with bit 1 set
+     - *t+1* and *t+2*
+     - *t+5*
+     - 5
+   * - correctly predicted taken transfer
+     - next cycle for the target
+     - next cycle after the transfer
+     - 0, or at most 1 when the target is a 32-bit instruction at an
+       address with bit 1 set
+   * - sequential instruction
+     - as the queue drains
+     - next cycle
+     - 0
+
+A misprediction resolved in X therefore costs four bubbles. A redirect drops
+everything in F1, F2, the queue and D in the cycle it is accepted. Bit 0 of
+``ctrl.redirect_pc`` is ignored.
+
+Instruction packet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - content
+   * - ``pc``
+     - address of the first parcel
+   * - ``instr``
+     - the 32-bit instruction, or the 32-bit equivalent of a compressed one.
+       A reserved compressed encoding gives ``32'h0``, which decode treats
+       as illegal.
+   * - ``compressed``
+     - the instruction is 16 bits long
+   * - ``parcel``
+     - the first 16-bit parcel, which is the whole of a compressed
+       instruction
+   * - ``pred_taken``, ``pred_target``
+     - the front end fetched the following instruction from ``pred_target``.
+       With ``pred_taken`` low, ``pred_target`` holds the fall-through
+       address.
+   * - ``bp_meta``
+     - predictor state, below
+   * - ``exc``
+     - instruction access fault, ``cause`` ``EXC_INSTR_ACCESS``
+   * - ``itcm_fatal``
+     - a parcel came from a word with an uncorrectable error
+
+``pred_taken`` is only ever set on a conditional branch, ``jal`` or ``jalr``.
+
+Branch target buffer
+~~~~~~~~~~~~~~~~~~~~
+
+The BTB has 64 direct-mapped entries of {valid, tag, offset, target, kind,
+2-bit counter}. An entry is keyed by the halfword that holds the last parcel
+of the transfer, so F1 finds it in the word it is fetching: the index is
+address bits 7:2, the tag bits 15:8 and the offset bit 1. Only ITCM addresses
+and targets are held.
+
+F1 looks up the word it requests. A hit whose offset is below the first
+fetched halfword is ignored. The prediction is taken when the entry is a
+jump, call or return, or a branch whose counter is 2 or 3. A taken prediction
+fetches the entry target next, or the return stack top for a return, and the
+parcels after the predicted one are dropped.
+
+Training comes from X (``ctrl.update_*``). An update is written at the clock
+edge, so a lookup in the next cycle sees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - update
+     - entry hit
+     - entry missed
+   * - taken
+     - counter up (saturating at 3), target and kind replaced
+     - allocated with counter 2
+   * - not taken, kind branch
+     - counter down (saturating at 0)
+     - no change
+   * - not taken, other kind
+     - entry invalidated
+     - no change
+
+Updates for a transfer outside the ITCM, or taken to a target outside it,
+are ignored.
+
+F3 checks every prediction against the instruction it ends on. When the
+predicted parcel is not the last parcel of a transfer of the entry's class
+(branch against jump), F3 drops the BTB entry, undoes the return stack
+change of that prediction and refetches from the instruction's own address.
+This costs three bubbles and is only seen after code in the ITCM changes, or
+when a jump lands inside a 32-bit instruction.
+
+Return stack
+~~~~~~~~~~~~
+
+The return stack is a circular 4-entry stack of ITCM halfword addresses. An
+instruction is a call when it is ``jal`` or ``jalr`` with ``rd`` equal to
+``x1`` or ``x5``, and a return when it is ``jalr`` with ``rs1`` equal to
+``x1`` or ``x5`` and is not a call. A fifth nested call overwrites the oldest
+entry.
+
+- F1 pushes the address after the call when it predicts a call, and pops
+  when it predicts a return.
+- F3 pushes or pops for a call or return that the BTB did not predict, when
+  the instruction moves to D, starting from the pointer recorded for it.
+- An X redirect restores the pointer from ``ctrl.redirect_bp_meta``. Entries
+  are not restored, so a wrong path that pops and then pushes can leave a
+  wrong return address, which a later X redirect corrects.
+- A W redirect leaves the stack unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``bp_meta`` bits
+     - content
+   * - 1:0
+     - return stack pointer after this instruction's own push or pop
+   * - 2
+     - the instruction was predicted taken by the BTB
+   * - 3
+     - the predicted target came from the return stack
+   * - 7:4
+     - zero
+
+ITCM port
+~~~~~~~~~
+
+The ITCM port is shared by fetch, the scrubber and the write-back buffer, in
+this order of priority:
+
+1. fetch, in the first cycle after a redirect,
+2. the scrubber, whenever ``scrub.req`` is high,
+3. fetch,
+4. the write-back buffer.
+
+``scrub.gnt`` is combinational from ``scrub.req`` and is low only in the
+first cycle after a redirect. Read data appears on ``scrub.rdata`` in the
+cycle after the grant. The arbiter keeps granting the scrubber while the
+front end is held in reset.
+
+ITCM errors
+~~~~~~~~~~~
+
+F2 decodes every word that was read for fetch.
+
+A single-bit error is corrected in line and costs no cycle. The corrected
+codeword is taken into a one-entry write-back buffer, which writes it in a
+cycle where neither fetch nor the scrubber uses the port. The entry is
+dropped if the scrubber writes that word first. While the buffer holds a
+word, another word with a single-bit error is corrected but not written back.
+
+A double-bit error sets ``itcm_fatal`` on every instruction with a parcel from
+that word. After an instruction with ``itcm_fatal`` or ``exc`` has moved to D,
+the front end stops fetching until the next redirect.
+
+Each read of a word with an error gives one ``event_o`` in the following
+cycle, with ``unit`` ``UNIT_FRONTEND`` and ``addr`` the byte address of the
+word. The class is ``ERR_CORRECTED`` for a single-bit error and ``ERR_FATAL``
+for a double-bit error. A single-bit error in the word held by the write-back
+buffer is not reported again, so one upset gives one corrected event.
+
+Access faults
+~~~~~~~~~~~~~
+
+Only the ITCM is fetchable. A fetch address outside it, or a word that the
+PMP denies for execution at ``pmp.fetch_priv``, gives an instruction with
+``exc.valid`` set. The PMP check is made once per fetched word, which covers
+both halves of an instruction that crosses a word boundary. ``exc.tval`` is
+``pc`` when the first parcel faulted and ``pc + 2`` when only the second one
+did.
+
+Replica disagreement
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tmr_err_o`` bit
+     - registers
+   * - ``STAGE_F1``
+     - fetch address, redirect flag, BTB, return stack
+   * - ``STAGE_F2``
+     - word in F2
+   * - ``STAGE_F3``
+     - parcel queue, F3 address, halt flag, write-back buffer, error event
+   * - ``STAGE_D``
+     - instruction in D
+
+Unit test results
+~~~~~~~~~~~~~~~~~
+
+``make test-frontend`` runs the unit testbench, which builds programs from
+named seeds and checks every instruction that reaches X against a
+program-order reference. Each scenario commits 3,000 instructions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - scenario
+     - checked
+   * - ``rvc-mix``, ``wide-stream``
+     - stream, four bubbles after every X redirect, no bubble otherwise, then
+       the same run with single-bit ITCM errors gives an identical trace and
+       one event per upset
+   * - ``predictor``, ``call-chain``
+     - every prediction equals a program-order BTB and return stack model,
+       including a call chain six deep
+   * - ``redirect-sweep``, ``backpressure``
+     - stream with W redirects 1 to 12 cycles apart and ``fetch.ready`` low
+       30% and 60% of cycles
+   * - ``reset-mid``
+     - reset in mid-stream, first instruction in D four cycles later
+   * - ``double-bit``, ``pmp-deny``, ``outside-itcm``
+     - ``itcm_fatal`` with its event, access faults with their ``tval``
+   * - ``scrub-slots``
+     - scrubber grants, read data and stream under scrub traffic

@@ -1,0 +1,140 @@
+// Assertions on the front end, bound into gs_frontend.
+`ifndef SYNTHESIS
+module gs_frontend_checker (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     redirect_valid,
+    input gs_pkg::word_t            redirect_pc,
+    input logic                     fetch_enable,
+    input logic                     init_done,
+    input logic                     itcm_req,
+    input logic                     itcm_we,
+    input gs_pkg::tcm_addr_t        itcm_addr,
+    input logic                     scrub_req,
+    input logic                     scrub_gnt,
+    input logic                     fetch_port,
+    input logic                     wb_fire,
+    input logic                     fetch_valid,
+    input logic                     fetch_ready,
+    input gs_pkg::fetch_pkt_t       fetch_pkt,
+    input logic               [3:0] queue_count,
+    input logic               [1:0] push_count,
+    input logic               [1:0] pop_count,
+    input logic                     halted,
+    input gs_pkg::err_event_t       event_o
+);
+  import gs_pkg::*;
+
+  localparam int unsigned QUEUE_DEPTH = 8;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // ITCM PORT
+  // ---------------------------------------------------------------------------
+  // The target of a redirect is requested in the next cycle, ahead of the
+  // scrubber and the write-back buffer.
+  redirect_gets_port :
+  assert property (redirect_valid ##1 (fetch_enable && init_done && ((($past(
+      redirect_pc
+  ) & ITCM_MASK) == ITCM_BASE))) |-> itcm_req && !itcm_we && (itcm_addr == $past(
+      redirect_pc[TCM_ADDR_W+1:2]
+  )));
+
+  no_scrub_after_redirect :
+  assert property (redirect_valid |=> !scrub_gnt);
+
+  scrub_grant_on_request :
+  assert property (scrub_gnt == (scrub_req && !$past(redirect_valid)));
+
+  one_port_user :
+  assert property ($onehot0({fetch_port, scrub_gnt, wb_fire}));
+
+  write_back_in_idle_slot :
+  assert property (wb_fire |-> !scrub_req && !fetch_port && itcm_we);
+
+  // ---------------------------------------------------------------------------
+  // PARCEL QUEUE
+  // ---------------------------------------------------------------------------
+  queue_bounded :
+  assert property (queue_count <= QUEUE_DEPTH);
+
+  pop_within_count :
+  assert property (pop_count <= queue_count);
+
+  no_overflow :
+  assert property (queue_count + push_count - pop_count <= QUEUE_DEPTH);
+
+  no_fetch_when_halted :
+  assert property (halted |-> !fetch_port && (pop_count == '0));
+
+  // ---------------------------------------------------------------------------
+  // INSTRUCTION IN D
+  // ---------------------------------------------------------------------------
+  redirect_empties_d :
+  assert property (redirect_valid |=> !fetch_valid);
+
+  d_held_when_not_ready :
+  assert property (fetch_valid && !fetch_ready && !redirect_valid |=> fetch_valid && $stable(
+      fetch_pkt
+  ));
+
+  prediction_on_transfers_only :
+  assert property (fetch_valid && fetch_pkt.pred_taken
+      |-> fetch_pkt.instr[6:0] inside {7'b1100011, 7'b1101111, 7'b1100111});
+
+  compressed_parcel_matches :
+  assert property (fetch_valid && !fetch_pkt.compressed |-> fetch_pkt.instr[1:0] == 2'b11
+      || fetch_pkt.exc.valid || fetch_pkt.itcm_fatal);
+
+  fault_is_access_fault :
+  assert property (fetch_valid && fetch_pkt.exc.valid |-> fetch_pkt.exc.cause == EXC_INSTR_ACCESS);
+
+  events_are_front_end :
+  assert property (event_o.valid |-> event_o.unit == UNIT_FRONTEND
+      && event_o.err_class inside {ERR_CORRECTED, ERR_FATAL});
+
+  // ---------------------------------------------------------------------------
+  // COVERAGE
+  // ---------------------------------------------------------------------------
+  cover_predicted_taken :
+  cover property (fetch_valid && fetch_ready && fetch_pkt.pred_taken);
+
+  cover_scrub_refused :
+  cover property (scrub_req && !scrub_gnt);
+
+  cover_write_back :
+  cover property (wb_fire);
+
+  cover_queue_full :
+  cover property (queue_count == QUEUE_DEPTH);
+
+endmodule
+
+bind gs_frontend gs_frontend_checker u_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .redirect_valid(ctrl.redirect_valid),
+    .redirect_pc   (ctrl.redirect_pc),
+    .fetch_enable  (ctrl.fetch_enable),
+    .init_done     (scrub.init_done),
+    .itcm_req      (itcm.req),
+    .itcm_we       (itcm.we),
+    .itcm_addr     (itcm.addr),
+    .scrub_req     (scrub.req),
+    .scrub_gnt     (scrub.gnt),
+    .fetch_port    (fetch_port),
+    .wb_fire       (wb_fire),
+    .fetch_valid   (fetch.valid),
+    .fetch_ready   (fetch.ready),
+    .fetch_pkt     (fetch.pkt),
+    .queue_count   (queue_count),
+    .push_count    (push_count),
+    .pop_count     (pop_count),
+    .halted        (halted_q),
+    .event_o       (event_o)
+);
+`endif

@@ -82,6 +82,7 @@ module tb_decode;
     logic        compressed;
     logic [15:0] parcel;
     logic        fault;
+    logic        fatal;
   } instr_t;
 
   function automatic reg_addr_t pick_reg();
@@ -149,9 +150,11 @@ module tb_decode;
           item.parcel     = 16'($urandom());
         end
       end
+      // Fetch access fault or uncorrectable ITCM word on an add
       default: begin
-        item.word  = {7'h00, rs2, rs1, 3'b000, rd, 7'h33};
-        item.fault = 1'b1;
+        item.word = {7'h00, rs2, rs1, 3'b000, rd, 7'h33};
+        if ($urandom_range(1, 0) == 0) item.fault = 1'b1;
+        else item.fatal = 1'b1;
       end
     endcase
     return item;
@@ -232,6 +235,7 @@ module tb_decode;
     fetch.pkt.exc.valid   = in_d.fault;
     fetch.pkt.exc.cause   = EXC_INSTR_ACCESS;
     fetch.pkt.exc.tval    = d_pc;
+    fetch.pkt.itcm_fatal  = in_d.fatal;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -272,6 +276,9 @@ module tb_decode;
       reg_addr_t write_addr;
       word_t     write_value;
       logic      write_enable;
+      reg_addr_t restore_addr;
+      word_t     restore_value;
+      logic      restore_enable;
 
       // Stimulus for this cycle
       drive_fetch();
@@ -295,9 +302,12 @@ module tb_decode;
       rf.wen          = write_enable;
       rf.waddr        = write_addr;
       rf.wdata        = write_value;
-      rf.restore_en   = 1'b0;
-      rf.restore_addr = '0;
-      rf.restore_data = '0;
+      restore_enable  = ckpt.restore_busy && ($urandom_range(1, 0) == 0);
+      restore_addr    = pick_reg();
+      restore_value   = $urandom();
+      rf.restore_en   = restore_enable;
+      rf.restore_addr = restore_addr;
+      rf.restore_data = restore_value;
       if ($urandom_range(15, 0) == 0) begin
         reg_addr_t target;
         logic      two_bits;
@@ -361,6 +371,7 @@ module tb_decode;
         expect_pkt.ctrl.rs2_used = in_d.rs2_used;
         expect_pkt.ctrl.rd_we    = in_d.rd_writes && rd_addr != 0;
         expect_pkt.ctrl.illegal  = in_d.illegal;
+        expect_pkt.itcm_fatal    = in_d.fatal;
         if (in_d.fault) begin
           expect_pkt.exc.valid = 1'b1;
           expect_pkt.exc.cause = EXC_INSTR_ACCESS;
@@ -387,6 +398,11 @@ module tb_decode;
 
       // Edge
       @(posedge clk);
+      if (restore_enable && restore_addr != 0 && !(write_enable && write_addr == restore_addr)) begin
+        arch[restore_addr]    = restore_value;
+        broken[restore_addr]  = 1'b0;
+        touched[restore_addr] = 1'b0;
+      end
       if (write_enable && write_addr != 0) begin
         arch[write_addr]    = write_value;
         broken[write_addr]  = 1'b0;
@@ -417,6 +433,7 @@ module tb_decode;
               ));
         end
         check(issue.pkt.ctrl.illegal == expect_pkt.ctrl.illegal, "illegal flag");
+        check(issue.pkt.itcm_fatal == expect_pkt.itcm_fatal, "ITCM fatal flag passes through");
         check(issue.pkt.ctrl.rd_we == (expect_pkt.ctrl.rd_we && !expect_pkt.exc.valid),
               "rd_we only for a writing, trap-free instruction");
         check(issue.pkt.rf_uncorr == (expect_pkt.rf_uncorr && !expect_pkt.exc.valid),

@@ -115,7 +115,8 @@ instruction goes to ``pc + 2`` or ``pc + 4``. The predicted next PC is
 the two differ, X raises ``redirect_o`` with ``redirect_pc_o = npc`` and the
 instruction's ``bp_meta``. The request may stay high while X is held, and the
 pipeline control accepts it only in the cycle the instruction leaves X
-(``redirect_x_taken``). A mispredicted control transfer costs four bubbles.
+(``redirect_x_taken``). A mispredicted control transfer costs four bubbles,
+as the redirect timing in the microarchitecture note works out.
 
 An instruction with an exception, ``rf_uncorr`` or ``itcm_fatal`` set never
 redirects, trains the predictor or sends a load-store request, because W

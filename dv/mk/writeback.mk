@@ -2,7 +2,7 @@
 WB_BUILD := $(BUILD)/writeback
 WB_SRC   := rtl/pkg/gs_pkg.sv $(wildcard rtl/if/*.sv) rtl/common/gs_tmr_reg.sv \
             $(shell cat rtl/core/writeback.f)
-WB_TESTS := tb_pmp tb_wb_irq
+WB_TESTS := tb_pmp tb_wb_irq tb_wb_commit
 
 UNIT_TESTS += test-writeback
 

@@ -1,36 +1,36 @@
 // Single-beat AXI4 master with in-order response tracking that survives a controlled reset.
 module gs_axi_master (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,        // system reset
-    input  logic                              core_rst_ni,   // turns every owed response stale
-    output logic                              wr_free_o,
-    input  logic                              wr_push_i,
-    input  gs_pkg::word_t                     wr_addr_i,
-    input  gs_pkg::mem_size_e                 wr_size_i,
-    input  logic                [3:0]         wr_strb_i,
-    input  gs_pkg::word_t                     wr_data_i,
-    input  logic                              wr_device_i,
-    input  gs_pkg::priv_e                     wr_priv_i,
-    input  logic                [3:0]         wr_slot_i,
-    output logic                              wr_done_o,
-    output logic                [3:0]         wr_done_slot_o,
-    output logic                              wr_done_err_o,
-    output logic                              wr_idle_o,     // no write owed
-    output logic                              rd_free_o,
-    output logic                              rd_idle_o,     // request slot empty, tracker has room
-    input  logic                              rd_push_i,
-    input  gs_pkg::word_t                     rd_addr_i,
-    input  gs_pkg::mem_size_e                 rd_size_i,
-    input  logic                              rd_device_i,
-    input  gs_pkg::priv_e                     rd_priv_i,
-    input  logic                              rd_kill_i,     // memory reads still owed are stale
-    output logic                              rd_done_o,
-    output logic                              rd_done_device_o,
-    output gs_pkg::word_t                     rd_done_data_o,
-    output logic                              rd_done_err_o,
-    output logic                              rd_device_busy_o,
-           gs_axi_if.master                   axi,
-    output logic                              tmr_err_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,            // system reset
+    input  logic                    core_rst_ni,       // turns every owed response stale
+    output logic                    wr_free_o,
+    input  logic                    wr_push_i,
+    input  gs_pkg::word_t           wr_addr_i,
+    input  gs_pkg::mem_size_e       wr_size_i,
+    input  logic              [3:0] wr_strb_i,
+    input  gs_pkg::word_t           wr_data_i,
+    input  logic                    wr_device_i,
+    input  gs_pkg::priv_e           wr_priv_i,
+    input  logic              [3:0] wr_slot_i,
+    output logic                    wr_done_o,
+    output logic              [3:0] wr_done_slot_o,
+    output logic                    wr_done_err_o,
+    output logic                    wr_idle_o,         // no write owed
+    output logic                    rd_free_o,
+    output logic                    rd_idle_o,         // request slot empty, tracker has room
+    input  logic                    rd_push_i,
+    input  gs_pkg::word_t           rd_addr_i,
+    input  gs_pkg::mem_size_e       rd_size_i,
+    input  logic                    rd_device_i,
+    input  gs_pkg::priv_e           rd_priv_i,
+    input  logic                    rd_kill_i,         // memory reads still owed are stale
+    output logic                    rd_done_o,
+    output logic                    rd_done_device_o,
+    output gs_pkg::word_t           rd_done_data_o,
+    output logic                    rd_done_err_o,
+    output logic                    rd_device_busy_o,
+           gs_axi_if.master         axi,
+    output logic                    tmr_err_o
 );
   import gs_pkg::*;
 
@@ -101,19 +101,19 @@ module gs_axi_master (
   // ---------------------------------------------------------------------------
   // HANDSHAKES
   // ---------------------------------------------------------------------------
-  logic aw_fire;
-  logic w_fire;
-  logic b_fire;
-  logic ar_fire;
-  logic r_fire;
-  logic wr_req_clear;
-  logic rd_req_clear;
+  logic                     aw_fire;
+  logic                     w_fire;
+  logic                     b_fire;
+  logic                     ar_fire;
+  logic                     r_fire;
+  logic                     wr_req_clear;
+  logic                     rd_req_clear;
 
   assign aw_fire = axi.awvalid && axi.awready;
-  assign w_fire  = axi.wvalid && axi.wready;
-  assign b_fire  = axi.bvalid && axi.bready && (wr_ptrs_q.count != '0);
+  assign w_fire = axi.wvalid && axi.wready;
+  assign b_fire = axi.bvalid && axi.bready && (wr_ptrs_q.count != '0);
   assign ar_fire = axi.arvalid && axi.arready;
-  assign r_fire  = axi.rvalid && axi.rready && (rd_ptrs_q.count != '0);
+  assign r_fire = axi.rvalid && axi.rready && (rd_ptrs_q.count != '0);
 
   assign wr_req_clear = (!wr_req_q.aw_valid || aw_fire) && (!wr_req_q.w_valid || w_fire);
   assign rd_req_clear = !rd_req_q.ar_valid || ar_fire;
@@ -126,6 +126,9 @@ module gs_axi_master (
   // ---------------------------------------------------------------------------
   // WRITE CHANNELS
   // ---------------------------------------------------------------------------
+  // Valid and ready are gated by the system reset itself, because the
+  // registers behind them only clear at the first edge of the reset.
+  //
   // The address and the data beat are raised together and each is held until
   // its own handshake, so a beat is never owed to an accepted address without
   // being on the bus. Both registers sit on the system reset.
@@ -153,12 +156,12 @@ module gs_axi_master (
   assign axi.awlock  = 1'b0;
   assign axi.awcache = wr_req_q.cache;
   assign axi.awprot  = wr_req_q.prot;
-  assign axi.awvalid = wr_req_q.aw_valid;
+  assign axi.awvalid = wr_req_q.aw_valid && rst_ni;
   assign axi.wdata   = wr_req_q.data;
   assign axi.wstrb   = wr_req_q.strb;
   assign axi.wlast   = 1'b1;
-  assign axi.wvalid  = wr_req_q.w_valid;
-  assign axi.bready  = run_q;
+  assign axi.wvalid  = wr_req_q.w_valid && rst_ni;
+  assign axi.bready  = run_q && rst_ni;
 
   // Write responses in issue order
   always_comb begin
@@ -206,8 +209,8 @@ module gs_axi_master (
   assign axi.arlock  = 1'b0;
   assign axi.arcache = rd_req_q.cache;
   assign axi.arprot  = rd_req_q.prot;
-  assign axi.arvalid = rd_req_q.ar_valid;
-  assign axi.rready  = run_q;
+  assign axi.arvalid = rd_req_q.ar_valid && rst_ni;
+  assign axi.rready  = run_q && rst_ni;
 
   always_comb begin
     rd_track_d = rd_track_q;

@@ -1,23 +1,23 @@
 // Local device port requester, one access at a time.
 module gs_dev_master (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,       // system reset
-    input  logic                 core_rst_ni,  // turns an owed response stale
-    output logic                 free_o,
-    input  logic                 push_i,
-    input  logic                 push_write_i,
-    input  logic          [15:0] push_addr_i,
-    input  gs_pkg::word_t        push_wdata_i,
-    input  logic          [ 3:0] push_strb_i,
-    input  logic          [ 3:0] push_slot_i,
-    output logic                 busy_o,
-    output logic                 done_o,
-    output logic                 done_write_o,
-    output gs_pkg::word_t        done_rdata_o,
-    output logic                 done_err_o,
-    output logic          [ 3:0] done_slot_o,
-           gs_dev_if.requester   dev,
-    output logic                 tmr_err_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,        // system reset
+    input  logic                      core_rst_ni,   // turns an owed response stale
+    output logic                      free_o,
+    input  logic                      push_i,
+    input  logic                      push_write_i,
+    input  logic               [15:0] push_addr_i,
+    input  gs_pkg::word_t             push_wdata_i,
+    input  logic               [ 3:0] push_strb_i,
+    input  logic               [ 3:0] push_slot_i,
+    output logic                      busy_o,
+    output logic                      done_o,
+    output logic                      done_write_o,
+    output gs_pkg::word_t             done_rdata_o,
+    output logic                      done_err_o,
+    output logic               [ 3:0] done_slot_o,
+           gs_dev_if.requester        dev,
+    output logic                      tmr_err_o
 );
   import gs_pkg::*;
 
@@ -40,8 +40,8 @@ module gs_dev_master (
   assign accept   = dev.req_valid && dev.req_ready;
   assign response = dev.rsp_valid && (state_q.owed || accept);
 
-  assign free_o = !state_q.req_valid && !state_q.owed;
-  assign busy_o = !free_o;
+  assign free_o   = !state_q.req_valid && !state_q.owed;
+  assign busy_o   = !free_o;
 
   // NEXT STATE
   always_comb begin
@@ -64,17 +64,17 @@ module gs_dev_master (
   end
 
   // PORT
-  assign dev.req_valid = state_q.req_valid;
+  assign dev.req_valid = state_q.req_valid && rst_ni;
   assign dev.req_write = state_q.write;
   assign dev.req_addr  = state_q.addr;
   assign dev.req_wdata = state_q.wdata;
   assign dev.req_strb  = state_q.strb;
 
-  assign done_o       = response && !state_q.stale;
-  assign done_write_o = state_q.write;
-  assign done_rdata_o = dev.rsp_rdata;
-  assign done_err_o   = dev.rsp_err;
-  assign done_slot_o  = state_q.slot;
+  assign done_o        = response && !state_q.stale;
+  assign done_write_o  = state_q.write;
+  assign done_rdata_o  = dev.rsp_rdata;
+  assign done_err_o    = dev.rsp_err;
+  assign done_slot_o   = state_q.slot;
 
   // STATE
   gs_tmr_reg #(

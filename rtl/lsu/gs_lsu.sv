@@ -1,19 +1,19 @@
 // Load-store unit: DTCM access, store buffer, AXI master and local device port.
 module gs_lsu (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,       // system reset
-    input  logic                       core_rst_ni,  // system or controlled reset
-           gs_pipe_if.stage            pipe,
-           gs_lsu_if.lsu               lsu,
-           gs_fwd_if.lsu               fwd,
-           gs_ckpt_if.store_buffer     ckpt,
-           gs_pmp_if.checker_port      pmp,
-           gs_tcm_if.requester         dtcm,
-           gs_scrub_if.owner           scrub,
-           gs_axi_if.master            axi,
-           gs_dev_if.requester         dev,
-    output gs_pkg::err_event_t         event_o,
-    output gs_pkg::stage_flags_t       tmr_err_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,       // system reset
+    input  logic                   core_rst_ni,  // system or controlled reset
+           gs_pipe_if.stage        pipe,
+           gs_lsu_if.lsu           lsu,
+           gs_fwd_if.lsu           fwd,
+           gs_ckpt_if.store_buffer ckpt,
+           gs_pmp_if.checker_port  pmp,
+           gs_tcm_if.requester     dtcm,
+           gs_scrub_if.owner       scrub,
+           gs_axi_if.master        axi,
+           gs_dev_if.requester     dev,
+    output gs_pkg::err_event_t     event_o,
+    output gs_pkg::stage_flags_t   tmr_err_o
 );
   import gs_pkg::*;
 
@@ -37,8 +37,7 @@ module gs_lsu (
   endfunction
 
   function automatic word_t load_value(input word_t word, input logic [1:0] offset,
-                                       input mem_size_e size,
-                                       input logic zero_extend);
+                                       input mem_size_e size, input logic zero_extend);
     word_t shifted;
     shifted = word >> {offset, 3'b000};
     unique case (size)
@@ -76,8 +75,8 @@ module gs_lsu (
     logic      zero_extend;
     word_t     store_data;
     logic      uncorr;
-    logic      first;    // first cycle in M
-    logic      port;     // DTCM word is on the port, else in the X buffer
+    logic      first;        // first cycle in M
+    logic      port;         // DTCM word is on the port, else in the X buffer
   } m_op_t;
 
   typedef struct packed {
@@ -85,7 +84,7 @@ module gs_lsu (
     word_t      word;
     logic       dtcm_single;
     logic       dtcm_double;
-    logic       persist;  // the word failed again after its rollback
+    logic       persist;      // the word failed again after its rollback
     priv_e      priv;
     logic       ar_issued;
     logic       axi_back;
@@ -105,7 +104,7 @@ module gs_lsu (
     region_e    region;
     priv_e      priv;
     logic [3:0] fwd_mask;
-    word_t      word;      // load data so far, or store data on its lanes
+    word_t      word;         // load data so far, or store data on its lanes
     logic       axi_need;
     logic       ar_issued;
     logic       axi_back;
@@ -113,9 +112,9 @@ module gs_lsu (
   } w_op_t;
 
   typedef struct packed {
-    logic      pending;    // scoreboard, held until the journal slot commits
+    logic      pending;      // scoreboard, held until the journal slot commits
     logic      returned;
-    logic      ret_valid;  // return pulse to writeback and the checkpoint
+    logic      ret_valid;    // return pulse to writeback and the checkpoint
     word_t     ret_data;
     reg_addr_t rd;
     word_t     addr;
@@ -150,100 +149,101 @@ module gs_lsu (
   assign m_take = !pipe.flush && !pipe.hold_m && !pipe.bubble_m;
   assign w_take = !pipe.flush && !pipe.hold_w;
 
-  xbuf_t     xbuf_q;
-  xbuf_t     xbuf_d;
-  m_op_t     m_op_q;
-  m_op_t     m_op_d;
-  m_res_t    m_res_q;
-  m_res_t    m_res_d;
-  w_op_t     w_q;
-  w_op_t     w_d;
-  dev_load_t dev_q;
-  dev_load_t dev_d;
-  persist_t  persist_q;
-  persist_t  persist_d;
-  bus_err_t  bus_q;
-  bus_err_t  bus_d;
+  xbuf_t            xbuf_q;
+  xbuf_t            xbuf_d;
+  m_op_t            m_op_q;
+  m_op_t            m_op_d;
+  m_res_t           m_res_q;
+  m_res_t           m_res_d;
+  w_op_t            w_q;
+  w_op_t            w_d;
+  dev_load_t        dev_q;
+  dev_load_t        dev_d;
+  persist_t         persist_q;
+  persist_t         persist_d;
+  bus_err_t         bus_q;
+  bus_err_t         bus_d;
 
   // Port and bus status
-  logic          load_gnt;
-  logic          dtcm_write;
-  tcm_addr_t     dtcm_write_addr;
-  logic          sb_full;
-  logic          sb_empty;
-  logic          sb_device;
-  logic          sb_device_busy;
-  logic [3:0]    sb_fwd_mask;
-  word_t         sb_fwd_data;
-  logic          sb_fwd_inflight;
-  logic          sb_probe_inflight;
-  logic          drain_valid;
-  logic [3:0]    drain_slot;
-  word_t         drain_addr;
-  mem_size_e     drain_size;
-  logic [3:0]    drain_strb;
-  word_t         drain_data;
-  region_e       drain_region;
-  priv_e         drain_priv;
-  logic          drain_issue;
-  logic          drain_done;
-  logic          complete;
-  logic [3:0]    complete_slot;
-  word_t         complete_addr;
-  logic          wr_free;
-  logic          wr_push;
-  logic          wr_done;
-  logic [3:0]    wr_done_slot;
-  logic          wr_done_err;
-  logic          wr_idle;
-  logic          rd_free;
-  logic          rd_idle;
-  logic          rd_push;
-  word_t         rd_addr;
-  mem_size_e     rd_size;
-  logic          rd_device;
-  priv_e         rd_priv;
-  logic          rd_done;
-  logic          rd_done_device;
-  word_t         rd_done_data;
-  logic          rd_done_err;
-  logic          rd_device_busy;
-  logic          dev_free;
-  logic          dev_push;
-  logic          dev_push_write;
-  logic [15:0]   dev_push_addr;
-  word_t         dev_push_wdata;
-  logic [3:0]    dev_push_strb;
-  logic          dev_busy;
-  logic          dev_done;
-  logic          dev_done_write;
-  word_t         dev_done_rdata;
-  logic          dev_done_err;
-  logic [3:0]    dev_done_slot;
-  logic          dtcm_drain_issue;
-  logic          rmw_corrected;
-  logic          rmw_uncorr;
-  tcm_addr_t     rmw_addr;
-  logic          sb_err;
-  logic          dtcm_err;
+  logic             load_gnt;
+  logic             dtcm_write;
+  tcm_addr_t        dtcm_write_addr;
+  logic             sb_full;
+  logic             sb_empty;
+  logic             sb_device;
+  logic             sb_device_busy;
+  logic      [ 3:0] sb_fwd_mask;
+  word_t            sb_fwd_data;
+  logic             sb_fwd_inflight;
+  logic             sb_probe_inflight;
+  logic             drain_valid;
+  logic      [ 3:0] drain_slot;
+  word_t            drain_addr;
+  mem_size_e        drain_size;
+  logic      [ 3:0] drain_strb;
+  word_t            drain_data;
+  region_e          drain_region;
+  priv_e            drain_priv;
+  logic             drain_issue;
+  logic             drain_done;
+  logic             complete;
+  logic      [ 3:0] complete_slot;
+  word_t            complete_addr;
+  logic             wr_free;
+  logic             wr_push;
+  logic             wr_done;
+  logic      [ 3:0] wr_done_slot;
+  logic             wr_done_err;
+  logic             wr_idle;
+  logic             rd_free;
+  logic             rd_idle;
+  logic             rd_push;
+  word_t            rd_addr;
+  mem_size_e        rd_size;
+  logic             rd_device;
+  priv_e            rd_priv;
+  logic             rd_done;
+  logic             rd_done_device;
+  word_t            rd_done_data;
+  logic             rd_done_err;
+  logic             rd_device_busy;
+  logic             dev_free;
+  logic             dev_push;
+  logic             dev_push_write;
+  logic      [15:0] dev_push_addr;
+  word_t            dev_push_wdata;
+  logic      [ 3:0] dev_push_strb;
+  logic             dev_busy;
+  logic             dev_done;
+  logic             dev_done_write;
+  word_t            dev_done_rdata;
+  logic             dev_done_err;
+  logic      [ 3:0] dev_done_slot;
+  logic             dtcm_drain_issue;
+  logic             rmw_corrected;
+  logic             rmw_uncorr;
+  tcm_addr_t        rmw_addr;
+  logic             sb_err;
+  logic             dtcm_err;
 
   // ---------------------------------------------------------------------------
   // X: DTCM REQUEST
   // ---------------------------------------------------------------------------
-  region_e   x_region;
-  logic      x_dtcm_load;
-  tcm_addr_t x_word;
-  logic      x_hit;
-  logic      load_req;
+  region_e          x_region;
+  logic             x_dtcm_load;
+  tcm_addr_t        x_word;
+  logic             x_hit;
+  logic             load_req;
 
-  assign x_region    = addr_region(lsu.x_addr);
-  assign x_dtcm_load = lsu.x_valid && lsu.x_load && (x_region == REGION_DTCM)
-      && !misaligned(lsu.x_addr[1:0], lsu.x_size);
-  assign x_word      = lsu.x_addr[TCM_ADDR_W+1:2];
+  assign x_region = addr_region(lsu.x_addr);
+  assign x_dtcm_load = lsu.x_valid && lsu.x_load && (x_region == REGION_DTCM) && !misaligned(
+      lsu.x_addr[1:0], lsu.x_size
+  );
+  assign x_word = lsu.x_addr[TCM_ADDR_W+1:2];
 
   // A load held in X keeps the word it read in a buffer, so it does not take
   // the port every cycle and starve the store drain that W may be waiting on.
-  assign x_hit    = (xbuf_q.valid || xbuf_q.capture) && (xbuf_q.addr == x_word);
+  assign x_hit = (xbuf_q.valid || xbuf_q.capture) && (xbuf_q.addr == x_word);
   assign load_req = x_dtcm_load && !x_hit;
 
   assign lsu.x_stall = load_req && !load_gnt;
@@ -266,14 +266,13 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   // M: CHECKS
   // ---------------------------------------------------------------------------
-  region_e   m_region;
-  logic      m_misaligned;
-  logic      m_pma_fault;
-  logic      m_pmp_allow;
-  tcm_addr_t m_word;
-  logic [3:0] m_lanes;
-  logic      m_dtcm_load;
-  logic      m_device;
+  region_e         m_region;
+  logic            m_misaligned;
+  logic            m_pma_fault;
+  logic            m_pmp_allow;
+  tcm_addr_t       m_word;
+  logic      [3:0] m_lanes;
+  logic            m_dtcm_load;
 
   assign m_region     = addr_region(m_op_q.addr);
   assign m_misaligned = misaligned(m_op_q.addr[1:0], m_op_q.size);
@@ -281,7 +280,6 @@ module gs_lsu (
   assign m_word       = m_op_q.addr[TCM_ADDR_W+1:2];
   assign m_lanes      = lane_mask(m_op_q.addr[1:0], m_op_q.size);
   assign m_dtcm_load  = m_op_q.load && (m_region == REGION_DTCM) && !m_misaligned;
-  assign m_device     = region_is_device(m_region);
 
   gs_pmp u_pmp (
       .pmp    (pmp),
@@ -296,16 +294,16 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   // M: DATA AND FORWARDING
   // ---------------------------------------------------------------------------
-  code_t      m_code;
-  word_t      m_dtcm_data;
-  code_t      m_fixed_code;
-  logic       m_single;
-  logic       m_double;
-  logic [3:0] w_fwd_mask;
-  logic [3:0] fwd_mask;
-  word_t      fwd_data;
-  m_res_t     m_fresh;
-  m_res_t     m_cur;
+  code_t        m_code;
+  word_t        m_dtcm_data;
+  code_t        m_fixed_code;
+  logic         m_single;
+  logic         m_double;
+  logic   [3:0] w_fwd_mask;
+  logic   [3:0] fwd_mask;
+  word_t        fwd_data;
+  m_res_t       m_fresh;
+  m_res_t       m_cur;
 
   assign m_code = m_op_q.port ? dtcm.rdata : xbuf_q.code;
 
@@ -321,19 +319,20 @@ module gs_lsu (
 
   // The store in W is younger than every buffered store
   assign w_fwd_mask = (w_q.valid && w_q.store && !w_q.exc && !w_q.uncorr
-      && (w_q.addr[31:2] == m_op_q.addr[31:2])) ? lane_mask(w_q.addr[1:0], w_q.size) : 4'b0000;
-  assign fwd_mask   = w_fwd_mask | sb_fwd_mask;
-  assign fwd_data   = merge_lanes(w_fwd_mask, w_q.word, sb_fwd_data);
+      && (w_q.addr[31:2] == m_op_q.addr[31:2])) ? lane_mask(
+      w_q.addr[1:0], w_q.size
+  ) : 4'b0000;
+  assign fwd_mask = w_fwd_mask | sb_fwd_mask;
+  assign fwd_data = merge_lanes(w_fwd_mask, w_q.word, sb_fwd_data);
 
   always_comb begin
-    m_fresh             = '0;
-    m_fresh.fwd_mask    = fwd_mask;
-    m_fresh.word        = merge_lanes(fwd_mask, fwd_data,
-                                      (m_region == REGION_DTCM) ? m_dtcm_data : '0);
+    m_fresh = '0;
+    m_fresh.fwd_mask = fwd_mask;
+    m_fresh.word = merge_lanes(fwd_mask, fwd_data, (m_region == REGION_DTCM) ? m_dtcm_data : '0);
     m_fresh.dtcm_single = m_dtcm_load && m_single;
     m_fresh.dtcm_double = m_dtcm_load && m_double && ((m_lanes & ~fwd_mask) != 4'b0000);
-    m_fresh.persist     = m_fresh.dtcm_double && persist_q.valid && (persist_q.addr == m_word);
-    m_fresh.priv        = pmp.data_priv;
+    m_fresh.persist = m_fresh.dtcm_double && persist_q.valid && (persist_q.addr == m_word);
+    m_fresh.priv = pmp.data_priv;
   end
 
   // Results are taken in the first cycle and held while M is held, because
@@ -348,8 +347,7 @@ module gs_lsu (
   logic m_axi_need;
 
   assign m_persist   = m_cur.persist;
-  assign m_exc_valid = m_op_q.valid
-      && (m_misaligned || m_pma_fault || !m_pmp_allow || m_persist);
+  assign m_exc_valid = m_op_q.valid && (m_misaligned || m_pma_fault || !m_pmp_allow || m_persist);
 
   always_comb begin
     lsu.m_exc       = '0;
@@ -362,11 +360,13 @@ module gs_lsu (
   assign m_axi_need = m_op_q.valid && m_op_q.load && (m_region == REGION_AXIMEM) && !m_exc_valid
       && !m_op_q.uncorr && ((m_lanes & ~m_cur.fwd_mask) != 4'b0000);
 
-  assign lsu.m_region     = m_region;
-  assign lsu.m_dtcm_uncorr = m_op_q.valid && m_cur.dtcm_double && !m_exc_valid;
+  assign lsu.m_region = m_region;
+  assign lsu.m_dtcm_uncorr = m_op_q.valid && m_cur.dtcm_double && !m_exc_valid && !m_op_q.uncorr;
   assign lsu.m_data_ready = m_op_q.valid && m_op_q.load
       && ((m_region == REGION_DTCM) || ((m_region == REGION_AXIMEM) && !m_axi_need));
-  assign lsu.m_load_data  = load_value(m_cur.word, m_op_q.addr[1:0], m_op_q.size, m_op_q.zero_extend);
+  assign lsu.m_load_data = load_value(
+      m_cur.word, m_op_q.addr[1:0], m_op_q.size, m_op_q.zero_extend
+  );
 
   // ---------------------------------------------------------------------------
   // AXI MEMORY LOADS
@@ -390,22 +390,22 @@ module gs_lsu (
   assign dev_issue_axi = dev_issue && (w_q.region == REGION_AXIDEV);
 
   // A load is not sent while an older write to its word waits for its response
-  assign w_ar_owed = w_live && w_q.axi_need && !w_q.ar_issued;
-  assign w_ar_want = w_ar_owed && !sb_probe_inflight;
-  assign m_ar_want = m_axi_need && !m_cur.ar_issued && !sb_fwd_inflight;
-  assign w_ar_fire = !dev_issue_axi && w_ar_want && rd_free && !flush;
-  assign m_ar_fire = !dev_issue_axi && !w_ar_owed && m_ar_want && rd_free && !flush;
+  assign w_ar_owed     = w_live && w_q.axi_need && !w_q.ar_issued;
+  assign w_ar_want     = w_ar_owed && !sb_probe_inflight;
+  assign m_ar_want     = m_axi_need && !m_cur.ar_issued && !sb_fwd_inflight;
+  assign w_ar_fire     = !dev_issue_axi && w_ar_want && rd_free && !flush;
+  assign m_ar_fire     = !dev_issue_axi && !w_ar_owed && m_ar_want && rd_free && !flush;
 
-  assign rd_push   = dev_issue_axi || w_ar_fire || m_ar_fire;
-  assign rd_device = dev_issue_axi;
-  assign rd_addr   = m_ar_fire ? m_op_q.addr : w_q.addr;
-  assign rd_size   = m_ar_fire ? m_op_q.size : w_q.size;
-  assign rd_priv   = m_ar_fire ? m_cur.priv : w_q.priv;
+  assign rd_push       = dev_issue_axi || w_ar_fire || m_ar_fire;
+  assign rd_device     = dev_issue_axi;
+  assign rd_addr       = m_ar_fire ? m_op_q.addr : w_q.addr;
+  assign rd_size       = m_ar_fire ? m_op_q.size : w_q.size;
+  assign rd_priv       = m_ar_fire ? m_cur.priv : w_q.priv;
 
   // Memory read data goes to the oldest load still owed it
-  assign mem_ret   = rd_done && !rd_done_device;
-  assign mem_ret_w = mem_ret && w_q.valid && w_q.ar_issued && !w_q.axi_back;
-  assign mem_ret_m = mem_ret && !mem_ret_w;
+  assign mem_ret       = rd_done && !rd_done_device;
+  assign mem_ret_w     = mem_ret && w_q.valid && w_q.ar_issued && !w_q.axi_back;
+  assign mem_ret_m     = mem_ret && !mem_ret_w;
 
   always_comb begin
     m_res_d = m_cur;
@@ -450,24 +450,23 @@ module gs_lsu (
     if (flush) begin
       w_d.valid = 1'b0;
     end else if (w_take) begin
-      w_d.valid       = m_op_q.valid;
-      w_d.load        = m_op_q.load;
-      w_d.store       = m_op_q.store;
-      w_d.addr        = m_op_q.addr;
-      w_d.size        = m_op_q.size;
+      w_d.valid = m_op_q.valid;
+      w_d.load = m_op_q.load;
+      w_d.store = m_op_q.store;
+      w_d.addr = m_op_q.addr;
+      w_d.size = m_op_q.size;
       w_d.zero_extend = m_op_q.zero_extend;
-      w_d.uncorr      = m_op_q.uncorr || lsu.m_dtcm_uncorr;
+      w_d.uncorr = m_op_q.uncorr || lsu.m_dtcm_uncorr;
       w_d.dtcm_uncorr = lsu.m_dtcm_uncorr;
-      w_d.exc         = m_exc_valid;
-      w_d.region      = m_region;
-      w_d.priv        = m_cur.priv;
-      w_d.fwd_mask    = m_cur.fwd_mask;
-      w_d.word        = m_op_q.store ? (m_op_q.store_data << {m_op_q.addr[1:0], 3'b000})
-                                     : m_res_d.word;
-      w_d.axi_need    = m_axi_need;
-      w_d.ar_issued   = m_res_d.ar_issued;
-      w_d.axi_back    = m_res_d.axi_back;
-      w_d.axi_err     = m_res_d.axi_err;
+      w_d.exc = m_exc_valid;
+      w_d.region = m_region;
+      w_d.priv = m_cur.priv;
+      w_d.fwd_mask = m_cur.fwd_mask;
+      w_d.word = m_op_q.store ? (m_op_q.store_data << {m_op_q.addr[1:0], 3'b000}) : m_res_d.word;
+      w_d.axi_need = m_axi_need;
+      w_d.ar_issued = m_res_d.ar_issued;
+      w_d.axi_back = m_res_d.axi_back;
+      w_d.axi_err = m_res_d.axi_err;
     end
   end
 
@@ -478,12 +477,12 @@ module gs_lsu (
 
   assign dev_load_busy = rd_device_busy || dev_busy || (dev_q.pending && !dev_q.returned);
 
-  assign w_wait_axi    = w_live && w_q.axi_need && !w_q.axi_back;
-  assign w_wait_store  = w_live && w_q.store && sb_full;
+  assign w_wait_axi = w_live && w_q.axi_need && !w_q.axi_back;
+  assign w_wait_store = w_live && w_q.store && sb_full;
   assign w_wait_device = w_device_load && (sb_device || sb_device_busy || dev_load_busy
       || dev_q.pending || ((w_q.region == REGION_AXIDEV) ? !rd_idle : !dev_free));
 
-  assign lsu.w_wait      = w_wait_axi || w_wait_store || w_wait_device;
+  assign lsu.w_wait = w_wait_axi || w_wait_store || w_wait_device;
   assign lsu.w_load_data = load_value(w_q.word, w_q.addr[1:0], w_q.size, w_q.zero_extend);
 
   always_comb begin
@@ -548,21 +547,21 @@ module gs_lsu (
   logic drain_dev;
 
   assign drain_axi   = drain_valid && ((drain_region == REGION_AXIMEM) || (drain_region == REGION_AXIDEV));
-  assign drain_dev   = drain_valid && (drain_region == REGION_LDEV);
-  assign wr_push     = drain_axi && wr_free;
+  assign drain_dev = drain_valid && (drain_region == REGION_LDEV);
+  assign wr_push = drain_axi && wr_free;
   assign drain_issue = dtcm_drain_issue || wr_push || (drain_dev && dev_free);
-  assign drain_done  = dtcm_drain_issue;
+  assign drain_done = dtcm_drain_issue;
 
-  assign complete      = wr_done || (dev_done && dev_done_write);
+  assign complete = wr_done || (dev_done && dev_done_write);
   assign complete_slot = wr_done ? wr_done_slot : dev_done_slot;
 
   // Device accesses share the local port, a store drain only when no load
   // is waiting to issue, which the ordering rules already guarantee.
-  assign dev_push       = (drain_dev && dev_free) || (dev_issue && (w_q.region == REGION_LDEV));
+  assign dev_push = (drain_dev && dev_free) || (dev_issue && (w_q.region == REGION_LDEV));
   assign dev_push_write = drain_dev;
-  assign dev_push_addr  = drain_dev ? drain_addr[15:0] : w_q.addr[15:0];
+  assign dev_push_addr = drain_dev ? drain_addr[15:0] : w_q.addr[15:0];
   assign dev_push_wdata = drain_data;
-  assign dev_push_strb  = drain_dev ? drain_strb : lane_mask(w_q.addr[1:0], w_q.size);
+  assign dev_push_strb = drain_dev ? drain_strb : lane_mask(w_q.addr[1:0], w_q.size);
 
   assign lsu.stores_idle = sb_empty && wr_idle && !dev_busy;
 
@@ -663,12 +662,10 @@ module gs_lsu (
   // DEVICE LOADS
   // ---------------------------------------------------------------------------
   logic  dev_ret;
-  logic  dev_ret_err;
   word_t dev_ret_raw;
 
   assign dev_ret     = (rd_done && rd_done_device) || (dev_done && !dev_done_write);
   assign dev_ret_raw = (rd_done && rd_done_device) ? rd_done_data : dev_done_rdata;
-  assign dev_ret_err = (rd_done && rd_done_device) ? rd_done_err : dev_done_err;
 
   // The return is registered before it reaches writeback and the checkpoint
   always_comb begin
@@ -724,14 +721,14 @@ module gs_lsu (
   logic  write_report_out;
   logic  read_report_out;
 
-  assign write_error     = (wr_done && wr_done_err) || (dev_done && dev_done_write && dev_done_err);
+  assign write_error = (wr_done && wr_done_err) || (dev_done && dev_done_write && dev_done_err);
   assign read_error      = (rd_done && rd_done_device && rd_done_err)
       || (dev_done && !dev_done_write && dev_done_err);
   assign read_error_addr = dev_q.addr;
 
-  assign dtcm_event       = fix_valid || rmw_corrected || rmw_uncorr;
+  assign dtcm_event = fix_valid || rmw_corrected || rmw_uncorr;
   assign write_report_out = !dtcm_event && bus_q.write_report;
-  assign read_report_out  = !dtcm_event && !bus_q.write_report && bus_q.read_report;
+  assign read_report_out = !dtcm_event && !bus_q.write_report && bus_q.read_report;
 
   // One report per cycle. A DTCM event goes out at once, a bus error waits
   // in its register for a free cycle.
@@ -872,10 +869,10 @@ module gs_lsu (
   );
 
   always_comb begin
-    tmr_err_o            = '0;
-    tmr_err_o[STAGE_X]   = xbuf_err;
-    tmr_err_o[STAGE_M]   = m_op_err || m_res_err;
-    tmr_err_o[STAGE_W]   = w_err;
+    tmr_err_o = '0;
+    tmr_err_o[STAGE_X] = xbuf_err;
+    tmr_err_o[STAGE_M] = m_op_err || m_res_err;
+    tmr_err_o[STAGE_W] = w_err;
     tmr_err_o[STAGE_SYS] = sb_err || dtcm_err || axi_err || port_err || dev_err || persist_err
         || bus_err;
   end

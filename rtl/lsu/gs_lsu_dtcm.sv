@@ -1,27 +1,27 @@
 // DTCM port arbiter with sub-word read-modify-write and correction write-back.
 module gs_lsu_dtcm (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,        // system reset
-    input  logic                 core_rst_ni,   // system or controlled reset
-    input  logic                 load_req_i,
-    input  gs_pkg::tcm_addr_t    load_addr_i,
-    output logic                 load_gnt_o,
-    input  logic                 drain_valid_i,
-    input  gs_pkg::tcm_addr_t    drain_addr_i,
-    input  logic          [ 3:0] drain_strb_i,
-    input  gs_pkg::word_t        drain_data_i,
-    output logic                 drain_issue_o,
-    input  logic                 fix_valid_i,
-    input  gs_pkg::tcm_addr_t    fix_addr_i,
-    input  gs_pkg::code_t        fix_code_i,
-    output logic                 write_o,
-    output gs_pkg::tcm_addr_t    write_addr_o,
-    output logic                 rmw_corrected_o,
-    output logic                 rmw_uncorr_o,
-    output gs_pkg::tcm_addr_t    rmw_addr_o,
-           gs_scrub_if.owner     scrub,
-           gs_tcm_if.requester   dtcm,
-    output logic                 tmr_err_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,           // system reset
+    input  logic                     core_rst_ni,      // system or controlled reset
+    input  logic                     load_req_i,
+    input  gs_pkg::tcm_addr_t        load_addr_i,
+    output logic                     load_gnt_o,
+    input  logic                     drain_valid_i,
+    input  gs_pkg::tcm_addr_t        drain_addr_i,
+    input  logic               [3:0] drain_strb_i,
+    input  gs_pkg::word_t            drain_data_i,
+    output logic                     drain_issue_o,
+    input  logic                     fix_valid_i,
+    input  gs_pkg::tcm_addr_t        fix_addr_i,
+    input  gs_pkg::code_t            fix_code_i,
+    output logic                     write_o,
+    output gs_pkg::tcm_addr_t        write_addr_o,
+    output logic                     rmw_corrected_o,
+    output logic                     rmw_uncorr_o,
+    output gs_pkg::tcm_addr_t        rmw_addr_o,
+           gs_scrub_if.owner         scrub,
+           gs_tcm_if.requester       dtcm,
+    output logic                     tmr_err_o
 );
   import gs_pkg::*;
 
@@ -39,19 +39,19 @@ module gs_lsu_dtcm (
   } fix_t;
 
   typedef struct packed {
-    logic      valid;   // the scrubber read this word
-    logic      dirty;   // and it was written since
+    logic      valid;  // the scrubber read this word
+    logic      dirty;  // and it was written since
     tcm_addr_t addr;
   } scrub_seen_t;
 
-  logic                    rmw_q;
-  logic                    rmw_d;
-  fix_t                    fix_q;
-  fix_t                    fix_d;
-  scrub_seen_t             seen_q;
-  scrub_seen_t             seen_d;
-  logic [SCRUB_WAIT_W-1:0] wait_q;
-  logic [SCRUB_WAIT_W-1:0] wait_d;
+  logic                           rmw_q;
+  logic                           rmw_d;
+  fix_t                           fix_q;
+  fix_t                           fix_d;
+  scrub_seen_t                    seen_q;
+  scrub_seen_t                    seen_d;
+  logic        [SCRUB_WAIT_W-1:0] wait_q;
+  logic        [SCRUB_WAIT_W-1:0] wait_d;
 
   // ---------------------------------------------------------------------------
   // ARBITRATION
@@ -88,7 +88,10 @@ module gs_lsu_dtcm (
   // READ-MODIFY-WRITE
   // ---------------------------------------------------------------------------
   word_t rmw_data;
+  // The merge re-encodes the word, so the corrected codeword is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   code_t rmw_code;
+  /* verilator lint_on UNUSEDSIGNAL */
   code_t rmw_clean;
   logic  rmw_single;
   logic  rmw_double;
@@ -184,7 +187,7 @@ module gs_lsu_dtcm (
   // ---------------------------------------------------------------------------
   // NEXT STATE
   // ---------------------------------------------------------------------------
-  assign rmw_d = (grant == GRANT_DRAIN) && drain_sub_word;
+  assign rmw_d         = (grant == GRANT_DRAIN) && drain_sub_word;
 
   // The pending correction is dropped once any write reaches its word
   always_comb begin

@@ -1,43 +1,43 @@
 // Sixteen-entry store buffer held until interval release, with load forwarding.
 module gs_store_buffer (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 push_i,
-    input  gs_pkg::word_t                        push_addr_i,
-    input  gs_pkg::mem_size_e                    push_size_i,
-    input  logic                [3:0]            push_strb_i,
-    input  gs_pkg::word_t                        push_data_i,
-    input  gs_pkg::region_e                      push_region_i,
-    input  gs_pkg::priv_e                        push_priv_i,
-    input  gs_pkg::seq_t                         push_seq_i,
-    input  logic                                 release_i,
-    input  gs_pkg::seq_t                         release_seq_i,
-    input  logic                                 discard_i,
-    output logic                                 full_o,
-    output logic                                 empty_o,
-    output logic                                 device_o,         // a device store is held
-    output logic                                 device_busy_o,    // a device store is on the bus
-    input  logic                [29:0]           fwd_word_i,
-    output logic                [3:0]            fwd_mask_o,
-    output gs_pkg::word_t                        fwd_data_o,
-    output logic                                 fwd_inflight_o,   // fwd_word_i is on AXI
-    input  logic                [29:0]           probe_word_i,
-    output logic                                 probe_inflight_o,
-    input  logic                                 device_busy_i,    // device load outstanding
-    output logic                                 drain_valid_o,
-    output logic                [3:0]            drain_slot_o,
-    output gs_pkg::word_t                        drain_addr_o,
-    output gs_pkg::mem_size_e                    drain_size_o,
-    output logic                [3:0]            drain_strb_o,
-    output gs_pkg::word_t                        drain_data_o,
-    output gs_pkg::region_e                      drain_region_o,
-    output gs_pkg::priv_e                        drain_priv_o,
-    input  logic                                 drain_issue_i,
-    input  logic                                 drain_done_i,     // completed in the issue cycle
-    input  logic                                 complete_i,
-    input  logic                [3:0]            complete_slot_i,
-    output gs_pkg::word_t                        complete_addr_o,
-    output logic                                 tmr_err_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     push_i,
+    input  gs_pkg::word_t            push_addr_i,
+    input  gs_pkg::mem_size_e        push_size_i,
+    input  logic              [ 3:0] push_strb_i,
+    input  gs_pkg::word_t            push_data_i,
+    input  gs_pkg::region_e          push_region_i,
+    input  gs_pkg::priv_e            push_priv_i,
+    input  gs_pkg::seq_t             push_seq_i,
+    input  logic                     release_i,
+    input  gs_pkg::seq_t             release_seq_i,
+    input  logic                     discard_i,
+    output logic                     full_o,
+    output logic                     empty_o,
+    output logic                     device_o,          // a device store is held
+    output logic                     device_busy_o,     // a device store is on the bus
+    input  logic              [29:0] fwd_word_i,
+    output logic              [ 3:0] fwd_mask_o,
+    output gs_pkg::word_t            fwd_data_o,
+    output logic                     fwd_inflight_o,    // fwd_word_i is on AXI
+    input  logic              [29:0] probe_word_i,
+    output logic                     probe_inflight_o,
+    input  logic                     device_busy_i,     // device load outstanding
+    output logic                     drain_valid_o,
+    output logic              [ 3:0] drain_slot_o,
+    output gs_pkg::word_t            drain_addr_o,
+    output gs_pkg::mem_size_e        drain_size_o,
+    output logic              [ 3:0] drain_strb_o,
+    output gs_pkg::word_t            drain_data_o,
+    output gs_pkg::region_e          drain_region_o,
+    output gs_pkg::priv_e            drain_priv_o,
+    input  logic                     drain_issue_i,
+    input  logic                     drain_done_i,      // completed in the issue cycle
+    input  logic                     complete_i,
+    input  logic              [ 3:0] complete_slot_i,
+    output gs_pkg::word_t            complete_addr_o,
+    output logic                     tmr_err_o
 );
   import gs_pkg::*;
 
@@ -46,17 +46,17 @@ module gs_store_buffer (
   typedef logic [PTR_W-1:0] ptr_t;
 
   typedef struct packed {
-    logic      valid;
-    logic      released;
-    logic      issued;
-    logic      done;
-    seq_t      seq;
-    word_t     addr;
-    mem_size_e size;
+    logic       valid;
+    logic       released;
+    logic       issued;
+    logic       done;
+    seq_t       seq;
+    word_t      addr;
+    mem_size_e  size;
     logic [3:0] strb;
-    word_t     data;
-    region_e   region;
-    priv_e     priv;
+    word_t      data;
+    region_e    region;
+    priv_e      priv;
   } entry_t;
 
   typedef struct packed {
@@ -75,9 +75,9 @@ module gs_store_buffer (
   // ---------------------------------------------------------------------------
   // STATUS
   // ---------------------------------------------------------------------------
-  logic [SB_DEPTH-1:0] valid_vec;
-  logic [SB_DEPTH-1:0] device_vec;
-  logic [SB_DEPTH-1:0] device_busy_vec;
+  logic   [SB_DEPTH-1:0] valid_vec;
+  logic   [SB_DEPTH-1:0] device_vec;
+  logic   [SB_DEPTH-1:0] device_busy_vec;
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
@@ -99,9 +99,9 @@ module gs_store_buffer (
   // bit 0 is the head, then the highest set bit is the youngest.
   function automatic logic [SB_DEPTH-1:0] rotate_from(input logic [SB_DEPTH-1:0] vec,
                                                       input ptr_t start);
-    logic [2*SB_DEPTH-1:0] doubled;
-    doubled = {vec, vec} >> start;
-    return doubled[SB_DEPTH-1:0];
+    logic [SB_DEPTH-1:0] rotated;
+    for (int k = 0; k < SB_DEPTH; k++) rotated[k] = vec[start+ptr_t'(k)];
+    return rotated;
   endfunction
 
   function automatic ptr_t youngest(input logic [SB_DEPTH-1:0] age_vec);
@@ -119,7 +119,7 @@ module gs_store_buffer (
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
-      word_match[i]     = entry_q[i].valid && (entry_q[i].addr[31:2] == fwd_word_i);
+      word_match[i] = entry_q[i].valid && (entry_q[i].addr[31:2] == fwd_word_i);
       inflight_match[i] = word_match[i] && entry_q[i].issued && !entry_q[i].done;
       probe_match[i]    = entry_q[i].valid && entry_q[i].issued && !entry_q[i].done
           && (entry_q[i].addr[31:2] == probe_word_i);
@@ -147,25 +147,26 @@ module gs_store_buffer (
   // ---------------------------------------------------------------------------
   // DRAIN CANDIDATE
   // ---------------------------------------------------------------------------
-  entry_t drain_entry;
-  logic   drain_ordered;
+  logic drain_ordered;
+  ptr_t drain_ptr;
 
-  assign drain_entry = entry_q[ptrs_q.drain];
+  assign drain_ptr = ptrs_q.drain;
 
   // A device store waits until every older store has left the buffer. Nothing
   // drains while a device access is on the bus.
-  assign drain_ordered = !device_busy_i && !device_busy_o
-      && (!region_is_device(drain_entry.region) || (ptrs_q.drain == ptrs_q.head));
+  assign drain_ordered = !device_busy_i && !device_busy_o && (!region_is_device(
+      entry_q[drain_ptr].region
+  ) || (drain_ptr == ptrs_q.head));
 
-  assign drain_valid_o  = drain_entry.valid && drain_entry.released && !drain_entry.issued
-      && drain_ordered;
-  assign drain_slot_o   = ptrs_q.drain;
-  assign drain_addr_o   = drain_entry.addr;
-  assign drain_size_o   = drain_entry.size;
-  assign drain_strb_o   = drain_entry.strb;
-  assign drain_data_o   = drain_entry.data;
-  assign drain_region_o = drain_entry.region;
-  assign drain_priv_o   = drain_entry.priv;
+  assign drain_valid_o  = entry_q[drain_ptr].valid && entry_q[drain_ptr].released
+      && !entry_q[drain_ptr].issued && drain_ordered;
+  assign drain_slot_o = drain_ptr;
+  assign drain_addr_o = entry_q[drain_ptr].addr;
+  assign drain_size_o = entry_q[drain_ptr].size;
+  assign drain_strb_o = entry_q[drain_ptr].strb;
+  assign drain_data_o = entry_q[drain_ptr].data;
+  assign drain_region_o = entry_q[drain_ptr].region;
+  assign drain_priv_o = entry_q[drain_ptr].priv;
 
   assign complete_addr_o = entry_q[complete_slot_i].addr;
 

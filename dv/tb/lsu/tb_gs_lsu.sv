@@ -2,6 +2,10 @@
 module tb_gs_lsu;
   import gs_pkg::*;
 
+  // The reference model updates its own state with blocking assignments at
+  // the clock edge; everything the DUT samples is driven by nonblocking ones.
+  /* verilator lint_off BLKSEQ */
+
   localparam word_t DTCM_POISON_WORD = 32'h2000_0100;  // loads only, double-bit errors land here
   localparam word_t AXIMEM_ERR_WORD = 32'h4000_0F00;
   localparam word_t AXIDEV_ERR_WORD = 32'h8000_0F00;
@@ -34,7 +38,7 @@ module tb_gs_lsu;
   } instr_t;
 
   typedef struct {
-    seq_t  seq;
+    seq_t seq;
     word_t addr;
     logic [3:0] strb;
     word_t data;  // on its lanes
@@ -61,7 +65,6 @@ module tb_gs_lsu;
 
   string test_name;
   int    seed;
-  int    num_ops;
   int    errors;
   int    cycle;
   int    axi_ready_pct;    // channel ready probability
@@ -78,15 +81,15 @@ module tb_gs_lsu;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  gs_pipe_if    pipe ();
-  gs_lsu_if     lsu ();
-  gs_fwd_if     fwd ();
-  gs_ckpt_if    ckpt ();
-  gs_pmp_if     pmp ();
-  gs_tcm_if     dtcm ();
-  gs_scrub_if   scrub ();
-  gs_axi_if     axi ();
-  gs_dev_if     dev ();
+  gs_pipe_if pipe ();
+  gs_lsu_if lsu ();
+  gs_fwd_if fwd ();
+  gs_ckpt_if ckpt ();
+  gs_pmp_if pmp ();
+  gs_tcm_if dtcm ();
+  gs_scrub_if scrub ();
+  gs_axi_if axi ();
+  gs_dev_if dev ();
   err_event_t   event_o;
   stage_flags_t tmr_err;
 
@@ -119,13 +122,13 @@ module tb_gs_lsu;
     return addr[7:0] ^ addr[15:8] ^ 8'h5A;
   endfunction
 
-  logic [7:0] released_img[word_t];  // released stores, program order
-  store_t     pending[$];            // committed, not yet released
-  store_t     exp_axi_wr[$];
-  dev_access_t exp_dev[$];
-  store_t     exp_ldev_wr[$];
-  int         exp_bus_errors;
-  int         got_bus_errors;
+  logic        [7:0] released_img   [word_t];  // released stores, program order
+  store_t            pending        [     $];  // committed, not yet released
+  store_t            exp_axi_wr     [     $];
+  dev_access_t       exp_dev        [     $];
+  store_t            exp_ldev_wr    [     $];
+  int                exp_bus_errors;
+  int                got_bus_errors;
 
   function automatic logic [7:0] ref_byte(input word_t addr);
     logic [7:0] value;
@@ -149,10 +152,10 @@ module tb_gs_lsu;
     return value;
   endfunction
 
-  function automatic logic [3:0] lanes(input word_t addr, input mem_size_e size);
+  function automatic logic [3:0] lanes(input logic [1:0] offset, input mem_size_e size);
     case (size)
-      MEM_BYTE: return 4'b0001 << addr[1:0];
-      MEM_HALF: return 4'b0011 << addr[1:0];
+      MEM_BYTE: return 4'b0001 << offset;
+      MEM_HALF: return 4'b0011 << offset;
       default:  return 4'b1111;
     endcase
   endfunction
@@ -161,11 +164,11 @@ module tb_gs_lsu;
     exc_t    exc;
     region_e region;
     bit      misaligned;
-    region     = addr_region(instr.addr);
+    region = addr_region(instr.addr);
     misaligned = (instr.size == MEM_HALF && instr.addr[0])
         || (instr.size == MEM_WORD && instr.addr[1:0] != 0);
-    exc        = '0;
-    exc.tval   = instr.addr;
+    exc = '0;
+    exc.tval = instr.addr;
     if (misaligned) begin
       exc.valid = 1'b1;
       exc.cause = (instr.op == OP_STORE) ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
@@ -195,31 +198,8 @@ module tb_gs_lsu;
     return {check, data};
   endfunction
 
-  typedef struct {
-    tcm_addr_t addr;
-    code_t     flip;
-    bit        restore;
-    code_t     code;
-  } inject_t;
-  inject_t inject_q[$];
-
-  always @(posedge clk) begin
-    if (dtcm.req) begin
-      dtcm_rdata_q <= dtcm_mem[dtcm.addr];
-      if (dtcm.we) begin
-        dtcm_mem[dtcm.addr] = dtcm.wdata;
-        if (dtcm_flipped.exists(dtcm.addr)) dtcm_flipped.delete(dtcm.addr);
-      end
-    end
-    while (inject_q.size() != 0) begin
-      inject_t inject;
-      inject = inject_q.pop_front();
-      if (inject.restore) dtcm_mem[inject.addr] = inject.code;
-      else dtcm_mem[inject.addr] ^= inject.flip;
-      if (!inject.restore && inject.addr != DTCM_POISON_WORD[15:2]) dtcm_flipped[inject.addr] = 1;
-    end
-  end
-
+  // The array is read and written inside the main cycle process below,
+  // which also injects upsets into it
   assign dtcm.rdata = dtcm_rdata_q;
 
   // ---------------------------------------------------------------------------
@@ -227,10 +207,10 @@ module tb_gs_lsu;
   // ---------------------------------------------------------------------------
   // One slot in 16: a read of a random word, and in a later window a write of
   // the corrected word it read, which must never undo a store in between.
-  int        scrub_phase;
-  bit        scrub_have;
-  bit        scrub_reading;
-  code_t     scrub_code;
+  int    scrub_phase;
+  bit    scrub_have;
+  bit    scrub_reading;
+  code_t scrub_code;
 
   function automatic code_t correct(input code_t code);
     logic [CHECK_W-1:0] syndrome;
@@ -294,26 +274,26 @@ module tb_gs_lsu;
     logic [1:0] resp;
   } axi_rsp_t;
 
-  logic [7:0] axi_mem[word_t];
-  axi_addr_t  aw_queue[$];
-  axi_beat_t  w_queue[$];
-  axi_rsp_t   b_queue[$];
-  axi_rsp_t   r_queue[$];
-  bit         hold_w;       // directed: keep wready low
-  bit         hold_r;       // directed: keep rvalid low
-  int         aw_count;
-  int         w_count;
-  int         ar_count;
-  int         r_count;
-  int         b_count;
+  logic      [7:0] axi_mem                              [word_t];
+  axi_addr_t       aw_queue                             [     $];
+  axi_beat_t       w_queue                              [     $];
+  axi_rsp_t        b_queue                              [     $];
+  axi_rsp_t        r_queue                              [     $];
+  bit              hold_w;  // directed: keep wready low
+  bit              hold_r;  // directed: keep rvalid low
+  int              aw_count;
+  int              w_count;
+  int              ar_count;
+  int              r_count;
+  int              b_count;
 
   function automatic logic [7:0] axi_byte(input word_t addr);
     return axi_mem.exists(addr) ? axi_mem[addr] : initial_byte(addr);
   endfunction
 
-  function automatic bit is_error_word(input word_t addr);
-    return (addr[31:2] == AXIMEM_ERR_WORD[31:2]) || (addr[31:2] == AXIDEV_ERR_WORD[31:2])
-        || (addr[31:2] == LDEV_ERR_WORD[31:2]);
+  function automatic bit is_error_word(input logic [29:0] word);
+    return (word == AXIMEM_ERR_WORD[31:2]) || (word == AXIDEV_ERR_WORD[31:2])
+        || (word == LDEV_ERR_WORD[31:2]);
   endfunction
 
   task automatic check_device_order(input bit write, input word_t addr);
@@ -324,8 +304,13 @@ module tb_gs_lsu;
     end
     expected = exp_dev.pop_front();
     if (expected.write != write || expected.addr != addr) begin
-      fail($sformatf("device access %s %h, expected %s %h", write ? "write" : "read", addr,
-                     expected.write ? "write" : "read", expected.addr));
+      fail($sformatf(
+           "device access %s %h, expected %s %h",
+           write ? "write" : "read",
+           addr,
+           expected.write ? "write" : "read",
+           expected.addr
+           ));
     end
   endtask
 
@@ -342,11 +327,19 @@ module tb_gs_lsu;
       if (expected.addr != a.addr || (w.strb != 0 && (expected.strb != w.strb
           || (expected.data & {{8{w.strb[3]}}, {8{w.strb[2]}}, {8{w.strb[1]}}, {8{w.strb[0]}}})
           != (w.data & {{8{w.strb[3]}}, {8{w.strb[2]}}, {8{w.strb[1]}}, {8{w.strb[0]}}})))) begin
-        fail($sformatf("AXI write %h strb %b data %h, expected %h strb %b data %h", a.addr,
-                       w.strb, w.data, expected.addr, expected.strb, expected.data));
+        fail($sformatf(
+             "AXI write %h strb %b data %h, expected %h strb %b data %h",
+             a.addr,
+             w.strb,
+             w.data,
+             expected.addr,
+             expected.strb,
+             expected.data
+             ));
       end
       if (a.prot[0] != (expected.priv == PRIV_M)) fail("AXI write prot");
-      if (w.strb != 0 && $countones(w.strb) != (1 << a.size)) fail("AXI write size and strobes disagree");
+      if (w.strb != 0 && $countones(w.strb) != (1 << a.size))
+        fail("AXI write size and strobes disagree");
     end
     if (a.cache != (region_is_device(addr_region(a.addr)) ? AXI_CACHE_DEVICE : AXI_CACHE_MEMORY))
       fail("AXI write cache");
@@ -354,7 +347,7 @@ module tb_gs_lsu;
       if (w.strb[i]) axi_mem[{a.addr[31:2], 2'(i)}] = w.data[i*8+:8];
     end
     b_queue.push_back('{cycle + $urandom_range(0, axi_max_latency), '0,
-                        is_error_word(a.addr) ? AXI_RESP_SLVERR : AXI_RESP_OKAY});
+                      is_error_word(a.addr[31:2]) ? AXI_RESP_SLVERR : AXI_RESP_OKAY});
   endtask
 
   always @(posedge clk) begin
@@ -388,11 +381,12 @@ module tb_gs_lsu;
         for (int i = 0; i < 4; i++) data[i*8+:8] = axi_byte({axi.araddr[31:2], 2'(i)});
         if (region_is_device(addr_region(axi.araddr))) check_device_order(0, axi.araddr);
         if (axi.arlen != 0 || axi.arburst != AXI_BURST_INCR || axi.arid != 0) fail("AR attributes");
-        if (axi.arcache != (region_is_device(addr_region(axi.araddr)) ? AXI_CACHE_DEVICE
-                                                                       : AXI_CACHE_MEMORY))
+        if (axi.arcache != (region_is_device(
+                addr_region(axi.araddr)
+            ) ? AXI_CACHE_DEVICE : AXI_CACHE_MEMORY))
           fail("AR cache");
         r_queue.push_back('{cycle + $urandom_range(1, axi_max_latency + 1), data,
-                            is_error_word(axi.araddr) ? AXI_RESP_SLVERR : AXI_RESP_OKAY});
+                          is_error_word(axi.araddr[31:2]) ? AXI_RESP_SLVERR : AXI_RESP_OKAY});
       end
 
       // Responses in order
@@ -431,7 +425,7 @@ module tb_gs_lsu;
   // ---------------------------------------------------------------------------
   int         dev_busy_until;
   bit         dev_owed;
-  logic [7:0] dev_mem[word_t];
+  logic [7:0] dev_mem        [word_t];
 
   always @(posedge clk) begin
     if (!rst_ni) begin
@@ -459,13 +453,14 @@ module tb_gs_lsu;
               fail($sformatf("local device write %h %b %h", addr, dev.req_strb, dev.req_wdata));
             end
           end
-          for (int i = 0; i < 4; i++) if (dev.req_strb[i]) dev_mem[{addr[31:2], 2'(i)}] = dev.req_wdata[i*8+:8];
+          for (int i = 0; i < 4; i++)
+          if (dev.req_strb[i]) dev_mem[{addr[31:2], 2'(i)}] = dev.req_wdata[i*8+:8];
         end
         for (int i = 0; i < 4; i++) begin
           data[i*8+:8] = dev_mem.exists({addr[31:2], 2'(i)}) ? dev_mem[{addr[31:2], 2'(i)}] : 8'h00;
         end
         dev.rsp_rdata  <= data;
-        dev.rsp_err    <= is_error_word(addr);
+        dev.rsp_err    <= is_error_word(addr[31:2]);
         dev_owed       <= 1;
         dev_busy_until <= cycle + $urandom_range(1, axi_max_latency + 1);
       end else if (dev_owed && cycle >= dev_busy_until) begin
@@ -476,21 +471,12 @@ module tb_gs_lsu;
     end
   end
 
-  // Device loads read the local device model, so it shares the reference
-  function automatic word_t dev_model_word(input word_t addr);
-    word_t data;
-    for (int i = 0; i < 4; i++) begin
-      data[i*8+:8] = dev_mem.exists({addr[31:2], 2'(i)}) ? dev_mem[{addr[31:2], 2'(i)}] : 8'h00;
-    end
-    return data;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // CHECKPOINT STAND-IN
   // ---------------------------------------------------------------------------
   seq_t      open_seq;
   int        open_count;
-  interval_t closed[$];
+  interval_t closed          [$];
   bit        dev_returned;
   bit        release_now;
   seq_t      release_seq_now;
@@ -519,36 +505,36 @@ module tb_gs_lsu;
   instr_t x_i;
   instr_t m_i;
   instr_t w_i;
-  instr_t program_q[$];
+  instr_t program_q                                                                   [$];
   int     next_id;
   int     committed;
   bit     irq_now;
   bit     rollback_now;  // random rollback from the journal drain
   bit     stall_d_now;
-  int     dev_ret_expected[$];
-  word_t  dev_ret_value[$];
+  int     dev_ret_expected                                                            [$];
+  word_t  dev_ret_value                                                               [$];
 
-  logic w_exc_trap;
-  logic w_trap;
-  logic w_rollback;
-  logic w_stall;
-  logic w_commit;
-  logic w_device_load;
-  logic w_axi_load;
-  logic w_device_store;
-  bit   closed_busy;  // keeps sequence numbers from wrapping onto a closed interval
+  logic   w_exc_trap;
+  logic   w_trap;
+  logic   w_rollback;
+  logic   w_stall;
+  logic   w_commit;
+  logic   w_device_load;
+  logic   w_axi_load;
+  logic   w_device_store;
+  bit     closed_busy;  // keeps sequence numbers from wrapping onto a closed interval
 
   always_comb begin
     w_device_load = w_i.valid && w_i.op == OP_LOAD && region_is_device(addr_region(w_i.addr));
-    w_axi_load    = w_i.valid && w_i.op == OP_LOAD && addr_region(w_i.addr) == REGION_AXIMEM;
+    w_axi_load = w_i.valid && w_i.op == OP_LOAD && addr_region(w_i.addr) == REGION_AXIMEM;
     w_device_store = w_i.valid && w_i.op == OP_STORE && region_is_device(addr_region(w_i.addr));
     w_exc_trap    = w_i.valid && !w_i.uncorr && !w_i.dtcm_uncorr
         && (w_i.m_exc.valid || (w_axi_load && !lsu.w_wait && lsu.w_exc.valid));
-    w_rollback    = (w_i.valid && (w_i.uncorr || w_i.dtcm_uncorr)) || rollback_now;
-    w_trap        = w_exc_trap || w_rollback || irq_now;
+    w_rollback = (w_i.valid && (w_i.uncorr || w_i.dtcm_uncorr)) || rollback_now;
+    w_trap = w_exc_trap || w_rollback || irq_now;
     w_stall       = w_i.valid && !w_trap && (lsu.w_wait || (w_device_load && !quiesced)
         || (w_device_store && closed_busy));
-    w_commit      = w_i.valid && !w_trap && !w_stall;
+    w_commit = w_i.valid && !w_trap && !w_stall;
   end
 
   assign pipe.stall_d       = stall_d_now;
@@ -559,23 +545,23 @@ module tb_gs_lsu;
   assign pipe.redirect_w    = w_trap;
   assign pipe.redirect_w_pc = '0;
 
-  assign lsu.x_valid      = x_i.valid;
-  assign lsu.x_load       = x_i.op == OP_LOAD;
-  assign lsu.x_store      = x_i.op == OP_STORE;
-  assign lsu.x_addr       = x_i.addr;
-  assign lsu.x_size       = x_i.size;
-  assign lsu.x_unsigned   = x_i.zext;
-  assign lsu.x_store_data = x_i.data;
-  assign lsu.x_uncorr     = x_i.uncorr;
-  assign lsu.w_commit     = w_commit;
-  assign pmp.data_priv    = m_i.valid ? m_i.priv : PRIV_M;
-  assign pmp.fetch_priv   = PRIV_M;
-  assign pmp.cfg          = '0;
-  assign pmp.addr         = '0;
-  assign ckpt.rollback    = w_rollback;
-  assign ckpt.discard     = w_rollback;
+  assign lsu.x_valid        = x_i.valid;
+  assign lsu.x_load         = x_i.op == OP_LOAD;
+  assign lsu.x_store        = x_i.op == OP_STORE;
+  assign lsu.x_addr         = x_i.addr;
+  assign lsu.x_size         = x_i.size;
+  assign lsu.x_unsigned     = x_i.zext;
+  assign lsu.x_store_data   = x_i.data;
+  assign lsu.x_uncorr       = x_i.uncorr;
+  assign lsu.w_commit       = w_commit;
+  assign pmp.data_priv      = m_i.valid ? m_i.priv : PRIV_M;
+  assign pmp.fetch_priv     = PRIV_M;
+  assign pmp.cfg            = '0;
+  assign pmp.addr           = '0;
+  assign ckpt.rollback      = w_rollback;
+  assign ckpt.discard       = w_rollback;
   assign ckpt.commit_dev_rd = w_i.rd;
-  assign lsu.bus_error_ack = lsu.bus_error_irq;
+  assign lsu.bus_error_ack  = lsu.bus_error_irq;
 
   // ---------------------------------------------------------------------------
   // INSTRUCTION GENERATOR
@@ -627,8 +613,17 @@ module tb_gs_lsu;
     addr = pick_addr(kind);
     if ($urandom_range(0, 19) == 0) addr += word_t'($urandom_range(1, 3));
     else addr += word_t'(($urandom_range(0, 3) >> size) << size);
-    instr = make_instr((kind == 4 || $urandom_range(0, 1) == 0) ? OP_LOAD : OP_STORE, addr, size,
-                       $urandom_range(0, 1) != 0, $urandom());
+    instr = make_instr(
+        (kind == 4 || $urandom_range(
+            0, 1
+        ) == 0) ? OP_LOAD : OP_STORE,
+        addr,
+        size,
+        $urandom_range(
+            0, 1
+        ) != 0,
+        $urandom()
+    );
     if ($urandom_range(0, 99) == 0) instr.uncorr = 1;
     if ($urandom_range(0, 199) == 0) instr.priv = PRIV_U;
     return instr;
@@ -637,7 +632,7 @@ module tb_gs_lsu;
   // ---------------------------------------------------------------------------
   // COMMIT CHECKS
   // ---------------------------------------------------------------------------
-  int poison_state;  // 0 clean, 1 poisoned, 2 rolled back once on it
+  int poison_state;  // 0 clean, 1 poisoned, 2 rolled back once on it, 3 repair store sent
 
   function automatic word_t device_value(input word_t addr, input mem_size_e size, input bit zext);
     return ref_load(addr, size, zext);
@@ -664,7 +659,7 @@ module tb_gs_lsu;
       store_t store;
       store.seq  = open_seq;
       store.addr = instr.addr;
-      store.strb = lanes(instr.addr, instr.size);
+      store.strb = lanes(instr.addr[1:0], instr.size);
       store.data = instr.data << (8 * instr.addr[1:0]);
       store.priv = instr.priv;
       pending.push_back(store);
@@ -674,7 +669,7 @@ module tb_gs_lsu;
       access.write = 0;
       access.addr  = instr.addr;
       exp_dev.push_back(access);
-      if (is_error_word(instr.addr)) exp_bus_errors++;
+      if (is_error_word(instr.addr[31:2])) exp_bus_errors++;
       dev_ret_expected.push_back(int'(instr.rd));
       dev_ret_value.push_back(device_value(instr.addr, instr.size, instr.zext));
       dev_returned = 0;
@@ -683,8 +678,14 @@ module tb_gs_lsu;
       got      = instr.m_ready ? instr.m_data : lsu.w_load_data;
       expected = ref_load(instr.addr, instr.size, instr.zext);
       if (got !== expected) begin
-        fail($sformatf("load %0d %h size %0d got %h expected %h", instr.id, instr.addr,
-                       instr.size, got, expected));
+        fail($sformatf(
+             "load %0d %h size %0d got %h expected %h",
+             instr.id,
+             instr.addr,
+             instr.size,
+             got,
+             expected
+             ));
       end
       if (region == REGION_DTCM && !instr.m_ready) fail("DTCM load not ready in M");
     end
@@ -704,7 +705,8 @@ module tb_gs_lsu;
         if (region == REGION_AXIMEM || region == REGION_AXIDEV) exp_axi_wr.push_back(pending[i]);
         if (region == REGION_LDEV) exp_ldev_wr.push_back(pending[i]);
         if (region_is_device(region)) exp_dev.push_back('{1, pending[i].addr});
-        if (is_error_word(pending[i].addr)) exp_bus_errors++;
+        if (is_error_word(pending[i].addr[31:2])) exp_bus_errors++;
+        if (pending[i].addr[31:2] == DTCM_POISON_WORD[31:2] && poison_state == 3) poison_state = 0;
       end else begin
         kept.push_back(pending[i]);
       end
@@ -720,6 +722,7 @@ module tb_gs_lsu;
     pending.delete();
     open_count = 0;
     open_seq   = open_seq + 1'b1;
+    if (poison_state == 3) poison_state = 1;
   endtask
 
   task automatic check_trap(input instr_t instr);
@@ -728,20 +731,28 @@ module tb_gs_lsu;
     if (instr.uncorr) return;
     if (instr.dtcm_uncorr) begin
     end else if (w_axi_load && lsu.w_exc.valid) begin
-      if (!is_error_word(instr.addr)) fail("AXI load error on a clean word");
-      if (lsu.w_exc.cause != EXC_LOAD_ACCESS || lsu.w_exc.tval != instr.addr) fail("AXI load fault");
+      if (!is_error_word(instr.addr[31:2])) fail("AXI load error on a clean word");
+      if (lsu.w_exc.cause != EXC_LOAD_ACCESS || lsu.w_exc.tval != instr.addr)
+        fail("AXI load fault");
     end else if (instr.m_exc.valid && !expected.valid) begin
       if (instr.op == OP_LOAD && instr.m_exc.cause == EXC_LOAD_ACCESS
           && instr.addr[31:2] == DTCM_POISON_WORD[31:2] && poison_state == 2) begin
-        inject_q.push_back('{DTCM_POISON_WORD[15:2], '0, 1,
-                             encode(ref_load(DTCM_POISON_WORD, MEM_WORD, 1))});
-        poison_state = 0;
+        // The handler rewrites the word, as software would
+        program_q.push_front(
+            make_instr(
+            OP_STORE, DTCM_POISON_WORD, MEM_WORD, 0, ref_load(DTCM_POISON_WORD, MEM_WORD, 1)));
+        poison_state = 3;
       end else begin
         fail($sformatf("unexpected exception at %h cause %0d", instr.addr, instr.m_exc.cause));
       end
     end else if (instr.m_exc != expected) begin
-      fail($sformatf("exception at %h cause %0d, expected valid %0d cause %0d", instr.addr,
-                     instr.m_exc.cause, expected.valid, expected.cause));
+      fail($sformatf(
+           "exception at %h cause %0d, expected valid %0d cause %0d",
+           instr.addr,
+           instr.m_exc.cause,
+           expected.valid,
+           expected.cause
+           ));
     end
   endtask
 
@@ -753,10 +764,18 @@ module tb_gs_lsu;
 
   always @(posedge clk) begin
     cycle++;
+    if (dtcm.req) begin
+      dtcm_rdata_q <= dtcm_mem[dtcm.addr];
+      if (dtcm.we) begin
+        dtcm_mem[dtcm.addr] = dtcm.wdata;
+        if (dtcm_flipped.exists(dtcm.addr)) dtcm_flipped.delete(dtcm.addr);
+      end
+    end
     if (!rst_ni) begin
       if (axi.awvalid || axi.wvalid || axi.arvalid || dev.req_valid) fail("valid during reset");
     end
 
+    if (rst_ni && cycle > 8 && tmr_err != '0) fail("replica disagreement without an upset");
     if (event_o.valid && rst_ni) begin
       if (event_o.unit != UNIT_LSU) fail("event unit");
       if (event_o.err_class == ERR_BUS) got_bus_errors++;
@@ -790,8 +809,13 @@ module tb_gs_lsu;
           rd    = reg_addr_t'(dev_ret_expected.pop_front());
           value = dev_ret_value.pop_front();
           if (lsu.dev_ret_rd != rd || lsu.dev_ret_data !== value) begin
-            fail($sformatf("device return x%0d=%h, expected x%0d=%h", lsu.dev_ret_rd,
-                           lsu.dev_ret_data, rd, value));
+            fail($sformatf(
+                 "device return x%0d=%h, expected x%0d=%h",
+                 lsu.dev_ret_rd,
+                 lsu.dev_ret_data,
+                 rd,
+                 value
+                 ));
           end
         end
         if (ckpt.dev_ret_valid !== 1'b1 || ckpt.dev_ret_data !== lsu.dev_ret_data)
@@ -817,7 +841,7 @@ module tb_gs_lsu;
       if (w_i.valid && w_rollback && w_i.dtcm_uncorr && !w_i.uncorr) begin
         if (w_i.addr[31:2] != DTCM_POISON_WORD[31:2]) fail("uncorrectable flag on a clean word");
         else if (poison_state == 0) fail("uncorrectable flag not expected");
-        else if (poison_state == 1) begin
+        else if (poison_state == 1 || poison_state == 3) begin
           instr_t replay;
           poison_state  = 2;
           replay        = w_i;
@@ -832,8 +856,9 @@ module tb_gs_lsu;
 
       // Interval closes
       if (open_count > 0 && !w_rollback && closed.size() == 0 && (ckpt.sb_full
-          || open_count >= 64 || drain_all || $urandom_range(0, 15) == 0
-          || (w_device_load && !w_commit))) begin
+          || open_count >= 64 || drain_all || $urandom_range(
+              0, 15
+          ) == 0 || (w_device_load && !w_commit))) begin
         close_interval(0);
       end
 
@@ -867,12 +892,13 @@ module tb_gs_lsu;
       if ($urandom_range(0, 999) < flip_permille) begin
         tcm_addr_t word;
         word = tcm_addr_t'($urandom_range(0, 7));
-        if (!dtcm_flipped.exists(word) && inject_q.size() == 0) begin
-          inject_q.push_back('{word, code_t'(1) << $urandom_range(0, CODE_W - 1), 0, '0});
+        if (!dtcm_flipped.exists(word)) begin
+          dtcm_mem[word] ^= code_t'(1) << $urandom_range(0, CODE_W - 1);
+          dtcm_flipped[word] = 1;
         end
       end
       if (poison_state == 0 && flip_permille > 0 && $urandom_range(0, 299) == 0) begin
-        inject_q.push_back('{DTCM_POISON_WORD[15:2], code_t'(3), 0, '0});
+        dtcm_mem[DTCM_POISON_WORD[15:2]] ^= code_t'(3);
         poison_state = 1;
       end
     end
@@ -914,11 +940,13 @@ module tb_gs_lsu;
             for (int gap = 0; gap < 4; gap++) begin
               word_t addr;
               addr = base + word_t'(4 * $urandom_range(0, 3));
-              program_q.push_back(make_instr(OP_STORE, addr + word_t'(store_offset),
-                                             mem_size_e'(store_size), 0, $urandom()));
+              program_q.push_back(
+                  make_instr(
+                  OP_STORE, addr + word_t'(store_offset), mem_size_e'(store_size), 0, $urandom()));
               add_gap(gap);
-              program_q.push_back(make_instr(OP_LOAD, addr + word_t'(load_offset),
-                                             mem_size_e'(load_size), gap[0], 0));
+              program_q.push_back(
+                  make_instr(OP_LOAD, addr + word_t'(load_offset), mem_size_e'(load_size), gap[0], 0
+                  ));
             end
           end
         end
@@ -945,10 +973,10 @@ module tb_gs_lsu;
     for (int i = 0; i < 300; i++) begin
       word_t addr;
       addr = AXIMEM_BASE + word_t'(4 * $urandom_range(0, 3));
-      program_q.push_back(make_instr(OP_STORE, addr + word_t'($urandom_range(0, 3)), MEM_BYTE, 0,
-                                     $urandom()));
-      if ($urandom_range(0, 1) != 0) program_q.push_back(make_instr(OP_STORE, addr, MEM_WORD, 0,
-                                                                    $urandom()));
+      program_q.push_back(make_instr(
+                          OP_STORE, addr + word_t'($urandom_range(0, 3)), MEM_BYTE, 0, $urandom()));
+      if ($urandom_range(0, 1) != 0)
+        program_q.push_back(make_instr(OP_STORE, addr, MEM_WORD, 0, $urandom()));
       add_gap($urandom_range(0, 3));
       program_q.push_back(make_instr(OP_LOAD, addr, MEM_WORD, 0, 0));
     end
@@ -958,9 +986,18 @@ module tb_gs_lsu;
     for (int i = 0; i < 80; i++) begin
       instr_t instr;
       word_t  base;
-      base  = ($urandom_range(0, 1) != 0) ? AXIDEV_BASE : LDEV_BASE;
-      instr = make_instr(($urandom_range(0, 1) != 0) ? OP_LOAD : OP_STORE,
-                         base + word_t'(4 * $urandom_range(0, 3)), MEM_WORD, 0, $urandom());
+      base = ($urandom_range(0, 1) != 0) ? AXIDEV_BASE : LDEV_BASE;
+      instr = make_instr(
+          ($urandom_range(
+              0, 1
+          ) != 0) ? OP_LOAD : OP_STORE,
+          base + word_t'(4 * $urandom_range(
+              0, 3
+          )),
+          MEM_WORD,
+          0,
+          $urandom()
+      );
       instr.uncorr = ($urandom_range(0, 2) == 0);
       program_q.push_back(instr);
       add_gap($urandom_range(0, 2));
@@ -1066,7 +1103,7 @@ module tb_gs_lsu;
         axi_ready_pct = 100;
         run_ctrl_reset();
       end
-      "random_calm": build_random(4000);
+      "random_calm":   build_random(4000);
       "random_busy": begin
         axi_ready_pct     = 40;
         axi_max_latency   = 24;
@@ -1094,7 +1131,8 @@ module tb_gs_lsu;
 
     // End state against the reference
     if (exp_axi_wr.size() != 0) fail($sformatf("%0d AXI writes never seen", exp_axi_wr.size()));
-    if (exp_ldev_wr.size() != 0) fail($sformatf("%0d device writes never seen", exp_ldev_wr.size()));
+    if (exp_ldev_wr.size() != 0)
+      fail($sformatf("%0d device writes never seen", exp_ldev_wr.size()));
     if (exp_dev.size() != 0) fail($sformatf("%0d device accesses never seen", exp_dev.size()));
     if (aw_count != w_count) fail($sformatf("%0d addresses and %0d beats", aw_count, w_count));
     if (got_bus_errors != exp_bus_errors) begin
@@ -1107,13 +1145,13 @@ module tb_gs_lsu;
       addr     = DTCM_BASE + word_t'(4 * word);
       code     = correct(dtcm_mem[word]);
       expected = ref_load(addr, MEM_WORD, 1);
-      if (code[XLEN-1:0] != expected) fail($sformatf("DTCM %h holds %h, expected %h", addr,
-                                                     code[XLEN-1:0], expected));
+      if (code != encode(expected))
+        fail($sformatf("DTCM %h holds %h, expected %h", addr, code[XLEN-1:0], expected));
     end
     foreach (released_img[addr]) begin
       if (addr_region(addr) == REGION_AXIMEM && axi_byte(addr) != released_img[addr]) begin
-        fail($sformatf("AXI memory byte %h holds %h, expected %h", addr, axi_byte(addr),
-                       released_img[addr]));
+        fail($sformatf(
+             "AXI memory byte %h holds %h, expected %h", addr, axi_byte(addr), released_img[addr]));
       end
     end
 

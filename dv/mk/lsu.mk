@@ -1,0 +1,38 @@
+# Load-store unit testbench: directed sequences and random streams on named seeds.
+LSU_BUILD    := $(BUILD)/lsu
+LSU_RTL      := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/common/gs_secded_enc.sv \
+                rtl/common/gs_secded_dec.sv rtl/core/gs_pmp.sv rtl/core/gs_pipe_ctrl.sv \
+                $(shell cat rtl/lsu/lsu.f) rtl/lsu/gs_lsu_checker.sv
+LSU_TB       := dv/tb/lsu/tb_gs_lsu.sv
+LSU_VFLAGS   := --x-assign unique --x-initial unique
+LSU_DIRECTED := store_load device axi_store_load uncorr_device ctrl_reset
+LSU_RANDOM   := random_calm:lsu-calm-stream random_busy:store-burst random_busy:device-backpressure \
+                random_upset:upset-rollback random_upset:slow-slave
+
+UNIT_TESTS += test-lsu
+
+.PHONY: test-lsu lint-lsu
+
+test-lsu: $(LSU_BUILD)/sim
+	@set -e; for test in $(LSU_DIRECTED); do \
+	  seed=$$(printf '%s' "$$test" | cksum | awk '{print $$1 % 2147483647}'); \
+	  $(LSU_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    | tee $(LSU_BUILD)/$$test.log; \
+	  grep -q '^PASS' $(LSU_BUILD)/$$test.log; \
+	done
+	@set -e; for pair in $(LSU_RANDOM); do \
+	  test=$${pair%%:*}; name=$${pair##*:}; \
+	  seed=$$(printf '%s' "$$name" | cksum | awk '{print $$1 % 2147483647}'); \
+	  $(LSU_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    | tee $(LSU_BUILD)/$$test-$$name.log; \
+	  grep -q '^PASS' $(LSU_BUILD)/$$test-$$name.log; \
+	done
+
+$(LSU_BUILD)/sim: $(LSU_RTL) $(LSU_TB) rtl/lsu/lsu.f
+	@mkdir -p $(LSU_BUILD)
+	$(VSIM) $(LSU_VFLAGS) --top-module tb_gs_lsu -Mdir $(LSU_BUILD)/obj -o sim $(LSU_RTL) $(LSU_TB) \
+	  > $(LSU_BUILD)/build.log 2>&1 || { cat $(LSU_BUILD)/build.log; exit 1; }
+	cp $(LSU_BUILD)/obj/sim $@
+
+lint-lsu:
+	$(VERILATOR) --lint-only -Wall --top-module tb_gs_lsu $(LSU_RTL) $(LSU_TB)

@@ -1,0 +1,260 @@
+// Assertions on the load-store unit, bound into gs_lsu.
+module gs_lsu_checker (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  core_rst_ni,
+    input logic                                  awvalid,
+    input logic                                  awready,
+    input logic                                  wvalid,
+    input logic                                  wready,
+    input logic                                  arvalid,
+    input logic                                  arready,
+    input logic                                  bvalid,
+    input logic                                  bready,
+    input logic                                  rvalid,
+    input logic                                  rready,
+    input logic [                          31:0] awaddr,
+    input logic [                           2:0] awsize,
+    input logic [                           3:0] awcache,
+    input logic [                           2:0] awprot,
+    input logic [                          31:0] wdata,
+    input logic [                           3:0] wstrb,
+    input logic [                          31:0] araddr,
+    input logic [                           2:0] arsize,
+    input logic [                           3:0] arcache,
+    input logic [                           2:0] arprot,
+    input logic                                  dev_req_valid,
+    input logic                                  dev_req_ready,
+    input logic                                  dev_req_write,
+    input logic [                          15:0] dev_req_addr,
+    input logic [                          31:0] dev_req_wdata,
+    input logic [                           3:0] dev_req_strb,
+    input logic                                  dtcm_req,
+    input logic                                  dtcm_we,
+    input logic                                  scrub_req,
+    input logic                                  scrub_gnt,
+    input logic                                  scrub_init_done,
+    input logic                                  load_req,
+    input logic                                  load_gnt,
+    input logic                                  x_stall,
+    input logic                                  sb_push,
+    input logic                                  sb_full,
+    input logic                                  sb_empty,
+    input logic                                  sb_device,
+    input logic                                  w_uncorr,
+    input logic                                  w_valid,
+    input logic                                  w_commit,
+    input logic                                  w_wait,
+    input logic                                  drain_issue,
+    input logic                                  drain_released,
+    input logic                                  drain_was_issued,
+    input logic                                  complete,
+    input logic                                  complete_issued,
+    input logic                                  complete_done,
+    input logic                                  dev_issue,
+    input logic                                  dev_pending,
+    input logic                                  rd_push,
+    input logic                                  rd_device,
+    input logic                                  rd_free,
+    input logic                                  wr_push,
+    input logic                                  wr_free,
+    input logic                                  dev_push,
+    input logic                                  dev_free,
+    input logic                                  dev_busy,
+    input logic                                  rd_device_busy,
+    input logic                                  sb_device_busy,
+    input logic                                  stores_idle,
+    input logic                                  rmw_pending,
+    input logic [$bits(gs_pkg::err_class_e)-1:0] event_class,
+    input logic                                  event_valid
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // RESET
+  // ---------------------------------------------------------------------------
+  quiet_in_reset :
+  assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni |-> !awvalid && !wvalid && !arvalid && !dev_req_valid
+      && !bready && !rready);
+
+  default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // AXI HANDSHAKES
+  // ---------------------------------------------------------------------------
+  aw_held :
+  assert property (awvalid && !awready |=> awvalid && $stable(
+      awaddr
+  ) && $stable(
+      awsize
+  ) && $stable(
+      awcache
+  ) && $stable(
+      awprot
+  ));
+
+  w_held :
+  assert property (wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb));
+
+  ar_held :
+  assert property (arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ) && $stable(
+      arsize
+  ) && $stable(
+      arcache
+  ) && $stable(
+      arprot
+  ));
+
+  strobes_match_size :
+  assert property (wvalid && wstrb != '0 |-> $countones(wstrb) == (1 << awsize) || !awvalid);
+
+  push_only_when_free :
+  assert property ((rd_push |-> rd_free) and(wr_push |-> wr_free) and(dev_push |-> dev_free));
+
+  // ---------------------------------------------------------------------------
+  // DEVICE PORT
+  // ---------------------------------------------------------------------------
+  dev_held :
+  assert property (dev_req_valid && !dev_req_ready |=> dev_req_valid && $stable(
+      dev_req_write
+  ) && $stable(
+      dev_req_addr
+  ) && $stable(
+      dev_req_wdata
+  ) && $stable(
+      dev_req_strb
+  ));
+
+  device_read_alone :
+  assert property (rd_push && rd_device |-> !dev_busy && !sb_device_busy && !rd_device_busy);
+
+  device_load_one_owed :
+  assert property (dev_issue |-> !dev_pending);
+
+  device_load_after_stores :
+  assert property (dev_issue |-> !sb_device);
+
+  // ---------------------------------------------------------------------------
+  // DTCM PORT
+  // ---------------------------------------------------------------------------
+  refusal_only_for_a_load :
+  assert property (x_stall |-> load_req && !load_gnt);
+
+  rmw_write_follows_read :
+  assert property (rmw_pending |-> dtcm_req && dtcm_we);
+
+  scrub_slot_after_init :
+  assert property (!scrub_init_done && scrub_req |-> scrub_gnt);
+
+  // ---------------------------------------------------------------------------
+  // STORE BUFFER
+  // ---------------------------------------------------------------------------
+  no_push_when_full :
+  assert property (sb_push |-> !sb_full);
+
+  uncorrectable_never_enters :
+  assert property (sb_push |-> !w_uncorr);
+
+  commit_only_when_ready :
+  assert property (w_commit && w_valid |-> !w_wait);
+
+  drain_only_released :
+  assert property (drain_issue |-> drain_released && !drain_was_issued);
+
+  complete_only_issued :
+  assert property (complete |-> complete_issued && !complete_done);
+
+  idle_means_empty :
+  assert property (stores_idle |-> sb_empty);
+
+  // ---------------------------------------------------------------------------
+  // COVER
+  // ---------------------------------------------------------------------------
+  cover_full :
+  cover property (sb_full && w_valid && w_wait);
+  cover_refusal :
+  cover property (x_stall);
+  cover_rmw :
+  cover property (rmw_pending);
+  cover_bus_event :
+  cover property (event_valid && event_class == gs_pkg::ERR_BUS);
+  cover_read_in_core_reset :
+  cover property (rvalid && rready && !core_rst_ni);
+  cover_write_in_core_reset :
+  cover property (bvalid && bready && !core_rst_ni);
+
+endmodule
+
+bind gs_lsu gs_lsu_checker u_lsu_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .core_rst_ni     (core_rst_ni),
+    .awvalid         (axi.awvalid),
+    .awready         (axi.awready),
+    .wvalid          (axi.wvalid),
+    .wready          (axi.wready),
+    .arvalid         (axi.arvalid),
+    .arready         (axi.arready),
+    .bvalid          (axi.bvalid),
+    .bready          (axi.bready),
+    .rvalid          (axi.rvalid),
+    .rready          (axi.rready),
+    .awaddr          (axi.awaddr),
+    .awsize          (axi.awsize),
+    .awcache         (axi.awcache),
+    .awprot          (axi.awprot),
+    .wdata           (axi.wdata),
+    .wstrb           (axi.wstrb),
+    .araddr          (axi.araddr),
+    .arsize          (axi.arsize),
+    .arcache         (axi.arcache),
+    .arprot          (axi.arprot),
+    .dev_req_valid   (dev.req_valid),
+    .dev_req_ready   (dev.req_ready),
+    .dev_req_write   (dev.req_write),
+    .dev_req_addr    (dev.req_addr),
+    .dev_req_wdata   (dev.req_wdata),
+    .dev_req_strb    (dev.req_strb),
+    .dtcm_req        (dtcm.req),
+    .dtcm_we         (dtcm.we),
+    .scrub_req       (scrub.req),
+    .scrub_gnt       (scrub.gnt),
+    .scrub_init_done (scrub.init_done),
+    .load_req        (load_req),
+    .load_gnt        (load_gnt),
+    .x_stall         (lsu.x_stall),
+    .sb_push         (sb_push),
+    .sb_full         (sb_full),
+    .sb_empty        (sb_empty),
+    .sb_device       (sb_device),
+    .w_uncorr        (w_q.uncorr),
+    .w_valid         (w_q.valid),
+    .w_commit        (lsu.w_commit),
+    .w_wait          (lsu.w_wait),
+    .drain_issue     (drain_issue),
+    .drain_released  (u_store_buffer.entry_q[drain_slot].released),
+    .drain_was_issued(u_store_buffer.entry_q[drain_slot].issued),
+    .complete        (complete),
+    .complete_issued (u_store_buffer.entry_q[complete_slot].issued),
+    .complete_done   (u_store_buffer.entry_q[complete_slot].done),
+    .dev_issue       (dev_issue),
+    .dev_pending     (dev_q.pending),
+    .rd_push         (rd_push),
+    .rd_device       (rd_device),
+    .rd_free         (rd_free),
+    .wr_push         (wr_push),
+    .wr_free         (wr_free),
+    .dev_push        (dev_push),
+    .dev_free        (dev_free),
+    .dev_busy        (dev_busy),
+    .rd_device_busy  (rd_device_busy),
+    .sb_device_busy  (sb_device_busy),
+    .stores_idle     (lsu.stores_idle),
+    .rmw_pending     (u_dtcm.rmw_q),
+    .event_class     (event_o.err_class),
+    .event_valid     (event_o.valid)
+);

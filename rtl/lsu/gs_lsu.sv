@@ -21,7 +21,7 @@ module gs_lsu (
   // ACCESS HELPERS
   // ---------------------------------------------------------------------------
   function automatic logic misaligned(input logic [1:0] offset, input mem_size_e size);
-    unique case (size)
+    case (size)
       MEM_HALF: return offset[0];
       MEM_WORD: return offset != 2'b00;
       default:  return 1'b0;
@@ -29,7 +29,7 @@ module gs_lsu (
   endfunction
 
   function automatic logic [3:0] lane_mask(input logic [1:0] offset, input mem_size_e size);
-    unique case (size)
+    case (size)
       MEM_BYTE: return 4'b0001 << offset;
       MEM_HALF: return 4'b0011 << offset;
       default:  return 4'b1111;
@@ -40,7 +40,7 @@ module gs_lsu (
                                        input mem_size_e size, input logic zero_extend);
     word_t shifted;
     shifted = word >> {offset, 3'b000};
-    unique case (size)
+    case (size)
       MEM_BYTE: return zero_extend ? {24'b0, shifted[7:0]} : {{24{shifted[7]}}, shifted[7:0]};
       MEM_HALF: return zero_extend ? {16'b0, shifted[15:0]} : {{16{shifted[15]}}, shifted[15:0]};
       default:  return shifted;

@@ -30,7 +30,7 @@ module gs_lsu_dtcm (
 
   // Two check bits flipped give an even syndrome, so the word reads back as
   // uncorrectable.
-  localparam code_t POISON = code_t'({2'b11, XLEN'(0)});
+  localparam code_t POISON = {2'b11, {(CODE_W - 2) {1'b0}}};
 
   typedef struct packed {
     logic      valid;
@@ -146,7 +146,7 @@ module gs_lsu_dtcm (
     dtcm.we    = 1'b0;
     dtcm.addr  = load_addr_i;
     dtcm.wdata = drain_code;
-    unique case (grant)
+    case (grant)
       GRANT_RMW_WRITE: begin
         dtcm.req   = 1'b1;
         dtcm.we    = 1'b1;

@@ -58,14 +58,16 @@ test-top-reset: $(HARNESS_BIN) $(SMOKE_ELF)
 	python3 dv/scripts/reset_test.py --harness $(HARNESS_BIN) --elf $(SMOKE_ELF) \
 	    --out $(HARNESS_RUNS)/reset --latency $(HARNESS_LATENCY)
 
-test-top-upset-slice: $(HARNESS_BIN) $(SMOKE_ELF)
+test-top-upset-slice: $(HARNESS_BIN) $(SMOKE_ELF) programs
 	python3 dv/scripts/upset_campaign.py --harness $(HARNESS_BIN) --out $(HARNESS_RUNS)/upset_slice \
-	    --seed upset-slice --runs 40 --corner-cases --program smoke=$(SMOKE_ELF)
+	    --seed upset-slice --runs 60 --corner-cases --corner-program isa_irq --jobs $(JOBS) \
+	    --program smoke=$(SMOKE_ELF) --program isa_irq=$(BUILD)/programs/isa_irq.elf
 
 # Outside TOP_TESTS: the acceptance run for single-replica upsets
 campaign-upsets: $(HARNESS_BIN) programs
 	python3 dv/scripts/upset_campaign.py --harness $(HARNESS_BIN) --out $(HARNESS_RUNS)/campaign \
-	    --seed upset-campaign --runs 20000 --corner-cases --jobs $(JOBS) --target 0.999 \
+	    --seed upset-campaign --runs 20000 --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
+	    --target 0.999 \
 	    --program dct=$(BUILD)/programs/dct.elf \
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf \
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf

@@ -1,0 +1,285 @@
+#!/usr/bin/env python3
+"""Single-replica upset runs compared cycle for cycle with the fault-free run."""
+
+import argparse
+import concurrent.futures
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+# Event kinds that must match the fault-free run exactly
+COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
+
+
+def seed_number(name):
+    """64-bit FNV-1a, the hash the harness uses for its seeds."""
+    value = 0xCBF29CE484222325
+    for byte in name.encode():
+        value ^= byte
+        value = (value * 0x100000001B3) & 0xFFFFFFFFFFFFFFFF
+    return value
+
+
+def run_harness(harness, elf, folder, seed, latency, max_cycles, inject=None):
+    os.makedirs(folder, exist_ok=True)
+    command = [harness, f"+elf={elf}", f"+out={folder}", f"+seed={seed}",
+               f"+axi_latency={latency}", f"+max_cycles={max_cycles}"]
+    if inject:
+        command.append(f"+inject={inject}")
+    with open(os.path.join(folder, "harness.out"), "w") as out:
+        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+
+
+def compared_events(folder):
+    lines = []
+    with open(os.path.join(folder, "events.log")) as file:
+        for line in file:
+            fields = line.split(maxsplit=2)
+            if len(fields) >= 2 and fields[1] in COMPARED_KINDS:
+                lines.append(line.rstrip("\n"))
+    return lines
+
+
+def read_file(path):
+    with open(path) as file:
+        return file.read()
+
+
+def first_difference(golden, seen):
+    for index, (a, b) in enumerate(zip(golden, seen)):
+        if a != b:
+            return f"expected '{a}', seen '{b}'"
+    if len(golden) != len(seen):
+        index = min(len(golden), len(seen))
+        extra = golden[index] if len(golden) > index else seen[index]
+        return f"{'missing' if len(golden) > len(seen) else 'extra'} '{extra}'"
+    return "no difference"
+
+
+class Program:
+    def __init__(self, name, elf, args):
+        self.name = name
+        self.elf = os.path.abspath(elf)
+        self.seed = f"upset/{name}"
+        self.folder = os.path.join(args.out, name)
+        self.golden = os.path.join(self.folder, "golden")
+        self.events = []
+        self.commits = ""
+        self.release = 0
+        self.end = 0
+
+
+def prepare(program, args):
+    if not os.path.isfile(program.elf):
+        print(f"FAIL {program.name}: {program.elf} not built")
+        return False
+    status = run_harness(args.harness, program.elf, program.golden, program.seed, args.latency, args.max_cycles)
+    if status != 0:
+        print(f"FAIL {program.name}: fault-free run does not pass, see {program.golden}/harness.out")
+        return False
+    program.events = compared_events(program.golden)
+    program.commits = read_file(os.path.join(program.golden, "commits.log"))
+    with open(os.path.join(program.golden, "events.log")) as file:
+        for line in file:
+            fields = line.split()
+            if fields[1] == "reset" and fields[2] == "level=1":
+                program.release = int(fields[0])
+            if fields[1] == "end":
+                program.end = int(fields[0])
+    return True
+
+
+def list_registers(harness):
+    out = subprocess.run([harness, "+list_tmr"], capture_output=True, text=True, check=True).stdout
+    registers = []
+    for line in out.splitlines():
+        path, width = line.split()
+        registers.append((path, int(width)))
+    return registers
+
+
+def execute(job, args):
+    program, index, upsets, label = job
+    folder = os.path.join(program.folder, f"u{index:05d}")
+    os.makedirs(folder, exist_ok=True)
+    inject = os.path.join(folder, "upsets.txt")
+    with open(inject, "w") as file:
+        for cycle, path, replica, bit in upsets:
+            file.write(f"{cycle} {path} {replica} {bit}\n")
+    run_harness(args.harness, program.elf, folder, program.seed, args.latency, args.max_cycles, inject)
+    events = compared_events(folder)
+    commits = read_file(os.path.join(folder, "commits.log"))
+    injected = sum(1 for line in open(os.path.join(folder, "events.log")) if " inject " in line)
+    identical = events == program.events and commits == program.commits and injected == len(upsets)
+    detail = ""
+    if not identical:
+        detail = first_difference(program.events, events) if events != program.events else \
+            ("commits.log differs" if commits != program.commits else "upset not applied")
+    elif not args.keep:
+        shutil.rmtree(folder)
+    return program.name, index, upsets, label, identical, detail
+
+
+def draw_upsets(rng, program, registers, count):
+    weights = [width for _, width in registers]
+    jobs = []
+    for _ in range(count):
+        path, width = rng.choices(registers, weights=weights)[0]
+        cycle = rng.randint(program.release + 1, program.end - 1)
+        jobs.append([(cycle, path, rng.choice("abc"), rng.randrange(width))])
+    return jobs
+
+
+def corner_cases(rng, program, registers):
+    """Corner cases from the fault-free run of one program."""
+    jobs = []
+
+    # PC replica upset while a taken branch commits with an interrupt pending
+    pc_registers = [r for r in registers if re.search(r"pc", r[0].rsplit(".", 1)[-1], re.I)]
+    irq_level = {}
+    previous = None
+    branch_cycles = []
+    with open(os.path.join(program.golden, "events.log")) as file:
+        for line in file:
+            fields = line.split()
+            kind = fields[1]
+            values = dict(field.split("=", 1) for field in fields[2:] if "=" in field)
+            if kind == "irq":
+                irq_level[values["line"]] = values["level"] == "1"
+            if kind != "commit":
+                continue
+            pc, instr = int(values["pc"], 16), int(values["instr"], 16)
+            if previous is not None:
+                prev_pc, prev_instr, prev_cycle, pending = previous
+                length = 2 if prev_instr & 3 != 3 else 4
+                opcode = prev_instr & 0x7F
+                is_branch = (prev_instr & 3 != 3) or opcode in (0x63, 0x6F, 0x67)
+                if is_branch and pc != prev_pc + length and pending:
+                    branch_cycles.append(prev_cycle)
+            previous = (pc, instr, int(fields[0]), any(irq_level.values()))
+    if not pc_registers:
+        return None, "no gs_tmr_reg with pc in its name"
+    if not branch_cycles:
+        return None, f"{program.name} has no taken branch with an interrupt pending"
+    for cycle in rng.sample(branch_cycles, min(4, len(branch_cycles))):
+        for offset in range(0, 7):
+            path, width = rng.choice(pc_registers)
+            jobs.append(([(cycle - offset, path, rng.choice("abc"), rng.randrange(width))], "pc-branch-irq"))
+
+    # Two replicas of one bit upset in successive cycles
+    weights = [width for _, width in registers]
+    for _ in range(8):
+        path, width = rng.choices(registers, weights=weights)[0]
+        cycle = rng.randint(program.release + 1, program.end - 2)
+        first, second = rng.sample("abc", 2)
+        bit = rng.randrange(width)
+        jobs.append(([(cycle, path, first, bit), (cycle + 1, path, second, bit)], "two-replicas-successive"))
+
+    # Controls: two replicas of one PC bit in the same cycle defeat the vote,
+    # so some of these runs must differ or the upsets never reach the design.
+    for _ in range(4):
+        path, width = rng.choice(pc_registers)
+        cycle = rng.randint(program.release + 20, program.end - 2)
+        bit = rng.randrange(2, min(width, 12))
+        jobs.append(([(cycle, path, "a", bit), (cycle, path, "b", bit)], "control"))
+    return jobs, ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--harness", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", required=True, help="campaign seed name")
+    parser.add_argument("--runs", type=int, required=True, help="random single upsets in all")
+    parser.add_argument("--program", action="append", required=True, help="name=elf")
+    parser.add_argument("--corner-cases", action="store_true")
+    parser.add_argument("--corner-program", help="program for the corner cases, default the first")
+    parser.add_argument("--latency", default="0:3")
+    parser.add_argument("--max-cycles", type=int, default=2000000)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--target", type=float, default=1.0, help="share of identical runs required")
+    parser.add_argument("--keep", action="store_true", help="keep the folders of identical runs")
+    args = parser.parse_args()
+    args.harness = os.path.abspath(args.harness)
+
+    if os.path.isdir(args.out):
+        shutil.rmtree(args.out)
+    programs = []
+    for item in args.program:
+        name, elf = item.split("=", 1)
+        programs.append(Program(name, elf, args))
+    if not args.corner_program:
+        args.corner_program = programs[0].name
+    failed = [p.name for p in programs if not prepare(p, args)]
+    if failed:
+        print(f"FAIL upset campaign: no fault-free run for {', '.join(failed)}, going on without them")
+        programs = [p for p in programs if p.name not in failed]
+        if not programs:
+            return 1
+
+    registers = list_registers(args.harness)
+    if not registers:
+        print("FAIL upset campaign: no gs_tmr_reg replica is public in this build")
+        return 1
+    total_bits = sum(width for _, width in registers)
+    print(f"{len(registers)} gs_tmr_reg instances, {total_bits} bits, {3 * total_bits} replica bits")
+
+    # DRAW
+    rng = random.Random(seed_number(args.seed))
+    jobs = []
+    for number, program in enumerate(programs):
+        share = args.runs // len(programs) + (1 if number < args.runs % len(programs) else 0)
+        for upsets in draw_upsets(rng, program, registers, share):
+            jobs.append((program, len(jobs), upsets, "random"))
+    corner_status = 0
+    if args.corner_cases:
+        corner = next((p for p in programs if p.name == args.corner_program), None)
+        corner_jobs, reason = (None, f"program {args.corner_program} did not run") if corner is None else \
+            corner_cases(rng, corner, registers)
+        if corner_jobs is None:
+            print(f"FAIL corner cases could not run: {reason}")
+            corner_status = 1
+        else:
+            for upsets, label in corner_jobs:
+                jobs.append((corner, len(jobs), upsets, label))
+
+    # RUN
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(execute, job, args) for job in jobs]
+        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            results.append(future.result())
+            if done % 500 == 0:
+                print(f"{done}/{len(jobs)} runs", flush=True)
+
+    # REPORT
+    results.sort(key=lambda result: (result[0], result[1]))
+    misses = [r for r in results if not r[4]]
+    for name, index, upsets, label, _, detail in [m for m in misses if m[3] != "control"]:
+        where = "; ".join(f"cycle {c} {p} replica {r} bit {b}" for c, p, r, b in upsets)
+        print(f"MISS {name} u{index:05d} {label}: {where}: {detail}")
+    random_results = [r for r in results if r[3] == "random"]
+    identical = sum(1 for r in random_results if r[4])
+    share = identical / len(random_results) if random_results else 0.0
+    controls = [r for r in results if r[3] == "control"]
+    control_status = 0
+    if controls and all(r[4] for r in controls):
+        print("FAIL controls: no double upset changed the run, the upsets do not reach the design")
+        control_status = 1
+    corner_results = [r for r in results if r[3] not in ("random", "control")]
+    corner_misses = sum(1 for r in corner_results if not r[4])
+    print(f"random single upsets: {identical} of {len(random_results)} identical ({100 * share:.3f}%), "
+          f"target {100 * args.target:.3f}%")
+    if args.corner_cases:
+        print(f"corner cases: {len(corner_results) - corner_misses} of {len(corner_results)} identical")
+    passed = share >= args.target and corner_misses == 0 and corner_status == 0 and control_status == 0 \
+        and random_results and not failed
+    print(f"{'PASS' if passed else 'FAIL'} upset campaign {args.seed}")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

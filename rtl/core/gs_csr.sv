@@ -291,7 +291,7 @@ module gs_csr (
     read_value   = '0;
     known        = 1'b1;
     counter_gate = 1'b1;
-    unique casez (access_addr_i)
+    casez (access_addr_i)
       CSR_MSTATUS: read_value = mstatus_value;
       CSR_MISA: read_value = MISA_VALUE;
       CSR_MIE: read_value = mie_value;
@@ -382,7 +382,7 @@ module gs_csr (
   priv_e data_priv_new;
 
   always_comb begin
-    unique case (access_op_i)
+    case (access_op_i)
       CSR_RS:  write_value = read_value | access_operand_i;
       CSR_RC:  write_value = read_value & ~access_operand_i;
       default: write_value = access_operand_i;
@@ -444,7 +444,7 @@ module gs_csr (
 
     // CSR instruction
     if (csr_write) begin
-      unique case (access_addr_i)
+      case (access_addr_i)
         CSR_MSTATUS: begin
           state_d.mie  = write_value[MSTATUS_MIE];
           state_d.mpie = write_value[MSTATUS_MPIE];

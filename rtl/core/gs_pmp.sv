@@ -60,7 +60,7 @@ module gs_pmp (
       lower = (i == 0) ? '0 : pmp.addr[(i==0)?0 : i-1];
       in_region = pmp.addr[i] ^ (pmp.addr[i] + pmp_addr_t'(1));
 
-      unique case (cfg[i].mode)
+      case (cfg[i].mode)
         PMP_TOR:   match[i] = (word_addr >= lower) && (word_addr < pmp.addr[i]);
         PMP_NA4:   match[i] = (word_addr == pmp.addr[i]);
         PMP_NAPOT: match[i] = ((word_addr ^ pmp.addr[i]) & ~in_region) == '0;

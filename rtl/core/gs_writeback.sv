@@ -297,7 +297,7 @@ module gs_writeback (
   logic [3:0] strobe;
 
   always_comb begin
-    unique case (ctrl.mem_size)
+    case (ctrl.mem_size)
       MEM_BYTE: strobe = 4'b0001 << pkt.mem_addr[1:0];
       MEM_HALF: strobe = 4'b0011 << pkt.mem_addr[1:0];
       default:  strobe = 4'b1111;

@@ -152,8 +152,8 @@ applied on top, and ``mepc`` receives the rollback target PC.
 
 The load-store unit holds ``bus_error_irq`` until W acknowledges it, which W
 does in the same cycle. The first error sets ``mbuserr[1]`` and captures its
-address in ``mbuserraddr``; a later error while the bit is set is
-acknowledged and not recorded. ``csrrw`` or ``csrrs`` with bit 1 of the
+address in ``mbuserraddr``. A later error while the bit is set is
+acknowledged but not recorded. ``csrrw`` or ``csrrs`` with bit 1 of the
 source set clears the pending bit.
 
 Rollback

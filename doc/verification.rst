@@ -29,7 +29,22 @@ A run goes through these steps:
 
 The exit status is 0 only when TOHOST reports a pass and every check in the
 run is clean. Every failure prints one line starting with ``FAIL`` and the
-cycle.
+cycle. The checks of a run are:
+
+- the cycle watchdog,
+- no AXI valid and no ``s_apb_pready`` high while ``rst_ni`` is low (from the
+  second reset edge, because the first one is what clears the flops),
+- every AXI transfer is a single ``INCR`` beat with ID 0 and ``wlast`` high,
+- AW, W and AR keep valid and payload steady until accepted,
+- every device load value returned belongs to a device load in the trace,
+- TOHOST is reached through a committed store,
+- an APB transfer gets ``pready`` within 256 cycles.
+
+A system reset in mid-run also resets the test devices and the AXI slave
+queues, and the AXI memory keeps its contents, like the TCMs. The commit log
+up to the reset is kept as ``commits.<n>.log`` and ``commits.log`` starts
+again, so the run after the last reset can be compared with Spike from its
+start.
 
 .. list-table::
    :header-rows: 1
@@ -51,8 +66,15 @@ cycle.
      - upset schedule
    * - ``+pps=<period>:<phase>``
      - PPS pulse train, off by default
-   * - ``+reset_at=<cycle>:<length>``
-     - extra system reset pulse in mid-run
+   * - ``+reset_at=<edge>:<length>,...``
+     - system reset pulses in mid-run, ``rst_ni`` low after ``<edge>`` for
+       ``<length>`` cycles
+   * - ``+apb=<file>``
+     - APB transfers, one a line, ``<edge> read <addr>`` or
+       ``<edge> write <addr> <data>``, started after that edge
+   * - ``+list_tmr``
+     - print every ``gs_tmr_reg`` instance of the build and its width, then
+       exit
 
 Every random choice of the harness comes from a generator seeded with the
 hash of the run seed and the name of its stream (``axi``, ``pps``), so a run
@@ -132,7 +154,9 @@ Spike's ``--log-commits``, so the two files can be compared line by line::
    core   0: 3 0x1000000e (0x00c2a023) mem 0x20000000 0x0000000d
    core   0: 3 0x10000012 (0x00c282a3) mem 0x20000005 0x0d
 
-The mode is 3 for M and 0 for U. A compressed instruction is printed with
+The trace carries a store's byte address, its lane strobes and its value in
+the low bits of ``mem_wdata``, and the log prints that value. The mode is 3 for
+M and 0 for U. A compressed instruction is printed with
 four hex digits, others with eight. A register write is printed as ``x<rd>``
 (left-aligned in two columns) and its value, and never for ``x0``. A store is
 printed with its byte address and its value in as many hex digits as it has
@@ -209,6 +233,76 @@ its index (``gs_subsystem.u_core.u_regfile.word_q[5]``) and the replica is
 The list of replicas is taken from the Verilator scope table of the build,
 never from a hand-written list: ``gs_harness +list_tmr`` prints one line per
 instance with its path and width.
+
+The replicas, TCM arrays, register file, journal and checkpoint banks are
+``public_flat_rw`` in ``dv/harness/public.vlt``. Verilator then evaluates all
+logic that reads them in every call of ``eval``, which makes the model about
+2.7 times slower than a build without them (6.9 s against 2.5 s for the DCT
+program). The upset runs need the same build as their fault-free run, so
+every test uses this build.
+
+Upset runs
+----------
+
+``dv/scripts/upset_campaign.py`` runs each program once without upsets, then
+once per upset schedule with the same seed, and compares the run with the
+fault-free one. A run is identical when ``commits.log`` matches byte for byte
+and the ``commit``, ``devret``, ``trap``, ``rollback``, ``axi``, ``tt``,
+``fatal``, ``irq``, ``check`` and ``end`` lines of ``events.log`` match with
+their cycles.
+
+Random upsets are drawn from a generator seeded with the hash of the campaign
+seed. Each picks a register with a weight equal to its width, then a bit, a
+replica and a cycle between the release of ``rst_ni`` and the end of the
+fault-free run, all uniform. The corner cases are drawn from the fault-free
+run of an interrupt program:
+
+- a PC replica upset (a ``gs_tmr_reg`` with ``pc`` in its instance name) in
+  each of the seven cycles up to the commit of a taken branch while an
+  ``irq_i`` line is high,
+- two replicas of one bit upset in successive cycles.
+
+Four control runs flip two replicas of one PC bit in the same cycle. At least
+one of them must change the run, otherwise the upsets are not reaching the
+design and the campaign fails. Every miss is printed with its program, its
+upsets (cycle, register, replica, bit) and the first differing line.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it runs
+     - passes when
+   * - ``test-top-smoke``
+     - ``dv/tests/cases/smoke`` with AXI latency 0 to 6
+     - harness passes and the commits match Spike
+   * - ``test-top-isa``
+     - every ``isa_*`` program in ``build/programs``, AXI latency 0 to 6
+     - each harness run passes and its commits match Spike
+   * - ``test-top-reset``
+     - the smoke program with six system resets at drawn points of AXI
+       traffic, an APB read started in the first cycle after a reset, and the
+       controlled reset
+     - every case passes, the commits after each reset match Spike
+   * - ``test-top-upset-slice``
+     - 60 random single upsets over the smoke and ``isa_irq`` programs, the
+       corner cases on ``isa_irq`` and the controls
+     - every run is identical to its fault-free run
+   * - ``campaign-upsets``
+     - 20,000 random single upsets over the DCT, the control loop and the
+       device exerciser, the corner cases on the control loop
+     - at least 99.9% identical and every corner case identical
+
+``campaign-upsets`` is not part of ``make test``. Its runs take about 7 s each
+on the DCT program, so the whole campaign needs about two hours on eight
+cores.
+
+The controlled reset case cannot run until the safety manager is built, so it
+fails. The APB case fails for the same reason, because ``s_apb_pready`` stays
+low until then.
 
 Spike
 -----

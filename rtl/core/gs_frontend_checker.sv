@@ -60,13 +60,13 @@ module gs_frontend_checker (
   // PARCEL QUEUE
   // ---------------------------------------------------------------------------
   queue_bounded :
-  assert property (queue_count <= QUEUE_DEPTH);
+  assert property (queue_count <= 4'(QUEUE_DEPTH));
 
   pop_within_count :
-  assert property (pop_count <= queue_count);
+  assert property ({2'b00, pop_count} <= queue_count);
 
   no_overflow :
-  assert property (queue_count + push_count - pop_count <= QUEUE_DEPTH);
+  assert property (5'(queue_count) + 5'(push_count) - 5'(pop_count) <= 5'(QUEUE_DEPTH));
 
   no_fetch_when_halted :
   assert property (halted |-> !fetch_port && (pop_count == '0));
@@ -95,7 +95,8 @@ module gs_frontend_checker (
 
   events_are_front_end :
   assert property (event_o.valid |-> event_o.unit == UNIT_FRONTEND
-      && event_o.err_class inside {ERR_CORRECTED, ERR_FATAL});
+      && event_o.err_class inside {ERR_CORRECTED, ERR_FATAL}
+      && ((event_o.addr & ITCM_MASK) == ITCM_BASE) && (event_o.addr[1:0] == 2'b00));
 
   // ---------------------------------------------------------------------------
   // COVERAGE
@@ -110,7 +111,7 @@ module gs_frontend_checker (
   cover property (wb_fire);
 
   cover_queue_full :
-  cover property (queue_count == QUEUE_DEPTH);
+  cover property (queue_count == 4'(QUEUE_DEPTH));
 
 endmodule
 

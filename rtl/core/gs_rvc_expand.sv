@@ -73,9 +73,9 @@ module gs_rvc_expand (
     instr_o = '0;
     illegal = 1'b0;
 
-    unique case (quadrant)
+    case (quadrant)
       2'b00: begin
-        unique case (funct3)
+        case (funct3)
           3'b000: begin
             // c.addi4spn, a zero immediate is reserved
             instr_o = {imm_addi4spn, REG_SP, 3'b000, rd_short, OP_IMM};
@@ -96,7 +96,7 @@ module gs_rvc_expand (
       end
 
       2'b01: begin
-        unique case (funct3)
+        case (funct3)
           3'b000: begin
             // c.addi and c.nop
             instr_o = {imm_ci, rd_full, 3'b000, rd_full, OP_IMM};
@@ -121,7 +121,7 @@ module gs_rvc_expand (
             end
           end
           3'b100: begin
-            unique case (parcel_i[11:10])
+            case (parcel_i[11:10])
               2'b00: begin
                 // c.srli, shamt[5] is reserved on RV32
                 instr_o = {
@@ -150,7 +150,7 @@ module gs_rvc_expand (
                   {2'b01, parcel_i[9:7]},
                   OP_REG
                 };
-                unique case (parcel_i[6:5])
+                case (parcel_i[6:5])
                   2'b00:   instr_o[31:25] = 7'b0100000;
                   2'b01:   instr_o[14:12] = 3'b100;
                   2'b10:   instr_o[14:12] = 3'b110;
@@ -194,7 +194,7 @@ module gs_rvc_expand (
       end
 
       2'b10: begin
-        unique case (funct3)
+        case (funct3)
           3'b000: begin
             // c.slli
             instr_o = {7'b0000000, shamt, rd_full, 3'b001, rd_full, OP_IMM};

@@ -587,6 +587,7 @@ module tb_frontend;
     cfg = settings;
     rng_state = seed_of(settings.name);
     if (program_kind == "chain") build_call_chain(min_gap);
+    else if (program_kind == "ras") build_ras_repair();
     else build_random(program_kind == "long" ? 40 : 24, program_kind == "wide" ? 10 : 55, min_gap);
     load_image();
 
@@ -731,6 +732,9 @@ module tb_frontend;
     settings = plain("call-chain");
     settings.pred_check = 1'b1;
     run(settings, "chain", 16);
+    settings = plain("ras-repair");
+    settings.pred_check = 1'b1;
+    run(settings, "ras", 0);
 
     // Backpressure, redirects at every offset, reset in mid-stream
     settings = plain("redirect-sweep");

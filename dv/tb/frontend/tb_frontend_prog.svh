@@ -490,6 +490,42 @@ function automatic void build_call_chain(input int min_gap);
   foreach (fixups[index]) patch_direct(fixups[index].position, labels[fixups[index].label]);
 endfunction
 
+// A branch that alternates outcome, with a call on its fall-through path and
+// a return soon after its target, so every misprediction leaves a push or a
+// pop on the wrong path for the repair to undo.
+function automatic void build_ras_repair();
+  int position;
+  int saved;
+  image_clear();
+  emit_fillers(16, 50);
+  emit_direct(CTI_CALL, 0, 0);
+  emit_fillers(16, 50);
+  labels[10] = 0;
+  emit_direct(CTI_JUMP, 10, 0);
+  emit_fillers(2, 50);
+
+  labels[0] = cursor;
+  emit_fillers(16, 50);
+  position = cursor;
+  emit_branch(cursor, 2, 0);
+  emit_fillers(1, 0);
+  emit_direct(CTI_CALL, 1, 0);
+  emit_fillers(16, 50);
+  saved  = cursor;
+  cursor = position;
+  emit_branch(saved, 2, 0);
+  cursor = saved;
+  emit_fillers(2, 0);
+  emit_return();
+  emit_fillers(2, 50);
+
+  labels[1] = cursor;
+  emit_fillers(16, 50);
+  emit_return();
+  emit_fillers(2, 50);
+  foreach (fixups[index]) patch_direct(fixups[index].position, labels[fixups[index].label]);
+endfunction
+
 // ---------------------------------------------------------------------------
 // PROGRAM-ORDER REFERENCE
 // ---------------------------------------------------------------------------

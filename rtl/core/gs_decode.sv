@@ -49,8 +49,8 @@ module gs_decode (
 
   typedef struct packed {
     word_t value;
-    logic  wait_ready;  // youngest producer has no final value yet
-    logic  uncorr;      // value came from a register with a double-bit error
+    logic  waiting;  // youngest producer has no final value yet
+    logic  uncorr;   // value came from a register with a double-bit error
   } operand_t;
 
   // Youngest producer wins, x0 reads zero and is never forwarded
@@ -62,14 +62,14 @@ module gs_decode (
     if (addr == '0) begin
       result.value = '0;
     end else if (fwd_x.valid && (fwd_x.rd == addr)) begin
-      result.value      = fwd_x.value;
-      result.wait_ready = !fwd_x.ready;
+      result.value   = fwd_x.value;
+      result.waiting = !fwd_x.ready;
     end else if (fwd_m.valid && (fwd_m.rd == addr)) begin
-      result.value      = fwd_m.value;
-      result.wait_ready = !fwd_m.ready;
+      result.value   = fwd_m.value;
+      result.waiting = !fwd_m.ready;
     end else if (fwd_w.valid && (fwd_w.rd == addr)) begin
-      result.value      = fwd_w.value;
-      result.wait_ready = !fwd_w.ready;
+      result.value   = fwd_w.value;
+      result.waiting = !fwd_w.ready;
     end else begin
       result.value  = rf_data;
       result.uncorr = rf_uncorr;
@@ -89,7 +89,7 @@ module gs_decode (
   logic operand_wait;
   logic device_wait;
 
-  assign operand_wait = (ctrl.rs1_used && rs1.wait_ready) || (ctrl.rs2_used && rs2.wait_ready);
+  assign operand_wait = (ctrl.rs1_used && rs1.waiting) || (ctrl.rs2_used && rs2.waiting);
 
   assign device_wait = fwd.dev_pending && (fwd.dev_pending_rd != '0)
                     && ((ctrl.rs1_used && (ctrl.rs1 == fwd.dev_pending_rd))
@@ -110,6 +110,7 @@ module gs_decode (
     next_pkt.pc          = fetch.pkt.pc;
     next_pkt.instr       = fetch.pkt.instr;
     next_pkt.compressed  = fetch.pkt.compressed;
+    next_pkt.parcel      = fetch.pkt.parcel;
     next_pkt.ctrl        = ctrl;
     next_pkt.rs1_val     = ctrl.csr_imm ? word_t'(ctrl.rs1) : rs1.value;
     next_pkt.rs2_val     = rs2.value;

@@ -71,10 +71,11 @@ module gs_regfile_checker (
   assign reported_addr = rf.corr_a ? rf.raddr_a : rf.raddr_b;
   assign fix_cancel = (rf.wen && rf.waddr == fix_addr) || (rf.restore_en && rf.restore_addr == fix_addr);
 
+  // A word within one bit of the zero codeword still decodes to zero
   always_comb begin
     all_zero = 1'b1;
     for (int unsigned index = 0; index < NUM_REGS; index++) begin
-      if (word_q[index] != ZERO_CODEWORD) all_zero = 1'b0;
+      if ($countones(word_q[index]) > 1) all_zero = 1'b0;
     end
   end
 

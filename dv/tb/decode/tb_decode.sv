@@ -157,6 +157,12 @@ module tb_decode;
         else item.fatal = 1'b1;
       end
     endcase
+
+    // Legal words may stand for an expanded parcel too
+    if (!item.illegal && $urandom_range(3, 0) == 0) begin
+      item.compressed = 1'b1;
+      item.parcel     = 16'($urandom());
+    end
     return item;
   endfunction
 
@@ -308,7 +314,7 @@ module tb_decode;
       rf.restore_en   = restore_enable;
       rf.restore_addr = restore_addr;
       rf.restore_data = restore_value;
-      if ($urandom_range(15, 0) == 0) begin
+      if (cycle > 0 && $urandom_range(15, 0) == 0) begin
         reg_addr_t target;
         logic      two_bits;
         target   = reg_addr_t'($urandom_range(NUM_REGS - 1, 1));
@@ -361,6 +367,7 @@ module tb_decode;
         expect_pkt.pc            = d_pc;
         expect_pkt.instr         = in_d.word;
         expect_pkt.compressed    = in_d.compressed;
+        expect_pkt.parcel        = in_d.parcel;
         expect_pkt.pred_taken    = d_pc[2];
         expect_pkt.pred_target   = ~d_pc;
         expect_pkt.bp_meta       = d_pc[10:3];
@@ -416,6 +423,7 @@ module tb_decode;
         check(
             issue.pkt.pc == expect_pkt.pc && issue.pkt.instr == expect_pkt.instr
               && issue.pkt.compressed == expect_pkt.compressed
+              && issue.pkt.parcel == expect_pkt.parcel
               && issue.pkt.pred_taken == expect_pkt.pred_taken
               && issue.pkt.pred_target == expect_pkt.pred_target
               && issue.pkt.bp_meta == expect_pkt.bp_meta,

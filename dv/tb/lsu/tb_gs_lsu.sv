@@ -775,7 +775,10 @@ module tb_gs_lsu;
       if (axi.awvalid || axi.wvalid || axi.arvalid || dev.req_valid) fail("valid during reset");
     end
 
-    if (rst_ni && cycle > 8 && tmr_err != '0) fail("replica disagreement without an upset");
+    if (rst_ni && cycle > 8 && tmr_err != '0 && !upset_recent) begin
+      fail("replica disagreement without an upset");
+    end
+    if (upset_recent && tmr_err != '0) upsets_seen++;
     if (event_o.valid && rst_ni) begin
       if (event_o.unit != UNIT_LSU) fail("event unit");
       if (event_o.err_class == ERR_BUS) got_bus_errors++;
@@ -1050,6 +1053,74 @@ module tb_gs_lsu;
   endtask
 
   // ---------------------------------------------------------------------------
+  // UNCORRECTABLE WORD UNDER A SUB-WORD STORE
+  // ---------------------------------------------------------------------------
+  localparam word_t RMW_POISON_WORD = 32'h2000_0200;
+  localparam word_t RMW_POISON_DATA = 32'h1122_3344;
+  localparam code_t RMW_POISON_FLIP = code_t'(3);
+  int rmw_events;
+
+  always @(posedge clk) begin
+    if (rst_ni && event_o.valid && event_o.err_class == ERR_ROLLED_BACK) begin
+      if (event_o.addr != RMW_POISON_WORD) fail("uncorrectable event at the wrong word");
+      rmw_events++;
+    end
+  end
+
+  task automatic run_rmw_poison();
+    dtcm_mem[RMW_POISON_WORD[15:2]] = encode(RMW_POISON_DATA) ^ RMW_POISON_FLIP;
+    program_q.push_back(make_instr(OP_STORE, RMW_POISON_WORD + 1, MEM_BYTE, 0, 32'h0000_00AB));
+    add_gap(4);
+  endtask
+
+  // The merged word keeps both flipped bits, so it still reads as uncorrectable
+  task automatic check_rmw_poison();
+    code_t got;
+    code_t expected;
+    got = dtcm_mem[RMW_POISON_WORD[15:2]];
+    expected = encode((RMW_POISON_DATA ^ word_t'(RMW_POISON_FLIP)) & 32'hFFFF_00FF | 32'h0000_AB00);
+    if (got[XLEN-1:0] != expected[XLEN-1:0]) begin
+      fail($sformatf("poisoned word data %h, expected %h", got[XLEN-1:0], expected[XLEN-1:0]));
+    end
+    if (correct(got) != got || got == expected) fail("poisoned word no longer uncorrectable");
+    if (rmw_events != 1) fail($sformatf("%0d uncorrectable events, expected 1", rmw_events));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // REPLICA UPSETS
+  // ---------------------------------------------------------------------------
+  // One replica bit of a voted register is flipped between clock edges. The
+  // run must still match the reference and the disagreement must be flagged.
+  bit upsets_on;
+  bit upset_recent;
+  int upsets_done;
+  int upsets_seen;
+
+  always @(negedge clk) begin
+    upset_recent <= 0;
+    if (upsets_on && rst_ni && core_rst_ni && !drain_all && $urandom_range(0, 19) == 0) begin
+      int unsigned pick;
+      int unsigned index;
+      pick  = $urandom_range(0, 9);
+      index = $urandom_range(0, 255);
+      case (pick)
+        0: dut.u_w_q.rep_a_q[index%$bits(dut.w_q)] ^= 1'b1;
+        1: dut.u_m_op_q.rep_b_q[index%$bits(dut.m_op_q)] ^= 1'b1;
+        2: dut.u_m_res_q.rep_c_q[index%$bits(dut.m_res_q)] ^= 1'b1;
+        3: dut.u_xbuf_q.rep_a_q[index%$bits(dut.xbuf_q)] ^= 1'b1;
+        4: dut.u_dev_q.rep_b_q[index%$bits(dut.dev_q)] ^= 1'b1;
+        5: dut.u_bus_q.rep_c_q[index%$bits(dut.bus_q)] ^= 1'b1;
+        6: dut.u_store_buffer.u_ptrs_q.rep_a_q[index%12] ^= 1'b1;
+        7: dut.u_axi_master.u_wr_req_q.rep_b_q[index%64] ^= 1'b1;
+        8: dut.u_axi_master.u_rd_track_q.rep_c_q[index%8] ^= 1'b1;
+        default: dut.u_dtcm.u_fix_q.rep_a_q[index%50] ^= 1'b1;
+      endcase
+      upsets_done++;
+      upset_recent <= 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   function automatic bit idle();
@@ -1112,6 +1183,13 @@ module tb_gs_lsu;
         flip_permille     = 20;
         build_random(4000);
       end
+      "rmw_poison":    run_rmw_poison();
+      "replica_upsets": begin
+        upsets_on = 1;
+        axi_ready_pct   = 60;
+        irq_permille    = 5;
+        build_random(3000);
+      end
       "random_upset": begin
         irq_permille      = 20;
         rollback_permille = 10;
@@ -1158,6 +1236,10 @@ module tb_gs_lsu;
     $display("%s seed %0d: %0d commits, %0d AXI writes, %0d AXI reads, %0d cycles", test_name,
              seed, committed, w_count, ar_count, cycle);
     if (committed == 0) fail("nothing committed");
+    if (upsets_on && (upsets_done == 0 || upsets_seen < upsets_done)) begin
+      fail($sformatf("%0d replica upsets, %0d flagged", upsets_done, upsets_seen));
+    end
+    if (test_name == "rmw_poison") check_rmw_poison();
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s with %0d errors", test_name, errors);
     $finish;

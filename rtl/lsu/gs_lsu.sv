@@ -260,6 +260,9 @@ module gs_lsu (
       xbuf_d.valid   = 1'b0;
       xbuf_d.addr    = x_word;
     end
+    // Correction and scrubber writes keep the data, so only store drains
+    // clear the buffer. Clearing it on a correction would move a later port
+    // cycle, and a single-bit error must not change the timing.
     if (dtcm_write && (dtcm_write_addr == xbuf_q.addr)) xbuf_d.valid = 1'b0;
   end
 
@@ -587,7 +590,7 @@ module gs_lsu (
       .fix_valid_i    (fix_valid),
       .fix_addr_i     (m_word),
       .fix_code_i     (m_fixed_code),
-      .write_o        (dtcm_write),
+      .store_write_o  (dtcm_write),
       .write_addr_o   (dtcm_write_addr),
       .rmw_corrected_o(rmw_corrected),
       .rmw_uncorr_o   (rmw_uncorr),

@@ -14,7 +14,7 @@ module gs_lsu_dtcm (
     input  logic                     fix_valid_i,
     input  gs_pkg::tcm_addr_t        fix_addr_i,
     input  gs_pkg::code_t            fix_code_i,
-    output logic                     write_o,
+    output logic                     store_write_o,    // new data, from a store drain
     output gs_pkg::tcm_addr_t        write_addr_o,
     output logic                     rmw_corrected_o,
     output logic                     rmw_uncorr_o,
@@ -129,6 +129,7 @@ module gs_lsu_dtcm (
   // ---------------------------------------------------------------------------
   code_t drain_code;
   logic  scrub_blocked;
+  logic  write;
 
   gs_secded_enc #(
       .DATA_W(XLEN)
@@ -181,7 +182,8 @@ module gs_lsu_dtcm (
 
   assign scrub.rdata   = dtcm.rdata;
   assign drain_issue_o = (grant == GRANT_RMW_WRITE) || ((grant == GRANT_DRAIN) && !drain_sub_word);
-  assign write_o       = dtcm.req && dtcm.we;
+  assign write         = dtcm.req && dtcm.we;
+  assign store_write_o = (grant == GRANT_RMW_WRITE) || ((grant == GRANT_DRAIN) && dtcm.we);
   assign write_addr_o  = dtcm.addr;
 
   // ---------------------------------------------------------------------------
@@ -198,12 +200,12 @@ module gs_lsu_dtcm (
       fix_d.addr  = fix_addr_i;
       fix_d.code  = fix_code_i;
     end
-    if (write_o && (write_addr_o == fix_d.addr)) fix_d.valid = 1'b0;
+    if (write && (write_addr_o == fix_d.addr)) fix_d.valid = 1'b0;
   end
 
   always_comb begin
     seen_d = seen_q;
-    if (write_o && (write_addr_o == seen_q.addr) && (grant != GRANT_SCRUB)) seen_d.dirty = 1'b1;
+    if (write && (write_addr_o == seen_q.addr) && (grant != GRANT_SCRUB)) seen_d.dirty = 1'b1;
     if ((grant == GRANT_SCRUB) && !scrub.we) begin
       seen_d.valid = 1'b1;
       seen_d.dirty = 1'b0;

@@ -1,0 +1,299 @@
+Load-store unit
+---------------
+
+The load-store unit takes a memory request from X, reads the DTCM in the same
+cycle, and finishes the access in M with SEC-DED correction, store forwarding
+and the PMA and PMP checks. It keeps its own copy of the memory instruction in
+M and W, following the hold and flush rules of the stage registers. Stores
+enter a 16-entry store buffer when they commit in W and leave it, in program
+order, once their checkpoint interval has committed. The unit owns the DTCM
+port, the AXI4 master and the local device port (``gs_dev_if``).
+
+Every register of the unit is a ``gs_tmr_reg``, including the store buffer
+entries. The AXI and device channel registers and the scrubber bookkeeping sit
+on ``rst_ni``. Everything else sits on ``core_rst_ni``.
+
+Access rules
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - region
+     - loads
+     - stores
+   * - DTCM
+     - read in X, value final in M
+     - buffered, drained to the DTCM port
+   * - AXI memory
+     - read request sent from M (or W), value in W
+     - buffered, drained to AXI, several writes outstanding
+   * - AXI devices
+     - issued at commit, value returned after commit
+     - buffered, drained to AXI one at a time
+   * - local devices
+     - issued at commit, value returned after commit
+     - buffered, drained to the device port one at a time
+   * - ITCM, unmapped
+     - load access fault
+     - store access fault
+
+A misaligned access (a halfword at an odd address, a word not on a 4-byte
+boundary) raises an address-misaligned exception, which takes priority over an
+access fault. A PMA fault or a PMP denial raises an access fault. In both
+cases ``tval`` holds the address. PMP is checked in M against
+``pmp.data_priv`` of the cycle in which the access enters M, so a write to
+``mstatus.MPRV`` or to a PMP register must not be followed by a data access in
+M that depends on it before the write has taken effect.
+
+Loads are sign or zero extended from their lanes. Store data is placed on the
+byte lanes of its address and carries a strobe per lane.
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - timing with no wait state elsewhere
+   * - DTCM load
+     - value final in M, one bubble before a dependent instruction
+   * - load fully covered by the store buffer or the store in W
+     - value final in M, also for AXI memory
+   * - AXI memory load
+     - ``arvalid`` rises the cycle after the request is made in M, the value
+       is final in W the cycle after the R handshake
+   * - device load
+     - ``arvalid`` or ``req_valid`` rises the cycle after the commit,
+       ``dev_ret_valid`` pulses the cycle after the response
+   * - store
+     - enters the buffer at its commit edge and is forwarded from the next
+       cycle
+   * - released store
+     - drains from the cycle after ``release_valid``, an AXI write raises
+       ``awvalid`` and ``wvalid`` one cycle later
+   * - DTCM sub-word store
+     - read and write in two consecutive port cycles
+   * - buffer entry
+     - freed the cycle after it completes, oldest first, one per cycle
+
+The master keeps at most four writes and four reads owed on AXI.
+
+DTCM port arbitration
+~~~~~~~~~~~~~~~~~~~~~
+
+The port serves one request per cycle, in this order:
+
+1. The scrubber, while ``scrub.init_done`` is low. Nothing else gets the port.
+2. The write half of a sub-word store, in the cycle right after its read half.
+3. The scrubber, once its request has waited three cycles.
+4. A load in X.
+5. The scrubber.
+6. A store drain (a full-word write or the read half of a sub-word store).
+7. The correction write-back.
+
+A load in X that is refused raises ``lsu.x_stall``, which only happens behind
+a read-modify-write or a scrubber slot that has waited three cycles. A load
+held in X keeps the word it read in a one-word buffer and does not request the
+port again while it is held. We need this to avoid a deadlock, because a held
+load would otherwise take every port cycle while W waits for a store buffer
+entry to drain. A store drain to its word clears the buffer. Correction and
+scrubber writes leave it, because they keep the data and clearing the buffer
+would move a later port cycle, so a single-bit error would change the timing.
+
+The correction write-back uses only idle cycles, so it never delays another
+request. The scrubber gets ``gnt`` in the cycle of its slot and the read data
+on ``scrub.rdata`` in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - a load in X and a store drain to the same word
+     - the load reads first, the drain writes in a later cycle, and the load
+       takes the store bytes from the buffer in M
+   * - a store drain and a pending correction write-back to the same word
+     - the drain writes, the write-back is dropped
+   * - a DTCM load that finds a single-bit error and a write to the same word
+     in the same cycle
+     - the write wins, no write-back is kept
+   * - a scrubber write-back to a word written since the scrubber read it
+     - the slot is granted but the write is not performed
+   * - a sub-word store that finds a single-bit error
+     - the merged word is written corrected, ``ERR_CORRECTED`` is reported
+   * - a sub-word store that finds an uncorrectable word
+     - the merged data is written with check bits 5 and 6 inverted, so the
+       word stays uncorrectable, and ``ERR_ROLLED_BACK`` is reported with the
+       address
+
+Store buffer
+~~~~~~~~~~~~
+
+Each entry holds the address, size, lane data and strobes, the mode, and the
+sequence number of its interval (``ckpt.open_seq`` at commit). An instruction
+with ``x_uncorr``, ``m_dtcm_uncorr`` or an exception never enters.
+
+- ``ckpt.release_valid`` marks every entry of ``release_seq`` as released.
+- ``ckpt.discard`` drops every entry not yet released. An entry released in
+  the same cycle is kept, and a store committing in the same cycle is dropped.
+- ``ckpt.sb_full`` is high while all 16 entries are occupied. A store in W
+  then waits.
+- Entries drain one per cycle in program order. An AXI entry stays in the
+  buffer, visible to loads, until its write response. A DTCM entry is done
+  when its write is performed.
+- A device store drains only when it is the oldest entry, and nothing drains
+  while a device access is on the bus.
+
+A memory load in M compares its word with all 16 entries and with the store
+in W, and takes each byte from the youngest matching store. The W store is
+younger than every entry. Device loads never forward.
+
+An AXI memory load is not sent while an older write to its word waits for its
+write response. Bytes not covered by forwarding come from the R data, and a
+load fully covered by forwarding sends no read at all.
+
+Device accesses
+~~~~~~~~~~~~~~~
+
+A device load waits in W (``lsu.w_wait``) while a device store is in the
+buffer, a device access is owed, the previous device load's scoreboard entry
+is set, or its channel request register is busy. It issues at
+``lsu.w_commit``, which writeback gives only with ``ckpt.quiesced`` high.
+
+At issue ``fwd.dev_pending`` and ``fwd.dev_pending_rd`` (from
+``ckpt.commit_dev_rd``) are set. They stay set until
+``ckpt.dev_slot_committed``, whether or not the data has returned. The return
+is registered and drives ``lsu.dev_ret_valid``, ``dev_ret_rd`` and
+``dev_ret_data`` and ``ckpt.dev_ret_valid`` and ``dev_ret_data`` for one cycle,
+sign or zero extended. The return of a committed device load is never dropped,
+an error response included.
+
+The local device port carries one access at a time. ``req_valid`` is held
+until ``req_ready``, and a response is expected in the cycle of acceptance or
+later. ``rsp_rdata`` is read on the lanes of the address, like AXI read data.
+
+AXI attributes
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``awid``, ``arid``
+     - 0
+   * - ``awlen``, ``arlen``
+     - 0, ``wlast`` high
+   * - ``awburst``, ``arburst``
+     - ``INCR``
+   * - ``awsize``, ``arsize``
+     - access size (0, 1 or 2)
+   * - ``awaddr``, ``araddr``
+     - byte address of the access
+   * - ``wstrb``
+     - the lanes of the access, ``wdata`` on its lanes
+   * - ``awcache``, ``arcache``
+     - ``0011`` for AXI memory, ``0000`` for AXI devices
+   * - ``awprot``, ``arprot``
+     - bit 0 set in M mode, bits 1 and 2 clear
+   * - ``awlock``, ``arlock``
+     - 0
+
+``awvalid`` and ``wvalid`` of one write rise together and each is held until
+its own handshake, with its payload stable. ``bready`` and ``rready`` are high
+outside reset. Responses return in order because every transfer uses ID 0.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - action
+   * - single-bit DTCM error on a load
+     - corrected in line, ``ERR_CORRECTED`` with the word address, corrected
+       word written back in an idle port cycle
+   * - uncorrectable DTCM word under a load, some bytes not forwarded
+     - ``lsu.m_dtcm_uncorr``, the instruction rolls back at W
+   * - the same word uncorrectable on the next load that reads it after that
+     rollback
+     - precise load access fault instead of a second rollback
+   * - AXI error response on a memory load
+     - precise load access fault on ``lsu.w_exc``
+   * - AXI error on a store or a device load, or ``rsp_err`` on the device port
+     - ``lsu.bus_error_irq`` high until ``bus_error_ack``,
+       ``lsu.bus_error_addr`` holds the address, ``ERR_BUS`` reported
+
+The word of a rolled-back load is remembered. The mark is cleared by the load
+that takes the fault, by a clean read of the word, or by a rollback on another
+word. A load whose operand was uncorrectable (``x_uncorr``) never sets
+``m_dtcm_uncorr``, because its address cannot be trusted.
+
+``event_o`` carries at most one report per cycle. A DTCM report goes out in
+the cycle of the read. A bus error waits in a register, one for write
+responses and one for device reads, until a cycle without a DTCM report. A
+second bus error from the same source before the first is reported is counted
+in ``bus_error_irq`` but not reported again.
+
+Resets
+~~~~~~
+
+While ``rst_ni`` is low every AXI valid and ready signal and ``req_valid`` are
+low, gated by the reset itself, and every register is cleared.
+
+A controlled reset (``core_rst_ni`` low, ``rst_ni`` high) clears the store
+buffer, the stage copies, the scoreboard and the bus error state. The channel
+registers keep running:
+
+- A write whose address or data beat is still on the bus completes with its
+  original data and strobes. A beat is never owed without being on the bus,
+  because the address and the beat of a write are raised together.
+- A read or device request already raised is held until accepted.
+- Every response owed at the reset, write or read, is marked stale and
+  absorbed when it arrives. A new access may be issued in the first cycle
+  after the reset and its response is told apart by order.
+
+Verification
+~~~~~~~~~~~~
+
+``make test-lsu`` builds the unit testbench (``dv/tb/lsu``) under Verilator
+with assertions on and runs these tests, each from random initial state on a
+seed hashed from its name:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - content
+   * - ``store_load``
+     - store then load of the same word for every size and byte offset, back
+       to back and with one to three bubbles, in the DTCM and AXI memory
+   * - ``device``
+     - device write then read of the same and of another register, local and
+       AXI
+   * - ``axi_store_load``
+     - AXI stores and loads of a few words with random latency and
+       backpressure
+   * - ``uncorr_device``
+     - device loads and stores, one in three with an uncorrectable operand
+   * - ``ctrl_reset``
+     - controlled reset with a write address accepted and its beat held back
+       and a read outstanding, then a load in X in the first cycle after it
+   * - ``rmw_poison``
+     - byte store onto an uncorrectable DTCM word
+   * - ``replica_upsets``
+     - random stream with single replica flips in ten voted registers
+   * - ``random_calm``, ``random_busy``, ``random_upset``
+     - random streams over every region and size with traps, rollbacks,
+       DTCM bit flips, error responses and slow slaves
+
+The reference in the testbench is written from the rules above. It predicts
+every load value, every exception, the exact order and content of every AXI
+write and device access, and the bus error count. It releases a store only
+after its interval commits and drops a discarded interval, so any store that
+leaves the buffer early or after a discard shows up as an unexpected transfer.
+The concurrent assertions are in ``gs_lsu_checker``.

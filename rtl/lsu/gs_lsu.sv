@@ -127,17 +127,6 @@ module gs_lsu (
     tcm_addr_t addr;
   } persist_t;
 
-  // Write responses and device reads can fail in the same cycle, so each
-  // source keeps its own report until the event port is free
-  typedef struct packed {
-    logic  irq;
-    word_t irq_addr;
-    logic  write_report;
-    word_t write_addr;
-    logic  read_report;
-    word_t read_addr;
-  } bus_err_t;
-
   // ---------------------------------------------------------------------------
   // PIPELINE DECISIONS
   // ---------------------------------------------------------------------------
@@ -161,8 +150,6 @@ module gs_lsu (
   dev_load_t        dev_d;
   persist_t         persist_q;
   persist_t         persist_d;
-  bus_err_t         bus_q;
-  bus_err_t         bus_d;
 
   // Port and bus status
   logic             load_gnt;
@@ -717,71 +704,32 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   // ERRORS AND EVENTS
   // ---------------------------------------------------------------------------
-  logic  write_error;
-  logic  read_error;
-  word_t read_error_addr;
-  logic  dtcm_event;
-  logic  write_report_out;
-  logic  read_report_out;
+  logic write_error;
+  logic read_error;
+  logic report_err;
 
   assign write_error = (wr_done && wr_done_err) || (dev_done && dev_done_write && dev_done_err);
-  assign read_error      = (rd_done && rd_done_device && rd_done_err)
+  assign read_error = (rd_done && rd_done_device && rd_done_err)
       || (dev_done && !dev_done_write && dev_done_err);
-  assign read_error_addr = dev_q.addr;
 
-  assign dtcm_event = fix_valid || rmw_corrected || rmw_uncorr;
-  assign write_report_out = !dtcm_event && bus_q.write_report;
-  assign read_report_out = !dtcm_event && !bus_q.write_report && bus_q.read_report;
-
-  // One report per cycle. A DTCM event goes out at once, a bus error waits
-  // in its register for a free cycle.
-  always_comb begin
-    event_o      = '0;
-    event_o.unit = UNIT_LSU;
-    if (rmw_uncorr) begin
-      event_o.valid     = 1'b1;
-      event_o.err_class = ERR_ROLLED_BACK;
-      event_o.addr      = DTCM_BASE | word_t'({rmw_addr, 2'b00});
-    end else if (rmw_corrected) begin
-      event_o.valid     = 1'b1;
-      event_o.err_class = ERR_CORRECTED;
-      event_o.addr      = DTCM_BASE | word_t'({rmw_addr, 2'b00});
-    end else if (fix_valid) begin
-      event_o.valid     = 1'b1;
-      event_o.err_class = ERR_CORRECTED;
-      event_o.addr      = DTCM_BASE | word_t'({m_word, 2'b00});
-    end else if (write_report_out) begin
-      event_o.valid     = 1'b1;
-      event_o.err_class = ERR_BUS;
-      event_o.addr      = bus_q.write_addr;
-    end else if (read_report_out) begin
-      event_o.valid     = 1'b1;
-      event_o.err_class = ERR_BUS;
-      event_o.addr      = bus_q.read_addr;
-    end
-  end
-
-  always_comb begin
-    bus_d = bus_q;
-    if (lsu.bus_error_ack) bus_d.irq = 1'b0;
-    if (write_report_out) bus_d.write_report = 1'b0;
-    if (read_report_out) bus_d.read_report = 1'b0;
-    if (write_error && !bus_d.write_report) begin
-      bus_d.write_report = 1'b1;
-      bus_d.write_addr   = complete_addr;
-    end
-    if (read_error && !bus_d.read_report) begin
-      bus_d.read_report = 1'b1;
-      bus_d.read_addr   = read_error_addr;
-    end
-    if (write_error || read_error) begin
-      bus_d.irq      = 1'b1;
-      bus_d.irq_addr = write_error ? complete_addr : read_error_addr;
-    end
-  end
-
-  assign lsu.bus_error_irq  = bus_q.irq;
-  assign lsu.bus_error_addr = bus_q.irq_addr;
+  gs_lsu_report u_report (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_ni),
+      .load_corrected_i(fix_valid),
+      .load_addr_i     (m_word),
+      .rmw_corrected_i (rmw_corrected),
+      .rmw_uncorr_i    (rmw_uncorr),
+      .rmw_addr_i      (rmw_addr),
+      .write_error_i   (write_error),
+      .write_addr_i    (complete_addr),
+      .read_error_i    (read_error),
+      .read_addr_i     (dev_q.addr),
+      .bus_error_ack_i (lsu.bus_error_ack),
+      .bus_error_irq_o (lsu.bus_error_irq),
+      .bus_error_addr_o(lsu.bus_error_addr),
+      .event_o         (event_o),
+      .tmr_err_o       (report_err)
+  );
 
   // ---------------------------------------------------------------------------
   // STATE
@@ -792,7 +740,6 @@ module gs_lsu (
   logic w_err;
   logic dev_err;
   logic persist_err;
-  logic bus_err;
 
   gs_tmr_reg #(
       .WIDTH($bits(xbuf_t))
@@ -860,24 +807,13 @@ module gs_lsu (
       .err_o (persist_err)
   );
 
-  gs_tmr_reg #(
-      .WIDTH($bits(bus_err_t))
-  ) u_bus_q (
-      .clk_i (clk_i),
-      .rst_ni(core_rst_ni),
-      .en_i  (1'b1),
-      .d_i   (bus_d),
-      .q_o   (bus_q),
-      .err_o (bus_err)
-  );
-
   always_comb begin
     tmr_err_o = '0;
     tmr_err_o[STAGE_X] = xbuf_err;
     tmr_err_o[STAGE_M] = m_op_err || m_res_err;
     tmr_err_o[STAGE_W] = w_err;
     tmr_err_o[STAGE_SYS] = sb_err || dtcm_err || axi_err || port_err || dev_err || persist_err
-        || bus_err;
+        || report_err;
   end
 
 endmodule

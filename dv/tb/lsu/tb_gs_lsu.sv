@@ -1109,7 +1109,7 @@ module tb_gs_lsu;
         2: dut.u_m_res_q.rep_c_q[index%$bits(dut.m_res_q)] ^= 1'b1;
         3: dut.u_xbuf_q.rep_a_q[index%$bits(dut.xbuf_q)] ^= 1'b1;
         4: dut.u_dev_q.rep_b_q[index%$bits(dut.dev_q)] ^= 1'b1;
-        5: dut.u_bus_q.rep_c_q[index%$bits(dut.bus_q)] ^= 1'b1;
+        5: dut.u_report.u_bus_q.rep_c_q[index%$bits(dut.u_report.bus_q)] ^= 1'b1;
         6: dut.u_store_buffer.u_ptrs_q.rep_a_q[index%12] ^= 1'b1;
         7: dut.u_axi_master.u_wr_req_q.rep_b_q[index%64] ^= 1'b1;
         8: dut.u_axi_master.u_rd_track_q.rep_c_q[index%8] ^= 1'b1;

@@ -24,6 +24,7 @@ HARNESS_VFLAGS  := --cc --exe --build -j $(JOBS) -O2 --x-initial unique --x-assi
 SMOKE_ELF       := $(HARNESS_BUILD)/programs/smoke.elf
 ISA_ELFS         = $(sort $(wildcard $(BUILD)/programs/isa_*.elf))
 RUN_TOP_TEST    := dv/scripts/run_top_test.sh
+export SPIKE_BUILD := $(HARNESS_BUILD)/spike
 
 .PHONY: harness test-top-smoke test-top-isa test-top-reset test-top-upset-slice campaign-upsets
 

@@ -16,30 +16,18 @@ module gs_decode (
   // ---------------------------------------------------------------------------
   // DECODE
   // ---------------------------------------------------------------------------
-  ctrl_t decoded;
   ctrl_t ctrl;
   logic  fetch_fault;
-
-  gs_decoder u_decoder (
-      .instr_i(fetch.pkt.instr),
-      .ctrl_o (decoded)
-  );
 
   // An instruction that already carries a fetch fault is trapped at W, so it
   // must not read, write or wait on any register.
   assign fetch_fault = fetch.pkt.exc.valid || fetch.pkt.itcm_fatal;
 
-  always_comb begin
-    ctrl = decoded;
-    if (fetch_fault) begin
-      ctrl         = '0;
-      ctrl.illegal = decoded.illegal;
-      ctrl.csr_op  = CSR_RW;
-      ctrl.rd      = decoded.rd;
-      ctrl.rs1     = decoded.rs1;
-      ctrl.rs2     = decoded.rs2;
-    end
-  end
+  gs_decoder u_decoder (
+      .instr_i(fetch.pkt.instr),
+      .fault_i(fetch_fault),
+      .ctrl_o (ctrl)
+  );
 
   // ---------------------------------------------------------------------------
   // OPERANDS
@@ -120,7 +108,7 @@ module gs_decode (
     next_pkt.itcm_fatal  = fetch.pkt.itcm_fatal;
     next_pkt.rf_uncorr   = (ctrl.rs1_used && rs1.uncorr) || (ctrl.rs2_used && rs2.uncorr);
     next_pkt.exc         = fetch.pkt.exc;
-    if (!fetch.pkt.exc.valid && decoded.illegal) begin
+    if (!fetch.pkt.exc.valid && ctrl.illegal) begin
       next_pkt.exc.valid = 1'b1;
       next_pkt.exc.cause = EXC_ILLEGAL;
       next_pkt.exc.tval  = fetch.pkt.compressed ? word_t'(fetch.pkt.parcel) : fetch.pkt.instr;

@@ -110,6 +110,6 @@ bind gs_decode gs_decode_checker u_decode_checker (
     .issue  (issue),
     .stall_o(stall_o),
     .ctrl   (ctrl),
-    .illegal(decoded.illegal)
+    .illegal(ctrl.illegal)
 );
 `endif

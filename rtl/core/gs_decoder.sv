@@ -1,6 +1,7 @@
 // RV32IM, Zicsr and system instruction decoder into the control word.
 module gs_decoder (
     input  gs_pkg::word_t instr_i,
+    input  logic          fault_i,  // fetch fault: the word is not an instruction
     output gs_pkg::ctrl_t ctrl_o
 );
   import gs_pkg::*;
@@ -267,10 +268,10 @@ module gs_decoder (
 
     ctrl.rd_we = writes_rd && (ctrl.rd != '0);
 
-    // An illegal instruction keeps its fields and loses every action
-    if (!legal) begin
+    // An illegal or faulted instruction keeps its fields and loses every action
+    if (!legal || fault_i) begin
       ctrl         = idle;
-      ctrl.illegal = 1'b1;
+      ctrl.illegal = !legal;
     end
   end
 

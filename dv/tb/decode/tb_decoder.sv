@@ -3,10 +3,12 @@ module tb_decoder;
   import gs_pkg::*;
 
   word_t instr;
+  logic  fault;
   ctrl_t ctrl;
 
   gs_decoder dut (
       .instr_i(instr),
+      .fault_i(fault),
       .ctrl_o (ctrl)
   );
 
@@ -557,17 +559,43 @@ module tb_decoder;
     expect_illegal("mulw", 32'h02B5_053B);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // FETCH FAULTS
+  // ---------------------------------------------------------------------------
+  // A faulted word decodes to the idle word whatever it holds, and still
+  // says whether it would have been illegal
+  task automatic fault_cases();
+    word_t legal_words[6];
+    legal_words = '{
+        r_type(7'h00, 5'd3, 5'd2, 3'b000, 5'd1, OP),
+        i_type(12'h010, 5'd2, 3'b010, 5'd5, LOAD),
+        s_type(12'h004, 5'd6, 5'd2, 3'b010, STORE),
+        i_type(12'h340, 5'd7, 3'b001, 5'd8, SYSTEM),
+        j_type(21'h000100, 5'd1),
+        32'h0000_0073
+    };
+    fault = 1'b1;
+    foreach (legal_words[index]) begin
+      expect_ctrl("faulted legal word", legal_words[index], idle_ctrl(legal_words[index]));
+    end
+    expect_ctrl("faulted zero word", 32'h0000_0000, illegal_ctrl(32'h0000_0000));
+    expect_ctrl("faulted ones word", 32'hFFFF_FFFF, illegal_ctrl(32'hFFFF_FFFF));
+    fault = 1'b0;
+  endtask
+
   initial begin
     void'($urandom(seed_of("decoder-table")));
     checks   = 0;
     failures = 0;
     cases    = 0;
     instr    = '0;
+    fault    = 1'b0;
 
     check_encoders();
     rv32im_cases();
     rvc_cases();
     illegal_cases();
+    fault_cases();
 
     $display("tb_decoder: %0d cases, %0d checks, %0d failures", cases, checks, failures);
     if (failures != 0 || cases == 0) $fatal(1, "tb_decoder FAILED");

@@ -888,7 +888,7 @@ module tb_gs_lsu;
       end
 
       irq_now      <= !drain_all && ($urandom_range(0, 999) < irq_permille);
-      rollback_now <= !drain_all && ($urandom_range(0, 999) < rollback_permille);
+      rollback_now <= force_rollback || (!drain_all && ($urandom_range(0, 999) < rollback_permille));
       stall_d_now  <= ($urandom_range(0, 9) == 0);
 
       // Upsets in the DTCM array
@@ -1020,6 +1020,32 @@ module tb_gs_lsu;
   // A released store has its address accepted and its beat held back, and a
   // load has its read outstanding, when the core reset arrives. A load sits in
   // X in the first cycle after it.
+  // A device read is held back while stores fill the buffer behind it, then a
+  // rollback arrives with the read still outstanding
+  bit force_rollback;
+
+  task automatic run_rollback_device();
+    int waited;
+    hold_r = 1;
+    program_q.push_back(make_instr(OP_LOAD, AXIDEV_BASE + 32'h8, MEM_WORD, 0, 0));
+    for (int i = 0; i < 24; i++) begin
+      program_q.push_back(make_instr(OP_STORE, DTCM_BASE + word_t'(4 * (i % 8)), MEM_WORD, 0,
+                                     $urandom()));
+    end
+    waited = 0;
+    while (!ckpt.sb_full && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!ckpt.sb_full) fail("store buffer never filled behind the device read");
+    if (ar_count != 1 || r_queue.size() != 1) fail("device read not outstanding");
+    force_rollback = 1;
+    @(negedge clk);
+    force_rollback = 0;
+    repeat (10) @(negedge clk);
+    hold_r = 0;
+  endtask
+
   task automatic run_ctrl_reset();
     instr_t load_after;
     hold_w = 1;
@@ -1143,6 +1169,7 @@ module tb_gs_lsu;
     hold_w            = 0;
     hold_r            = 0;
     drain_all         = 0;
+    force_rollback    = 0;
     open_seq          = '0;
     open_count        = 0;
     poison_state      = 0;
@@ -1170,6 +1197,7 @@ module tb_gs_lsu;
         build_axi_store_load();
       end
       "uncorr_device": build_uncorr_device();
+      "rollback_device": run_rollback_device();
       "ctrl_reset": begin
         axi_ready_pct = 100;
         run_ctrl_reset();

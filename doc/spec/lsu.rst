@@ -283,6 +283,9 @@ seed hashed from its name:
    * - ``ctrl_reset``
      - controlled reset with a write address accepted and its beat held back
        and a read outstanding, then a load in X in the first cycle after it
+   * - ``rollback_device``
+     - rollback with an AXI device read outstanding and the store buffer full
+       behind it
    * - ``rmw_poison``
      - byte store onto an uncorrectable DTCM word
    * - ``replica_upsets``

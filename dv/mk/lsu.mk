@@ -35,4 +35,4 @@ $(LSU_BUILD)/sim: $(LSU_RTL) $(LSU_TB) rtl/lsu/lsu.f
 	cp $(LSU_BUILD)/obj/sim $@
 
 lint-lsu:
-	$(VERILATOR) --lint-only -Wall --top-module tb_gs_lsu $(LSU_RTL) $(LSU_TB)
+	$(VERILATOR) --lint-only -Wall --timing --top-module tb_gs_lsu rtl/lint/waivers.vlt $(LSU_RTL) $(LSU_TB)

@@ -146,6 +146,8 @@ with ``x_uncorr``, ``m_dtcm_uncorr`` or an exception never enters.
   when its write is performed.
 - A device store drains only when it is the oldest entry, and nothing drains
   while a device access is on the bus.
+- ``lsu.stores_idle`` is high when the buffer is empty, no AXI write is owed
+  and the device port is idle.
 
 A memory load in M compares its word with all 16 entries and with the store
 in W, and takes each byte from the youngest matching store. The W store is

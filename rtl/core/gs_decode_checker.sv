@@ -17,6 +17,7 @@ module gs_decode_checker (
   import gs_pkg::*;
 
   logic leaves_d;
+  logic issues;
   logic rs1_live;
   logic rs2_live;
   logic x_for_rs1;
@@ -27,6 +28,7 @@ module gs_decode_checker (
   logic w_for_rs2;
 
   assign leaves_d  = fetch.valid && !pipe.hold_d && !pipe.flush;
+  assign issues    = leaves_d && !pipe.bubble_x;
   assign rs1_live  = ctrl.rs1_used && ctrl.rs1 != '0;
   assign rs2_live  = ctrl.rs2_used && ctrl.rs2 != '0;
   assign x_for_rs1 = fwd.x.valid && fwd.x.rd == ctrl.rs1;
@@ -59,7 +61,7 @@ module gs_decode_checker (
   bubble_empties :
   assert property (!pipe.flush && !pipe.hold_x && pipe.bubble_x |=> !issue.valid);
   takes_d :
-  assert property (leaves_d && !pipe.bubble_x |=> issue.valid);
+  assert property (issues |=> issue.valid);
   no_x0_write :
   assert property (issue.valid |-> !(issue.pkt.ctrl.rd_we && issue.pkt.ctrl.rd == '0));
   uncorr_needs_operand :
@@ -88,6 +90,32 @@ module gs_decode_checker (
   assert property (fetch.valid && (fetch.pkt.exc.valid || fetch.pkt.itcm_fatal)
                    |-> !ctrl.rd_we && !ctrl.load && !ctrl.store && !ctrl.csr
                        && !ctrl.jal && !ctrl.jalr && ctrl.branch == BR_NONE);
+
+  // FORWARDED VALUES
+  x0_reads_zero :
+  assert property (issues && ctrl.rs1_used && ctrl.rs1 == '0 |=> issue.pkt.rs1_val == '0);
+  rs1_from_x :
+  assert property (issues && rs1_live && x_for_rs1 |=> issue.pkt.rs1_val == $past(fwd.x.value));
+  rs1_from_m :
+  assert property (issues && rs1_live && !x_for_rs1 && m_for_rs1 |=> issue.pkt.rs1_val == $past(
+      fwd.m.value
+  ));
+  rs1_from_w :
+  assert property (issues && rs1_live && !x_for_rs1 && !m_for_rs1 && w_for_rs1
+                   |=> issue.pkt.rs1_val == $past(
+      fwd.w.value
+  ));
+  rs2_from_x :
+  assert property (issues && rs2_live && x_for_rs2 |=> issue.pkt.rs2_val == $past(fwd.x.value));
+  rs2_from_m :
+  assert property (issues && rs2_live && !x_for_rs2 && m_for_rs2 |=> issue.pkt.rs2_val == $past(
+      fwd.m.value
+  ));
+  rs2_from_w :
+  assert property (issues && rs2_live && !x_for_rs2 && !m_for_rs2 && w_for_rs2
+                   |=> issue.pkt.rs2_val == $past(
+      fwd.w.value
+  ));
 
   cover_forward_x :
   cover property (leaves_d && rs1_live && x_for_rs1);

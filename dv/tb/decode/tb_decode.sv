@@ -256,7 +256,9 @@ module tb_decode;
     int unsigned uncorr_seen;
     int unsigned issued;
     int unsigned reports;
+    int unsigned upsets;
     reports      = 0;
+    upsets       = 0;
     stalls       = 0;
     forwards     = 0;
     uncorr_seen  = 0;
@@ -457,6 +459,27 @@ module tb_decode;
       end
       check(tmr_err == '0, "no replica disagreement without upsets");
 
+      // One replica upset in the D-to-X register is outvoted and flagged
+      if ($urandom_range(49, 0) == 0) begin
+        logic       valid_before;
+        issue_pkt_t pkt_before;
+        int         bit_index;
+        valid_before = issue.valid;
+        pkt_before   = issue.pkt;
+        bit_index    = $urandom_range($bits(issue_pkt_t), 0);
+        if (bit_index == $bits(issue_pkt_t)) begin
+          dut.u_valid_q.rep_b_q[0] = !dut.u_valid_q.rep_b_q[0];
+        end else if (bit_index % 2 == 0) begin
+          dut.u_pkt_q.rep_a_q[bit_index] = !dut.u_pkt_q.rep_a_q[bit_index];
+        end else begin
+          dut.u_pkt_q.rep_b_q[bit_index] = !dut.u_pkt_q.rep_b_q[bit_index];
+        end
+        #1;
+        check(tmr_err == (1 << STAGE_D), "replica upset flagged on STAGE_D only");
+        check(issue.valid == valid_before && issue.pkt == pkt_before, "replica upset outvoted");
+        upsets++;
+      end
+
       // Front end: a new instruction when D moved, was dropped or flushed
       if (flush || taken_x || !hold_d) new_instr();
     end
@@ -468,6 +491,7 @@ module tb_decode;
     check(forwards > cycles / 50, "traffic produced forwarding");
     check(uncorr_seen > 0, "traffic produced uncorrectable operands");
     check(reports > 0, "traffic produced corrected reads");
+    check(upsets > 0, "traffic produced replica upsets");
   endtask
 
   // ---------------------------------------------------------------------------

@@ -125,8 +125,9 @@ F3 checks every prediction against the instruction it ends on. When the
 predicted parcel is not the last parcel of a transfer of the entry's class
 (branch against jump), F3 drops the BTB entry, undoes the return stack
 change of that prediction and refetches from the instruction's own address.
-This costs three bubbles and is only seen after code in the ITCM changes, or
-when a jump lands inside a 32-bit instruction.
+This costs three bubbles, or four when the refetched instruction is a 32-bit
+instruction at an address with bit 1 set. It is only seen after code in the
+ITCM changes, or when a jump lands inside a 32-bit instruction.
 
 Return stack
 ~~~~~~~~~~~~
@@ -240,9 +241,10 @@ program-order reference. Each scenario commits 3,000 instructions.
      - stream, four bubbles after every X redirect, no bubble otherwise, then
        the same run with single-bit ITCM errors gives an identical trace and
        one event per upset
-   * - ``predictor``, ``call-chain``
+   * - ``predictor``, ``call-chain``, ``ras-repair``
      - every prediction equals a program-order BTB and return stack model,
-       including a call chain six deep
+       including a call chain six deep and a branch that mispredicts on every
+       visit with a call or a return on its wrong path
    * - ``redirect-sweep``, ``backpressure``
      - stream with W redirects 1 to 12 cycles apart and ``fetch.ready`` low
        30% and 60% of cycles
@@ -252,3 +254,7 @@ program-order reference. Each scenario commits 3,000 instructions.
      - ``itcm_fatal`` with its event, access faults with their ``tval``
    * - ``scrub-slots``
      - scrubber grants, read data and stream under scrub traffic
+   * - ``stale-entry``
+     - a trained branch overwritten by a non-branch, and a trained compressed
+       branch overwritten by a 32-bit instruction, each refetched by F3 at
+       the stated cost

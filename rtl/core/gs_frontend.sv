@@ -502,7 +502,10 @@ module gs_frontend (
   assign misparse = is_wide && head[0].pred.mark;
   assign mark_here = last_parcel.mark && !misparse;
   assign class_ok = last_parcel.mark_branch ? is_branch : is_jump;
-  assign fix = complete && !trap && (misparse || (mark_here && !class_ok));
+  // A misparse is acted on without waiting for the parcel after the mark,
+  // which comes from the predicted target and may never arrive.
+  assign fix = !halted_q && (queue_count != '0) && ((misparse && !head[0].fatal)
+      || (complete && !trap && mark_here && !class_ok));
 
   assign emit = complete && !fix && d_load;
   assign pop_count = emit ? (is_wide ? 2'd2 : 2'd1) : 2'd0;

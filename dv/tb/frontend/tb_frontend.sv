@@ -92,6 +92,7 @@ module tb_frontend;
     bit    outside_fetch;
     bit    reset_mid;
     bit    scrub_traffic;
+    bit    stale_code;     // a trained branch is overwritten
   } scenario_t;
 
   scenario_t cfg;
@@ -221,6 +222,14 @@ module tb_frontend;
   string      trace              [$];
   string      trace_clean        [$];
   bit         running;
+  int         stale_half;
+  int         stale_fixes;
+  int         stale_runs;
+  int         stale_gap;
+  int         wide_half;
+  int         wide_runs;
+  int         wide_gap;
+  int         misparse_fixes;
 
   function automatic void stage_reset();
     expected.delete();
@@ -346,6 +355,82 @@ module tb_frontend;
     end
     if (w_wait > 0) w_wait--;
 
+    // A 32-bit instruction over a trained compressed branch and its neighbour
+    if (cfg.stale_code && !w_redirect && stale_half >= 0 && wide_half < 0 && commits > 1500
+        && expected.size() == next_index) begin
+      for (int half = 0; half + 1 < cursor; half++) begin
+        int index;
+        bit target_next;
+        index = (half >> 1) & 63;
+        target_next = 1'b0;
+        for (int other = 0; other < cursor; other++) begin
+          if (ins_cti[other] != CTI_NONE && ins_target[other] == half + 1) target_next = 1'b1;
+        end
+        if (wide_half < 0 && ins_cti[half] == CTI_BRANCH && ins_len[half] == 2
+            && ins_len[half+1] == 2 && ins_cti[half+1] == CTI_NONE && !target_next
+            && ref_valid[index] && ref_tag[index] == (half >> 7) && ref_offset[index] == (half & 1)
+            && ref_counter[index] >= 2) begin
+          wide_half = half;
+        end
+      end
+      if (wide_half >= 0) begin
+        ins_cti[wide_half] = CTI_NONE;
+        ins_len[wide_half] = 4;
+        ins_len[wide_half+1] = 0;
+        ins_expect[wide_half] = enc_i(0, 0, 0, 0, OPC_IMM);
+        image[wide_half] = 16'h0013;
+        image[wide_half+1] = 16'h0000;
+        for (int word = wide_half >> 1; word <= (wide_half + 1) >> 1; word++) begin
+          itcm_golden[word] = encode({image[2*word+1], image[2*word]});
+          itcm_mem[word] = itcm_golden[word];
+        end
+        w_redirect            = 1'b1;
+        w_pc                  = half_to_byte(expect_at(x_valid ? x_index : next_index).pc_half);
+        ctrl.redirect_valid   = 1'b1;
+        ctrl.redirect_pc      = w_pc;
+        ctrl.redirect_from_x  = 1'b0;
+        ctrl.redirect_bp_meta = '0;
+        ctrl.update_valid     = 1'b0;
+        x_redirected          = 1'b0;
+      end
+    end
+
+    // New code over a trained branch, made visible by a W redirect
+    if (cfg.stale_code && !w_redirect && stale_half < 0 && commits > 600
+        && expected.size() == next_index) begin
+      for (int half = 0; half < cursor; half++) begin
+        int last_half;
+        int index;
+        last_half = half + 1;
+        index = (last_half >> 1) & 63;
+        if (stale_half < 0 && ins_cti[half] == CTI_BRANCH && ins_len[half] == 4 && ref_valid[index]
+            && ref_tag[index] == (last_half >> 7) && ref_offset[index] == (last_half & 1)
+            && ref_counter[index] >= 2 && !(x_valid && expect_at(
+                x_index
+            ).pc_half == half)) begin
+          stale_half = half;
+        end
+      end
+      if (stale_half >= 0) begin
+        ins_cti[stale_half] = CTI_NONE;
+        ins_expect[stale_half] = enc_i(0, 0, 0, 0, OPC_IMM);
+        image[stale_half] = 16'h0013;
+        image[stale_half+1] = 16'h0000;
+        for (int word = stale_half >> 1; word <= (stale_half + 1) >> 1; word++) begin
+          itcm_golden[word] = encode({image[2*word+1], image[2*word]});
+          itcm_mem[word] = itcm_golden[word];
+        end
+        w_redirect            = 1'b1;
+        w_pc                  = half_to_byte(expect_at(x_valid ? x_index : next_index).pc_half);
+        ctrl.redirect_valid   = 1'b1;
+        ctrl.redirect_pc      = w_pc;
+        ctrl.redirect_from_x  = 1'b0;
+        ctrl.redirect_bp_meta = '0;
+        ctrl.update_valid     = 1'b0;
+        x_redirected          = 1'b0;
+      end
+    end
+
     if (w_redirect) begin
       ctrl.redirect_valid   = 1'b1;
       ctrl.redirect_pc      = w_pc;
@@ -420,6 +505,8 @@ module tb_frontend;
         end
       end
       last_redirect = ctrl.redirect_valid;
+      if (u_dut.fix) stale_fixes++;
+      if (u_dut.fix && u_dut.misparse) misparse_fixes++;
 
       // Error events
       if (event_out.valid) begin
@@ -481,6 +568,30 @@ module tb_frontend;
     end
 
     record = expect_at(next_index);
+    if (stale_half >= 0 && record.pc_half == stale_half) begin
+      // The first run refetches after the stale prediction, three bubbles and
+      // one more for a 32-bit instruction at an odd halfword
+      if (stale_runs == 0 && !last_redirected && !last_taken && !first_after_reset) begin
+        stale_gap = edge_count - last_enter_edge;
+        if (stale_gap != 4 + (record.pc_half % 2)) begin
+          $display("ERROR: %0d bubbles before the overwritten branch, expected %0d", stale_gap - 1,
+                   3 + (record.pc_half % 2));
+          errors++;
+        end
+      end
+      stale_runs++;
+    end
+    if (wide_half >= 0 && record.pc_half == wide_half) begin
+      if (wide_runs == 0 && !last_redirected && !last_taken && !first_after_reset) begin
+        wide_gap = edge_count - last_enter_edge;
+        if (wide_gap != 4 + (record.pc_half % 2)) begin
+          $display("ERROR: %0d bubbles before the instruction over the branch, expected %0d",
+                   wide_gap - 1, 3 + (record.pc_half % 2));
+          errors++;
+        end
+      end
+      wide_runs++;
+    end
     if (pkt.pc != half_to_byte(
             record.pc_half
         ) || (!pkt.itcm_fatal && !pkt.exc.valid && pkt.instr != record.instr) || pkt.compressed !=
@@ -611,6 +722,14 @@ module tb_frontend;
     reported_words = 0;
     fatal_events = 0;
     bad_pc = '0;
+    stale_half = -1;
+    stale_fixes = 0;
+    stale_runs = 0;
+    stale_gap = 0;
+    wide_half = -1;
+    wide_runs = 0;
+    wide_gap = 0;
+    misparse_fixes = 0;
     w_gap = 0;
     w_wait = 20;
     wb_writes = 0;
@@ -659,6 +778,23 @@ module tb_frontend;
       $display("ERROR: the fetch outside the ITCM raised no access fault");
       errors++;
     end
+    if (settings.stale_code) begin
+      $display("stale entry at %h: %0d runs, %0d refetches, gap %0d", half_to_byte(stale_half),
+               stale_runs, stale_fixes, stale_gap);
+    end
+    if (settings.stale_code) begin
+      $display("misparse at %h: %0d runs, %0d refetches, gap %0d", half_to_byte(wide_half),
+               wide_runs, misparse_fixes, wide_gap);
+    end
+    if (settings.stale_code && (wide_runs == 0 || misparse_fixes == 0 || wide_gap == 0)) begin
+      $display("ERROR: the instruction written over a predicted parcel was not refetched");
+      errors++;
+    end
+    if (settings.stale_code && (stale_runs == 0 || stale_fixes == 0 || stale_gap == 0)) begin
+      $display("ERROR: the overwritten branch ran %0d times with %0d refetches", stale_runs,
+               stale_fixes);
+      errors++;
+    end
     if (settings.scrub_traffic && scrub_grants == 0) begin
       $display("ERROR: the scrubber was never granted");
       errors++;
@@ -700,6 +836,7 @@ module tb_frontend;
     settings.outside_fetch = 1'b0;
     settings.reset_mid     = 1'b0;
     settings.scrub_traffic = 1'b0;
+    settings.stale_code    = 1'b0;
     return settings;
   endfunction
 
@@ -768,6 +905,11 @@ module tb_frontend;
     settings.scrub_traffic = 1'b1;
     settings.ready_percent = 80;
     run(settings, "random", 0);
+
+    settings = plain("stale-entry");
+    settings.timing_check = 1'b0;
+    settings.stale_code = 1'b1;
+    run(settings, "long", 0);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

@@ -192,8 +192,8 @@ A double-bit error sets ``itcm_fatal`` on every instruction with a parcel from
 that word. After an instruction with ``itcm_fatal`` or ``exc`` has moved to D,
 the front end stops fetching until the next redirect.
 
-Each read of a word with an error gives one ``event_o`` in the following
-cycle, with ``unit`` ``UNIT_FRONTEND`` and ``addr`` the byte address of the
+Each read of a word with an error gives one ``event_o`` in the second cycle
+after the read request, with ``unit`` ``UNIT_FRONTEND`` and ``addr`` the byte address of the
 word. The class is ``ERR_CORRECTED`` for a single-bit error and ``ERR_FATAL``
 for a double-bit error. A single-bit error in the word held by the write-back
 buffer is not reported again, so one upset gives one corrected event.
@@ -246,8 +246,9 @@ program-order reference. Each scenario commits 3,000 instructions.
        including a call chain six deep and a branch that mispredicts on every
        visit with a call or a return on its wrong path
    * - ``redirect-sweep``, ``backpressure``
-     - stream with W redirects 1 to 12 cycles apart and ``fetch.ready`` low
-       30% and 60% of cycles
+     - stream with W redirects 1 to 12 cycles apart, ``fetch.ready`` low
+       30% and 60% of cycles, and ``ctrl.fetch_enable`` low 10% of cycles in
+       the second
    * - ``reset-mid``
      - reset in mid-stream, first instruction in D four cycles later
    * - ``double-bit``, ``pmp-deny``, ``outside-itcm``

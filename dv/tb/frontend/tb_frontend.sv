@@ -300,7 +300,8 @@ module tb_frontend;
     ctrl.update_kind       = BP_BRANCH;
     ctrl.update_compressed = 1'b0;
     ctrl.update_bp_meta    = '0;
-    ctrl.fetch_enable      = 1'b1;
+    // Fetch held now and then under heavy backpressure
+    ctrl.fetch_enable      = (cfg.ready_percent >= 50) || (rand_range(0, 9) != 0);
     fetch.ready            = (rand_range(0, 99) < cfg.ready_percent);
     x_redirected           = 1'b0;
     w_redirect             = 1'b0;

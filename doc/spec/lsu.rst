@@ -218,7 +218,8 @@ Errors
      - action
    * - single-bit DTCM error on a load
      - corrected in line, ``ERR_CORRECTED`` with the word address, corrected
-       word written back in an idle port cycle
+       word written back in an idle port cycle (not when the word came from
+       the held-load buffer and a store drain wrote it in the cycle before)
    * - uncorrectable DTCM word under a load, some bytes not forwarded
      - ``lsu.m_dtcm_uncorr``, the instruction rolls back at W
    * - the same word uncorrectable on the next load that reads it after that

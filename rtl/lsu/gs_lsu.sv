@@ -558,9 +558,13 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   // DTCM PORT
   // ---------------------------------------------------------------------------
+  logic load_corrected;
   logic fix_valid;
 
-  assign fix_valid = m_op_q.valid && m_op_q.first && m_dtcm_load && m_single && !m_double;
+  // A word from the X buffer may be older than a store drain of the cycle
+  // before, so it is written back only while the buffer is still valid.
+  assign load_corrected = m_op_q.valid && m_op_q.first && m_dtcm_load && m_single && !m_double;
+  assign fix_valid      = load_corrected && (m_op_q.port || xbuf_q.valid);
 
   gs_lsu_dtcm u_dtcm (
       .clk_i          (clk_i),
@@ -715,7 +719,7 @@ module gs_lsu (
   gs_lsu_report u_report (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_ni),
-      .load_corrected_i(fix_valid),
+      .load_corrected_i(load_corrected),
       .load_addr_i     (m_word),
       .rmw_corrected_i (rmw_corrected),
       .rmw_uncorr_i    (rmw_uncorr),

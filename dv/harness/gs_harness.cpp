@@ -8,6 +8,9 @@
 #include <string>
 #include <vector>
 
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include "Vgs_subsystem.h"
 #include "verilated.h"
 
@@ -38,6 +41,8 @@ struct Options {
   uint64_t pps_phase = 0;
   std::vector<std::pair<uint64_t, uint64_t>> resets;  // edge, length
   std::string apb;
+  std::string fork_list;
+  unsigned fork_jobs = 1;
   bool list_tmr = false;
 };
 
@@ -46,6 +51,12 @@ struct Upset {
   std::string path;
   char replica;
   unsigned bit;
+};
+
+// One upset run forked from the fault-free run at its first upset.
+struct ForkedRun {
+  std::string folder;
+  std::vector<Upset> upsets;
 };
 
 struct ApbTransfer {
@@ -101,6 +112,10 @@ bool parse_options(int argc, char **argv, Options &options) {
       }
     } else if (starts_with(arg, "+apb=", value)) {
       options.apb = value;
+    } else if (starts_with(arg, "+fork_list=", value)) {
+      options.fork_list = value;
+    } else if (starts_with(arg, "+fork_jobs=", value)) {
+      options.fork_jobs = std::max(1, std::atoi(value.c_str()));
     } else if (arg == "+list_tmr") {
       options.list_tmr = true;
     } else if (arg.rfind("+verilator+", 0) == 0) {
@@ -137,6 +152,38 @@ bool read_upsets(const std::string &path, std::vector<Upset> &upsets, std::strin
   }
   std::stable_sort(upsets.begin(), upsets.end(),
                    [](const Upset &a, const Upset &b) { return a.cycle < b.cycle; });
+  return true;
+}
+
+// One run a line: <folder> followed by <cycle> <path> <replica> <bit> groups.
+bool read_fork_list(const std::string &path, std::vector<ForkedRun> &runs, std::string &error) {
+  std::ifstream file(path);
+  if (!file) {
+    error = "cannot open " + path;
+    return false;
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream fields(line);
+    ForkedRun run;
+    if (!(fields >> run.folder)) continue;
+    Upset upset;
+    std::string replica;
+    while (fields >> upset.cycle >> upset.path >> replica >> upset.bit) {
+      upset.replica = replica.empty() ? '-' : replica[0];
+      run.upsets.push_back(upset);
+    }
+    if (run.upsets.empty()) {
+      error = path + ": run " + run.folder + " has no upset";
+      return false;
+    }
+    std::stable_sort(run.upsets.begin(), run.upsets.end(),
+                     [](const Upset &a, const Upset &b) { return a.cycle < b.cycle; });
+    runs.push_back(std::move(run));
+  }
+  std::stable_sort(runs.begin(), runs.end(), [](const ForkedRun &a, const ForkedRun &b) {
+    return a.upsets.front().cycle < b.upsets.front().cycle;
+  });
   return true;
 }
 
@@ -216,13 +263,14 @@ int main(int argc, char **argv) {
   if (!parse_options(argc, argv, options)) {
     std::fprintf(stderr, "usage: gs_harness +elf=<path> [+seed=<name>] [+max_cycles=<n>] [+out=<dir>] "
                          "[+axi_latency=<min>:<max>] [+inject=<file>] [+pps=<period>:<phase>] "
-                         "[+reset_at=<edge>:<length>,...] [+apb=<file>] [+list_tmr]\n");
+                         "[+reset_at=<edge>:<length>,...] [+apb=<file>] [+fork_list=<file>] [+fork_jobs=<n>] [+list_tmr]\n");
     return 2;
   }
 
   // MODEL WITH RANDOM INITIAL STATE
   const uint64_t seed = fnv1a(options.seed);
   auto context = std::make_unique<VerilatedContext>();
+  context->threads(1);
   context->randReset(2);
   context->randSeed(static_cast<int>((seed & 0x7FFFFFFFu) | 1u));
   context->commandArgs(argc, argv);
@@ -249,6 +297,11 @@ int main(int argc, char **argv) {
   std::string error;
   std::vector<Upset> upsets;
   if (!options.inject.empty() && !read_upsets(options.inject, upsets, error)) {
+    std::fprintf(stderr, "error: %s\n", error.c_str());
+    return 2;
+  }
+  std::vector<ForkedRun> forked_runs;
+  if (!options.fork_list.empty() && !read_fork_list(options.fork_list, forked_runs, error)) {
     std::fprintf(stderr, "error: %s\n", error.c_str());
     return 2;
   }
@@ -328,6 +381,9 @@ int main(int argc, char **argv) {
   uint32_t irq_level = 0;
   std::vector<std::pair<uint64_t, unsigned>> irq_due;  // edge, line
   size_t next_upset = 0;
+  size_t next_fork = 0;
+  unsigned children = 0;
+  bool forked_child = false;
   bool pps_level = false;
   bool tcm_loaded = false;
   std::string status = "timeout";
@@ -400,6 +456,37 @@ int main(int argc, char **argv) {
       pps_level = level;
     }
 
+    // FORKED UPSET RUNS
+    // The child takes over the model state of this cycle, so its run is the
+    // fault-free run up to here with the same seed and build.
+    while (!forked_child && next_fork < forked_runs.size() &&
+           forked_runs[next_fork].upsets.front().cycle <= cycle) {
+      ForkedRun &run = forked_runs[next_fork++];
+      if (run.upsets.front().cycle < cycle) continue;
+      for (; children >= options.fork_jobs; children--) waitpid(-1, nullptr, 0);
+      recorder.flush_files();
+      std::fflush(stdout);
+      std::fflush(stderr);
+      const long commit_length = recorder.commit_bytes();
+      const long event_length = recorder.event_bytes();
+      const pid_t pid = fork();
+      if (pid < 0) {
+        recorder.fail("fork failed for %s", run.folder.c_str());
+        continue;
+      }
+      if (pid > 0) {
+        children++;
+        continue;
+      }
+      forked_child = true;
+      if (!recorder.continue_in(run.folder, commit_length, event_length) ||
+          !std::freopen((run.folder + "/harness.out").c_str(), "w", stdout)) {
+        std::_Exit(2);
+      }
+      upsets = run.upsets;
+      next_upset = 0;
+    }
+
     // UPSETS
     while (next_upset < upsets.size() && upsets[next_upset].cycle <= cycle) {
       const Upset &upset = upsets[next_upset++];
@@ -459,9 +546,19 @@ int main(int argc, char **argv) {
   recorder.close();
   top->final();
 
+  if (!forked_child)
+    for (; children > 0; children--) waitpid(-1, nullptr, 0);
+
   const bool passed = status == "pass" && recorder.failures == 0;
   std::printf("%s %s cycles=%llu commits=%llu checks_failed=%u\n", passed ? "PASS" : "FAIL",
               options.elf.c_str(), static_cast<unsigned long long>(cycle),
               static_cast<unsigned long long>(recorder.commits), recorder.failures);
+
+  // A forked child must not run the destructors of the Verilator thread
+  // pool, whose threads live only in the parent.
+  if (forked_child) {
+    std::fflush(stdout);
+    std::_Exit(passed ? 0 : 1);
+  }
   return passed ? 0 : 1;
 }

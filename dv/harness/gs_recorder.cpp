@@ -1,5 +1,6 @@
 #include "gs_recorder.h"
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 #include <sys/stat.h>
@@ -36,6 +37,44 @@ void Recorder::rotate() {
   std::rename(current.c_str(), kept.c_str());
   commit_file_ = std::fopen(current.c_str(), "w");
   tohost_seen = false;
+}
+
+void Recorder::flush_files() {
+  if (commit_file_) std::fflush(commit_file_);
+  if (event_file_) std::fflush(event_file_);
+}
+
+long Recorder::commit_bytes() const { return commit_file_ ? std::ftell(commit_file_) : 0; }
+
+long Recorder::event_bytes() const { return event_file_ ? std::ftell(event_file_) : 0; }
+
+static bool copy_prefix(const std::string &from, const std::string &to, long length) {
+  std::FILE *source = std::fopen(from.c_str(), "r");
+  std::FILE *target = std::fopen(to.c_str(), "w");
+  bool ok = source && target;
+  char buffer[65536];
+  while (ok && length > 0) {
+    const size_t chunk = std::fread(buffer, 1, std::min<long>(length, sizeof buffer), source);
+    if (chunk == 0) ok = false;
+    ok = ok && std::fwrite(buffer, 1, chunk, target) == chunk;
+    length -= static_cast<long>(chunk);
+  }
+  if (source) std::fclose(source);
+  if (target) std::fclose(target);
+  return ok;
+}
+
+bool Recorder::continue_in(const std::string &folder, long commit_length, long event_length) {
+  // The parent keeps writing the inherited streams, so drop them unflushed.
+  commit_file_ = event_file_ = nullptr;
+  if (!make_folders(folder)) return false;
+  if (!copy_prefix(folder_ + "/commits.log", folder + "/commits.log", commit_length) ||
+      !copy_prefix(folder_ + "/events.log", folder + "/events.log", event_length))
+    return false;
+  folder_ = folder;
+  commit_file_ = std::fopen((folder + "/commits.log").c_str(), "a");
+  event_file_ = std::fopen((folder + "/events.log").c_str(), "a");
+  return commit_file_ && event_file_;
 }
 
 void Recorder::close() {

@@ -18,6 +18,13 @@ class Recorder {
   void rotate();
   void close();
 
+  // For a forked run: flush, then continue in another folder from a copy
+  // of the first bytes of the current files.
+  void flush_files();
+  long commit_bytes() const;
+  long event_bytes() const;
+  bool continue_in(const std::string &folder, long commit_length, long event_length);
+
   void event(const char *format, ...) __attribute__((format(printf, 2, 3)));
   void fail(const char *format, ...) __attribute__((format(printf, 2, 3)));
 

@@ -101,15 +101,47 @@ def list_registers(harness):
     return registers
 
 
+def job_folder(program, index):
+    return os.path.join(program.folder, f"u{index:05d}")
+
+
 def execute(job, args):
     program, index, upsets, label = job
-    folder = os.path.join(program.folder, f"u{index:05d}")
+    folder = job_folder(program, index)
     os.makedirs(folder, exist_ok=True)
     inject = os.path.join(folder, "upsets.txt")
     with open(inject, "w") as file:
         for cycle, path, replica, bit in upsets:
             file.write(f"{cycle} {path} {replica} {bit}\n")
     run_harness(args.harness, program.elf, folder, program.seed, args.latency, args.max_cycles, inject)
+    return evaluate(job, args)
+
+
+def run_forked(program, jobs, args):
+    """One fault-free run that forks every upset run of the program at its first upset."""
+    fork_list = os.path.join(program.folder, "fork_list.txt")
+    with open(fork_list, "w") as file:
+        for _, index, upsets, _ in jobs:
+            groups = " ".join(f"{c} {p} {r} {b}" for c, p, r, b in upsets)
+            file.write(f"{job_folder(program, index)} {groups}\n")
+    parent = os.path.join(program.folder, "parent")
+    command = [args.harness, f"+elf={program.elf}", f"+out={parent}", f"+seed={program.seed}",
+               f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}",
+               f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}"]
+    os.makedirs(parent, exist_ok=True)
+    with open(os.path.join(parent, "harness.out"), "w") as out:
+        subprocess.run(command, stdout=out, stderr=subprocess.STDOUT)
+    if compared_events(parent) != program.events:
+        print(f"FAIL {program.name}: the forking fault-free run differs from the plain one")
+        return None
+    return [evaluate(job, args) for job in jobs]
+
+
+def evaluate(job, args):
+    program, index, upsets, label = job
+    folder = job_folder(program, index)
+    if not os.path.isfile(os.path.join(folder, "events.log")):
+        return program.name, index, upsets, label, False, "run did not start"
     events = compared_events(folder)
     commits = read_file(os.path.join(folder, "commits.log"))
     injected = sum(1 for line in open(os.path.join(folder, "events.log")) if " inject " in line)
@@ -202,6 +234,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--target", type=float, default=1.0, help="share of identical runs required")
     parser.add_argument("--keep", action="store_true", help="keep the folders of identical runs")
+    parser.add_argument("--separate", action="store_true",
+                        help="start every upset run from reset instead of forking it from the fault-free run")
     args = parser.parse_args()
     args.harness = os.path.abspath(args.harness)
 
@@ -248,12 +282,21 @@ def main():
 
     # RUN
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(execute, job, args) for job in jobs]
-        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
-            results.append(future.result())
-            if done % 500 == 0:
-                print(f"{done}/{len(jobs)} runs", flush=True)
+    if args.separate:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(execute, job, args) for job in jobs]
+            for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+                results.append(future.result())
+                if done % 500 == 0:
+                    print(f"{done}/{len(jobs)} runs", flush=True)
+    else:
+        for program in programs:
+            mine = [job for job in jobs if job[0] is program]
+            forked = run_forked(program, mine, args) if mine else []
+            if forked is None:
+                return 1
+            results.extend(forked)
+            print(f"{program.name}: {len(mine)} runs done", flush=True)
 
     # REPORT
     results.sort(key=lambda result: (result[0], result[1]))

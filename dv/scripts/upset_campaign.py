@@ -241,6 +241,11 @@ def main():
 
     if os.path.isdir(args.out):
         shutil.rmtree(args.out)
+
+    # Every run of a campaign must use one build, whatever is rebuilt meanwhile.
+    os.makedirs(args.out)
+    shutil.copy2(args.harness, os.path.join(args.out, "gs_harness"))
+    args.harness = os.path.join(args.out, "gs_harness")
     programs = []
     for item in args.program:
         name, elf = item.split("=", 1)

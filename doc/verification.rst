@@ -262,6 +262,17 @@ run of an interrupt program:
   ``irq_i`` line is high,
 - two replicas of one bit upset in successive cycles.
 
+By default the upset runs of a program are forked from one fault-free run
+(``+fork_list``, ``+fork_jobs``). Each child takes over the model in the cycle
+of its first upset, continues in its own run folder with a copy of the trace
+files up to that cycle, and applies its upsets from there. This halves the
+time of a campaign, and a forked run gives the same files as a run started
+from reset with ``+inject`` (checked on the smoke program). The forking run
+itself must match the plain fault-free run, or the campaign fails.
+``--separate`` starts every run from reset instead. A campaign copies the
+harness binary into its folder first, so a rebuild during the campaign does
+not mix two builds.
+
 Four control runs flip two replicas of one PC bit in the same cycle. At least
 one of them must change the run, otherwise the upsets are not reaching the
 design and the campaign fails. Every miss is printed with its program, its
@@ -296,9 +307,9 @@ Tests
        device exerciser, the corner cases on the control loop
      - at least 99.9% identical and every corner case identical
 
-``campaign-upsets`` is not part of ``make test``. Its runs take about 7 s each
-on the DCT program, so the whole campaign needs about two hours on eight
-cores.
+``campaign-upsets`` is not part of ``make test``. A DCT run takes about 7 s
+from reset, so the whole campaign needs about an hour on eight cores with
+forked runs.
 
 The controlled reset case cannot run until the safety manager is built, so it
 fails. The APB case fails for the same reason, because ``s_apb_pready`` stays

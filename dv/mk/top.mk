@@ -1,20 +1,14 @@
 # Top-level harness on Verilator, Spike comparison and upset runs
 HARNESS_BUILD   := $(BUILD)/harness
-HARNESS_TOP     ?= real
 HARNESS_SRCS    := $(wildcard dv/harness/*.cpp dv/harness/*.h)
 HARNESS_CPP     := $(wildcard dv/harness/*.cpp)
 HARNESS_MON     := dv/monitors/gs_commit_monitor.sv dv/monitors/gs_port_monitor.sv
-HARNESS_BIN     := $(HARNESS_BUILD)/obj_$(HARNESS_TOP)/gs_harness
+HARNESS_BIN     := $(HARNESS_BUILD)/obj/gs_harness
 HARNESS_RUNS    := $(HARNESS_BUILD)/runs
 HARNESS_LATENCY ?= 0:6
 
-ifeq ($(HARNESS_TOP),standin)
-HARNESS_RTL     := dv/harness/standin/standin.vlt -f dv/harness/standin/standin.f
-HARNESS_DEPS    := $(wildcard dv/harness/standin/*)
-else
 HARNESS_RTL     := rtl/lint/waivers.vlt -f $(SIM_F)
 HARNESS_DEPS    := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt')
-endif
 
 # Random initial state and assertions on, no host-specific code generation
 HARNESS_VFLAGS  := --cc --exe --build -j $(JOBS) -O2 --x-initial unique --x-assign unique --assert \

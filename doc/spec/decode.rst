@@ -181,18 +181,21 @@ At each rising edge, in priority order:
      - ``issue.pkt``
    * - ``pipe.flush``
      - 0
-     - kept
+     - the packet formed in D, unless ``pipe.hold_x``
    * - ``pipe.hold_x``
      - kept
      - kept
    * - ``pipe.bubble_x``
      - 0
-     - kept
+     - the packet formed in D
    * - otherwise
      - ``fetch.valid``
-     - the packet formed in D, loaded only when ``fetch.valid``
+     - the packet formed in D
 
-Reset clears ``issue.valid`` and the packet.
+The packet is meaningful only while ``issue.valid`` is high. It loads in every
+cycle in which X does not hold, so that the stall and bubble decisions, which
+arrive late in the cycle, drive a single flop. Reset clears ``issue.valid`` and
+the packet.
 
 Register file
 ~~~~~~~~~~~~~

@@ -127,6 +127,9 @@ module gs_decode (
   assign take_d  = !pipe.flush && !pipe.hold_x && !pipe.bubble_x;
   assign valid_d = take_d && fetch.valid;
 
+  // The packet loads whenever X does not hold, even behind a bubble or a
+  // flush, so the late stall and bubble decisions reach only the valid flop.
+
   gs_tmr_reg #(
       .WIDTH(1)
   ) u_valid_q (
@@ -143,7 +146,7 @@ module gs_decode (
   ) u_pkt_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (valid_d),
+      .en_i  (!pipe.hold_x),
       .d_i   (next_pkt),
       .q_o   (issue.pkt),
       .err_o (pkt_err)

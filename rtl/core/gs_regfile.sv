@@ -87,6 +87,21 @@ module gs_regfile (
   assign fix_addr  = single_a ? rf.raddr_a : rf.raddr_b;
   assign fix_code  = single_a ? fixed_code_a : fixed_code_b;
 
+  // Word selects are decoded from the read addresses, in parallel with the
+  // array read, so only the error flags remain on the late write-back path.
+  logic [NUM_REGS-1:0] select_a;
+  logic [NUM_REGS-1:0] select_b;
+  logic [NUM_REGS-1:0] fix_select;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_REGS; index++) begin
+      select_a[index] = (rf.raddr_a == reg_addr_t'(index));
+      select_b[index] = (rf.raddr_b == reg_addr_t'(index));
+    end
+  end
+
+  assign fix_select = single_a ? select_a : (single_b ? select_b : '0);
+
   // ARRAY
   // Write priority per word: architectural, restore, then write-back, so a
   // write-back is dropped whenever either port writes the same register.
@@ -101,7 +116,7 @@ module gs_regfile (
           word_q[index] <= arch_code;
         end else if (rf.restore_en && (rf.restore_addr == reg_addr_t'(index))) begin
           word_q[index] <= restore_code;
-        end else if (fix_valid && (fix_addr == reg_addr_t'(index))) begin
+        end else if (fix_select[index]) begin
           word_q[index] <= fix_code;
         end
       end

@@ -237,10 +237,10 @@ word. A load whose operand was uncorrectable (``x_uncorr``) never sets
 ``m_dtcm_uncorr``, because its address cannot be trusted.
 
 ``event_o`` carries at most one report per cycle. A DTCM report goes out in
-the cycle of the read. A bus error waits in a register, one for write
-responses and one for device reads, until a cycle without a DTCM report. A
-second bus error from the same source before the first is reported is counted
-in ``bus_error_irq`` but not reported again.
+the cycle of the read. Bus errors wait in a four-entry queue, in arrival order
+with a write response ahead of a device read of the same cycle, and go out in
+cycles without a DTCM report. A bus error that finds the queue full still
+sets ``bus_error_irq`` but is not reported.
 
 Resets
 ~~~~~~

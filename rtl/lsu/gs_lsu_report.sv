@@ -19,26 +19,27 @@ module gs_lsu_report (
 );
   import gs_pkg::*;
 
-  // Write responses and device reads can fail in the same cycle, so each
-  // source keeps its own report until the event port is free
+  // Bus errors wait in a small queue until a cycle without a DTCM report.
+  // A write response and a device read can fail in the same cycle.
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+
   typedef struct packed {
-    logic  irq;
-    word_t irq_addr;
-    logic  write_report;
-    word_t write_addr;
-    logic  read_report;
-    word_t read_addr;
+    logic                   irq;
+    word_t                  irq_addr;
+    logic [QUEUE_PTR_W-1:0] head;
+    logic [QUEUE_PTR_W:0]   count;
   } bus_err_t;
 
-  bus_err_t bus_q;
-  bus_err_t bus_d;
-  logic     dtcm_event;
-  logic     write_report_out;
-  logic     read_report_out;
+  bus_err_t                   bus_q;
+  bus_err_t                   bus_d;
+  word_t    [QUEUE_DEPTH-1:0] queue_q;
+  word_t    [QUEUE_DEPTH-1:0] queue_d;
+  logic                       dtcm_event;
+  logic                       report_out;
 
-  assign dtcm_event       = load_corrected_i || rmw_corrected_i || rmw_uncorr_i;
-  assign write_report_out = !dtcm_event && bus_q.write_report;
-  assign read_report_out  = !dtcm_event && !bus_q.write_report && bus_q.read_report;
+  assign dtcm_event = load_corrected_i || rmw_corrected_i || rmw_uncorr_i;
+  assign report_out = !dtcm_event && (bus_q.count != '0);
 
   // ONE REPORT PER CYCLE
   always_comb begin
@@ -56,31 +57,36 @@ module gs_lsu_report (
       event_o.valid     = 1'b1;
       event_o.err_class = ERR_CORRECTED;
       event_o.addr      = DTCM_BASE | word_t'({load_addr_i, 2'b00});
-    end else if (write_report_out) begin
+    end else if (report_out) begin
       event_o.valid     = 1'b1;
       event_o.err_class = ERR_BUS;
-      event_o.addr      = bus_q.write_addr;
-    end else if (read_report_out) begin
-      event_o.valid     = 1'b1;
-      event_o.err_class = ERR_BUS;
-      event_o.addr      = bus_q.read_addr;
+      event_o.addr      = queue_q[bus_q.head];
     end
   end
 
   // BUS ERRORS
   always_comb begin
-    bus_d = bus_q;
+    logic [  QUEUE_PTR_W:0] count;
+    logic [QUEUE_PTR_W-1:0] tail;
+    bus_d   = bus_q;
+    queue_d = queue_q;
+    count   = bus_q.count;
     if (bus_error_ack_i) bus_d.irq = 1'b0;
-    if (write_report_out) bus_d.write_report = 1'b0;
-    if (read_report_out) bus_d.read_report = 1'b0;
-    if (write_error_i && !bus_d.write_report) begin
-      bus_d.write_report = 1'b1;
-      bus_d.write_addr   = write_addr_i;
+    if (report_out) begin
+      bus_d.head = bus_q.head + 1'b1;
+      count      = count - 1'b1;
     end
-    if (read_error_i && !bus_d.read_report) begin
-      bus_d.read_report = 1'b1;
-      bus_d.read_addr   = read_addr_i;
+    tail = bus_q.head + QUEUE_PTR_W'(bus_q.count);
+    if (write_error_i && (count < (QUEUE_PTR_W + 1)'(QUEUE_DEPTH))) begin
+      queue_d[tail] = write_addr_i;
+      tail          = tail + 1'b1;
+      count         = count + 1'b1;
     end
+    if (read_error_i && (count < (QUEUE_PTR_W + 1)'(QUEUE_DEPTH))) begin
+      queue_d[tail] = read_addr_i;
+      count         = count + 1'b1;
+    end
+    bus_d.count = count;
     if (write_error_i || read_error_i) begin
       bus_d.irq      = 1'b1;
       bus_d.irq_addr = write_error_i ? write_addr_i : read_addr_i;
@@ -91,6 +97,8 @@ module gs_lsu_report (
   assign bus_error_addr_o = bus_q.irq_addr;
 
   // STATE
+  logic [1:0] err;
+
   gs_tmr_reg #(
       .WIDTH($bits(bus_err_t))
   ) u_bus_q (
@@ -99,7 +107,20 @@ module gs_lsu_report (
       .en_i  (1'b1),
       .d_i   (bus_d),
       .q_o   (bus_q),
-      .err_o (tmr_err_o)
+      .err_o (err[0])
   );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(queue_q))
+  ) u_queue_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (queue_d),
+      .q_o   (queue_q),
+      .err_o (err[1])
+  );
+
+  assign tmr_err_o = |err;
 
 endmodule

@@ -229,11 +229,15 @@ winning:
      - write-back of a corrected word
      - the corrected codeword read in the same cycle
 
-A write-back is taken in every cycle in which a read port corrects a single-bit
-error. Port A has it when both ports correct. When both correct different
-registers, port B's word stays as it is and is corrected again on its next
-read. A write-back is dropped when the architectural or restore port writes the
-same register in that cycle, because that write replaces the word anyway.
+The write-back slot goes to port A when the word it reads has odd parity, else
+to port B when its word has odd parity. Every Hsiao column has odd weight, so
+an odd word has one bit in error or at least three. The slot writes the
+decoder's corrected codeword, which for an uncorrectable odd word is the stored
+word unchanged. We key the slot on parity because it settles well before the
+single-error flag. When both ports read odd words of different registers,
+port B's word stays as it is and is corrected again on its next read. A
+write-back is dropped when the architectural or restore port writes the same
+register in that cycle, because that write replaces the word anyway.
 Writes to ``x0`` are ignored on every port. The checkpoint unit must keep
 ``ckpt.restore_busy`` high in every cycle in which it drives ``rf.restore_en``,
 so that decode never reads a register while the copy is running.
@@ -263,9 +267,8 @@ Error behaviour
 
 ``event_o`` carries at most one report per cycle, with class
 ``ERR_CORRECTED``, unit ``UNIT_DECODE`` and ``addr`` the register number. It is
-valid in every cycle in which port A or port B corrects, names the register of
-the port that has the write-back, and is reported even when the write-back is
-dropped. Nothing is reported while ``rst_ni`` is low. An uncorrectable word
+valid in every cycle in which the port that holds the write-back slot corrects
+a single-bit error, and it is reported even when the write-back is dropped. Nothing is reported while ``rst_ni`` is low. An uncorrectable word
 is not reported here. The instruction that uses it reaches W with
 ``rf_uncorr`` and is reported by the rollback.
 

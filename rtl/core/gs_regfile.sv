@@ -81,14 +81,27 @@ module gs_regfile (
       .code_o(restore_code)
   );
 
-  // Port A takes the write-back slot when both ports correct. A word that
+  // Every Hsiao column has odd weight, so the parity of a stored word equals
+  // the parity of its syndrome. An odd word has one bit in error or at least
+  // three, and the write-back is keyed on that parity, which settles well
+  // before the decoder's single-error flag. A word with three or more errors
+  // is not changed by the decoder, so writing it back is harmless.
+  logic odd_a;
+  logic odd_b;
+  logic fix_port_b;
+
+  assign odd_a = ^read_code_a;
+  assign odd_b = ^read_code_b;
+
+  // Port A takes the write-back slot when both ports are odd. A word that
   // loses the slot stays correctable and is fixed on a later read.
-  assign fix_valid = single_a || single_b;
-  assign fix_addr  = single_a ? rf.raddr_a : rf.raddr_b;
-  assign fix_code  = single_a ? fixed_code_a : fixed_code_b;
+  assign fix_port_b = !odd_a;
+  assign fix_valid = single_a || (fix_port_b && single_b);
+  assign fix_addr = fix_port_b ? rf.raddr_b : rf.raddr_a;
+  assign fix_code = fix_port_b ? fixed_code_b : fixed_code_a;
 
   // Word selects are decoded from the read addresses, in parallel with the
-  // array read, so only the error flags remain on the late write-back path.
+  // array read, so only the parity remains on the late write-back path.
   logic [NUM_REGS-1:0] select_a;
   logic [NUM_REGS-1:0] select_b;
   logic [NUM_REGS-1:0] fix_select;
@@ -100,7 +113,7 @@ module gs_regfile (
     end
   end
 
-  assign fix_select = single_a ? select_a : (single_b ? select_b : '0);
+  assign fix_select = odd_a ? select_a : (odd_b ? select_b : '0);
 
   // ARRAY
   // Write priority per word: architectural, restore, then write-back, so a

@@ -4,9 +4,11 @@ module gs_regfile_checker (
     input logic               clk_i,
     input logic               rst_ni,
           gs_rf_if.regfile    rf,
-    input gs_pkg::code_t      word_q   [gs_pkg::NUM_REGS],
+    input gs_pkg::code_t      word_q    [gs_pkg::NUM_REGS],
     input logic               fix_valid,
+    input logic               fix_port_b,
     input gs_pkg::reg_addr_t  fix_addr,
+    input gs_pkg::code_t      fix_code,
     input gs_pkg::err_event_t event_o
 );
   import gs_pkg::*;
@@ -35,6 +37,8 @@ module gs_regfile_checker (
   logic        landed_single;
   logic        landed_double;
   reg_addr_t   reported_addr;
+  code_t       stored_a;
+  code_t       stored_b;
   logic        fix_cancel;
   logic        all_zero;
 
@@ -68,6 +72,8 @@ module gs_regfile_checker (
       .double_o(landed_double)
   );
 
+  assign stored_a = (rf.raddr_a == '0) ? ZERO_CODEWORD : word_q[rf.raddr_a];
+  assign stored_b = (rf.raddr_b == '0) ? ZERO_CODEWORD : word_q[rf.raddr_b];
   assign reported_addr = rf.corr_a ? rf.raddr_a : rf.raddr_b;
   assign fix_cancel = (rf.wen && rf.waddr == fix_addr) || (rf.restore_en && rf.restore_addr == fix_addr);
 
@@ -107,14 +113,18 @@ module gs_regfile_checker (
   write_wins_over_restore :
   assert property (rf.wen && rf.restore_en && rf.waddr == rf.restore_addr && rf.waddr != '0
                    |=> last_kind == WROTE_ARCH);
-  uncorrectable_not_written_back_a :
-  assert property (rf.uncorr_a |-> !(fix_valid && fix_addr == rf.raddr_a));
-  uncorrectable_not_written_back_b :
-  assert property (rf.uncorr_b |-> !(fix_valid && fix_addr == rf.raddr_b));
+  uncorrectable_kept_a :
+  assert property (!fix_port_b && rf.uncorr_a |-> fix_code == stored_a);
+  uncorrectable_kept_b :
+  assert property (fix_port_b && rf.uncorr_b |-> fix_code == stored_b);
 
   // ERROR REPORT
-  report_on_correction :
-  assert property (event_o.valid == (rf.corr_a || rf.corr_b));
+  report_only_correction :
+  assert property (event_o.valid |-> rf.corr_a || rf.corr_b);
+  report_port_a :
+  assert property (rf.corr_a |-> event_o.valid);
+  report_port_b :
+  assert property (rf.corr_b && !rf.uncorr_a |-> event_o.valid);
   report_register :
   assert property (event_o.valid
                    |-> event_o.err_class == ERR_CORRECTED && event_o.unit == UNIT_DECODE
@@ -130,12 +140,14 @@ module gs_regfile_checker (
 endmodule
 
 bind gs_regfile gs_regfile_checker u_regfile_checker (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .rf       (rf),
-    .word_q   (word_q),
-    .fix_valid(fix_valid),
-    .fix_addr (fix_addr),
-    .event_o  (event_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rf        (rf),
+    .word_q    (word_q),
+    .fix_valid (fix_valid),
+    .fix_port_b(fix_port_b),
+    .fix_addr  (fix_addr),
+    .fix_code  (fix_code),
+    .event_o   (event_o)
 );
 `endif

@@ -383,6 +383,49 @@ module tb_regfile;
     check(pairs == BITS * (BITS - 1) / 2, "every bit pair tried");
   endtask
 
+  // Three flips whose syndrome aliased no column are detected and left alone
+  function automatic logic [6:0] position_column(input int unsigned position);
+    if (position < XLEN) return ref_column(position);
+    return 7'(1 << (position - XLEN));
+  endfunction
+
+  task automatic test_triple_bit();
+    int unsigned tried;
+    tried = 0;
+    while (tried < 200) begin
+      int unsigned       first;
+      int unsigned       second;
+      int unsigned       third;
+      logic        [6:0] syndrome;
+      logic              aliased;
+      first    = $urandom_range(BITS - 1, 0);
+      second   = $urandom_range(BITS - 1, 0);
+      third    = $urandom_range(BITS - 1, 0);
+      syndrome = position_column(first) ^ position_column(second) ^ position_column(third);
+      aliased  = 1'b0;
+      for (int unsigned position = 0; position < BITS; position++) begin
+        if (position_column(position) == syndrome) aliased = 1'b1;
+      end
+      if (first != second && second != third && first != third && !aliased) begin
+        reg_addr_t addr;
+        code_t     broken;
+        addr = random_reg();
+        write_reg(addr, $urandom());
+        flip(addr, first);
+        flip(addr, second);
+        flip(addr, third);
+        broken = dut.word_q[addr];
+        read_port(tried[0], addr);
+        check(port_uncorr(tried[0]) && !port_corr(tried[0]), "triple error flagged uncorrectable");
+        check(!event_out.valid, "triple error not reported as corrected");
+        tick();
+        check(dut.word_q[addr] == broken, "triple error left as stored");
+        idle_inputs();
+        tried++;
+      end
+    end
+  endtask
+
   task automatic test_reset_in_traffic();
     rf.wen = 1'b1;
     rf.waddr = random_reg();
@@ -424,6 +467,7 @@ module tb_regfile;
     test_cancel();
     test_both_ports();
     test_double_bit();
+    test_triple_bit();
     test_reset_in_traffic();
 
     $display("tb_regfile: %0d checks, %0d failures", checks, failures);

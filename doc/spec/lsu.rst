@@ -286,6 +286,9 @@ seed hashed from its name:
    * - ``ctrl_reset``
      - controlled reset with a write address accepted and its beat held back
        and a read outstanding, then a load in X in the first cycle after it
+   * - ``irq_device``
+     - interrupt at each cycle offset while a device load waits in W, in the
+       cycle it would issue, and after it issued
    * - ``rollback_device``
      - rollback with an AXI device read outstanding and the store buffer full
        behind it

@@ -522,6 +522,7 @@ module tb_gs_lsu;
   logic   w_device_load;
   logic   w_axi_load;
   logic   w_device_store;
+  logic   irq_issue;  // an interrupt in the cycle a device load would issue
   bit     closed_busy;  // keeps sequence numbers from wrapping onto a closed interval
 
   always_comb begin
@@ -531,7 +532,8 @@ module tb_gs_lsu;
     w_exc_trap    = w_i.valid && !w_i.uncorr && !w_i.dtcm_uncorr
         && (w_i.m_exc.valid || (w_axi_load && !lsu.w_wait && lsu.w_exc.valid));
     w_rollback = (w_i.valid && (w_i.uncorr || w_i.dtcm_uncorr)) || rollback_now;
-    w_trap = w_exc_trap || w_rollback || irq_now;
+    irq_issue = irq_at_issue && w_device_load && !lsu.w_wait && quiesced;
+    w_trap = w_exc_trap || w_rollback || irq_now || irq_issue;
     w_stall       = w_i.valid && !w_trap && (lsu.w_wait || (w_device_load && !quiesced)
         || (w_device_store && closed_busy));
     w_commit = w_i.valid && !w_trap && !w_stall;
@@ -853,7 +855,7 @@ module tb_gs_lsu;
         end
       end
       if (w_i.valid && w_commit) commit_instr(w_i);
-      else if (w_i.valid && w_trap && !irq_now && !rollback_now) check_trap(w_i);
+      else if (w_i.valid && w_trap && !irq_now && !irq_issue && !rollback_now) check_trap(w_i);
       if (w_i.valid && w_commit && expected_exc(w_i).valid) fail("committed past an exception");
       if (w_rollback) discard_intervals();
 
@@ -887,9 +889,11 @@ module tb_gs_lsu;
         end
       end
 
-      irq_now      <= !drain_all && ($urandom_range(0, 999) < irq_permille);
-      rollback_now <= force_rollback || (!drain_all && ($urandom_range(0, 999) < rollback_permille));
-      stall_d_now  <= ($urandom_range(0, 9) == 0);
+      irq_now <= force_irq || (!drain_all && ($urandom_range(0, 999) < irq_permille));
+      rollback_now <= force_rollback || (!drain_all && ($urandom_range(
+          0, 999
+      ) < rollback_permille));
+      stall_d_now <= ($urandom_range(0, 9) == 0);
 
       // Upsets in the DTCM array
       if ($urandom_range(0, 999) < flip_permille) begin
@@ -1029,8 +1033,8 @@ module tb_gs_lsu;
     hold_r = 1;
     program_q.push_back(make_instr(OP_LOAD, AXIDEV_BASE + 32'h8, MEM_WORD, 0, 0));
     for (int i = 0; i < 24; i++) begin
-      program_q.push_back(make_instr(OP_STORE, DTCM_BASE + word_t'(4 * (i % 8)), MEM_WORD, 0,
-                                     $urandom()));
+      program_q.push_back(make_instr(
+                          OP_STORE, DTCM_BASE + word_t'(4 * (i % 8)), MEM_WORD, 0, $urandom()));
     end
     waited = 0;
     while (!ckpt.sb_full && waited < 2000) begin
@@ -1044,6 +1048,55 @@ module tb_gs_lsu;
     force_rollback = 0;
     repeat (10) @(negedge clk);
     hold_r = 0;
+  endtask
+
+  // An interrupt at every cycle offset around a device load: while it waits
+  // in W, in the cycle it would issue, and after it issued. The load either
+  // issues once or not at all.
+  bit force_irq;
+  bit irq_at_issue;
+
+  task automatic wait_device_load_in_w();
+    for (int i = 0; i < 2000 && !(w_device_load && w_i.op == OP_LOAD); i++) @(negedge clk);
+  endtask
+
+  task automatic push_device_pair(input int index);
+    word_t addr;
+    addr = ((index % 2) != 0) ? LDEV_BASE + 32'h4 : AXIDEV_BASE + 32'h4;
+    program_q.push_back(make_instr(OP_STORE, addr, MEM_WORD, 0, $urandom()));
+    program_q.push_back(make_instr(OP_LOAD, addr, MEM_WORD, 0, 0));
+    program_q.push_back(make_instr(OP_STORE, DTCM_BASE, MEM_WORD, 0, $urandom()));
+    add_gap(2);
+  endtask
+
+  task automatic run_irq_device();
+    for (int offset = 0; offset < 8; offset++) begin
+      push_device_pair(offset);
+      wait_device_load_in_w();
+      repeat (offset) @(negedge clk);
+      force_irq = 1;
+      @(negedge clk);
+      force_irq = 0;
+      repeat (60) @(negedge clk);
+    end
+    for (int index = 0; index < 2; index++) begin
+      push_device_pair(index);
+      irq_at_issue = 1;
+      wait_device_load_in_w();
+      for (int i = 0; i < 2000 && w_device_load; i++) @(negedge clk);
+      irq_at_issue = 0;
+      repeat (60) @(negedge clk);
+    end
+    for (int offset = 0; offset < 6; offset++) begin
+      push_device_pair(offset);
+      wait_device_load_in_w();
+      for (int i = 0; i < 2000 && !(w_device_load && w_commit); i++) @(negedge clk);
+      repeat (offset) @(negedge clk);
+      force_irq = 1;
+      @(negedge clk);
+      force_irq = 0;
+      repeat (60) @(negedge clk);
+    end
   endtask
 
   task automatic run_ctrl_reset();
@@ -1170,6 +1223,8 @@ module tb_gs_lsu;
     hold_r            = 0;
     drain_all         = 0;
     force_rollback    = 0;
+    force_irq         = 0;
+    irq_at_issue      = 0;
     open_seq          = '0;
     open_count        = 0;
     poison_state      = 0;
@@ -1196,13 +1251,14 @@ module tb_gs_lsu;
         axi_max_latency = 20;
         build_axi_store_load();
       end
-      "uncorr_device": build_uncorr_device();
+      "uncorr_device":   build_uncorr_device();
       "rollback_device": run_rollback_device();
+      "irq_device":      run_irq_device();
       "ctrl_reset": begin
         axi_ready_pct = 100;
         run_ctrl_reset();
       end
-      "random_calm":   build_random(4000);
+      "random_calm":     build_random(4000);
       "random_busy": begin
         axi_ready_pct     = 40;
         axi_max_latency   = 24;
@@ -1211,7 +1267,7 @@ module tb_gs_lsu;
         flip_permille     = 20;
         build_random(4000);
       end
-      "rmw_poison":    run_rmw_poison();
+      "rmw_poison":      run_rmw_poison();
       "replica_upsets": begin
         upsets_on = 1;
         axi_ready_pct   = 60;

@@ -505,25 +505,30 @@ module tb_gs_lsu;
   instr_t x_i;
   instr_t m_i;
   instr_t w_i;
-  instr_t program_q                                                                   [$];
   int     next_id;
   int     committed;
   bit     irq_now;
   bit     rollback_now;  // random rollback from the journal drain
   bit     stall_d_now;
-  int     dev_ret_expected                                                            [$];
-  word_t  dev_ret_value                                                               [$];
 
-  logic   w_exc_trap;
-  logic   w_trap;
-  logic   w_rollback;
-  logic   w_stall;
-  logic   w_commit;
-  logic   w_device_load;
-  logic   w_axi_load;
-  logic   w_device_store;
-  logic   irq_issue;  // an interrupt in the cycle a device load would issue
-  bit     closed_busy;  // keeps sequence numbers from wrapping onto a closed interval
+  typedef instr_t instr_queue_t[$];
+  typedef int int_queue_t[$];
+  typedef word_t word_queue_t[$];
+
+  instr_queue_t program_q;
+  int_queue_t   dev_ret_expected;
+  word_queue_t  dev_ret_value;
+
+  logic         w_exc_trap;
+  logic         w_trap;
+  logic         w_rollback;
+  logic         w_stall;
+  logic         w_commit;
+  logic         w_device_load;
+  logic         w_axi_load;
+  logic         w_device_store;
+  logic         irq_issue;  // an interrupt in the cycle a device load would issue
+  bit           closed_busy;  // keeps sequence numbers from wrapping onto a closed interval
 
   always_comb begin
     w_device_load = w_i.valid && w_i.op == OP_LOAD && region_is_device(addr_region(w_i.addr));

@@ -82,6 +82,9 @@ Instruction packet
    * - ``itcm_fatal``
      - a parcel came from a word with an uncorrectable error
 
+With ``exc.valid`` or ``itcm_fatal`` set, only ``pc`` and those two fields
+are defined.
+
 ``pred_taken`` is only ever set on a conditional branch, ``jal`` or ``jalr``.
 
 Branch target buffer
@@ -180,13 +183,15 @@ front end is held in reset.
 ITCM errors
 ~~~~~~~~~~~
 
-F2 decodes every word that was read for fetch.
+F2 decodes every word that was read for fetch, also one whose instruction a
+redirect has dropped since.
 
 A single-bit error is corrected in line and costs no cycle. The corrected
 codeword is taken into a one-entry write-back buffer, which writes it in a
 cycle where neither fetch nor the scrubber uses the port. The entry is
-dropped if the scrubber writes that word first. While the buffer holds a
-word, another word with a single-bit error is corrected but not written back.
+dropped if the scrubber writes that word first, and it is lost when the front
+end is reset. While the buffer holds a word, another word with a single-bit
+error is corrected but not written back.
 
 A double-bit error sets ``itcm_fatal`` on every instruction with a parcel from
 that word. After an instruction with ``itcm_fatal`` or ``exc`` has moved to D,
@@ -230,7 +235,8 @@ Unit test results
 
 ``make test-frontend`` runs the unit testbench, which builds programs from
 named seeds and checks every instruction that reaches X against a
-program-order reference. Each scenario commits 3,000 instructions.
+program-order reference. Each scenario commits 3,000 instructions. The
+binary takes ``+seed=NAME`` to run every scenario on other seeds.
 
 .. list-table::
    :header-rows: 1

@@ -48,7 +48,8 @@ module gs_frontend (
   // Word in F2
   typedef struct packed {
     logic       valid;
-    logic       itcm;         // request sent to the ITCM
+    logic       itcm;         // address inside the ITCM
+    logic       sent;         // read sent to the ITCM, even if dropped since
     word_t      pc;
     logic       pred;
     logic       pred_offset;
@@ -309,6 +310,7 @@ module gs_frontend (
     f2_d             = '0;
     f2_d.valid       = f1_fire && !fe_flush;
     f2_d.itcm        = in_itcm;
+    f2_d.sent        = fetch_port;
     f2_d.pc          = pc_q;
     f2_d.pred        = pred_taken;
     f2_d.pred_offset = btb_offset;
@@ -353,7 +355,8 @@ module gs_frontend (
       .allow_o(pmp_allow)
   );
 
-  assign f2_read  = f2_q.valid && f2_q.itcm;
+  // Every fetch read is checked, also one that a redirect has since dropped
+  assign f2_read  = f2_q.sent;
   assign f2_fault = !f2_q.itcm || !pmp_allow;
   assign f2_fatal = f2_read && f2_double;
 
@@ -384,7 +387,7 @@ module gs_frontend (
   // ---------------------------------------------------------------------------
   // The scrubber wins every slot except the first one after a redirect.
   assign scrub_gnt = scrub.req && !redirect_first_q;
-  assign wb_fire = wb_valid_q && !fetch_port && !scrub_gnt;
+  assign wb_fire = rst_ni && wb_valid_q && !fetch_port && !scrub_gnt;
   assign wb_scrub_hit = wb_valid_q && scrub_gnt && scrub.we && (scrub.addr == wb_addr_q);
   assign wb_pending_same = wb_valid_q && (wb_addr_q == f2_q.pc[TCM_ADDR_W+1:2]);
 

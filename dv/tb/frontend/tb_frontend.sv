@@ -60,8 +60,12 @@ module tb_frontend;
             errors++;
           end
         end
-      end else if ($countones(itcm_mem[itcm.addr] ^ itcm_golden[itcm.addr]) == 1) begin
+      end else if (count_reads && !scrub.gnt && $countones(
+              itcm_mem[itcm.addr] ^ itcm_golden[itcm.addr]
+          ) == 1) begin
         read_while_single[itcm.addr] = 1'b1;
+        if (trace_injection)
+          $display("read word %0d with one bit flipped at edge %0d", itcm.addr, edge_count);
       end
       itcm.rdata <= itcm_mem[itcm.addr];
     end
@@ -222,6 +226,10 @@ module tb_frontend;
   string      trace              [$];
   string      trace_clean        [$];
   bit         running;
+  bit         trace_injection;
+  bit         count_reads;
+  bit         count_events;
+  int         flip_bit;
   int         stale_half;
   int         stale_fixes;
   int         stale_runs;
@@ -370,7 +378,11 @@ module tb_frontend;
         if (wide_half < 0 && ins_cti[half] == CTI_BRANCH && ins_len[half] == 2
             && ins_len[half+1] == 2 && ins_cti[half+1] == CTI_NONE && !target_next
             && ref_valid[index] && ref_tag[index] == (half >> 7) && ref_offset[index] == (half & 1)
-            && ref_counter[index] >= 2) begin
+            && ref_counter[index] >= 2 && !(x_valid && expect_at(
+                x_index
+            ).pc_half == half) && !(x_valid && expect_at(
+                x_index
+            ).pc_half == half + 1)) begin
           wide_half = half;
         end
       end
@@ -447,9 +459,11 @@ module tb_frontend;
         pending_word = -1;
       if (inject_wait > 0) inject_wait--;
       else if (pending_word < 0) begin
-        pending_word = rand_range(0, cursor / 2);
+        pending_word = expected[rand_range(0, expected.size()-1)].pc_half >> 1;
         check_word(pending_word);
-        itcm_mem[pending_word][rand_range(0, CODE_W-1)] ^= 1'b1;
+        if (trace_injection) $display("inject word %0d at edge %0d", pending_word, edge_count);
+        flip_bit = rand_range(0, CODE_W - 1);
+        itcm_mem[pending_word][flip_bit] = !itcm_mem[pending_word][flip_bit];
         inject_wait = rand_range(60, 200);
       end
     end
@@ -458,11 +472,19 @@ module tb_frontend;
       itcm_mem[double_word][3] ^= 1'b1;
       itcm_mem[double_word][30] ^= 1'b1;
     end
-    if (cfg.pmp_deny && rst_n && deny_word < 0 && commits > 150 && x_valid) begin
-      deny_word   = ((expect_at(next_index + 5).pc_half) >> 1);
-      pmp.addr[0] = (ITCM_BASE + 32'(deny_word) * 4) >> 2;
-      pmp.addr[1] = (ITCM_BASE + 32'(deny_word) * 4 + 4) >> 2;
-      pmp.cfg[1]  = 8'b1000_1000;  // locked TOR, no permissions
+    // The PMP write is followed by a W redirect, so every later fetch sees it
+    if (cfg.pmp_deny && rst_n && deny_word < 0 && commits > 150 && x_valid && !w_redirect
+        && !x_pkt.exc.valid && !x_pkt.itcm_fatal) begin
+      deny_word             = ((expect_at(next_index + 5).pc_half) >> 1);
+      pmp.addr[0]           = (ITCM_BASE + 32'(deny_word) * 4) >> 2;
+      pmp.addr[1]           = (ITCM_BASE + 32'(deny_word) * 4 + 4) >> 2;
+      pmp.cfg[1]            = 8'b1000_1000;  // locked TOR, no permissions
+      ctrl.redirect_valid   = 1'b1;
+      ctrl.redirect_pc      = half_to_byte(expect_at(x_index).pc_half);
+      ctrl.redirect_from_x  = 1'b0;
+      ctrl.redirect_bp_meta = '0;
+      ctrl.update_valid     = 1'b0;
+      x_redirected          = 1'b0;
     end
 
     // Scrubber traffic: a read or a clean rewrite every 16 cycles
@@ -517,7 +539,10 @@ module tb_frontend;
           $display("ERROR: event with unit %0d", event_out.unit);
           errors++;
         end
-        if (event_out.err_class == ERR_CORRECTED) begin
+        if (trace_injection) begin
+          $display("event class %0d word %0d at edge %0d", event_out.err_class, word, edge_count);
+        end
+        if (event_out.err_class == ERR_CORRECTED && count_events) begin
           if (single_events.exists(word)) single_events[word]++;
           else single_events[word] = 1;
         end else if (event_out.err_class == ERR_FATAL) begin
@@ -549,6 +574,7 @@ module tb_frontend;
   end
 
   task automatic enter(input fetch_pkt_t pkt);
+    bit      trap_packet;
     expect_t record;
     int      gap;
     bit      odd_wide;
@@ -593,11 +619,13 @@ module tb_frontend;
       end
       wide_runs++;
     end
+    // A trap packet carries its pc, its other fields are not defined
+    trap_packet = pkt.itcm_fatal || pkt.exc.valid;
     if (pkt.pc != half_to_byte(
             record.pc_half
-        ) || (!pkt.itcm_fatal && !pkt.exc.valid && pkt.instr != record.instr) || pkt.compressed !=
-            record.compressed || (pkt.compressed && !pkt.itcm_fatal && !pkt.exc.valid &&
-                                  pkt.parcel != record.parcel)) begin
+        ) || (!trap_packet && pkt.instr != record.instr) ||
+            (!trap_packet && pkt.compressed != record.compressed) ||
+            (!trap_packet && pkt.compressed && pkt.parcel != record.parcel)) begin
       $display(
           "ERROR: %s entry %0d at edge %0d: got pc %h instr %h c%0b, expected pc %h instr %h c%0b",
           cfg.name, next_index, edge_count, pkt.pc, pkt.instr, pkt.compressed, half_to_byte(
@@ -697,10 +725,11 @@ module tb_frontend;
     rst_n   = 1'b0;
     stage_reset();
     cfg = settings;
-    rng_state = seed_of(settings.name);
+    rng_state = seed_of({settings.name, seed_suffix});
     if (program_kind == "chain") build_call_chain(min_gap);
     else if (program_kind == "ras") build_ras_repair();
-    else build_random(program_kind == "long" ? 40 : 24, program_kind == "wide" ? 10 : 55, min_gap);
+    else if (program_kind == "stale") build_stale();
+    else build_random(program_kind == "long" ? 30 : 24, program_kind == "wide" ? 10 : 55, min_gap);
     load_image();
 
     pmp.cfg = '0;
@@ -740,10 +769,12 @@ module tb_frontend;
     reset_at = settings.reset_mid ? int'(rand_range(150, 400)) : -1;
 
     repeat (3) @(negedge clk);
-    rst_n   = 1'b1;
-    running = 1'b1;
+    rst_n        = 1'b1;
+    running      = 1'b1;
+    count_reads  = 1'b1;
+    count_events = 1'b1;
 
-    limit   = 0;
+    limit        = 0;
     while (commits < settings.commits && limit < settings.commits * 20) begin
       @(negedge clk);
       limit++;
@@ -754,7 +785,11 @@ module tb_frontend;
         rst_n = 1'b1;
       end
     end
-    @(negedge clk);
+    // Reads from here on are not counted, events still in flight are
+    count_reads = 1'b0;
+    repeat (2) @(negedge clk);
+    count_events = 1'b0;
+    repeat (2) @(negedge clk);
 
     if (commits < settings.commits) begin
       $display("ERROR: %s stalled after %0d commits", settings.name, commits);
@@ -841,8 +876,13 @@ module tb_frontend;
     return settings;
   endfunction
 
+  // Other seeds are named on the command line (+seed=NAME)
+  string seed_suffix;
+
   initial begin
     scenario_t settings;
+    if (!$value$plusargs("seed=%s", seed_suffix)) seed_suffix = "";
+    trace_injection = $test$plusargs("trace_injection");
     errors = 0;
     running = 1'b0;
     edge_count = 0;
@@ -910,7 +950,7 @@ module tb_frontend;
     settings = plain("stale-entry");
     settings.timing_check = 1'b0;
     settings.stale_code = 1'b1;
-    run(settings, "long", 0);
+    run(settings, "stale", 0);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

@@ -323,8 +323,11 @@ function automatic void emit_branch(input int target, input int trip, input bit 
   position = cursor;
   if (compressed && (offset >= -256) && (offset < 256)) begin
     int rs1_short;
+    int not_equal;
     rs1_short = rand_range(0, 7);
-    emit16(enc_cb(3'b111, rs1_short, offset), enc_b(offset, 0, rs1_short + 8, 1));
+    not_equal = rand_range(0, 1);
+    emit16(enc_cb(not_equal ? 3'b111 : 3'b110, rs1_short, offset), enc_b(
+           offset, 0, rs1_short + 8, not_equal));
   end else begin
     int funct3_pick[6];
     funct3_pick = '{0, 1, 4, 5, 6, 7};
@@ -352,6 +355,9 @@ function automatic void patch_direct(input int position, input int target);
   offset = (target - position) * 2;
   link = (ins_cti[position] == CTI_CALL) ? 1 : 0;
   ins_target[position] = target;
+  if (ins_form[position] == 1 && (offset < -2048 || offset >= 2048)) begin
+    $fatal(1, "program too large for a compressed jump at half %0d", position);
+  end
   if (ins_form[position] == 1) begin
     image[position]      = enc_cj(link ? 3'b001 : 3'b101, offset);
     ins_expect[position] = enc_j(offset, link);
@@ -522,6 +528,33 @@ function automatic void build_ras_repair();
   labels[1] = cursor;
   emit_fillers(16, 50);
   emit_return();
+  emit_fillers(2, 50);
+  foreach (fixups[index]) patch_direct(fixups[index].position, labels[fixups[index].label]);
+endfunction
+
+// A compressed loop branch followed by a compressed instruction, and a
+// 32-bit forward branch that is mostly taken, both to be overwritten later
+function automatic void build_stale();
+  int head;
+  int position;
+  int saved;
+  image_clear();
+  emit_fillers(16, 50);
+  head = cursor;
+  emit_fillers(16, 50);
+  emit_branch(head, 4, 1);
+  emit_filler(100);
+  emit_fillers(16, 50);
+  position = cursor;
+  emit_branch(cursor, 5, 0);
+  emit_fillers(3, 50);
+  saved  = cursor;
+  cursor = position;
+  emit_branch(saved, 5, 0);
+  cursor = saved;
+  emit_fillers(16, 50);
+  labels[10] = 0;
+  emit_direct(CTI_JUMP, 10, 0);
   emit_fillers(2, 50);
   foreach (fixups[index]) patch_direct(fixups[index].position, labels[fixups[index].label]);
 endfunction

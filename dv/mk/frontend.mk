@@ -1,6 +1,4 @@
-# Front-end unit testbench
 FRONTEND_BUILD := $(BUILD)/frontend
-FRONTEND_PMP   := $(if $(wildcard rtl/core/gs_pmp.sv),rtl/core/gs_pmp.sv,dv/tb/frontend/gs_pmp.sv)
 
 UNIT_TESTS += test-frontend
 
@@ -8,7 +6,7 @@ UNIT_TESTS += test-frontend
 test-frontend:
 	mkdir -p $(FRONTEND_BUILD)
 	$(VSIM) --top-module tb_frontend --Mdir $(FRONTEND_BUILD)/obj -o Vtb_frontend \
-	  +incdir+dv/tb/frontend -f $(COMMON_F) -f rtl/core/frontend.f $(FRONTEND_PMP) \
+	  +incdir+dv/tb/frontend -f $(COMMON_F) -f rtl/core/frontend.f rtl/core/gs_pmp.sv \
 	  dv/tb/frontend/tb_frontend.sv > $(FRONTEND_BUILD)/build.log 2>&1 || (tail -40 $(FRONTEND_BUILD)/build.log; exit 1)
 	$(FRONTEND_BUILD)/obj/Vtb_frontend | tee $(FRONTEND_BUILD)/run.log
 	grep -q "TEST PASSED" $(FRONTEND_BUILD)/run.log

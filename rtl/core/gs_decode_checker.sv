@@ -10,9 +10,8 @@ module gs_decode_checker (
           gs_issue_if.decode issue,
     input logic              stall_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input gs_pkg::ctrl_t     ctrl,     // only the operand and action fields are checked
+    input gs_pkg::ctrl_t     ctrl      // only the operand and action fields are checked
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic              illegal
 );
   import gs_pkg::*;
 
@@ -124,7 +123,7 @@ module gs_decode_checker (
   cover_device_stall :
   cover property (fetch.valid && stall_o && fwd.dev_pending);
   cover_illegal :
-  cover property (leaves_d && illegal);
+  cover property (leaves_d && ctrl.illegal);
 
 endmodule
 
@@ -137,7 +136,6 @@ bind gs_decode gs_decode_checker u_decode_checker (
     .pipe   (pipe),
     .issue  (issue),
     .stall_o(stall_o),
-    .ctrl   (ctrl),
-    .illegal(ctrl.illegal)
+    .ctrl   (ctrl)
 );
 `endif

@@ -15,6 +15,7 @@ UNIT_TESTS += test-decode
 test-decode: $(addprefix test-decode-,$(DECODE_BENCHES))
 
 $(addprefix test-decode-,$(DECODE_BENCHES)): test-decode-%:
+	@mkdir -p $(DECODE_BUILD)/$*
 	$(VSIM) $(DECODE_VFLAGS) --top-module tb_$* -Mdir $(DECODE_BUILD)/$* -o sim \
 	    $(DECODE_RTL) dv/tb/decode/tb_$*.sv
 	$(DECODE_BUILD)/$*/sim $(DECODE_RUNARGS)

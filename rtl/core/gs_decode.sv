@@ -76,6 +76,7 @@ module gs_decode (
   // ---------------------------------------------------------------------------
   logic operand_wait;
   logic device_wait;
+  logic write_wait;
 
   assign operand_wait = (ctrl.rs1_used && rs1.waiting) || (ctrl.rs2_used && rs2.waiting);
 
@@ -84,7 +85,15 @@ module gs_decode (
                      || (ctrl.rs2_used && (ctrl.rs2 == fwd.dev_pending_rd))
                      || (ctrl.rd_we && (ctrl.rd == fwd.dev_pending_rd)));
 
-  assign stall_o = ckpt.restore_busy || (fetch.valid && (operand_wait || device_wait));
+  // A device load writes its register after it commits, so a younger writer of
+  // the same register must not pass an older producer that is not final yet.
+  // Otherwise the late return overwrites the younger value.
+  assign write_wait = ctrl.rd_we && (ctrl.rd != '0)
+                   && ((fwd.x.valid && (fwd.x.rd == ctrl.rd) && !fwd.x.ready)
+                    || (fwd.m.valid && (fwd.m.rd == ctrl.rd) && !fwd.m.ready)
+                    || (fwd.w.valid && (fwd.w.rd == ctrl.rd) && !fwd.w.ready));
+
+  assign stall_o = ckpt.restore_busy || (fetch.valid && (operand_wait || device_wait || write_wait));
 
   assign fetch.ready = !pipe.hold_d;
 

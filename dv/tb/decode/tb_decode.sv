@@ -272,6 +272,7 @@ module tb_decode;
       operand_t  rs1;
       operand_t  rs2;
       logic      want_stall;
+      logic      write_hit;
       logic      hold_x;
       logic      hold_d;
       logic      bubble_x;
@@ -340,9 +341,14 @@ module tb_decode;
                 && ((in_d.rs1_used && rs1_addr == fwd.dev_pending_rd)
                  || (in_d.rs2_used && rs2_addr == fwd.dev_pending_rd)
                  || (in_d.rd_writes && rd_addr == fwd.dev_pending_rd));
+      // A writer waits behind an older producer of its register that is not final
+      write_hit = in_d.rd_writes && rd_addr != 0
+               && ((fwd.x.valid && fwd.x.rd == rd_addr && !fwd.x.ready)
+                || (fwd.m.valid && fwd.m.rd == rd_addr && !fwd.m.ready)
+                || (fwd.w.valid && fwd.w.rd == rd_addr && !fwd.w.ready));
       want_stall = ckpt.restore_busy
                 || (d_valid && ((in_d.rs1_used && rs1.waiting) || (in_d.rs2_used && rs2.waiting)
-                                || device_hit));
+                                || device_hit || write_hit));
       check(stall == want_stall, $sformatf(
             "stall %0b expected %0b for %08h", stall, want_stall, in_d.word));
       if (stall) stalls++;

@@ -17,3 +17,8 @@ test-secded:
 	$(BUILD)/secded/Vtb_gs_secded
 
 UNIT_TESTS += test-tmr test-secded
+
+# Mutation runs: each table row on a copy of the tree against its unit test
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --parallel 4 --jobs 2

@@ -5,6 +5,7 @@ A row is killed when its test fails through a check or the cycle watchdog. A
 build error or a wall-clock time-out is reported as such and is not a kill.
 """
 import argparse
+import concurrent.futures
 import csv
 import pathlib
 import shutil
@@ -14,7 +15,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.csv"
 WAIVERS = ROOT / "dv/mutants/waivers.csv"
-BUILD_ERROR_MARKS = ("%Error:", "error:", "Error 1")
+BUILD_ERROR_MARKS = ("Exiting due to", ": error:", "Cannot find file")
+RUN_FAILURE_MARKS = ("Assertion failed", "FAIL", "failed", "MISMATCH", "mismatch", "watchdog", "Verilog $stop")
 
 
 def copy_tree(destination):
@@ -24,7 +26,7 @@ def copy_tree(destination):
     shutil.copytree(ROOT, destination, ignore=ignore)
 
 
-def run_row(row, work, timeout):
+def run_row(row, work, timeout, jobs):
     tree = work / row["id"]
     copy_tree(tree)
     path = tree / row["file"]
@@ -37,7 +39,7 @@ def run_row(row, work, timeout):
     path.write_text("".join(lines))
     # The build of the mutated copy must succeed on its own before a run counts
     try:
-        result = subprocess.run(["make", "-C", str(tree), row["test"], f"BUILD={tree}/build"],
+        result = subprocess.run(["make", "-C", str(tree), row["test"], f"BUILD={tree}/build", f"JOBS={jobs}"],
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
@@ -45,16 +47,19 @@ def run_row(row, work, timeout):
     (work / f"{row['id']}.log").write_text(log)
     if result.returncode == 0:
         return "survived"
-    if "Verilation" not in log and "passed" not in log and "FAIL" not in log and "Assertion failed" not in log \
-            and "watchdog" not in log:
+    ran = any(mark in log for mark in RUN_FAILURE_MARKS)
+    built_badly = any(mark in log for mark in BUILD_ERROR_MARKS)
+    if built_badly and not ran:
         return "build error"
-    return "killed"
+    return "killed" if ran else "unclassified failure"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", nargs="*", help="only rows whose test is listed")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=2, help="build jobs per mutant")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
@@ -72,8 +77,9 @@ def main():
     work = ROOT / "build/mutants"
     work.mkdir(parents=True, exist_ok=True)
     failures = 0
-    for row in rows:
-        outcome = run_row(row, work, args.timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, work, args.timeout, args.jobs), rows))
+    for row, outcome in zip(rows, outcomes):
         shutil.rmtree(work / row["id"], ignore_errors=True)
         ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
         note = f" (waived: {waived[row['id']]})" if row["id"] in waived and outcome == "survived" else ""

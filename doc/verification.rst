@@ -347,3 +347,34 @@ line by line: PC, instruction, register write and store address and value.
 The value of a register read from ``mcycle``, ``cycle``, ``time`` or their
 high halves is masked. A missing TOHOST store at the end of the Spike log is
 expected.
+
+Results
+-------
+
+These are the results of the runs made so far on the real top, with the
+commands above and the default seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``test-top-smoke``
+     - passes, 151 commits match Spike
+   * - ``test-top-isa``
+     - 6 of 9 programs pass and match Spike. ``isa_csr``, ``isa_exceptions``
+       and ``isa_irq`` pass on the harness but fail on Spike (codes 71, 72
+       and 1794), because they check behaviour of the block that Spike does
+       not have (writable ``mie`` bits, data access to the ITCM, the external
+       interrupt lines and their CSRs)
+   * - ``test-top-reset``
+     - the six system reset cases pass, the APB and controlled reset cases
+       fail because the safety manager is not built
+   * - ``test-top-upset-slice``
+     - 60 of 60 random upsets and 36 of 36 corner cases identical
+   * - ``upset_campaign.py --seed upset-campaign --runs 2000`` on the DCT and
+       ``isa_irq`` programs
+     - 2,000 of 2,000 random upsets and 36 of 36 corner cases identical
+   * - ``campaign-upsets``
+     - not run in full, because the control loop and the device exerciser
+       fail their fault-free runs (TOHOST codes 1 and 19)

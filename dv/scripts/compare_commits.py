@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Compare a harness commits.log with a Spike --log-commits log."""
 
 import argparse
 import re
@@ -65,7 +64,7 @@ def describe(commit):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Compare a harness commits.log with a Spike --log-commits log.")
     parser.add_argument("harness", help="commits.log from the harness")
     parser.add_argument("spike", help="commit log from Spike")
     parser.add_argument("--max-report", type=int, default=10)

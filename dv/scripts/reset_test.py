@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""System reset in mid-traffic, then an access in the first cycle after it ends."""
 
 import argparse
 import os
@@ -34,7 +33,7 @@ def events(folder):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="System reset in mid-traffic, then an access in the first cycle after it ends.")
     parser.add_argument("--harness", required=True)
     parser.add_argument("--elf", required=True)
     parser.add_argument("--out", required=True)

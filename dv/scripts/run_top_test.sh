@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
-# Usage: run_top_test.sh <harness> <program.elf> <run folder> [harness options...]
-# Runs the program on the harness and on Spike and compares the commits.
 set -uo pipefail
+
+if [[ $# -lt 3 ]]; then
+  echo "usage: run_top_test.sh <harness> <program.elf> <run folder> [harness options...]" >&2
+  exit 2
+fi
 
 harness=$1
 elf=$2

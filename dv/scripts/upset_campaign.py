@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Single-replica upset runs compared cycle for cycle with the fault-free run."""
 
 import argparse
 import concurrent.futures
@@ -221,7 +220,7 @@ def corner_cases(rng, program, registers):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Single-replica upset runs compared cycle for cycle with the fault-free run.")
     parser.add_argument("--harness", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", required=True, help="campaign seed name")

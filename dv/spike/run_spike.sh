@@ -1,6 +1,10 @@
 #!/usr/bin/env bash
-# Usage: run_spike.sh <program.elf> <run folder> [max instructions]
 set -euo pipefail
+
+if [[ $# -lt 2 ]]; then
+  echo "usage: run_spike.sh <program.elf> <run folder> [max instructions]" >&2
+  exit 2
+fi
 
 elf=$1
 out=$2

@@ -1,4 +1,3 @@
-# Arithmetic, DTCM and AXI memory traffic, device registers, then TOHOST.
   .section .text
   .globl _start
 _start:

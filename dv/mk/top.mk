@@ -40,14 +40,16 @@ test-top-smoke: $(HARNESS_BIN) $(SMOKE_ELF)
 	    +seed=smoke +axi_latency=$(HARNESS_LATENCY) +max_cycles=20000
 
 test-top-isa: $(HARNESS_BIN) programs
-	@status=0; count=0; \
+	@passed=0; failed=0; \
 	for elf in $(ISA_ELFS); do \
-	  name=$$(basename $$elf .elf); count=$$((count + 1)); \
-	  $(RUN_TOP_TEST) $(HARNESS_BIN) $$elf $(HARNESS_RUNS)/$$name \
-	      +seed=$$name +axi_latency=$(HARNESS_LATENCY) +max_cycles=500000 || status=1; \
+	  name=$$(basename $$elf .elf); \
+	  if $(RUN_TOP_TEST) $(HARNESS_BIN) $$elf $(HARNESS_RUNS)/$$name \
+	      +seed=$$name +axi_latency=$(HARNESS_LATENCY) +max_cycles=500000; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
-	[ $$count -gt 0 ] || { echo "FAIL no ISA program in $(BUILD)/programs"; status=1; }; \
-	exit $$status
+	[ $$((passed + failed)) -gt 0 ] || { echo "FAIL no ISA program in $(BUILD)/programs"; failed=1; }; \
+	echo "test-top-isa: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 test-top-reset: $(HARNESS_BIN) $(SMOKE_ELF)
 	python3 dv/scripts/reset_test.py --harness $(HARNESS_BIN) --elf $(SMOKE_ELF) \

@@ -326,6 +326,8 @@ module gs_writeback (
   assign trace.trap_tval      = trap_tval;
   assign trace.rollback       = rollback;
   assign trace.rollback_pc    = ckpt.target.pc;
+  assign trace.ckpt_stall     = stall_o && !uncorr && !pmp_pending
+                                && (ckpt.journal_full || (needs_quiesce && !ckpt.quiesced));
 
   // ---------------------------------------------------------------------------
   // ERROR REPORT AND FLAGS

@@ -24,15 +24,16 @@ interface gs_trace_if;
   word_t     trap_tval;
   logic      rollback;     // rollback starts this cycle
   word_t     rollback_pc;
+  logic      ckpt_stall;   // W waits only for the checkpoint unit this cycle
 
   modport source(
       output commit, pc, instr, rd_we, rd, rd_data, priv, mem_we, mem_addr, mem_wdata, mem_strb,
       output dev_load, dev_ret, dev_ret_rd, dev_ret_data,
-      output trap, trap_interrupt, trap_cause, trap_epc, trap_tval, rollback, rollback_pc
+      output trap, trap_interrupt, trap_cause, trap_epc, trap_tval, rollback, rollback_pc, ckpt_stall
   );
   modport monitor(
       input commit, pc, instr, rd_we, rd, rd_data, priv, mem_we, mem_addr, mem_wdata, mem_strb,
       input dev_load, dev_ret, dev_ret_rd, dev_ret_data,
-      input trap, trap_interrupt, trap_cause, trap_epc, trap_tval, rollback, rollback_pc
+      input trap, trap_interrupt, trap_cause, trap_epc, trap_tval, rollback, rollback_pc, ckpt_stall
   );
 endinterface

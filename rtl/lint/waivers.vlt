@@ -17,3 +17,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_axi_if.sv" -match "*'rid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_axi_if.sv" -match "*'rlast'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_axi_if.sv" -match "*'bresp'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_axi_if.sv" -match "*'rresp'*"
+// Units not built yet: the safety manager reads APB, the scrubber reads its
+// TCM slots, and the local-device stand-in answers without decoding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_apb_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_scrub_if.sv" -match "*'rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_dev_if.sv" -match "*'req_*"
+// The commit trace is read only by the bound testbench monitors.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_trace_if.sv"
+// The front end repairs only the return stack pointer from a redirect and
+// trains the BTB without the meta bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_fe_ctrl_if.sv" -match "*bp_meta*"

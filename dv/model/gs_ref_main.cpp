@@ -191,7 +191,8 @@ class Checker {
         return std::nullopt;
     }
 
-    // The pending register samples the lines and enables at edge k, and the trap follows at k + trap_delay.
+    // The pending register samples the lines at edge k with the enables as they are after the commit at k,
+    // and the trap follows at k + trap_delay.
     void scan_interrupts(uint64_t up_to)
     {
         if (predicted_trap_) return;
@@ -228,22 +229,15 @@ void Checker::check_commit(const Event &event, const Commit &commit, const std::
     if (commit.has_mem && commit.mem_write) {
         uint32_t lane = commit.mem_address & 3;
         uint32_t strobe = ((1u << commit.mem_size) - 1) << lane;
-        uint32_t data = commit.mem_value << (8 * lane);
-        bool byte_view = event.has("strb");
-        uint32_t seen_address = event.number("addr");
-        uint32_t seen_data = event.number("data");
-        bool same = byte_view ? (seen_address & ~3u) == (commit.mem_address & ~3u) &&
-                                    event.number("strb") == strobe &&
-                                    ((seen_data ^ data) & [&] {
-                                        uint32_t mask = 0;
-                                        for (int i = 0; i < 4; i++)
-                                            if (strobe >> i & 1u) mask |= 0xFFu << (8 * i);
-                                        return mask;
-                                    }()) == 0
-                              : seen_address == commit.mem_address && seen_data == commit.mem_value;
+        uint32_t value_mask = commit.mem_size == 4 ? 0xFFFFFFFFu : (1u << (8 * commit.mem_size)) - 1;
+        uint32_t seen_strobe = event.has("strb") ? event.number("strb") : 0;
+
+        // The trace carries the byte address and the value in the low bits, not shifted into its lanes.
+        bool same = event.number("addr") == commit.mem_address && seen_strobe == strobe &&
+                    ((event.number("data") ^ commit.mem_value) & value_mask) == 0;
         if (!same)
             mismatch(cycle, "store at " + hex(commit.pc),
-                     hex(commit.mem_address) + " " + hex(data) + " strb " + std::to_string(strobe),
+                     hex(commit.mem_address) + " " + hex(commit.mem_value) + " strb " + hex(strobe),
                      event.text("addr") + " " + event.text("data") + " strb " + event.text("strb"));
         return;
     }
@@ -338,7 +332,12 @@ void Checker::check_device_order(const std::vector<Event> &events)
     size_t count = std::min(seen.size(), expected.size());
     for (size_t i = 0; i < count; i++) {
         const DeviceAccess &a = expected[i], &b = seen[i];
-        bool same = a.write == b.write && a.address == b.address && (!a.write || (a.strobe == b.strobe && a.data == b.data));
+        // Bytes outside the strobes carry no data on AXI
+        uint32_t lanes = 0;
+        for (int lane = 0; lane < 4; lane++)
+            if (a.strobe >> lane & 1u) lanes |= 0xFFu << (8 * lane);
+        bool same = a.write == b.write && a.address == b.address &&
+                    (!a.write || (a.strobe == b.strobe && ((a.data ^ b.data) & lanes) == 0));
         if (!same) {
             mismatch(0, "device access " + std::to_string(i),
                      std::string(a.write ? "write " : "read ") + hex(a.address) + (a.write ? " " + hex(a.data) : ""),
@@ -387,8 +386,11 @@ int Checker::run(const std::vector<Event> &events)
         }
         if (kind != "commit" && kind != "trap" && kind != "rollback") continue;
 
-        // Interrupts due before this event
-        scan_interrupts(event.cycle);
+        // The core keeps running after TOHOST until the harness sees the write
+        if (hart_.devices.halted()) continue;
+
+        // Every commit before this edge is applied, so the edges before it can be sampled
+        scan_interrupts(event.cycle - 1);
         if (predicted_trap_ && *predicted_trap_ < event.cycle) {
             mismatch(*predicted_trap_, "interrupt entry",
                      "trap cause " + std::to_string(predicted_cause_) + " at cycle " + std::to_string(*predicted_trap_),
@@ -407,14 +409,15 @@ int Checker::run(const std::vector<Event> &events)
             uint32_t cause = static_cast<uint32_t>(event.number("cause"));
             Trap trap;
             if (interrupt) {
+                // mcause carries the interrupt bit, as the trace reports it
                 if (predicted_trap_ && *predicted_trap_ == event.cycle) {
-                    if (cause != predicted_cause_)
-                        mismatch(event.cycle, "interrupt cause", std::to_string(predicted_cause_), std::to_string(cause));
-                } else if (cause == IRQ_BUS_ERROR || cause == IRQ_TIMER) {
+                    if (cause != (CAUSE_INTERRUPT | predicted_cause_))
+                        mismatch(event.cycle, "interrupt cause", hex(CAUSE_INTERRUPT | predicted_cause_), hex(cause));
+                } else if (cause == (CAUSE_INTERRUPT | IRQ_BUS_ERROR) || cause == (CAUSE_INTERRUPT | IRQ_TIMER)) {
                     // Their timing depends on the bus and the timebase, so only the enables are checked.
-                    if (cause == IRQ_TIMER) hart_.timer_pending = true;
+                    if (cause == (CAUSE_INTERRUPT | IRQ_TIMER)) hart_.timer_pending = true;
                 } else {
-                    mismatch(event.cycle, "interrupt entry", "no interrupt due", "trap cause " + std::to_string(cause));
+                    mismatch(event.cycle, "interrupt entry", "no interrupt due", "trap cause " + hex(cause));
                 }
                 predicted_trap_.reset();
                 auto taken = hart_.take_interrupt();
@@ -424,8 +427,8 @@ int Checker::run(const std::vector<Event> &events)
                     break;
                 }
                 trap = *taken;
-                if ((trap.cause & 0x3F) != cause)
-                    mismatch(event.cycle, "interrupt cause", std::to_string(trap.cause & 0x3F), std::to_string(cause));
+                if (trap.cause != cause)
+                    mismatch(event.cycle, "interrupt cause", hex(trap.cause), hex(cause));
             } else {
                 StepResult result = hart_.step();
                 if (result.kind != StepResult::Trapped) {

@@ -16,6 +16,7 @@ UNIT_TESTS += test-execute
 test-execute: $(addprefix test-execute-,$(EXECUTE_BENCHES))
 
 $(addprefix test-execute-,$(EXECUTE_BENCHES)): test-execute-%:
+	@mkdir -p $(EXECUTE_BUILD)/$*
 	$(VSIM) $(EXECUTE_VFLAGS) --top-module tb_gs_$* -Mdir $(EXECUTE_BUILD)/$* -o sim \
 	    $(EXECUTE_RTL) $(EXECUTE_TB_PKG) dv/tb/execute/tb_gs_$*.sv
 	$(EXECUTE_BUILD)/$*/sim $(EXECUTE_RUNARGS)

@@ -1,5 +1,6 @@
 #include "gs_access.h"
 
+#include <algorithm>
 #include <cstdlib>
 
 #include "verilated.h"
@@ -70,30 +71,70 @@ bool Access::write_tcm(bool instruction, uint32_t word_address, uint64_t codewor
   return true;
 }
 
-bool Access::flip(const std::string &target, char replica, unsigned bit, std::string &error) const {
-  std::string scope;
-  std::string name;
-  int index = -1;
-  if (replica == 'a' || replica == 'b' || replica == 'c') {
-    scope = target;
-    name = std::string("rep_") + replica + "_q";
-  } else {
-    std::string path = target;
-    if (!path.empty() && path.back() == ']') {
-      const size_t open = path.rfind('[');
-      index = std::atoi(path.c_str() + open + 1);
-      path.erase(open);
-    }
-    const size_t dot = path.rfind('.');
-    if (dot == std::string::npos) {
-      error = "bad target " + target;
-      return false;
-    }
-    scope = path.substr(0, dot);
-    name = path.substr(dot + 1);
+bool Access::array_element(const std::string &target, uint8_t *&data, unsigned &bits, std::string &error) const {
+  std::string path = target;
+  std::vector<int> indices;
+  while (!path.empty() && path.back() == ']') {
+    const size_t open = path.rfind('[');
+    if (open == std::string::npos) break;
+    indices.insert(indices.begin(), std::atoi(path.c_str() + open + 1));
+    path.erase(open);
   }
+  const size_t dot = path.rfind('.');
+  if (dot == std::string::npos || indices.empty()) {
+    error = "bad target " + target;
+    return false;
+  }
+  const std::string scope = path.substr(0, dot);
+  const std::string name = path.substr(dot + 1);
+  const auto found = scopes_.find(scope);
+  if (found == scopes_.end()) {
+    error = "no public scope " + scope;
+    return false;
+  }
+  VerilatedVar *var = found->second->varFind(name.c_str());
+  if (!var) {
+    error = "no public signal " + scope + "." + name;
+    return false;
+  }
+  if (var->udims() != static_cast<int>(indices.size())) {
+    error = target + " needs " + std::to_string(var->udims()) + " indices";
+    return false;
+  }
+  void *element = var->datap();
+  for (size_t dimension = 0; dimension < indices.size() && element; dimension++)
+    element = var->datapAdjustIndex(element, static_cast<int>(dimension) + 1, indices[dimension]);
+  if (!element) {
+    error = "index out of range in " + target;
+    return false;
+  }
+  data = static_cast<uint8_t *>(element);
+  bits = var->entBits();
+  return true;
+}
+
+unsigned Access::array_length(const std::string &target, std::string &error) const {
+  std::string path = target;
+  const size_t open = path.rfind('[');
+  if (open != std::string::npos) path.erase(open);
+  const size_t dot = path.rfind('.');
+  const auto found = dot == std::string::npos ? scopes_.end() : scopes_.find(path.substr(0, dot));
+  VerilatedVar *var = found == scopes_.end() ? nullptr : found->second->varFind(path.substr(dot + 1).c_str());
+  if (!var || var->udims() != 1) {
+    error = "no one-dimensional public array for " + target;
+    return 0;
+  }
+  return static_cast<unsigned>(var->elements(1));
+}
+
+bool Access::flip(const std::string &target, char replica, unsigned bit, std::string &error) const {
+  uint8_t *data = nullptr;
   unsigned bits = 0;
-  uint8_t *data = element(scope, name, index, bits, error);
+  if (replica == 'a' || replica == 'b' || replica == 'c') {
+    data = element(target, std::string("rep_") + replica + "_q", -1, bits, error);
+  } else if (!array_element(target, data, bits, error)) {
+    data = nullptr;
+  }
   if (!data) return false;
   if (bit >= bits) {
     error = "bit " + std::to_string(bit) + " outside " + std::to_string(bits) + "-bit " + target;
@@ -101,6 +142,15 @@ bool Access::flip(const std::string &target, char replica, unsigned bit, std::st
   }
   data[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
   return true;
+}
+
+uint64_t Access::read_word(const std::string &target, std::string &error) const {
+  uint8_t *data = nullptr;
+  unsigned bits = 0;
+  if (!array_element(target, data, bits, error)) return 0;
+  uint64_t value = 0;
+  for (unsigned byte = 0; byte < (bits + 7) / 8 && byte < 8; byte++) value |= static_cast<uint64_t>(data[byte]) << (8 * byte);
+  return bits >= 64 ? value : value & ((uint64_t{1} << bits) - 1);
 }
 
 std::vector<TmrRegister> Access::tmr_registers() const {

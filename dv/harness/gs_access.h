@@ -32,9 +32,17 @@ class Access {
   // an array element path with replica '-'.
   bool flip(const std::string &target, char replica, unsigned bit, std::string &error) const;
 
+  // Codeword of an array element path such as bank_q[1][5], up to 64 bits.
+  uint64_t read_word(const std::string &target, std::string &error) const;
+
+  // Number of elements of a one-dimensional array, given as path or path[*].
+  unsigned array_length(const std::string &target, std::string &error) const;
+
   std::vector<TmrRegister> tmr_registers() const;
 
  private:
+  bool array_element(const std::string &target, uint8_t *&data, unsigned &bits, std::string &error) const;
+
   std::map<std::string, const VerilatedScope *> scopes_;
 };
 

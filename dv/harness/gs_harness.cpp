@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <map>
 #include <memory>
 #include <random>
 #include <sstream>
@@ -381,6 +382,8 @@ int main(int argc, char **argv) {
   uint32_t irq_level = 0;
   std::vector<std::pair<uint64_t, unsigned>> irq_due;  // edge, line
   size_t next_upset = 0;
+  std::vector<std::vector<Upset>> waiting;                       // [*] upsets not yet placed
+  std::map<std::string, std::vector<uint64_t>> group_words;      // last seen words of their arrays
   size_t next_fork = 0;
   unsigned children = 0;
   bool forked_child = false;
@@ -488,9 +491,51 @@ int main(int argc, char **argv) {
     }
 
     // UPSETS
+    // An array path with index [*] waits for the first element written at
+    // or after its cycle, outside a device load return, and is applied to
+    // that element right after the edge that wrote it.
+    for (auto group = waiting.begin(); group != waiting.end();) {
+      const std::string base = group->front().path.substr(0, group->front().path.size() - 3);
+      int written = -1;
+      for (unsigned index = 0; index < group_words[base].size(); index++) {
+        const uint64_t now = access.read_word(base + "[" + std::to_string(index) + "]", error);
+        if (now != group_words[base][index] && written < 0) written = static_cast<int>(index);
+        group_words[base][index] = now;
+      }
+      if (written < 0 || recorder.last_devret_cycle == cycle) {
+        ++group;
+        continue;
+      }
+      for (const Upset &upset : *group) {
+        const std::string path = base + "[" + std::to_string(written) + "]";
+        if (!access.flip(path, upset.replica, upset.bit, error))
+          recorder.fail("upset not applied: %s", error.c_str());
+        else
+          recorder.event("inject path=%s replica=%c bit=%u", path.c_str(), upset.replica, upset.bit);
+      }
+      group = waiting.erase(group);
+    }
     while (next_upset < upsets.size() && upsets[next_upset].cycle <= cycle) {
       const Upset &upset = upsets[next_upset++];
       if (upset.cycle < cycle) continue;
+      if (upset.path.size() > 3 && upset.path.compare(upset.path.size() - 3, 3, "[*]") == 0) {
+        const std::string base = upset.path.substr(0, upset.path.size() - 3);
+        if (!waiting.empty() && waiting.back().front().cycle == upset.cycle &&
+            waiting.back().front().path == upset.path) {
+          waiting.back().push_back(upset);
+          continue;
+        }
+        const unsigned length = access.array_length(upset.path, error);
+        if (length == 0) {
+          recorder.fail("upset not applied: %s", error.c_str());
+          continue;
+        }
+        group_words[base].resize(length);
+        for (unsigned index = 0; index < length; index++)
+          group_words[base][index] = access.read_word(base + "[" + std::to_string(index) + "]", error);
+        waiting.push_back({upset});
+        continue;
+      }
       if (!access.flip(upset.path, upset.replica, upset.bit, error)) {
         recorder.fail("upset not applied: %s", error.c_str());
         continue;
@@ -542,6 +587,8 @@ int main(int argc, char **argv) {
   if (status == "pass" && !recorder.tohost_seen)
     recorder.fail("TOHOST written on AXI without a committed store to it in the commit trace");
   if (status == "fail") recorder.fail("TOHOST reports failure code %u", fail_code);
+  recorder.event("stats cycles=%llu ckpt_stall=%llu", static_cast<unsigned long long>(recorder.active_cycles),
+                 static_cast<unsigned long long>(recorder.ckpt_stall_cycles));
   recorder.event("end status=%s code=%u", status.c_str(), fail_code);
   recorder.close();
   top->final();

@@ -141,6 +141,7 @@ void Recorder::commit(uint32_t pc, uint32_t instr, uint32_t priv, bool rd_we, ui
 }
 
 void Recorder::device_return(uint32_t rd, uint32_t data) {
+  last_devret_cycle = cycle;
   event("devret rd=%u data=0x%08x", rd, data);
   for (Line &line : lines_) {
     if (!line.waiting) continue;
@@ -196,6 +197,16 @@ void gs_record_trap(svBit is_interrupt, uint32_t cause, uint32_t epc, uint32_t t
 
 void gs_record_rollback(uint32_t pc) {
   if (gs::recorder) gs::recorder->event("rollback pc=0x%08x", pc);
+}
+
+void gs_record_error(uint32_t unit, uint32_t error_class, uint32_t addr) {
+  if (gs::recorder) gs::recorder->event("error unit=%u class=%u addr=0x%08x", unit, error_class, addr);
+}
+
+void gs_record_active_cycle(svBit ckpt_stall) {
+  if (!gs::recorder) return;
+  gs::recorder->active_cycles++;
+  if (ckpt_stall) gs::recorder->ckpt_stall_cycles++;
 }
 
 void gs_record_axi_addr(uint32_t write, uint32_t addr, uint32_t size, uint32_t prot) {

@@ -2,7 +2,8 @@
 module gs_commit_monitor (
     input logic clk_i,
     input logic rst_ni,
-    gs_trace_if.monitor trace
+    gs_trace_if.monitor trace,
+    input gs_pkg::err_event_t [gs_pkg::NUM_UNITS-1:0] unit_events
 );
   import "DPI-C" function void gs_record_commit(
     input int unsigned pc, input int unsigned instr, input int unsigned priv,
@@ -14,6 +15,9 @@ module gs_commit_monitor (
     input bit is_interrupt, input int unsigned cause, input int unsigned epc,
     input int unsigned tval);
   import "DPI-C" function void gs_record_rollback(input int unsigned pc);
+  import "DPI-C" function void gs_record_error(
+    input int unsigned unit, input int unsigned error_class, input int unsigned addr);
+  import "DPI-C" function void gs_record_active_cycle(input bit ckpt_stall);
 
   // Older device load returns first, so its line is released before the
   // younger commit of the same cycle.
@@ -27,6 +31,10 @@ module gs_commit_monitor (
       if (trace.trap)
         gs_record_trap(trace.trap_interrupt, trace.trap_cause, trace.trap_epc, trace.trap_tval);
       if (trace.rollback) gs_record_rollback(trace.rollback_pc);
+      gs_record_active_cycle(trace.ckpt_stall);
+      for (int unit = 0; unit < gs_pkg::NUM_UNITS; unit++)
+        if (unit_events[unit].valid)
+          gs_record_error(unit, 32'(unit_events[unit].err_class), unit_events[unit].addr);
     end
   end
 endmodule
@@ -34,5 +42,6 @@ endmodule
 bind gs_core gs_commit_monitor u_commit_monitor (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .trace (trace)
+    .trace (trace),
+    .unit_events(event_o)
 );

@@ -1,0 +1,374 @@
+#!/usr/bin/env python3
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+RESET_PC = 0x10000000
+TOHOST = 0x80000000
+AXI_MEMORY = 0x40000000
+AXI_DEVICE = 0x80000000
+RESTORE_WINDOW = 128
+
+# mcycle, mcycleh, cycle, cycleh, time, timeh, minstret, minstreth, instret, instreth
+MASKED_CSRS = {0xB00, 0xB80, 0xC00, 0xC80, 0xC01, 0xC81, 0xB02, 0xB82, 0xC02, 0xC82}
+
+
+def fields(tokens):
+    values = {}
+    for token in tokens:
+        if "=" in token:
+            key, value = token.split("=", 1)
+            values[key] = value
+    return values
+
+
+def number(text):
+    return int(text, 0)
+
+
+def read_events(path):
+    events = []
+    with open(path) as file:
+        for line in file:
+            tokens = line.split()
+            if len(tokens) < 2 or not tokens[0].isdigit():
+                continue
+            event = fields(tokens[2:])
+            event["cycle"] = int(tokens[0])
+            event["kind"] = tokens[1]
+            events.append(event)
+    return events
+
+
+def instruction_class(instr):
+    """plain, load, store, system or divide, for the restore time samples"""
+    if instr & 3 != 3:
+        quadrant, funct3 = instr & 3, (instr >> 13) & 7
+        if (quadrant, funct3) in ((0, 2), (2, 2)):
+            return "load"
+        if (quadrant, funct3) in ((0, 6), (2, 6)):
+            return "store"
+        if quadrant == 2 and funct3 == 4 and (instr >> 2) & 31 == 0 and (instr >> 12) & 1:
+            return "system"
+        return "plain"
+    opcode = instr & 0x7F
+    if opcode == 0x03:
+        return "load"
+    if opcode == 0x23:
+        return "store"
+    if opcode in (0x73, 0x0F):
+        return "system"
+    if opcode == 0x33 and instr >> 25 == 1 and (instr >> 12) & 7 >= 4:
+        return "divide"
+    return "plain"
+
+
+def masked(instr):
+    return instr & 3 == 3 and instr & 0x7F == 0x73 and (instr >> 12) & 7 != 0 and (instr >> 20) in MASKED_CSRS
+
+
+def commit_key(commit, values=True):
+    key = [commit["pc"], commit["instr"], commit["priv"], commit.get("store")]
+    if values and not masked(commit["instr"]):
+        key.append(commit.get("rd"))
+    return tuple(key)
+
+
+def read_spike(path):
+    commits = []
+    with open(path) as file:
+        for text in file:
+            tokens = text.split()
+            if len(tokens) < 5 or tokens[0] != "core":
+                continue
+            pc = int(tokens[3], 16)
+            instr = int(tokens[4].strip("()"), 16)
+            commit = {"pc": pc, "instr": instr, "priv": int(tokens[2]), "rd": None, "store": None}
+            rest = tokens[5:]
+            i = 0
+            while i < len(rest):
+                if rest[i].startswith("x") and rest[i][1:].isdigit() and i + 1 < len(rest):
+                    if rest[i] != "x0":
+                        commit["rd"] = (int(rest[i][1:]), int(rest[i + 1], 16))
+                    i += 2
+                elif rest[i] == "mem" and i + 2 < len(rest) and rest[i + 2].startswith("0x"):
+                    size = (len(rest[i + 2]) - 2) // 2
+                    address = int(rest[i + 1], 16)
+                    commit["store"] = (address, int(rest[i + 2], 16), size)
+                    i += 3
+                else:
+                    i += 2
+            commits.append(commit)
+    start = next((i for i, c in enumerate(commits) if c["pc"] == RESET_PC), None)
+    return commits[start:] if start is not None else []
+
+
+class Run:
+    def __init__(self, events):
+        self.events = events
+        self.kept = []          # edited stream, commits and traps in order
+        self.discarded = []     # commits dropped by rollbacks
+        self.rollbacks = []
+        self.problems = []
+        self.restore_samples = []  # (offset, class of the first commit)
+        self.build()
+
+    def commit_from(self, event):
+        commit = {"pc": number(event["pc"]), "instr": number(event["instr"]), "priv": int(event["priv"]),
+                  "rd": None, "store": None, "cycle": event["cycle"], "devload": event.get("devload") == "1"}
+        if "rd" in event and int(event["rd"]) != 0:
+            commit["rd"] = (int(event["rd"]), number(event["data"]))
+        if "addr" in event:
+            strobe = number(event["strb"])
+            lane = next(bit for bit in range(4) if strobe >> bit & 1)
+            size = bin(strobe).count("1")
+            value = number(event["data"]) & ((1 << (8 * size)) - 1)
+            commit["store"] = ((number(event["addr"]) & ~3) | lane, value, size)
+        return commit
+
+    @staticmethod
+    def next_pc(items, index):
+        """PC that follows the first `index` commits of items, or None when unknown"""
+        return items[index]["pc"] if index < len(items) else None
+
+    def build(self):
+        pending_devload = []
+        open_rollback = None
+        for event in self.events:
+            kind = event["kind"]
+            if kind == "commit":
+                commit = self.commit_from(event)
+                if commit["devload"]:
+                    pending_devload.append(commit)
+                self.kept.append(commit)
+                if open_rollback is not None:
+                    open_rollback["after"].append(commit)
+                    if "first_commit" not in open_rollback:
+                        open_rollback["first_commit"] = event["cycle"]
+                        if not open_rollback["trap_between"]:
+                            self.restore_samples.append((event["cycle"] - open_rollback["cycle"],
+                                                         instruction_class(commit["instr"])))
+            elif kind == "devret":
+                if pending_devload:
+                    commit = pending_devload.pop(0)
+                    if int(event["rd"]) != 0:
+                        commit["rd"] = (int(event["rd"]), number(event["data"]))
+            elif kind == "trap":
+                self.kept.append({"trap": True, "cycle": event["cycle"], "epc": number(event["epc"]),
+                                  "interrupt": event["interrupt"] == "1"})
+                if open_rollback is not None and "first_commit" not in open_rollback:
+                    open_rollback["trap_between"] = True
+                    open_rollback["trap_cycle"] = event["cycle"]
+                    open_rollback["trap_epc"] = number(event["epc"])
+            elif kind == "rollback":
+                if open_rollback is not None:
+                    self.settle(open_rollback)
+                open_rollback = {"cycle": event["cycle"], "pc": number(event["pc"]), "after": [],
+                                 "trap_between": False, "start": len(self.kept), "w_pc": None}
+                self.rollbacks.append(open_rollback)
+            elif kind == "error" and event["class"] == "1" and open_rollback is not None and \
+                    event["cycle"] == open_rollback["cycle"] and number(event["addr"]) >= RESET_PC:
+                # W reports the PC of the instruction it rolled back
+                open_rollback["w_pc"] = number(event["addr"])
+            elif kind == "reset":
+                if event.get("level") == "0" and self.kept:
+                    self.problems.append("a system reset in mid-run is outside the rollback check")
+        if open_rollback is not None:
+            self.settle(open_rollback)
+
+    def settle(self, rollback):
+        """Drops the commits back to the restore point of one rollback."""
+        start = rollback["start"]
+        before = self.kept[:start]
+        after = self.kept[start:]
+        commits_before = [i for i, item in enumerate(before) if "trap" not in item]
+        last_device = max((i for i, item in enumerate(before) if item.get("devload")), default=-1)
+        replay = [item for item in after if "trap" not in item]
+        replay_until_trap = []
+        for item in after:
+            if "trap" in item:
+                break
+            replay_until_trap.append(item)
+        best = None
+        # Boundaries from the latest back to the window, keeping any issued device load
+        for back in range(0, min(RESTORE_WINDOW, len(commits_before)) + 1):
+            boundary = commits_before[-back] if back else len(before)
+            if boundary <= last_device:
+                break
+            following = before[boundary:]
+            next_pc = following[0]["epc"] if following and "trap" in following[0] else \
+                (following[0]["pc"] if following else rollback["w_pc"])
+            if next_pc != rollback["pc"]:
+                continue
+            dropped = [item for item in following if "trap" not in item]
+            overlap = min(len(dropped), len(replay_until_trap))
+            if all(commit_key(dropped[i], not dropped[i]["devload"]) ==
+                   commit_key(replay_until_trap[i], not replay_until_trap[i]["devload"]) for i in range(overlap)):
+                best = (boundary, len(dropped))
+                break
+            if best is None:
+                best = (boundary, len(dropped))
+                rollback["replay_differs"] = True
+        if best is None:
+            self.problems.append(f"rollback at cycle {rollback['cycle']} to 0x{rollback['pc']:08x}: no commit "
+                                 f"boundary with that next PC within {RESTORE_WINDOW} commits")
+            return
+        boundary, dropped_count = best
+        rollback["discarded"] = dropped_count
+        self.discarded.extend(item for item in before[boundary:] if "trap" not in item)
+        self.kept = before[:boundary] + after
+        rollback["start_boundary"] = boundary
+
+    def commits(self):
+        return [item for item in self.kept if "trap" not in item]
+
+
+def compare_spike(commits, spike):
+    end = next((i for i, c in enumerate(commits) if c["store"] and c["store"][0] == TOHOST), None)
+    if end is None:
+        return "no committed store to TOHOST"
+    for index in range(end):
+        mine = commits[index]
+        theirs = spike[index] if index < len(spike) else None
+        if theirs is None:
+            return f"commit {index} at 0x{mine['pc']:08x}: Spike ended"
+        if commit_key(mine) != commit_key(theirs):
+            return (f"commit {index} (cycle {mine['cycle']}): expected pc 0x{theirs['pc']:08x} "
+                    f"instr 0x{theirs['instr']:x} rd {theirs['rd']} store {theirs['store']}, seen pc "
+                    f"0x{mine['pc']:08x} instr 0x{mine['instr']:x} rd {mine['rd']} store {mine['store']}")
+    return None
+
+
+def axi_writes(events):
+    addresses, beats, writes = [], [], []
+    for event in events:
+        if event["kind"] != "axi":
+            continue
+        if event["ch"] == "aw":
+            addresses.append((event["cycle"], number(event["addr"])))
+        elif event["ch"] == "w":
+            beats.append((number(event["data"]), number(event["strb"])))
+    for (cycle, address), (data, strobe) in zip(addresses, beats):
+        lanes = {(address & ~3) + lane: (data >> (8 * lane)) & 0xFF for lane in range(4) if strobe >> lane & 1}
+        writes.append((cycle, address, lanes))
+    return writes
+
+
+def store_lanes(store):
+    address, value, size = store
+    return {address + i: (value >> (8 * i)) & 0xFF for i in range(size)}
+
+
+def check_axi(run):
+    """Every AXI write is a store of the edited stream, once and in order."""
+    expected = [c for c in run.commits() if c["store"] and c["store"][0] >= AXI_MEMORY]
+    discarded = [store_lanes(c["store"]) for c in run.discarded if c["store"] and c["store"][0] >= AXI_MEMORY]
+    seen = axi_writes(run.events)
+    leaked, problems, next_expected = 0, [], 0
+    for cycle, address, lanes in seen:
+        if next_expected < len(expected) and store_lanes(expected[next_expected]["store"]) == lanes:
+            next_expected += 1
+            continue
+        if lanes in discarded:
+            leaked += 1
+            problems.append(f"AXI write at cycle {cycle} to 0x{address:08x} is a store of a discarded interval")
+        else:
+            want = expected[next_expected]["store"] if next_expected < len(expected) else None
+            problems.append(f"AXI write at cycle {cycle} to 0x{address:08x} {lanes} does not match the next "
+                            f"store of the edited stream {want}")
+    missing = [c for c in expected[next_expected:] if c["store"][0] != TOHOST]
+    tohost_reached = any(lanes and min(lanes) == TOHOST for _, _, lanes in seen)
+    if missing and tohost_reached:
+        problems.append(f"{len(missing)} stores of the edited stream never reached AXI, first at "
+                        f"0x{missing[0]['pc']:08x}")
+    return leaked, problems
+
+
+def check_devices(run):
+    """Device reads and writes on AXI equal those of the edited stream."""
+    reads = sum(1 for e in run.events if e["kind"] == "axi" and e["ch"] == "ar" and number(e["addr"]) >= AXI_DEVICE)
+    writes = sum(1 for e in run.events if e["kind"] == "axi" and e["ch"] == "aw" and number(e["addr"]) >= AXI_DEVICE)
+    commits = run.commits()
+    expected_reads = sum(1 for c in commits if c["devload"])
+    expected_writes = sum(1 for c in commits if c["store"] and c["store"][0] >= AXI_DEVICE)
+    duplicated = max(0, reads - expected_reads) + max(0, writes - expected_writes)
+    problems = []
+    if reads != expected_reads:
+        problems.append(f"{reads} device reads on AXI, {expected_reads} device loads in the edited stream")
+    if writes != expected_writes:
+        problems.append(f"{writes} device writes on AXI, {expected_writes} device stores in the edited stream")
+    return duplicated, problems
+
+
+def masked_events(source, target):
+    """Copy of events.log with write data outside the strobes cleared, which AXI leaves free."""
+    with open(source) as text, open(target, "w") as out:
+        for line in text:
+            tokens = line.split()
+            if len(tokens) > 4 and tokens[1] == "axi" and tokens[2] == "ch=w":
+                data, strobe = int(tokens[3][5:], 16), int(tokens[4][5:], 16)
+                keep = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+                tokens[3] = f"data=0x{data & keep:08x}"
+                line = " ".join(tokens) + "\n"
+            out.write(line)
+
+
+def check(folder, spike=None, model=None, elf=None):
+    events = read_events(os.path.join(folder, "events.log"))
+    run = Run(events)
+    result = {"rollbacks": len(run.rollbacks), "problems": list(run.problems)}
+    end = next((e for e in events if e["kind"] == "end"), None)
+    result["end"] = end["status"] if end else "none"
+    result["restore"] = sorted({offset for offset, kind in run.restore_samples if kind == "plain"})
+    result["restore_other"] = sorted({(offset, kind) for offset, kind in run.restore_samples if kind != "plain"})
+    result["discarded"] = [r.get("discarded") for r in run.rollbacks]
+    result["fatal"] = [(e["cycle"], e["addr"]) for e in events if e["kind"] == "error" and e["class"] == "2"]
+    if end is None or end["status"] != "pass":
+        result["problems"].append(f"run ended with {result['end']}")
+    if spike is not None:
+        difference = compare_spike(run.commits(), spike)
+        result["spike"] = difference is None
+        if difference:
+            result["problems"].append("Spike: " + difference)
+    if model is not None:
+        masked_copy = os.path.join(folder, "events.masked.log")
+        masked_events(os.path.join(folder, "events.log"), masked_copy)
+        status = subprocess.run([model, elf, "--events", masked_copy, "--quiet"], capture_output=True, text=True)
+        result["model"] = status.returncode == 0
+        if status.returncode != 0:
+            result["problems"].append("reference model: " + " | ".join(status.stdout.strip().splitlines()[-3:]))
+    result["leaked_stores"], problems = check_axi(run)
+    result["problems"] += problems
+    result["duplicated_device"], problems = check_devices(run)
+    result["problems"] += problems
+    if len(result["restore"]) > 1:
+        result["problems"].append(f"restore times differ within the run: {result['restore']}")
+    result["rollback_list"] = [(r["cycle"], f"0x{r['pc']:08x}", r.get("discarded"), r.get("trap_cycle"),
+                                r.get("trap_epc")) for r in run.rollbacks]
+    result["stats"] = next(({k: int(v) for k, v in e.items() if k in ("cycles", "ckpt_stall")}
+                            for e in events if e["kind"] == "stats"), None)
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check a harness run with rollbacks against Spike or the "
+                                                 "reference model, the AXI writes and the device accesses.")
+    parser.add_argument("folder", help="run folder with events.log")
+    parser.add_argument("--spike", help="Spike commit log of the program")
+    parser.add_argument("--model", help="gs_ref_model binary, checks the run event by event")
+    parser.add_argument("--elf", help="program, needed with --model")
+    parser.add_argument("--expect-rollbacks", type=int, default=None)
+    args = parser.parse_args()
+    spike = read_spike(args.spike) if args.spike else None
+    result = check(args.folder, spike, args.model, args.elf)
+    if args.expect_rollbacks is not None and result["rollbacks"] < args.expect_rollbacks:
+        result["problems"].append(f"{result['rollbacks']} rollbacks, expected at least {args.expect_rollbacks}")
+    print(json.dumps(result))
+    return 1 if result["problems"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -18,3 +18,7 @@ model-selfcheck: $(MODEL_BIN) programs
 	@status=0; for elf in $(PROGRAM_ELFS); do \
 	    printf '%-40s ' $$elf; $(MODEL_BIN) --quiet $$elf || status=1; \
 	done; exit $$status
+
+# Every top-level run is checked against the model as well as Spike
+export GS_REF_MODEL := $(MODEL_BIN)
+test-top-smoke test-top-isa: $(MODEL_BIN)

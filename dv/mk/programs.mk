@@ -13,8 +13,9 @@ PROG_HEADERS  := $(wildcard $(PROG_DIR)/common/*.h) $(PROG_DIR)/common/link.ld
 
 # One program per ISA source, one per workload folder
 ISA_PROGRAMS  := $(patsubst $(PROG_DIR)/isa/%.S,isa_%,$(wildcard $(PROG_DIR)/isa/*.S))
+DIRECTED_PROGRAMS := $(patsubst $(PROG_DIR)/directed/%.S,directed_%,$(wildcard $(PROG_DIR)/directed/*.S))
 WORK_PROGRAMS := dct ctrl_loop dev_exerciser
-PROGRAMS      := $(ISA_PROGRAMS) $(WORK_PROGRAMS)
+PROGRAMS      := $(ISA_PROGRAMS) $(DIRECTED_PROGRAMS) $(WORK_PROGRAMS)
 PROGRAM_ELFS  := $(addprefix $(PROG_BUILD)/,$(addsuffix .elf,$(PROGRAMS)))
 
 DCT_INPUTS    := $(PROG_DIR)/dct/dct_inputs.h
@@ -27,6 +28,10 @@ programs-toolchain:
 	@command -v $(RV_CC) >/dev/null || { echo "error: $(RV_CC) not found (apt-get install gcc-riscv64-unknown-elf)"; exit 1; }
 
 $(PROG_BUILD)/isa_%.elf: $(PROG_DIR)/isa/%.S $(PROG_COMMON) $(PROG_HEADERS) | programs-toolchain
+	@mkdir -p $(@D)
+	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
+
+$(PROG_BUILD)/directed_%.elf: $(PROG_DIR)/directed/%.S $(PROG_COMMON) $(PROG_HEADERS) | programs-toolchain
 	@mkdir -p $(@D)
 	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
 

@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+
+AXI_MEM_BASE = 0x40000000
+AXI_DEV_BASE = 0x80000000
+TOHOST = 0x80000000
+WFI = 0x10500073
+LINE_CAUSE = 0x80000010
+
+
+def read_events(path):
+    events = []
+    with open(path) as file:
+        for text in file:
+            words = text.split()
+            if len(words) < 2:
+                continue
+            fields = dict(word.split("=", 1) for word in words[2:] if "=" in word)
+            events.append((int(words[0]), words[1], fields))
+    return events
+
+
+def number(fields, key):
+    return int(fields[key], 0)
+
+
+def is_fence(instr):
+    return instr & 0x707F == 0x000F
+
+
+class AxiWrites:
+    """Committed stores to AXI addresses paired with their AW, W and B handshakes in order."""
+
+    def __init__(self, events):
+        self.errors = []
+        stores = [(cycle, number(f, "addr"), number(f, "data"))
+                  for cycle, kind, f in events if kind == "commit" and "strb" in f and number(f, "addr") >= AXI_MEM_BASE]
+        handshakes = {"aw": [], "w": [], "b": []}
+        for cycle, kind, f in events:
+            if kind == "axi" and f.get("ch") in handshakes:
+                handshakes[f["ch"]].append((cycle, f))
+        self.writes = []
+        for index, (commit_cycle, address, data) in enumerate(stores):
+            write = {"commit": commit_cycle, "addr": address, "data": data, "aw": None, "w": None, "b": None}
+            if index < len(handshakes["aw"]):
+                aw_cycle, aw = handshakes["aw"][index]
+                if number(aw, "addr") & ~3 != address & ~3:
+                    self.errors.append(f"store {index} at cycle {commit_cycle} to 0x{address:08x} "
+                                       f"pairs with AW 0x{number(aw, 'addr'):08x} at cycle {aw_cycle}")
+                write["aw"] = aw_cycle
+            for channel in ("w", "b"):
+                if index < len(handshakes[channel]):
+                    write[channel] = handshakes[channel][index][0]
+            if write["aw"] is None and address != TOHOST:
+                self.errors.append(f"store at cycle {commit_cycle} to 0x{address:08x} never reached AW")
+            self.writes.append(write)
+        if len(handshakes["aw"]) > len(stores):
+            self.errors.append(f"{len(handshakes['aw'])} AW handshakes for {len(stores)} committed stores")
+
+
+def check_wfi_order(events, minimum):
+    writes = AxiWrites(events)
+    errors = list(writes.errors)
+    checked = 0
+    rises = [cycle for cycle, kind, f in events if kind == "irq" and f.get("level") == "1"]
+    for cycle, kind, f in events:
+        if kind != "commit" or number(f, "instr") != WFI:
+            continue
+        before = [rise for rise in rises if rise <= cycle]
+        if not before:
+            errors.append(f"WFI at cycle {cycle} woke with no line risen")
+            continue
+        rise = before[-1]
+        checked += 1
+        for write in writes.writes:
+            if write["commit"] >= rise or write["addr"] >= AXI_DEV_BASE:
+                continue
+            if write["b"] is None or write["b"] > rise:
+                errors.append(f"store to 0x{write['addr']:08x} committed at cycle {write['commit']}: write response "
+                              f"at cycle {write['b']}, after the wake line rose at cycle {rise} (WFI at {cycle})")
+    return errors, checked
+
+
+def check_fence_order(events, minimum):
+    writes = AxiWrites(events)
+    errors = list(writes.errors)
+    checked = 0
+    fences = [cycle for cycle, kind, f in events if kind == "commit" and is_fence(number(f, "instr"))]
+    for fence in fences:
+        older = [w for w in writes.writes if w["commit"] < fence and w["addr"] < AXI_DEV_BASE]
+        doorbells = [w for w in writes.writes if w["commit"] > fence and w["addr"] >= AXI_DEV_BASE]
+        if not doorbells:
+            continue
+        doorbell = doorbells[0]
+        if doorbell["aw"] is None or doorbell["w"] is None:
+            errors.append(f"device write after the FENCE at cycle {fence} never reached the bus")
+            continue
+        checked += 1 if older else 0
+        for write in older:
+            if write["b"] is None or write["b"] >= min(doorbell["aw"], doorbell["w"]):
+                errors.append(f"store to 0x{write['addr']:08x} before the FENCE at cycle {fence}: write response at "
+                              f"cycle {write['b']}, device write AW {doorbell['aw']} W {doorbell['w']}")
+    return errors, checked
+
+
+def check_irq_latency(events, minimum, edges):
+    errors = []
+    latencies = {}
+    rise = {}
+    rises = 0
+    for cycle, kind, f in events:
+        if kind == "irq":
+            line = number(f, "line")
+            if f.get("level") == "1":
+                rise[line] = cycle
+                rises += 1
+            else:
+                rise.pop(line, None)
+        elif kind == "trap" and f.get("interrupt") == "1":
+            cause = number(f, "cause")
+            line = cause - LINE_CAUSE
+            if not 0 <= line < 32:
+                errors.append(f"trap at cycle {cycle} with cause 0x{cause:08x}, not a line")
+                continue
+            if line not in rise:
+                errors.append(f"trap at cycle {cycle} for line {line}, which is low")
+                continue
+            latency = cycle - rise.pop(line)
+            latencies[latency] = latencies.get(latency, 0) + 1
+            if latency != edges:
+                errors.append(f"trap at cycle {cycle} for line {line}: {latency} edges after the drive, expected {edges}")
+    traps = sum(latencies.values())
+    if traps != rises:
+        errors.append(f"{rises} line rises but {traps} traps")
+    summary = ", ".join(f"{count} at {latency}" for latency, count in sorted(latencies.items()))
+    print(f"interrupt entry, edges from the line drive to the trap: {summary or 'none'}")
+    return errors, traps
+
+
+def main():
+    parser = argparse.ArgumentParser(description="ordering and timing checks on a harness events.log")
+    parser.add_argument("check", choices=["wfi-order", "fence-order", "irq-latency"])
+    parser.add_argument("events")
+    parser.add_argument("--min-count", type=int, default=1, help="fewest WFIs, FENCEs or traps checked for a pass")
+    parser.add_argument("--edges", type=int, default=2, help="irq-latency: trap edge minus the edge the line was driven after")
+    options = parser.parse_args()
+
+    try:
+        events = read_events(options.events)
+    except OSError as error:
+        print(f"FAIL {options.check}: {error}")
+        return 1
+    if not any(kind == "end" for _, kind, _ in events):
+        print(f"FAIL {options.check}: the run has no end event")
+        return 1
+
+    if options.check == "wfi-order":
+        errors, checked = check_wfi_order(events, options.min_count)
+    elif options.check == "fence-order":
+        errors, checked = check_fence_order(events, options.min_count)
+    else:
+        errors, checked = check_irq_latency(events, options.min_count, options.edges)
+
+    for error in errors[:10]:
+        print(f"MISMATCH {error}")
+    if checked < options.min_count:
+        errors.append("too few cases")
+        print(f"FAIL {options.check}: {checked} cases checked, at least {options.min_count} needed")
+        return 1
+    if errors:
+        print(f"FAIL {options.check}: {len(errors)} errors in {checked} cases")
+        return 1
+    print(f"PASS {options.check}: {checked} cases")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,182 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+
+
+def set_field(line, key, value):
+    return re.sub(rf"\b{key}=\S+", f"{key}={value}", line)
+
+
+def field(line, key):
+    match = re.search(rf"\b{key}=(\S+)", line)
+    return match.group(1) if match else None
+
+
+def cycle(line):
+    return int(line.split()[0])
+
+
+def with_cycle(line, value):
+    return f"{value} " + line.split(" ", 1)[1]
+
+
+def first(lines, predicate):
+    for index, line in enumerate(lines):
+        if predicate(line):
+            return index
+    return None
+
+
+# MODEL EDITS
+def edit_register_data(lines):
+    at = first(lines, lambda l: " commit " in l and "rd=" in l and "devload" not in l)
+    lines[at] = set_field(lines[at], "data", f"0x{int(field(lines[at], 'data'), 0) ^ 0x100:08x}")
+
+
+def edit_store_data(lines):
+    at = first(lines, lambda l: " commit " in l and "strb=0x1 " in l + " ")
+    lines[at] = set_field(lines[at], "data", f"0x{int(field(lines[at], 'data'), 0) ^ 0x1:08x}")
+
+
+def edit_store_strobe(lines):
+    at = first(lines, lambda l: " commit " in l and "strb=" in l)
+    lines[at] = set_field(lines[at], "strb", f"0x{int(field(lines[at], 'strb'), 0) ^ 0x8:x}")
+
+
+def edit_store_address(lines):
+    at = first(lines, lambda l: " commit " in l and "strb=0x1 " in l + " ")
+    lines[at] = set_field(lines[at], "addr", f"0x{int(field(lines[at], 'addr'), 0) + 1:08x}")
+
+
+def edit_pc(lines):
+    at = first(lines, lambda l: " commit " in l)
+    lines[at] = set_field(lines[at], "pc", f"0x{int(field(lines[at], 'pc'), 0) + 2:08x}")
+
+
+def edit_instr(lines):
+    at = first(lines, lambda l: " commit " in l and "rd=" in l)
+    lines[at] = set_field(lines[at], "instr", f"0x{int(field(lines[at], 'instr'), 0) ^ 0x80:08x}")
+
+
+def edit_priv(lines):
+    at = first(lines, lambda l: " commit " in l)
+    lines[at] = set_field(lines[at], "priv", "0")
+
+
+def edit_devret_data(lines):
+    at = first(lines, lambda l: " devret " in l and "rd=0 " not in l + " ")
+    lines[at] = set_field(lines[at], "data", f"0x{int(field(lines[at], 'data'), 0) ^ 0x2:08x}")
+
+
+def edit_drop_device_read(lines):
+    at = first(lines, lambda l: " axi ch=ar " in l and int(field(l, "addr"), 0) >= 0x80000000)
+    del lines[at]
+
+
+def edit_interrupt_bit(lines):
+    at = first(lines, lambda l: " trap " in l and "interrupt=1" in l)
+    lines[at] = set_field(lines[at], "cause", f"0x{int(field(lines[at], 'cause'), 0) & 0x7FFFFFFF:08x}")
+
+
+def edit_early_line(lines):
+    at = first(lines, lambda l: " irq " in l and "level=1" in l)
+    lines[at] = with_cycle(lines[at], cycle(lines[at]) - 1)
+
+
+def edit_late_line(lines):
+    at = first(lines, lambda l: " irq " in l and "level=1" in l)
+    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
+
+
+def edit_drop_end(lines):
+    at = first(lines, lambda l: " end " in l)
+    del lines[at]
+
+
+# EVENT CHECK EDITS
+def edit_late_response(lines):
+    """Move the last write response before the first line rise, a memory store's, after the rise."""
+    rise = first(lines, lambda l: " irq " in l and "level=1" in l)
+    at = [i for i, l in enumerate(lines[:rise]) if " axi ch=b " in l][-1]
+    lines[at] = with_cycle(lines[at], cycle(lines[rise]) + 1)
+
+
+def edit_response_after_doorbell(lines):
+    """Move the response of the store before the first FENCE past the next device AW."""
+    fence = first(lines, lambda l: " commit " in l and (int(field(l, "instr"), 0) & 0x707F) == 0x000F)
+    responses = [i for i, l in enumerate(lines[:fence]) if " axi ch=b " in l]
+    doorbell = next(i for i in range(fence, len(lines))
+                    if " axi ch=aw " in lines[i] and int(field(lines[i], "addr"), 0) >= 0x80000000)
+    at = responses[-1] if responses else next(i for i in range(fence, len(lines)) if " axi ch=b " in lines[i])
+    lines[at] = with_cycle(lines[at], cycle(lines[doorbell]))
+
+
+def edit_late_trap(lines):
+    at = first(lines, lambda l: " trap " in l and "interrupt=1" in l)
+    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
+
+
+MODEL_EDITS = {
+    "store-load": [edit_register_data, edit_store_data, edit_store_strobe, edit_store_address, edit_pc, edit_instr,
+                   edit_priv, edit_drop_end],
+    "device": [edit_devret_data, edit_drop_device_read],
+    "irq-latency": [edit_interrupt_bit, edit_early_line, edit_late_line],
+}
+EVENT_EDITS = {
+    "wfi-order": [edit_late_response],
+    "fence-order": [edit_response_after_doorbell],
+    "irq-latency": [edit_late_trap],
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="every check must fail on a deliberately edited events.log")
+    parser.add_argument("--model", required=True)
+    parser.add_argument("--run", action="append", default=[], metavar="KIND:ELF:FOLDER",
+                        help="a clean run: store-load, device, irq-latency, wfi-order or fence-order")
+    options = parser.parse_args()
+
+    failures = 0
+    tried = 0
+    with tempfile.TemporaryDirectory() as scratch:
+        for run in options.run:
+            kind, elf, folder = run.split(":", 2)
+            with open(os.path.join(folder, "events.log")) as file:
+                clean = file.read().splitlines()
+            commands = []
+            for edit in MODEL_EDITS.get(kind, []):
+                commands.append((edit, [options.model, "--quiet", elf, "--events"]))
+            for edit in EVENT_EDITS.get(kind, []):
+                commands.append((edit, [sys.executable, os.path.join(HERE, "check_events.py"), kind]))
+            for edit, command in commands:
+                lines = list(clean)
+                edit(lines)
+                path = os.path.join(scratch, f"{kind}-{edit.__name__}.log")
+                with open(path, "w") as file:
+                    file.write("\n".join(lines) + "\n")
+                result = subprocess.run(command + [path], capture_output=True, text=True)
+                tried += 1
+                caught = result.returncode != 0
+                verdict = "caught" if caught else "MISSED"
+                last = result.stdout.strip().splitlines()
+                print(f"{verdict:7} {kind:12} {edit.__name__:30} {last[0] if last else ''}")
+                failures += 0 if caught else 1
+
+    if tried == 0:
+        print("FAIL no edit applied")
+        return 1
+    if failures:
+        print(f"FAIL {failures} of {tried} edited logs passed a check")
+        return 1
+    print(f"PASS all {tried} edited logs failed their check")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

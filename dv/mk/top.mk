@@ -20,7 +20,10 @@ ISA_ELFS         = $(sort $(wildcard $(BUILD)/programs/isa_*.elf))
 RUN_TOP_TEST    := dv/scripts/run_top_test.sh
 export SPIKE_BUILD := $(HARNESS_BUILD)/spike
 
+ROLLBACK_ELF    := $(HARNESS_BUILD)/programs/rollback.elf
+
 .PHONY: harness test-top-smoke test-top-isa test-top-reset test-top-upset-slice campaign-upsets
+.PHONY: test-top-rollback campaign-rollback measure-ckpt-stalls
 
 harness: $(HARNESS_BIN)
 
@@ -31,6 +34,11 @@ $(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_MON) dv/harness/public.vlt $(HARNESS_D
 	    { grep -m 20 -E '%Error|error:' $(@D)/build.log; exit 1; }
 
 $(SMOKE_ELF): dv/tests/cases/smoke/smoke.S
+	@mkdir -p $(@D)
+	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
+	    -Ttext=0x10000000 -o $@ $<
+
+$(ROLLBACK_ELF): dv/tests/cases/rollback/rollback.S
 	@mkdir -p $(@D)
 	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
 	    -Ttext=0x10000000 -o $@ $<
@@ -69,4 +77,22 @@ campaign-upsets: $(HARNESS_BIN) programs
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf \
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
 
-TOP_TESTS += test-top-smoke test-top-isa test-top-reset test-top-upset-slice
+test-top-rollback: $(HARNESS_BIN) $(ROLLBACK_ELF)
+	python3 dv/scripts/rollback_test.py --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
+	    --out $(HARNESS_RUNS)/rollback
+
+# Outside TOP_TESTS: the acceptance run for double-bit errors. The control
+# loop and the device exerciser are checked by the reference model, because
+# their interrupts and test-specific CSRs keep Spike from running them.
+campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs
+	python3 dv/scripts/rollback_campaign.py --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
+	    --out $(HARNESS_RUNS)/campaign_rollback --seed rollback-campaign --runs 2001 --jobs 4 --target 0.995 \
+	    --program dct=$(BUILD)/programs/dct.elf=spike \
+	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf=model \
+	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf=model
+
+measure-ckpt-stalls: $(HARNESS_BIN) programs
+	python3 dv/scripts/rollback_stalls.py --harness $(HARNESS_BIN) --elf $(BUILD)/programs/dct.elf \
+	    --out $(HARNESS_RUNS)/ckpt_stalls --target 0.04
+
+TOP_TESTS += test-top-smoke test-top-isa test-top-reset test-top-upset-slice test-top-rollback

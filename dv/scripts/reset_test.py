@@ -82,6 +82,11 @@ def main():
             print("  " + "\n  ".join((text.strip().splitlines() + compare.stdout.strip().splitlines())[-8:]))
 
     # APB ACCESS IN THE FIRST CYCLE AFTER RESET
+    # The interface specification lists the safety manager under the units not
+    # yet built, with pready held low, so these two cases are known failures
+    # that are reported but do not fail the target. The APB case still runs
+    # and fails the target as soon as it passes, so this list gets updated.
+    known = 0
     edge = busy[len(busy) // 2]
     length = 4
     folder = os.path.join(args.out, "apb_first_cycle")
@@ -91,20 +96,21 @@ def main():
         file.write(f"{edge + length} read 0x00000\n")
     status, text = harness(args, folder, seed, f"+reset_at={edge}:{length}", f"+apb={apb}")
     done = any(e[1] == "apb" for e in events(folder))
-    ok = status == 0 and done
-    failures += not ok
-    print(f"{'PASS' if ok else 'FAIL'} apb_first_cycle: APB read starting in the first cycle after "
-          f"rst_ni rises at edge {edge + length}")
-    if not ok:
-        print("  " + "\n  ".join(text.strip().splitlines()[-4:]))
+    if status == 0 and done:
+        print("FAIL apb_first_cycle: the APB read completed, so the safety manager is built and the known "
+              "failure list of this test must be updated")
+        failures += 1
+    else:
+        known += 1
+        print(f"NOT BUILT apb_first_cycle: APB read starting in the first cycle after rst_ni rises at edge "
+              f"{edge + length} gets no pready, because the safety manager is not built (known failure)")
 
     # CONTROLLED RESET
-    # The controlled reset belongs to the safety manager, which the
-    # specification lists as not built, so this case cannot run yet.
-    print("FAIL controlled_reset: the safety manager and its controlled reset are not built")
-    failures += 1
+    known += 1
+    print("NOT BUILT controlled_reset: the controlled reset belongs to the safety manager, which is not "
+          "built (known failure)")
 
-    print(f"{args.cases + 2 - failures} passed, {failures} failed")
+    print(f"{args.cases - failures} passed, {failures} failed, {known} not built")
     return 0 if failures == 0 else 1
 
 

@@ -107,8 +107,9 @@ def read_spike(path):
 
 
 class Run:
-    def __init__(self, events):
+    def __init__(self, events, oracle=None):
         self.events = events
+        self.oracle = oracle    # oracle(boundary, replayed commits) tells a true restore point
         self.kept = []          # edited stream, commits and traps in order
         self.discarded = []     # commits dropped by rollbacks
         self.rollbacks = []
@@ -192,7 +193,7 @@ class Run:
             if "trap" in item:
                 break
             replay_until_trap.append(item)
-        best = None
+        candidates = []
         # Boundaries from the latest back to the window, keeping any issued device load
         for back in range(0, min(RESTORE_WINDOW, len(commits_before)) + 1):
             boundary = commits_before[-back] if back else len(before)
@@ -205,13 +206,24 @@ class Run:
                 continue
             dropped = [item for item in following if "trap" not in item]
             overlap = min(len(dropped), len(replay_until_trap))
-            if all(commit_key(dropped[i], not dropped[i]["devload"]) ==
-                   commit_key(replay_until_trap[i], not replay_until_trap[i]["devload"]) for i in range(overlap)):
-                best = (boundary, len(dropped))
+            consistent = all(commit_key(dropped[i], not dropped[i]["devload"]) ==
+                             commit_key(replay_until_trap[i], not replay_until_trap[i]["devload"])
+                             for i in range(overlap))
+            kept_commits = sum(1 for item in before[:boundary] if "trap" not in item)
+            candidates.append((boundary, len(dropped), consistent and overlap > 0, consistent, kept_commits))
+        # A replay that repeats the dropped commits is the strongest evidence, an
+        # empty overlap proves nothing, and the oracle settles what is left.
+        best = None
+        for boundary, dropped_count, strong, consistent, kept_commits in \
+                sorted(candidates, key=lambda c: (not c[2], not c[3])):
+            if not consistent:
+                continue
+            if self.oracle is None or self.oracle(kept_commits, replay):
+                best = (boundary, dropped_count)
                 break
-            if best is None:
-                best = (boundary, len(dropped))
-                rollback["replay_differs"] = True
+        if best is None and candidates:
+            best = candidates[0][:2]
+            rollback["replay_differs"] = True
         if best is None:
             self.problems.append(f"rollback at cycle {rollback['cycle']} to 0x{rollback['pc']:08x}: no commit "
                                  f"boundary with that next PC within {RESTORE_WINDOW} commits")
@@ -318,7 +330,17 @@ def masked_events(source, target):
 
 def check(folder, spike=None, model=None, elf=None):
     events = read_events(os.path.join(folder, "events.log"))
-    run = Run(events)
+    oracle = None
+    if spike is not None:
+        def oracle(kept, replay):
+            # Spike stops before the TOHOST store
+            end = next((i for i, c in enumerate(replay) if c["store"] and c["store"][0] == TOHOST), len(replay))
+            replay = replay[:end]
+            segment = spike[kept:kept + len(replay)]
+            return len(segment) == len(replay) and all(
+                commit_key(mine, not mine["devload"]) == commit_key(theirs, not mine["devload"])
+                for mine, theirs in zip(replay, segment))
+    run = Run(events, oracle)
     result = {"rollbacks": len(run.rollbacks), "problems": list(run.problems)}
     end = next((e for e in events if e["kind"] == "end"), None)
     result["end"] = end["status"] if end else "none"
@@ -346,6 +368,7 @@ def check(folder, spike=None, model=None, elf=None):
     result["problems"] += problems
     if len(result["restore"]) > 1:
         result["problems"].append(f"restore times differ within the run: {result['restore']}")
+    result["replay_consistent"] = all(not r.get("replay_differs") and "discarded" in r for r in run.rollbacks)
     result["rollback_list"] = [(r["cycle"], f"0x{r['pc']:08x}", r.get("discarded"), r.get("trap_cycle"),
                                 r.get("trap_epc")) for r in run.rollbacks]
     result["stats"] = next(({k: int(v) for k, v in e.items() if k in ("cycles", "ckpt_stall")}

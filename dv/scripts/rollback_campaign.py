@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+
+import argparse
+import hashlib
+import json
+import multiprocessing
+import os
+import random
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+import rollback_check  # noqa: E402
+
+REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
+DTCM = "gs_subsystem.u_dtcm.g_bank[{}].u_ram.mem[{}]"
+JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
+DTCM_BASE = 0x20000000
+CODEWORD_BITS = 39
+JOURNAL_BITS = 45
+KINDS = ("regfile", "dtcm", "journal")
+
+
+def seed_number(name):
+    return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) & 1 else value
+
+
+def sources(instr):
+    """Integer registers an instruction reads, for 32-bit and the common compressed forms"""
+    if instr & 3 != 3:
+        quadrant, funct3 = instr & 3, (instr >> 13) & 7
+        low3 = lambda shift: ((instr >> shift) & 7) + 8  # noqa: E731
+        if quadrant == 0:
+            return {low3(7)} | ({low3(2)} if funct3 == 6 else set())
+        if quadrant == 1:
+            if funct3 in (0, 2, 3):
+                return {(instr >> 7) & 31} if funct3 == 0 else set()
+            if funct3 == 4:
+                return {low3(7)} | ({low3(2)} if (instr >> 10) & 3 == 3 else set())
+            if funct3 in (6, 7):
+                return {low3(7)}
+            return set()
+        if funct3 == 0:
+            return {(instr >> 7) & 31}
+        if funct3 == 2:
+            return {2}
+        if funct3 == 6:
+            return {2, (instr >> 2) & 31}
+        if funct3 == 4:
+            rs1, rs2 = (instr >> 7) & 31, (instr >> 2) & 31
+            if (instr >> 12) & 1:
+                return {rs1, rs2} if rs2 else {rs1}
+            return {rs2} if rs2 else {rs1}
+        return set()
+    opcode = instr & 0x7F
+    rs1, rs2 = (instr >> 15) & 31, (instr >> 20) & 31
+    if opcode in (0x33, 0x23, 0x63):
+        return {rs1, rs2}
+    if opcode in (0x13, 0x03, 0x67):
+        return {rs1}
+    if opcode == 0x73 and (instr >> 12) & 7 in (1, 2, 3):
+        return {rs1}
+    return set()
+
+
+def load_address(instr, registers):
+    if instr & 3 == 0 and (instr >> 13) & 7 == 2:
+        offset = ((instr >> 10) & 7) << 3 | ((instr >> 6) & 1) << 2 | ((instr >> 5) & 1) << 6
+        return registers[((instr >> 7) & 7) + 8] + offset
+    if instr & 3 == 2 and (instr >> 13) & 7 == 2:
+        offset = ((instr >> 12) & 1) << 5 | ((instr >> 4) & 7) << 2 | ((instr >> 2) & 3) << 6
+        return registers[2] + offset
+    if instr & 0x7F == 0x03:
+        return registers[(instr >> 15) & 31] + signed(instr >> 20, 12)
+    return None
+
+
+def targets(folder):
+    """Register reads and DTCM loads of the fault-free run, with their cycles"""
+    events = rollback_check.read_events(os.path.join(folder, "events.log"))
+    registers = [0] * 32
+    written = [0] * 32
+    reads, loads, store_cycles = [], [], {}
+    pending = []
+    first, last = None, 0
+    for event in events:
+        if event["kind"] == "devret":
+            rd = int(event["rd"])
+            if rd:
+                registers[rd] = int(event["data"], 16)
+                written[rd] = event["cycle"]
+            continue
+        if event["kind"] != "commit":
+            continue
+        cycle = event["cycle"]
+        first = first or cycle
+        last = cycle
+        instr = int(event["instr"], 16)
+        for register in sources(instr) - {0}:
+            if written[register] < cycle - 8:
+                reads.append((cycle, register))
+        address = load_address(instr, registers)
+        if address is not None and DTCM_BASE <= address & 0xFFFFFFFF < DTCM_BASE + 0x10000:
+            loads.append((cycle, ((address & 0xFFFFFFFF) - DTCM_BASE) >> 2))
+        if "addr" in event:
+            store_cycles.setdefault(int(event["addr"], 16) & ~3, []).append(cycle)
+        if "rd" in event and int(event["rd"]):
+            registers[int(event["rd"])] = int(event["data"], 16) & 0xFFFFFFFF
+            written[int(event["rd"])] = cycle
+        if event.get("devload") == "1":
+            pending.append(cycle)
+    quiet = []
+    for cycle, word in loads:
+        stores = store_cycles.get(DTCM_BASE + 4 * word, [])
+        if all(not (cycle - 300 <= store <= cycle + 60) for store in stores):
+            quiet.append((cycle, word))
+    return reads, quiet, (first or 0, last)
+
+
+def draw(kind, rng, reads, loads, span):
+    bits = rng.sample(range(JOURNAL_BITS if kind == "journal" else CODEWORD_BITS), 2)
+    if kind == "regfile":
+        cycle, register = rng.choice(reads)
+        path = REGFILE.format(register)
+        return [(cycle - 4, path, bit) for bit in bits]
+    if kind == "dtcm":
+        # The upset hits the word while the load reads it and is gone after, as
+        # an upset of the read data would be, so the replayed load reads it clean.
+        cycle, word = rng.choice(loads)
+        path = DTCM.format((word >> 11) & 7, word & 0x7FF)
+        return [(cycle - 5, path, bit) for bit in bits] + [(cycle + 1, path, bit) for bit in bits]
+    cycle = rng.randint(span[0], max(span[0], span[1] - 50))
+    return [(cycle, JOURNAL, bit) for bit in bits]
+
+
+def check_one(job):
+    folder, spike_log, model, elf, kind = job
+    spike = rollback_check.read_spike(spike_log) if spike_log else None
+    try:
+        result = rollback_check.check(folder, spike, model if spike is None else None, elf)
+    except Exception as error:  # a run folder that cannot be read counts as a failure
+        result = {"rollbacks": 0, "problems": [f"check failed: {error}"], "restore": [], "leaked_stores": 0,
+                  "duplicated_device": 0, "fatal": []}
+    result["folder"] = folder
+    result["kind"] = kind
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Double-bit errors in the register file, DTCM load data and "
+                                                 "journal, each run checked after its rollbacks.")
+    parser.add_argument("--harness", required=True)
+    parser.add_argument("--model", required=True, help="gs_ref_model, the reference where Spike cannot run")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", default="rollback-campaign")
+    parser.add_argument("--runs", type=int, default=2000)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--latency", default="0:6")
+    parser.add_argument("--target", type=float, default=0.995)
+    parser.add_argument("--program", action="append", required=True,
+                        help="name=elf=reference, reference spike or model")
+    args = parser.parse_args()
+
+    if os.path.isdir(args.out):
+        shutil.rmtree(args.out)
+    os.makedirs(args.out)
+    harness = os.path.join(args.out, "gs_harness")
+    shutil.copy2(args.harness, harness)
+    rng = random.Random(seed_number(args.seed))
+    programs = [item.split("=") for item in args.program]
+    jobs = []
+    failures = []
+
+    for index, (name, elf, reference) in enumerate(programs):
+        base = os.path.join(args.out, name)
+        spike_log = None
+        if reference == "spike":
+            spike_dir = os.path.join(base, "spike")
+            if subprocess.run([os.path.join(HERE, "..", "spike", "run_spike.sh"), elf, spike_dir],
+                              capture_output=True).returncode != 0:
+                failures.append(f"{name}: Spike run failed")
+                continue
+            spike_log = os.path.join(spike_dir, "spike_commits.log")
+        common = [f"+elf={elf}", f"+seed={name}", f"+axi_latency={args.latency}", "+max_cycles=2000000"]
+        plain = os.path.join(base, "fault_free")
+        os.makedirs(plain, exist_ok=True)
+        with open(os.path.join(plain, "harness.out"), "w") as out:
+            status = subprocess.run([harness, f"+out={plain}", *common], stdout=out, stderr=subprocess.STDOUT)
+        if status.returncode != 0:
+            failures.append(f"{name}: fault-free run fails")
+            continue
+        reads, loads, span = targets(plain)
+        count = args.runs // len(programs) + (index < args.runs % len(programs))
+        lines = []
+        for number in range(count):
+            kind = KINDS[number % len(KINDS)]
+            if kind == "dtcm" and not loads:
+                kind = "regfile"
+            upsets = draw(kind, rng, reads, loads, span)
+            folder = os.path.join(base, f"run{number:04d}_{kind}")
+            lines.append(folder + " " + " ".join(f"{cycle} {path} - {bit}" for cycle, path, bit in upsets))
+            jobs.append((folder, spike_log, args.model, elf, kind))
+        fork_list = os.path.join(base, "fork_list.txt")
+        with open(fork_list, "w") as file:
+            file.write("\n".join(lines) + "\n")
+        parent = os.path.join(base, "fork_parent")
+        os.makedirs(parent, exist_ok=True)
+        with open(os.path.join(parent, "harness.out"), "w") as out:
+            subprocess.run([harness, f"+out={parent}", f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}",
+                            *common], stdout=out, stderr=subprocess.STDOUT)
+        print(f"{name}: {count} runs done", flush=True)
+
+    with multiprocessing.Pool(args.jobs) as pool:
+        results = pool.map(check_one, jobs, chunksize=4)
+
+    # SUMMARY
+    summary = {kind: {"runs": 0, "rolled_back_clean": 0, "masked": 0, "failed": 0} for kind in KINDS}
+    restore, leaked, duplicated, fatal, model_only = set(), 0, 0, 0, 0
+    for result in results:
+        row = summary[result["kind"]]
+        row["runs"] += 1
+        leaked += result["leaked_stores"]
+        duplicated += result["duplicated_device"]
+        fatal += bool(result["fatal"])
+        restore |= set(result["restore"])
+        if result["problems"]:
+            row["failed"] += 1
+            only_model = all(p.startswith("reference model") for p in result["problems"])
+            model_only += only_model and result.get("replay_consistent", False)
+            print(f"MISS {result['folder']}: {result['problems'][0]}")
+        elif result["rollbacks"]:
+            row["rolled_back_clean"] += 1
+        else:
+            row["masked"] += 1
+    total = sum(row["runs"] for row in summary.values())
+    clean = sum(row["rolled_back_clean"] for row in summary.values())
+    share = clean / total if total else 0.0
+    for kind, row in summary.items():
+        print(f"{kind:8s} runs {row['runs']:5d}  rolled back and matched {row['rolled_back_clean']:5d}  "
+              f"no rollback, matched {row['masked']:5d}  failed {row['failed']:5d}")
+    print(f"rolled back and matched: {clean} of {total} ({100 * share:.2f}%), target {100 * args.target:.1f}%")
+    print(f"stores of discarded intervals on AXI: {leaked}")
+    print(f"duplicated device accesses: {duplicated}")
+    print(f"runs with a fatal report: {fatal}")
+    print(f"failed only in the reference model, with a replay that repeats every dropped commit: {model_only}")
+    print(f"rollback to first commit, cycles: {sorted(restore)}")
+    with open(os.path.join(args.out, "summary.json"), "w") as file:
+        json.dump({"summary": summary, "share": share, "leaked": leaked, "duplicated": duplicated,
+                   "restore": sorted(restore), "failures": failures}, file, indent=1)
+    for failure in failures:
+        print(f"FAIL {failure}")
+    ok = (not failures and total >= args.runs and share >= args.target and leaked == 0 and duplicated == 0
+          and len(restore) == 1 and max(restore) <= 128)
+    print("PASS campaign-rollback" if ok else "FAIL campaign-rollback")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,216 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+import rollback_check  # noqa: E402
+
+REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
+DTCM = "gs_subsystem.u_dtcm.g_bank[{}].u_ram.mem[{}]"
+JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
+BANK = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
+DTCM_BASE = 0x20000000
+UNIT_CHECKPOINT = 5
+ERR_FATAL = 2
+FATAL_BOUND = 64
+
+# Registers of the directed program
+T1, S2, S4, S5, S6, S8, S9 = 6, 18, 20, 21, 22, 24, 25
+DEVICE_MASK = 0x30  # address bits 4 and 5, which keep the base in the device region
+
+
+def symbols(elf):
+    table = {}
+    output = subprocess.run([os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm", elf],
+                            capture_output=True, text=True, check=True).stdout
+    for line in output.splitlines():
+        parts = line.split()
+        if len(parts) == 3:
+            table[parts[2]] = int(parts[0], 16)
+    return table
+
+
+def run(args, folder, seed, latency, upsets=()):
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    command = [args.harness, f"+elf={args.elf}", f"+out={folder}", f"+seed={seed}", f"+axi_latency={latency}",
+               "+max_cycles=100000"]
+    if upsets:
+        schedule = os.path.join(folder, "inject.txt")
+        with open(schedule, "w") as file:
+            file.writelines(f"{cycle} {path} - {bit}\n" for cycle, path, bit in upsets)
+        command.append(f"+inject={schedule}")
+    with open(os.path.join(folder, "harness.out"), "w") as out:
+        subprocess.run(command, stdout=out, stderr=subprocess.STDOUT)
+    return rollback_check.read_events(os.path.join(folder, "events.log"))
+
+
+def commit_cycle(events, pc):
+    return next(e["cycle"] for e in events if e["kind"] == "commit" and int(e["pc"], 16) == pc)
+
+
+def double(cycle, path, bits=(3, 17)):
+    return [(cycle, path, bit) for bit in bits]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Directed double-bit errors that must roll back and match Spike.")
+    parser.add_argument("--harness", required=True)
+    parser.add_argument("--elf", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    if os.path.isdir(args.out):
+        shutil.rmtree(args.out)
+    os.makedirs(args.out)
+
+    spike_dir = os.path.join(args.out, "spike")
+    if subprocess.run([os.path.join(HERE, "..", "spike", "run_spike.sh"), args.elf, spike_dir],
+                      capture_output=True).returncode != 0:
+        print("FAIL rollback: Spike run failed")
+        return 1
+    spike = rollback_check.read_spike(os.path.join(spike_dir, "spike_commits.log"))
+    label = symbols(args.elf)
+    failures, restore = 0, set()
+
+    def plain(seed, latency):
+        events = run(args, os.path.join(args.out, seed, "fault_free"), seed, latency)
+        if not any(e["kind"] == "end" and e["status"] == "pass" for e in events):
+            raise RuntimeError(f"fault-free run of seed {seed} does not pass")
+        return events
+
+    def case(name, seed, latency, upsets, extra=None, expect_rollback=True):
+        nonlocal failures
+        folder = os.path.join(args.out, seed, name)
+        events = run(args, folder, seed, latency, upsets)
+        result = rollback_check.check(folder, spike)
+        problems = list(result["problems"])
+        if expect_rollback and result["rollbacks"] == 0:
+            problems.append("no rollback")
+        if extra:
+            problems += extra(events, result)
+        restore.update(result["restore"])
+        failures += bool(problems)
+        where = ", ".join(f"cycle {c} to {pc}" for c, pc, *_ in result["rollback_list"]) or "no rollback"
+        print(f"{'FAIL' if problems else 'PASS'} {name} (seed {seed}): {where}")
+        for problem in problems[:4]:
+            print(f"  {problem}")
+        return events, result
+
+    # REGISTER FILE OPERAND
+    seed = "rollback-operand"
+    events = plain(seed, "0:6")
+    case("regfile_operand", seed, "0:6", double(commit_cycle(events, label["operand_use"]) - 4, REGFILE.format(S2)))
+
+    # BEFORE THE FIRST CHECKPOINT COMMITS
+    seed = "rollback-first-interval"
+    events = plain(seed, "0:6")
+    first = commit_cycle(events, label["early_use"])
+    case("before_first_checkpoint", seed, "0:6", double(first - 4, REGFILE.format(T1)),
+         lambda ev, res: [] if res["rollback_list"] and res["rollback_list"][0][1] == "0x10000000"
+         else ["rollback target is not the reset PC"])
+
+    # DTCM LOAD DATA
+    # The word is upset while the load reads it and restored after, so the
+    # replayed load reads it clean, as after an upset of the read data.
+    seed = "rollback-dtcm"
+    events = plain(seed, "0:6")
+    cycle = commit_cycle(events, label["dtcm_load"])
+    word = 0x200 // 4
+    path = DTCM.format((word >> 11) & 7, word & 0x7FF)
+    case("dtcm_load_data", seed, "0:6", double(cycle - 5, path) + double(cycle + 1, path))
+
+    # JOURNAL ENTRY
+    seed = "rollback-journal"
+    events = plain(seed, "0:6")
+    case("journal_entry", seed, "0:6", double(commit_cycle(events, label["journal_zone"]) + 4, JOURNAL, (5, 40)))
+
+    # CYCLE OF A CHECKPOINT COMMIT
+    # The interval of the AXI store commits shortly before the store leaves on
+    # AXI, so the upset is swept over the cycles before its write handshake.
+    seed = "rollback-checkpoint-commit"
+    events = plain(seed, "0:0")
+    store = commit_cycle(events, label["ckpt_zone"] - 4)
+    handshake = next(e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "aw" and e["cycle"] > store)
+    for offset in range(0, 8):
+        case(f"checkpoint_commit_minus{offset}", seed, "0:0", double(handshake - offset, REGFILE.format(S4)))
+
+    # BASE REGISTER OF A DEVICE LOAD AND STORE
+    def never_on_axi(address):
+        def check(events, result):
+            bad = [e for e in events if e["kind"] == "axi" and e["ch"] in ("ar", "aw") and int(e["addr"], 16) == address]
+            return [f"corrupted address 0x{address:08x} on AXI at cycle {bad[0]['cycle']}"] if bad else []
+        return check
+
+    seed = "rollback-device-base"
+    events = plain(seed, "0:6")
+    case("device_load_base", seed, "0:6",
+         double(commit_cycle(events, label["dev_load_use"]) - 4, REGFILE.format(S5), (4, 5)),
+         never_on_axi((0x80000000 ^ DEVICE_MASK) + 0x14))
+    case("device_store_base", seed, "0:6",
+         double(commit_cycle(events, label["dev_store_use"]) - 4, REGFILE.format(S6), (4, 5)),
+         never_on_axi((0x80000000 ^ DEVICE_MASK) + 0x14))
+
+    # DEVICE READ OUTSTANDING, STORE BUFFER FULL
+    seed = "rollback-device-outstanding"
+    events = plain(seed, "30:40")
+    device_commit = commit_cycle(events, label["dev_read"])
+
+    def outstanding(events, result):
+        if not result["rollback_list"]:
+            return []
+        at = result["rollback_list"][0][0]
+        reads = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "ar" and int(e["addr"], 16) >= 0x80000000]
+        answers = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "r"]
+        if not any(r < at and all(not (r <= a < at) for a in answers) or
+                   (r < at and any(a > at for a in answers)) for r in reads):
+            return [f"no AXI device read outstanding at the rollback in cycle {at}"]
+        return []
+    case("device_read_outstanding", seed, "30:40", double(device_commit + 2, REGFILE.format(S8)), outstanding)
+
+    # PMP WRITE, THEN A ROLLBACK
+    seed = "rollback-pmp"
+    events = plain(seed, "0:6")
+    pmp = commit_cycle(events, label["pmp_write"])
+    case("pmp_then_regfile", seed, "0:6", double(pmp - 1, REGFILE.format(S9)))
+    case("pmp_own_journal_entry", seed, "0:6", double(pmp - 1, JOURNAL, (7, 33)))
+
+    # CHECKPOINT BANK, FATAL REPORT LATENCY
+    seed = "rollback-bank"
+    events = plain(seed, "0:6")
+    latencies = []
+    for bank, register, cycle in ((0, 8, 60), (1, 9, 120), (0, 31, 200), (1, 0, 260), (1, 20, 330), (0, 18, 400)):
+        def fatal(events, result, bank=bank, register=register, cycle=cycle):
+            reports = [e["cycle"] for e in events if e["kind"] == "error" and int(e["unit"]) == UNIT_CHECKPOINT
+                       and int(e["class"]) == ERR_FATAL and int(e["addr"], 16) == (bank << 5 | register)
+                       and e["cycle"] > cycle]
+            if not reports:
+                return [f"no fatal report for bank {bank} register {register}"]
+            latencies.append(reports[0] - cycle)
+            if reports[0] - cycle > FATAL_BOUND:
+                return [f"fatal report {reports[0] - cycle} cycles after the upset, bound {FATAL_BOUND}"]
+            return []
+        case(f"bank_{bank}_{register}", seed, "0:6", double(cycle, BANK.format(bank, register)), fatal,
+             expect_rollback=False)
+    if latencies:
+        print(f"checkpoint bank fatal report latency: {min(latencies)} to {max(latencies)} cycles, "
+              f"bound {FATAL_BOUND}")
+
+    print("NOT RUN interrupt_during_rollback: no directed program for it yet, counted as a failure")
+    failures += 1
+
+    print(f"rollback to first commit, cycles: {sorted(restore)}")
+    if len(restore) != 1:
+        print("FAIL restore time is not one value")
+        failures += 1
+    print(f"test-top-rollback: {failures} failed")
+    return 0 if failures == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

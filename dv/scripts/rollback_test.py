@@ -149,8 +149,9 @@ def main():
 
     seed = "rollback-device-base"
     events = plain(seed, "0:6")
+    # A device load reads its base long before it issues from W, so the upset goes in early.
     case("device_load_base", seed, "0:6",
-         double(commit_cycle(events, label["dev_load_use"]) - 4, REGFILE.format(S5), (4, 5)),
+         double(commit_cycle(events, label["dev_load_use"]) - 12, REGFILE.format(S5), (4, 5)),
          never_on_axi((0x80000000 ^ DEVICE_MASK) + 0x14))
     case("device_store_base", seed, "0:6",
          double(commit_cycle(events, label["dev_store_use"]) - 4, REGFILE.format(S6), (4, 5)),
@@ -184,7 +185,7 @@ def main():
     seed = "rollback-bank"
     events = plain(seed, "0:6")
     latencies = []
-    for bank, register, cycle in ((0, 8, 60), (1, 9, 120), (0, 31, 200), (1, 0, 260), (1, 20, 330), (0, 18, 400)):
+    for bank, register, cycle in ((0, 8, 60), (1, 9, 90), (0, 31, 120), (1, 0, 150), (1, 20, 180), (0, 18, 210)):
         def fatal(events, result, bank=bank, register=register, cycle=cycle):
             reports = [e["cycle"] for e in events if e["kind"] == "error" and int(e["unit"]) == UNIT_CHECKPOINT
                        and int(e["class"]) == ERR_FATAL and int(e["addr"], 16) == (bank << 5 | register)

@@ -15,9 +15,24 @@ DIRECTED_CASES := store_load:store-load-calm:0:0 store_load:store-load-short:0:6
 # Events checks per program: <program>:<check>:<fewest cases>
 DIRECTED_EVENT_CHECKS := fence_order:fence-order:27 wfi_order:wfi-order:12 irq_latency:irq-latency:240
 
-TOP_TESTS += test-top-directed
+# The three workload programs, whole, against the model and Spike
+WORKLOAD_CASES := dct:dct-short:0:6 ctrl_loop:ctrl-loop-short:0:6 dev_exerciser:dev-exerciser-short:0:6 \
+                  dev_exerciser:dev-exerciser-slow:4:30
 
-.PHONY: test-top-directed test-model-checks
+TOP_TESTS += test-top-directed test-top-workloads
+
+.PHONY: test-top-directed test-model-checks test-top-workloads
+
+test-top-workloads: $(BUILD)/harness/obj/gs_harness $(BUILD)/model-ref/gs_ref_model programs
+	@passed=0; failed=0; \
+	for case in $(WORKLOAD_CASES); do \
+	  IFS=: read -r program seed low high <<< "$$case"; \
+	  if dv/scripts/run_top_test.sh $(BUILD)/harness/obj/gs_harness $(BUILD)/programs/$$program.elf \
+	      $(BUILD)/harness/runs/workloads/$$seed +seed=$$seed +axi_latency=$$low:$$high +max_cycles=2000000; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "test-top-workloads: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 # This file is read before top.mk and model.mk, so the binaries are named here in full
 test-top-directed: $(BUILD)/harness/obj/gs_harness $(BUILD)/model-ref/gs_ref_model programs

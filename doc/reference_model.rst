@@ -61,15 +61,18 @@ expected value and the seen value, and exits with status 1 on any.
 
 - Every ``commit`` is executed by the model and compared for PC, instruction,
   mode, register write and store address, data and strobes. The data of a
-  device load is taken from the next ``devret`` event.
+  device load is taken from the next ``devret`` event. A store is compared in
+  the form the trace carries it: the byte address, the lane strobes and the
+  value in the low bytes, as many as the store has.
 - Every ``trap`` that is an exception must be the model's own exception for
   that instruction, with the same cause, ``mepc`` and ``mtval``.
 - Line interrupts are predicted from the ``irq`` events. A line driven after
-  edge ``e`` is sampled at edge ``e + 1``. The model samples lines and enables
-  at every edge with the architectural state after the commits of earlier
-  edges, and expects the trap at the sampling edge plus the trap delay
-  (``--trap-delay``, default 1). A commit at or after the predicted edge, a
-  trap at another edge or another cause is a mismatch.
+  edge ``e`` is sampled at edge ``e + 1``. The model samples lines at every
+  edge with the enables as they are after the commit of that same edge, and
+  expects the trap at the sampling edge plus the trap delay (``--trap-delay``,
+  default 1). A commit at or after the predicted edge, a trap at another edge
+  or another cause is a mismatch. The cause is compared as the full
+  ``mcause``, interrupt bit included.
 - A ``rollback`` must follow a double-bit upset of an array (two ``inject``
   events with replica ``-`` on one path). Its PC must be the PC of a commit
   boundary no more than 128 commits back and after the last device access.
@@ -79,8 +82,11 @@ expected value and the seen value, and exits with status 1 on any.
   upset, is reported as a missed rollback.
 - At the end, the device accesses on the AXI ``aw``, ``w`` and ``ar``
   handshakes in the device region must equal the model's device accesses in
-  order and number, and a run that ended in a pass must have reached TOHOST
-  in the model too.
+  order and number. Write data is compared on the bytes its strobes enable.
+  A run that ended in a pass must have reached TOHOST in the model too.
+
+Once the model has seen the TOHOST store, the commits that follow (the loop
+that waits for the harness to stop) are not checked.
 
 Values the model cannot know are taken from the run. These are the register
 writes of reads of ``mcycle``, ``minstret``, ``cycle``, ``time``,
@@ -116,6 +122,134 @@ does not state yet:
   ``mip.MEIP`` is set while an enabled line or the bus error is pending, and
   an unsupported ``mstatus.MPP`` value is written as U.
 - A write to a read-only CSR is an illegal instruction.
+
+Top-level flow
+--------------
+
+``dv/scripts/run_top_test.sh`` runs a program on the harness, then the model
+on the run's ``events.log``, then Spike, and compares Spike's commits with the
+harness's. It needs the model binary in ``GS_REF_MODEL``, which ``make`` sets,
+and fails when it is missing. A run passes when the harness passes, the model
+reports no mismatch and the commits match Spike.
+
+Some programs check behaviour of the block that Spike does not have. For
+these the model is the reference, and Spike's verdict is printed but not
+counted. They are listed in one table at the top of the script, each with its
+reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - program
+     - what Spike does not model
+   * - ``isa_csr``
+     - ``mie`` bit 3 is read-only here, and the custom CSRs ``0x7C0``,
+       ``0x7C1``, ``0xFC0`` and ``0xFC1``
+   * - ``isa_exceptions``
+     - the access fault of a data access to the ITCM
+   * - ``isa_irq``, ``ctrl_loop``, ``dev_exerciser``, ``directed_wfi_order``,
+       ``directed_irq_latency``
+     - interrupts from the harness devices and the custom interrupt CSRs
+
+Every other program must match both the model and Spike.
+
+Directed programs
+-----------------
+
+The programs in ``dv/tests/cases/directed`` are built as ``directed_<name>``
+and run by ``make test-top-directed`` on named seeds, several of them under
+more than one ``+axi_latency`` range. Each program checks its own results and
+fails through TOHOST. The model and Spike check every commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - program
+     - what it does
+     - latency ranges
+   * - ``store_load``
+     - a word is written, then a byte, halfword or word is stored at every
+       aligned offset and read back by every load size and offset of the same
+       word, back to back and with one to three instructions between, in the
+       DTCM and in AXI memory (728 cases)
+     - ``0:0``, ``0:6``, ``4:24``
+   * - ``csr_branch``
+     - a CSR read feeds a branch, a jump or an add with zero to two
+       instructions between, including ``mcause`` after an ``ecall``
+     - ``0:6``
+   * - ``axi_load_use``
+     - an AXI memory load feeds a branch, the ALU, a store, a multiply, a
+       divide, a pointer load and a jump in the next instruction
+     - ``0:0``, ``0:6``, ``5:30``, ``0:60``
+   * - ``device``
+     - device writes followed by reads of the same and of other registers,
+       ``ACCESS_COUNT`` after writes, and a device load followed by younger
+       writes of its destination (ALU, multiply, divide, DTCM and AXI loads)
+     - ``0:0``, ``0:6``, ``3:40``
+   * - ``fence_order``
+     - a store to AXI memory, ``fence``, then a device write, 27 times
+     - ``0:6``, ``8:40``
+   * - ``wfi_order``
+     - a line requested through ``IRQ_SET`` with a delay of 150 cycles or
+       more, a store to AXI memory, then ``wfi``, 12 times
+     - ``0:6``, ``10:50``
+   * - ``irq_latency``
+     - one line interrupt per ``IRQ_SET`` delay from 0 to 47, landing in a
+       spin loop, in ``wfi``, in a divide chain, in a chain of AXI memory
+       loads and on device loads waiting in W (240 traps)
+     - ``0:0``, ``0:6``, ``4:30``
+
+``dv/model/check_events.py`` adds checks on ``events.log`` that the model
+does not make. Each fails when it checks fewer cases than the make target asks
+for.
+
+- ``fence-order``: the write response of every AXI memory store committed
+  before a ``fence`` comes before the AW and W handshakes of the next device
+  store.
+- ``wfi-order``: the write response of every AXI memory store committed
+  before the line that wakes a ``wfi`` rises is at or before the edge after
+  which the line is driven.
+- ``irq-latency``: every line interrupt is trapped exactly two edges after
+  the edge the line was driven after, and every rise gets its trap. This is
+  the constant of the specification (trap in the cycle after the line is
+  first sampled high).
+
+``make test-model-checks`` edits copies of clean runs and requires each check
+to fail on them: a register value, a store's data, strobes and address, the
+PC, the instruction, the mode, a device load value, a dropped device read, a
+missing end event, a cleared interrupt bit, a line driven one edge early or
+late, a trap one edge late, a write response moved past the wake line and
+one moved past a device write.
+
+``make test-top-workloads`` runs the DCT, the control loop and the device
+exerciser whole in the same way.
+
+Results
+-------
+
+These are the results of the runs made with the targets above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - result
+   * - ``test-top-smoke``
+     - passes, model and Spike match
+   * - ``test-top-isa``
+     - 8 of 8 programs pass, the model matches all of them and Spike the five
+       it counts
+   * - ``test-top-directed``
+     - 18 of 18 runs pass, the event checks included
+   * - ``test-model-checks``
+     - 16 of 16 edited logs fail their check
+   * - ``test-top-workloads``
+     - 4 of 4 runs pass, the DCT matches Spike, the control loop and the
+       device exerciser match the model
+   * - interrupt entry latency (``test-top-directed``, ``irq_latency`` on
+       three seeds)
+     - 720 of 720 traps two edges after the line was driven, one edge after
+       it was first sampled high
 
 DCT check
 ---------

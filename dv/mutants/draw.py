@@ -118,6 +118,7 @@ def shuf(items, count, seed_name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--draw", default="draw-1", help="names the seeds of this draw")
     args = parser.parse_args()
 
     rows = []
@@ -127,10 +128,10 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
     pools = candidates()
     half = args.count // 2
-    drawn = [("control", c) for c in shuf(pools["control"], half, "mutants-control-draw-1")]
-    drawn += [("data", c) for c in shuf(pools["data"], args.count - half, "mutants-data-draw-1")]
+    drawn = [("control", c) for c in shuf(pools["control"], half, f"mutants-control-{args.draw}")]
+    drawn += [("data", c) for c in shuf(pools["data"], args.count - half, f"mutants-data-{args.draw}")]
 
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind, location in drawn:
         rel, number = location.rsplit(":", 1)
         if (rel, number) in taken:

@@ -5,12 +5,14 @@ VUNIT := $(VERILATOR) --cc --exe --build --assert -Wall -Wno-fatal -j $(JOBS) -O
 .PHONY: test-tmr test-secded
 
 test-tmr:
+	@mkdir -p $(BUILD)/tmr
 	$(VUNIT) --Mdir $(BUILD)/tmr --top-module tb_gs_tmr_reg dv/tb/tmr/public.vlt \
 	  rtl/pkg/gs_pkg.sv rtl/common/gs_tmr_reg.sv rtl/common/gs_tmr_reg_checker.sv \
 	  dv/tb/tmr/tb_gs_tmr_reg.sv dv/tb/tmr/main.cpp -o Vtb_gs_tmr_reg
 	$(BUILD)/tmr/Vtb_gs_tmr_reg +verilator+rand+reset+2
 
 test-secded:
+	@mkdir -p $(BUILD)/secded
 	$(VUNIT) --Mdir $(BUILD)/secded --top-module tb_gs_secded \
 	  rtl/pkg/gs_pkg.sv rtl/common/gs_secded_enc.sv rtl/common/gs_secded_dec.sv \
 	  dv/tb/secded/tb_gs_secded.sv dv/tb/secded/main.cpp -o Vtb_gs_secded

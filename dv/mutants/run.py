@@ -15,7 +15,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.csv"
 WAIVERS = ROOT / "dv/mutants/waivers.csv"
-BUILD_ERROR_MARKS = ("Exiting due to", ": error:", "Cannot find file")
+BUILD_ERROR_MARKS = ("Exiting due to", ": error:", "Cannot find file", "Can't write file")
 RUN_FAILURE_MARKS = ("Assertion failed", "FAIL", "failed", "MISMATCH", "mismatch", "watchdog", "Verilog $stop")
 
 

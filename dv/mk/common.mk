@@ -24,3 +24,5 @@ UNIT_TESTS += test-tmr test-secded
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --parallel 4 --jobs 2
+
+TOP_TESTS += mutants

@@ -118,7 +118,7 @@ on ``scrub.rdata`` in the next cycle.
    * - a store drain and a pending correction write-back to the same word
      - the drain writes, the write-back is dropped
    * - a DTCM load that finds a single-bit error and a write to the same word
-     in the same cycle
+       in the same cycle
      - the write wins, no write-back is kept
    * - a scrubber write-back to a word written since the scrubber read it
      - the slot is granted but the write is not performed

@@ -223,7 +223,7 @@ Errors
    * - uncorrectable DTCM word under a load, some bytes not forwarded
      - ``lsu.m_dtcm_uncorr``, the instruction rolls back at W
    * - the same word uncorrectable on the next load that reads it after that
-     rollback
+       rollback
      - precise load access fault instead of a second rollback
    * - AXI error response on a memory load
      - precise load access fault on ``lsu.w_exc``

@@ -21,6 +21,7 @@ RUN_TOP_TEST    := dv/scripts/run_top_test.sh
 export SPIKE_BUILD := $(HARNESS_BUILD)/spike
 
 ROLLBACK_ELF    := $(HARNESS_BUILD)/programs/rollback.elf
+ROLLBACK_IRQ_ELF := $(HARNESS_BUILD)/programs/rollback_irq.elf
 
 .PHONY: harness test-top-smoke test-top-isa test-top-reset test-top-upset-slice campaign-upsets
 .PHONY: test-top-rollback campaign-rollback measure-ckpt-stalls
@@ -38,7 +39,7 @@ $(SMOKE_ELF): dv/tests/cases/smoke/smoke.S
 	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
 	    -Ttext=0x10000000 -o $@ $<
 
-$(ROLLBACK_ELF): dv/tests/cases/rollback/rollback.S
+$(ROLLBACK_ELF) $(ROLLBACK_IRQ_ELF): $(HARNESS_BUILD)/programs/%.elf: dv/tests/cases/rollback/%.S
 	@mkdir -p $(@D)
 	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
 	    -Ttext=0x10000000 -o $@ $<
@@ -77,9 +78,9 @@ campaign-upsets: $(HARNESS_BIN) programs
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf \
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
 
-test-top-rollback: $(HARNESS_BIN) $(ROLLBACK_ELF)
+test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_ELF)
 	python3 dv/scripts/rollback_test.py --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
-	    --out $(HARNESS_RUNS)/rollback
+	    --irq-elf $(ROLLBACK_IRQ_ELF) --model $(MODEL_BIN) --out $(HARNESS_RUNS)/rollback
 
 # Outside TOP_TESTS: the acceptance run for double-bit errors. The control
 # loop and the device exerciser are checked by the reference model, because

@@ -155,6 +155,8 @@ class Checker {
     uint32_t predicted_cause_ = 0;
     uint64_t scanned_to_ = 0;
     int mismatches_ = 0;
+    bool trial_ = false;  // replay from a candidate restore point, mismatches only counted
+    int trial_mismatches_ = 0;
 
     // Array upsets that must end in a rollback
     std::map<std::string, std::vector<unsigned>> array_upsets_;
@@ -163,6 +165,10 @@ class Checker {
 
     void mismatch(uint64_t cycle, const std::string &what, const std::string &expected, const std::string &seen)
     {
+        if (trial_) {
+            trial_mismatches_++;
+            return;
+        }
         mismatches_++;
         if (mismatches_ <= 10)
             std::printf("MISMATCH cycle %lu %s: expected %s, seen %s\n", cycle, what.c_str(), expected.c_str(),
@@ -213,7 +219,9 @@ class Checker {
     }
 
     void check_commit(const Event &event, const Commit &commit, const std::vector<Event> &events, size_t at);
-    void rollback(const Event &event);
+    bool replay_matches(const Snapshot &candidate, const std::vector<Event> &events, size_t at);
+    void restore(const Snapshot &snapshot);
+    void rollback(const std::vector<Event> &events, size_t at);
     void check_device_order(const std::vector<Event> &events);
 };
 
@@ -266,8 +274,76 @@ void Checker::check_commit(const Event &event, const Commit &commit, const std::
     }
 }
 
-void Checker::rollback(const Event &event)
+// Commits and traps after the rollback at events[at] are run on a copy of the hart restored to the
+// candidate, up to the next rollback, the end of the run or the replay window.
+bool Checker::replay_matches(const Snapshot &candidate, const std::vector<Event> &events, size_t at)
 {
+    Hart saved = hart_;
+    restore(candidate);
+    trial_ = true;
+    trial_mismatches_ = 0;
+
+    unsigned checked = 0;
+    for (size_t next = at + 1; next < events.size() && checked < options_.rollback_window && !trial_mismatches_;
+         next++) {
+        const Event &event = events[next];
+        if (event.kind == "rollback" || event.kind == "end") break;
+        if (hart_.devices.halted()) break;
+
+        if (event.kind == "trap") {
+            if (event.number("interrupt")) {
+                if (event.number("epc") != hart_.state.pc) trial_mismatches_++;
+                hart_.irq_lines = levels_at(event.cycle - options_.trap_delay);
+                hart_.timer_pending = event.number("cause") == (CAUSE_INTERRUPT | IRQ_TIMER);
+                auto taken = hart_.take_interrupt();
+                hart_.timer_pending = false;
+                if (!taken || taken->cause != event.number("cause")) trial_mismatches_++;
+            } else {
+                StepResult result = hart_.step();
+                if (result.kind != StepResult::Trapped || result.trap.cause != event.number("cause") ||
+                    result.trap.epc != event.number("epc"))
+                    trial_mismatches_++;
+            }
+            checked++;
+            continue;
+        }
+        if (event.kind != "commit") continue;
+
+        oracle_.value.reset();
+        if (event.has("rd")) oracle_.value = static_cast<uint32_t>(event.number("data"));
+        StepResult result = hart_.step();
+        if (result.kind != StepResult::Committed) {
+            trial_mismatches_++;
+            break;
+        }
+        check_commit(event, result.commit, events, next);
+        checked++;
+    }
+
+    bool matches = trial_mismatches_ == 0;
+    trial_ = false;
+    hart_ = std::move(saved);
+    return matches;
+}
+
+void Checker::restore(const Snapshot &snapshot)
+{
+    // Registers, CSRs and the memory written since the snapshot
+    while (!hart_.undo_log.empty() && hart_.undo_log.back().commit_index >= snapshot.commits) {
+        hart_.write_byte(hart_.undo_log.back().address, hart_.undo_log.back().old_value);
+        hart_.undo_log.pop_back();
+    }
+    ArchState restored = snapshot.state;
+    restored.csr.minstret = hart_.state.csr.minstret;
+    hart_.state = restored;
+    hart_.commit_count = snapshot.commits;
+}
+
+// Interval boundaries are not predicted, and a loop passes the same PC many times, so every boundary in
+// the window with the rollback PC is a candidate. The latest one from which the replay matches is taken.
+void Checker::rollback(const std::vector<Event> &events, size_t at)
+{
+    const Event &event = events[at];
     uint32_t target = event.number("pc");
     if (!double_upset_pending_)
         mismatch(event.cycle, "rollback", "no rollback without an uncorrectable error", "rollback to " + hex(target));
@@ -276,35 +352,36 @@ void Checker::rollback(const Event &event)
 
     uint64_t oldest = hart_.commit_count > options_.rollback_window ? hart_.commit_count - options_.rollback_window : 0;
     oldest = std::max(oldest, hard_boundary_);
-    const Snapshot *found = nullptr;
+    std::vector<const Snapshot *> candidates;
     for (auto it = snapshots_.rbegin(); it != snapshots_.rend(); ++it) {
         if (it->commits < oldest) break;
-        if (it->state.pc == target) {
-            found = &*it;
-            break;
-        }
+        if (it->state.pc == target && it->device_accesses == hart_.devices.accesses.size())
+            candidates.push_back(&*it);
     }
-    if (!found) {
+    if (candidates.empty()) {
         mismatch(event.cycle, "rollback target",
-                 "a checkpoint boundary within the last " + std::to_string(hart_.commit_count - oldest) + " commits",
+                 "a checkpoint boundary after the last device access within the last " +
+                     std::to_string(hart_.commit_count - oldest) + " commits",
                  hex(target));
         return;
     }
-    if (found->device_accesses != hart_.devices.accesses.size())
-        mismatch(event.cycle, "rollback target " + hex(target), "no device access after the target",
-                 std::to_string(hart_.devices.accesses.size() - found->device_accesses) + " device accesses");
 
-    // Restore registers, CSRs and the memory written since the target
-    uint64_t commits = found->commits;
-    while (!hart_.undo_log.empty() && hart_.undo_log.back().commit_index >= commits) {
-        hart_.write_byte(hart_.undo_log.back().address, hart_.undo_log.back().old_value);
-        hart_.undo_log.pop_back();
+    const Snapshot *found = nullptr;
+    for (const Snapshot *candidate : candidates)
+        if (replay_matches(*candidate, events, at)) {
+            found = candidate;
+            break;
+        }
+    if (!found) {
+        mismatch(event.cycle, "rollback target " + hex(target),
+                 "one of " + std::to_string(candidates.size()) + " boundaries from which the replay matches",
+                 "none");
+        return;
     }
-    ArchState restored = found->state;
-    restored.csr.minstret = hart_.state.csr.minstret;
-    hart_.state = restored;
-    hart_.commit_count = commits;
-    while (!snapshots_.empty() && snapshots_.back().commits > commits) snapshots_.pop_back();
+
+    Snapshot chosen = *found;
+    restore(chosen);
+    while (!snapshots_.empty() && snapshots_.back().commits > chosen.commits) snapshots_.pop_back();
 }
 
 void Checker::check_device_order(const std::vector<Event> &events)
@@ -400,7 +477,7 @@ int Checker::run(const std::vector<Event> &events)
         }
 
         if (kind == "rollback") {
-            rollback(event);
+            rollback(events, at);
             continue;
         }
 
@@ -579,6 +656,11 @@ int main(int argc, char **argv)
             std::fprintf(stderr, "error: cannot read %s\n", options.events.c_str());
             return 3;
         }
+        // A rollback and a trap in one cycle: the restore comes first and the trap is applied on top
+        for (size_t at = 0; at + 1 < events.size(); at++)
+            if (events[at].kind == "trap" && events[at + 1].kind == "rollback" &&
+                events[at + 1].cycle == events[at].cycle)
+                std::swap(events[at], events[at + 1]);
         Checker checker(hart, options, log);
         status = checker.run(events);
     }

@@ -40,6 +40,11 @@ def read_events(path):
             event["cycle"] = int(tokens[0])
             event["kind"] = tokens[1]
             events.append(event)
+    # A trap in the cycle of a rollback is applied on top of the restored state
+    for index in range(len(events) - 1):
+        first, second = events[index], events[index + 1]
+        if first["kind"] == "trap" and second["kind"] == "rollback" and first["cycle"] == second["cycle"]:
+            events[index], events[index + 1] = second, first
     return events
 
 

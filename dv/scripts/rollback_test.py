@@ -23,6 +23,14 @@ FATAL_BOUND = 64
 T1, S2, S4, S5, S6, S8, S9 = 6, 18, 20, 21, 22, 24, 25
 DEVICE_MASK = 0x30  # address bits 4 and 5, which keep the base in the device region
 
+# Interrupt program: IRQ_SET delay of section k is FIRST_DELAY + k
+IRQ_SET = 0x80000008
+FIRST_DELAY = 8
+SECTIONS = 48
+UPSET_AFTER_REQUEST = 12
+ENTRY_EDGES = 2  # line driven after edge e is high in cycle e + 1, trap in cycle e + 2
+IRQ_OFFSETS = (0, 1, 2, 3, 8, 16, 24, 31, 32, 33, 34, 35)
+
 
 def symbols(elf):
     table = {}
@@ -35,11 +43,11 @@ def symbols(elf):
     return table
 
 
-def run(args, folder, seed, latency, upsets=()):
+def run(args, folder, seed, latency, upsets=(), elf=None):
     if os.path.isdir(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
-    command = [args.harness, f"+elf={args.elf}", f"+out={folder}", f"+seed={seed}", f"+axi_latency={latency}",
+    command = [args.harness, f"+elf={elf or args.elf}", f"+out={folder}", f"+seed={seed}", f"+axi_latency={latency}",
                "+max_cycles=100000"]
     if upsets:
         schedule = os.path.join(folder, "inject.txt")
@@ -59,10 +67,48 @@ def double(cycle, path, bits=(3, 17)):
     return [(cycle, path, bit) for bit in bits]
 
 
+def model_check(args, elf, folder, events_file="events.log"):
+    result = subprocess.run([args.model, elf, "--events", os.path.join(folder, events_file), "--quiet"],
+                            capture_output=True, text=True)
+    lines = result.stdout.strip().splitlines()
+    return result.returncode == 0, " | ".join(lines[:1] + lines[-1:])
+
+
+def edit_replay_data(lines):
+    """Register value of the first commit after the rollback"""
+    at = next(i for i, line in enumerate(lines) if " rollback " in line)
+    at = next(i for i in range(at, len(lines)) if " commit " in lines[i] and " rd=" in lines[i])
+    data = lines[at].split(" data=")[1].split()[0]
+    lines[at] = lines[at].replace(f" data={data}", f" data=0x{int(data, 16) ^ 0x100:08x}")
+
+
+def edit_rollback_pc(lines):
+    """Rollback PC moved to the commit before the true target"""
+    at = next(i for i, line in enumerate(lines) if " rollback " in line)
+    target = lines[at].split("pc=")[1].split()[0]
+    commits = [line for line in lines[:at] if " commit " in line]
+    index = max(i for i, line in enumerate(commits) if f" pc={target} " in line)
+    before = commits[index - 1].split("pc=")[1].split()[0]
+    lines[at] = lines[at].replace(f"pc={target}", f"pc={before}")
+
+
+def edited_model_check(args, elf, folder, edit):
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = file.read().splitlines()
+    edit(lines)
+    name = f"events.{edit.__name__}.log"
+    with open(os.path.join(folder, name), "w") as file:
+        file.write("\n".join(lines) + "\n")
+    passed, text = model_check(args, elf, folder, name)
+    return not passed and "rollback target" in text, text
+
+
 def main():
     parser = argparse.ArgumentParser(description="Directed double-bit errors that must roll back and match Spike.")
     parser.add_argument("--harness", required=True)
     parser.add_argument("--elf", required=True)
+    parser.add_argument("--irq-elf", required=True, help="program for the interrupt during a restore")
+    parser.add_argument("--model", required=True, help="gs_ref_model, the reference for the interrupt program")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     if os.path.isdir(args.out):
@@ -202,8 +248,87 @@ def main():
         print(f"checkpoint bank fatal report latency: {min(latencies)} to {max(latencies)} cycles, "
               f"bound {FATAL_BOUND}")
 
-    print("NOT RUN interrupt_during_rollback: no directed program for it yet, counted as a failure")
-    failures += 1
+    # INTERRUPT DURING A ROLLBACK
+    # Section k requests the line with delay FIRST_DELAY + k and the upset goes in at a fixed distance
+    # from the request, so the delay alone moves the rise across the restore window.
+    seed = "rollback-interrupt"
+    irq_elf = args.irq_elf
+    folder = os.path.join(args.out, seed, "fault_free")
+    events = run(args, folder, seed, "0:0", elf=irq_elf)
+    model_ok, model_text = model_check(args, irq_elf, folder)
+    requests = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "aw" and int(e["addr"], 16) == IRQ_SET]
+    if not any(e["kind"] == "end" and e["status"] == "pass" for e in events) or not model_ok or \
+            len(requests) != SECTIONS:
+        print(f"FAIL interrupt fault-free run (seed {seed}): {len(requests)} requests, model: {model_text}")
+        failures += 1
+        requests = []
+
+    def irq_case(name, section):
+        nonlocal failures
+        folder = os.path.join(args.out, seed, name)
+        upset = requests[section] + UPSET_AFTER_REQUEST
+        events = run(args, folder, seed, "0:0", double(upset, REGFILE.format(S2)), elf=irq_elf)
+        result = rollback_check.check(folder, None, args.model, irq_elf)
+        problems = list(result["problems"])
+        rollbacks = [e for e in events if e["kind"] == "rollback"]
+        if len(rollbacks) != 1:
+            problems.append(f"{len(rollbacks)} rollbacks, expected one")
+            offset = None
+        else:
+            at, target = rollbacks[0]["cycle"], int(rollbacks[0]["pc"], 16)
+            rise = next((e["cycle"] for e in events if e["kind"] == "irq" and e["level"] == "1"
+                         and e["cycle"] > requests[section]), None)
+            trap = next((e for e in events if e["kind"] == "trap" and e["interrupt"] == "1"
+                         and rise is not None and e["cycle"] >= rise), None)
+            first_commit = next((e["cycle"] for e in events if e["kind"] == "commit" and e["cycle"] > at), None)
+            offset = trap["cycle"] - at if trap else None
+            if trap is None:
+                problems.append("no interrupt trap after the line rose")
+            else:
+                if trap["cycle"] != rise + ENTRY_EDGES:
+                    problems.append(f"trap at cycle {trap['cycle']}, line driven after edge {rise}, "
+                                    f"expected {rise + ENTRY_EDGES}")
+                if not at <= trap["cycle"] < (first_commit or 0):
+                    problems.append(f"trap at cycle {trap['cycle']} outside the restore window {at} to "
+                                    f"{first_commit}")
+                if int(trap["epc"], 16) != target:
+                    problems.append(f"mepc {trap['epc']}, expected the rollback target 0x{target:08x}")
+        failures += bool(problems)
+        print(f"{'FAIL' if problems else 'PASS'} {name} (seed {seed}, delay {FIRST_DELAY + section}): "
+              f"trap {offset} cycles after the rollback")
+        for problem in problems[:4]:
+            print(f"  {problem}")
+        return folder, offset
+
+    offsets = []
+    if requests:
+        # The longest delay puts the rise after the replay, which gives the upset-to-rollback time
+        probe_events = run(args, os.path.join(args.out, seed, "probe"), seed, "0:0",
+                           double(requests[-1] + UPSET_AFTER_REQUEST, REGFILE.format(S2)), elf=irq_elf)
+        rollback_at = next((e["cycle"] for e in probe_events if e["kind"] == "rollback"), None)
+        if rollback_at is None:
+            print("FAIL interrupt cases: the probe upset gives no rollback")
+            failures += 1
+        else:
+            latency = rollback_at - (requests[-1] + UPSET_AFTER_REQUEST)
+            for wanted in IRQ_OFFSETS:
+                section = wanted + UPSET_AFTER_REQUEST + latency - ENTRY_EDGES - FIRST_DELAY
+                if not 0 <= section < SECTIONS:
+                    print(f"FAIL interrupt at offset {wanted}: no section with delay "
+                          f"{FIRST_DELAY + section}")
+                    failures += 1
+                    continue
+                folder, offset = irq_case(f"interrupt_offset{wanted}", section)
+                offsets.append(offset)
+                if offset != wanted:
+                    print(f"  offset {offset}, planned {wanted}")
+
+            # The model must reject a replay that no boundary explains
+            for edit in (edit_replay_data, edit_rollback_pc):
+                caught, text = edited_model_check(args, irq_elf, folder, edit)
+                failures += not caught
+                print(f"{'PASS' if caught else 'FAIL'} model rejects {edit.__name__}: {text}")
+    print(f"interrupt trap offsets from the rollback, cycles: {sorted(o for o in offsets if o is not None)}")
 
     print(f"rollback to first commit, cycles: {sorted(restore)}")
     if len(restore) != 1:

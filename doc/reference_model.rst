@@ -74,12 +74,19 @@ expected value and the seen value, and exits with status 1 on any.
   or another cause is a mismatch. The cause is compared as the full
   ``mcause``, interrupt bit included.
 - A ``rollback`` must follow a double-bit upset of an array (two ``inject``
-  events with replica ``-`` on one path). Its PC must be the PC of a commit
-  boundary no more than 128 commits back and after the last device access.
-  The model then restores its registers, CSRs and memory to that boundary and
-  checks the commits that follow. A committed instruction that reads a
-  register holding a double-bit upset, more than eight cycles after the
-  upset, is reported as a missed rollback.
+  events with replica ``-`` on one path). The candidates are the commit
+  boundaries no more than 128 commits back whose next PC is the rollback PC,
+  that lie after the last device load and that keep every device access
+  already on AXI before the rollback. For each, from the latest back, the
+  model replays the commits and traps that follow the rollback, up to the
+  next rollback or 128 of them, on a copy restored to that boundary. The
+  latest candidate whose replay matches is taken, and the model restores its
+  registers, CSRs, memory and device state to it. A rollback that no
+  candidate explains is a mismatch. A rollback and a trap in the same cycle
+  are taken in that order.
+- A committed instruction that reads a register holding a double-bit upset,
+  more than eight cycles after the upset, is reported as a missed rollback.
+  A register written after its upset is clean again.
 - At the end, the device accesses on the AXI ``aw``, ``w`` and ``ar``
   handshakes in the device region must equal the model's device accesses in
   order and number. Write data is compared on the bytes its strobes enable.
@@ -97,8 +104,8 @@ What is not modelled
 --------------------
 
 - Cycle timing of commits, stalls and checkpoint intervals. Interval
-  boundaries are not predicted, so a rollback target is checked only against
-  the window above, and the latest boundary with that PC is taken.
+  boundaries are not predicted, so a rollback target is checked against the
+  window and the replay above.
 - The timer interrupt and the bus-error interrupt are accepted when the run
   takes them and the model has them enabled, since their cycle depends on
   mtime and on the AXI response latency.

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <memory>
 #include <sstream>
 
 using namespace gs_ref;
@@ -142,6 +143,7 @@ class Checker {
         ArchState state;
         uint64_t commits;
         size_t device_accesses;
+        std::shared_ptr<const Devices> devices;  // shared until the next device access
     };
 
     Hart &hart_;
@@ -149,7 +151,8 @@ class Checker {
     std::FILE *log_;
     EventOracle oracle_;
     std::deque<Snapshot> snapshots_;
-    uint64_t hard_boundary_ = 0;  // commits before the last interval that can never be dropped
+    std::shared_ptr<const Devices> devices_;
+    uint64_t hard_boundary_ = 0;  // commits up to the last device load, which is never dropped
     std::vector<std::pair<uint64_t, std::pair<uint32_t, uint32_t>>> irq_changes_;  // edge sampled, line, level
     std::optional<uint64_t> predicted_trap_;
     uint32_t predicted_cause_ = 0;
@@ -214,7 +217,9 @@ class Checker {
 
     void save_snapshot()
     {
-        snapshots_.push_back({hart_.state, hart_.commit_count, hart_.devices.accesses.size()});
+        if (!devices_ || devices_->accesses.size() != hart_.devices.accesses.size())
+            devices_ = std::make_shared<const Devices>(hart_.devices);
+        snapshots_.push_back({hart_.state, hart_.commit_count, hart_.devices.accesses.size(), devices_});
         while (snapshots_.size() > 4 * options_.rollback_window) snapshots_.pop_front();
     }
 
@@ -337,6 +342,11 @@ void Checker::restore(const Snapshot &snapshot)
     restored.csr.minstret = hart_.state.csr.minstret;
     hart_.state = restored;
     hart_.commit_count = snapshot.commits;
+
+    // A device store still in the store buffer is dropped, so its effect on the devices is undone
+    bool drive_irq = hart_.devices.drive_irq;
+    hart_.devices = *snapshot.devices;
+    hart_.devices.drive_irq = drive_irq;
 }
 
 // Interval boundaries are not predicted, and a loop passes the same PC many times, so every boundary in
@@ -350,17 +360,25 @@ void Checker::rollback(const std::vector<Event> &events, size_t at)
     double_upset_pending_ = false;
     array_upsets_.clear();
 
+    // Device accesses already on AXI, in program order, must stay before the target
+    size_t issued = 0;
+    for (size_t before = 0; before < at; before++) {
+        const Event &axi = events[before];
+        if (axi.kind == "axi" && axi.number("addr") >= AXI_DEV_BASE &&
+            (axi.text("ch") == "ar" || axi.text("ch") == "aw"))
+            issued++;
+    }
+
     uint64_t oldest = hart_.commit_count > options_.rollback_window ? hart_.commit_count - options_.rollback_window : 0;
     oldest = std::max(oldest, hard_boundary_);
     std::vector<const Snapshot *> candidates;
     for (auto it = snapshots_.rbegin(); it != snapshots_.rend(); ++it) {
-        if (it->commits < oldest) break;
-        if (it->state.pc == target && it->device_accesses == hart_.devices.accesses.size())
-            candidates.push_back(&*it);
+        if (it->commits < oldest || it->device_accesses < issued) break;
+        if (it->state.pc == target) candidates.push_back(&*it);
     }
     if (candidates.empty()) {
         mismatch(event.cycle, "rollback target",
-                 "a checkpoint boundary after the last device access within the last " +
+                 "a checkpoint boundary after the last issued device access within the last " +
                      std::to_string(hart_.commit_count - oldest) + " commits",
                  hex(target));
         return;
@@ -553,15 +571,27 @@ int Checker::run(const std::vector<Event> &events)
                 if (bits.size() < 2 || open == std::string::npos) continue;
                 uint32_t reg = std::atoi(path.c_str() + open + 7);
                 bool compressed = result.commit.length == 2;
-                bool reads = !compressed && reg != 0 && (((insn >> 15) & 31) == reg || ((insn >> 20) & 31) == reg);
+                uint32_t opcode = insn & 0x7F, funct3 = (insn >> 12) & 7;
+                bool uses_rs1 = opcode != 0x37 && opcode != 0x17 && opcode != 0x6F && opcode != 0x0F &&
+                                !(opcode == 0x73 && (funct3 == 0 || funct3 >= 5));
+                bool uses_rs2 = opcode == 0x33 || opcode == 0x23 || opcode == 0x63;
+                bool reads = !compressed && reg != 0 &&
+                             ((uses_rs1 && ((insn >> 15) & 31) == reg) || (uses_rs2 && ((insn >> 20) & 31) == reg));
                 if (reads)
                     mismatch(event.cycle, "rollback", "rollback before " + hex(result.commit.pc) + " reads x" +
                              std::to_string(reg), "commit");
             }
         }
 
-        if (result.commit.device_access || result.commit.closes_interval)
-            hard_boundary_ = result.commit.device_access ? hart_.commit_count : hard_boundary_;
+        if (result.commit.device_access && result.commit.has_mem && !result.commit.mem_write)
+            hard_boundary_ = hart_.commit_count;
+
+        // A register written after its upset holds a clean word again
+        if (result.commit.rd > 0 && array_upsets_.erase("gs_subsystem.u_core.u_regfile.word_q[" +
+                                                        std::to_string(result.commit.rd) + "]")) {
+            double_upset_pending_ = false;
+            for (auto &[path, bits] : array_upsets_) double_upset_pending_ |= bits.size() >= 2;
+        }
         save_snapshot();
     }
 

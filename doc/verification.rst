@@ -389,9 +389,32 @@ access fault on the replay, which Spike does not do.
    * - checkpoint bank word, six places
      - ``rollback-bank``
      - ``ERR_FATAL`` from the checkpoint unit with ``{b, r}`` within 64 cycles
+   * - line interrupt rising in the restore, trap 0, 1, 2, 3, 8, 16, 24, 31,
+       32, 33, 34 and 35 cycles after the rollback
+     - ``rollback-interrupt``
+     - trap two edges after the line is driven, ``mepc`` is the rollback PC,
+       the reference model matches
 
-Every case must give the same rollback-to-commit time. The interrupt during a
-rollback has no directed program yet and counts as a failure.
+Every case must give the same rollback-to-commit time.
+
+The interrupt cases run ``dv/tests/cases/rollback/rollback_irq.S`` with AXI
+latency 0. Its 48 sections each request line 3 through IRQ_SET with a delay
+of 8 plus the section number, then read ``x18`` in a chain of 64 adds. A
+double-bit error of ``x18`` is placed 12 cycles after the request handshake of
+one section. A probe run on the last section gives the time from the upset to
+the rollback, and from it the section whose delay puts the trap at each
+wanted offset. The run is checked by the reference model, because Spike does
+not raise the line. The test also edits the last interrupt run twice, a
+register value of the first commit after the rollback and the rollback PC
+moved back one commit, and the model must report a rollback target mismatch
+on both.
+
+The runs of ``campaign-rollback`` that end without a rollback are drawn where
+no rollback is due. A register error can be overwritten before the next read
+(``ctrl_loop`` run 21, ``x14`` upset at cycle 8410 and written by a device load
+return at 8419), and a journal error can hit the entry reserved for a device
+load, which its return then writes again (``ctrl_loop`` run 29, entry 3 at
+cycle 1617). They count against the share.
 
 ``campaign-rollback`` draws 2,001 double-bit errors on the seed
 ``rollback-campaign``, one third each in a register read in the fault-free
@@ -446,7 +469,7 @@ commands above and the default seeds.
    * - run
      - result
    * - ``test-top-smoke``
-     - passes, 151 commits match Spike
+     - passes, 151 commits match Spike and 152 match the model
    * - ``test-top-isa``
      - 6 of 9 programs pass and match Spike. ``isa_csr``, ``isa_exceptions``
        and ``isa_irq`` pass on the harness but fail on Spike (codes 71, 72
@@ -457,16 +480,24 @@ commands above and the default seeds.
      - the six system reset cases pass, the APB and controlled reset cases
        are reported as not built
    * - ``test-top-rollback``
-     - 22 of 22 cases pass, rollback to first commit 36 cycles in every case,
-       bank fatal reports 10 to 49 cycles after the upset. The interrupt case
-       is not written and fails the target
+     - 34 of 34 cases pass, rollback to first commit 36 cycles in every case,
+       bank fatal reports 10 to 49 cycles after the upset. The 12 interrupt
+       cases trap two edges after the line is driven with ``mepc`` at the
+       rollback PC, and both edited logs fail the model
+   * - ``campaign-rollback``
+     - 1,891 of 2,001 runs (94.50%) roll back and match, against a target of
+       99.5%, so the target is missed. No run fails its check, 110 end
+       without a rollback and match. No store of a dropped interval reaches
+       AXI, no device access is duplicated, and every rollback reaches its
+       first commit after 36 cycles
    * - ``measure-ckpt-stalls``
      - 0 of 29,169 cycles on the DCT
    * - ``test-top-upset-slice``
-     - 60 of 60 random upsets and 36 of 36 corner cases identical
+     - 60 of 60 random upsets and 36 of 36 corner cases identical, rerun with
+       the current harness
    * - ``upset_campaign.py --seed upset-campaign --runs 2000`` on the DCT and
        ``isa_irq`` programs
      - 2,000 of 2,000 random upsets and 36 of 36 corner cases identical
    * - ``campaign-upsets``
-     - not run in full, because the control loop and the device exerciser
-       fail their fault-free runs (TOHOST codes 1 and 19)
+     - not run in full. The run was stopped after 266 of the 20,000 random
+       upsets, all on the DCT, and those 266 are identical

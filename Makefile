@@ -41,3 +41,15 @@ top-tests: $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and timing of the whole subsystem with the OpenROAD flow (ASAP7)
+SYNTH_DIR := $(BUILD)/synth
+.PHONY: synth
+synth:
+	mkdir -p $(SYNTH_DIR)
+	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    REPO=$(CURDIR) NUM_CORES=$(JOBS) synth
+	python3 syn/tmr_count.py $(SYNTH_DIR)/results/asap7/gs_subsystem/base/1_2_yosys.v \
+	    $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib | tee $(SYNTH_DIR)/tmr_count.log
+	cd $(SYNTH_DIR) && REPO=$(CURDIR) sta -no_init -exit $(CURDIR)/syn/sta.tcl > sta.log
+	grep -E '^worst slack|^tns' $(SYNTH_DIR)/sta.log

@@ -491,12 +491,20 @@ module gs_csr (
   // COUNTERS
   // A write to a counter takes the place of its increment in that cycle.
   // mcycle is never restored, minstret is.
+  // The increment is formed from the register alone and the late retire
+  // signal only selects it, so retire does not ride the carry chain.
+  logic [63:0] minstret_next;
+
+  assign minstret_next = minstret_q + 64'd1;
+
   always_comb begin
     mcycle_d = mcycle_q + 64'd1;
     if (csr_write && access_addr_i == CSR_MCYCLE) mcycle_d[31:0] = write_value;
     if (csr_write && access_addr_i == CSR_MCYCLEH) mcycle_d[63:32] = write_value;
 
-    minstret_d = rollback_i ? target_i.minstret : minstret_q + {63'd0, retire_i};
+    minstret_d = minstret_q;
+    if (retire_i) minstret_d = minstret_next;
+    if (rollback_i) minstret_d = target_i.minstret;
     if (csr_write && access_addr_i == CSR_MINSTRET) minstret_d[31:0] = write_value;
     if (csr_write && access_addr_i == CSR_MINSTRETH) minstret_d[63:32] = write_value;
   end

@@ -31,6 +31,7 @@ lint:
 	$(SLANG) --top $(TOP) -f $(SIM_F) --error-limit=20 -Wextra
 
 elab:
+	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 test: unit-tests top-tests

@@ -5,7 +5,8 @@ LSU_RTL      := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/commo
                 $(shell cat rtl/lsu/lsu.f) rtl/lsu/gs_lsu_checker.sv
 LSU_TB       := dv/tb/lsu/tb_gs_lsu.vlt dv/tb/lsu/tb_gs_lsu.sv
 LSU_VFLAGS   := --x-assign unique --x-initial unique
-LSU_DIRECTED := store_load device axi_store_load uncorr_device ctrl_reset rollback_device irq_device rmw_poison replica_upsets
+LSU_DIRECTED := store_load device axi_store_load uncorr_device ctrl_reset rollback_device irq_device rmw_poison \
+                dtcm_fix replica_upsets
 LSU_RANDOM   := random_calm:lsu-calm-stream random_busy:store-burst random_busy:device-backpressure \
                 random_upset:upset-rollback random_upset:slow-slave random_upset:held-load-correction \
                 random_upset:drain-under-upsets random_upset:scrub-and-fix

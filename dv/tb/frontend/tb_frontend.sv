@@ -97,6 +97,7 @@ module tb_frontend;
     bit    reset_mid;
     bit    scrub_traffic;
     bit    stale_code;     // a trained branch is overwritten
+    bit    btb_upsets;     // single replica flips in BTB entries
   } scenario_t;
 
   scenario_t cfg;
@@ -714,6 +715,70 @@ module tb_frontend;
   endtask
 
   // ---------------------------------------------------------------------------
+  // BTB REPLICA UPSETS
+  // ---------------------------------------------------------------------------
+  // A flip is chosen at a rising edge and made at the falling edge after it.
+  // The F1 flag alone must be raised at the next rising edge, and the
+  // feedback vote must have cleared it one edge later.
+  localparam int BTB_ENTRY_W = 1 + 8 + 1 + 15 + $bits(
+      bp_kind_e
+  ) + 2;  // valid tag offset target kind counter
+
+  int unsigned upset_state;  // kept apart from the stream generator
+  int          btb_flip_entry;
+  int          btb_flip_replica;
+  int          btb_flip_bit;
+  bit          btb_flip_armed;
+  bit          btb_repair_check;
+  int          btb_flips;
+  int          btb_flagged;
+
+  function automatic int unsigned upset_range(input int unsigned low, input int unsigned high);
+    upset_state ^= upset_state << 13;
+    upset_state ^= upset_state >> 17;
+    upset_state ^= upset_state << 5;
+    return low + (upset_state % (high - low + 1));
+  endfunction
+
+  for (genvar entry = 0; entry < 64; entry++) begin : g_btb_upset
+    always @(negedge clk) begin
+      if (btb_flip_armed && btb_flip_entry == entry) begin
+        case (btb_flip_replica)
+          0: u_dut.u_btb.g_entry[entry].u_entry_q.rep_a_q[btb_flip_bit] ^= 1'b1;
+          1: u_dut.u_btb.g_entry[entry].u_entry_q.rep_b_q[btb_flip_bit] ^= 1'b1;
+          default: u_dut.u_btb.g_entry[entry].u_entry_q.rep_c_q[btb_flip_bit] ^= 1'b1;
+        endcase
+      end
+    end
+  end
+
+  // Flips stop with event counting, two cycles before the final flag check
+  always @(posedge clk) begin
+    if (btb_repair_check && tmr_err != '0) begin
+      $display("ERROR: flags %b one edge after a flip in BTB entry %0d", tmr_err, btb_flip_entry);
+      errors++;
+    end
+    btb_repair_check = 1'b0;
+    if (btb_flip_armed) begin
+      btb_flips++;
+      if (tmr_err != (stage_flags_t'(1) << STAGE_F1)) begin
+        $display("ERROR: flags %b after a flip of replica %0d bit %0d in BTB entry %0d", tmr_err,
+                 btb_flip_replica, btb_flip_bit, btb_flip_entry);
+        errors++;
+      end else begin
+        btb_flagged++;
+      end
+      btb_flip_armed   = 1'b0;
+      btb_repair_check = 1'b1;
+    end else if (cfg.btb_upsets && running && rst_n && count_events && upset_range(0, 3) == 0) begin
+      btb_flip_entry   = upset_range(0, 63);
+      btb_flip_replica = upset_range(0, 2);
+      btb_flip_bit     = upset_range(0, BTB_ENTRY_W - 1);
+      btb_flip_armed   = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SCENARIO RUNNER
   // ---------------------------------------------------------------------------
   task automatic run(input scenario_t settings, input string program_kind, input int min_gap);
@@ -726,6 +791,11 @@ module tb_frontend;
     stage_reset();
     cfg = settings;
     rng_state = seed_of({settings.name, seed_suffix});
+    upset_state = seed_of({settings.name, seed_suffix, "/upsets"});
+    btb_flips = 0;
+    btb_flagged = 0;
+    btb_flip_armed = 1'b0;
+    btb_repair_check = 1'b0;
     if (program_kind == "chain") build_call_chain(min_gap);
     else if (program_kind == "ras") build_ras_repair();
     else if (program_kind == "stale") build_stale();
@@ -831,6 +901,13 @@ module tb_frontend;
                stale_fixes);
       errors++;
     end
+    if (settings.btb_upsets) begin
+      $display("BTB upsets: %0d flips, %0d flagged on F1", btb_flips, btb_flagged);
+    end
+    if (settings.btb_upsets && (btb_flips == 0 || btb_flagged != btb_flips)) begin
+      $display("ERROR: %0d BTB replica flips, %0d flagged on F1", btb_flips, btb_flagged);
+      errors++;
+    end
     if (settings.scrub_traffic && scrub_grants == 0) begin
       $display("ERROR: the scrubber was never granted");
       errors++;
@@ -873,6 +950,7 @@ module tb_frontend;
     settings.reset_mid     = 1'b0;
     settings.scrub_traffic = 1'b0;
     settings.stale_code    = 1'b0;
+    settings.btb_upsets    = 1'b0;
     return settings;
   endfunction
 
@@ -913,6 +991,15 @@ module tb_frontend;
     settings = plain("ras-repair");
     settings.pred_check = 1'b1;
     run(settings, "ras", 0);
+
+    // BTB replica flips are masked and flagged on F1
+    settings = plain("btb-upsets");
+    settings.pred_check = 1'b1;
+    run(settings, "long", 16);
+    trace_clean = trace;
+    settings.btb_upsets = 1'b1;
+    run(settings, "long", 16);
+    compare_traces("btb-upsets");
 
     // Backpressure, redirects at every offset, reset in mid-stream
     settings = plain("redirect-sweep");

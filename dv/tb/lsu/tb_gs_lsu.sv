@@ -29,7 +29,9 @@ module tb_gs_lsu;
     bit        uncorr;
     priv_e     priv;
     reg_addr_t rd;
-    bit        replay;       // re-execution after a rollback
+    bit        replay;         // re-execution after a rollback
+    bit        trap_on_read;   // directed: interrupt in the cycle it reads the DTCM
+    bit        persist_fault;  // first read of the poisoned word after its rollback
     // filled at the M-to-W edge
     bit        m_ready;
     word_t     m_data;
@@ -287,6 +289,40 @@ module tb_gs_lsu;
   int              r_count;
   int              b_count;
 
+  typedef struct {
+    word_t     addr;
+    mem_size_e size;
+  } axi_load_t;
+
+  axi_load_t axi_loads[$];  // AXI loads that entered M, read not yet seen
+
+  function automatic logic [2:0] strobe_size(input logic [3:0] strb);
+    int lanes_set;
+    lanes_set = $countones(strb);
+    return (lanes_set == 4) ? 3'(MEM_WORD) : (lanes_set == 2) ? 3'(MEM_HALF) : 3'(MEM_BYTE);
+  endfunction
+
+  // Some of these loads never send a read (forwarded, flushed or faulted), so
+  // the oldest ones are dropped past a bound rather than required
+  function automatic void note_axi_load(input instr_t instr);
+    region_e region;
+    region = addr_region(instr.addr);
+    if (!instr.valid || instr.op != OP_LOAD) return;
+    if (region != REGION_AXIMEM && region != REGION_AXIDEV) return;
+    axi_loads.push_back('{instr.addr, instr.size});
+    if (axi_loads.size() > 64) void'(axi_loads.pop_front());
+  endfunction
+
+  task automatic check_read_size(input word_t addr, input logic [2:0] size);
+    foreach (axi_loads[i]) begin
+      if (axi_loads[i].addr == addr && 3'(axi_loads[i].size) == size) begin
+        axi_loads.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("AXI read %h arsize %0d matches no load of that address and size", addr, size));
+  endtask
+
   function automatic logic [7:0] axi_byte(input word_t addr);
     return axi_mem.exists(addr) ? axi_mem[addr] : initial_byte(addr);
   endfunction
@@ -338,6 +374,10 @@ module tb_gs_lsu;
              ));
       end
       if (a.prot[0] != (expected.priv == PRIV_M)) fail("AXI write prot");
+      if (a.size != strobe_size(expected.strb)) begin
+        fail($sformatf(
+             "AXI write %h awsize %0d, expected %0d", a.addr, a.size, strobe_size(expected.strb)));
+      end
       if (w.strb != 0 && $countones(w.strb) != (1 << a.size))
         fail("AXI write size and strobes disagree");
     end
@@ -381,6 +421,7 @@ module tb_gs_lsu;
         for (int i = 0; i < 4; i++) data[i*8+:8] = axi_byte({axi.araddr[31:2], 2'(i)});
         if (region_is_device(addr_region(axi.araddr))) check_device_order(0, axi.araddr);
         if (axi.arlen != 0 || axi.arburst != AXI_BURST_INCR || axi.arid != 0) fail("AR attributes");
+        check_read_size(axi.araddr, axi.arsize);
         if (axi.arcache != (region_is_device(
                 addr_region(axi.araddr)
             ) ? AXI_CACHE_DEVICE : AXI_CACHE_MEMORY))
@@ -528,6 +569,7 @@ module tb_gs_lsu;
   logic         w_axi_load;
   logic         w_device_store;
   logic         irq_issue;  // an interrupt in the cycle a device load would issue
+  logic         read_trap;  // an interrupt in the cycle a marked load reads the DTCM
   bit           closed_busy;  // keeps sequence numbers from wrapping onto a closed interval
 
   always_comb begin
@@ -538,7 +580,9 @@ module tb_gs_lsu;
         && (w_i.m_exc.valid || (w_axi_load && !lsu.w_wait && lsu.w_exc.valid));
     w_rollback = (w_i.valid && (w_i.uncorr || w_i.dtcm_uncorr)) || rollback_now;
     irq_issue = irq_at_issue && w_device_load && !lsu.w_wait && quiesced;
-    w_trap = w_exc_trap || w_rollback || irq_now || irq_issue;
+    read_trap = x_i.valid && x_i.trap_on_read && dtcm.req && !dtcm.we
+        && (dtcm.addr == x_i.addr[TCM_ADDR_W+1:2]);
+    w_trap = w_exc_trap || w_rollback || irq_now || irq_issue || read_trap;
     w_stall       = w_i.valid && !w_trap && (lsu.w_wait || (w_device_load && !quiesced)
         || (w_device_store && closed_busy));
     w_commit = w_i.valid && !w_trap && !w_stall;
@@ -640,6 +684,14 @@ module tb_gs_lsu;
   // COMMIT CHECKS
   // ---------------------------------------------------------------------------
   int poison_state;  // 0 clean, 1 poisoned, 2 rolled back once on it, 3 repair store sent
+  bit persist_armed;  // the next load that reads the poisoned word must fault
+
+  // The first load to read the word after its rollback takes the fault, and
+  // an uncorrectable operand only clears the mark
+  function automatic bit reads_poison_word(input instr_t instr);
+    return instr.valid && instr.op == OP_LOAD && instr.addr[31:2] == DTCM_POISON_WORD[31:2]
+        && !(expected_exc(instr).valid && expected_exc(instr).cause == EXC_LOAD_MISALIGNED);
+  endfunction
 
   function automatic word_t device_value(input word_t addr, input mem_size_e size, input bit zext);
     return ref_load(addr, size, zext);
@@ -804,7 +856,8 @@ module tb_gs_lsu;
       slot_commit_now <= 0;
       pending.delete();
       closed.delete();
-      open_count = 0;
+      open_count    = 0;
+      persist_armed = 0;
       dev_ret_expected.delete();
       dev_ret_value.delete();
     end else begin
@@ -849,6 +902,7 @@ module tb_gs_lsu;
 
       // W outcome
       if (w_i.valid && w_rollback && w_i.dtcm_uncorr && !w_i.uncorr) begin
+        persist_armed = 1;
         if (w_i.addr[31:2] != DTCM_POISON_WORD[31:2]) fail("uncorrectable flag on a clean word");
         else if (poison_state == 0) fail("uncorrectable flag not expected");
         else if (poison_state == 1 || poison_state == 3) begin
@@ -860,7 +914,8 @@ module tb_gs_lsu;
         end
       end
       if (w_i.valid && w_commit) commit_instr(w_i);
-      else if (w_i.valid && w_trap && !irq_now && !irq_issue && !rollback_now) check_trap(w_i);
+      else if (w_i.valid && w_trap && !irq_now && !irq_issue && !read_trap && !rollback_now)
+        check_trap(w_i);
       if (w_i.valid && w_commit && expected_exc(w_i).valid) fail("committed past an exception");
       if (w_rollback) discard_intervals();
 
@@ -884,8 +939,30 @@ module tb_gs_lsu;
         x_i <= nop();
       end else begin
         instr_t next_x;
-        if (!pipe.hold_w) w_i <= new_m;
-        if (!pipe.hold_m) m_i <= pipe.bubble_m ? nop() : x_i;
+        instr_t next_m;
+        if (!pipe.hold_w) begin
+          if (m_i.persist_fault && (!new_m.m_exc.valid || new_m.m_exc.cause != EXC_LOAD_ACCESS
+              || new_m.dtcm_uncorr)) begin
+            fail($sformatf(
+                 "load %0d at %h after its rollback: exception %0d cause %0d, uncorrectable %0d",
+                 m_i.id,
+                 m_i.addr,
+                 new_m.m_exc.valid,
+                 new_m.m_exc.cause,
+                 new_m.dtcm_uncorr
+                 ));
+          end
+          w_i <= new_m;
+        end
+        if (!pipe.hold_m) begin
+          next_m = pipe.bubble_m ? nop() : x_i;
+          note_axi_load(next_m);
+          if (reads_poison_word(next_m)) begin
+            next_m.persist_fault = persist_armed && !next_m.uncorr;
+            persist_armed = 0;
+          end
+          m_i <= next_m;
+        end
         if (!pipe.hold_x) begin
           next_x = nop();
           if (!pipe.bubble_x && program_q.size() != 0) next_x = program_q.pop_front();
@@ -898,7 +975,7 @@ module tb_gs_lsu;
       rollback_now <= force_rollback || (!drain_all && ($urandom_range(
           0, 999
       ) < rollback_permille));
-      stall_d_now <= ($urandom_range(0, 9) == 0);
+      stall_d_now <= !steady_issue && ($urandom_range(0, 9) == 0);
 
       // Upsets in the DTCM array
       if ($urandom_range(0, 999) < flip_permille) begin
@@ -921,21 +998,23 @@ module tb_gs_lsu;
   // ---------------------------------------------------------------------------
   function automatic instr_t nop();
     instr_t instr;
-    instr.valid       = 0;
-    instr.id          = 0;
-    instr.op          = OP_NOP;
-    instr.addr        = '0;
-    instr.size        = MEM_BYTE;
-    instr.zext        = 0;
-    instr.data        = '0;
-    instr.uncorr      = 0;
-    instr.priv        = PRIV_M;
-    instr.rd          = '0;
-    instr.replay      = 0;
-    instr.m_ready     = 0;
-    instr.m_data      = '0;
-    instr.m_exc       = '0;
-    instr.dtcm_uncorr = 0;
+    instr.valid         = 0;
+    instr.id            = 0;
+    instr.op            = OP_NOP;
+    instr.addr          = '0;
+    instr.size          = MEM_BYTE;
+    instr.zext          = 0;
+    instr.data          = '0;
+    instr.uncorr        = 0;
+    instr.priv          = PRIV_M;
+    instr.rd            = '0;
+    instr.replay        = 0;
+    instr.trap_on_read  = 0;
+    instr.persist_fault = 0;
+    instr.m_ready       = 0;
+    instr.m_data        = '0;
+    instr.m_exc         = '0;
+    instr.dtcm_uncorr   = 0;
     return instr;
   endfunction
 
@@ -1171,6 +1250,81 @@ module tb_gs_lsu;
   endtask
 
   // ---------------------------------------------------------------------------
+  // CORRECTION WRITE-BACK
+  // ---------------------------------------------------------------------------
+  // A load finds a single-bit error and two loads of other words follow, so
+  // the port has no idle cycle. A second load of the word is then interrupted
+  // in the cycle it reads the port. The first load's write-back must still
+  // reach the array, and a later load must find the word clean.
+  localparam word_t FIX_BASE = 32'h2000_0400;
+  localparam int FIX_ROUNDS = 8;
+  bit    steady_issue;  // no D stalls, so X takes one instruction per cycle
+  word_t fix_word;
+  bit    fix_written;
+  int    fix_reports;
+  int    fix_traps;
+
+  always @(posedge clk) begin
+    if (rst_ni && event_o.valid && event_o.err_class == ERR_CORRECTED
+        && event_o.addr[31:2] == fix_word[31:2]) begin
+      fix_reports++;
+    end
+    if (read_trap) begin
+      fix_traps++;
+      if (fix_written) fail("correction written back with no idle port cycle");
+    end
+    if (dtcm.req && dtcm.we && dtcm.addr == fix_word[TCM_ADDR_W+1:2]) fix_written = 1;
+  end
+
+  task automatic wait_pipe_empty();
+    while ((program_q.size() != 0 || x_i.valid || m_i.valid || w_i.valid)
+        && cycle < TIMEOUT_CYCLES) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic run_dtcm_fix();
+    steady_issue = 1;
+    for (int round = 0; round < FIX_ROUNDS; round++) begin
+      word_t     data;
+      code_t     clean;
+      tcm_addr_t word;
+      instr_t    second;
+      fix_word    = FIX_BASE + word_t'(16 * round);
+      word        = fix_word[TCM_ADDR_W+1:2];
+      data        = $urandom();
+      clean       = encode(data);
+      fix_written = 0;
+      fix_reports = 0;
+      fix_traps   = 0;
+      for (int b = 0; b < 4; b++) released_img[fix_word+word_t'(b)] = data[b*8+:8];
+      dtcm_mem[word] = clean ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
+
+      program_q.push_back(make_instr(OP_LOAD, fix_word, MEM_WORD, 0, 0));
+      program_q.push_back(make_instr(OP_LOAD, fix_word + 32'h4, MEM_WORD, 0, 0));
+      program_q.push_back(make_instr(OP_LOAD, fix_word + 32'h8, MEM_WORD, 0, 0));
+      second = make_instr(OP_LOAD, fix_word, MEM_WORD, 0, 0);
+      second.trap_on_read = 1;
+      program_q.push_back(second);
+      wait_pipe_empty();
+      repeat (16) @(negedge clk);
+      if (fix_traps != 1) fail("second load of the corrected word was not interrupted");
+      if (dtcm_mem[word] != clean) begin
+        fail($sformatf(
+             "DTCM %h holds %h after its correction, expected %h", fix_word, dtcm_mem[word], clean
+             ));
+      end
+
+      program_q.push_back(make_instr(OP_LOAD, fix_word + 32'hC, MEM_WORD, 0, 0));
+      program_q.push_back(make_instr(OP_LOAD, fix_word, MEM_WORD, 0, 0));
+      wait_pipe_empty();
+      repeat (8) @(negedge clk);
+      if (fix_reports != 1) fail($sformatf("%0d corrected reports for one upset", fix_reports));
+    end
+    steady_issue = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // REPLICA UPSETS
   // ---------------------------------------------------------------------------
   // One replica bit of a voted register is flipped between clock edges. The
@@ -1229,6 +1383,8 @@ module tb_gs_lsu;
     drain_all         = 0;
     force_rollback    = 0;
     force_irq         = 0;
+    steady_issue      = 0;
+    fix_word          = '0;
     irq_at_issue      = 0;
     open_seq          = '0;
     open_count        = 0;
@@ -1273,6 +1429,7 @@ module tb_gs_lsu;
         build_random(4000);
       end
       "rmw_poison":      run_rmw_poison();
+      "dtcm_fix":        run_dtcm_fix();
       "replica_upsets": begin
         upsets_on = 1;
         axi_ready_pct   = 60;

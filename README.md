@@ -103,8 +103,61 @@ harness, so device reads agree between the two.
 
 ## Measured results
 
-RESULTS
+All figures come from runs on the default named seeds with the make target
+given. The synthesis figures are from the OpenROAD flow's Yosys synthesis and
+OpenSTA on the synthesized netlist, before placement, with ideal clocks.
+
+| figure | result | target | make target |
+| --- | --- | --- | --- |
+| single-replica upsets with identical commit, AXI and time-tag traces | 20,000 of 20,000 (100%), corner cases 36 of 36 | at least 99.9% of at least 20,000 | `campaign-upsets` |
+| double-bit errors that roll back and then match the reference | 1,891 of 2,001 (94.50%); the other 110 were overwritten before any read and need no rollback; no run failed its checks | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 | 0 and 0 | `campaign-rollback` |
+| restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
+| checkpoint stalls on the DCT program | 0 of 29,169 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
+| interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 and the ITCM request for the handler in cycle t+2; the trap cycle was exact in 720 of 720 entries and in 12 of 12 entries during a restore | one constant | `test-top-directed`, `test-top-rollback`, `test-writeback` |
+| checkpoint register file double-bit error to fatal report | 10 to 49 cycles measured, bound 64 | constant bound | `test-top-rollback` |
+| DCT program (8 blocks) | 28,220 commits in 29,176 cycles, matches Spike, the reference model and NumPy | | `test-top-workloads` |
+| replicas after synthesis | 8,015 of 8,051 protected bits survive, each as three flops; the other 36 are constant and removed from all three replicas | three flops for every protected bit | `synth` |
+| cells, flops, area | 166,591 cells, 28,110 flops, 77,497 um2 with the sixteen RAM macros | | `synth` |
+| worst setup slack at 425 MHz, slow corner | -152.6 ps, total -2.2 ns, all on `minstret` | 0 | `synth` |
+| worst hold slack, fast corner | +31.6 ps | 0 | `synth` |
+| mutation table | 30 rows: 28 killed by their unit tests, 2 waived as equivalent (out-of-range loop bound) | every row killed or proved equivalent, at most two waived | `mutants` |
+| voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 
 ## Known issues
 
-KNOWN_ISSUES
+- The scrubber, the timebase with its time-tagged outputs and the safety
+  manager are not built. Use cases 3 (time tags and PPS), 4 (scrubbing) and 5
+  (APB counters, logs and the fatal output) are therefore not met, and
+  `test-top-reset` reports its APB and controlled-reset cases as not built.
+- Timing at 425 MHz is not met before placement: -152.6 ps on `minstret`, fed
+  by `irq_i` through the WFI wake into the commit decision (two synthesis runs;
+  the first, on RTL with the increment written as an add of the retire bit,
+  gave -98.0 ps with a total of -30.8 ns that also took in BTB updates). The
+  fix is to wake WFI from the registered interrupt sample. `make pnr` has not
+  been run.
+- The double-bit error campaign misses its 99.5% figure at 94.50%, because 5.5%
+  of the injected errors land in a register or journal slot that is rewritten
+  before it is read, so no rollback is due. No run failed its checks.
+- Spike cannot check programs that use the block's own interrupt CSRs, the
+  read-only MSIP bit or the data access fault on the ITCM (`isa_csr`,
+  `isa_exceptions`, `isa_irq`, `ctrl_loop`, `dev_exerciser` and two directed
+  programs). They are checked against the reference model only, and Spike's
+  verdict is printed without counting.
+- The handler fetch request is not visible in the top-level traces, so the top
+  level measures the trap cycle; the fetch one cycle later is measured in the
+  writeback and front-end unit tests.
+- The return stack repairs only its pointer on a misprediction and is not
+  repaired on a trap, so a return can mispredict once after such a path.
+- The ITCM correction write-back waits for an idle port cycle, which a long run
+  of 32-bit instructions with no stall may not leave. The word is then
+  corrected again on every read until the scrubber, which is not built, fixes
+  it.
+- Each unit reports at most one error event per cycle, and the checkpoint walker
+  reports a double-bit bank word on every pass until it is overwritten. The
+  safety counters will need to account for both.
+- The rollback register copy corrects single-bit errors but does not report
+  them.
+- Line and branch coverage and the SymbiYosys proofs of ordering beyond the
+  voted register are not run yet; they join CI once every unit runs at the top
+  level.

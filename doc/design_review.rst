@@ -5,7 +5,7 @@ The plan was reviewed before design work by reading it against the
 requirements, working concrete cases through it, and recomputing its budgets.
 Each row gives the failing case, its severity, the fix now in the design, and
 the test or run that covers it. "Not yet covered" means no test exercises the
-case yet.
+case yet. Rows 16 to 18 come from a second reading of the plan.
 
 .. list-table::
    :header-rows: 1
@@ -22,14 +22,14 @@ case yet.
      - high
      - a load in M also compares against the store in W, byte by byte, and the
        youngest store wins
-     - not yet covered
+     - ``test-top-directed`` (``store_load``, every size and offset, back to back and with gaps, DTCM and AXI memory), ``test-lsu``
    * - 2
      - ``csrr t0,mcause`` then ``bltz t0``, or an AXI memory load and its use:
        the value exists only in W but the consumer could take it from X or M
      - high
      - CSR reads forward from W with two bubbles, an AXI memory load holds its
        consumer until the data reaches W
-     - not yet covered
+     - ``test-top-directed`` (``csr_branch``, ``axi_load_use`` under four latency ranges)
    * - 3
      - a device load forwards from or overtakes a buffered device store; an AXI
        memory load overtakes the write response of an older store to its word
@@ -37,14 +37,14 @@ case yet.
      - device loads never forward and issue only with no device store left and
        no device access outstanding; an AXI store stays in the buffer until its
        write response
-     - not yet covered
+     - ``test-top-directed`` (``device``, ``fence_order``), ``test-lsu`` (``device``, ``axi_store_load``)
    * - 4
      - an interrupt kills a device load that has already been issued from M, so
        the read is issued again after ``mret``
      - high
      - device loads issue from W as their commit, and a trap in the same cycle
        wins before issue
-     - not yet covered
+     - ``test-top-directed`` (``irq_latency`` with device loads waiting in W), ``test-lsu`` (``irq_device``)
    * - 5
      - a device load is outstanding while younger writes commit and drain, so
        its interval commits without its result or with younger results
@@ -52,35 +52,35 @@ case yet.
      - the load reserves its journal slot at issue and the drain waits at it; its
        interval is never dropped; the restore skips its register and never
        waits on AXI
-     - not yet covered
+     - ``test-checkpoint`` (``device-load-rollback``), ``test-lsu`` (``rollback_device``), ``test-top-rollback`` (``device_read_outstanding``)
    * - 6
      - a double-bit error corrupts the base register of a device load, which
        still issues to a device address
      - high
      - an instruction with an uncorrectable flag never issues or enters the
        store buffer; it rolls back at W
-     - not yet covered
+     - ``test-top-rollback`` (``device_load_base``, ``device_store_base``), ``test-lsu`` (``uncorr_device``)
    * - 7
      - a controlled reset drops an accepted write address whose data is owed and
        an outstanding read, so stale data meets the next access
      - high
      - AXI channel state sits on the system reset only; owed beats are sent with
        zero strobes and stale responses are absorbed
-     - not yet covered
+     - ``test-lsu`` (``ctrl_reset``) at unit level; the controlled reset itself is not built
    * - 8
      - after reset the register file and checkpoint banks hold random words, so
        the walker raises a fatal error and a rollback has no target
      - high
      - reset writes zero codewords and commits interval 0 at the reset PC in M
        mode
-     - not yet covered
+     - ``test-decode`` (register file reset from random state), ``test-checkpoint``, ``test-top-rollback`` (``before_first_checkpoint``)
    * - 9
      - a compare match during a rollback that waits for a device load moves the
        handler fetch by the restore time plus the AXI latency
      - medium
      - the rollback never waits on AXI; the interrupt is taken at the usual
        distance with ``mepc`` at the target PC
-     - not yet covered
+     - ``test-top-rollback`` (interrupts at 12 offsets in the restore window)
    * - 10
      - a controlled reset restarts the scrubber walk, so high words wait more
        than 2^19 cycles
@@ -92,30 +92,30 @@ case yet.
        drain before the walker reaches it
      - medium
      - the drain checks the word it overwrites, the walker covers the rest
-     - not yet covered
+     - ``test-checkpoint`` (``bank-upset``, overwrite check), ``test-top-rollback`` (fatal latency against the bound)
    * - 12
      - fetch replay, DTCM write-back slots and register file write-back
        collisions cost cycles on a single-bit error
      - medium
      - in-line correction, idle-slot write-back buffers and a second register
        file write port
-     - not yet covered
+     - ``test-frontend`` (ITCM errors, same timing as the clean run), ``test-decode`` (register file write-back); not yet covered at the top level
    * - 13
      - 80,000 to 95,000 cells exceed what the layout flow takes in one run
      - medium
      - the whole block is synthesized and timed, layout runs unit by unit
-     - not yet covered (no synthesis run yet)
+     - ``synth`` (whole block); ``pnr`` not run
    * - 14
      - the multiplier's final add in W leaves about 20 ps of slack
      - low
      - the final add sits in M
-     - not yet covered (no synthesis run yet)
+     - ``synth``: no failing path ends in the W-stage multiplier select
    * - 15
      - an end marker in its own journal cycle costs about 1.6% of cycles on
        the DCT program
      - low
      - the end flag rides on the interval's last entry
-     - not yet covered
+     - ``measure-ckpt-stalls`` (0.00% of cycles on the DCT)
    * - 16
      - a store to AXI memory followed by ``wfi`` or ``fence`` stays in the store
        buffer, because the open interval never closes
@@ -123,18 +123,18 @@ case yet.
      - ``wfi`` and ``fence`` close the open interval and wait in W for it to
        commit; ``fence`` also waits for the buffer to drain, both stay
        interruptible
-     - not yet covered
+     - ``test-top-directed`` (``wfi_order``, ``fence_order``)
    * - 17
      - a device load's data returns one cycle before the rollback copy reaches
        its register, and the copy overwrites it with the older bank value
      - high
      - the scoreboard keeps the register until its journal entry has reached the
        checkpoint bank, and the copy skips it until then
-     - not yet covered
+     - ``test-checkpoint`` (``device-load-rollback``), ``test-top-rollback`` (``device_read_outstanding``)
    * - 18
      - a PMP write commits, then a rollback drops its interval, so the write is
        applied twice and the replayed instruction reads the new value
      - high
      - a side-effecting CSR write takes effect only when its own interval
        commits, and the younger instructions are refetched
-     - not yet covered
+     - ``test-writeback`` (PMP write timing), ``test-top-rollback`` (``pmp_then_regfile``, ``pmp_own_journal_entry``)

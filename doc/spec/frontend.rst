@@ -261,6 +261,9 @@ binary takes ``+seed=NAME`` to run every scenario on other seeds.
      - ``itcm_fatal`` with its event, access faults with their ``tval``
    * - ``scrub-slots``
      - scrubber grants, read data and stream under scrub traffic
+   * - ``btb-upsets``
+     - a single replica flip in a random BTB entry raises only the F1 bit of
+       ``tmr_err_o``, clears one cycle later and leaves the trace identical
    * - ``stale-entry``
      - a trained branch overwritten by a non-branch, and a trained compressed
        branch overwritten by a 32-bit instruction, each refetched by F3 at

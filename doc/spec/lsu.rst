@@ -294,11 +294,18 @@ seed hashed from its name:
        behind it
    * - ``rmw_poison``
      - byte store onto an uncorrectable DTCM word
+   * - ``dtcm_fix``
+     - single-bit DTCM error read by a load, reported once and written back,
+       also when a reread of the word is interrupted in its read cycle
    * - ``replica_upsets``
      - random stream with single replica flips in ten voted registers
    * - ``random_calm``, ``random_busy``, ``random_upset``
      - random streams over every region and size with traps, rollbacks,
        DTCM bit flips, error responses and slow slaves
+
+Every AXI read and write is also checked for ``arsize`` and ``awsize`` against
+the access that caused it, and the first load of a poisoned word after its
+rollback must take the load access fault.
 
 The reference in the testbench is written from the rules above. It predicts
 every load value, every exception, the exact order and content of every AXI

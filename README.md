@@ -9,20 +9,19 @@ the DTCM load data or the journal rolls the core back to its last committed
 checkpoint in a constant number of cycles.
 
 ```
-                 +-----------------------------------------------------------+
-  irq_i[31:0] -->|  F1 -> F2 -> F3 -> D -> X -> M -> W        gs_core        |
-  hart_id_i   -->|  PC,BTB  ITCM  align  dec  ALU  DTCM  commit              |
-  boot_run_i  -->|  RAS     ECC   RVC    RF   mul  mul   CSR, traps, PMP     |
-                 |                      fwd  div  SB    journal             |
-                 |   |                   |          |        |               |
-                 |  ITCM 64 KiB        regfile    DTCM     checkpoint unit   |
-                 |  SEC-DED           32x39      64 KiB   journal, 2 banks   |
-                 |                    SEC-DED    SEC-DED  rollback sequencer |
-                 |                                  |                        |
-                 |                         store buffer, AXI4 master  ------>|--> m_axi_*
-  pps_i ------->|  timebase, time tags (not built)                --------->|--> tt_o[7:0]
-  s_apb_* <---->|  safety manager (not built)                     --------->|--> fatal_o
-                 +-----------------------------------------------------------+
+                +--------------------------------------------------------------+
+ irq_i[31:0] -->|  F1 --> F2 --> F3 --> D --> X --> M --> W      gs_core       |
+ hart_id_i   -->|  PC     ITCM   align  dec   ALU   DTCM  commit               |
+ boot_run_i  -->|  BTB    ECC    RVC    RF    mul   mul   CSR, traps, PMP      |
+                |  RAS                  fwd   div   SB    journal              |
+                |                                                              |
+                |  ITCM 64 KiB   register file   DTCM 64 KiB   checkpoint unit |
+                |  SEC-DED       32x39 SEC-DED   SEC-DED       journal, 2 banks|
+                |  store buffer, AXI4 master                                   |--> m_axi_*
+                |  timebase and time tags (not built)                          |--> tt_o[7:0]
+ pps_i -------> |  (ignored until the timebase is built)                       |
+ s_apb_* <----> |  safety manager (not built)                                  |--> fatal_o
+                +--------------------------------------------------------------+
 ```
 
 ## Features

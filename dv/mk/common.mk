@@ -25,4 +25,5 @@ UNIT_TESTS += test-tmr test-secded
 mutants:
 	python3 dv/mutants/run.py --parallel 4 --jobs 2
 
-TOP_TESTS += mutants
+# The mutation rows run after every other test
+test: mutants

@@ -32,8 +32,12 @@ def run_row(row, work, timeout, jobs):
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        return "line gone"
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # Edits above the line move it; follow it when its text is still unique
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))

@@ -20,6 +20,7 @@ VSIM      := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(JOBS)
 # Each test fragment appends its targets to UNIT_TESTS or TOP_TESTS
 UNIT_TESTS :=
 TOP_TESTS  :=
+LATE_TESTS :=
 include $(sort $(wildcard dv/mk/*.mk))
 
 .PHONY: all lint elab test unit-tests top-tests clean
@@ -34,7 +35,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-test: unit-tests top-tests
+test: unit-tests top-tests $(LATE_TESTS)
 
 unit-tests: $(UNIT_TESTS)
 

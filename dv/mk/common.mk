@@ -26,4 +26,4 @@ mutants:
 	python3 dv/mutants/run.py --parallel 4 --jobs 2
 
 # The mutation rows run after every other test
-test: mutants
+LATE_TESTS += mutants

@@ -41,7 +41,7 @@ def run_row(row, work, timeout, jobs):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    # The build of the mutated copy must succeed on its own before a run counts
+    # Build errors are told apart from kills by the log afterwards
     try:
         result = subprocess.run(["make", "-C", str(tree), row["test"], f"BUILD={tree}/build", f"JOBS={jobs}"],
                                 capture_output=True, text=True, timeout=timeout)

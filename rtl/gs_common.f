@@ -16,6 +16,7 @@ rtl/if/gs_dev_if.sv
 rtl/if/gs_timer_if.sv
 rtl/if/gs_scrub_if.sv
 rtl/if/gs_safety_if.sv
+rtl/if/gs_window_if.sv
 rtl/if/gs_trace_if.sv
 rtl/common/gs_tmr_reg.sv
 rtl/common/gs_tmr_flags.sv

@@ -13,7 +13,8 @@ module gs_core (
     gs_dev_if.requester                       dev,
     gs_timer_if.csr                           timer,
     input  logic                              fetch_enable_i,
-    output gs_pkg::err_event_t [gs_pkg::NUM_UNITS-1:0] event_o,
+    input  logic                              quiesce_i,     // stop fetch and commit, drain released stores
+    output gs_pkg::unit_events_t [gs_pkg::NUM_UNITS-1:0] event_o,
     output gs_pkg::stage_flags_t              stage_flag_o,  // registered, per stage
     output gs_pkg::unit_flags_t               unit_flag_o,   // registered, per unit
     output logic                              stores_idle_o
@@ -68,7 +69,7 @@ module gs_core (
   assign fe_ctrl.redirect_pc      = pipe.redirect_w ? pipe.redirect_w_pc : pipe.redirect_x_pc;
   assign fe_ctrl.redirect_from_x  = !pipe.redirect_w;
   assign fe_ctrl.redirect_bp_meta = execute_redirect_bp_meta;
-  assign fe_ctrl.fetch_enable     = fetch_enable_i;
+  assign fe_ctrl.fetch_enable     = fetch_enable_i && !quiesce_i;
 
   // ---------------------------------------------------------------------------
   // UNITS
@@ -81,7 +82,7 @@ module gs_core (
       .itcm     (itcm),
       .scrub    (itcm_scrub),
       .pmp      (pmp),
-      .event_o  (event_o[UNIT_FRONTEND]),
+      .event_o  (event_o[UNIT_FRONTEND][0]),
       .tmr_err_o(frontend_err)
   );
 
@@ -102,7 +103,7 @@ module gs_core (
       .clk_i  (clk_i),
       .rst_ni (core_rst_ni),
       .rf     (rf),
-      .event_o(event_o[UNIT_DECODE])
+      .event_o(event_o[UNIT_DECODE][0])
   );
 
   gs_execute u_execute (
@@ -134,7 +135,7 @@ module gs_core (
       .scrub      (dtcm_scrub),
       .axi        (axi),
       .dev        (dev),
-      .event_o    (event_o[UNIT_LSU]),
+      .event_o    (event_o[UNIT_LSU][0]),
       .tmr_err_o  (lsu_err)
   );
 
@@ -155,7 +156,7 @@ module gs_core (
       .stall_o      (writeback_stall),
       .redirect_o   (writeback_redirect),
       .redirect_pc_o(writeback_redirect_pc),
-      .event_o      (event_o[UNIT_CSR]),
+      .event_o      (event_o[UNIT_CSR][0]),
       .tmr_err_o    (writeback_err)
   );
 
@@ -164,14 +165,21 @@ module gs_core (
       .rst_ni   (core_rst_ni),
       .ckpt     (ckpt),
       .rf       (rf),
-      .event_o  (event_o[UNIT_CHECKPOINT]),
+      .event_o  (event_o[UNIT_CHECKPOINT][0]),
       .tmr_err_o(checkpoint_err)
   );
 
-  assign event_o[UNIT_EXECUTE]  = '0;
-  assign event_o[UNIT_SCRUBBER] = '0;
-  assign event_o[UNIT_TIMEBASE] = '0;
-  assign event_o[UNIT_SAFETY]   = '0;
+  // Second and third report slots are not used yet
+  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_spare_slots
+    for (genvar slot = 1; slot < EVENT_SLOTS; slot++) begin : g_slot
+      assign event_o[unit][slot] = '0;
+    end
+  end
+
+  assign event_o[UNIT_EXECUTE][0]  = '0;
+  assign event_o[UNIT_SCRUBBER][0] = '0;
+  assign event_o[UNIT_TIMEBASE][0] = '0;
+  assign event_o[UNIT_SAFETY][0]   = '0;
   assign stores_idle_o          = lsu.stores_idle;
 
   // ---------------------------------------------------------------------------

@@ -384,6 +384,66 @@ package gs_pkg;
     word_t      addr;
   } err_event_t;
 
+  // Reports a unit can raise in one cycle, each counted on its own
+  localparam int unsigned EVENT_SLOTS = 3;
+  typedef err_event_t [EVENT_SLOTS-1:0] unit_events_t;
+
+  // ---------------------------------------------------------------------------
+  // LOCAL DEVICES (timebase, offsets in the 0x0300_0000 region)
+  // ---------------------------------------------------------------------------
+  localparam logic [15:0] TB_TIME_LO        = 16'h0000;
+  localparam logic [15:0] TB_TIME_HI        = 16'h0004;
+  localparam logic [15:0] TB_STEP_LO        = 16'h0008;
+  localparam logic [15:0] TB_STEP_HI        = 16'h000C;
+  localparam logic [15:0] TB_STEP_CTRL      = 16'h0010;
+  localparam logic [15:0] TB_PPS_COUNT      = 16'h0014;
+  localparam logic [15:0] TB_PPS_CAPTURE_LO = 16'h0018;
+  localparam logic [15:0] TB_PPS_CAPTURE_HI = 16'h001C;
+  localparam logic [15:0] TB_MTIME_LO       = 16'h0020;
+  localparam logic [15:0] TB_MTIME_HI       = 16'h0024;
+  localparam logic [15:0] TB_MTIMECMP_LO    = 16'h0028;
+  localparam logic [15:0] TB_MTIMECMP_HI    = 16'h002C;
+  localparam logic [15:0] TB_TT_LEVEL       = 16'h0030;
+  localparam logic [15:0] TB_TT_FILL        = 16'h0034;
+  localparam logic [15:0] TB_TT_FLAGS       = 16'h0038;
+  localparam logic [15:0] TB_TT_TIME_LO     = 16'h0040;
+  localparam logic [15:0] TB_TT_TIME_HI     = 16'h0044;
+  localparam logic [15:0] TB_TT_PUSH        = 16'h0060;  // channel c at + 4c
+  localparam int unsigned TT_DEPTH = 4;
+
+  // ---------------------------------------------------------------------------
+  // SAFETY MANAGER (APB offsets)
+  // ---------------------------------------------------------------------------
+  localparam logic [19:0] SM_ID          = 20'h0_0000;
+  localparam logic [19:0] SM_STATUS      = 20'h0_0004;
+  localparam logic [19:0] SM_COMMAND     = 20'h0_0008;
+  localparam logic [19:0] SM_FATAL_CAUSE = 20'h0_000C;
+  localparam logic [19:0] SM_DRAIN_LIMIT = 20'h0_0010;
+  localparam logic [19:0] SM_WDT_OPEN    = 20'h0_0020;
+  localparam logic [19:0] SM_WDT_CLOSE   = 20'h0_0024;
+  localparam logic [19:0] SM_WDT_CTRL    = 20'h0_0028;
+  localparam logic [19:0] SM_WDT_KICK    = 20'h0_002C;
+  localparam logic [19:0] SM_WDT_COUNT   = 20'h0_0030;
+  localparam logic [19:0] SM_LOG_COUNT   = 20'h0_0040;
+  localparam logic [19:0] SM_LOG_LOST    = 20'h0_0044;
+  localparam logic [19:0] SM_LOG_POP     = 20'h0_0048;
+  localparam logic [19:0] SM_LOG_INFO    = 20'h0_0050;
+  localparam logic [19:0] SM_LOG_ADDR    = 20'h0_0054;
+  localparam logic [19:0] SM_LOG_STAMP_LO = 20'h0_0058;
+  localparam logic [19:0] SM_LOG_STAMP_HI = 20'h0_005C;
+  localparam logic [19:0] SM_COUNTERS    = 20'h0_0100;  // unit u, class k at + 16u + 4k
+  localparam logic [19:0] SM_ITCM_WINDOW = 20'h4_0000;  // 64 KiB each
+  localparam logic [19:0] SM_DTCM_WINDOW = 20'h5_0000;
+
+  localparam logic [31:0] SM_ID_VALUE     = 32'h4753_0100;
+  localparam logic [15:0] SM_COMMAND_KEY  = 16'hA5C3;
+  localparam logic [1:0]  SM_CMD_RUN      = 2'd1;
+  localparam logic [1:0]  SM_CMD_RESET    = 2'd2;
+  localparam logic [31:0] SM_WDT_KEY      = 32'h4B1C_0DE5;
+  localparam int unsigned SM_LOG_DEPTH    = 16;
+  localparam int unsigned SM_COUNTER_W    = 16;
+  localparam logic [31:0] SM_DRAIN_LIMIT_RESET = 32'd4096;
+
   // ---------------------------------------------------------------------------
   // AXI
   // ---------------------------------------------------------------------------

@@ -74,7 +74,7 @@ module gs_subsystem
   gs_timer_if  timer ();
   gs_apb_if    apb ();
 
-  err_event_t [NUM_UNITS-1:0] core_event;
+  unit_events_t [NUM_UNITS-1:0] core_event;
   stage_flags_t               stage_flag;
   unit_flags_t                unit_flag;
   logic                       stores_idle;
@@ -98,6 +98,7 @@ module gs_subsystem
       .dev           (dev),
       .timer         (timer),
       .fetch_enable_i(boot_run_i),
+      .quiesce_i     (1'b0),
       .event_o       (core_event),
       .stage_flag_o  (stage_flag),
       .unit_flag_o   (unit_flag),

@@ -3,7 +3,7 @@ module gs_commit_monitor (
     input logic clk_i,
     input logic rst_ni,
     gs_trace_if.monitor trace,
-    input gs_pkg::err_event_t [gs_pkg::NUM_UNITS-1:0] unit_events
+    input gs_pkg::unit_events_t [gs_pkg::NUM_UNITS-1:0] unit_events
 );
   import "DPI-C" function void gs_record_commit(
     input int unsigned pc, input int unsigned instr, input int unsigned priv,
@@ -33,8 +33,10 @@ module gs_commit_monitor (
       if (trace.rollback) gs_record_rollback(trace.rollback_pc);
       gs_record_active_cycle(trace.ckpt_stall);
       for (int unit = 0; unit < gs_pkg::NUM_UNITS; unit++)
-        if (unit_events[unit].valid)
-          gs_record_error(unit, 32'(unit_events[unit].err_class), unit_events[unit].addr);
+        for (int slot = 0; slot < gs_pkg::EVENT_SLOTS; slot++)
+          if (unit_events[unit][slot].valid)
+            gs_record_error(32'(unit_events[unit][slot].unit), 32'(unit_events[unit][slot].err_class),
+                            unit_events[unit][slot].addr);
     end
   end
 endmodule

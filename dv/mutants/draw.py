@@ -39,7 +39,12 @@ UNIT_TESTS = {
     "rtl/ckpt/": "test-checkpoint",
     "rtl/common/gs_tmr": "test-tmr",
     "rtl/common/gs_secded": "test-secded",
+    "rtl/timebase/": "test-timebase",
+    "rtl/scrub/": "test-scrubber",
+    "rtl/safety/": "test-safety",
 }
+
+RTL_FOLDERS = ("rtl/core", "rtl/lsu", "rtl/ckpt", "rtl/common", "rtl/timebase", "rtl/scrub", "rtl/safety")
 
 # Fixed operator list, tried in this order
 OPERATORS = [
@@ -73,9 +78,9 @@ def unit_test(path):
     return None
 
 
-def candidates():
+def candidates(folders):
     pools = {"control": [], "data": []}
-    files = sorted(p for d in ("rtl/core", "rtl/lsu", "rtl/ckpt", "rtl/common")
+    files = sorted(p for d in folders
                    for p in (ROOT / d).glob("gs_*.sv") if not p.name.endswith("_checker.sv"))
     for path in files:
         rel = str(path.relative_to(ROOT))
@@ -119,6 +124,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--draw", default="draw-1", help="names the seeds of this draw")
+    parser.add_argument("--folder", action="append", choices=RTL_FOLDERS,
+                        help="draw only from these RTL folders (a unit's share); default every folder")
     args = parser.parse_args()
 
     rows = []
@@ -126,7 +133,7 @@ def main():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle))
     taken = {(row["file"], row["line"]) for row in rows}
-    pools = candidates()
+    pools = candidates(args.folder or RTL_FOLDERS)
     half = args.count // 2
     drawn = [("control", c) for c in shuf(pools["control"], half, f"mutants-control-{args.draw}")]
     drawn += [("data", c) for c in shuf(pools["data"], args.count - half, f"mutants-data-{args.draw}")]

@@ -1,0 +1,3 @@
+rtl/scrub/gs_scrub_lane.sv
+rtl/scrub/gs_scrubber.sv
+rtl/scrub/gs_scrubber_checker.sv

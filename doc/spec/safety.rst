@@ -1,0 +1,430 @@
+Safety manager
+--------------
+
+The safety manager (``gs_safety``) gives ground software its view of the
+errors in the subsystem. It counts and logs every error report of the units,
+raises ``fatal_o``, runs a
+windowed watchdog, holds or releases the core, sequences the controlled reset
+of the core and gives APB access to both TCMs while the core is held. It sits
+on the system reset only, so everything in it survives a controlled reset.
+
+Every register of the unit is a ``gs_tmr_reg``, the counters and the log
+entries included. ``tmr_err_o`` is the OR of the disagreement flags of all of
+them and is not registered. The top registers it and returns it as
+``safety.tmr_flag[UNIT_SAFETY]``, so an upset inside the safety manager is
+counted like any other.
+
+The unit is split into an intake stage (``gs_safety_intake``), the counters
+(``gs_safety_counters``), the log FIFO (``gs_safety_log``), the watchdog
+(``gs_safety_wdt``), the reset sequencer (``gs_safety_reset``) and the APB
+register block with the load window (``gs_safety_apb``).
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - function
+   * - ``clk_i``
+     - in
+     - core clock, also the APB clock
+   * - ``rst_ni``
+     - in
+     - synchronous system reset
+   * - ``boot_run_i``
+     - in
+     - strap, the core runs after initialization without a RUN command
+   * - ``time_i[63:0]``
+     - in
+     - timebase value, taken as the stamp of a log entry
+   * - ``apb``
+     - slave
+     - APB4 register and window access
+   * - ``safety``
+     - safety
+     - ``event_report``, ``tmr_flag``, ``stores_idle`` and ``init_done`` in,
+       ``core_run``, ``quiesce`` and ``ctrl_reset`` out
+   * - ``itcm_window``, ``dtcm_window``
+     - master
+     - load window into each TCM through the scrubber
+   * - ``fatal_o``
+     - out
+     - fatal error, registered, held until ``rst_ni``
+   * - ``tmr_err_o``
+     - out
+     - replica disagreement anywhere in the unit, not registered
+
+APB transfers
+~~~~~~~~~~~~~
+
+A register access completes in its first access cycle, so a transfer takes
+the setup cycle and one access cycle. A window access inserts wait states
+until the TCM word is written or read. ``pready`` is low while ``rst_ni`` is
+low, and an access phase that is still held when ``rst_ni`` rises completes
+in the first cycle after the reset. ``pprot`` is ignored. ``pslverr`` is only
+meaningful with ``pready``.
+
+A transfer is answered with ``pslverr`` in these cases, and an error response
+changes nothing:
+
+- an unmapped offset (any offset not in the register table, a counter of a
+  unit above 8, an offset with ``paddr[1:0]`` not zero),
+- a write with ``pstrb`` other than ``4'hF``,
+- a write to a read-only register,
+- a write to WDT_OPEN, WDT_CLOSE or WDT_CTRL while the watchdog is locked,
+- a COMMAND write with a wrong key, with bits 15:2 not zero, with a command
+  other than 1 or 2, or with command 2 while a controlled reset is in progress,
+- a WDT_KICK write with data other than ``SM_WDT_KEY`` or while the watchdog
+  is disabled,
+- a window access that is refused (see the load window) or a window read of
+  an uncorrectable word, which also returns ``prdata`` zero.
+
+Registers
+~~~~~~~~~
+
+Offsets are the ``SM_*`` constants of ``gs_pkg`` and the ``GS_SM_*`` macros
+of the register header. A write-only register reads zero without an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - register
+     - read
+     - write
+   * - ``0x00000``
+     - ID
+     - ``SM_ID_VALUE`` (``0x4753_0100``)
+     - error
+   * - ``0x00004``
+     - STATUS
+     - bit 0 core released (RUN seen since reset or ``boot_run_i``), bit 1
+       fatal, bit 2 ``init_done``, bit 3 controlled reset in progress (also
+       after a drain time-out), bit 4 watchdog locked
+     - error
+   * - ``0x00008``
+     - COMMAND
+     - zero
+     - ``{SM_COMMAND_KEY, 14'b0, command}``, command 1 (RUN) releases the
+       core, command 2 starts a controlled reset
+   * - ``0x0000C``
+     - FATAL_CAUSE
+     - bit u set by an ERR_FATAL report naming unit u, bit 16 watchdog fault
+       with action fatal, bit 17 drain time-out, sticky until ``rst_ni``
+     - error
+   * - ``0x00010``
+     - DRAIN_LIMIT
+     - drain time-out in cycles, reset ``SM_DRAIN_LIMIT_RESET`` (4096)
+     - sets it
+   * - ``0x00020``
+     - WDT_OPEN
+     - first in-window value of WDT_COUNT, reset 0
+     - sets it unless locked
+   * - ``0x00024``
+     - WDT_CLOSE
+     - value of WDT_COUNT at which the window closes, reset 0
+     - sets it unless locked
+   * - ``0x00028``
+     - WDT_CTRL
+     - bit 0 enable, bit 1 action (0 fatal, 1 controlled reset), reset 0
+     - sets bits 1:0 unless locked, bit 0 set enables and locks
+   * - ``0x0002C``
+     - WDT_KICK
+     - zero
+     - ``SM_WDT_KEY`` kicks the watchdog
+   * - ``0x00030``
+     - WDT_COUNT
+     - cycles since enable, the last kick or the last fault
+     - error
+   * - ``0x00040``
+     - LOG_COUNT
+     - entries held, 0 to 16
+     - error
+   * - ``0x00044``
+     - LOG_LOST
+     - events not logged, 32 bits, saturating
+     - error
+   * - ``0x00048``
+     - LOG_POP
+     - zero
+     - any data drops the oldest entry, no effect when the log is empty
+   * - ``0x00050``
+     - LOG_INFO
+     - oldest entry, bit 31 valid, bits 9:8 class, bits 3:0 unit, zero when
+       empty
+     - error
+   * - ``0x00054``
+     - LOG_ADDR
+     - address of the oldest entry, zero when empty
+     - error
+   * - ``0x00058``
+     - LOG_STAMP_LO
+     - stamp bits 31:0 of the oldest entry, zero when empty
+     - error
+   * - ``0x0005C``
+     - LOG_STAMP_HI
+     - stamp bits 63:32 of the oldest entry, zero when empty
+     - error
+   * - ``0x00100`` + 16u + 4k
+     - COUNTER(u, k)
+     - events of unit u (0 to 8) and class k (0 to 3), 16 bits, saturating,
+       zero-extended
+     - error
+   * - ``0x40000`` to ``0x4FFFF``
+     - ITCM window
+     - data word at word address ``paddr[15:2]``
+     - writes the word
+   * - ``0x50000`` to ``0x5FFFF``
+     - DTCM window
+     - data word at word address ``paddr[15:2]``
+     - writes the word
+
+Error intake
+~~~~~~~~~~~~
+
+Every cycle, each valid report in ``safety.event_report[*][*]`` is one event
+of its own ``unit`` and ``err_class`` fields, whichever unit's slot carries
+it. Each ``safety.tmr_flag[u]`` that is high is one ERR_CORRECTED event of
+unit u with address zero. A watchdog fault and a drain time-out are each one
+ERR_FATAL event of UNIT_SAFETY with address zero. A report must name a unit
+from 0 to 8, and the bound checker asserts it.
+
+An event that arrives in cycle n is registered in the intake stage and
+reaches the counters and the log at the end of cycle n+1, so an APB read
+completing in cycle n+2 or later sees it.
+
+Counters
+  COUNTER(u, k) increases by the number of events of unit u and class k of
+  the cycle and stops at ``0xFFFF``. No event is ever missing from the
+  counters.
+
+Log
+  The log is a FIFO of 16 entries of {class, unit, addr, stamp}, where the
+  stamp is ``time_i`` in cycle n. The events of one cycle are put in this
+  order:
+
+  1. the watchdog fault,
+  2. the drain time-out,
+  3. the reports, unit 0 to 8, and within a unit slot 0 to 2,
+  4. the TMR flags, unit 0 to 8.
+
+  The first two events in this order are offered to the log, the first one
+  entering first. An offered event is written if an entry is free once the
+  LOG_POP of cycle n+1 has been applied. Every later event of the cycle and
+  every offered event that finds the log full is lost and counted in
+  LOG_LOST. The counters, LOG_LOST and the entries written therefore account
+  for every event until a count saturates.
+
+Fatal errors
+  An ERR_FATAL report in cycle n, a watchdog fault with action fatal in cycle
+  n or a drain time-out in cycle n sets ``fatal_o``, STATUS bit 1 and the
+  matching FATAL_CAUSE bits from cycle n+1 until ``rst_ni``. An ERR_FATAL
+  report sets FATAL_CAUSE bit u of the unit it names. A watchdog fault with
+  action controlled reset is counted and logged as ERR_FATAL but is not fatal.
+
+Run control
+~~~~~~~~~~~
+
+``safety.core_run`` is ``init_done`` and (``boot_run_i`` or RUN seen since
+``rst_ni``) and not fatal and not ``quiesce``. It is formed from registers
+and these two inputs without a further register, so a RUN command that
+completes in cycle p releases the core from cycle p+1. The RUN state survives
+a controlled reset, so a released core restarts from the reset PC after one.
+
+After a fatal error ``core_run`` is low from cycle n+1 and stays low until
+``rst_ni``, so the core stops fetching and is never released again. What
+the core does with a dropped ``core_run`` is stated in the core
+specification. APB keeps working, the counters and the log keep counting, and
+the load window opens, because the core is stopped for good.
+
+Watchdog
+~~~~~~~~
+
+The watchdog is disabled after ``rst_ni``. Writing WDT_CTRL with bit 0 set
+enables it and locks WDT_OPEN, WDT_CLOSE and WDT_CTRL until ``rst_ni``.
+WDT_COUNT is 0 in the cycle after the enable, after an accepted kick and
+after a fault, and it increments in every other cycle while enabled.
+
+- A kick accepted in cycle p with WDT_COUNT(p) < WDT_OPEN is early and a
+  fault in cycle p.
+- A kick accepted with WDT_COUNT(p) >= WDT_OPEN is good. This includes a kick
+  in the cycle where WDT_COUNT equals WDT_CLOSE.
+- WDT_COUNT equal to WDT_CLOSE in a cycle without a kick is late and a fault
+  in that cycle.
+
+A fault with action fatal raises ``fatal_o`` and FATAL_CAUSE bit 16, and the
+watchdog then stops with WDT_COUNT at zero. It keeps its lock, and later kicks
+with the key complete without an error and change nothing. We stop it so
+that it does not fill the log while the core is held for good. A fault with
+action controlled reset starts a controlled reset as the command does, and
+the count restarts from 0 in the next cycle. The watchdog keeps counting
+through a controlled reset.
+
+Controlled reset
+~~~~~~~~~~~~~~~~
+
+A COMMAND reset that completes in cycle p, or a watchdog fault with action
+controlled reset in cycle p, starts the sequence. Cycle p+k is drain cycle k.
+
+- ``safety.quiesce`` is high from cycle p+1. The core stops fetch and commit.
+- If ``safety.stores_idle`` is high in drain cycle k, with k from 1 to
+  DRAIN_LIMIT, ``safety.ctrl_reset`` is high in cycles p+k+1 to p+k+4
+  (4 cycles). ``quiesce`` is low again in cycle p+k+5, and the core runs from
+  that cycle if it is released and no fatal error was raised.
+- If ``stores_idle`` is low in every drain cycle from 1 to DRAIN_LIMIT, drain
+  cycle DRAIN_LIMIT is the drain time-out. FATAL_CAUSE bit 17 and
+  ``fatal_o`` follow in the next cycle, one ERR_FATAL event of UNIT_SAFETY is
+  counted, ``ctrl_reset`` is never raised and ``quiesce`` stays high until
+  ``rst_ni``.
+
+The shortest sequence (``stores_idle`` already high) keeps ``quiesce`` high
+for 5 cycles. DRAIN_LIMIT is compared in every drain cycle with the drain
+cycle number, so a limit of zero acts as one. The counters, the log, the
+watchdog, the RUN state and every other register of the safety manager
+survive a controlled reset.
+
+TCM load window
+~~~~~~~~~~~~~~~
+
+The windows map each TCM as 16,384 data words. A window access is refused
+with ``pslverr`` in its first access cycle when the core is released and no
+fatal error was raised, when ``init_done`` is low, when ``paddr[1:0]`` is not
+zero, or for a write with ``pstrb`` other than ``4'hF``. The window therefore
+also stays closed while a released core sits in a controlled reset, because
+the core restarts when the sequence ends and the request could still be
+waiting for its grant then.
+
+An accepted access raises ``req`` of its window in the cycle after its first
+access cycle and holds it, with ``we``, ``addr`` and ``wdata``, until
+``gnt``. A write completes (``pready``) in the cycle after the grant. A read
+completes in the cycle after ``rvalid``, with the corrected data, or with
+``pslverr`` and ``prdata`` zero when ``rerr`` is high. The scrubber
+specification gives the read latency and how window requests share the TCM
+ports.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests in one cycle
+     - outcome
+   * - APB write to COUNTER(u, k), LOG_LOST or a log register, and an event
+       on that counter or the log
+     - the write gets ``pslverr`` because these registers are read-only, and
+       the event is counted and logged as usual
+   * - LOG_POP and an event written to a full log (the pop completes in cycle
+       n+1 of an event of cycle n)
+     - the pop is applied first and the event takes the freed entry, nothing
+       is lost
+   * - LOG_POP with an empty log and an event written in that cycle
+     - the pop has no effect and the event is written
+   * - kick in the cycle WDT_COUNT equals WDT_CLOSE
+     - a good kick if WDT_COUNT >= WDT_OPEN, no fault, the count restarts,
+       otherwise an early fault
+   * - watchdog fault during a controlled reset
+     - counted and logged, the count restarts. With action fatal ``fatal_o``
+       rises and the sequence still finishes with the core held. With action
+       controlled reset no second sequence starts and the running one is
+       unchanged.
+   * - watchdog fault with action controlled reset and a COMMAND reset
+     - one sequence starts
+   * - RUN command during a controlled reset
+     - accepted, STATUS bit 0 is set at once and the core runs when the
+       sequence ends
+   * - controlled-reset command while one is in progress or after a drain
+       time-out
+     - ``pslverr``, the running sequence is unchanged
+   * - DRAIN_LIMIT write during a drain
+     - the new limit is compared from the next cycle on
+   * - ERR_FATAL report during a controlled reset
+     - ``fatal_o`` rises, the sequence finishes, the core stays held
+
+Resets
+~~~~~~
+
+``rst_ni`` clears every register of the unit, sets DRAIN_LIMIT to 4096 and
+drops events that arrive while it is low. A controlled reset does not reset
+the safety manager.
+
+Timing and area
+~~~~~~~~~~~~~~~
+
+The intake stage splits every path from the report ports into the counters
+and the log at a register. The watchdog compares (WDT_COUNT against WDT_OPEN
+and WDT_CLOSE) and the drain limit compare are formed a cycle early on the
+next count, so a fault or a time-out reaches the intake selection through a
+few gates only. LOG_LOST adds the drop count of the cycle by selecting one of
+three sums formed from registers.
+
+The unit has not been through the ASAP7 flow on its own. A Yosys synthesis
+of the unit to generic two-input gates gives about 55,000 cells, 8,412 of
+them flip-flops, and a longest register-to-register path of 47 gates, the
+32-bit LOG_LOST add.
+
+Verification
+~~~~~~~~~~~~
+
+``make test-safety`` builds the unit testbench (``dv/tb/safety``) under
+Verilator with assertions on and runs each test from random initial state on
+a seed hashed from its name. The bench holds a reference model written from
+this specification. It predicts the response and read data of every APB
+transfer, and ``fatal_o``, ``core_run``, ``quiesce``, ``ctrl_reset`` and
+``tmr_err_o`` in every cycle. Window stand-ins grant after a random wait,
+return reads two cycles after the grant and keep a copy of every word
+written, with some words marked uncorrectable. The bound checker
+(``gs_safety_checker``) asserts the APB handshake, the window requests, the
+log pointers and counts, the reset pulse and the watchdog lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (seed name)
+     - content
+   * - ``apb_back_to_back`` (apb-back-to-back), ``apb_gaps`` (apb-idle-gaps)
+     - every register read and written, unmapped offsets, read-only writes,
+       partial strobes, bad commands and keys, locked writes, back to back or
+       with up to four idle cycles between transfers
+   * - ``counters_saturate`` (counter-flood)
+     - every slot and flag reporting one unit and class for thousands of
+       cycles until the counters saturate
+   * - ``log_full`` (log-overflow)
+     - log filled one event at a time, LOG_LOST, a pop meeting an event at the
+       full log, two events with one entry free
+   * - ``all_sources`` (every-slot)
+     - every unit, slot and flag reporting in one cycle, fatal classes included
+   * - ``fatal`` (fatal-latency)
+     - one ERR_FATAL report, ``fatal_o`` checked low in its cycle and high in
+       the next, APB access after it
+   * - ``wdt_in_window`` (wdt-in-window), ``wdt_early`` (wdt-early-kick),
+       ``wdt_late`` (wdt-late-kick)
+     - kicks at WDT_OPEN, at WDT_CLOSE and inside the window, a wrong key, an
+       early and a late fault with action fatal
+   * - ``wdt_reset`` (wdt-reset-action)
+     - late, early and in-window kicks with action controlled reset, and a
+       fault during a running controlled reset
+   * - ``reset_idle_early`` (drain-at-once), ``reset_idle_late``
+       (drain-late), ``reset_idle_never`` (drain-time-out)
+     - controlled reset by command with ``stores_idle`` at once, after 37
+       cycles and never, RUN and a second reset command during it
+   * - ``run_boot_low`` (boot-strap-low), ``run_boot_high`` (boot-strap-high)
+     - run control with the strap low and high, RUN before and after
+       initialization, restart after a controlled reset
+   * - ``window`` (window-loads)
+     - window reads and writes on both TCMs before and after initialization,
+       unaligned and partial writes, uncorrectable words, a refused access
+       after RUN
+   * - ``replica_upsets`` (replica-flips)
+     - random traffic with one replica bit of a voted register flipped in one
+       cycle of ten, ``tmr_err_o`` and every read checked
+   * - ``meetings`` (same-cycle)
+     - a counter write with an event on that counter, a pop of the empty log
+       with an event written, a kick at WDT_CLOSE below WDT_OPEN, a late fault
+       with a reset command, a fatal report during a drain
+   * - ``random_mix`` (mix-calm, mix-reset-storm, mix-late-fatal)
+     - random registers, commands, kicks, windows and events, with system
+       resets in mid-traffic and an access held across each reset

@@ -115,45 +115,74 @@ Error reports and the fatal bound
 
 A walker reads one bank word per cycle. Its index is ``{b, r}``, starts at 0
 after reset and advances every cycle, so every word is read once in 64 cycles.
-It corrects a single-bit error by writing the word back, unless the drain writes
-the same word in that cycle. The drain also checks the word it overwrites.
-``event_o`` is registered and carries one event per cycle, in this priority:
+It corrects a single-bit error by writing the word back. The drain also checks
+the word it overwrites, and the restore copy decodes every word it copies.
+
+``event_o`` is registered, so a report appears in the cycle after the error is
+seen. It has three slots, and each report is counted on its own:
 
 .. list-table::
    :header-rows: 1
 
-   * - event
+   * - slot
+     - source
      - class
      - ``addr``
-   * - walker finds a double-bit error
-     - ``ERR_FATAL``
-     - ``{b, r}``
-   * - drain overwrites a word with a double-bit error
-     - ``ERR_FATAL``
-     - ``{b, r}``
-   * - device load entry with a double-bit error
-     - ``ERR_FATAL``
+   * - 0
+     - drained journal entry: single-bit error, double-bit error (rollback),
+       double-bit error in a device load entry
+     - ``ERR_CORRECTED``, ``ERR_ROLLED_BACK``, ``ERR_FATAL``
      - ``0x100 + e``
-   * - drained entry with a double-bit error (rollback)
-     - ``ERR_ROLLED_BACK``
-     - ``0x100 + e``
-   * - drained entry with a single-bit error
-     - ``ERR_CORRECTED``
-     - ``0x100 + e``
-   * - walker corrects a word
-     - ``ERR_CORRECTED``
+   * - 1
+     - word overwritten by the drain, else the walker
+     - ``ERR_CORRECTED`` for a single-bit error, ``ERR_FATAL`` for a
+       double-bit error
      - ``{b, r}``
-   * - drain overwrites a word with a single-bit error
-     - ``ERR_CORRECTED``
+   * - 2
+     - word read by the restore copy
+     - ``ERR_CORRECTED`` for a single-bit error, ``ERR_FATAL`` for a
+       double-bit error
      - ``{b, r}``
 
 Here ``e`` is the journal slot. Slots are used in order from 0 after reset and
-wrap at 8, and a rollback does not move the oldest slot. A double-bit error
-anywhere in the checkpoint register file is reported as ``ERR_FATAL`` at most
-64 cycles after the first cycle it is present. A word with a double-bit error is
-reported again on every walker pass until it is overwritten. Lower events in the
-same cycle are lost. The copy does not report errors, so every single-bit error
-is reported once, by the walker or by the drain.
+wrap at 8, and a rollback does not move the oldest slot. A journal rollback is
+reported here under ``UNIT_CHECKPOINT``. Rollbacks that W requests are
+reported by writeback.
+
+One fault is one event. We count it as follows:
+
+- A journal entry is reported once, when it drains.
+- A bank word is reported once per error. A word whose error was reported and
+  is not yet repaired is marked, and it is not reported again until the drain
+  writes it or the walker corrects it. A double-bit error is therefore
+  reported once and not on every walker pass.
+- When the restore copy and the walker read the same word in one cycle, the
+  restore copy reports it and the walker corrects it without a report.
+- When the drain and the walker read the same word, the walker leaves it to
+  the drain.
+- When the overwrite check reports in slot 1, a walker that found an
+  unmarked error elsewhere neither reports nor corrects it in that cycle. It
+  finds the word again on its next pass.
+
+A double-bit error in the checkpoint register file is reported as
+``ERR_FATAL`` at most 64 cycles after the first cycle it is present, and at
+most 128 cycles when the walker has to give way to an overwrite report of
+another faulty word in that cycle.
+
+Quiesce and controlled reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``quiesce_i`` is high W commits nothing, and the unit performs no bare
+close. The closed interval, if any, keeps draining and commits as usual,
+releasing its stores. The open interval stays open, so its stores are never
+released. ``idle_o`` is high while no closed interval is pending. Under
+quiesce it can only rise, because nothing closes a new interval.
+
+A controlled reset (``rst_ni`` of the unit low for at least one cycle) then
+resets every register and writes the zero codeword into both banks, as the
+system reset does. The journal is empty, interval 0 is committed with the
+reset snapshot, ``ckpt.open_seq`` is 1, and a device load that was still owed
+its data is forgotten, because the load-store unit absorbs its response.
 
 Models
 ~~~~~~
@@ -207,7 +236,7 @@ The models settled these rules:
 
 Each counterexample is a check in the unit testbench (``make
 test-checkpoint``), which compares every output of the unit with a cycle
-reference written from these rules on five named seeds, as listed below.
+reference written from these rules on seven named seeds, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -225,4 +254,13 @@ reference written from these rules on five named seeds, as listed below.
      - journal single- and double-bit errors, a double-bit error in the end
        entry in the cycle its interval commits
    * - ``bank-upset``
-     - bank single- and double-bit errors against the 64-cycle bound
+     - bank single- and double-bit errors against the 64-cycle bound, each
+       reported exactly once
+   * - ``restore-upset``
+     - bank errors during frequent restores, reported by the restore copy in
+       slot 2 and not again by the walker
+   * - ``ctrl-reset``
+     - quiesce at random points with device loads outstanding, ``idle_o``
+       against the reference and held once high, then a controlled reset of 2
+       to 4 cycles after which both banks hold zero codewords and interval 0
+       is committed

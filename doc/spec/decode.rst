@@ -265,12 +265,25 @@ Error behaviour
      - unchanged
      - none from the register file
 
-``event_o`` carries at most one report per cycle, with class
-``ERR_CORRECTED``, unit ``UNIT_DECODE`` and ``addr`` the register number. It is
-valid in every cycle in which the port that holds the write-back slot corrects
-a single-bit error, and it is reported even when the write-back is dropped. Nothing is reported while ``rst_ni`` is low. An uncorrectable word
-is not reported here. The instruction that uses it reaches W with
-``rf_uncorr`` and is reported by the rollback.
+``event_o`` has a slot per read port, slot 0 for port A and slot 1 for port B.
+A report has class ``ERR_CORRECTED``, unit ``UNIT_DECODE`` and ``addr`` the
+register number, and it is combinational in the cycle of the read. Slot 2 is
+never used. Nothing is reported while ``rst_ni`` is low.
+
+One single-bit error in a word is one event:
+
+- Both ports reading the same word give one report, in slot 0.
+- A port reports its correction even when the write-back is dropped because
+  the register is written in the same cycle.
+- When both ports correct different words, both are reported and port B's
+  word loses the write-back slot. That word is marked (``reported_q``, one
+  voted bit per register) and its next read writes it back without a second
+  report. The mark is cleared by any write to the register.
+
+An uncorrectable word is not reported here. The instruction that uses it
+reaches W with ``rf_uncorr``, and writeback reports the rollback under
+``UNIT_DECODE`` with the PC of that instruction. ``reported_q`` flags its
+replica disagreement on ``STAGE_D``.
 
 A register written at edge *t* is read with its new value from cycle *t+1*.
 Correction costs no cycle: the corrected value is used in the cycle of the read.

@@ -196,6 +196,10 @@ bit of the stage whose instruction it holds: the divider state in
 ``STAGE_X``, the X-to-M register and the multiplier sum and carry in
 ``STAGE_M``, the M-to-W register and the 64-bit product in ``STAGE_W``.
 
+The unit holds no array and raises no error report, so its row of
+``gs_core.event_o`` is always zero. An uncorrectable operand passes through X
+with ``rf_uncorr`` set and is reported by writeback at the rollback.
+
 Verification
 ~~~~~~~~~~~~
 

@@ -200,8 +200,16 @@ the front end stops fetching until the next redirect.
 Each read of a word with an error gives one ``event_o`` in the second cycle
 after the read request, with ``unit`` ``UNIT_FRONTEND`` and ``addr`` the byte address of the
 word. The class is ``ERR_CORRECTED`` for a single-bit error and ``ERR_FATAL``
-for a double-bit error. A single-bit error in the word held by the write-back
-buffer is not reported again, so one upset gives one corrected event.
+for a double-bit error. The report sits in slot 0 of the ``UNIT_FRONTEND``
+row of ``gs_core.event_o``, and the other two slots stay zero.
+
+One event is one read of a faulty word, with one exception. A single-bit
+error in the word held by the write-back buffer is not reported again, so an
+upset that is captured for write-back gives one corrected event. A word that
+finds the buffer holding another word is corrected but not written back, and
+each later read of it reports it again until it is captured. A double-bit
+error is reported on every read of the word, like the ``itcm_fatal`` flag it
+raises.
 
 Access faults
 ~~~~~~~~~~~~~

@@ -9,9 +9,15 @@ enter a 16-entry store buffer when they commit in W and leave it, in program
 order, once their checkpoint interval has committed. The unit owns the DTCM
 port, the AXI4 master and the local device port (``gs_dev_if``).
 
+The pipeline side (X, M and W copies, the held-load buffer, the DTCM port and
+the device load scoreboard) is in ``gs_lsu``. Everything after commit (store
+buffer, drain dispatch, AXI master, local device port and error reports) is in
+``gs_lsu_bus``.
+
 Every register of the unit is a ``gs_tmr_reg``, including the store buffer
-entries. The AXI and device channel registers and the scrubber bookkeeping sit
-on ``rst_ni``. Everything else sits on ``core_rst_ni``.
+entries. The AXI and device channel registers, the bus error report queue and
+the scrubber bookkeeping sit on ``rst_ni``. Everything else sits on
+``core_rst_ni``.
 
 Access rules
 ~~~~~~~~~~~~
@@ -147,7 +153,7 @@ with ``x_uncorr``, ``m_dtcm_uncorr`` or an exception never enters.
 - A device store drains only when it is the oldest entry, and nothing drains
   while a device access is on the bus.
 - ``lsu.stores_idle`` is high when the buffer is empty, no AXI write is owed
-  and the device port is idle.
+  and the device port is idle. ``fence`` waits for it.
 
 A memory load in M compares its word with all 16 entries and with the store
 in W, and takes each byte from the youngest matching store. The W store is
@@ -236,11 +242,61 @@ that takes the fault, by a clean read of the word, or by a rollback on another
 word. A load whose operand was uncorrectable (``x_uncorr``) never sets
 ``m_dtcm_uncorr``, because its address cannot be trusted.
 
-``event_o`` carries at most one report per cycle. A DTCM report goes out in
-the cycle of the read. Bus errors wait in a four-entry queue, in arrival order
-with a write response ahead of a device read of the same cycle, and go out in
-cycles without a DTCM report. A bus error that finds the queue full still
-sets ``bus_error_irq`` but is not reported.
+``event_o`` has three report slots, each counted on its own. We report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - report
+     - ``addr``
+   * - 0
+     - read-modify-write that found a single-bit (``ERR_CORRECTED``) or an
+       uncorrectable (``ERR_ROLLED_BACK``) word, in its write cycle
+     - DTCM word address
+   * - 1
+     - single-bit error on a load, in its first M cycle
+     - DTCM word address
+   * - any slot left free
+     - bus errors (``ERR_BUS``) from the queue, oldest first
+     - address of the failed access
+
+One upset is one event. A load held in M reports only in its first cycle,
+and a load that reads a word whose corrected copy still waits in the
+write-back buffer does not report it again. A word whose write-back was
+dropped, because a store drain wrote it first, holds new data. A new
+correction replaces a pending one, and the replaced word is reported again on
+its next read, because it was not repaired. Bus errors enter a four-entry queue in arrival order,
+with a write response ahead of a device read of the same cycle, and leave it
+from the next cycle on. The queue drains at least one entry per cycle and
+two in every cycle without two DTCM reports, so it can fill only when both
+channels fail in cycles that also carry two DTCM reports. A bus error that
+finds it full still sets ``bus_error_irq`` but is not reported, and the
+checker flags that case. The queue sits on ``rst_ni``, so reports queued
+before a controlled reset still go out.
+
+A rollback of DTCM load data is reported by writeback under ``UNIT_LSU`` with
+the load address, not here.
+
+Quiesce
+~~~~~~~
+
+While ``quiesce_i`` is high the unit sends no new AXI memory read. Writeback
+holds W at the same time, so no store enters the buffer and no device load
+issues. Released stores keep draining, and owed responses keep arriving.
+
+``stores_idle_o`` is high when nothing released is left to drain:
+
+- no released entry in the store buffer,
+- no AXI write requested or owed,
+- no AXI read requested or owed, including the stale reads of killed loads,
+- the local device port idle.
+
+Entries of intervals that are not yet released do not hold it low, because a
+controlled reset drops them. ``gs_core`` ANDs it with the checkpoint unit's
+``idle_o``, so the core reports idle only once no closed interval can still
+commit and release stores. Under quiesce no new transfer starts, so once the
+core output is high it stays high while ``quiesce_i`` is held.
 
 Resets
 ~~~~~~
@@ -249,8 +305,10 @@ While ``rst_ni`` is low every AXI valid and ready signal and ``req_valid`` are
 low, gated by the reset itself, and every register is cleared.
 
 A controlled reset (``core_rst_ni`` low, ``rst_ni`` high) clears the store
-buffer, the stage copies, the scoreboard and the bus error state. The channel
-registers keep running:
+buffer, the stage copies, the scoreboard and the bus error interrupt. Stores
+of intervals that were not released are dropped with the buffer and never
+reach the DTCM or AXI. The bus error report queue and the channel registers
+keep running:
 
 - A write whose address or data beat is still on the bus completes with its
   original data and strobes. A beat is never owed without being on the bus,
@@ -286,6 +344,11 @@ seed hashed from its name:
    * - ``ctrl_reset``
      - controlled reset with a write address accepted and its beat held back
        and a read outstanding, then a load in X in the first cycle after it
+   * - ``quiesce_reset``
+     - random traffic quiesced four times in mid-stream. Idle must rise
+       within 3,000 cycles with every released store written and no
+       response owed, no read may follow it, and it must stay high. A
+       controlled reset of 3 to 6 cycles then drops the open stores
    * - ``irq_device``
      - interrupt at each cycle offset while a device load waits in W, in the
        cycle it would issue, and after it issued
@@ -313,3 +376,12 @@ write and device access, and the bus error count. It releases a store only
 after its interval commits and drops a discarded interval, so any store that
 leaves the buffer early or after a discard shows up as an unexpected transfer.
 The concurrent assertions are in ``gs_lsu_checker``.
+
+A second testbench (``tb_gs_lsu_report``, also run by ``make test-lsu``)
+drives the report block alone for 20,000 cycles and compares every slot, every
+cycle, with a reference queue. ``report-mix`` mixes DTCM reports, bus errors
+on both channels and controlled resets, and must lose no bus error.
+``report-flood`` raises both channels in most cycles beside two DTCM reports,
+which fills the queue, and checks that every bus error is either reported in
+order or counted as dropped by the reference. Both seeds must reach cycles
+with three reports and controlled resets with reports queued.

@@ -40,8 +40,9 @@ W stalls while any of these holds for an instruction without an exception:
    * - ``fence``
      - ``lsu.stores_idle``
    * - ``wfi``
-     - an interrupt pending and enabled in ``mie`` and ``mxie`` or
-       ``mbuserr``, whatever ``mstatus.MIE`` says
+     - the wake bit of the interrupt sample (a source pending and enabled in
+       ``mie`` and ``mxie`` or ``mbuserr`` in the cycle before, whatever
+       ``mstatus.MIE`` says)
    * - one that writes a register
      - a cycle without ``lsu.dev_ret_valid``, because the device return
        takes the write port
@@ -49,9 +50,14 @@ W stalls while any of these holds for an instruction without an exception:
      - the PMP write to take effect
 
 ``wfi`` raises ``ckpt.close_req`` so that its interval closes and its stores
-drain during the sleep, but it does not wait for ``quiesced``. It commits in
-the cycle its wake condition holds, so an interrupt that wakes it is taken
-with ``mepc`` pointing after the ``wfi``, as on Spike.
+drain during the sleep, but it does not wait for ``quiesced``. It wakes from
+the registered interrupt sample, which keeps ``irq_i`` and the other sources
+out of the commit decision. A source that is high in cycle *t* therefore lets
+the ``wfi`` commit in cycle *t+1*. When the same sample raises an interrupt
+trap, the ``wfi`` commits in the trap cycle and the trap is taken with
+``mepc`` pointing after it, as on Spike, so the entry latency is unchanged. A
+``wfi`` that still waits for ``ckpt.journal_full`` or a pending PMP write in the
+trap cycle does not commit, and ``mepc`` then receives its own PC.
 
 An instruction with an exception does not wait. An AXI memory load waits for
 its data, and an error response then becomes a load access fault. A commit
@@ -165,9 +171,42 @@ the checkpoint unit answers with ``ckpt.rollback``. At a rollback, from W or
 from the journal drain, W redirects to ``ckpt.target.pc`` and loads every
 field of ``snapshot_t`` from ``ckpt.target``. ``mcycle`` and the bus error
 pending bit and address are not restored. ``ckpt.arch_state`` always holds the
-state after every commit so far, with ``pc`` the next PC to commit. A
-rollback that W requested is reported on ``event_o`` as rolled back, with the
-PC of the instruction.
+state after every commit so far, with ``pc`` the next PC to commit.
+
+A rollback that W requested is one ``ERR_ROLLED_BACK`` event on ``event_o``,
+reported in the rollback cycle under the unit whose error caused it. The
+instructions killed by the same rollback report nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - ``unit``
+     - ``addr``
+   * - ``rf_uncorr`` (a register file operand)
+     - ``UNIT_DECODE``
+     - PC of the instruction
+   * - ``dtcm_uncorr`` only (DTCM load data)
+     - ``UNIT_LSU``
+     - load address
+
+The report sits in slot 0 of the ``UNIT_CSR`` row of ``gs_core.event_o``.
+A rollback from the journal drain is reported by the checkpoint unit.
+
+Quiesce and controlled reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``quiesce_i`` is high W neither commits nor traps. The instruction in W
+is held (``stall_o``), so no register write, journal append, store push,
+device load issue or CSR write happens, and an exception or a sampled
+interrupt waits. A rollback still goes ahead. When ``quiesce_i`` drops with
+an interrupt still sampled, the trap is taken in that cycle. The front end
+stops fetching at the same time.
+
+A controlled reset (``core_rst_ni`` low) resets every register of W and the
+CSR unit, as the system reset does. Afterwards W is empty, the mode is M,
+``mstatus.MIE`` is clear and the next PC to commit is ``RESET_PC``. The core
+fetches from ``RESET_PC`` once ``fetch_enable_i`` is high.
 
 PMP
 ~~~

@@ -5,17 +5,19 @@ LSU_RTL      := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/commo
                 $(shell cat rtl/lsu/lsu.f) rtl/lsu/gs_lsu_checker.sv
 LSU_TB       := dv/tb/lsu/tb_gs_lsu.vlt dv/tb/lsu/tb_gs_lsu.sv
 LSU_VFLAGS   := --x-assign unique --x-initial unique
-LSU_DIRECTED := store_load device axi_store_load uncorr_device ctrl_reset rollback_device irq_device rmw_poison \
+LSU_DIRECTED := store_load device axi_store_load uncorr_device ctrl_reset quiesce_reset rollback_device irq_device rmw_poison \
                 dtcm_fix replica_upsets
 LSU_RANDOM   := random_calm:lsu-calm-stream random_busy:store-burst random_busy:device-backpressure \
                 random_upset:upset-rollback random_upset:slow-slave random_upset:held-load-correction \
                 random_upset:drain-under-upsets random_upset:scrub-and-fix
 
+LSU_REPORT_SEEDS := report-mix report-flood
+
 UNIT_TESTS += test-lsu
 
 .PHONY: test-lsu lint-lsu
 
-test-lsu: $(LSU_BUILD)/sim
+test-lsu: $(LSU_BUILD)/sim $(LSU_BUILD)/report/sim
 	@set -e; for test in $(LSU_DIRECTED); do \
 	  seed=$$(printf '%s' "$$test" | cksum | awk '{print $$1 % 2147483647}'); \
 	  $(LSU_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
@@ -29,6 +31,17 @@ test-lsu: $(LSU_BUILD)/sim
 	    | tee $(LSU_BUILD)/$$test-$$name.log; \
 	  grep -q '^PASS' $(LSU_BUILD)/$$test-$$name.log; \
 	done
+	@set -e; for name in $(LSU_REPORT_SEEDS); do \
+	  $(LSU_BUILD)/report/sim +seed=$$name | tee $(LSU_BUILD)/report-$$name.log; \
+	  grep -q '^PASS' $(LSU_BUILD)/report-$$name.log; \
+	done
+
+$(LSU_BUILD)/report/sim: rtl/lsu/gs_lsu_report.sv rtl/common/gs_tmr_reg.sv rtl/pkg/gs_pkg.sv dv/tb/lsu/tb_gs_lsu_report.sv
+	@mkdir -p $(LSU_BUILD)/report
+	$(VSIM) --top-module tb_gs_lsu_report -Mdir $(LSU_BUILD)/report/obj -o sim rtl/pkg/gs_pkg.sv \
+	  rtl/common/gs_tmr_reg.sv rtl/lsu/gs_lsu_report.sv dv/tb/lsu/tb_gs_lsu_report.sv \
+	  > $(LSU_BUILD)/report/build.log 2>&1 || { cat $(LSU_BUILD)/report/build.log; exit 1; }
+	cp $(LSU_BUILD)/report/obj/sim $@
 
 $(LSU_BUILD)/sim: $(LSU_RTL) $(LSU_TB) rtl/lsu/lsu.f
 	@mkdir -p $(LSU_BUILD)

@@ -2,9 +2,11 @@
 module gs_checkpoint (
     input  logic                 clk_i,
     input  logic                 rst_ni,
+    input  logic                 quiesce_i,  // no new interval closes
            gs_ckpt_if.checkpoint ckpt,
            gs_rf_if.restorer     rf,
-    output gs_pkg::err_event_t   event_o,
+    output logic                 idle_o,     // no closed interval left to commit
+    output gs_pkg::unit_events_t event_o,
     output gs_pkg::stage_flags_t tmr_err_o
 );
   import gs_pkg::*;
@@ -71,7 +73,8 @@ module gs_checkpoint (
   logic skip_valid_q;
   reg_addr_t skip_rd_q;
   walk_t walk_q;
-  err_event_t event_q;
+  logic [NUM_BANKS*NUM_REGS-1:0] reported_q;  // bank word error already reported
+  unit_events_t event_q;
 
   // ---------------------------------------------------------------------------
   // DRAIN
@@ -172,7 +175,7 @@ module gs_checkpoint (
                          (close_due || ckpt.commit_close || ckpt.commit_dev_load ||
                           (open_count_q == count_t'(INTERVAL_COMMITS - 1)));
   assign bare_end = !commit && !rollback && close_due && (open_count_q != '0) && !closed_q &&
-                    !journal_full;
+                    !journal_full && !quiesce_i;
   assign close_now = end_at_commit || bare_end;
   assign append = (commit && (has_write || end_at_commit || ckpt.commit_dev_load)) || bare_end;
 
@@ -343,12 +346,16 @@ module gs_checkpoint (
   );
 
   assign walk_collide = drain_write && (walk_bank == drain_bank) && (walk_rd == head_entry.rd);
-  assign walk_fix     = walk_single && !walk_collide;
 
   word_t restore_data;
   code_t unused_restore_fixed;
-  logic  unused_restore_single;
-  logic  unused_restore_double;
+  logic  restore_single;
+  logic  restore_double;
+  walk_t restore_word;
+  logic  restore_en;
+
+  assign restore_word = {select_q[restore_index_q], restore_index_q};
+  assign restore_en   = restore_busy_q && !(skip_valid_q && (skip_rd_q == restore_index_q));
 
   gs_secded_dec #(
       .DATA_W(XLEN)
@@ -356,9 +363,41 @@ module gs_checkpoint (
       .code_i  (bank_q[select_q[restore_index_q]][restore_index_q]),
       .data_o  (restore_data),
       .code_o  (unused_restore_fixed),
-      .single_o(unused_restore_single),
-      .double_o(unused_restore_double)
+      .single_o(restore_single),
+      .double_o(restore_double)
   );
+
+  // BANK ERROR REPORTS
+  // The overwrite check and the walker share one report slot. A walker that
+  // finds the slot taken leaves its word alone and reports it on its next
+  // pass, so no correction goes unreported.
+  walk_t overwrite_word;
+  logic  overwrite_report;
+  logic  walk_silent;
+  logic  walk_report;
+  logic  restore_report;
+
+  assign overwrite_word = {drain_bank, head_entry.rd};
+  assign overwrite_report = drain_write && (overwrite_single || overwrite_double)
+      && !reported_q[overwrite_word];
+  assign walk_silent = reported_q[walk_q] || (restore_en && (restore_word == walk_q));
+  assign walk_fix = walk_single && !walk_collide && (walk_silent || !overwrite_report);
+  assign walk_report      = (walk_single || walk_double) && !walk_collide && !walk_silent
+      && !overwrite_report;
+  assign restore_report   = restore_en && (restore_single || restore_double)
+      && !reported_q[restore_word];
+
+  // A word whose error was reported but not repaired stays marked until it is
+  // written, so the walker and the drain do not report the same fault again.
+  logic [NUM_BANKS*NUM_REGS-1:0] reported_d;
+
+  always_comb begin
+    reported_d = reported_q;
+    if (walk_report && walk_double) reported_d[walk_q] = 1'b1;
+    if (restore_report) reported_d[restore_word] = 1'b1;
+    if (walk_fix) reported_d[walk_q] = 1'b0;
+    if (drain_write) reported_d[overwrite_word] = 1'b0;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -395,54 +434,59 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
-  // One event per cycle: fatal before rolled back before corrected
-  err_event_t event_d;
-  word_t      journal_addr;
-  word_t      walk_addr;
-  word_t      overwrite_addr;
+  localparam int unsigned SLOT_JOURNAL = 0;
+  localparam int unsigned SLOT_BANK = 1;
+  localparam int unsigned SLOT_RESTORE = 2;
 
-  assign journal_addr   = JOURNAL_ADDR_BASE | word_t'(head_q);
-  assign walk_addr      = word_t'(walk_q);
-  assign overwrite_addr = word_t'({drain_bank, head_entry.rd});
+  unit_events_t event_d;
+  word_t        journal_addr;
+
+  assign journal_addr = JOURNAL_ADDR_BASE | word_t'(head_q);
 
   always_comb begin
-    event_d      = '0;
-    event_d.unit = UNIT_CHECKPOINT;
-    if (walk_double && !walk_collide) begin
-      event_d.valid     = 1'b1;
-      event_d.err_class = ERR_FATAL;
-      event_d.addr      = walk_addr;
-    end else if (drain_write && overwrite_double) begin
-      event_d.valid     = 1'b1;
-      event_d.err_class = ERR_FATAL;
-      event_d.addr      = overwrite_addr;
-    end else if (dev_lost) begin
-      event_d.valid     = 1'b1;
-      event_d.err_class = ERR_FATAL;
-      event_d.addr      = journal_addr;
+    event_d = '0;
+    for (int slot = 0; slot < EVENT_SLOTS; slot++) event_d[slot].unit = UNIT_CHECKPOINT;
+
+    // Journal head
+    event_d[SLOT_JOURNAL].addr = journal_addr;
+    if (dev_lost) begin
+      event_d[SLOT_JOURNAL].valid     = 1'b1;
+      event_d[SLOT_JOURNAL].err_class = ERR_FATAL;
     end else if (drain_double) begin
-      event_d.valid     = 1'b1;
-      event_d.err_class = ERR_ROLLED_BACK;
-      event_d.addr      = journal_addr;
+      event_d[SLOT_JOURNAL].valid     = 1'b1;
+      event_d[SLOT_JOURNAL].err_class = ERR_ROLLED_BACK;
     end else if (drain_fire && head_single) begin
-      event_d.valid     = 1'b1;
-      event_d.err_class = ERR_CORRECTED;
-      event_d.addr      = journal_addr;
-    end else if (walk_fix) begin
-      event_d.valid     = 1'b1;
-      event_d.err_class = ERR_CORRECTED;
-      event_d.addr      = walk_addr;
-    end else if (drain_write && overwrite_single) begin
-      event_d.valid     = 1'b1;
-      event_d.err_class = ERR_CORRECTED;
-      event_d.addr      = overwrite_addr;
+      event_d[SLOT_JOURNAL].valid     = 1'b1;
+      event_d[SLOT_JOURNAL].err_class = ERR_CORRECTED;
+    end
+
+    // Overwritten word, else the walker
+    if (overwrite_report) begin
+      event_d[SLOT_BANK].valid     = 1'b1;
+      event_d[SLOT_BANK].err_class = overwrite_double ? ERR_FATAL : ERR_CORRECTED;
+      event_d[SLOT_BANK].addr      = word_t'(overwrite_word);
+    end else if (walk_report) begin
+      event_d[SLOT_BANK].valid     = 1'b1;
+      event_d[SLOT_BANK].err_class = walk_double ? ERR_FATAL : ERR_CORRECTED;
+      event_d[SLOT_BANK].addr      = word_t'(walk_q);
+    end
+
+    // Restore copy
+    if (restore_report) begin
+      event_d[SLOT_RESTORE].valid     = 1'b1;
+      event_d[SLOT_RESTORE].err_class = restore_double ? ERR_FATAL : ERR_CORRECTED;
+      event_d[SLOT_RESTORE].addr      = word_t'(restore_word);
+    end
+
+    for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
+      if (!event_d[slot].valid) event_d[slot] = '0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // VOTED REGISTERS
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_W_REGS = 22;
+  localparam int unsigned NUM_W_REGS = 23;
   logic [NUM_W_REGS-1:0] w_err;
   logic walk_err;
 
@@ -682,7 +726,7 @@ module gs_checkpoint (
   );
 
   gs_tmr_reg #(
-      .WIDTH($bits(err_event_t))
+      .WIDTH($bits(unit_events_t))
   ) u_event_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -690,6 +734,17 @@ module gs_checkpoint (
       .d_i   (event_d),
       .q_o   (event_q),
       .err_o (w_err[21])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(NUM_BANKS * NUM_REGS)
+  ) u_reported_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (reported_d),
+      .q_o   (reported_q),
+      .err_o (w_err[22])
   );
 
   gs_tmr_reg #(
@@ -717,10 +772,11 @@ module gs_checkpoint (
   assign ckpt.target = keep_closed ? closed_snapshot : committed_snapshot_q;
   assign ckpt.restore_busy = restore_busy_q;
 
-  assign rf.restore_en = restore_busy_q && !(skip_valid_q && (skip_rd_q == restore_index_q));
+  assign rf.restore_en = restore_en;
   assign rf.restore_addr = restore_index_q;
   assign rf.restore_data = restore_data;
 
+  assign idle_o = !closed_q;
   assign event_o = event_q;
 
   always_comb begin

@@ -14,7 +14,9 @@ module gs_checkpoint_checker (
     input logic                       bare_end,
     input logic                       end_at_commit,
     input logic                       restore_busy_q,
-    input gs_pkg::err_event_t         event_o
+    input logic                       quiesce_i,
+    input logic                       idle_o,
+    input gs_pkg::unit_events_t       event_o
 );
   import gs_pkg::*;
 
@@ -84,10 +86,24 @@ module gs_checkpoint_checker (
   // ---------------------------------------------------------------------------
   // EVENTS
   // ---------------------------------------------------------------------------
-  event_unit :
-  assert property (event_o.valid |-> event_o.unit == UNIT_CHECKPOINT);
-  event_address :
-  assert property (event_o.valid |-> event_o.addr < 32'h0000_0200);
+  for (genvar slot = 0; slot < EVENT_SLOTS; slot++) begin : g_slot
+    event_unit :
+    assert property (event_o[slot].valid |-> event_o[slot].unit == UNIT_CHECKPOINT);
+    event_address :
+    assert property (event_o[slot].valid |-> event_o[slot].addr < 32'h0000_0200);
+  end
+  bank_slots_hold_bank_words :
+  assert property (event_o[1].valid || event_o[2].valid |->
+      (!event_o[1].valid || event_o[1].addr < 32'h0000_0040)
+      && (!event_o[2].valid || event_o[2].addr < 32'h0000_0040));
+
+  // ---------------------------------------------------------------------------
+  // QUIESCE
+  // ---------------------------------------------------------------------------
+  no_close_under_quiesce :
+  assert property (quiesce_i |-> !bare_end);
+  idle_holds_under_quiesce :
+  assert property (quiesce_i && idle_o && !ckpt.commit |=> !quiesce_i || idle_o);
 
   cover_device_load_rollback :
   cover property (ckpt.rollback && dev_slot_q);
@@ -96,7 +112,11 @@ module gs_checkpoint_checker (
   cover_full_journal :
   cover property (ckpt.journal_full);
   cover_fatal :
-  cover property (event_o.valid && event_o.err_class == ERR_FATAL);
+  cover property (event_o[1].valid && event_o[1].err_class == ERR_FATAL);
+  cover_restore_report :
+  cover property (event_o[2].valid);
+  cover_three_reports :
+  cover property (event_o[0].valid && event_o[1].valid && event_o[2].valid);
 
 endmodule
 
@@ -114,6 +134,8 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .bare_end      (bare_end),
     .end_at_commit (end_at_commit),
     .restore_busy_q(restore_busy_q),
+    .quiesce_i     (quiesce_i),
+    .idle_o        (idle_o),
     .event_o       (event_o)
 );
 `endif

@@ -51,6 +51,9 @@ module gs_core (
   stage_flags_t lsu_err;
   stage_flags_t writeback_err;
   stage_flags_t checkpoint_err;
+  logic         regfile_err;
+  logic         lsu_stores_idle;
+  logic         checkpoint_idle;
 
   // ---------------------------------------------------------------------------
   // PIPELINE CONTROL
@@ -100,10 +103,11 @@ module gs_core (
   );
 
   gs_regfile u_regfile (
-      .clk_i  (clk_i),
-      .rst_ni (core_rst_ni),
-      .rf     (rf),
-      .event_o(event_o[UNIT_DECODE][0])
+      .clk_i    (clk_i),
+      .rst_ni   (core_rst_ni),
+      .rf       (rf),
+      .event_o  (event_o[UNIT_DECODE]),
+      .tmr_err_o(regfile_err)
   );
 
   gs_execute u_execute (
@@ -126,6 +130,7 @@ module gs_core (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .core_rst_ni(core_rst_ni),
+      .quiesce_i  (quiesce_i),
       .pipe       (pipe),
       .lsu        (lsu),
       .fwd        (fwd),
@@ -135,7 +140,8 @@ module gs_core (
       .scrub      (dtcm_scrub),
       .axi        (axi),
       .dev        (dev),
-      .event_o    (event_o[UNIT_LSU][0]),
+      .stores_idle_o(lsu_stores_idle),
+      .event_o    (event_o[UNIT_LSU]),
       .tmr_err_o  (lsu_err)
   );
 
@@ -144,6 +150,7 @@ module gs_core (
       .rst_ni       (core_rst_ni),
       .hart_id_i    (hart_id_i),
       .irq_i        (irq_i),
+      .quiesce_i    (quiesce_i),
       .pipe         (pipe),
       .wb           (wb),
       .rf           (rf),
@@ -163,24 +170,30 @@ module gs_core (
   gs_checkpoint u_checkpoint (
       .clk_i    (clk_i),
       .rst_ni   (core_rst_ni),
+      .quiesce_i(quiesce_i),
       .ckpt     (ckpt),
       .rf       (rf),
-      .event_o  (event_o[UNIT_CHECKPOINT][0]),
+      .idle_o   (checkpoint_idle),
+      .event_o  (event_o[UNIT_CHECKPOINT]),
       .tmr_err_o(checkpoint_err)
   );
 
-  // Second and third report slots are not used yet
-  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_spare_slots
-    for (genvar slot = 1; slot < EVENT_SLOTS; slot++) begin : g_slot
-      assign event_o[unit][slot] = '0;
-    end
+  // ---------------------------------------------------------------------------
+  // REPORTS AND IDLE
+  // ---------------------------------------------------------------------------
+  // The front end and W raise at most one report a cycle. W reports its
+  // rollbacks under the unit that found the error.
+  for (genvar slot = 1; slot < EVENT_SLOTS; slot++) begin : g_single_report
+    assign event_o[UNIT_FRONTEND][slot] = '0;
+    assign event_o[UNIT_CSR][slot]      = '0;
   end
 
-  assign event_o[UNIT_EXECUTE][0]  = '0;
-  assign event_o[UNIT_SCRUBBER][0] = '0;
-  assign event_o[UNIT_TIMEBASE][0] = '0;
-  assign event_o[UNIT_SAFETY][0]   = '0;
-  assign stores_idle_o          = lsu.stores_idle;
+  assign event_o[UNIT_EXECUTE]  = '0;
+  assign event_o[UNIT_SCRUBBER] = '0;
+  assign event_o[UNIT_TIMEBASE] = '0;
+  assign event_o[UNIT_SAFETY]   = '0;
+
+  assign stores_idle_o          = lsu_stores_idle && checkpoint_idle;
 
   // ---------------------------------------------------------------------------
   // DISAGREEMENT FLAGS
@@ -188,12 +201,13 @@ module gs_core (
   stage_flags_t stage_err;
   unit_flags_t  unit_err;
 
-  assign stage_err = frontend_err | decode_err | execute_err | lsu_err | writeback_err | checkpoint_err;
+  assign stage_err = frontend_err | decode_err | execute_err | lsu_err | writeback_err | checkpoint_err
+      | (stage_flags_t'(regfile_err) << STAGE_D);
 
   always_comb begin
     unit_err                  = '0;
     unit_err[UNIT_FRONTEND]   = |frontend_err;
-    unit_err[UNIT_DECODE]     = |decode_err;
+    unit_err[UNIT_DECODE]     = |decode_err || regfile_err;
     unit_err[UNIT_EXECUTE]    = |execute_err;
     unit_err[UNIT_LSU]        = |lsu_err;
     unit_err[UNIT_CSR]        = |writeback_err;

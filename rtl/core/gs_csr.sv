@@ -142,6 +142,7 @@ module gs_csr (
   typedef struct packed {
     logic                    valid;
     logic [CAUSE_CODE_W-1:0] code;
+    logic                    wake;   // a source is pending and enabled, whatever MIE says
   } irq_sample_t;
 
   // ---------------------------------------------------------------------------
@@ -588,25 +589,30 @@ module gs_csr (
   always_comb begin
     irq_d = '0;
     if (state_d.mtie && timer.timer_irq) begin
-      irq_d = '{valid: 1'b1, code: CAUSE_CODE_W'(IRQ_CAUSE_TIMER)};
+      irq_d.valid = 1'b1;
+      irq_d.code  = CAUSE_CODE_W'(IRQ_CAUSE_TIMER);
     end
     if (state_d.mbuserr_en && buserr_pending_d) begin
-      irq_d = '{valid: 1'b1, code: CAUSE_CODE_W'(IRQ_CAUSE_BUS_ERROR)};
+      irq_d.valid = 1'b1;
+      irq_d.code  = CAUSE_CODE_W'(IRQ_CAUSE_BUS_ERROR);
     end
     for (int line = NUM_IRQ - 1; line >= 0; line--) begin
       if (lines_next[line]) begin
-        irq_d = '{valid: 1'b1, code: CAUSE_CODE_W'(IRQ_CAUSE_LINE0 + line)};
+        irq_d.valid = 1'b1;
+        irq_d.code  = CAUSE_CODE_W'(IRQ_CAUSE_LINE0 + line);
       end
     end
+    irq_d.wake = irq_d.valid;
     if (!global_next) irq_d.valid = 1'b0;
   end
 
   assign irq_valid_o = irq_q.valid;
   assign irq_code_o = irq_q.code;
 
-  // WFI wakes on any enabled pending interrupt, whatever mstatus.MIE says
-  assign wake_o = (state_q.meie && external_pending) || (state_q.mtie && timer.timer_irq)
-      || (state_q.mbuserr_en && buserr_pending_q);
+  // WFI wakes from the sample, a cycle after the source rises, to keep irq_i
+  // out of the commit decision. The wake bit is set whenever valid is, so W
+  // can commit a waiting wfi in the cycle of the trap.
+  assign wake_o = irq_q.wake;
 
   // ---------------------------------------------------------------------------
   // OUTPUTS

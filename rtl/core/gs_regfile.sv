@@ -1,9 +1,10 @@
 // SEC-DED register file with in-line correction and corrected-word write-back.
 module gs_regfile (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-           gs_rf_if.regfile    rf,
-    output gs_pkg::err_event_t event_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+           gs_rf_if.regfile      rf,
+    output gs_pkg::unit_events_t event_o,
+    output logic                 tmr_err_o
 );
   import gs_pkg::*;
 
@@ -139,10 +140,53 @@ module gs_regfile (
   // ---------------------------------------------------------------------------
   // ERROR REPORT
   // ---------------------------------------------------------------------------
+  // Each port reports its own correction, and both ports reading one word
+  // give one report. A word that lost the write-back slot is marked as
+  // reported until it is written, so its next read does not report it again.
+  logic [NUM_REGS-1:0] reported_q;
+  logic [NUM_REGS-1:0] reported_d;
+  logic [NUM_REGS-1:0] written;
+  logic                report_a;
+  logic                report_b;
+
+  assign report_a = single_a && !reported_q[rf.raddr_a];
+  assign report_b = single_b && (rf.raddr_b != rf.raddr_a) && !reported_q[rf.raddr_b];
+
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_REGS; index++) begin
+      written[index] = (rf.wen && (rf.waddr == reg_addr_t'(index)))
+          || (rf.restore_en && (rf.restore_addr == reg_addr_t'(index))) || fix_select[index];
+    end
+  end
+
+  assign reported_d = (reported_q | ((report_b && odd_a) ? select_b : '0)) & ~written;
+
+  gs_tmr_reg #(
+      .WIDTH(NUM_REGS)
+  ) u_reported_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (reported_d),
+      .q_o   (reported_q),
+      .err_o (tmr_err_o)
+  );
+
   // Reads during reset see the old contents, so nothing is reported then
-  assign event_o.valid     = fix_valid && rst_ni;
-  assign event_o.err_class = ERR_CORRECTED;
-  assign event_o.unit      = UNIT_DECODE;
-  assign event_o.addr      = word_t'(fix_addr);
+  always_comb begin
+    event_o = '0;
+    if (report_a && rst_ni) begin
+      event_o[0].valid     = 1'b1;
+      event_o[0].err_class = ERR_CORRECTED;
+      event_o[0].unit      = UNIT_DECODE;
+      event_o[0].addr      = word_t'(rf.raddr_a);
+    end
+    if (report_b && rst_ni) begin
+      event_o[1].valid     = 1'b1;
+      event_o[1].err_class = ERR_CORRECTED;
+      event_o[1].unit      = UNIT_DECODE;
+      event_o[1].addr      = word_t'(rf.raddr_b);
+    end
+  end
 
 endmodule

@@ -1,15 +1,16 @@
 // Assertions on the register file, bound into every gs_regfile.
 `ifndef SYNTHESIS
 module gs_regfile_checker (
-    input logic               clk_i,
-    input logic               rst_ni,
-          gs_rf_if.regfile    rf,
-    input gs_pkg::code_t      word_q    [gs_pkg::NUM_REGS],
-    input logic               fix_valid,
-    input logic               fix_port_b,
-    input gs_pkg::reg_addr_t  fix_addr,
-    input gs_pkg::code_t      fix_code,
-    input gs_pkg::err_event_t event_o
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+          gs_rf_if.regfile                             rf,
+    input gs_pkg::code_t                               word_q    [gs_pkg::NUM_REGS],
+    input logic                                        fix_valid,
+    input logic                                        fix_port_b,
+    input gs_pkg::reg_addr_t                           fix_addr,
+    input gs_pkg::code_t                               fix_code,
+    input logic                 [gs_pkg::NUM_REGS-1:0] reported_q,
+    input gs_pkg::unit_events_t                        event_o
 );
   import gs_pkg::*;
 
@@ -36,7 +37,6 @@ module gs_regfile_checker (
   /* verilator lint_on UNUSEDSIGNAL */
   logic        landed_single;
   logic        landed_double;
-  reg_addr_t   reported_addr;
   code_t       stored_a;
   code_t       stored_b;
   logic        fix_cancel;
@@ -74,7 +74,6 @@ module gs_regfile_checker (
 
   assign stored_a = (rf.raddr_a == '0) ? ZERO_CODEWORD : word_q[rf.raddr_a];
   assign stored_b = (rf.raddr_b == '0) ? ZERO_CODEWORD : word_q[rf.raddr_b];
-  assign reported_addr = rf.corr_a ? rf.raddr_a : rf.raddr_b;
   assign fix_cancel = (rf.wen && rf.waddr == fix_addr) || (rf.restore_en && rf.restore_addr == fix_addr);
 
   // A word within one bit of the zero codeword still decodes to zero
@@ -119,16 +118,27 @@ module gs_regfile_checker (
   assert property (fix_port_b && rf.uncorr_b |-> fix_code == stored_b);
 
   // ERROR REPORT
-  report_only_correction :
-  assert property (event_o.valid |-> rf.corr_a || rf.corr_b);
+  report_only_correction_a :
+  assert property (event_o[0].valid |-> rf.corr_a);
+  report_only_correction_b :
+  assert property (event_o[1].valid |-> rf.corr_b && rf.raddr_b != rf.raddr_a);
   report_port_a :
-  assert property (rf.corr_a |-> event_o.valid);
+  assert property (rf.corr_a && !reported_q[rf.raddr_a] |-> event_o[0].valid);
   report_port_b :
-  assert property (rf.corr_b && !rf.uncorr_a |-> event_o.valid);
-  report_register :
-  assert property (event_o.valid
-                   |-> event_o.err_class == ERR_CORRECTED && event_o.unit == UNIT_DECODE
-                       && event_o.addr == word_t'(reported_addr));
+  assert property (rf.corr_b && !reported_q[rf.raddr_b] && rf.raddr_b != rf.raddr_a
+                   |-> event_o[1].valid);
+  report_register_a :
+  assert property (event_o[0].valid
+                   |-> event_o[0].err_class == ERR_CORRECTED && event_o[0].unit == UNIT_DECODE
+                       && event_o[0].addr == word_t'(rf.raddr_a));
+  report_register_b :
+  assert property (event_o[1].valid
+                   |-> event_o[1].err_class == ERR_CORRECTED && event_o[1].unit == UNIT_DECODE
+                       && event_o[1].addr == word_t'(rf.raddr_b));
+  third_slot_unused :
+  assert property (!event_o[2].valid);
+  reported_only_without_write_back :
+  assert property (fix_valid |=> !reported_q[$past(fix_addr)] || !$past(rst_ni));
 
   cover_write_back_cancelled :
   cover property (fix_valid && fix_cancel);
@@ -148,6 +158,7 @@ bind gs_regfile gs_regfile_checker u_regfile_checker (
     .fix_port_b(fix_port_b),
     .fix_addr  (fix_addr),
     .fix_code  (fix_code),
+    .reported_q(reported_q),
     .event_o   (event_o)
 );
 `endif

@@ -4,6 +4,7 @@ module gs_writeback (
     input  logic                                       rst_ni,
     input  logic                 [               31:0] hart_id_i,
     input  logic                 [gs_pkg::NUM_IRQ-1:0] irq_i,
+    input  logic                                       quiesce_i,      // hold W: no commit, no trap
            gs_pipe_if.stage                            pipe,
            gs_wb_if.writeback                          wb,
            gs_rf_if.writer                             rf,
@@ -189,15 +190,18 @@ module gs_writeback (
   end
 
   // A pending PMP write holds W, and exceptions wait with it, so that the
-  // handler is fetched under the new configuration
+  // handler is fetched under the new configuration. A wfi commits with the
+  // interrupt trap that wakes it, so mepc points after it as on Spike.
   assign rollback = ckpt.rollback;
-  assign irq_trap = irq_valid;
-  assign exc_trap = live && exception && !uncorr && !pmp_pending && !irq_trap && !rollback;
-  assign commit = live && !exception && !uncorr && !waits && !pmp_pending && !irq_trap && !rollback;
+  assign irq_trap = irq_valid && !quiesce_i;
+  assign exc_trap = live && exception && !uncorr && !pmp_pending && !irq_trap && !rollback
+      && !quiesce_i;
+  assign commit = live && !exception && !uncorr && !waits && !pmp_pending && (!irq_trap || ctrl.wfi)
+      && !rollback && !quiesce_i;
 
   assign commit_redirect = commit && (ctrl.mret || ctrl.fence_i || (ctrl.csr && csr_refetch));
 
-  assign stall_o = live && !redirect_o && (uncorr || pmp_pending || (!exception && waits));
+  assign stall_o = live && !redirect_o && (uncorr || pmp_pending || quiesce_i || (!exception && waits));
 
   // ---------------------------------------------------------------------------
   // TRAP AND REDIRECT
@@ -207,7 +211,7 @@ module gs_writeback (
   assign trap = irq_trap || exc_trap;
   assign trap_interrupt = irq_trap;
   assign trap_code = irq_trap ? irq_code : CAUSE_CODE_W'(exc_cause);
-  assign trap_epc = rollback ? ckpt.target.pc : arch_pc_q;
+  assign trap_epc = rollback ? ckpt.target.pc : (commit ? pkt.npc : arch_pc_q);
   assign trap_tval = irq_trap ? '0 : exc_tval;
 
   assign redirect_o = rollback || trap || pmp_apply || commit_redirect;
@@ -332,13 +336,15 @@ module gs_writeback (
   // ---------------------------------------------------------------------------
   // ERROR REPORT AND FLAGS
   // ---------------------------------------------------------------------------
-  // The rollback that W requested is reported here with the PC it carried
+  // The rollback that W requested is reported under the unit that found the
+  // error. A register file operand gives the instruction PC, DTCM load data
+  // gives the load address.
   always_comb begin
     event_o           = '0;
     event_o.valid     = rollback && live && uncorr;
     event_o.err_class = ERR_ROLLED_BACK;
-    event_o.unit      = UNIT_CSR;
-    event_o.addr      = pkt.pc;
+    event_o.unit      = pkt.rf_uncorr ? UNIT_DECODE : UNIT_LSU;
+    event_o.addr      = pkt.rf_uncorr ? pkt.pc : pkt.mem_addr;
   end
 
   always_comb begin

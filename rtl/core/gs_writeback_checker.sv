@@ -10,6 +10,7 @@ module gs_writeback_checker (
     input logic              commit,
     input logic              trap,
     input logic              trap_interrupt,
+    input logic              wfi,
     input logic              irq_valid,
     input logic              rollback,
     input logic              rollback_req,
@@ -24,7 +25,8 @@ module gs_writeback_checker (
     input logic              commit_rd_we,
     input logic              lsu_commit,
     input logic              ckpt_commit,
-    input logic              close_req
+    input logic              close_req,
+    input logic              quiesce_i
 );
   import gs_pkg::*;
 
@@ -52,8 +54,9 @@ module gs_writeback_checker (
   commit_needs_live :
   assert property (commit |-> live && !stall_o);
 
+  // Only a wfi commits with a trap, the interrupt that wakes it
   commit_never_with_trap :
-  assert property (!(commit && (trap || rollback)));
+  assert property (!(commit && ((trap && !(wfi && trap_interrupt)) || rollback)));
 
   uncorrectable_never_commits :
   assert property (uncorr |-> !commit);
@@ -79,9 +82,19 @@ module gs_writeback_checker (
   // ---------------------------------------------------------------------------
   // INTERRUPTS
   // ---------------------------------------------------------------------------
-  // A sampled interrupt is taken in the next cycle, whatever W holds
+  // A sampled interrupt is taken in the next cycle, whatever W holds,
+  // unless quiesce holds it back
   sampled_interrupt_taken :
-  assert property (irq_valid |-> trap && trap_interrupt && redirect_o);
+  assert property (irq_valid && !quiesce_i |-> trap && trap_interrupt && redirect_o);
+
+  // ---------------------------------------------------------------------------
+  // QUIESCE
+  // ---------------------------------------------------------------------------
+  nothing_leaves_w_under_quiesce :
+  assert property (quiesce_i |-> !commit && !trap && !lsu_commit && !ckpt_commit);
+
+  quiesce_holds_w :
+  assert property (quiesce_i && live && !rollback |-> stall_o);
 
   one_interrupt_per_event :
   assert property (trap && trap_interrupt |=> !irq_valid);
@@ -115,6 +128,7 @@ bind gs_writeback gs_writeback_checker u_writeback_checker (
     .commit        (commit),
     .trap          (trap),
     .trap_interrupt(trap_interrupt),
+    .wfi           (ctrl.wfi),
     .irq_valid     (irq_valid),
     .rollback      (rollback),
     .rollback_req  (ckpt.rollback_req),
@@ -129,6 +143,7 @@ bind gs_writeback gs_writeback_checker u_writeback_checker (
     .commit_rd_we  (ckpt.commit_rd_we),
     .lsu_commit    (lsu.w_commit),
     .ckpt_commit   (ckpt.commit),
-    .close_req     (ckpt.close_req)
+    .close_req     (ckpt.close_req),
+    .quiesce_i     (quiesce_i)
 );
 `endif

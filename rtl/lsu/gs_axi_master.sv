@@ -18,6 +18,7 @@ module gs_axi_master (
     output logic                    wr_idle_o,         // no write owed
     output logic                    rd_free_o,
     output logic                    rd_idle_o,         // request slot empty, tracker has room
+    output logic                    rd_empty_o,        // no read requested or owed
     input  logic                    rd_push_i,
     input  gs_pkg::word_t           rd_addr_i,
     input  gs_pkg::mem_size_e       rd_size_i,
@@ -122,6 +123,7 @@ module gs_axi_master (
   assign rd_free_o = rd_req_clear && (rd_ptrs_q.count < (RD_PTR_W + 1)'(RD_DEPTH));
   assign rd_idle_o = !rd_req_q.ar_valid && (rd_ptrs_q.count < (RD_PTR_W + 1)'(RD_DEPTH));
   assign wr_idle_o = !wr_req_q.aw_valid && !wr_req_q.w_valid && (wr_ptrs_q.count == '0);
+  assign rd_empty_o = !rd_req_q.ar_valid && (rd_ptrs_q.count == '0);
 
   // ---------------------------------------------------------------------------
   // WRITE CHANNELS

@@ -1,8 +1,9 @@
 // Load-store unit: DTCM access, store buffer, AXI master and local device port.
 module gs_lsu (
     input  logic                   clk_i,
-    input  logic                   rst_ni,       // system reset
-    input  logic                   core_rst_ni,  // system or controlled reset
+    input  logic                   rst_ni,         // system reset
+    input  logic                   core_rst_ni,    // system or controlled reset
+    input  logic                   quiesce_i,      // no new AXI read
            gs_pipe_if.stage        pipe,
            gs_lsu_if.lsu           lsu,
            gs_fwd_if.lsu           fwd,
@@ -12,7 +13,8 @@ module gs_lsu (
            gs_scrub_if.owner       scrub,
            gs_axi_if.master        axi,
            gs_dev_if.requester     dev,
-    output gs_pkg::err_event_t     event_o,
+    output logic                   stores_idle_o,
+    output gs_pkg::unit_events_t   event_o,
     output gs_pkg::stage_flags_t   tmr_err_o
 );
   import gs_pkg::*;
@@ -138,89 +140,64 @@ module gs_lsu (
   assign m_take = !pipe.flush && !pipe.hold_m && !pipe.bubble_m;
   assign w_take = !pipe.flush && !pipe.hold_w;
 
-  xbuf_t            xbuf_q;
-  xbuf_t            xbuf_d;
-  m_op_t            m_op_q;
-  m_op_t            m_op_d;
-  m_res_t           m_res_q;
-  m_res_t           m_res_d;
-  w_op_t            w_q;
-  w_op_t            w_d;
-  dev_load_t        dev_q;
-  dev_load_t        dev_d;
-  persist_t         persist_q;
-  persist_t         persist_d;
+  xbuf_t           xbuf_q;
+  xbuf_t           xbuf_d;
+  m_op_t           m_op_q;
+  m_op_t           m_op_d;
+  m_res_t          m_res_q;
+  m_res_t          m_res_d;
+  w_op_t           w_q;
+  w_op_t           w_d;
+  dev_load_t       dev_q;
+  dev_load_t       dev_d;
+  persist_t        persist_q;
+  persist_t        persist_d;
 
   // Port and bus status
-  logic             load_gnt;
-  logic             dtcm_write;
-  tcm_addr_t        dtcm_write_addr;
-  logic             sb_full;
-  logic             sb_empty;
-  logic             sb_device;
-  logic             sb_device_busy;
-  logic      [ 3:0] sb_fwd_mask;
-  word_t            sb_fwd_data;
-  logic             sb_fwd_inflight;
-  logic             sb_probe_inflight;
-  logic             drain_valid;
-  logic      [ 3:0] drain_slot;
-  word_t            drain_addr;
-  mem_size_e        drain_size;
-  logic      [ 3:0] drain_strb;
-  word_t            drain_data;
-  region_e          drain_region;
-  priv_e            drain_priv;
-  logic             drain_issue;
-  logic             drain_done;
-  logic             complete;
-  logic      [ 3:0] complete_slot;
-  word_t            complete_addr;
-  logic             wr_free;
-  logic             wr_push;
-  logic             wr_done;
-  logic      [ 3:0] wr_done_slot;
-  logic             wr_done_err;
-  logic             wr_idle;
-  logic             rd_free;
-  logic             rd_idle;
-  logic             rd_push;
-  word_t            rd_addr;
-  mem_size_e        rd_size;
-  logic             rd_device;
-  priv_e            rd_priv;
-  logic             rd_done;
-  logic             rd_done_device;
-  word_t            rd_done_data;
-  logic             rd_done_err;
-  logic             rd_device_busy;
-  logic             dev_free;
-  logic             dev_push;
-  logic             dev_push_write;
-  logic      [15:0] dev_push_addr;
-  word_t            dev_push_wdata;
-  logic      [ 3:0] dev_push_strb;
-  logic             dev_busy;
-  logic             dev_done;
-  logic             dev_done_write;
-  word_t            dev_done_rdata;
-  logic             dev_done_err;
-  logic      [ 3:0] dev_done_slot;
-  logic             dtcm_drain_issue;
-  logic             rmw_corrected;
-  logic             rmw_uncorr;
-  tcm_addr_t        rmw_addr;
-  logic             sb_err;
-  logic             dtcm_err;
+  logic            load_gnt;
+  logic            dtcm_write;
+  tcm_addr_t       dtcm_write_addr;
+  logic            sb_full;
+  logic            sb_device;
+  logic            sb_device_busy;
+  logic      [3:0] sb_fwd_mask;
+  word_t           sb_fwd_data;
+  logic            sb_fwd_inflight;
+  logic            sb_probe_inflight;
+  logic            dtcm_drain_valid;
+  tcm_addr_t       dtcm_drain_addr;
+  logic      [3:0] dtcm_drain_strb;
+  word_t           dtcm_drain_data;
+  logic            rd_free;
+  logic            rd_idle;
+  logic            rd_push;
+  word_t           rd_addr;
+  mem_size_e       rd_size;
+  logic            rd_device;
+  priv_e           rd_priv;
+  logic            mem_ret;
+  word_t           mem_ret_data;
+  logic            mem_ret_err;
+  logic            rd_device_busy;
+  logic            dev_free;
+  logic            dev_busy;
+  logic            dev_ret;
+  word_t           dev_ret_raw;
+  logic            dtcm_drain_issue;
+  logic            rmw_corrected;
+  logic            rmw_uncorr;
+  tcm_addr_t       rmw_addr;
+  logic            dtcm_err;
+  logic            bus_err;
 
   // ---------------------------------------------------------------------------
   // X: DTCM REQUEST
   // ---------------------------------------------------------------------------
-  region_e          x_region;
-  logic             x_dtcm_load;
-  tcm_addr_t        x_word;
-  logic             x_hit;
-  logic             load_req;
+  region_e         x_region;
+  logic            x_dtcm_load;
+  tcm_addr_t       x_word;
+  logic            x_hit;
+  logic            load_req;
 
   assign x_region = addr_region(lsu.x_addr);
   assign x_dtcm_load = lsu.x_valid && lsu.x_load && (x_region == REGION_DTCM) && !misaligned(
@@ -370,7 +347,6 @@ module gs_lsu (
   logic m_ar_want;
   logic w_ar_fire;
   logic m_ar_fire;
-  logic mem_ret;
   logic mem_ret_w;
   logic mem_ret_m;
 
@@ -379,10 +355,11 @@ module gs_lsu (
   assign dev_issue     = w_device_load && lsu.w_commit;
   assign dev_issue_axi = dev_issue && (w_q.region == REGION_AXIDEV);
 
-  // A load is not sent while an older write to its word waits for its response
+  // A load is not sent while an older write to its word waits for its
+  // response. Under quiesce no read is sent at all, so the bus can settle.
   assign w_ar_owed     = w_live && w_q.axi_need && !w_q.ar_issued;
-  assign w_ar_want     = w_ar_owed && !sb_probe_inflight;
-  assign m_ar_want     = m_axi_need && !m_cur.ar_issued && !sb_fwd_inflight;
+  assign w_ar_want     = w_ar_owed && !sb_probe_inflight && !quiesce_i;
+  assign m_ar_want     = m_axi_need && !m_cur.ar_issued && !sb_fwd_inflight && !quiesce_i;
   assign w_ar_fire     = !dev_issue_axi && w_ar_want && rd_free && !flush;
   assign m_ar_fire     = !dev_issue_axi && !w_ar_owed && m_ar_want && rd_free && !flush;
 
@@ -393,7 +370,6 @@ module gs_lsu (
   assign rd_priv       = m_ar_fire ? m_cur.priv : w_q.priv;
 
   // Memory read data goes to the oldest load still owed it
-  assign mem_ret       = rd_done && !rd_done_device;
   assign mem_ret_w     = mem_ret && w_q.valid && w_q.ar_issued && !w_q.axi_back;
   assign mem_ret_m     = mem_ret && !mem_ret_w;
 
@@ -402,8 +378,8 @@ module gs_lsu (
     if (m_ar_fire) m_res_d.ar_issued = 1'b1;
     if (mem_ret_m) begin
       m_res_d.axi_back = 1'b1;
-      m_res_d.axi_err  = rd_done_err;
-      m_res_d.word     = merge_lanes(m_cur.fwd_mask, m_cur.word, rd_done_data);
+      m_res_d.axi_err  = mem_ret_err;
+      m_res_d.word     = merge_lanes(m_cur.fwd_mask, m_cur.word, mem_ret_data);
     end
   end
 
@@ -434,8 +410,8 @@ module gs_lsu (
     if (w_ar_fire) w_d.ar_issued = 1'b1;
     if (mem_ret_w) begin
       w_d.axi_back = 1'b1;
-      w_d.axi_err  = rd_done_err;
-      w_d.word     = merge_lanes(w_q.fwd_mask, w_q.word, rd_done_data);
+      w_d.axi_err  = mem_ret_err;
+      w_d.word     = merge_lanes(w_q.fwd_mask, w_q.word, mem_ret_data);
     end
     if (flush) begin
       w_d.valid = 1'b0;
@@ -483,184 +459,128 @@ module gs_lsu (
   end
 
   // ---------------------------------------------------------------------------
-  // STORE BUFFER
-  // ---------------------------------------------------------------------------
-  logic sb_push;
-
-  assign sb_push = w_live && w_q.store && lsu.w_commit;
-
-  gs_store_buffer u_store_buffer (
-      .clk_i           (clk_i),
-      .rst_ni          (core_rst_ni),
-      .push_i          (sb_push),
-      .push_addr_i     (w_q.addr),
-      .push_size_i     (w_q.size),
-      .push_strb_i     (lane_mask(w_q.addr[1:0], w_q.size)),
-      .push_data_i     (w_q.word),
-      .push_region_i   (w_q.region),
-      .push_priv_i     (w_q.priv),
-      .push_seq_i      (ckpt.open_seq),
-      .release_i       (ckpt.release_valid),
-      .release_seq_i   (ckpt.release_seq),
-      .discard_i       (ckpt.discard),
-      .full_o          (sb_full),
-      .empty_o         (sb_empty),
-      .device_o        (sb_device),
-      .device_busy_o   (sb_device_busy),
-      .fwd_word_i      (m_op_q.addr[31:2]),
-      .fwd_mask_o      (sb_fwd_mask),
-      .fwd_data_o      (sb_fwd_data),
-      .fwd_inflight_o  (sb_fwd_inflight),
-      .probe_word_i    (w_q.addr[31:2]),
-      .probe_inflight_o(sb_probe_inflight),
-      .device_busy_i   (dev_load_busy),
-      .drain_valid_o   (drain_valid),
-      .drain_slot_o    (drain_slot),
-      .drain_addr_o    (drain_addr),
-      .drain_size_o    (drain_size),
-      .drain_strb_o    (drain_strb),
-      .drain_data_o    (drain_data),
-      .drain_region_o  (drain_region),
-      .drain_priv_o    (drain_priv),
-      .drain_issue_i   (drain_issue),
-      .drain_done_i    (drain_done),
-      .complete_i      (complete),
-      .complete_slot_i (complete_slot),
-      .complete_addr_o (complete_addr),
-      .tmr_err_o       (sb_err)
-  );
-
-  assign ckpt.sb_full = sb_full;
-
-  // Drain dispatch
-  logic drain_axi;
-  logic drain_dev;
-
-  assign drain_axi   = drain_valid && ((drain_region == REGION_AXIMEM) || (drain_region == REGION_AXIDEV));
-  assign drain_dev = drain_valid && (drain_region == REGION_LDEV);
-  assign wr_push = drain_axi && wr_free;
-  assign drain_issue = dtcm_drain_issue || wr_push || (drain_dev && dev_free);
-  assign drain_done = dtcm_drain_issue;
-
-  assign complete = wr_done || (dev_done && dev_done_write);
-  assign complete_slot = wr_done ? wr_done_slot : dev_done_slot;
-
-  // Device accesses share the local port, a store drain only when no load
-  // is waiting to issue, which the ordering rules already guarantee.
-  assign dev_push = (drain_dev && dev_free) || (dev_issue && (w_q.region == REGION_LDEV));
-  assign dev_push_write = drain_dev;
-  assign dev_push_addr = drain_dev ? drain_addr[15:0] : w_q.addr[15:0];
-  assign dev_push_wdata = drain_data;
-  assign dev_push_strb = drain_dev ? drain_strb : lane_mask(w_q.addr[1:0], w_q.size);
-
-  assign lsu.stores_idle = sb_empty && wr_idle && !dev_busy;
-
-  // ---------------------------------------------------------------------------
   // DTCM PORT
   // ---------------------------------------------------------------------------
-  logic load_corrected;
-  logic fix_valid;
+  logic      load_corrected;
+  logic      load_report;
+  logic      fix_valid;
+  logic      fix_pending;
+  tcm_addr_t fix_pending_addr;
 
   // A word from the X buffer may be older than a store drain of the cycle
   // before, so it is written back only while the buffer is still valid.
   assign load_corrected = m_op_q.valid && m_op_q.first && m_dtcm_load && m_single && !m_double;
   assign fix_valid      = load_corrected && (m_op_q.port || xbuf_q.valid);
 
+  // A word whose corrected copy still waits for the port was reported by the
+  // load that found it, so a later read of the same upset is not reported.
+  assign load_report    = load_corrected && !(fix_pending && (fix_pending_addr == m_word));
+
   gs_lsu_dtcm u_dtcm (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .core_rst_ni    (core_rst_ni),
-      .load_req_i     (load_req),
-      .load_addr_i    (x_word),
-      .load_gnt_o     (load_gnt),
-      .drain_valid_i  (drain_valid && (drain_region == REGION_DTCM)),
-      .drain_addr_i   (drain_addr[TCM_ADDR_W+1:2]),
-      .drain_strb_i   (drain_strb),
-      .drain_data_i   (drain_data),
-      .drain_issue_o  (dtcm_drain_issue),
-      .fix_valid_i    (fix_valid),
-      .fix_addr_i     (m_word),
-      .fix_code_i     (m_fixed_code),
-      .store_write_o  (dtcm_write),
-      .write_addr_o   (dtcm_write_addr),
-      .rmw_corrected_o(rmw_corrected),
-      .rmw_uncorr_o   (rmw_uncorr),
-      .rmw_addr_o     (rmw_addr),
-      .scrub          (scrub),
-      .dtcm           (dtcm),
-      .tmr_err_o      (dtcm_err)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .core_rst_ni       (core_rst_ni),
+      .load_req_i        (load_req),
+      .load_addr_i       (x_word),
+      .load_gnt_o        (load_gnt),
+      .drain_valid_i     (dtcm_drain_valid),
+      .drain_addr_i      (dtcm_drain_addr),
+      .drain_strb_i      (dtcm_drain_strb),
+      .drain_data_i      (dtcm_drain_data),
+      .drain_issue_o     (dtcm_drain_issue),
+      .fix_valid_i       (fix_valid),
+      .fix_addr_i        (m_word),
+      .fix_code_i        (m_fixed_code),
+      .store_write_o     (dtcm_write),
+      .write_addr_o      (dtcm_write_addr),
+      .rmw_corrected_o   (rmw_corrected),
+      .rmw_uncorr_o      (rmw_uncorr),
+      .rmw_addr_o        (rmw_addr),
+      .fix_pending_o     (fix_pending),
+      .fix_pending_addr_o(fix_pending_addr),
+      .scrub             (scrub),
+      .dtcm              (dtcm),
+      .tmr_err_o         (dtcm_err)
   );
 
   // ---------------------------------------------------------------------------
-  // AXI AND DEVICE PORTS
+  // STORE BUFFER AND BUS PORTS
   // ---------------------------------------------------------------------------
-  logic axi_err;
-  logic port_err;
+  logic sb_push;
 
-  gs_axi_master u_axi_master (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .core_rst_ni     (core_rst_ni),
-      .wr_free_o       (wr_free),
-      .wr_push_i       (wr_push),
-      .wr_addr_i       (drain_addr),
-      .wr_size_i       (drain_size),
-      .wr_strb_i       (drain_strb),
-      .wr_data_i       (drain_data),
-      .wr_device_i     (drain_region == REGION_AXIDEV),
-      .wr_priv_i       (drain_priv),
-      .wr_slot_i       (drain_slot),
-      .wr_done_o       (wr_done),
-      .wr_done_slot_o  (wr_done_slot),
-      .wr_done_err_o   (wr_done_err),
-      .wr_idle_o       (wr_idle),
-      .rd_free_o       (rd_free),
-      .rd_idle_o       (rd_idle),
-      .rd_push_i       (rd_push),
-      .rd_addr_i       (rd_addr),
-      .rd_size_i       (rd_size),
-      .rd_device_i     (rd_device),
-      .rd_priv_i       (rd_priv),
-      .rd_kill_i       (flush),
-      .rd_done_o       (rd_done),
-      .rd_done_device_o(rd_done_device),
-      .rd_done_data_o  (rd_done_data),
-      .rd_done_err_o   (rd_done_err),
-      .rd_device_busy_o(rd_device_busy),
-      .axi             (axi),
-      .tmr_err_o       (axi_err)
+  assign sb_push = w_live && w_q.store && lsu.w_commit;
+
+  gs_lsu_bus u_bus (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .core_rst_ni       (core_rst_ni),
+      .push_i            (sb_push),
+      .push_addr_i       (w_q.addr),
+      .push_size_i       (w_q.size),
+      .push_strb_i       (lane_mask(w_q.addr[1:0], w_q.size)),
+      .push_data_i       (w_q.word),
+      .push_region_i     (w_q.region),
+      .push_priv_i       (w_q.priv),
+      .push_seq_i        (ckpt.open_seq),
+      .release_i         (ckpt.release_valid),
+      .release_seq_i     (ckpt.release_seq),
+      .discard_i         (ckpt.discard),
+      .sb_full_o         (sb_full),
+      .sb_device_o       (sb_device),
+      .sb_device_busy_o  (sb_device_busy),
+      .fwd_word_i        (m_op_q.addr[31:2]),
+      .fwd_mask_o        (sb_fwd_mask),
+      .fwd_data_o        (sb_fwd_data),
+      .fwd_inflight_o    (sb_fwd_inflight),
+      .probe_word_i      (w_q.addr[31:2]),
+      .probe_inflight_o  (sb_probe_inflight),
+      .device_busy_i     (dev_load_busy),
+      .dtcm_drain_valid_o(dtcm_drain_valid),
+      .dtcm_drain_addr_o (dtcm_drain_addr),
+      .dtcm_drain_strb_o (dtcm_drain_strb),
+      .dtcm_drain_data_o (dtcm_drain_data),
+      .dtcm_drain_issue_i(dtcm_drain_issue),
+      .rd_free_o         (rd_free),
+      .rd_idle_o         (rd_idle),
+      .rd_push_i         (rd_push),
+      .rd_addr_i         (rd_addr),
+      .rd_size_i         (rd_size),
+      .rd_device_i       (rd_device),
+      .rd_priv_i         (rd_priv),
+      .rd_kill_i         (flush),
+      .mem_ret_o         (mem_ret),
+      .mem_ret_data_o    (mem_ret_data),
+      .mem_ret_err_o     (mem_ret_err),
+      .rd_device_busy_o  (rd_device_busy),
+      .dev_load_i        (dev_issue && (w_q.region == REGION_LDEV)),
+      .dev_load_addr_i   (w_q.addr[15:0]),
+      .dev_load_strb_i   (lane_mask(w_q.addr[1:0], w_q.size)),
+      .dev_pending_addr_i(dev_q.addr),
+      .dev_free_o        (dev_free),
+      .dev_busy_o        (dev_busy),
+      .dev_ret_o         (dev_ret),
+      .dev_ret_data_o    (dev_ret_raw),
+      .load_corrected_i  (load_report),
+      .load_addr_i       (m_word),
+      .rmw_corrected_i   (rmw_corrected),
+      .rmw_uncorr_i      (rmw_uncorr),
+      .rmw_addr_i        (rmw_addr),
+      .bus_error_ack_i   (lsu.bus_error_ack),
+      .bus_error_irq_o   (lsu.bus_error_irq),
+      .bus_error_addr_o  (lsu.bus_error_addr),
+      .event_o           (event_o),
+      .fence_idle_o      (lsu.stores_idle),
+      .stores_idle_o     (stores_idle_o),
+      .axi               (axi),
+      .dev               (dev),
+      .tmr_err_o         (bus_err)
   );
 
-  gs_dev_master u_dev_master (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .core_rst_ni (core_rst_ni),
-      .free_o      (dev_free),
-      .push_i      (dev_push),
-      .push_write_i(dev_push_write),
-      .push_addr_i (dev_push_addr),
-      .push_wdata_i(dev_push_wdata),
-      .push_strb_i (dev_push_strb),
-      .push_slot_i (drain_slot),
-      .busy_o      (dev_busy),
-      .done_o      (dev_done),
-      .done_write_o(dev_done_write),
-      .done_rdata_o(dev_done_rdata),
-      .done_err_o  (dev_done_err),
-      .done_slot_o (dev_done_slot),
-      .dev         (dev),
-      .tmr_err_o   (port_err)
-  );
+  assign ckpt.sb_full = sb_full;
 
   // ---------------------------------------------------------------------------
   // DEVICE LOADS
   // ---------------------------------------------------------------------------
-  logic  dev_ret;
-  word_t dev_ret_raw;
-
-  assign dev_ret     = (rd_done && rd_done_device) || (dev_done && !dev_done_write);
-  assign dev_ret_raw = (rd_done && rd_done_device) ? rd_done_data : dev_done_rdata;
-
   // The return is registered before it reaches writeback and the checkpoint
   always_comb begin
     dev_d           = dev_q;
@@ -704,36 +624,6 @@ module gs_lsu (
       persist_d.addr  = w_q.addr[TCM_ADDR_W+1:2];
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // ERRORS AND EVENTS
-  // ---------------------------------------------------------------------------
-  logic write_error;
-  logic read_error;
-  logic report_err;
-
-  assign write_error = (wr_done && wr_done_err) || (dev_done && dev_done_write && dev_done_err);
-  assign read_error = (rd_done && rd_done_device && rd_done_err)
-      || (dev_done && !dev_done_write && dev_done_err);
-
-  gs_lsu_report u_report (
-      .clk_i           (clk_i),
-      .rst_ni          (core_rst_ni),
-      .load_corrected_i(load_corrected),
-      .load_addr_i     (m_word),
-      .rmw_corrected_i (rmw_corrected),
-      .rmw_uncorr_i    (rmw_uncorr),
-      .rmw_addr_i      (rmw_addr),
-      .write_error_i   (write_error),
-      .write_addr_i    (complete_addr),
-      .read_error_i    (read_error),
-      .read_addr_i     (dev_q.addr),
-      .bus_error_ack_i (lsu.bus_error_ack),
-      .bus_error_irq_o (lsu.bus_error_irq),
-      .bus_error_addr_o(lsu.bus_error_addr),
-      .event_o         (event_o),
-      .tmr_err_o       (report_err)
-  );
 
   // ---------------------------------------------------------------------------
   // STATE
@@ -816,8 +706,7 @@ module gs_lsu (
     tmr_err_o[STAGE_X] = xbuf_err;
     tmr_err_o[STAGE_M] = m_op_err || m_res_err;
     tmr_err_o[STAGE_W] = w_err;
-    tmr_err_o[STAGE_SYS] = sb_err || dtcm_err || axi_err || port_err || dev_err || persist_err
-        || report_err;
+    tmr_err_o[STAGE_SYS] = dtcm_err || bus_err || dev_err || persist_err;
   end
 
 endmodule

@@ -1,8 +1,8 @@
 // DTCM port arbiter with sub-word read-modify-write and correction write-back.
 module gs_lsu_dtcm (
     input  logic                     clk_i,
-    input  logic                     rst_ni,           // system reset
-    input  logic                     core_rst_ni,      // system or controlled reset
+    input  logic                     rst_ni,              // system reset
+    input  logic                     core_rst_ni,         // system or controlled reset
     input  logic                     load_req_i,
     input  gs_pkg::tcm_addr_t        load_addr_i,
     output logic                     load_gnt_o,
@@ -14,11 +14,13 @@ module gs_lsu_dtcm (
     input  logic                     fix_valid_i,
     input  gs_pkg::tcm_addr_t        fix_addr_i,
     input  gs_pkg::code_t            fix_code_i,
-    output logic                     store_write_o,    // new data, from a store drain
+    output logic                     store_write_o,       // new data, from a store drain
     output gs_pkg::tcm_addr_t        write_addr_o,
     output logic                     rmw_corrected_o,
     output logic                     rmw_uncorr_o,
     output gs_pkg::tcm_addr_t        rmw_addr_o,
+    output logic                     fix_pending_o,       // a correction waits for its slot
+    output gs_pkg::tcm_addr_t        fix_pending_addr_o,
            gs_scrub_if.owner         scrub,
            gs_tcm_if.requester       dtcm,
     output logic                     tmr_err_o
@@ -202,6 +204,9 @@ module gs_lsu_dtcm (
     end
     if (write && (write_addr_o == fix_d.addr)) fix_d.valid = 1'b0;
   end
+
+  assign fix_pending_o = fix_q.valid;
+  assign fix_pending_addr_o = fix_q.addr;
 
   always_comb begin
     seen_d = seen_q;

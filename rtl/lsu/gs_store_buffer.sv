@@ -15,6 +15,7 @@ module gs_store_buffer (
     input  logic                     discard_i,
     output logic                     full_o,
     output logic                     empty_o,
+    output logic                     released_o,        // a released store is held
     output logic                     device_o,          // a device store is held
     output logic                     device_busy_o,     // a device store is on the bus
     input  logic              [29:0] fwd_word_i,
@@ -76,12 +77,14 @@ module gs_store_buffer (
   // STATUS
   // ---------------------------------------------------------------------------
   logic   [SB_DEPTH-1:0] valid_vec;
+  logic   [SB_DEPTH-1:0] released_vec;
   logic   [SB_DEPTH-1:0] device_vec;
   logic   [SB_DEPTH-1:0] device_busy_vec;
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
       valid_vec[i]       = entry_q[i].valid;
+      released_vec[i]    = entry_q[i].valid && entry_q[i].released;
       device_vec[i]      = entry_q[i].valid && region_is_device(entry_q[i].region);
       device_busy_vec[i] = device_vec[i] && entry_q[i].issued && !entry_q[i].done;
     end
@@ -89,6 +92,7 @@ module gs_store_buffer (
 
   assign full_o        = &valid_vec;
   assign empty_o       = !(|valid_vec);
+  assign released_o    = |released_vec;
   assign device_o      = |device_vec;
   assign device_busy_o = |device_busy_vec;
 

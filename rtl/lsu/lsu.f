@@ -3,4 +3,5 @@ rtl/lsu/gs_axi_master.sv
 rtl/lsu/gs_dev_master.sv
 rtl/lsu/gs_lsu_dtcm.sv
 rtl/lsu/gs_lsu_report.sv
+rtl/lsu/gs_lsu_bus.sv
 rtl/lsu/gs_lsu.sv

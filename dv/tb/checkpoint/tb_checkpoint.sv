@@ -41,14 +41,19 @@ module tb_checkpoint;
 
   gs_ckpt_if ckpt ();
   gs_rf_if rf ();
-  err_event_t event_o;
+  unit_events_t event_o;
   stage_flags_t tmr_err;
+  logic quiesce;
+  logic quiesce_request;  // applied after the next edge
+  logic idle;
 
   gs_checkpoint dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
+      .quiesce_i(quiesce),
       .ckpt     (ckpt),
       .rf       (rf),
+      .idle_o   (idle),
       .event_o  (event_o),
       .tmr_err_o(tmr_err)
   );
@@ -91,6 +96,7 @@ module tb_checkpoint;
   int unsigned p_double_at_release;
   int unsigned p_bank_upset;
   int unsigned p_sb_drain;
+  int unsigned p_quiesce;
   int unsigned max_latency;
 
   // ---------------------------------------------------------------------------
@@ -159,11 +165,9 @@ module tb_checkpoint;
   int bank_corrected;
   int worst_fatal_latency;
   int owed_closes;
-  int repeated_fatal;
-  logic  overwrite_fatal;
-  word_t overwrite_fatal_addr;
-  logic  overwrite_fatal_seen;
-  word_t overwrite_fatal_seen_addr;
+  int restore_reports;
+  int ctrl_resets;
+  logic idle_seen;  // idle already seen in this quiesce
   int full_cycles;
 
   function automatic void fail(string message);
@@ -216,8 +220,7 @@ module tb_checkpoint;
     dev_busy = 1'b0;
     scoreboard = 1'b0;
     bank_watch = 1'b0;
-    overwrite_fatal = 1'b0;
-    overwrite_fatal_addr = '0;
+    idle_seen = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -306,7 +309,6 @@ module tb_checkpoint;
     entry_t     head;
     err_event_t event_next;
     logic       restore_en;
-    logic       watch_hit;
 
     journal_full = (m_journal.size() == JOURNAL_DEPTH);
     has_write = ckpt.commit_rd_we && ckpt.commit_rd != '0 && !ckpt.commit_dev_load;
@@ -322,7 +324,8 @@ module tb_checkpoint;
     drain_end = drain_fire && (head.last || dev_lost);
     end_at_commit = commit && !m_closed &&
         (close_due || ckpt.commit_close || ckpt.commit_dev_load || m_open_count == INTERVAL_COMMITS - 1);
-    bare_end = !commit && !rollback && close_due && m_open_count != 0 && !m_closed && !journal_full;
+    bare_end = !commit && !rollback && close_due && m_open_count != 0 && !m_closed && !journal_full &&
+               !quiesce;
     target = keep ? m_closed_snapshot : m_committed_snapshot;
     restore_en = m_busy && !(m_skip && m_skip_rd == reg_addr_t'(m_restore_index));
 
@@ -345,35 +348,26 @@ module tb_checkpoint;
         fail($sformatf("restore x%0d = %h, expected %h", m_restore_index, rf.restore_data, m_committed[m_restore_index]));
     end
 
-    overwrite_fatal_seen = overwrite_fatal;
-    overwrite_fatal_seen_addr = overwrite_fatal_addr;
-    overwrite_fatal = 1'b0;
-    watch_hit = bank_watch && event_o.valid &&
-                event_o.addr == 32'(bank_watch_bank * NUM_REGS + bank_watch_rd);
+    if (idle !== !m_closed) fail($sformatf("idle %0b with closed %0b", idle, m_closed));
+    if (quiesce && idle_seen && !idle) fail("idle dropped under quiesce");
+    if (quiesce && idle) idle_seen = 1'b1;
 
-    // Journal events are exact, bank events are checked against their bound
-    if (event_o.valid && event_o.addr >= JOURNAL_ADDR_BASE) begin
-      if (event_o !== m_event) fail($sformatf("event %p, expected %p", event_o, m_event));
-      if (m_event.err_class == ERR_CORRECTED) journal_corrected++;
-    end else if (m_event.valid && event_o !== m_event) begin
-      fail($sformatf("journal event missing, expected %p", m_event));
-    end
-    // A word with a double error is reported again on every walker pass
-    if (!watch_hit && overwrite_fatal_seen && event_o.valid && event_o.err_class == ERR_FATAL &&
-        event_o.addr == overwrite_fatal_seen_addr) begin
-      repeated_fatal++;
-    end else if (event_o.valid && event_o.addr < JOURNAL_ADDR_BASE && event_o.err_class == ERR_FATAL &&
-        bank_poisoned[event_o.addr[5]][event_o.addr[4:0]] &&
-        !watch_hit) begin
-      repeated_fatal++;
-    end else if (event_o.valid && event_o.addr < JOURNAL_ADDR_BASE) begin
-      if (!bank_watch || event_o.addr != 32'(bank_watch_bank * NUM_REGS + bank_watch_rd)) begin
-        fail($sformatf("unexpected bank event %p", event_o));
+    // Journal events are exact. Bank words are reported once each, within
+    // the walker bound, from the bank slot or the restore slot.
+    if (event_o[0] !== m_event) fail($sformatf("journal event %p, expected %p", event_o[0], m_event));
+    if (m_event.valid && m_event.err_class == ERR_CORRECTED) journal_corrected++;
+    for (int slot = 1; slot < EVENT_SLOTS; slot++) begin
+      if (!event_o[slot].valid) continue;
+      if (event_o[slot].unit != UNIT_CHECKPOINT || event_o[slot].addr >= 32'(2 * NUM_REGS)) begin
+        fail($sformatf("bad bank event %p", event_o[slot]));
+      end else if (!bank_watch || event_o[slot].addr != 32'(bank_watch_bank * NUM_REGS + bank_watch_rd)) begin
+        fail($sformatf("unexpected or repeated bank event %p in slot %0d", event_o[slot], slot));
       end else begin
-        if (bank_watch_kind == UPSET_DOUBLE && event_o.err_class != ERR_FATAL) fail("bank double error not fatal");
-        if (bank_watch_kind == UPSET_SINGLE && event_o.err_class != ERR_CORRECTED) fail("bank single error not corrected");
+        if (bank_watch_kind == UPSET_DOUBLE && event_o[slot].err_class != ERR_FATAL) fail("bank double error not fatal");
+        if (bank_watch_kind == UPSET_SINGLE && event_o[slot].err_class != ERR_CORRECTED) fail("bank single error not corrected");
         if (bank_watch_kind == UPSET_DOUBLE) bank_fatal++;
         else bank_corrected++;
+        if (slot == 2) restore_reports++;
         if (cycle - bank_watch_start > worst_fatal_latency) worst_fatal_latency = cycle - bank_watch_start;
         bank_watch = 1'b0;
       end
@@ -410,12 +404,6 @@ module tb_checkpoint;
         if (head.rd != '0) begin
           m_pending[head.rd] = 1'b1;
           m_pending_value[head.rd] = head.value;
-          if (bank_poisoned[!m_select[head.rd]][head.rd])
-          // The drain reports the double error of the word it overwrites
-          if (bank_poisoned[!m_select[head.rd]][head.rd]) begin
-            overwrite_fatal = 1'b1;
-            overwrite_fatal_addr = 32'(int'(!m_select[head.rd]) * NUM_REGS + int'(head.rd));
-          end
           bank_poisoned[!m_select[head.rd]][head.rd] = 1'b0;
         end
       end
@@ -532,6 +520,7 @@ module tb_checkpoint;
     #1;
     cycle++;
     drive_idle();
+    quiesce = quiesce_request;
 
     // Upsets land after the edge, before the drain reads the head
     if (m_journal.size() != 0 && chance(p_journal_upset)) begin
@@ -545,9 +534,13 @@ module tb_checkpoint;
       flip_journal(0, UPSET_DOUBLE);
       double_at_release++;
     end
+    // A word whose error is reported and not yet repaired gives no new event,
+    // so upsets land on other words only
     if (!bank_watch && chance(p_bank_upset)) begin
-      flip_bank(next_random() % 2, 1 + next_random() % (NUM_REGS - 1),
-                chance(300) ? UPSET_DOUBLE : UPSET_SINGLE);
+      int bank = next_random() % 2;
+      int rd = 1 + next_random() % (NUM_REGS - 1);
+      if (!bank_poisoned[bank][rd] && !dut.reported_q[bank*NUM_REGS+rd])
+        flip_bank(bank, rd, chance(300) ? UPSET_DOUBLE : UPSET_SINGLE);
     end
     if (bank_watch && cycle - bank_watch_start > FATAL_BOUND) begin
       fail($sformatf("bank upset at %0d/%0d not reported within %0d cycles", bank_watch_bank,
@@ -572,13 +565,13 @@ module tb_checkpoint;
     end
 
     // W STAGE
-    want = !m_busy && chance(p_commit);
+    want = !m_busy && !quiesce && chance(p_commit);
     if (!w_device_load && !w_fence && want && !dev_busy && !scoreboard && chance(p_device_load))
       w_device_load = 1'b1;
     if (!w_device_load && !w_fence && want && chance(p_fence)) w_fence = 1'b1;
     ckpt.close_req = w_device_load || w_fence;
 
-    if (!m_busy && (want || w_device_load || w_fence)) begin
+    if (!m_busy && !quiesce && (want || w_device_load || w_fence)) begin
       if (chance(p_rollback)) ckpt.rollback_req = 1'b1;
       if (m_closed && !m_closed_dev && m_journal.size() == 1 && m_journal[0].last &&
           m_journal[0].upset == UPSET_NONE && chance(p_rollback_at_release)) begin
@@ -588,7 +581,7 @@ module tb_checkpoint;
     end
     #1;
 
-    if (!ckpt.rollback && !ckpt.journal_full && !ckpt.restore_busy) begin
+    if (!ckpt.rollback && !ckpt.journal_full && !ckpt.restore_busy && !quiesce) begin
       if (w_device_load) begin
         if (ckpt.quiesced && !ckpt.dev_ret_valid) begin
           ckpt.commit = 1'b1;
@@ -642,6 +635,42 @@ module tb_checkpoint;
   endtask
 
   // ---------------------------------------------------------------------------
+  // CONTROLLED RESET
+  // ---------------------------------------------------------------------------
+  // Quiesce until the closed interval has committed, then hold reset for a
+  // few cycles. Both banks must come out as zero codewords with interval 0
+  // committed, whatever was in flight.
+  task automatic controlled_reset();
+    int wait_cycles = 0;
+    quiesce_request = 1'b1;
+    idle_seen = 1'b0;
+    while (!(idle && idle_seen)) begin
+      run_cycle();
+      wait_cycles++;
+      if (wait_cycles > 400) begin
+        fail("idle not reached under quiesce");
+        break;
+      end
+    end
+    repeat (next_random() % 4) run_cycle();
+    rst_n = 1'b0;
+    repeat (2 + next_random() % 3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    quiesce = 1'b0;
+    quiesce_request = 1'b0;
+    reference_reset();
+    drive_idle();
+    ctrl_resets++;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int index = 0; index < NUM_REGS; index++) begin
+        if (dut.bank_q[bank][index] !== ZERO_CODEWORD) fail($sformatf("bank %0d x%0d not zero after reset", bank, index));
+      end
+    end
+    if (ckpt.quiesced !== 1'b1 || ckpt.open_seq !== 4'd1 || idle !== 1'b1 || ckpt.restore_busy !== 1'b0)
+      fail("interval 0 not committed after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   initial begin
@@ -660,6 +689,7 @@ module tb_checkpoint;
     p_double_at_release = 0;
     p_bank_upset = 0;
     p_sb_drain = 500;
+    p_quiesce = 0;
     max_latency = 12;
     case (seed_name)
       "store-burst": begin
@@ -686,29 +716,50 @@ module tb_checkpoint;
       "bank-upset": begin
         p_bank_upset = 20;
       end
+      "restore-upset": begin
+        p_rollback = 25;
+        p_bank_upset = 60;
+        p_journal_upset = 5;
+      end
+      "ctrl-reset": begin
+        p_quiesce = 4;
+        p_device_load = 30;
+        max_latency = 40;
+        p_store = 400;
+        p_sb_drain = 100;
+        p_bank_upset = 5;
+      end
       default: $display("unknown seed name %s, defaults used", seed_name);
     endcase
 
     rst_n = 1'b0;
+    quiesce = 1'b0;
+    quiesce_request = 1'b0;
     reference_reset();
     drive_idle();
     errors = 0;
     cycle = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
-    for (int step = 0; step < RUN_CYCLES; step++) run_cycle();
+    for (int step = 0; step < RUN_CYCLES; step++) begin
+      run_cycle();
+      if (chance(p_quiesce)) controlled_reset();
+    end
 
     $display("seed %s: %0d cycles, %0d commits, %0d releases, %0d rollbacks (%0d from the drain, %0d keeping a device load)",
              seed_name, cycle, commits, releases, rollbacks, drain_rollbacks, device_rollbacks);
     $display("device loads %0d, owed closes %0d, rollback at release %0d, double error at release %0d, journal corrected %0d",
              device_loads, owed_closes, rollback_at_release, double_at_release, journal_corrected);
-    $display("bank fatal %0d (%0d repeated), bank corrected %0d, worst bank report latency %0d cycles, journal full %0d cycles",
-             bank_fatal, repeated_fatal, bank_corrected, worst_fatal_latency, full_cycles);
+    $display("bank fatal %0d, bank corrected %0d (%0d by the restore copy), worst bank report latency %0d cycles, journal full %0d cycles",
+             bank_fatal, bank_corrected, restore_reports, worst_fatal_latency, full_cycles);
+    $display("controlled resets %0d", ctrl_resets);
     if (commits == 0 || releases == 0) fail("no traffic");
     if (seed_name == "device-load-rollback" && device_rollbacks == 0) fail("no rollback with a device load outstanding");
     if (seed_name == "journal-upset" && (double_at_release == 0 || drain_rollbacks == 0)) fail("no double error at release");
     if (seed_name == "close-storm" && (rollback_at_release == 0 || owed_closes == 0)) fail("no rollback at release or owed close");
     if (seed_name == "bank-upset" && (bank_fatal == 0 || bank_corrected == 0)) fail("no bank upset reported");
+    if (seed_name == "restore-upset" && restore_reports == 0) fail("no bank error reported by the restore copy");
+    if (seed_name == "ctrl-reset" && ctrl_resets == 0) fail("no controlled reset");
     if (errors == 0) $display("PASS %s", seed_name);
     else $display("FAIL %s with %0d errors", seed_name, errors);
     $finish;

@@ -9,7 +9,8 @@ module tb_decode;
   logic         rst_n;
   logic         stall;
   stage_flags_t tmr_err;
-  err_event_t   rf_event;
+  unit_events_t rf_event;
+  logic         rf_tmr_err;
 
   gs_fetch_if fetch ();
   gs_rf_if rf ();
@@ -32,10 +33,11 @@ module tb_decode;
   );
 
   gs_regfile u_regfile (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .rf     (rf),
-      .event_o(rf_event)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .rf       (rf),
+      .event_o  (rf_event),
+      .tmr_err_o(rf_tmr_err)
   );
 
   assign pipe.stall_d = stall;
@@ -406,10 +408,15 @@ module tb_decode;
         if (d_valid && expect_pkt.rf_uncorr) uncorr_seen++;
       end
 
-      if (rf_event.valid) begin
+      if (rf_event[0].valid) begin
         reports++;
-        check(rf.corr_a || rf.corr_b, "register file reports only corrections");
+        check(rf.corr_a, "port A reports only corrections");
       end
+      if (rf_event[1].valid) begin
+        reports++;
+        check(rf.corr_b && rf.raddr_b != rf.raddr_a, "port B reports only its own corrections");
+      end
+      check(!rf_event[2].valid, "third report slot unused");
 
       // Edge
       @(posedge clk);

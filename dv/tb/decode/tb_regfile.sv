@@ -7,16 +7,22 @@ module tb_regfile;
 
   logic clk;
   logic rst_n;
-  err_event_t event_out;
+  unit_events_t event_out;
+  logic tmr_err;
 
   gs_rf_if rf ();
 
   gs_regfile dut (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .rf     (rf),
-      .event_o(event_out)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .rf       (rf),
+      .event_o  (event_out),
+      .tmr_err_o(tmr_err)
   );
+
+  function automatic logic event_any();
+    return event_out[0].valid || event_out[1].valid || event_out[2].valid;
+  endfunction
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = !clk;
@@ -142,7 +148,7 @@ module tb_regfile;
       rf.raddr_a = random_reg();
       rf.raddr_b = random_reg();
       #1;
-      check(!event_out.valid, "no error report during reset");
+      check(!event_any(), "no error report during reset");
       tick();
     end
     rst_n = 1'b1;
@@ -155,7 +161,7 @@ module tb_regfile;
       #1;
       check(rf.rdata_a == '0 && rf.rdata_b == '0, "reads zero after reset");
       check(!rf.corr_a && !rf.corr_b && !rf.uncorr_a && !rf.uncorr_b, "no flags after reset");
-      check(!event_out.valid, "no report after reset");
+      check(!event_any(), "no report after reset");
     end
     idle_inputs();
   endtask
@@ -186,7 +192,7 @@ module tb_regfile;
     rf.raddr_b = '0;
     #1;
     check(rf.rdata_a == '0 && rf.rdata_b == '0, "x0 reads zero over an upset word");
-    check(!rf.corr_a && !rf.uncorr_a && !rf.corr_b && !rf.uncorr_b && !event_out.valid,
+    check(!rf.corr_a && !rf.uncorr_a && !rf.corr_b && !rf.uncorr_b && !event_any(),
           "x0 never flags an error");
 
     // Restore port, and the architectural port winning over it
@@ -242,12 +248,13 @@ module tb_regfile;
               "x%0d bit %0d corrected on read", addr, bit_index));
         check(port_corr(port_b) && !port_uncorr(port_b), "single error flagged as corrected");
         check(
-            event_out.valid && event_out.err_class == ERR_CORRECTED && event_out.unit == UNIT_DECODE
-              && event_out.addr == word_t'(addr),
-            "single error reported with the register");
+            event_out[port_b].valid && event_out[port_b].err_class == ERR_CORRECTED
+              && event_out[port_b].unit == UNIT_DECODE && event_out[port_b].addr == word_t'(addr)
+              && !event_out[!port_b].valid && !event_out[2].valid,
+            "single error reported with the register in its port slot");
         tick();
         check(dut.word_q[addr] == clean, $sformatf("x%0d bit %0d written back", addr, bit_index));
-        check(!port_corr(port_b) && !event_out.valid, "word clean after write-back");
+        check(!port_corr(port_b) && !event_any(), "word clean after write-back");
         idle_inputs();
       end
     end
@@ -302,7 +309,7 @@ module tb_regfile;
       endcase
       #1;
       check(rf.rdata_a == value && rf.corr_a, "corrected read beside a write");
-      check(event_out.valid && event_out.addr == word_t'(addr),
+      check(event_out[0].valid && event_out[0].addr == word_t'(addr),
             "correction reported beside a write");
       tick();
       unique case (mode)
@@ -341,15 +348,51 @@ module tb_regfile;
       #1;
       check(rf.rdata_a == value_a && rf.rdata_b == value_b, "both ports corrected in line");
       check(rf.corr_a && rf.corr_b, "both ports flag a correction");
-      check(event_out.valid && event_out.addr == word_t'(addr_a), "port A takes the report");
+      check(event_out[0].valid && event_out[0].addr == word_t'(addr_a)
+            && event_out[1].valid && event_out[1].addr == word_t'(addr_b) && !event_out[2].valid,
+            "both corrections reported in one cycle");
       tick();
       check(dut.word_q[addr_a] == ref_encode(value_a), "port A word written back");
       check(dut.word_q[addr_b] == broken_b, "port B word waits for its next read");
       rf.raddr_a = '0;
       #1;
-      check(event_out.valid && event_out.addr == word_t'(addr_b), "port B reported once alone");
+      check(rf.corr_b && !event_any(), "port B word not reported a second time");
       tick();
       check(dut.word_q[addr_b] == ref_encode(value_b), "port B word written back");
+      #1;
+      check(!rf.corr_b && !event_any(), "port B word clean");
+      idle_inputs();
+
+      // Both ports on one word give one report
+      write_reg(addr_a, value_a);
+      flip(addr_a, $urandom_range(BITS - 1, 0));
+      rf.raddr_a = addr_a;
+      rf.raddr_b = addr_a;
+      #1;
+      check(rf.corr_a && rf.corr_b && event_out[0].valid && !event_out[1].valid,
+            "one report for one word on both ports");
+      tick();
+      check(dut.word_q[addr_a] == ref_encode(value_a), "shared word written back");
+      idle_inputs();
+
+      // A lost write-back that is overwritten leaves no stale mark behind
+      write_reg(addr_a, value_a);
+      write_reg(addr_b, value_b);
+      flip(addr_a, $urandom_range(BITS - 1, 0));
+      flip(addr_b, $urandom_range(BITS - 1, 0));
+      rf.raddr_a = addr_a;
+      rf.raddr_b = addr_b;
+      #1;
+      check(event_out[0].valid && event_out[1].valid, "both reported before the overwrite");
+      tick();
+      idle_inputs();
+      write_reg(addr_b, value_b);
+      flip(addr_b, $urandom_range(BITS - 1, 0));
+      rf.raddr_b = addr_b;
+      #1;
+      check(event_out[1].valid && event_out[1].addr == word_t'(addr_b),
+            "new upset after a write is reported");
+      tick();
       idle_inputs();
     end
   endtask
@@ -373,7 +416,7 @@ module tb_regfile;
         read_port(port_b, addr);
         check(port_uncorr(port_b) && !port_corr(port_b), $sformatf(
               "bits %0d and %0d flagged uncorrectable", first, second));
-        check(!event_out.valid, "double error is not reported as corrected");
+        check(!event_any(), "double error is not reported as corrected");
         tick();
         check(dut.word_q[addr] == broken, "double error is never written back");
         pairs++;
@@ -417,7 +460,7 @@ module tb_regfile;
         broken = dut.word_q[addr];
         read_port(tried[0], addr);
         check(port_uncorr(tried[0]) && !port_corr(tried[0]), "triple error flagged uncorrectable");
-        check(!event_out.valid, "triple error not reported as corrected");
+        check(!event_any(), "triple error not reported as corrected");
         tick();
         check(dut.word_q[addr] == broken, "triple error left as stored");
         idle_inputs();

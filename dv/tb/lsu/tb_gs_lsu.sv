@@ -92,8 +92,10 @@ module tb_gs_lsu;
   gs_scrub_if scrub ();
   gs_axi_if axi ();
   gs_dev_if dev ();
-  err_event_t   event_o;
+  unit_events_t event_o;
   stage_flags_t tmr_err;
+  logic         quiesce;
+  logic         stores_idle;
 
   gs_pipe_ctrl u_pipe_ctrl (.pipe(pipe));
 
@@ -101,6 +103,7 @@ module tb_gs_lsu;
       .clk_i      (clk),
       .rst_ni     (rst_ni),
       .core_rst_ni(core_rst_ni),
+      .quiesce_i  (quiesce),
       .pipe       (pipe),
       .lsu        (lsu),
       .fwd        (fwd),
@@ -110,6 +113,7 @@ module tb_gs_lsu;
       .scrub      (scrub),
       .axi        (axi),
       .dev        (dev),
+      .stores_idle_o(stores_idle),
       .event_o    (event_o),
       .tmr_err_o  (tmr_err)
   );
@@ -582,9 +586,9 @@ module tb_gs_lsu;
     irq_issue = irq_at_issue && w_device_load && !lsu.w_wait && quiesced;
     read_trap = x_i.valid && x_i.trap_on_read && dtcm.req && !dtcm.we
         && (dtcm.addr == x_i.addr[TCM_ADDR_W+1:2]);
-    w_trap = w_exc_trap || w_rollback || irq_now || irq_issue || read_trap;
+    w_trap = (!quiesce && (w_exc_trap || irq_now || irq_issue || read_trap)) || w_rollback;
     w_stall       = w_i.valid && !w_trap && (lsu.w_wait || (w_device_load && !quiesced)
-        || (w_device_store && closed_busy));
+        || (w_device_store && closed_busy) || quiesce);
     w_commit = w_i.valid && !w_trap && !w_stall;
   end
 
@@ -838,11 +842,13 @@ module tb_gs_lsu;
       fail("replica disagreement without an upset");
     end
     if (upset_recent && tmr_err != '0) upsets_seen++;
-    if (event_o.valid && rst_ni) begin
-      if (event_o.unit != UNIT_LSU) fail("event unit");
-      if (event_o.err_class == ERR_BUS) got_bus_errors++;
-      if (event_o.err_class == ERR_CORRECTED && (event_o.addr & DTCM_MASK) != DTCM_BASE)
-        fail("corrected event outside the DTCM");
+    for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
+      if (event_o[slot].valid && rst_ni) begin
+        if (event_o[slot].unit != UNIT_LSU) fail("event unit");
+        if (event_o[slot].err_class == ERR_BUS) got_bus_errors++;
+        if (event_o[slot].err_class == ERR_CORRECTED && (event_o[slot].addr & DTCM_MASK) != DTCM_BASE)
+          fail("corrected event outside the DTCM");
+      end
     end
 
     if (!core_rst_ni) begin
@@ -920,7 +926,7 @@ module tb_gs_lsu;
       if (w_rollback) discard_intervals();
 
       // Interval closes
-      if (open_count > 0 && !w_rollback && closed.size() == 0 && (ckpt.sb_full
+      if (open_count > 0 && !w_rollback && closed.size() == 0 && !quiesce && (ckpt.sb_full
           || open_count >= 64 || drain_all || $urandom_range(
               0, 15
           ) == 0 || (w_device_load && !w_commit))) begin
@@ -1207,6 +1213,46 @@ module tb_gs_lsu;
     hold_r = 0;
   endtask
 
+  // Quiesce in mid-traffic: W stops, the closed interval is released and
+  // drained, and the unit must report idle once nothing released or owed is
+  // left, and stay idle. The controlled reset then drops the open interval's
+  // stores, and the rest of the program runs.
+  int quiesce_waits;
+
+  task automatic run_quiesce_reset();
+    int  waited;
+    bit  idle_seen;
+    int  reads_at_idle;
+    build_random(1500);
+    for (int round = 0; round < 4; round++) begin
+      repeat (150 + $urandom_range(0, 200)) @(negedge clk);
+      quiesce   = 1'b1;
+      idle_seen = 0;
+      waited    = 0;
+      while (waited < 3000 && !(idle_seen && waited > 40)) begin
+        @(negedge clk);
+        waited++;
+        if (stores_idle && closed.size() == 0 && !release_now) begin
+          if (!idle_seen) reads_at_idle = ar_count;
+          idle_seen = 1;
+          if (exp_axi_wr.size() != 0 || exp_ldev_wr.size() != 0)
+            fail("idle with released stores not yet written");
+          if (b_queue.size() != 0 || r_queue.size() != 0 || axi.bvalid || axi.rvalid)
+            fail("idle with an AXI response owed");
+        end else if (idle_seen) begin
+          fail("stores_idle dropped under quiesce");
+        end
+      end
+      if (!idle_seen) fail("stores_idle never rose under quiesce");
+      else if (ar_count != reads_at_idle) fail("AXI read issued after idle");
+      quiesce_waits += waited;
+      core_rst_ni = 1'b0;
+      repeat (3 + $urandom_range(0, 3)) @(negedge clk);
+      core_rst_ni = 1'b1;
+      quiesce     = 1'b0;
+    end
+  endtask
+
   task automatic wait_cycles_until_aw(input int limit);
     for (int i = 0; i < limit && aw_count == 0; i++) @(negedge clk);
   endtask
@@ -1224,9 +1270,11 @@ module tb_gs_lsu;
   int rmw_events;
 
   always @(posedge clk) begin
-    if (rst_ni && event_o.valid && event_o.err_class == ERR_ROLLED_BACK) begin
-      if (event_o.addr != RMW_POISON_WORD) fail("uncorrectable event at the wrong word");
-      rmw_events++;
+    for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
+      if (rst_ni && event_o[slot].valid && event_o[slot].err_class == ERR_ROLLED_BACK) begin
+        if (event_o[slot].addr != RMW_POISON_WORD) fail("uncorrectable event at the wrong word");
+        rmw_events++;
+      end
     end
   end
 
@@ -1265,9 +1313,11 @@ module tb_gs_lsu;
   int    fix_traps;
 
   always @(posedge clk) begin
-    if (rst_ni && event_o.valid && event_o.err_class == ERR_CORRECTED
-        && event_o.addr[31:2] == fix_word[31:2]) begin
-      fix_reports++;
+    for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
+      if (rst_ni && event_o[slot].valid && event_o[slot].err_class == ERR_CORRECTED
+          && event_o[slot].addr[31:2] == fix_word[31:2]) begin
+        fix_reports++;
+      end
     end
     if (read_trap) begin
       fix_traps++;
@@ -1347,10 +1397,10 @@ module tb_gs_lsu;
         2: dut.u_m_res_q.rep_c_q[index%$bits(dut.m_res_q)] ^= 1'b1;
         3: dut.u_xbuf_q.rep_a_q[index%$bits(dut.xbuf_q)] ^= 1'b1;
         4: dut.u_dev_q.rep_b_q[index%$bits(dut.dev_q)] ^= 1'b1;
-        5: dut.u_report.u_bus_q.rep_c_q[index%$bits(dut.u_report.bus_q)] ^= 1'b1;
-        6: dut.u_store_buffer.u_ptrs_q.rep_a_q[index%12] ^= 1'b1;
-        7: dut.u_axi_master.u_wr_req_q.rep_b_q[index%64] ^= 1'b1;
-        8: dut.u_axi_master.u_rd_track_q.rep_c_q[index%8] ^= 1'b1;
+        5: dut.u_bus.u_report.u_ptrs_q.rep_c_q[index%$bits(dut.u_bus.u_report.ptrs_q)] ^= 1'b1;
+        6: dut.u_bus.u_store_buffer.u_ptrs_q.rep_a_q[index%12] ^= 1'b1;
+        7: dut.u_bus.u_axi_master.u_wr_req_q.rep_b_q[index%64] ^= 1'b1;
+        8: dut.u_bus.u_axi_master.u_rd_track_q.rep_c_q[index%8] ^= 1'b1;
         default: dut.u_dtcm.u_fix_q.rep_a_q[index%50] ^= 1'b1;
       endcase
       upsets_done++;
@@ -1390,6 +1440,8 @@ module tb_gs_lsu;
     open_count        = 0;
     poison_state      = 0;
     x_after_reset     = nop();
+    quiesce           = 1'b0;
+    quiesce_waits     = 0;
     foreach (dtcm_mem[i]) dtcm_mem[i] = ZERO_CODEWORD;
 
     rst_ni      = 1'b0;
@@ -1427,6 +1479,11 @@ module tb_gs_lsu;
         rollback_permille = 5;
         flip_permille     = 20;
         build_random(4000);
+      end
+      "quiesce_reset": begin
+        axi_ready_pct   = 50;
+        axi_max_latency = 16;
+        run_quiesce_reset();
       end
       "rmw_poison":      run_rmw_poison();
       "dtcm_fix":        run_dtcm_fix();

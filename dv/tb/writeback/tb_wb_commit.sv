@@ -31,12 +31,14 @@ module tb_wb_commit;
   word_t        redirect_pc;
   err_event_t   event_report;
   stage_flags_t tmr_err;
+  logic         quiesce;
 
   gs_writeback u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .hart_id_i    (32'h0000_0001),
       .irq_i        ('0),
+      .quiesce_i    (quiesce),
       .pipe         (pipe),
       .wb           (wb),
       .rf           (rf),
@@ -167,6 +169,7 @@ module tb_wb_commit;
 
   task automatic reset_all();
     rst_n              = 1'b0;
+    quiesce            = 1'b0;
     wb.valid           = 1'b0;
     wb.pkt             = '0;
     lsu.w_wait         = 1'b0;
@@ -452,8 +455,9 @@ module tb_wb_commit;
     #1;
     expect_true(trace.rollback && redirect && redirect_pc == 32'h1000_0040 && !trace.commit,
                 "rollback redirects to the target");
-    expect_true(event_report.valid && event_report.err_class == ERR_ROLLED_BACK,
-                "rollback reported");
+    expect_true(event_report.valid && event_report.err_class == ERR_ROLLED_BACK
+                && event_report.unit == UNIT_DECODE && event_report.addr == packet.pc,
+                "register file rollback reported under decode with its PC");
     model_pc = 32'h1000_0040;
     settle();
     ckpt.quiesced = 1'b1;
@@ -461,6 +465,71 @@ module tb_wb_commit;
     expect_true(!redirect && pmp.addr[0] == 32'h0400_0000, "dropped write never applies");
     present(1'b1, alu_packet(model_pc, 5'd1, 32'd1));
     expect_true(trace.commit && trace.pc == 32'h1000_0040, "commits resume at the target");
+  endtask
+
+  // W holds under quiesce: no commit, no exception trap, no store or device
+  // issue. A rollback still goes ahead and is reported under the LSU for DTCM
+  // load data.
+  task automatic quiesce_hold();
+    exec_pkt_t packet;
+    ckpt.quiesced = 1'b1;
+    quiesce       = 1'b1;
+    packet        = alu_packet(model_pc, 5'd4, 32'h4444_0004);
+    present(1'b1, packet);
+    expect_true(stall && !trace.commit && !ckpt.commit && !rf.wen && !redirect,
+                "quiesce holds an ALU instruction");
+    settle();
+    expect_true(stall && !trace.commit, "still held a cycle later");
+    quiesce = 1'b0;
+    #1;
+    expect_true(trace.commit && rf.wen && rf.waddr == 5'd4, "commits once quiesce drops");
+    model_pc = packet.npc;
+    settle();
+
+    packet            = alu_packet(model_pc, 5'd5, 32'h0);
+    packet.ctrl.store = 1'b1;
+    packet.mem_region = REGION_AXIDEV;
+    quiesce           = 1'b1;
+    present(1'b1, packet);
+    expect_true(stall && !lsu.w_commit && !ckpt.commit, "device store held");
+    quiesce = 1'b0;
+    #1;
+    expect_true(lsu.w_commit && ckpt.commit && ckpt.commit_close, "device store commits after");
+    model_pc = packet.npc;
+    settle();
+
+    packet              = alu_packet(model_pc, 5'd0, 32'h0);
+    packet.ctrl.illegal = 1'b1;
+    quiesce             = 1'b1;
+    present(1'b1, packet);
+    expect_true(stall && !trace.trap && !redirect, "exception waits under quiesce");
+    quiesce = 1'b0;
+    #1;
+    expect_true(trace.trap && redirect && redirect_pc == HANDLER, "exception taken after");
+    model_pc = HANDLER;
+    settle();
+
+    ckpt.target        = '0;
+    ckpt.target.pc     = 32'h1000_0080;
+    ckpt.target.priv   = PRIV_M;
+    ckpt.target.mtvec  = HANDLER;
+    packet             = alu_packet(model_pc, 5'd6, 32'h0);
+    packet.ctrl.load   = 1'b1;
+    packet.mem_region  = REGION_DTCM;
+    packet.mem_addr    = 32'h2000_0124;
+    packet.dtcm_uncorr = 1'b1;
+    quiesce            = 1'b1;
+    present(1'b1, packet);
+    expect_true(trace.rollback && redirect && redirect_pc == 32'h1000_0080 && !trace.commit,
+                "rollback goes ahead under quiesce");
+    expect_true(event_report.valid && event_report.err_class == ERR_ROLLED_BACK
+                && event_report.unit == UNIT_LSU && event_report.addr == 32'h2000_0124,
+                "DTCM rollback reported under the LSU with the load address");
+    model_pc = 32'h1000_0080;
+    settle();
+    quiesce = 1'b0;
+    present(1'b0, nop_packet(model_pc));
+    expect_true(!event_report.valid, "one report per rollback");
   endtask
 
   initial begin
@@ -472,6 +541,7 @@ module tb_wb_commit;
     exceptions();
     privilege();
     pmp_write();
+    quiesce_hold();
     if (errors == 0 && checks > 50) begin
       $display("PASS tb_wb_commit: %0d checks", checks);
     end else begin

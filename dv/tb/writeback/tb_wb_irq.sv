@@ -38,6 +38,7 @@ module tb_wb_irq;
       .rst_ni       (rst_n),
       .hart_id_i    (32'h0000_0003),
       .irq_i        (irq),
+      .quiesce_i    (quiesce),
       .pipe         (pipe),
       .wb           (wb),
       .rf           (rf),
@@ -63,6 +64,8 @@ module tb_wb_irq;
   assign pipe.bubble_m         = 1'b0;
   assign pipe.flush            = redirect;
   assign pipe.redirect_x_taken = 1'b0;
+
+  logic quiesce;
 
   // Checkpoint unit answers a rollback request in the same cycle
   logic      force_rollback;
@@ -262,6 +265,7 @@ module tb_wb_irq;
 
   task automatic reset_all();
     rst_n               = 1'b0;
+    quiesce             = 1'b0;
     irq                 = '0;
     wb.valid            = 1'b0;
     wb.pkt              = '0;
@@ -348,7 +352,10 @@ module tb_wb_irq;
       expect_true(stall && !trace.commit, "WFI waits");
       irq[3] = 1'b1;
       #1;
-      expect_true(trace.commit && !stall, "WFI wakes on an enabled line with MIE clear");
+      expect_true(stall && !trace.commit, "WFI still waits in the cycle the line rises");
+      @(negedge clk);
+      #1;
+      expect_true(trace.commit && !stall, "WFI wakes a cycle after an enabled line with MIE clear");
       model_pc = wfi.npc;
       idle();
       expect_true(!trace.trap, "no trap with MIE clear");
@@ -435,6 +442,46 @@ module tb_wb_irq;
 
   localparam logic [11:0] CSR_MHARTID_ADDR = 12'hF14;
 
+  // An interrupt that rises under quiesce waits, and is taken in the cycle
+  // quiesce drops
+  task automatic quiesce_wait();
+    reset_all();
+    enable_all(HANDLER_BASE);
+    @(negedge clk);
+    quiesce  = 1'b1;
+    irq      = 32'h0000_0010;
+    wb.valid = 1'b1;
+    wb.pkt   = nop_packet(model_pc);
+    #1;
+    repeat (4) begin
+      @(negedge clk);
+      #1;
+      expect_true(!trace.trap && !redirect && !trace.commit && stall, "interrupt waits under quiesce");
+    end
+    @(negedge clk);
+    quiesce = 1'b0;
+    #1;
+    expect_true(trace.trap && trace.trap_cause == {1'b1, 25'd0, 6'd20} && trace.trap_epc == model_pc,
+                "interrupt taken once quiesce drops");
+    model_pc = redirect_pc;
+    @(negedge clk);
+    irq      = '0;
+    wb.valid = 1'b0;
+    #1;
+    expect_true(!trace.trap, "one trap after quiesce");
+  endtask
+
+  // mip.MEIP follows the lines masked by mxie, with MIE clear so nothing traps
+  task automatic mip_meip();
+    reset_all();
+    csr_write(CSR_MXIE, 32'h0000_00ff);
+    irq = 32'h0000_0100;
+    csr_read_check(12'h344, 32'h0000_0000, "MEIP clear for a line outside mxie");
+    irq = 32'h0000_0001;
+    csr_read_check(12'h344, 32'h0000_0800, "MEIP set for a line inside mxie");
+    irq = '0;
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -442,6 +489,8 @@ module tb_wb_irq;
     directed();
     random_lines("irq-random-lines");
     random_lines("irq-timer-mix");
+    quiesce_wait();
+    mip_meip();
     if (errors == 0 && checks > 1000) begin
       $display("PASS tb_wb_irq: %0d checks, trap 1 cycle after the line, redirect in that cycle",
                checks);

@@ -23,7 +23,7 @@ TOP_TESTS  :=
 LATE_TESTS :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint elab test unit-tests top-tests clean
+.PHONY: all lint elab test unit-tests top-tests late-tests clean
 
 all: lint elab test
 
@@ -35,9 +35,16 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-test: unit-tests top-tests $(LATE_TESTS)
+# The mutation rows build and run on their own copies of the tree, so they
+# run beside the serial unit and top-level tests instead of after them.
+test:
+	@$(MAKE) --no-print-directory late-tests & late=$$!; \
+	status=0; $(MAKE) --no-print-directory unit-tests top-tests || status=1; \
+	wait $$late || status=1; exit $$status
 
 unit-tests: $(UNIT_TESTS)
+
+late-tests: $(LATE_TESTS)
 
 top-tests: $(TOP_TESTS)
 
@@ -51,7 +58,7 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	    REPO=$(CURDIR) NUM_CORES=$(JOBS) synth
-	python3 syn/tmr_count.py $(SYNTH_DIR)/results/asap7/gs_subsystem/base/1_2_yosys.v \
+	set -o pipefail; python3 syn/tmr_count.py $(SYNTH_DIR)/results/asap7/gs_subsystem/base/1_2_yosys.v \
 	    $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib | tee $(SYNTH_DIR)/tmr_count.log
 	cd $(SYNTH_DIR) && REPO=$(CURDIR) sta -no_init -exit $(CURDIR)/syn/sta.tcl > sta.log
 	grep -E '^worst slack|^tns' $(SYNTH_DIR)/sta.log

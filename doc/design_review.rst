@@ -5,7 +5,10 @@ The plan was reviewed before design work by reading it against the
 requirements, working concrete cases through it, and recomputing its budgets.
 Each row gives the failing case, its severity, the fix now in the design, and
 the test or run that covers it. "Not yet covered" means no test exercises the
-case yet. Rows 16 to 18 come from a second reading of the plan.
+case yet. Rows 16 to 18 come from a second reading of the plan. Rows 19 to 27 are
+cases where requests meet on the state of the timebase, the scrubber and the
+safety manager, worked through when those units were designed. The plan held
+for each of them, and the row names the rule that decides the outcome.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +69,7 @@ case yet. Rows 16 to 18 come from a second reading of the plan.
      - high
      - AXI channel state sits on the system reset only; owed beats are sent with
        zero strobes and stale responses are absorbed
-     - ``test-lsu`` (``ctrl_reset``) at unit level; the controlled reset itself is not built
+     - ``test-lsu`` (``ctrl_reset``, ``quiesce_reset``), ``test-top-reset`` (controlled reset by command and by the watchdog with AXI reads and writes outstanding under backpressure, then an access in the first cycle after it)
    * - 8
      - after reset the register file and checkpoint banks hold random words, so
        the walker raises a fatal error and a rollback has no target
@@ -86,7 +89,7 @@ case yet. Rows 16 to 18 come from a second reading of the plan.
        than 2^19 cycles
      - medium
      - the scrubber sits on the system reset only
-     - not yet covered (scrubber not built)
+     - ``test-top-scrub-slice`` (``scrub-slice-resets``: the walk carries on across six controlled resets), ``measure-scrub`` (longest revisit 262,147 cycles across eight controlled resets)
    * - 11
      - a double-bit error in a committed checkpoint slot is overwritten by the
        drain before the walker reaches it
@@ -99,7 +102,7 @@ case yet. Rows 16 to 18 come from a second reading of the plan.
      - medium
      - in-line correction, idle-slot write-back buffers and a second register
        file write port
-     - ``test-frontend`` (ITCM errors, same timing as the clean run), ``test-decode`` (register file write-back); not yet covered at the top level
+     - ``test-frontend`` (ITCM errors, same timing as the clean run), ``test-decode`` (register file write-back), ``campaign-scrub`` (2,000 single-bit TCM errors under the DCT and the control loop, every trace identical to the fault-free run)
    * - 13
      - 80,000 to 95,000 cells exceed what the layout flow takes in one run
      - medium
@@ -138,3 +141,57 @@ case yet. Rows 16 to 18 come from a second reading of the plan.
      - a side-effecting CSR write takes effect only when its own interval
        commits, and the younger instructions are refetched
      - ``test-writeback`` (PMP write timing), ``test-top-rollback`` (``pmp_then_regfile``, ``pmp_own_journal_entry``)
+   * - 19
+     - a phase step lands in the cycle a time-tag entry would match, or skips
+       over it
+     - none
+     - each head is compared with both next timebase values (TB+1 and the
+       step value), so the entry fires on time or at once with its late flag
+     - ``test-timebase`` (``step_match``, ``step_skip``), ``test-top-timetag``
+   * - 20
+     - ``mtimecmp`` is written in the cycle it would match
+     - none
+     - the compare uses the value held in the cycle, the write is seen one
+       cycle later
+     - ``test-timebase`` (``mtimecmp``), ``test-top-timetag`` (``timer``)
+   * - 21
+     - a push to a full queue in the cycle its head fires
+     - none
+     - fullness is taken in the push cycle, so the push is dropped and the
+       overflow flag is set
+     - ``test-timebase`` (``queue_full_empty``)
+   * - 22
+     - a scrub write-back to a DTCM word written by a store drain since the
+       scrub read
+     - none
+     - the DTCM owner drops the write, and window reads wait while a walk read
+       or its write-back is in flight
+     - ``test-scrubber`` (``writeback``), ``test-lsu`` (``scrub-and-fix``)
+   * - 23
+     - an APB window write to a word with a pending scrub write-back
+     - none
+     - the window write drops the write-back
+     - ``test-scrubber`` (``window``)
+   * - 24
+     - ``LOG_POP`` in the cycle an event arrives with the log full
+     - none
+     - the pop frees the entry first, so the event is logged
+     - ``test-safety`` (``meetings``)
+   * - 25
+     - a watchdog kick in the cycle the window closes
+     - none
+     - the kick is good when the count has reached the opening value
+     - ``test-safety`` (``meetings``, ``wdt_late``)
+   * - 26
+     - an APB window request made during a controlled reset is still waiting
+       when the core restarts
+     - medium
+     - the window refuses every access while the core is released, a
+       controlled reset included
+     - ``test-safety`` (``random_mix``), ``test-top-apb-load``
+   * - 27
+     - a controlled reset while released stores are still draining to AXI
+     - none
+     - quiesce stops commits and interval closes, and the reset waits for
+       ``stores_idle``, which only rises once nothing released or owed is left
+     - ``test-top-reset`` (store buffer full, AXI writes outstanding), ``test-checkpoint`` (``ctrl-reset``)

@@ -68,34 +68,26 @@ Every AXI transfer is a single beat (``awlen`` and ``arlen`` zero, ``INCR``
 burst, ``wlast`` high) with ID 0. The master keeps every valid signal low while
 ``rst_ni`` is low.
 
-Units not yet built
-~~~~~~~~~~~~~~~~~~~
-
-The scrubber, the timebase with its time-tag unit and the safety manager are not
-built yet. Until they are, their outputs sit at fixed values:
-
-- ``tt_o`` and ``fatal_o`` are low.
-- ``s_apb_pready`` is low, so an APB transfer never completes.
-- ``mtime`` and the ``time`` CSR read zero and the timer interrupt never fires.
-- Every access to the local device region (``0x0300_0000``) gets an error
-  response, handled like an error response from an AXI device.
-- There is no power-on initialization of the TCMs. Their contents after power-up
-  are unknown, so a test environment writes every word of both TCMs through the
-  test access path while ``rst_ni`` is low.
-- ``pps_i`` is not used.
-
 Reset
 -----
 
-``rst_ni`` is a synchronous system reset. While it is low, no port accepts a
-transfer and every AXI valid signal is low. Every control register returns to
-its reset value, the register file and both checkpoint banks hold the zero
-codeword, and interval 0 is committed with PC ``0x1000_0000`` in M mode. The
-contents of the TCMs are kept. The first instruction fetch is requested in the
-first cycle after ``rst_ni`` rises in which ``boot_run_i`` is high.
+The block has one clock domain. ``rst_ni`` is a synchronous system reset. While
+it is low, no port accepts a transfer: every AXI valid signal and
+``s_apb_pready`` are low. Every control register returns to its reset value,
+``fatal_o`` falls, the register file and both checkpoint banks hold the zero
+codeword, and interval 0 is committed with PC ``0x1000_0000`` in M mode.
 
-The controlled reset of the core alone belongs to the safety manager and is
-not built yet.
+After ``rst_ni`` rises the scrubber writes the zero codeword into every word of
+both TCMs, which takes 16,384 cycles (see the scrubber specification), so the
+TCM contents are not kept across a system reset. Neither the core nor the APB
+load window reaches the TCMs before that. The first instruction fetch is
+requested in the first cycle after initialization in which the core is
+released, that is with ``boot_run_i`` high, or after the RUN command over APB.
+A program is loaded over the APB window while the core is held.
+
+The controlled reset of the safety manager resets the core units alone. The
+timebase, the scrubber, the safety manager, the AXI channel state and the TCM
+contents are kept (see the safety manager specification).
 
 Memory map
 ----------
@@ -118,7 +110,8 @@ Memory map
    * - local devices
      - ``0x0300_0000``
      - 64 KiB
-     - device ordering
+     - timebase, ``mtime``, ``mtimecmp`` and time-tag registers, device
+       ordering
    * - AXI memory
      - ``0x4000_0000``
      - 1 GiB
@@ -173,6 +166,17 @@ Where requests meet
      - both take effect, ``mepc`` holds the rollback target PC
    * - an ITCM fetch after a redirect and a scrubber slot
      - the fetch gets the port
+   * - a rollback and the timebase, ``mtime``, the time-tag queues or a
+       released local device store
+     - nothing in the timebase unit is restored, and released stores still
+       drain, so time and the outputs run on as in a run without the rollback
+   * - a controlled reset and an AXI transfer in flight
+     - every accepted handshake is finished (an owed write beat goes out with
+       zero strobes) and responses of transfers issued before the reset are
+       absorbed
+   * - an APB window access and the core
+     - cannot meet, because the window answers with ``pslverr`` while the core
+       is released
 
 Test access
 -----------
@@ -199,6 +203,18 @@ reaches them.
      - the three replicas of a voted register
    * - ``u_core.trace``
      - the commit trace (``gs_trace_if``), sampled at the rising edge
+   * - ``itcm``, ``dtcm``
+     - the TCM ports (``gs_tcm_if``): ``req``, ``we``, ``addr``, ``wdata``,
+       ``rdata``
+   * - ``itcm_scrub.init_done``
+     - power-on initialization of both TCMs finished
+   * - ``dev``
+     - the local device port (``gs_dev_if``)
+   * - ``timebase``
+     - the timebase value TB, 64 bits
+   * - ``safety``
+     - the safety manager's core controls (``gs_safety_if``): ``core_run``,
+       ``quiesce``, ``ctrl_reset``, ``stores_idle``
 
 Paths are relative to ``gs_subsystem``. A monitor binds into ``gs_core`` and
 reads ``trace``.
@@ -214,3 +230,9 @@ reads ``trace``.
 .. include:: spec/writeback.rst
 
 .. include:: spec/checkpoint.rst
+
+.. include:: spec/timebase.rst
+
+.. include:: spec/scrubber.rst
+
+.. include:: spec/safety.rst

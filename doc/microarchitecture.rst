@@ -29,7 +29,7 @@ Units and files
      - ``gs_execute`` (``gs_alu``, ``gs_mul``, ``gs_div``)
      - X, M, the X-to-M and M-to-W registers
    * - Load-store
-     - ``gs_lsu`` (``gs_store_buffer``, ``gs_axi_master``)
+     - ``gs_lsu`` (``gs_lsu_dtcm``, ``gs_lsu_bus`` with ``gs_store_buffer``, ``gs_axi_master``, ``gs_dev_master`` and ``gs_lsu_report``)
      - X request, M data, W commit, store drain
    * - Writeback, trap and CSR
      - ``gs_writeback`` (``gs_csr``, ``gs_pmp``)
@@ -40,6 +40,17 @@ Units and files
    * - Pipeline control
      - ``gs_pipe_ctrl``, wiring in ``gs_core``
      - all
+   * - Timebase and time tags
+     - ``gs_timebase`` (``gs_timebase_regs``, ``gs_tt_channel``, ``gs_sync``)
+     - outside the pipeline, system reset only
+   * - Scrubber
+     - ``gs_scrubber`` (``gs_scrub_lane``)
+     - outside the pipeline, system reset only
+   * - Safety manager
+     - ``gs_safety`` (``gs_safety_apb``, ``gs_safety_intake``,
+       ``gs_safety_counters``, ``gs_safety_log``, ``gs_safety_wdt``,
+       ``gs_safety_reset``)
+     - outside the pipeline, system reset only
 
 The boundaries are SystemVerilog interfaces with modports in ``rtl/if``. The
 pipeline packets, decoded control and the restorable state are structs in

@@ -35,6 +35,9 @@ every program must pass.
      - write the dumps to a file instead of standard output
    * - ``--max-steps <n>``
      - step limit, default 5,000,000
+   * - ``--pps <period>:<phase>``
+     - PPS pulse train of a standalone run, 16 cycles high from each
+       ``phase + k * period``, as the harness drives it
    * - ``--quiet``
      - no console echo and no trap notes in the log
 
@@ -95,6 +98,11 @@ expected value and the seen value, and exits with status 1 on any.
 Once the model has seen the TOHOST store, the commits that follow (the loop
 that waits for the harness to stop) are not checked.
 
+The timebase unit is checked as the section below describes. Its port
+accesses must equal the model's own local device accesses in program order,
+with the same offset, strobes and written bytes, and a rollback drops the
+accesses of the discarded interval like the device accesses on AXI.
+
 Values the model cannot know are taken from the run. These are the register
 writes of reads of ``mcycle``, ``minstret``, ``cycle``, ``time``,
 ``instret`` and their high halves, ``mip``, ``mxip``, ``mhartid`` and loads
@@ -106,14 +114,77 @@ What is not modelled
 - Cycle timing of commits, stalls and checkpoint intervals. Interval
   boundaries are not predicted, so a rollback target is checked against the
   window and the replay above.
-- The timer interrupt and the bus-error interrupt are accepted when the run
-  takes them and the model has them enabled, since their cycle depends on
-  mtime and on the AXI response latency.
-- The timebase, the time-tag outputs, PPS, the scrubber and the safety
-  manager. The local device region answers with a bus error, as the
-  specification states while the timebase is not built.
+- The bus-error interrupt is accepted when the run takes it and the model
+  has it enabled, since its cycle depends on the AXI response latency.
+- The value of a ``time`` or ``timeh`` CSR read, which depends on the cycle
+  of the read in W. It is taken from the run.
+- The scrubber and the safety manager.
 - Single-replica upsets need no rule of their own, because the run must
   then match the fault-free prediction exactly.
+
+Timebase and time tags
+----------------------
+
+The timebase unit is modelled cycle by cycle in ``gs::TimebaseModel``
+(``dv/harness/gs_timetag_model.cpp``), which the harness also uses to write
+the timebase value into ``tt.log``. It holds the timebase, the step value and
+its armed bit, PPS count and capture, mtime, mtimecmp, the registered timer
+interrupt, the output levels, the late and overflow flags and the eight
+queues, each entry with its time, level and the first cycle it may fire. It
+follows the unit's specification as written, without any timing of its own.
+
+In a standalone run the unit advances with model time and answers the
+program's local device accesses, so a time-tag program can pass on the model
+alone. In a checked run the model replays the unit over the whole run from
+``events.log`` alone, independently of the hart:
+
+- ``reset`` and ``pps`` events give the levels of ``rst_ni`` and ``pps_i`` in
+  every cycle. Each ``ldev`` event is an access accepted in the cycle before
+  its edge, applied to the unit in that cycle.
+- Every ``ldevrsp`` must come exactly one edge after its ``ldev``, with the
+  predicted error flag, and a read with the predicted data. This checks every
+  register read, so the timebase value itself is checked wherever a program
+  reads it.
+- Every predicted change of a ``tt_o`` bit must appear as a ``tt`` event at
+  the edge after its fire cycle, and no other ``tt`` event may appear. A
+  fire that keeps the level of its output gives no event.
+- Every line of ``tt.log`` must be a predicted change, with the level and
+  the timebase of its fire cycle, and an entry that is not late must carry
+  its programmed time.
+- ``timer_irq`` of every cycle is known, so timer interrupts are predicted
+  like line interrupts: sampled at edge *k* from the level of cycle *k - 1*,
+  with the enables after the commit of that edge, and trapped one edge later.
+  A timer trap at any other edge is a mismatch.
+
+Rollbacks are not seen by the unit and need no rule here. The model prints
+one summary line per run, which ``test-top-timetag`` reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - meaning
+   * - reads, writes
+     - port accesses whose response was checked
+   * - entries fired, late
+     - entries that fired in the replay, and of those the late ones
+   * - tt edges match
+     - predicted output changes seen at their edge
+   * - PPS edges, steps, overflows
+     - synchronized edges, applied phase steps, dropped pushes
+   * - tt.log lines checked
+     - lines of ``tt.log`` found among the predicted changes, or ``no
+       tt.log`` when the file is missing, as for a copy of ``events.log``
+       in another folder
+   * - arms while an edge is synchronized
+     - writes that arm a step accepted from two cycles before an edge cycle
+       up to the edge cycle itself
+   * - compare writes landing on their match
+     - mtimecmp writes whose new value equals mtime in the cycle it is first
+       compared
+   * - timer entries
+     - cycles from the first cycle with mtime at or above mtimecmp to the
+       handler fetch, one cycle after the trap, for each timer interrupt
 
 Assumptions still open in the specification
 -------------------------------------------

@@ -5,6 +5,9 @@
 -f rtl/core/writeback.f
 -f rtl/lsu/lsu.f
 -f rtl/ckpt/checkpoint.f
+-f rtl/timebase/timebase.f
+-f rtl/scrub/scrub.f
+-f rtl/safety/safety.f
 rtl/core/gs_pipe_ctrl.sv
 rtl/core/gs_core.sv
 rtl/top/gs_subsystem.sv

@@ -4,7 +4,8 @@ export DESIGN_NAME        = gs_subsystem
 export DESIGN_NICKNAME    = gs_subsystem
 
 export VERILOG_FILES      = $(shell sed -e '/^-f /d' -e '/_checker\.sv$$/d' $(REPO)/rtl/gs_common.f | sed 's#^#$(REPO)/#') \
-                            $(shell cat $(REPO)/rtl/core/*.f $(REPO)/rtl/lsu/lsu.f $(REPO)/rtl/ckpt/checkpoint.f | \
+                            $(shell cat $(REPO)/rtl/core/*.f $(REPO)/rtl/lsu/lsu.f $(REPO)/rtl/ckpt/checkpoint.f \
+                                        $(REPO)/rtl/timebase/timebase.f $(REPO)/rtl/scrub/scrub.f $(REPO)/rtl/safety/safety.f | \
                                     grep -v '_checker\.sv$$' | sed 's#^#$(REPO)/#') \
                             $(REPO)/rtl/core/gs_pipe_ctrl.sv $(REPO)/rtl/core/gs_core.sv $(REPO)/rtl/top/gs_subsystem.sv
 export SDC_FILE           = $(REPO)/syn/constraints.sdc

@@ -18,7 +18,7 @@ link_design gs_subsystem
 read_sdc $::env(REPO)/syn/constraints.sdc
 
 # The reset net is unbuffered before placement, so only data pins are timed here
-set_false_path -from [get_ports rst_ni]
+set_false_path -from [get_ports rst_ni] -comment "reset tree is built at placement"
 
 report_checks -path_delay max -corner slow -format full -digits 1
 report_checks -path_delay min -corner fast -format full -digits 1
@@ -26,3 +26,15 @@ report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1
 report_check_types -max_delay -violators -format end
+
+# Timed paths from pps_i, which only the synchronizer should load
+puts "timed paths from pps_i"
+report_checks -from [get_ports pps_i] -path_delay min_max -format summary -digits 1
+
+# FAILING PATHS
+puts "failing setup paths, slow corner"
+report_checks -path_delay max -corner slow -slack_max 0 -group_path_count 100000 \
+    -endpoint_path_count 1 -format summary -digits 1
+puts "failing hold paths, fast corner"
+report_checks -path_delay min -corner fast -slack_max 0 -group_path_count 100000 \
+    -endpoint_path_count 1 -format summary -digits 1

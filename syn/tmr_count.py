@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Replica count after synthesis: every surviving protected bit is three flops."""
+import os
 import re
 import subprocess
 import sys
@@ -7,6 +8,10 @@ import tempfile
 
 NETLIST = sys.argv[1]
 SEQ_LIB = sys.argv[2]
+
+# The bits are counted in the design as the flow read it, which the flow keeps
+# beside the netlist, so that later edits of the tree do not enter the count
+DESIGN = os.path.join(os.path.dirname(NETLIST), "1_1_yosys_canonicalize.rtlil")
 
 
 def yosys(script, selection):
@@ -18,17 +23,8 @@ def yosys(script, selection):
         return listing.read()
 
 
-def bit_names(lines):
-    names = set()
-    for line in lines:
-        line = line.strip()
-        match = re.match(r"^(?:gs_subsystem/)?\\?(\S+?)(?: \[(\d+)\])?$", line)
-        if match and "rep_" in line:
-            names.add(f"{match.group(1)}[{match.group(2) or 0}]".replace(".rep_a_q", ""))
-    return names
-
-
-rtl = yosys("script syn/tmr_rtl.ys", "w:*rep_a_q* w:$* %d")
+rtl = yosys(f"read_rtlil {DESIGN}; hierarchy -top gs_subsystem; proc; flatten; splitnets",
+            "w:*rep_a_q* w:$* %d")
 rtl_bits = {re.sub(r"\.rep_a_q", "", line.strip().split("/", 1)[-1]) for line in rtl.splitlines()
             if "rep_a_q" in line}
 

@@ -61,11 +61,19 @@ APB transfers
 ~~~~~~~~~~~~~
 
 A register access completes in its first access cycle, so a transfer takes
-the setup cycle and one access cycle. A window access inserts wait states
-until the TCM word is written or read. ``pready`` is low while ``rst_ni`` is
-low, and an access phase that is still held when ``rst_ni`` rises completes
-in the first cycle after the reset. ``pprot`` is ignored. ``pslverr`` is only
-meaningful with ``pready``.
+the setup cycle and one access cycle. The read data and the error response
+are decoded in the cycle before the access cycle (the setup cycle) and
+registered, so ``prdata`` and ``pslverr`` come from flops. A read therefore
+returns the register as it was in the setup cycle, and the error checks use
+the state of that cycle. A write is applied at the end of its access cycle
+only if that answer is not an error and its own checks still pass, so a
+COMMAND reset whose access cycle meets the start of a reset sequence is
+answered without an error and has no effect. A window access inserts wait
+states until the TCM word is written or read. ``pready`` is low while
+``rst_ni`` is low, and an access phase that is still held when ``rst_ni``
+rises completes in the first cycle after the reset, answered from the decode
+of the last reset cycle. ``pprot`` is ignored. ``pslverr`` is only meaningful
+with ``pready``.
 
 A transfer is answered with ``pslverr`` in these cases, and an error response
 changes nothing:
@@ -192,9 +200,21 @@ unit u with address zero. A watchdog fault and a drain time-out are each one
 ERR_FATAL event of UNIT_SAFETY with address zero. A report must name a unit
 from 0 to 8, and the bound checker asserts it.
 
+The top builds ``safety.tmr_flag`` from the registered unit flags of the
+core and from one more flag register for the rest. A replica disagreement is
+flagged under the unit that holds the register, with these additions:
+
+- the ITCM and DTCM wrappers' read-bank registers count under UNIT_FRONTEND
+  and UNIT_LSU,
+- a disagreement inside one of the two unit flag registers (the core's and
+  the top's) sets every unit's flag for one cycle, so it counts one event in
+  each of the nine units,
+- a disagreement inside the core's per-stage flag register is masked but not
+  counted, because the per-stage flags are not taken by the safety manager.
+
 An event that arrives in cycle n is registered in the intake stage and
 reaches the counters and the log at the end of cycle n+1, so an APB read
-completing in cycle n+2 or later sees it.
+whose setup cycle is n+2 or later (completing in cycle n+3 or later) sees it.
 
 Counters
   COUNTER(u, k) increases by the number of events of unit u and class k of

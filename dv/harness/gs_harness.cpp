@@ -16,11 +16,14 @@
 #include "verilated.h"
 
 #include "gs_access.h"
+#include "gs_apb.h"
 #include "gs_axi_slave.h"
 #include "gs_elf.h"
+#include "gs_loader.h"
 #include "gs_recorder.h"
 #include "gs_secded.h"
 #include "gs_test_devices.h"
+#include "gs_timetag.h"
 
 namespace {
 
@@ -40,8 +43,13 @@ struct Options {
   std::string inject;
   uint64_t pps_period = 0;
   uint64_t pps_phase = 0;
+  uint64_t pps_jitter = 0;
   std::vector<std::pair<uint64_t, uint64_t>> resets;  // edge, length
   std::string apb;
+  gs::LoadPath load = gs::LoadPath::access;
+  bool apb_dump = false;
+  uint64_t apb_dump_at = 0;  // edge that starts the dump without TOHOST, 0 for none
+  bool tcm_trace = false;
   std::string fork_list;
   unsigned fork_jobs = 1;
   bool list_tmr = false;
@@ -58,13 +66,6 @@ struct Upset {
 struct ForkedRun {
   std::string folder;
   std::vector<Upset> upsets;
-};
-
-struct ApbTransfer {
-  uint64_t cycle;  // earliest edge after which it starts
-  bool write;
-  uint32_t address;
-  uint32_t data;
 };
 
 uint64_t fnv1a(const std::string &text) {
@@ -99,10 +100,12 @@ bool parse_options(int argc, char **argv, Options &options) {
     } else if (starts_with(arg, "+inject=", value)) {
       options.inject = value;
     } else if (starts_with(arg, "+pps=", value)) {
-      unsigned long long period = 0, phase = 0;
-      if (std::sscanf(value.c_str(), "%llu:%llu", &period, &phase) != 2) return false;
+      unsigned long long period = 0, phase = 0, jitter = 0;
+      if (std::sscanf(value.c_str(), "%llu:%llu:%llu", &period, &phase, &jitter) < 2) return false;
+      if (period != 0 && 2 * jitter + 40 > period) return false;
       options.pps_period = period;
       options.pps_phase = phase;
+      options.pps_jitter = jitter;
     } else if (starts_with(arg, "+reset_at=", value)) {
       std::stringstream list(value);
       std::string item;
@@ -113,6 +116,16 @@ bool parse_options(int argc, char **argv, Options &options) {
       }
     } else if (starts_with(arg, "+apb=", value)) {
       options.apb = value;
+    } else if (starts_with(arg, "+load=", value)) {
+      if (value != "access" && value != "apb") return false;
+      options.load = value == "apb" ? gs::LoadPath::apb : gs::LoadPath::access;
+    } else if (arg == "+apb_dump") {
+      options.apb_dump = true;
+    } else if (starts_with(arg, "+apb_dump_at=", value)) {
+      options.apb_dump = true;
+      options.apb_dump_at = std::strtoull(value.c_str(), nullptr, 0);
+    } else if (arg == "+tcm_trace") {
+      options.tcm_trace = true;
     } else if (starts_with(arg, "+fork_list=", value)) {
       options.fork_list = value;
     } else if (starts_with(arg, "+fork_jobs=", value)) {
@@ -188,83 +201,14 @@ bool read_fork_list(const std::string &path, std::vector<ForkedRun> &runs, std::
   return true;
 }
 
-bool read_apb(const std::string &path, std::vector<ApbTransfer> &transfers, std::string &error) {
-  std::ifstream file(path);
-  if (!file) {
-    error = "cannot open " + path;
-    return false;
-  }
-  std::string line;
-  while (std::getline(file, line)) {
-    line = line.substr(0, line.find('#'));
-    std::istringstream fields(line);
-    ApbTransfer transfer{};
-    std::string kind;
-    if (!(fields >> transfer.cycle >> kind)) continue;
-    std::string address, data = "0";
-    fields >> address >> data;
-    transfer.write = kind == "write";
-    transfer.address = static_cast<uint32_t>(std::strtoul(address.c_str(), nullptr, 0));
-    transfer.data = static_cast<uint32_t>(std::strtoul(data.c_str(), nullptr, 0));
-    transfers.push_back(transfer);
-  }
-  return true;
-}
-
-// APB4 master, one transfer at a time, with a bound on the wait for pready.
-class ApbMaster {
- public:
-  static constexpr unsigned kTimeout = 256;
-
-  explicit ApbMaster(std::vector<ApbTransfer> transfers) : transfers_(std::move(transfers)) {}
-
-  // Called after each edge with pready and prdata sampled at that edge.
-  void step(uint64_t cycle, bool in_reset, Vgs_subsystem &top, gs::Recorder &recorder) {
-    const bool pready = top.s_apb_pready;
-    if (phase_ == Phase::access && pready) {
-      recorder.event("apb write=%u addr=0x%05x data=0x%08x slverr=%u", current_.write, current_.address,
-                     current_.write ? current_.data : static_cast<uint32_t>(top.s_apb_prdata),
-                     static_cast<unsigned>(top.s_apb_pslverr));
-      phase_ = Phase::idle;
-    } else if (phase_ == Phase::access && cycle - started_ > kTimeout) {
-      recorder.fail("APB transfer to 0x%05x got no pready within %u cycles", current_.address, kTimeout);
-      phase_ = Phase::idle;
-    } else if (phase_ == Phase::setup) {
-      phase_ = Phase::access;
-    }
-    if (phase_ == Phase::idle && !in_reset && next_ < transfers_.size() && transfers_[next_].cycle <= cycle) {
-      current_ = transfers_[next_++];
-      phase_ = Phase::setup;
-      started_ = cycle;
-    }
-    top.s_apb_psel = phase_ != Phase::idle;
-    top.s_apb_penable = phase_ == Phase::access;
-    top.s_apb_pwrite = current_.write;
-    top.s_apb_paddr = current_.address;
-    top.s_apb_pwdata = current_.data;
-    top.s_apb_pstrb = current_.write ? 0xF : 0x0;
-    top.s_apb_pprot = 0;
-  }
-
-  bool busy() const { return phase_ != Phase::idle || next_ < transfers_.size(); }
-
- private:
-  enum class Phase { idle, setup, access };
-  std::vector<ApbTransfer> transfers_;
-  size_t next_ = 0;
-  Phase phase_ = Phase::idle;
-  ApbTransfer current_{};
-  uint64_t started_ = 0;
-};
-
 }  // namespace
 
 int main(int argc, char **argv) {
   Options options;
   if (!parse_options(argc, argv, options)) {
     std::fprintf(stderr, "usage: gs_harness +elf=<path> [+seed=<name>] [+max_cycles=<n>] [+out=<dir>] "
-                         "[+axi_latency=<min>:<max>] [+inject=<file>] [+pps=<period>:<phase>] "
-                         "[+reset_at=<edge>:<length>,...] [+apb=<file>] [+fork_list=<file>] [+fork_jobs=<n>] [+list_tmr]\n");
+                         "[+axi_latency=<min>:<max>] [+inject=<file>] [+pps=<period>:<phase>[:<jitter>]] "
+                         "[+reset_at=<edge>:<length>,...] [+apb=<file>] [+load=access|apb] [+apb_dump] [+apb_dump_at=<edge>] [+tcm_trace] [+fork_list=<file>] [+fork_jobs=<n>] [+list_tmr]\n");
     return 2;
   }
 
@@ -275,6 +219,7 @@ int main(int argc, char **argv) {
   context->randReset(2);
   context->randSeed(static_cast<int>((seed & 0x7FFFFFFFu) | 1u));
   context->commandArgs(argc, argv);
+  context->fatalOnError(false);  // a failed assertion ends the run through gotFinish
   auto top = std::make_unique<Vgs_subsystem>(context.get(), "TOP");
 
   gs::Access access;
@@ -294,6 +239,12 @@ int main(int argc, char **argv) {
     return 2;
   }
   gs::recorder = &recorder;
+  gs::TimeTagTrace timetag;
+  if (!timetag.open(options.out)) {
+    std::fprintf(stderr, "error: cannot write to %s\n", options.out.c_str());
+    return 2;
+  }
+  gs::timetag = &timetag;
 
   std::string error;
   std::vector<Upset> upsets;
@@ -306,8 +257,8 @@ int main(int argc, char **argv) {
     std::fprintf(stderr, "error: %s\n", error.c_str());
     return 2;
   }
-  std::vector<ApbTransfer> apb_transfers;
-  if (!options.apb.empty() && !read_apb(options.apb, apb_transfers, error)) {
+  std::vector<gs::ApbTransfer> apb_transfers;
+  if (!options.apb.empty() && !gs::read_apb_schedule(options.apb, apb_transfers, error)) {
     std::fprintf(stderr, "error: %s\n", error.c_str());
     return 2;
   }
@@ -343,13 +294,20 @@ int main(int argc, char **argv) {
     }
   }
 
-  std::mt19937_64 pps_random(fnv1a(options.seed + "/pps"));
-  ApbMaster apb(apb_transfers);
+  timetag.set_pps({options.pps_period, options.pps_phase, options.pps_jitter},
+                  fnv1a(options.seed + "/pps"));
+  gs::ApbMaster apb(apb_transfers);
+  gs::Loader loader(access, itcm, dtcm, options.load, gs::has_initialization());
+  gs::ApbDump dump;
+  if (options.apb_dump && !dump.open(options.out + "/apb_dump.log")) {
+    std::fprintf(stderr, "error: cannot write %s/apb_dump.log\n", options.out.c_str());
+    return 2;
+  }
 
   // INITIAL INPUTS
   top->clk_i = 0;
   top->rst_ni = 0;
-  top->boot_run_i = 1;
+  top->boot_run_i = loader.boot_run();
   top->hart_id_i = 0;
   top->irq_i = 0;
   top->pps_i = 0;
@@ -382,13 +340,18 @@ int main(int argc, char **argv) {
   uint32_t irq_level = 0;
   std::vector<std::pair<uint64_t, unsigned>> irq_due;  // edge, line
   size_t next_upset = 0;
+  struct VoteDefeat {
+    std::string path;
+    uint64_t edge;     // edge at which its checker must fire
+    uint64_t errors;   // assertion failures before it
+  };
+  std::vector<VoteDefeat> vote_defeats;
   std::vector<std::vector<Upset>> waiting;                       // [*] upsets not yet placed
   std::map<std::string, std::vector<uint64_t>> group_words;      // last seen words of their arrays
   size_t next_fork = 0;
   unsigned children = 0;
   bool forked_child = false;
   bool pps_level = false;
-  bool tcm_loaded = false;
   std::string status = "timeout";
   unsigned fail_code = 0;
 
@@ -406,24 +369,15 @@ int main(int argc, char **argv) {
     request.arvalid = top->m_axi_arvalid;
     request.araddr = top->m_axi_araddr;
     request.rready = top->m_axi_rready;
+    const gs::ApbSample apb_sample{static_cast<bool>(top->s_apb_pready), top->s_apb_prdata,
+                                   static_cast<bool>(top->s_apb_pslverr)};
     const bool in_reset = !rst_level;
 
     cycle++;
     recorder.cycle = cycle;
     top->clk_i = 1;
     top->eval();
-
-    // TCM IMAGE WHILE IN RESET
-    if (!tcm_loaded) {
-      for (uint32_t word = 0; word < kTcmWords; word++) {
-        if (!access.write_tcm(true, word, gs::secded_encode32(itcm[word]), error) ||
-            !access.write_tcm(false, word, gs::secded_encode32(dtcm[word]), error)) {
-          std::fprintf(stderr, "error: TCM load: %s\n", error.c_str());
-          return 2;
-        }
-      }
-      tcm_loaded = true;
-    }
+    timetag.edge(cycle, rst_level, pps_level, top->tt_o);
 
     // AXI SLAVE AND DEVICES
     if (in_reset) {
@@ -453,8 +407,8 @@ int main(int argc, char **argv) {
     }
 
     // PPS
-    if (options.pps_period != 0) {
-      const bool level = cycle >= options.pps_phase && (cycle - options.pps_phase) % options.pps_period < 16;
+    {
+      const bool level = timetag.pps_level(cycle);
       if (level != pps_level) recorder.event("pps level=%u", level);
       pps_level = level;
     }
@@ -468,6 +422,8 @@ int main(int argc, char **argv) {
       if (run.upsets.front().cycle < cycle) continue;
       for (; children >= options.fork_jobs; children--) waitpid(-1, nullptr, 0);
       recorder.flush_files();
+      timetag.flush();
+      const long timetag_length = timetag.bytes();
       std::fflush(stdout);
       std::fflush(stderr);
       const long commit_length = recorder.commit_bytes();
@@ -483,11 +439,36 @@ int main(int argc, char **argv) {
       }
       forked_child = true;
       if (!recorder.continue_in(run.folder, commit_length, event_length) ||
+          !timetag.continue_in(run.folder, timetag_length) ||
+          (options.apb_dump && !dump.open(run.folder + "/apb_dump.log")) ||
           !std::freopen((run.folder + "/harness.out").c_str(), "w", stdout)) {
         std::_Exit(2);
       }
       upsets = run.upsets;
       next_upset = 0;
+    }
+
+    // VOTED REGISTER CHECKER
+    // Two replicas of one bit flipped in one cycle defeat the vote on purpose.
+    // The checker of that register must fire at the next edge and is then
+    // switched off, while every other checker keeps stopping the run.
+    for (auto defeat = vote_defeats.begin(); defeat != vote_defeats.end();) {
+      if (defeat->edge != cycle) {
+        ++defeat;
+        continue;
+      }
+      unsigned bits = 0;
+      uint8_t *valid = access.element(defeat->path + ".u_checker", "shadow_valid_q", -1, bits, error);
+      if (context->errorCount() <= defeat->errors)
+        recorder.fail("voted register checker of %s did not fire", defeat->path.c_str());
+      else if (!valid)
+        recorder.fail("voted register checker not reachable: %s", error.c_str());
+      else {
+        *valid = 0;
+        recorder.event("checker path=%s fired=1", defeat->path.c_str());
+      }
+      defeat = vote_defeats.erase(defeat);
+      context->errorLimit(context->errorCount() + 1 + vote_defeats.size());
     }
 
     // UPSETS
@@ -515,6 +496,7 @@ int main(int argc, char **argv) {
       }
       group = waiting.erase(group);
     }
+    std::vector<Upset> flipped;
     while (next_upset < upsets.size() && upsets[next_upset].cycle <= cycle) {
       const Upset &upset = upsets[next_upset++];
       if (upset.cycle < cycle) continue;
@@ -541,6 +523,16 @@ int main(int argc, char **argv) {
         continue;
       }
       recorder.event("inject path=%s replica=%c bit=%u", upset.path.c_str(), upset.replica, upset.bit);
+      flipped.push_back(upset);
+    }
+    for (size_t first = 0; first < flipped.size(); first++) {
+      for (size_t second = first + 1; second < flipped.size(); second++) {
+        const Upset &one = flipped[first], &other = flipped[second];
+        if (one.replica == '-' || one.path != other.path || one.bit != other.bit || one.replica == other.replica)
+          continue;
+        vote_defeats.push_back({one.path, cycle + 1, context->errorCount()});
+        context->errorLimit(context->errorCount() + 1 + vote_defeats.size());
+      }
     }
 
     // SYSTEM RESET
@@ -558,10 +550,25 @@ int main(int argc, char **argv) {
     }
     rst_level = next_rst;
 
-    apb.step(cycle, !rst_level, *top, recorder);
+    // TCM IMAGE AND APB
+    if (!loader.step(cycle, top->rst_ni, rst_level, apb, recorder, error)) {
+      std::fprintf(stderr, "error: TCM load: %s\n", error.c_str());
+      return 2;
+    }
+    if (!dump.step(apb, recorder)) {
+      status = "fail";
+      break;
+    }
+    apb.step(cycle, !rst_level, apb_sample, *top, recorder);
 
     // END OF RUN
-    if (devices.done()) {
+    if (devices.done() && options.apb_dump && options.apb_dump_at == 0 && !dump.started()) dump.start(apb, cycle);
+    if (options.apb_dump_at != 0 && cycle >= options.apb_dump_at && !dump.started()) dump.start(apb, cycle);
+    if (options.apb_dump_at != 0 && dump.finished()) {
+      status = "dumped";
+      break;
+    }
+    if (devices.done() && (!options.apb_dump || dump.finished())) {
       status = devices.passed() ? "pass" : "fail";
       fail_code = devices.fail_code();
       break;
@@ -591,6 +598,7 @@ int main(int argc, char **argv) {
                  static_cast<unsigned long long>(recorder.ckpt_stall_cycles));
   recorder.event("end status=%s code=%u", status.c_str(), fail_code);
   recorder.close();
+  timetag.close();
   top->final();
 
   if (!forked_child)

@@ -21,9 +21,11 @@ test-secded:
 UNIT_TESTS += test-tmr test-secded
 
 # Mutation runs: each table row on a copy of the tree against its unit test
+MUTANT_PARALLEL := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --parallel 4 --jobs 2
+	python3 dv/mutants/run.py --parallel $(MUTANT_PARALLEL) --jobs 2 --work $(BUILD)/mutants
 
-# The mutation rows run after every other test
+# The mutation rows run beside every other test
 LATE_TESTS += mutants

@@ -2,7 +2,9 @@
 HARNESS_BUILD   := $(BUILD)/harness
 HARNESS_SRCS    := $(wildcard dv/harness/*.cpp dv/harness/*.h)
 HARNESS_CPP     := $(wildcard dv/harness/*.cpp)
-HARNESS_MON     := dv/monitors/gs_commit_monitor.sv dv/monitors/gs_port_monitor.sv
+HARNESS_MON     := dv/monitors/gs_commit_monitor.sv dv/monitors/gs_port_monitor.sv dv/monitors/gs_timetag_monitor.sv \
+                   dv/monitors/gs_scrub_monitor.sv dv/monitors/gs_tcm_monitor.sv \
+                   rtl/common/gs_tmr_reg_checker.sv dv/monitors/gs_tmr_checker.vlt
 HARNESS_BIN     := $(HARNESS_BUILD)/obj/gs_harness
 HARNESS_RUNS    := $(HARNESS_BUILD)/runs
 HARNESS_LATENCY ?= 0:6
@@ -73,7 +75,7 @@ test-top-upset-slice: $(HARNESS_BIN) $(SMOKE_ELF) programs
 campaign-upsets: $(HARNESS_BIN) programs
 	python3 dv/scripts/upset_campaign.py --harness $(HARNESS_BIN) --out $(HARNESS_RUNS)/campaign \
 	    --seed upset-campaign --runs 20000 --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
-	    --target 0.999 \
+	    --target 0.999 --apb-dump \
 	    --program dct=$(BUILD)/programs/dct.elf \
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf \
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
@@ -84,10 +86,10 @@ test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_EL
 
 # Outside TOP_TESTS: the acceptance run for double-bit errors. The control
 # loop and the device exerciser are checked by the reference model, because
-# their interrupts and test-specific CSRs keep Spike from running them.
+# Spike follows the design's interrupts only in a run without rollbacks.
 campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs
 	python3 dv/scripts/rollback_campaign.py --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
-	    --out $(HARNESS_RUNS)/campaign_rollback --seed rollback-campaign --runs 2001 --jobs 4 --target 0.995 \
+	    --out $(HARNESS_RUNS)/campaign_rollback --seed rollback-reads --runs 2001 --jobs 4 --target 0.995 --apb-dump \
 	    --program dct=$(BUILD)/programs/dct.elf=spike \
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf=model \
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf=model

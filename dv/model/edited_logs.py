@@ -2,6 +2,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 import tempfile
@@ -122,11 +123,60 @@ def edit_late_trap(lines):
     lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
 
 
+# TIMEBASE EDITS
+def edit_tt_late(lines):
+    at = first(lines, lambda l: " tt " in l)
+    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
+
+
+def edit_tt_extra(lines):
+    at = first(lines, lambda l: " tt " in l)
+    lines.insert(at + 1, set_field(lines[at], "bit", str((int(field(lines[at], "bit")) + 1) % 8)))
+
+
+def edit_tt_dropped(lines):
+    at = [i for i, l in enumerate(lines) if " tt " in l][-1]
+    del lines[at]
+
+
+def edit_read_data(lines):
+    """Flip a bit of the first read response that returns a non-zero value."""
+    reads = [i for i, l in enumerate(lines) if " ldev " in l and "write=0" in l]
+    at = next(i for i in range(reads[0], len(lines))
+              if " ldevrsp " in lines[i] and int(field(lines[i], "data"), 0) != 0)
+    lines[at] = set_field(lines[at], "data", f"0x{int(field(lines[at], 'data'), 0) ^ 0x4:08x}")
+
+
+def edit_response_late(lines):
+    at = first(lines, lambda l: " ldevrsp " in l)
+    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
+
+
+def edit_push_dropped(lines):
+    at = first(lines, lambda l: " ldev " in l and "write=1" in l and int(field(l, "offset"), 0) >= 0x60)
+    del lines[at]
+
+
+def edit_pps_early(lines):
+    """Every PPS pulse one cycle earlier, so every capture read is one less."""
+    for at, line in enumerate(lines):
+        if " pps " in line:
+            lines[at] = with_cycle(line, cycle(line) - 1)
+
+
+def edit_timer_trap_late(lines):
+    at = first(lines, lambda l: " trap " in l and int(field(l, "cause"), 0) == 0x80000007)
+    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
+
+
 MODEL_EDITS = {
     "store-load": [edit_register_data, edit_store_data, edit_store_strobe, edit_store_address, edit_pc, edit_instr,
                    edit_priv, edit_drop_end],
     "device": [edit_devret_data, edit_drop_device_read],
     "irq-latency": [edit_interrupt_bit, edit_early_line, edit_late_line],
+    "timetag": [edit_tt_late, edit_tt_extra, edit_tt_dropped, edit_read_data, edit_response_late, edit_push_dropped],
+    "pps": [edit_pps_early],
+    "timer": [edit_timer_trap_late],
 }
 EVENT_EDITS = {
     "wfi-order": [edit_late_response],
@@ -139,7 +189,8 @@ def main():
     parser = argparse.ArgumentParser(description="every check must fail on a deliberately edited events.log")
     parser.add_argument("--model", required=True)
     parser.add_argument("--run", action="append", default=[], metavar="KIND:ELF:FOLDER",
-                        help="a clean run: store-load, device, irq-latency, wfi-order or fence-order")
+                        help="a clean run: store-load, device, irq-latency, wfi-order, fence-order, timetag, "
+                             "pps or timer")
     options = parser.parse_args()
 
     failures = 0
@@ -149,6 +200,9 @@ def main():
             kind, elf, folder = run.split(":", 2)
             with open(os.path.join(folder, "events.log")) as file:
                 clean = file.read().splitlines()
+            # The model reads tt.log next to the events it is given.
+            if os.path.exists(os.path.join(folder, "tt.log")):
+                shutil.copy(os.path.join(folder, "tt.log"), os.path.join(scratch, "tt.log"))
             commands = []
             for edit in MODEL_EDITS.get(kind, []):
                 commands.append((edit, [options.model, "--quiet", elf, "--events"]))

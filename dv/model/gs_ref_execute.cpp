@@ -245,8 +245,13 @@ bool Hart::execute(uint32_t insn, int length, StepResult &result)
             commit.device_access = true;
             commit.closes_interval = true;
         } else if (region == Region::LocalDevice) {
-            state.csr.buserr |= 2u;
-            state.csr.buserr_address = address;
+            uint32_t strobe = ((1u << size) - 1) << (address & 3);
+            auto response = local_access(false, address, 0, strobe);
+            if (response.error) {
+                state.csr.buserr |= 2u;
+                state.csr.buserr_address = address;
+            }
+            value = response.error ? 0 : response.data >> (8 * (address & 3));
             commit.device_access = true;
             commit.closes_interval = true;
         } else {
@@ -256,7 +261,7 @@ bool Hart::execute(uint32_t insn, int length, StepResult &result)
             value &= (1u << (8 * size)) - 1;
             if (!(funct3 & 4)) value = static_cast<uint32_t>(sign_extend(value, 8 * size));
         }
-        if (region == Region::LocalDevice) take_oracle(value);
+        if (region == Region::LocalDevice && !step_timebase && !port_reads) take_oracle(value);
         commit.has_mem = true;
         commit.mem_address = address;
         commit.mem_size = size;
@@ -281,8 +286,11 @@ bool Hart::execute(uint32_t insn, int length, StepResult &result)
             commit.device_access = true;
             commit.closes_interval = true;
             if (region == Region::LocalDevice) {
-                state.csr.buserr |= 2u;
-                state.csr.buserr_address = address;
+                uint32_t lane = address & 3;
+                if (local_access(true, address, value << (8 * lane), ((1u << size) - 1) << lane).error) {
+                    state.csr.buserr |= 2u;
+                    state.csr.buserr_address = address;
+                }
             } else {
                 bool error = false;
                 uint32_t lane = address & 3;

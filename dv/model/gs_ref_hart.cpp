@@ -111,7 +111,32 @@ std::optional<uint64_t> Devices::next_irq_rise(uint64_t now) const
 }
 
 // MEMORY
-Hart::Hart() : itcm_(TCM_SIZE, 0), dtcm_(TCM_SIZE, 0) {}
+Hart::Hart() : itcm_(TCM_SIZE, 0), dtcm_(TCM_SIZE, 0) { timebase.drive_reset(true); }
+
+// LOCAL DEVICES
+void Hart::timebase_to(uint64_t cycle)
+{
+    while (timebase.cycle < cycle) {
+        uint64_t now = timebase.cycle;
+        timebase.drive_pps(pps_period != 0 && now >= pps_phase && (now - pps_phase) % pps_period < 16);
+        timebase.advance();
+    }
+}
+
+gs::TimebaseResponse Hart::local_access(bool write, uint32_t address, uint32_t data, uint32_t strobe)
+{
+    uint32_t offset = address - LOCAL_DEV_BASE;
+    devices.local_accesses.push_back({write, address & ~3u, write ? data : 0, strobe});
+    if (!step_timebase) {
+        gs::TimebaseResponse response;
+        response.error = gs::TimebaseModel::access_error(write, offset, strobe);
+        if (!write && port_reads && local_reads < port_reads->size()) response = (*port_reads)[local_reads];
+        if (!write) local_reads++;
+        return response;
+    }
+    timebase_to(now);
+    return timebase.access(write, offset, data, strobe);
+}
 
 uint8_t Hart::read_byte(uint32_t address) const
 {

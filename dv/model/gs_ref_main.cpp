@@ -12,6 +12,8 @@ using namespace gs_ref;
 
 namespace {
 
+constexpr uint64_t WFI_INSTR = 0x10500073;
+
 struct Options {
     std::string elf;
     std::string events;
@@ -21,6 +23,8 @@ struct Options {
     uint64_t max_steps = 5000000;
     unsigned trap_delay = 1;  // sampling edge of the pending register to the trap edge
     unsigned rollback_window = 128;
+    uint64_t pps_period = 0;
+    uint64_t pps_phase = 0;
     bool quiet = false;
 };
 
@@ -29,29 +33,8 @@ void usage()
     std::fprintf(stderr,
                  "usage: gs_ref_model <program.elf> [--events events.log] [--log commits.log]\n"
                  "                    [--dump symbol]... [--dump-file file] [--max-steps n]\n"
-                 "                    [--trap-delay n] [--quiet]\n");
+                 "                    [--trap-delay n] [--pps period:phase] [--quiet]\n");
 }
-
-// EVENTS
-struct Event {
-    uint64_t cycle = 0;
-    std::string kind;
-    std::map<std::string, std::string> fields;
-    int line = 0;
-
-    bool has(const std::string &key) const { return fields.count(key) != 0; }
-    uint64_t number(const std::string &key, uint64_t otherwise = 0) const
-    {
-        auto found = fields.find(key);
-        if (found == fields.end()) return otherwise;
-        return std::strtoull(found->second.c_str(), nullptr, 0);
-    }
-    std::string text(const std::string &key) const
-    {
-        auto found = fields.find(key);
-        return found == fields.end() ? std::string() : found->second;
-    }
-};
 
 bool read_events(const std::string &path, std::vector<Event> &events)
 {
@@ -93,10 +76,16 @@ int run_standalone(Hart &hart, const Options &options, std::FILE *log)
 {
     for (uint64_t steps = 0; steps < options.max_steps; steps++) {
         hart.irq_lines = hart.devices.irq_levels(hart.now);
+        hart.timebase_to(hart.now);
+        hart.timer_pending = hart.timebase.timer_irq();
 
         if (hart.wfi_waiting) {
+            bool timer_armed = (hart.state.csr.mie & (1u << IRQ_TIMER)) && hart.timebase.mtimecmp() != ~uint64_t{0};
             if (hart.highest_enabled_interrupt()) {
                 hart.wfi_waiting = false;
+            } else if (timer_armed) {
+                hart.now++;
+                continue;
             } else if (auto next = hart.devices.next_irq_rise(hart.now)) {
                 hart.now = *next;
                 continue;
@@ -134,7 +123,10 @@ int run_standalone(Hart &hart, const Options &options, std::FILE *log)
 // CHECKED RUN
 class Checker {
   public:
-    Checker(Hart &hart, const Options &options, std::FILE *log) : hart_(hart), options_(options), log_(log) {}
+    Checker(Hart &hart, const Options &options, std::FILE *log, std::string trace_path)
+        : hart_(hart), options_(options), log_(log), trace_path_(std::move(trace_path))
+    {
+    }
 
     int run(const std::vector<Event> &events);
 
@@ -149,11 +141,14 @@ class Checker {
     Hart &hart_;
     const Options &options_;
     std::FILE *log_;
+    std::string trace_path_;
     EventOracle oracle_;
     std::deque<Snapshot> snapshots_;
     std::shared_ptr<const Devices> devices_;
     uint64_t hard_boundary_ = 0;  // commits up to the last device load, which is never dropped
     std::vector<std::pair<uint64_t, std::pair<uint32_t, uint32_t>>> irq_changes_;  // edge sampled, line, level
+    TimebaseCheck timebase_;
+    std::map<uint64_t, unsigned> timer_latency_;  // match to handler fetch, cycles -> entries
     std::optional<uint64_t> predicted_trap_;
     uint32_t predicted_cause_ = 0;
     uint64_t scanned_to_ = 0;
@@ -191,12 +186,14 @@ class Checker {
         return levels;
     }
 
+    // The edge samples the lines and timer_irq as they were in the cycle before it.
     std::optional<uint32_t> line_interrupt_at(uint64_t edge)
     {
         hart_.irq_lines = levels_at(edge);
+        hart_.timer_pending = timebase_.timer_irq(edge - 1);
         if (!hart_.interrupts_globally_enabled()) return std::nullopt;
         auto cause = hart_.highest_enabled_interrupt();
-        if (cause && *cause >= IRQ_LINE0 && *cause < IRQ_LINE0 + 32) return cause;
+        if (cause && ((*cause >= IRQ_LINE0 && *cause < IRQ_LINE0 + 32) || *cause == IRQ_TIMER)) return cause;
         return std::nullopt;
     }
 
@@ -217,9 +214,11 @@ class Checker {
 
     void save_snapshot()
     {
-        if (!devices_ || devices_->accesses.size() != hart_.devices.accesses.size())
+        if (!devices_ || devices_->accesses.size() != hart_.devices.accesses.size() ||
+            devices_->local_accesses.size() != hart_.devices.local_accesses.size())
             devices_ = std::make_shared<const Devices>(hart_.devices);
-        snapshots_.push_back({hart_.state, hart_.commit_count, hart_.devices.accesses.size(), devices_});
+        snapshots_.push_back({hart_.state, hart_.commit_count,
+                              hart_.devices.accesses.size() + hart_.devices.local_accesses.size(), devices_});
         while (snapshots_.size() > 4 * options_.rollback_window) snapshots_.pop_front();
     }
 
@@ -228,6 +227,7 @@ class Checker {
     void restore(const Snapshot &snapshot);
     void rollback(const std::vector<Event> &events, size_t at);
     void check_device_order(const std::vector<Event> &events);
+    void check_local_devices();
 };
 
 void Checker::check_commit(const Event &event, const Commit &commit, const std::vector<Event> &events, size_t at)
@@ -367,6 +367,7 @@ void Checker::rollback(const std::vector<Event> &events, size_t at)
         if (axi.kind == "axi" && axi.number("addr") >= AXI_DEV_BASE &&
             (axi.text("ch") == "ar" || axi.text("ch") == "aw"))
             issued++;
+        if (axi.kind == "ldev") issued++;
     }
 
     uint64_t oldest = hart_.commit_count > options_.rollback_window ? hart_.commit_count - options_.rollback_window : 0;
@@ -444,10 +445,36 @@ void Checker::check_device_order(const std::vector<Event> &events)
         mismatch(0, "device access count", std::to_string(expected.size()), std::to_string(seen.size()));
 }
 
+// The hart's local device accesses in program order against the port, and
+// the timebase checks of the run.
+void Checker::check_local_devices()
+{
+    const auto &expected = hart_.devices.local_accesses;
+    const auto &seen = timebase_.port_accesses;
+    for (size_t i = 0; i < std::min(seen.size(), expected.size()); i++) {
+        const DeviceAccess &a = expected[i], &b = seen[i];
+        uint32_t lanes = 0;
+        for (int lane = 0; lane < 4; lane++)
+            if (a.strobe >> lane & 1u) lanes |= 0xFFu << (8 * lane);
+        if (a.write != b.write || a.address != b.address || a.strobe != b.strobe ||
+            (a.write && ((a.data ^ b.data) & lanes) != 0)) {
+            mismatch(0, "local device access " + std::to_string(i),
+                     std::string(a.write ? "write " : "read ") + hex(a.address) + (a.write ? " " + hex(a.data) : ""),
+                     std::string(b.write ? "write " : "read ") + hex(b.address) + (b.write ? " " + hex(b.data) : ""));
+            return;
+        }
+    }
+    if (seen.size() != expected.size())
+        mismatch(0, "local device access count", std::to_string(expected.size()), std::to_string(seen.size()));
+}
+
 int Checker::run(const std::vector<Event> &events)
 {
     hart_.devices.drive_irq = false;
     hart_.oracle = &oracle_;
+    hart_.step_timebase = false;
+    timebase_.run(events, trace_path_);
+    hart_.port_reads = &timebase_.port_reads;
 
     // Lines are first sampled at the edge after the one they were driven
     for (const Event &event : events)
@@ -508,13 +535,18 @@ int Checker::run(const std::vector<Event> &events)
                 if (predicted_trap_ && *predicted_trap_ == event.cycle) {
                     if (cause != (CAUSE_INTERRUPT | predicted_cause_))
                         mismatch(event.cycle, "interrupt cause", hex(CAUSE_INTERRUPT | predicted_cause_), hex(cause));
-                } else if (cause == (CAUSE_INTERRUPT | IRQ_BUS_ERROR) || cause == (CAUSE_INTERRUPT | IRQ_TIMER)) {
-                    // Their timing depends on the bus and the timebase, so only the enables are checked.
-                    if (cause == (CAUSE_INTERRUPT | IRQ_TIMER)) hart_.timer_pending = true;
+                } else if (cause == (CAUSE_INTERRUPT | IRQ_BUS_ERROR)) {
+                    // Its timing depends on the AXI response latency, so only the enables are checked.
                 } else {
                     mismatch(event.cycle, "interrupt entry", "no interrupt due", "trap cause " + hex(cause));
                 }
                 predicted_trap_.reset();
+                hart_.timer_pending = cause == (CAUSE_INTERRUPT | IRQ_TIMER);
+                if (hart_.timer_pending) {
+                    // Trap in the cycle before this edge, handler fetch in the next one
+                    uint64_t match = timebase_.timer_rise(event.cycle - 2) - 1;
+                    timer_latency_[event.cycle - match]++;
+                }
                 auto taken = hart_.take_interrupt();
                 hart_.timer_pending = false;
                 if (!taken) {
@@ -548,7 +580,9 @@ int Checker::run(const std::vector<Event> &events)
         // Commit
         oracle_.value.reset();
         if (event.has("rd")) oracle_.value = static_cast<uint32_t>(event.number("data"));
-        if (predicted_trap_ && *predicted_trap_ == event.cycle) {
+        // A wfi that the interrupt wakes commits in the trap cycle, ahead of the trap
+        bool wakes_wfi = event.number("instr") == WFI_INSTR;
+        if (predicted_trap_ && *predicted_trap_ == event.cycle && !wakes_wfi) {
             mismatch(event.cycle, "interrupt entry",
                      "trap cause " + std::to_string(predicted_cause_), "commit of " + event.text("pc"));
             break;
@@ -598,6 +632,25 @@ int Checker::run(const std::vector<Event> &events)
     // After a divergence the rest of the run says nothing new
     bool diverged = mismatches_ > 0;
     if (!diverged) check_device_order(events);
+    if (!diverged) check_local_devices();
+    for (const TimebaseCheck::Issue &issue : timebase_.issues)
+        mismatch(issue.cycle, issue.what, issue.expected, issue.seen);
+    std::printf("timebase: %lu reads, %lu writes, %lu entries fired (%lu late), %lu tt edges match, "
+                "%lu PPS edges, %lu steps, %lu overflows, %s\n",
+                timebase_.counts["reads"], timebase_.counts["writes"], timebase_.counts["fired"],
+                timebase_.counts["late"], timebase_.counts["edges"], timebase_.counts["pps_edges"],
+                timebase_.counts["steps"], timebase_.counts["overflows"],
+                timebase_.counts["trace_read"] ? ("tt.log " + std::to_string(timebase_.counts["trace_lines"]) +
+                                                  " lines checked").c_str()
+                                              : "no tt.log");
+    std::printf("timebase corners: %lu arms while an edge is synchronized (%lu in the edge cycle), "
+                "%lu compare writes landing on their match\n",
+                timebase_.counts["arm_in_sync"], timebase_.counts["arm_at_edge"], timebase_.counts["compare_on_match"]);
+    if (!timer_latency_.empty()) {
+        std::printf("timer entries:");
+        for (auto &[latency, entries] : timer_latency_) std::printf(" %u at %lu cycles", entries, latency);
+        std::printf(" from mtimecmp match to handler fetch\n");
+    }
     if (!ended && !diverged) mismatch(0, "end of run", "an end event", "none");
     if (ended && end_status == "pass" && !hart_.devices.halted())
         mismatch(0, "end of run", "model still running", "pass");
@@ -653,6 +706,15 @@ int main(int argc, char **argv)
         else if (arg == "--max-steps") options.max_steps = std::strtoull(value().c_str(), nullptr, 0);
         else if (arg == "--trap-delay") options.trap_delay = std::atoi(value().c_str());
         else if (arg == "--quiet") options.quiet = true;
+        else if (arg == "--pps") {
+            unsigned long long period = 0, phase = 0;
+            if (std::sscanf(value().c_str(), "%llu:%llu", &period, &phase) != 2) {
+                usage();
+                return 3;
+            }
+            options.pps_period = period;
+            options.pps_phase = phase;
+        }
         else if (!arg.empty() && arg[0] != '-' && options.elf.empty()) options.elf = arg;
         else {
             usage();
@@ -666,6 +728,8 @@ int main(int argc, char **argv)
 
     Hart hart;
     hart.devices.model.echo_console = !options.quiet;
+    hart.pps_period = options.pps_period;
+    hart.pps_phase = options.pps_phase;
     std::string error;
     if (!hart.load_elf(options.elf, error)) {
         std::fprintf(stderr, "error: %s\n", error.c_str());
@@ -691,7 +755,8 @@ int main(int argc, char **argv)
             if (events[at].kind == "trap" && events[at + 1].kind == "rollback" &&
                 events[at + 1].cycle == events[at].cycle)
                 std::swap(events[at], events[at + 1]);
-        Checker checker(hart, options, log);
+        std::string folder = options.events.substr(0, options.events.find_last_of('/') + 1);
+        Checker checker(hart, options, log, folder + "tt.log");
         status = checker.run(events);
     }
     if (log) std::fclose(log);

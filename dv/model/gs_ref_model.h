@@ -2,6 +2,7 @@
 #pragma once
 
 #include <array>
+#include <cstdlib>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -10,6 +11,7 @@
 #include <vector>
 
 #include "gs_test_devices.h"
+#include "gs_timetag.h"
 
 namespace gs_ref {
 
@@ -114,6 +116,7 @@ class Devices {
 
     gs::TestDevices model;
     std::vector<DeviceAccess> accesses;
+    std::vector<DeviceAccess> local_accesses;  // timebase port, program order
 
     // IRQ_SET requests in model time, used when no harness schedule is given
     std::map<uint32_t, uint64_t> irq_rise;  // line -> first cycle it is high
@@ -165,6 +168,17 @@ class Hart {
     uint32_t irq_lines = 0;  // irq_i levels, from the devices or the harness
     bool timer_pending = false;
     ValueOracle *oracle = nullptr;
+
+    // Standalone runs step the timebase with model time. A checked run takes
+    // local device read data from the run and checks the port on its own.
+    gs::TimebaseModel timebase;
+    bool step_timebase = true;
+    const std::vector<gs::TimebaseResponse> *port_reads = nullptr;  // predicted responses in port order
+    size_t local_reads = 0;
+    uint64_t pps_period = 0;  // pulse train of a standalone run, 16 cycles high from each phase
+    uint64_t pps_phase = 0;
+    void timebase_to(uint64_t cycle);
+    gs::TimebaseResponse local_access(bool write, uint32_t address, uint32_t data, uint32_t strobe);
     uint64_t commit_count = 0;
     bool wfi_waiting = false;
 
@@ -196,5 +210,48 @@ class Hart {
 };
 
 std::string commit_line(const Commit &commit);
+
+// EVENTS OF A HARNESS RUN
+struct Event {
+    uint64_t cycle = 0;
+    std::string kind;
+    std::map<std::string, std::string> fields;
+    int line = 0;
+
+    bool has(const std::string &key) const { return fields.count(key) != 0; }
+    uint64_t number(const std::string &key, uint64_t otherwise = 0) const
+    {
+        auto found = fields.find(key);
+        if (found == fields.end()) return otherwise;
+        return std::strtoull(found->second.c_str(), nullptr, 0);
+    }
+    std::string text(const std::string &key) const
+    {
+        auto found = fields.find(key);
+        return found == fields.end() ? std::string() : found->second;
+    }
+};
+
+// Replays the timebase unit over the resets, PPS levels and local device
+// accesses of a run, and checks the port responses and the tt_o edges.
+class TimebaseCheck {
+  public:
+    struct Issue {
+        uint64_t cycle;
+        std::string what, expected, seen;
+    };
+
+    void run(const std::vector<Event> &events, const std::string &trace_path);
+    bool timer_irq(uint64_t cycle) const { return cycle < timer_.size() && timer_[cycle]; }
+    uint64_t timer_rise(uint64_t cycle) const;  // first cycle of the high stretch that holds cycle
+
+    std::vector<Issue> issues;
+    std::vector<DeviceAccess> port_accesses;
+    std::vector<gs::TimebaseResponse> port_reads;
+    std::map<std::string, uint64_t> counts;
+
+  private:
+    std::vector<bool> timer_;
+};
 
 }  // namespace gs_ref

@@ -7,6 +7,7 @@ build error or a wall-clock time-out is reported as such and is not a kill.
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
 import subprocess
@@ -19,16 +20,19 @@ BUILD_ERROR_MARKS = ("Exiting due to", ": error:", "Cannot find file", "Can't wr
 RUN_FAILURE_MARKS = ("Assertion failed", "FAIL", "failed", "MISMATCH", "mismatch", "watchdog", "Verilog $stop")
 
 
-def copy_tree(destination):
+def copy_tree(destination, work):
     if destination.exists():
         shutil.rmtree(destination)
-    ignore = shutil.ignore_patterns("build", ".git")
+
+    def ignore(folder, names):
+        return [name for name in names if name in ("build", ".git") or pathlib.Path(folder, name).resolve() == work]
+
     shutil.copytree(ROOT, destination, ignore=ignore)
 
 
 def run_row(row, work, timeout, jobs):
     tree = work / row["id"]
-    copy_tree(tree)
+    copy_tree(tree, work)
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -41,10 +45,12 @@ def run_row(row, work, timeout, jobs):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    # Build errors are told apart from kills by the log afterwards
+    # Build errors are told apart from kills by the log afterwards. The row's
+    # make must not join the job server of a make that runs other tests.
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     try:
         result = subprocess.run(["make", "-C", str(tree), row["test"], f"BUILD={tree}/build", f"JOBS={jobs}"],
-                                capture_output=True, text=True, timeout=timeout)
+                                capture_output=True, text=True, timeout=timeout, env=environment)
     except subprocess.TimeoutExpired:
         return "time-out"
     log = result.stdout + result.stderr
@@ -64,6 +70,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--parallel", type=int, default=4)
     parser.add_argument("--jobs", type=int, default=2, help="build jobs per mutant")
+    parser.add_argument("--work", default=str(ROOT / "build/mutants"), help="folder for the copies and logs")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
@@ -78,7 +85,7 @@ def main():
         print("no mutation rows selected")
         return 1
 
-    work = ROOT / "build/mutants"
+    work = pathlib.Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:

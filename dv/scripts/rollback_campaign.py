@@ -18,9 +18,12 @@ REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
 DTCM = "gs_subsystem.u_dtcm.g_bank[{}].u_ram.mem[{}]"
 JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
 DTCM_BASE = 0x20000000
+TOHOST = 0x80000000
 CODEWORD_BITS = 39
 JOURNAL_BITS = 45
 KINDS = ("regfile", "dtcm", "journal")
+SAFETY_CHECK = os.path.join(HERE, "check_safety_counts.py")
+TT_TIME_LO, TT_TIME_HI, TT_PUSH, TT_OUTPUTS = 0x040, 0x044, 0x060, 8
 
 
 def seed_number(name):
@@ -37,10 +40,14 @@ def sources(instr):
         quadrant, funct3 = instr & 3, (instr >> 13) & 7
         low3 = lambda shift: ((instr >> shift) & 7) + 8  # noqa: E731
         if quadrant == 0:
+            if funct3 == 0:
+                return {2}
             return {low3(7)} | ({low3(2)} if funct3 == 6 else set())
         if quadrant == 1:
-            if funct3 in (0, 2, 3):
-                return {(instr >> 7) & 31} if funct3 == 0 else set()
+            if funct3 == 0:
+                return {(instr >> 7) & 31}
+            if funct3 == 3 and (instr >> 7) & 31 == 2:
+                return {2}
             if funct3 == 4:
                 return {low3(7)} | ({low3(2)} if (instr >> 10) & 3 == 3 else set())
             if funct3 in (6, 7):
@@ -82,68 +89,138 @@ def load_address(instr, registers):
 
 
 def targets(folder):
-    """Register reads and DTCM loads of the fault-free run, with their cycles"""
+    """Words that the fault-free run reads before it writes them again, with the cycles to upset them"""
     events = rollback_check.read_events(os.path.join(folder, "events.log"))
+    commits = [event for event in events if event["kind"] == "commit"]
     registers = [0] * 32
-    written = [0] * 32
-    reads, loads, store_cycles = [], [], {}
-    pending = []
-    first, last = None, 0
+    writes = {register: [] for register in range(32)}  # commit and device load return cycles
+    devret_cycles = {event["cycle"] for event in events if event["kind"] == "devret"}
+    tohost = next((event["cycle"] for event in commits if event.get("addr") and
+                   int(event["addr"], 16) & ~3 == TOHOST), None)
+    end = tohost if tohost is not None else (commits[-1]["cycle"] if commits else 0)
+    store_cycles = {}
+    reads, loads, journal = [], [], []
+
+    position = 0
     for event in events:
-        if event["kind"] == "devret":
-            rd = int(event["rd"])
-            if rd:
-                registers[rd] = int(event["data"], 16)
-                written[rd] = event["cycle"]
-            continue
+        if event["kind"] == "devret" and int(event["rd"]):
+            writes[int(event["rd"])].append(event["cycle"])
+            registers[int(event["rd"])] = int(event["data"], 16)
         if event["kind"] != "commit":
             continue
+        index = position
+        position += 1
         cycle = event["cycle"]
-        first = first or cycle
-        last = cycle
         instr = int(event["instr"], 16)
-        for register in sources(instr) - {0}:
-            if written[register] < cycle - 8:
-                reads.append((cycle, register))
+
+        # REGISTER READS
+        # An instruction reaches D only after the fourth older commit and X
+        # after the third, which bounds its register and DTCM reads from below.
+        if index >= 4:
+            in_decode = commits[index - 4]["cycle"]
+            for register in sources(instr) - {0}:
+                last = max((w for w in writes[register] if w < cycle), default=0)
+                if last <= in_decode - 4:
+                    reads.append((last + 2, in_decode - 2, register))
+
+        # DTCM LOAD DATA
         address = load_address(instr, registers)
-        if address is not None and DTCM_BASE <= address & 0xFFFFFFFF < DTCM_BASE + 0x10000:
-            loads.append((cycle, ((address & 0xFFFFFFFF) - DTCM_BASE) >> 2))
+        if index >= 3 and address is not None and DTCM_BASE <= address & 0xFFFFFFFF < DTCM_BASE + 0x10000:
+            loads.append((commits[index - 3]["cycle"] - 2, cycle, ((address & 0xFFFFFFFF) - DTCM_BASE) >> 2))
         if "addr" in event:
             store_cycles.setdefault(int(event["addr"], 16) & ~3, []).append(cycle)
+
+        # JOURNAL ENTRIES
+        # The entry of a commit is written at its own edge. A device load only
+        # reserves its slot, which the return writes again, so it is left out.
         if "rd" in event and int(event["rd"]):
-            registers[int(event["rd"])] = int(event["data"], 16) & 0xFFFFFFFF
-            written[int(event["rd"])] = cycle
-        if event.get("devload") == "1":
-            pending.append(cycle)
+            rd = int(event["rd"])
+            registers[rd] = int(event["data"], 16) & 0xFFFFFFFF
+            writes[rd].append(cycle)
+            if event.get("devload") != "1" and cycle < end and cycle not in devret_cycles:
+                journal.append(cycle)
+
     quiet = []
-    for cycle, word in loads:
+    for first, cycle, word in loads:
         stores = store_cycles.get(DTCM_BASE + 4 * word, [])
-        if all(not (cycle - 300 <= store <= cycle + 60) for store in stores):
-            quiet.append((cycle, word))
-    return reads, quiet, (first or 0, last)
+        if all(not (first - 300 <= store <= cycle + 60) for store in stores):
+            quiet.append((first, cycle, word))
+    return reads, quiet, journal
 
 
-def draw(kind, rng, reads, loads, span):
+def draw(kind, rng, reads, loads, journal):
     bits = rng.sample(range(JOURNAL_BITS if kind == "journal" else CODEWORD_BITS), 2)
     if kind == "regfile":
-        cycle, register = rng.choice(reads)
+        first, last, register = rng.choice(reads)
+        cycle = rng.randint(first, last)
         path = REGFILE.format(register)
-        return [(cycle - 4, path, bit) for bit in bits]
+        return [(cycle, path, bit) for bit in bits]
     if kind == "dtcm":
         # The upset hits the word while the load reads it and is gone after, as
         # an upset of the read data would be, so the replayed load reads it clean.
-        cycle, word = rng.choice(loads)
+        first, cycle, word = rng.choice(loads)
         path = DTCM.format((word >> 11) & 7, word & 0x7FF)
-        return [(cycle - 5, path, bit) for bit in bits] + [(cycle + 1, path, bit) for bit in bits]
-    cycle = rng.randint(span[0], max(span[0], span[1] - 50))
-    return [(cycle, JOURNAL, bit) for bit in bits]
+        return [(first, path, bit) for bit in bits] + [(cycle + 1, path, bit) for bit in bits]
+    cycle = rng.choice(journal)
+    return [(cycle - 1, JOURNAL, bit) for bit in bits]
+
+
+def tt_pushes(folder):
+    """Time-tag entries pushed at the local port, as (output, level, time)"""
+    time, pushes = [0, 0], []
+    for event in rollback_check.read_events(os.path.join(folder, "events.log")):
+        if event["kind"] != "ldev" or event["write"] != "1":
+            continue
+        offset, data = int(event["offset"], 16), int(event["data"], 16)
+        if offset in (TT_TIME_LO, TT_TIME_HI):
+            time[offset == TT_TIME_HI] = data
+        elif TT_PUSH <= offset < TT_PUSH + 4 * TT_OUTPUTS:
+            pushes.append(((offset - TT_PUSH) // 4, data & 1, time[1] << 32 | time[0]))
+    return pushes
+
+
+def tt_difference(folder, plain):
+    """Problem text when an output does not fire as in the fault-free run, None when it does"""
+    with open(os.path.join(plain, "tt.log")) as file:
+        expected = file.read().splitlines()
+    with open(os.path.join(folder, "tt.log")) as file:
+        seen = file.read().splitlines()
+    if tt_pushes(folder) == tt_pushes(plain):
+        for index in range(max(len(expected), len(seen))):
+            mine = seen[index] if index < len(seen) else "nothing"
+            theirs = expected[index] if index < len(expected) else "nothing"
+            if mine != theirs:
+                return f"tt.log line {index + 1}: expected '{theirs}', seen '{mine}'"
+        return None
+
+    # A program that reads the timebase pushes later times after a rollback,
+    # so each edge is checked against the entries the run itself pushed.
+    pushed = set(tt_pushes(folder))
+    for line in seen:
+        _, output, level, time = line.split()
+        if (int(output), int(level), int(time, 16)) not in pushed:
+            return f"tt.log '{line}' fires at no time pushed for that output and level"
+    if len(seen) != len(expected):
+        return f"tt.log has {len(seen)} edges, the fault-free run {len(expected)}"
+    return None
+
+
+def safety_counts(folder):
+    result = subprocess.run([sys.executable, SAFETY_CHECK, folder], capture_output=True, text=True)
+    if result.returncode == 0:
+        return None
+    lines = result.stdout.splitlines()
+    problems = [line.strip() for line in lines if line.startswith("  ")] or [line.strip() for line in lines[-1:]]
+    return "APB counters: " + (problems[0] if problems else f"check exited with {result.returncode}")
 
 
 def check_one(job):
-    folder, spike_log, model, elf, kind = job
+    folder, spike_log, model, elf, kind, plain, apb_dump = job
     spike = rollback_check.read_spike(spike_log) if spike_log else None
     try:
         result = rollback_check.check(folder, spike, model if spike is None else None, elf)
+        result["problems"] += [problem for problem in (tt_difference(folder, plain),
+                                                       safety_counts(folder) if apb_dump else None) if problem]
     except Exception as error:  # a run folder that cannot be read counts as a failure
         result = {"rollbacks": 0, "problems": [f"check failed: {error}"], "restore": [], "leaked_stores": 0,
                   "duplicated_device": 0, "fatal": []}
@@ -165,6 +242,8 @@ def main():
     parser.add_argument("--target", type=float, default=0.995)
     parser.add_argument("--program", action="append", required=True,
                         help="name=elf=reference, reference spike or model")
+    parser.add_argument("--apb-dump", action="store_true",
+                        help="dump the APB counters and log after TOHOST and check them against the errors")
     args = parser.parse_args()
 
     if os.path.isdir(args.out):
@@ -187,7 +266,8 @@ def main():
                 failures.append(f"{name}: Spike run failed")
                 continue
             spike_log = os.path.join(spike_dir, "spike_commits.log")
-        common = [f"+elf={elf}", f"+seed={name}", f"+axi_latency={args.latency}", "+max_cycles=2000000"]
+        common = [f"+elf={elf}", f"+seed={name}", f"+axi_latency={args.latency}", "+max_cycles=2000000"] + \
+            (["+apb_dump"] if args.apb_dump else [])
         plain = os.path.join(base, "fault_free")
         os.makedirs(plain, exist_ok=True)
         with open(os.path.join(plain, "harness.out"), "w") as out:
@@ -195,17 +275,21 @@ def main():
         if status.returncode != 0:
             failures.append(f"{name}: fault-free run fails")
             continue
-        reads, loads, span = targets(plain)
+        problem = safety_counts(plain) if args.apb_dump else None
+        if problem:
+            failures.append(f"{name}: fault-free run, {problem}")
+            continue
+        reads, loads, journal = targets(plain)
         count = args.runs // len(programs) + (index < args.runs % len(programs))
         lines = []
         for number in range(count):
             kind = KINDS[number % len(KINDS)]
             if kind == "dtcm" and not loads:
                 kind = "regfile"
-            upsets = draw(kind, rng, reads, loads, span)
+            upsets = draw(kind, rng, reads, loads, journal)
             folder = os.path.join(base, f"run{number:04d}_{kind}")
             lines.append(folder + " " + " ".join(f"{cycle} {path} - {bit}" for cycle, path, bit in upsets))
-            jobs.append((folder, spike_log, args.model, elf, kind))
+            jobs.append((folder, spike_log, args.model, elf, kind, plain, args.apb_dump))
         fork_list = os.path.join(base, "fork_list.txt")
         with open(fork_list, "w") as file:
             file.write("\n".join(lines) + "\n")

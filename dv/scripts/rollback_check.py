@@ -10,6 +10,8 @@ RESET_PC = 0x10000000
 TOHOST = 0x80000000
 AXI_MEMORY = 0x40000000
 AXI_DEVICE = 0x80000000
+LOCAL_DEVICE = 0x03000000
+LOCAL_SIZE = 0x10000
 RESTORE_WINDOW = 128
 
 # mcycle, mcycleh, cycle, cycleh, time, timeh, minstret, minstreth, instret, instreth
@@ -304,19 +306,28 @@ def check_axi(run):
     return leaked, problems
 
 
+def device_store(store):
+    return store is not None and (store[0] >= AXI_DEVICE or LOCAL_DEVICE <= store[0] < LOCAL_DEVICE + LOCAL_SIZE)
+
+
 def check_devices(run):
-    """Device reads and writes on AXI equal those of the edited stream."""
-    reads = sum(1 for e in run.events if e["kind"] == "axi" and e["ch"] == "ar" and number(e["addr"]) >= AXI_DEVICE)
-    writes = sum(1 for e in run.events if e["kind"] == "axi" and e["ch"] == "aw" and number(e["addr"]) >= AXI_DEVICE)
+    """Device reads and writes at the AXI and local ports equal those of the edited stream."""
+    local = [e for e in run.events if e["kind"] == "ldev"]
+    reads = sum(1 for e in run.events if e["kind"] == "axi" and e["ch"] == "ar" and number(e["addr"]) >= AXI_DEVICE) + \
+        sum(1 for e in local if e["write"] == "0")
+    writes = sum(1 for e in run.events if e["kind"] == "axi" and e["ch"] == "aw" and number(e["addr"]) >= AXI_DEVICE) + \
+        sum(1 for e in local if e["write"] == "1")
     commits = run.commits()
     expected_reads = sum(1 for c in commits if c["devload"])
-    expected_writes = sum(1 for c in commits if c["store"] and c["store"][0] >= AXI_DEVICE)
+    expected_writes = sum(1 for c in commits if device_store(c["store"]))
     duplicated = max(0, reads - expected_reads) + max(0, writes - expected_writes)
     problems = []
     if reads != expected_reads:
-        problems.append(f"{reads} device reads on AXI, {expected_reads} device loads in the edited stream")
+        problems.append(f"{reads} device reads on AXI and the local port, {expected_reads} device loads in the "
+                        f"edited stream")
     if writes != expected_writes:
-        problems.append(f"{writes} device writes on AXI, {expected_writes} device stores in the edited stream")
+        problems.append(f"{writes} device writes on AXI and the local port, {expected_writes} device stores in the "
+                        f"edited stream")
     return duplicated, problems
 
 

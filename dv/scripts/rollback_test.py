@@ -15,6 +15,7 @@ DTCM = "gs_subsystem.u_dtcm.g_bank[{}].u_ram.mem[{}]"
 JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
 BANK = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
 DTCM_BASE = 0x20000000
+TOHOST = 0x80000000
 UNIT_CHECKPOINT = 5
 ERR_FATAL = 2
 FATAL_BOUND = 64
@@ -43,12 +44,12 @@ def symbols(elf):
     return table
 
 
-def run(args, folder, seed, latency, upsets=(), elf=None):
+def run(args, folder, seed, latency, upsets=(), elf=None, max_cycles=100000):
     if os.path.isdir(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
     command = [args.harness, f"+elf={elf or args.elf}", f"+out={folder}", f"+seed={seed}", f"+axi_latency={latency}",
-               "+max_cycles=100000"]
+               f"+max_cycles={max_cycles}"]
     if upsets:
         schedule = os.path.join(folder, "inject.txt")
         with open(schedule, "w") as file:
@@ -227,23 +228,46 @@ def main():
     case("pmp_then_regfile", seed, "0:6", double(pmp - 1, REGFILE.format(S9)))
     case("pmp_own_journal_entry", seed, "0:6", double(pmp - 1, JOURNAL, (7, 33)))
 
-    # CHECKPOINT BANK, FATAL REPORT LATENCY
+    # CHECKPOINT BANK, FATAL STOP
+    # The safety manager stops the core once fatal_o rises, so the run ends in
+    # the cycle watchdog. It passes when the report and fatal_o come within the
+    # bound and every commit before the stop is one of Spike's.
     seed = "rollback-bank"
     events = plain(seed, "0:6")
+    first = min(e["cycle"] for e in events if e["kind"] == "commit")
     latencies = []
-    for bank, register, cycle in ((0, 8, 60), (1, 9, 90), (0, 31, 120), (1, 0, 150), (1, 20, 180), (0, 18, 210)):
-        def fatal(events, result, bank=bank, register=register, cycle=cycle):
-            reports = [e["cycle"] for e in events if e["kind"] == "error" and int(e["unit"]) == UNIT_CHECKPOINT
-                       and int(e["class"]) == ERR_FATAL and int(e["addr"], 16) == (bank << 5 | register)
-                       and e["cycle"] > cycle]
-            if not reports:
-                return [f"no fatal report for bank {bank} register {register}"]
+    for bank, register, offset in ((0, 8, 10), (1, 9, 40), (0, 31, 70), (1, 0, 100), (1, 20, 130), (0, 18, 160)):
+        cycle = first + offset
+        name = f"bank_{bank}_{register}"
+        folder = os.path.join(args.out, seed, name)
+        events = run(args, folder, seed, "0:6", double(cycle, BANK.format(bank, register)), max_cycles=cycle + 2000)
+        problems = []
+        reports = [e["cycle"] for e in events if e["kind"] == "error" and int(e["unit"]) == UNIT_CHECKPOINT
+                   and int(e["class"]) == ERR_FATAL and int(e["addr"], 16) == (bank << 5 | register)
+                   and e["cycle"] > cycle]
+        rises = [e["cycle"] for e in events if e["kind"] == "fatal" and e["level"] == "1"]
+        end = next((e["status"] for e in events if e["kind"] == "end"), "none")
+        if not reports:
+            problems.append(f"no fatal report for bank {bank} register {register}")
+        elif reports[0] - cycle > FATAL_BOUND:
+            problems.append(f"fatal report {reports[0] - cycle} cycles after the upset, bound {FATAL_BOUND}")
+        else:
             latencies.append(reports[0] - cycle)
-            if reports[0] - cycle > FATAL_BOUND:
-                return [f"fatal report {reports[0] - cycle} cycles after the upset, bound {FATAL_BOUND}"]
-            return []
-        case(f"bank_{bank}_{register}", seed, "0:6", double(cycle, BANK.format(bank, register)), fatal,
-             expect_rollback=False)
+        if not rises or rises[0] - cycle > FATAL_BOUND:
+            problems.append(f"fatal_o {'never rose' if not rises else f'rose {rises[0] - cycle} cycles after the upset'}"
+                            f", bound {FATAL_BOUND}")
+        if end != "timeout":
+            problems.append(f"run ended with {end}, expected the stop after fatal_o")
+        commits = [c for c in rollback_check.Run(events).commits() if not (c["store"] and c["store"][0] == TOHOST)]
+        wrong = next((i for i, c in enumerate(commits) if i >= len(spike) or
+                      rollback_check.commit_key(c) != rollback_check.commit_key(spike[i])), None)
+        if wrong is not None:
+            problems.append(f"commit {wrong} at 0x{commits[wrong]['pc']:08x} is not Spike's")
+        failures += bool(problems)
+        print(f"{'FAIL' if problems else 'PASS'} {name} (seed {seed}): upset at cycle {cycle}, "
+              f"{len(commits)} commits before the stop")
+        for problem in problems[:4]:
+            print(f"  {problem}")
     if latencies:
         print(f"checkpoint bank fatal report latency: {min(latencies)} to {max(latencies)} cycles, "
               f"bound {FATAL_BOUND}")

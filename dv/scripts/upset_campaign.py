@@ -11,6 +11,8 @@ import sys
 
 # Event kinds that must match the fault-free run exactly
 COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
+TOHOST = 0x80000000
+SAFETY_CHECK = os.path.join(os.path.dirname(os.path.abspath(__file__)), "check_safety_counts.py")
 
 
 def seed_number(name):
@@ -22,10 +24,10 @@ def seed_number(name):
     return value
 
 
-def run_harness(harness, elf, folder, seed, latency, max_cycles, inject=None):
+def run_harness(harness, elf, folder, seed, latency, max_cycles, inject=None, apb_dump=False):
     os.makedirs(folder, exist_ok=True)
     command = [harness, f"+elf={elf}", f"+out={folder}", f"+seed={seed}",
-               f"+axi_latency={latency}", f"+max_cycles={max_cycles}"]
+               f"+axi_latency={latency}", f"+max_cycles={max_cycles}"] + (["+apb_dump"] if apb_dump else [])
     if inject:
         command.append(f"+inject={inject}")
     with open(os.path.join(folder, "harness.out"), "w") as out:
@@ -45,6 +47,39 @@ def compared_events(folder):
 def read_file(path):
     with open(path) as file:
         return file.read()
+
+
+def traces(folder, apb_dump):
+    """Compared events, commits.log and tt.log of a run, None for a file that is missing.
+
+    The APB dump after TOHOST takes longer when the log holds more entries, so
+    with it the traces end at the TOHOST write and the run must end in a pass.
+    """
+    if not all(os.path.isfile(os.path.join(folder, name)) for name in ("events.log", "commits.log", "tt.log")):
+        return None, None, None
+    events = compared_events(folder)
+    commits = read_file(os.path.join(folder, "commits.log"))
+    tt = read_file(os.path.join(folder, "tt.log"))
+    if not apb_dump:
+        return events, commits, tt
+    cut = next((i for i, line in enumerate(events) if f" ch=aw addr=0x{TOHOST:08x} " in line), None)
+    if cut is None or not any(line.split()[1] == "end" and "status=pass" in line for line in events):
+        return events, commits, tt
+    last = int(events[cut].split()[0])
+    lines = commits.splitlines(keepends=True)
+    stop = next((i for i, line in enumerate(lines) if f" mem 0x{TOHOST:08x} " in line), len(lines) - 1)
+    tt_lines = [line for line in tt.splitlines(keepends=True) if int(line.split()[0]) <= last]
+    return events[:cut + 1], "".join(lines[:stop + 1]), "".join(tt_lines)
+
+
+def safety_counts(folder):
+    """Problem text when the APB counters and log of the run differ from its injection record"""
+    result = subprocess.run([sys.executable, SAFETY_CHECK, folder], capture_output=True, text=True)
+    if result.returncode == 0:
+        return ""
+    lines = result.stdout.splitlines()
+    problems = [line.strip() for line in lines if line.startswith("  ")] or [line.strip() for line in lines[-1:]]
+    return "APB counters: " + (problems[0] if problems else f"check exited with {result.returncode}")
 
 
 def first_difference(golden, seen):
@@ -67,6 +102,7 @@ class Program:
         self.golden = os.path.join(self.folder, "golden")
         self.events = []
         self.commits = ""
+        self.tt = ""
         self.release = 0
         self.end = 0
 
@@ -75,12 +111,19 @@ def prepare(program, args):
     if not os.path.isfile(program.elf):
         print(f"FAIL {program.name}: {program.elf} not built")
         return False
-    status = run_harness(args.harness, program.elf, program.golden, program.seed, args.latency, args.max_cycles)
+    status = run_harness(args.harness, program.elf, program.golden, program.seed, args.latency, args.max_cycles,
+                         apb_dump=args.apb_dump)
     if status != 0:
         print(f"FAIL {program.name}: fault-free run does not pass, see {program.golden}/harness.out")
         return False
-    program.events = compared_events(program.golden)
-    program.commits = read_file(os.path.join(program.golden, "commits.log"))
+    problem = safety_counts(program.golden) if args.apb_dump else ""
+    if problem:
+        print(f"FAIL {program.name}: fault-free run, {problem}")
+        return False
+    program.events, program.commits, program.tt = traces(program.golden, args.apb_dump)
+    if program.events is None:
+        print(f"FAIL {program.name}: fault-free run left no trace files in {program.golden}")
+        return False
     with open(os.path.join(program.golden, "events.log")) as file:
         for line in file:
             fields = line.split()
@@ -112,7 +155,8 @@ def execute(job, args):
     with open(inject, "w") as file:
         for cycle, path, replica, bit in upsets:
             file.write(f"{cycle} {path} {replica} {bit}\n")
-    run_harness(args.harness, program.elf, folder, program.seed, args.latency, args.max_cycles, inject)
+    run_harness(args.harness, program.elf, folder, program.seed, args.latency, args.max_cycles, inject,
+                args.apb_dump)
     return evaluate(job, args)
 
 
@@ -126,32 +170,40 @@ def run_forked(program, jobs, args):
     parent = os.path.join(program.folder, "parent")
     command = [args.harness, f"+elf={program.elf}", f"+out={parent}", f"+seed={program.seed}",
                f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}",
-               f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}"]
+               f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}"] + (["+apb_dump"] if args.apb_dump else [])
     os.makedirs(parent, exist_ok=True)
     with open(os.path.join(parent, "harness.out"), "w") as out:
         subprocess.run(command, stdout=out, stderr=subprocess.STDOUT)
-    if compared_events(parent) != program.events:
+    if traces(parent, args.apb_dump)[0] != program.events:
         print(f"FAIL {program.name}: the forking fault-free run differs from the plain one")
         return None
-    return [evaluate(job, args) for job in jobs]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        return list(pool.map(lambda job: evaluate(job, args), jobs))
 
 
 def evaluate(job, args):
     program, index, upsets, label = job
     folder = job_folder(program, index)
-    if not os.path.isfile(os.path.join(folder, "events.log")):
-        return program.name, index, upsets, label, False, "run did not start"
-    events = compared_events(folder)
-    commits = read_file(os.path.join(folder, "commits.log"))
-    injected = sum(1 for line in open(os.path.join(folder, "events.log")) if " inject " in line)
-    identical = events == program.events and commits == program.commits and injected == len(upsets)
+    events, commits, tt = traces(folder, args.apb_dump)
+    if events is None:
+        return program.name, index, upsets, label, False, "run left no trace files", False
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = file.readlines()
+    injected = sum(1 for line in lines if " inject " in line)
+    fired = any(f" checker path={upsets[0][1]} fired=1" in line for line in lines)
+    identical = events == program.events and commits == program.commits and tt == program.tt and \
+        injected == len(upsets)
     detail = ""
     if not identical:
         detail = first_difference(program.events, events) if events != program.events else \
-            ("commits.log differs" if commits != program.commits else "upset not applied")
-    elif not args.keep:
+            "commits.log differs" if commits != program.commits else \
+            "tt.log differs" if tt != program.tt else "upset not applied"
+    elif args.apb_dump and label != "control":
+        detail = safety_counts(folder)
+        identical = not detail
+    if identical and not args.keep:
         shutil.rmtree(folder)
-    return program.name, index, upsets, label, identical, detail
+    return program.name, index, upsets, label, identical, detail, fired
 
 
 def draw_upsets(rng, program, registers, count):
@@ -233,6 +285,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--target", type=float, default=1.0, help="share of identical runs required")
     parser.add_argument("--keep", action="store_true", help="keep the folders of identical runs")
+    parser.add_argument("--apb-dump", action="store_true",
+                        help="dump the APB counters and log after TOHOST and check them against the upsets")
     parser.add_argument("--separate", action="store_true",
                         help="start every upset run from reset instead of forking it from the fault-free run")
     args = parser.parse_args()
@@ -305,7 +359,7 @@ def main():
     # REPORT
     results.sort(key=lambda result: (result[0], result[1]))
     misses = [r for r in results if not r[4]]
-    for name, index, upsets, label, _, detail in [m for m in misses if m[3] != "control"]:
+    for name, index, upsets, label, _, detail, _ in [m for m in misses if m[3] != "control"]:
         where = "; ".join(f"cycle {c} {p} replica {r} bit {b}" for c, p, r, b in upsets)
         print(f"MISS {name} u{index:05d} {label}: {where}: {detail}")
     random_results = [r for r in results if r[3] == "random"]
@@ -316,6 +370,10 @@ def main():
     if controls and all(r[4] for r in controls):
         print("FAIL controls: no double upset changed the run, the upsets do not reach the design")
         control_status = 1
+    for name, index, upsets, _, _, _, fired in controls:
+        if not fired:
+            print(f"FAIL control {name} u{index:05d}: the voted register checker of {upsets[0][1]} did not fire")
+            control_status = 1
     corner_results = [r for r in results if r[3] not in ("random", "control")]
     corner_misses = sum(1 for r in corner_results if not r[4])
     print(f"random single upsets: {identical} of {len(random_results)} identical ({100 * share:.3f}%), "

@@ -3,6 +3,7 @@ set -euo pipefail
 
 if [[ $# -lt 2 ]]; then
   echo "usage: run_spike.sh <program.elf> <run folder> [max instructions]" >&2
+  echo "       GS_SPIKE_EVENTS may name the events.log of a harness run for Spike to follow" >&2
   exit 2
 fi
 
@@ -23,12 +24,18 @@ mkdir -p "$build" "$out"
 
 # Device plugin and device tree, rebuilt when their sources change
 plugin=$build/libgs_spike_devices.so
-if [[ ! -f $plugin || $here/gs_spike_devices.cc -nt $plugin || $here/../harness/gs_test_devices.cpp -nt $plugin ||
-      $here/../harness/gs_test_devices.h -nt $plugin ]]; then
+sources=("$here/gs_spike_devices.cc" "$here/gs_spike_hart.cc" "$here/gs_spike_trace.cc"
+         "$here/../harness/gs_test_devices.cpp")
+stale=0
+for source in "${sources[@]}" "$here/gs_spike_trace.h" "$here/../harness/gs_test_devices.h"; do
+  [[ -f $plugin && ! $source -nt $plugin ]] || stale=1
+done
+if [[ $stale -eq 1 ]]; then
   # The package's binary uses the old C++ string ABI.
   g++ -O2 -std=c++17 -D_GLIBCXX_USE_CXX11_ABI=0 -shared -fPIC \
     -I"$include" -I"$include/riscv" -I"$include/fesvr" -I"$include/softfloat" -I"$here/../harness" \
-    "$here/gs_spike_devices.cc" "$here/../harness/gs_test_devices.cpp" -o "$plugin"
+    "${sources[@]}" -o "$plugin.tmp"
+  mv "$plugin.tmp" "$plugin"
 fi
 dtb=$build/gs_spike.dtb
 if [[ ! -f $dtb || $here/gs_spike.dts -nt $dtb ]]; then
@@ -39,7 +46,7 @@ fi
 set +e
 "$spike" --isa=rv32imc --priv=mu --dtb="$dtb" --log-commits \
   -m0x10000000:0x10000,0x20000000:0x10000,0x40000000:0x100000 \
-  --extlib="$plugin" --device=gs_test_devices --pc=0x10000000 \
+  --extlib="$plugin" --device=gs_test_devices --device=gs_local_devices --extension=gs_hart --pc=0x10000000 \
   --instructions="$limit" "$elf" > "$out/spike.out" 2> "$out/spike.log"
 status=$?
 set -e

@@ -1,12 +1,7 @@
 `verilator_config
-// Inputs owned by units that are not built yet: the timebase takes pps_i,
-// the safety manager takes APB, the error reports and the flags.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*pps_i*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*core_event*"
+// The per-stage disagreement flags are read by the testbench monitors only,
+// the safety manager counts per unit.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*stage_flag*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*unit_flag*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*stores_idle*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gs_subsystem.sv" -match "*_err*"
 // Package constants serve every unit and the software header; not every
 // build uses all of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gs_pkg.sv"
@@ -17,11 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_axi_if.sv" -match "*'rid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_axi_if.sv" -match "*'rlast'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_axi_if.sv" -match "*'bresp'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_axi_if.sv" -match "*'rresp'*"
-// Units not built yet: the safety manager reads APB, the scrubber reads its
-// TCM slots, and the local-device stand-in answers without decoding.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_apb_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_scrub_if.sv" -match "*'rdata'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_dev_if.sv" -match "*'req_*"
+// The safety manager ignores pprot, every register is open to every access type.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_apb_if.sv" -match "*'pprot'*"
 // The commit trace is read only by the bound testbench monitors.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gs_trace_if.sv"
 // The front end repairs only the return stack pointer from a redirect and

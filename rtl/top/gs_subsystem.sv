@@ -69,17 +69,31 @@ module gs_subsystem
   gs_tcm_if    dtcm ();
   gs_scrub_if  itcm_scrub ();
   gs_scrub_if  dtcm_scrub ();
+  gs_window_if itcm_window ();
+  gs_window_if dtcm_window ();
   gs_axi_if    axi ();
   gs_dev_if    dev ();
   gs_timer_if  timer ();
   gs_apb_if    apb ();
+  gs_safety_if safety ();
 
   unit_events_t [NUM_UNITS-1:0] core_event;
-  stage_flags_t               stage_flag;
-  unit_flags_t                unit_flag;
-  logic                       stores_idle;
-  logic                       itcm_err;
-  logic                       dtcm_err;
+  unit_events_t                 scrub_event;
+  stage_flags_t                 stage_flag;
+  unit_flags_t                  core_flag;
+  unit_flags_t                  system_err;
+  unit_flags_t                  system_flag;
+  logic                         stores_idle;
+  logic                         core_rst_n;
+  logic [63:0]                  timebase;
+  logic                         itcm_err;
+  logic                         dtcm_err;
+  logic                         timebase_err;
+  logic                         scrubber_err;
+  logic                         safety_err;
+
+  // Controlled reset reaches the core units only
+  assign core_rst_n = rst_ni && !safety.ctrl_reset;
 
   // ---------------------------------------------------------------------------
   // CORE AND MEMORIES
@@ -87,7 +101,7 @@ module gs_subsystem
   gs_core u_core (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .core_rst_ni   (rst_ni),
+      .core_rst_ni   (core_rst_n),
       .hart_id_i     (hart_id_i),
       .irq_i         (irq_i),
       .itcm          (itcm),
@@ -97,11 +111,11 @@ module gs_subsystem
       .axi           (axi),
       .dev           (dev),
       .timer         (timer),
-      .fetch_enable_i(boot_run_i),
-      .quiesce_i     (1'b0),
+      .fetch_enable_i(safety.core_run),
+      .quiesce_i     (safety.quiesce),
       .event_o       (core_event),
       .stage_flag_o  (stage_flag),
-      .unit_flag_o   (unit_flag),
+      .unit_flag_o   (core_flag),
       .stores_idle_o (stores_idle)
   );
 
@@ -120,46 +134,65 @@ module gs_subsystem
   );
 
   // ---------------------------------------------------------------------------
-  // UNITS NOT YET BUILT
+  // SCRUBBER
   // ---------------------------------------------------------------------------
-  // Scrubber: no background scrub, the TCMs are loaded before the core runs
-  assign itcm_scrub.req       = 1'b0;
-  assign itcm_scrub.we        = 1'b0;
-  assign itcm_scrub.addr      = '0;
-  assign itcm_scrub.wdata     = '0;
-  assign itcm_scrub.init_done = 1'b1;
-  assign dtcm_scrub.req       = 1'b0;
-  assign dtcm_scrub.we        = 1'b0;
-  assign dtcm_scrub.addr      = '0;
-  assign dtcm_scrub.wdata     = '0;
-  assign dtcm_scrub.init_done = 1'b1;
-
-  // Timebase: time stands at zero, no timer interrupt, no time-tagged output
-  assign timer.mtime     = '0;
-  assign timer.timer_irq = 1'b0;
-  assign tt_o            = '0;
-
-  // Local devices: every access answers with an error in the next cycle
-  logic dev_rsp_q;
-  logic dev_rsp_err;
-
-  gs_tmr_reg #(
-      .WIDTH(1)
-  ) u_dev_rsp_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (dev.req_valid),
-      .q_o   (dev_rsp_q),
-      .err_o (dev_rsp_err)
+  gs_scrubber u_scrubber (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .itcm_scrub (itcm_scrub),
+      .dtcm_scrub (dtcm_scrub),
+      .itcm_window(itcm_window),
+      .dtcm_window(dtcm_window),
+      .event_o    (scrub_event),
+      .tmr_err_o  (scrubber_err)
   );
 
-  assign dev.req_ready = 1'b1;
-  assign dev.rsp_valid = dev_rsp_q;
-  assign dev.rsp_rdata = '0;
-  assign dev.rsp_err   = 1'b1;
+  // ---------------------------------------------------------------------------
+  // TIMEBASE
+  // ---------------------------------------------------------------------------
+  gs_timebase u_timebase (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .pps_i    (pps_i),
+      .dev      (dev),
+      .timer    (timer),
+      .time_o   (timebase),
+      .tt_o     (tt_o),
+      .tmr_err_o(timebase_err)
+  );
 
-  // Safety manager: APB never ready, no fatal output
+  // ---------------------------------------------------------------------------
+  // SAFETY MANAGER
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    safety.event_report                = core_event;
+    safety.event_report[UNIT_SCRUBBER] = scrub_event;
+  end
+
+  // Disagreement flags of the memories and the units outside the core, with
+  // the same one-cycle delay as the core's own unit flags
+  always_comb begin
+    system_err                = '0;
+    system_err[UNIT_FRONTEND] = itcm_err;
+    system_err[UNIT_LSU]      = dtcm_err;
+    system_err[UNIT_SCRUBBER] = scrubber_err;
+    system_err[UNIT_TIMEBASE] = timebase_err;
+    system_err[UNIT_SAFETY]   = safety_err;
+  end
+
+  gs_tmr_flags #(
+      .GROUPS(NUM_UNITS)
+  ) u_system_flags (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .err_i (system_err),
+      .flag_o(system_flag)
+  );
+
+  assign safety.tmr_flag    = core_flag | system_flag;
+  assign safety.stores_idle = stores_idle;
+  assign safety.init_done   = itcm_scrub.init_done;
+
   assign apb.psel      = s_apb_psel;
   assign apb.penable   = s_apb_penable;
   assign apb.pwrite    = s_apb_pwrite;
@@ -167,13 +200,22 @@ module gs_subsystem
   assign apb.pprot     = s_apb_pprot;
   assign apb.pstrb     = s_apb_pstrb;
   assign apb.pwdata    = s_apb_pwdata;
-  assign apb.prdata    = '0;
-  assign apb.pready    = 1'b0;
-  assign apb.pslverr   = 1'b0;
   assign s_apb_prdata  = apb.prdata;
   assign s_apb_pready  = apb.pready;
   assign s_apb_pslverr = apb.pslverr;
-  assign fatal_o       = 1'b0;
+
+  gs_safety u_safety (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .boot_run_i (boot_run_i),
+      .time_i     (timebase),
+      .apb        (apb),
+      .safety     (safety),
+      .itcm_window(itcm_window),
+      .dtcm_window(dtcm_window),
+      .fatal_o    (fatal_o),
+      .tmr_err_o  (safety_err)
+  );
 
   // ---------------------------------------------------------------------------
   // AXI PORTS

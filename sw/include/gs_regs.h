@@ -85,7 +85,7 @@
 #define GS_SM_COMMAND_KEY     0xA5C3u
 #define GS_SM_CMD_RUN         1u
 #define GS_SM_CMD_RESET       2u
-#define GS_SM_COMMAND(cmd)    ((GS_SM_COMMAND_KEY << 16) | (cmd))
+#define GS_SM_COMMAND_WORD(cmd) ((GS_SM_COMMAND_KEY << 16) | (cmd))
 #define GS_SM_WDT_KEY         0x4B1C0DE5u
 #define GS_SM_WDT_ENABLE      (1u << 0)
 #define GS_SM_WDT_RESET       (1u << 1) /* action: controlled reset instead of fatal */

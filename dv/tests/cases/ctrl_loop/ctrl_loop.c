@@ -2,6 +2,7 @@
 #include <stdint.h>
 
 #include "gs_test.h"
+#include "gs_tt.h"
 
 #define LINES 5
 #define NEST_LINE 0
@@ -20,6 +21,30 @@ static volatile uint32_t pushed_sum;
 static volatile uint32_t scratch_errors;
 static volatile uint32_t fifo_errors;
 static volatile uint32_t nested_seen;
+
+/* The timer ticks on its own period and each tick schedules one time-tagged edge. */
+#define TICKS 16
+#define TICK_PERIOD 1100u
+#define TICK_LEAD 600u
+
+static volatile uint32_t ticks;
+static volatile uint64_t next_tick;
+static volatile uint32_t late_ticks;
+
+static void timer_tick(void)
+{
+    uint64_t now = tb_mtime();
+    if (now < next_tick)
+        late_ticks++;
+    tt_push(ticks % GS_TT_CHANNELS, tb_now() + TICK_LEAD, (ticks / GS_TT_CHANNELS + 1) & 1);
+    ticks++;
+    next_tick += TICK_PERIOD;
+    if (ticks < TICKS)
+        tb_set_mtimecmp(next_tick);
+    else
+        tb_set_mtimecmp(~0ull);
+    (void)TB(GS_TB_MTIMECMP_LO);
+}
 
 static uint32_t fifo_pop(void)
 {
@@ -69,13 +94,19 @@ static void service(uint32_t line)
     }
 }
 
-void __attribute__((interrupt("machine"))) irq_handler(void)
+void __attribute__((interrupt("machine"), aligned(4))) irq_handler(void)
 {
     uint32_t cause = gs_csr_read(mcause);
     uint32_t epc = gs_csr_read(mepc);
     uint32_t status = gs_csr_read(mstatus);
     uint32_t enables = gs_csr_read(0x7C0);
 
+    if (cause == (GS_MCAUSE_IRQ | GS_MCAUSE_TIMER)) {
+        timer_tick();
+        gs_csr_write(mepc, epc);
+        gs_csr_write(mstatus, status);
+        return;
+    }
     if ((cause & GS_MCAUSE_IRQ) == 0 || (cause & 0x3F) < GS_MCAUSE_LINE0 || (cause & 0x3F) >= GS_MCAUSE_LINE0 + LINES)
         gs_fail(0x500 | (cause & 0x3F));
     uint32_t line = (cause & 0x3F) - GS_MCAUSE_LINE0;
@@ -108,7 +139,11 @@ int main(void)
 {
     gs_csr_write(mtvec, (uint32_t)(uintptr_t)irq_handler);
     gs_csr_write(0x7C0, (1u << LINES) - 1);
-    gs_csr_write(mie, GS_MIE_MEIE);
+    gs_csr_write(mie, GS_MIE_MEIE | GS_MIE_MTIE);
+    ticks = late_ticks = 0;
+    tt_clear_flags(0xFFFF);
+    next_tick = tb_mtime() + TICK_PERIOD;
+    tb_set_mtimecmp(next_tick);
     for (uint32_t line = 1; line < LINES; line++)
         gs_irq_set(line, period[line]);
     gs_csr_set(mstatus, GS_MSTATUS_MIE);
@@ -123,7 +158,7 @@ int main(void)
         state = plant_step(state, command);
         iterations++;
 
-        uint32_t done = 1;
+        uint32_t done = ticks >= TICKS;
         for (uint32_t line = 0; line < LINES; line++)
             done &= count[line] >= target[line];
         if (done)
@@ -141,6 +176,13 @@ int main(void)
         return 10;
     if (scratch_errors || fifo_errors)
         return 11;
+    if (ticks != TICKS || late_ticks)
+        return 13;
+    for (uint32_t channel = 0; channel < GS_TT_CHANNELS; channel++)
+        if (!tt_wait_empty(channel, 100000u))
+            return 14;
+    if (tt_levels() != 0 || tt_flags() != 0)
+        return 15;
 
     /* Generated pops follow 0x1000_0001 + k * 0x0101_0101, pushed values return once each. */
     uint32_t generated = pops - target[3];

@@ -3,6 +3,7 @@
 
 #include "dct_inputs.h"
 #include "gs_test.h"
+#include "gs_tt.h"
 
 /* cos(k * pi / 16) / 2 in Q13 */
 #define C1 4017
@@ -72,8 +73,21 @@ static void dct_8x8(const int16_t *samples, int16_t *coefficients)
     }
 }
 
+/* The outputs are scheduled at fixed times without reading the timebase back,
+   which keeps every access of the program a store. The core starts about
+   16,400 cycles after reset, once the scrubber has initialized the TCMs, and
+   nothing steps the timebase here. */
+#define MARK_FIRST 20000u
+#define MARK_SPACING 3000u
+#define MARK_WIDTH 700u
+
 int main(void)
 {
+    for (uint32_t b = 0; b < DCT_BLOCKS; b++) {
+        uint64_t mark = MARK_FIRST + (uint64_t)MARK_SPACING * b;
+        tt_push(b % GS_TT_CHANNELS, mark, 1);
+        tt_push(b % GS_TT_CHANNELS, mark + MARK_WIDTH + b, 0);
+    }
     for (int b = 0; b < DCT_BLOCKS; b++)
         dct_8x8(dct_input[b], dct_output[b]);
     return 0;

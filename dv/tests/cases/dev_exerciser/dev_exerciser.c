@@ -2,6 +2,7 @@
 #include <stdint.h>
 
 #include "gs_test.h"
+#include "gs_tt.h"
 
 #define AXI_WORDS 32
 #define WAKE_LINE 5
@@ -119,6 +120,22 @@ int main(void)
     device_write(GS_IRQ_CLEAR, WAKE_LINE);
     (void)device_read(GS_SCRATCH);
     gs_csr_write(0x7C0, 0);
+
+    /* TIME-TAGGED OUTPUTS BETWEEN AXI DEVICE ACCESSES */
+    /* Local device accesses do not count for ACCESS_COUNT. */
+    uint64_t start = tb_now() + 1500;
+    for (uint32_t channel = 0; channel < GS_TT_CHANNELS; channel++) {
+        tt_push(channel, start + 40 * channel, 1);
+        device_write(GS_SCRATCH, channel);
+        tt_push(channel, start + 40 * channel + 3 + channel, 0);
+        if (device_read(GS_FIFO) != next_generated())
+            return 20;
+    }
+    for (uint32_t channel = 0; channel < GS_TT_CHANNELS; channel++)
+        if (!tt_wait_empty(channel, 100000u))
+            return 21;
+    if (tt_levels() != 0 || tt_flags() != 0)
+        return 22;
 
     /* EVERY ACCESS COUNTED ONCE */
     if (device_read(GS_ACCESS_COUNT) != device_accesses - 1)

@@ -1,0 +1,407 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import re
+import sys
+
+UNITS = ("frontend", "decode", "execute", "lsu", "csr", "checkpoint", "scrubber", "timebase", "safety")
+CLASSES = ("corrected", "rolled_back", "fatal", "bus")
+UNIT_CHECKPOINT, UNIT_SAFETY = 5, 8
+CORRECTED, ROLLED_BACK, FATAL, BUS = 0, 1, 2, 3
+COUNTER_MAX = (1 << 16) - 1
+LOST_MAX = (1 << 32) - 1
+LOG_DEPTH = 16
+LOG_OFFERED = 2  # events of one cycle offered to the log
+INTAKE_EDGES = 1  # a report sampled at edge n reaches the counters at edge n + 1
+FLAG_EDGES = 2  # an upset after edge n is a registered unit flag sampled at edge n + 2
+REVISIT_BOUND = 1 << 19
+ITCM_BASE, DTCM_BASE = 0x10000000, 0x20000000
+
+# SAFETY MANAGER REGISTERS
+WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK = 0x20, 0x24, 0x28, 0x2C
+WDT_KEY = 0x4B1C0DE5
+COMMAND, COMMAND_RESET, DRAIN_LIMIT = 0x08, 0xA5C30002, 0x10
+DRAIN_LIMIT_RESET = 4096
+FATAL_WATCHDOG, FATAL_DRAIN = 1 << 16, 1 << 17
+
+# Unit flag of a voted register, by instance path. The writeback stage owns
+# the CSRs, so its registers report under the CSR unit.
+UNIT_OF_PATH = (
+    (r"^gs_subsystem\.u_core\.u_frontend\.", 0),
+    (r"^gs_subsystem\.u_core\.u_decode\.", 1),
+    (r"^gs_subsystem\.u_core\.u_regfile\.", 1),
+    (r"^gs_subsystem\.u_core\.u_execute\.", 2),
+    (r"^gs_subsystem\.u_core\.u_lsu\.", 3),
+    (r"^gs_subsystem\.u_core\.u_writeback\.", 4),
+    (r"^gs_subsystem\.u_core\.u_checkpoint\.", 5),
+    (r"^gs_subsystem\.u_scrub\w*\.", 6),
+    (r"^gs_subsystem\.u_(timebase|tb|tt)\w*\.", 7),
+    (r"^gs_subsystem\.u_safety\w*\.", 8),
+    (r"^gs_subsystem\.u_itcm\.", 0),
+    (r"^gs_subsystem\.u_dtcm\.", 3),
+)
+
+# A flag register's own disagreement sets every group it holds: the unit flag
+# registers of the core and of the top give one event in every unit, the
+# stage flags are not counted.
+ALL_UNITS = re.compile(r"^gs_subsystem\.(u_core\.u_unit_flags|u_system_flags)\.")
+NO_UNIT = re.compile(r"^gs_subsystem\.u_core\.u_stage_flags\.")
+
+TCM_WORD = re.compile(r"^gs_subsystem\.u_([id])tcm\.g_bank\[(\d+)\]\.u_ram\.mem\[(\d+)\]$")
+REGFILE_WORD = re.compile(r"^gs_subsystem\.u_core\.u_regfile\.word_q\[(\d+)\]$")
+CKPT_WORD = re.compile(r"^gs_subsystem\.u_core\.u_checkpoint\.(bank_q|journal_q)\[")
+
+
+def unit_of(path):
+    for pattern, unit in UNIT_OF_PATH:
+        if re.match(pattern, path):
+            return unit
+    return None
+
+
+def fields(parts):
+    return dict(part.split("=", 1) for part in parts if "=" in part)
+
+
+def read_events(path):
+    events = []
+    with open(path) as file:
+        for number, line in enumerate(file, 1):
+            parts = line.split()
+            if len(parts) < 2 or not parts[0].isdigit():
+                raise ValueError(f"{path}:{number}: unparsed line: {line.strip()}")
+            events.append((int(parts[0]), parts[1], fields(parts[2:])))
+    return events
+
+
+def read_dump(path):
+    reads = []
+    with open(path) as file:
+        lines = [line.split() for line in file if line.strip()]
+    if not lines or lines[0][0] != "start" or lines[-1] != ["end"]:
+        raise ValueError(f"{path}: dump incomplete (no start or end line)")
+    for parts in lines[1:-1]:
+        item = fields(parts)
+        if not {"cycle", "reg", "data", "slverr"} <= item.keys():
+            raise ValueError(f"{path}: unparsed line: {' '.join(parts)}")
+        reads.append({"cycle": int(item["cycle"]), "reg": item["reg"], "entry": item.get("entry"),
+                      "data": int(item["data"], 16), "slverr": int(item["slverr"])})
+    return reads
+
+
+class Expectation:
+    """Events the safety manager must take, from the reports, the upsets and the watchdog writes."""
+
+    def __init__(self, events, intake, flag_delay):
+        self.problems = []
+        self.notes = []
+        releases = [cycle for cycle, kind, item in events if kind == "reset" and item.get("level") == "1"]
+        self.start = releases[-1] if releases else 0
+        self.end = max(cycle for cycle, _, _ in events)
+        live = [(cycle, kind, item) for cycle, kind, item in events if cycle > self.start]
+        # (cycle taken, rank in the cycle, unit, class, addr, source, cycle of arrival). The rank
+        # follows the log order of one cycle: watchdog fault, drain time-out, reports, TMR flags.
+        self.arrivals = []
+
+        # DESIGN REPORTS
+        for line, (cycle, kind, item) in enumerate(live):
+            if kind == "error":
+                unit, error_class = int(item["unit"]), int(item["class"])
+                self.arrivals.append((cycle + intake, (2, unit, line), unit, error_class, int(item["addr"], 16),
+                                      "report", cycle))
+
+        # REPLICA UPSETS: one flag cycle per unit and upset cycle
+        flagged = set()
+        for cycle, kind, item in live:
+            if kind != "inject" or item.get("replica") not in ("a", "b", "c"):
+                continue
+            if NO_UNIT.match(item["path"]):
+                continue
+            if ALL_UNITS.match(item["path"]):
+                flagged.update((cycle + flag_delay, unit) for unit in range(len(UNITS)))
+                continue
+            unit = unit_of(item["path"])
+            if unit is None:
+                self.problems.append(f"no unit rule for the upset register {item['path']}")
+                continue
+            flagged.add((cycle + flag_delay, unit))
+        for cycle, unit in sorted(flagged):
+            self.arrivals.append((cycle + intake, (3, unit, 0), unit, CORRECTED, 0, "flag", cycle))
+
+        # WATCHDOG FAULTS
+        for cycle, action in self.watchdog_faults(live):
+            self.arrivals.append((cycle + intake, (0, 0, 0), UNIT_SAFETY, FATAL, 0, "watchdog", cycle))
+            if action == 0:
+                self.fatal_watchdog = cycle
+
+        # DRAIN TIME-OUTS
+        for cycle in self.drain_timeouts(live):
+            self.arrivals.append((cycle + intake, (1, 0, 0), UNIT_SAFETY, FATAL, 0, "drain", cycle))
+            self.drain_timeout = cycle
+        self.arrivals.sort(key=lambda arrival: (arrival[0], arrival[1]))
+        self.check_reports(live)
+
+    fatal_watchdog = None
+    drain_timeout = None
+
+    def drain_timeouts(self, live):
+        """A controlled reset times out when an AXI write response is owed in every drain cycle up to
+        DRAIN_LIMIT. Other causes of a late drain cannot be seen at the ports and are not predicted."""
+        limit, timeouts = DRAIN_LIMIT_RESET, []
+        for cycle, kind, item in live:
+            if kind != "apb" or item.get("write") != "1" or item.get("slverr") != "0":
+                continue
+            if int(item["addr"], 16) == DRAIN_LIMIT:
+                limit = int(item["data"], 16)
+            elif int(item["addr"], 16) == COMMAND and int(item["data"], 16) == COMMAND_RESET:
+                last = cycle + max(limit, 1)
+                addresses = sum(1 for at, kind, item in live if kind == "axi" and item["ch"] == "aw" and at <= cycle)
+                responses = [at for at, kind, item in live if kind == "axi" and item["ch"] == "b"]
+                owed_until = responses[addresses - 1] if addresses and len(responses) >= addresses else None
+                if addresses and (owed_until is None or owed_until > last) and \
+                        len([at for at in responses if at <= cycle]) < addresses:
+                    timeouts.append(last)
+        return timeouts
+
+    def watchdog_faults(self, live):
+        """Watchdog faults from the register writes that completed without an error response."""
+        writes = [(cycle, int(item["addr"], 16), int(item["data"], 16)) for cycle, kind, item in live
+                  if kind == "apb" and item.get("write") == "1" and item.get("slverr") == "0"
+                  and "aborted" not in item]
+        open_limit, close_limit, action, enabled_at = 0, 0, 0, None
+        kicks = []
+        for cycle, address, data in writes:
+            if address == WDT_OPEN and enabled_at is None:
+                open_limit = data
+            elif address == WDT_CLOSE and enabled_at is None:
+                close_limit = data
+            elif address == WDT_CTRL and enabled_at is None:
+                action = (data >> 1) & 1
+                if data & 1:
+                    enabled_at = cycle
+            elif address == WDT_KICK and data == WDT_KEY and enabled_at is not None:
+                kicks.append(cycle)
+        if enabled_at is None:
+            return []
+        faults = []
+        zero = enabled_at + 1  # WDT_COUNT reads 0 in this cycle
+        kicks = iter(kicks)
+        kick = next(kicks, None)
+        while zero + close_limit <= self.end:
+            late = zero + close_limit
+            if kick is not None and kick <= late:
+                if kick - zero < open_limit:
+                    faults.append((kick, action))
+                    self.notes.append(f"early kick at {kick}")
+                zero = kick + 1
+                kick = next(kicks, None)
+                continue
+            faults.append((late, action))
+            if action == 0:
+                break
+            zero = late + 1
+        return faults
+
+    def check_reports(self, live):
+        """Every report must have a cause in the injection record or on AXI."""
+        injected = {}
+        for cycle, kind, item in live:
+            if kind == "inject" and item.get("replica") == "-":
+                injected.setdefault(item["path"], []).append(cycle)
+        tcm_words = {}
+        for path, cycles in injected.items():
+            match = TCM_WORD.match(path)
+            if match:
+                side, bank, index = match.groups()
+                address = (ITCM_BASE if side == "i" else DTCM_BASE) + 4 * (int(bank) * 2048 + int(index))
+                tcm_words[address] = cycles
+        bus_errors = sum(1 for _, kind, item in live if kind == "axi" and item.get("ch") in ("b", "r")
+                         and item.get("resp", "0") != "0")
+        bus_reports = 0
+        for cycle, kind, item in live:
+            if kind != "error":
+                continue
+            unit, error_class, address = int(item["unit"]), int(item["class"]), int(item["addr"], 16)
+            if error_class == BUS:
+                bus_reports += 1
+                continue
+            if address in tcm_words:
+                if min(tcm_words[address]) > cycle:
+                    self.problems.append(f"report at {cycle} for TCM word 0x{address:08x} before its upset")
+                continue
+            if unit == 1 and any(REGFILE_WORD.match(path) and int(REGFILE_WORD.match(path).group(1)) == address
+                                 for path in injected):
+                continue
+            if unit == UNIT_CHECKPOINT and any(CKPT_WORD.match(path) for path in injected):
+                continue
+            if error_class == ROLLED_BACK and injected:
+                continue
+            self.problems.append(f"report at {cycle} (unit {UNITS[unit]}, class {CLASSES[error_class]}, "
+                                 f"addr 0x{address:08x}) has no upset or AXI error behind it")
+        if bus_reports > bus_errors:
+            self.problems.append(f"{bus_reports} bus error reports for {bus_errors} AXI error responses")
+
+        # TCM words that must have been reported
+        stores = [(cycle, int(item["addr"], 16) & ~3) for cycle, kind, item in live
+                  if kind == "commit" and "addr" in item]
+        reported = {int(item["addr"], 16) for _, kind, item in live if kind == "error"}
+        for address, cycles in tcm_words.items():
+            first = min(cycles)
+            if first + REVISIT_BOUND > self.end or address in reported:
+                continue
+            if any(word == address and cycle >= first - 64 for cycle, word in stores):
+                continue
+            self.problems.append(f"TCM word 0x{address:08x} upset at {first} was never reported in "
+                                 f"{self.end - first} cycles")
+
+    def counters_at(self, cycle):
+        counts = {}
+        for taken, _, unit, error_class, _, _, _ in self.arrivals:
+            if taken < cycle:
+                counts[(unit, error_class)] = counts.get((unit, error_class), 0) + 1
+        return {key: min(value, COUNTER_MAX) for key, value in counts.items()}
+
+    def fatal_cause_at(self, cycle):
+        """FATAL_CAUSE follows a fatal event in the next cycle, without the intake stage."""
+        cause = 0
+        for _, _, unit, error_class, _, source, arrival in self.arrivals:
+            if arrival < cycle and error_class == FATAL and source == "report":
+                cause |= 1 << unit
+        if self.fatal_watchdog is not None and self.fatal_watchdog < cycle:
+            cause |= FATAL_WATCHDOG
+        if self.drain_timeout is not None and self.drain_timeout < cycle:
+            cause |= FATAL_DRAIN
+        return cause
+
+
+def log_model(arrivals, pops):
+    """Log contents and lost count over time. The first two events of a cycle are offered, a pop
+    taking effect at the same edge is applied first, and every other event is lost."""
+    timeline = sorted([(cycle, (0,), None) for cycle in pops] +
+                      [(arrival[0], (1,) + arrival[1], arrival) for arrival in arrivals],
+                      key=lambda item: (item[0], item[1]))
+    states = []  # (cycle, entries, lost) after every change
+    entries, lost = [], 0
+    offered = {}
+    for cycle, _, arrival in timeline:
+        if arrival is None:
+            if entries:
+                entries = entries[1:]
+        else:
+            offered[cycle] = offered.get(cycle, 0) + 1
+            if offered[cycle] <= LOG_OFFERED and len(entries) < LOG_DEPTH:
+                entries = entries + [arrival]
+            else:
+                lost += 1
+        states.append((cycle, entries, lost))
+    return states
+
+
+def state_before(states, cycle):
+    entries, lost = [], 0
+    for at, state_entries, state_lost in states:
+        if at >= cycle:
+            break
+        entries, lost = state_entries, state_lost
+    return entries, lost
+
+
+def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False):
+    problems = []
+    events = read_events(os.path.join(folder, "events.log"))
+    reads = read_dump(os.path.join(folder, "apb_dump.log"))
+    for read in reads:
+        if read["slverr"]:
+            problems.append(f"error response on {read['reg']} at {read['cycle']}")
+    expectation = Expectation(events, intake, flag_delay)
+    problems += expectation.problems
+
+    # COUNTERS AND FATAL_CAUSE
+    counter_reads = 0
+    for read in reads:
+        name = read["reg"]
+        if name.startswith("COUNTER_"):
+            counter_reads += 1
+            unit, error_class = (int(value) for value in name.split("_")[1:])
+            expected = expectation.counters_at(read["cycle"]).get((unit, error_class), 0)
+            if read["data"] != expected:
+                problems.append(f"COUNTER({UNITS[unit]}, {CLASSES[error_class]}) reads {read['data']}, "
+                                f"expected {expected}")
+        elif name == "FATAL_CAUSE":
+            expected = expectation.fatal_cause_at(read["cycle"])
+            if read["data"] != expected:
+                problems.append(f"FATAL_CAUSE reads 0x{read['data']:x}, expected 0x{expected:x}")
+    if counter_reads != len(UNITS) * len(CLASSES):
+        problems.append(f"{counter_reads} counters in the dump, expected {len(UNITS) * len(CLASSES)}")
+
+    # LOG
+    pops = [read["cycle"] for read in reads if read["reg"] == "LOG_POP"]
+    states = log_model(expectation.arrivals, pops)
+    entry_fields = {}
+    for read in reads:
+        name = read["reg"]
+        if name in ("LOG_COUNT", "LOG_LOST"):
+            entries, lost = state_before(states, read["cycle"])
+            expected = len(entries) if name == "LOG_COUNT" else min(lost, LOST_MAX)
+            if read["data"] != expected:
+                problems.append(f"{name} reads {read['data']} at {read['cycle']}, expected {expected}")
+        elif name in ("LOG_INFO", "LOG_ADDR", "LOG_STAMP_LO", "LOG_STAMP_HI"):
+            entries, _ = state_before(states, read["cycle"])
+            head = entries[0] if entries else None
+            if name == "LOG_INFO":
+                expected = (1 << 31 | head[3] << 8 | head[2]) if head else 0
+                if read["data"] & 0x8000030F != expected:
+                    problems.append(f"LOG_INFO of entry {read['entry']} reads 0x{read['data']:08x}, "
+                                    f"expected 0x{expected:08x} ({head[5] if head else 'empty'})")
+            elif name == "LOG_ADDR" and head and read["data"] != head[4]:
+                problems.append(f"LOG_ADDR of entry {read['entry']} reads 0x{read['data']:08x}, "
+                                f"expected 0x{head[4]:08x}")
+            elif not head and read["data"] != 0:
+                problems.append(f"{name} reads 0x{read['data']:08x} with the log empty")
+            if head and read["entry"] is not None:
+                entry_fields.setdefault(read["entry"], {"cycle": head[6]})[name] = read["data"]
+
+    # Stamps follow the timebase, which counts cycles when no step is made
+    offsets = set()
+    for entry in entry_fields.values():
+        if "LOG_STAMP_LO" in entry and "LOG_STAMP_HI" in entry:
+            offsets.add((entry["LOG_STAMP_HI"] << 32 | entry["LOG_STAMP_LO"]) - entry["cycle"])
+    if len(offsets) > 1:
+        problems.append(f"log stamps do not follow the event cycles (offsets {sorted(offsets)[:4]})")
+
+    total = len(expectation.arrivals)
+    if not quiet:
+        by_class = {}
+        for arrival in expectation.arrivals:
+            by_class[(arrival[2], arrival[3])] = by_class.get((arrival[2], arrival[3]), 0) + 1
+        print(f"{total} events after the last reset: " +
+              (", ".join(f"{UNITS[u]}/{CLASSES[k]} {n}" for (u, k), n in sorted(by_class.items())) or "none"))
+    return problems, total
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Compare the APB dump of a run with its injection record.")
+    parser.add_argument("folder")
+    parser.add_argument("--intake", type=int, default=INTAKE_EDGES,
+                        help="edges from a report sampled at the monitor to the counter update")
+    parser.add_argument("--flag-delay", type=int, default=FLAG_EDGES,
+                        help="edges from an upset to the sample of its registered unit flag")
+    parser.add_argument("--expect-events", type=int, default=None,
+                        help="fail unless the run takes exactly this many events")
+    args = parser.parse_args()
+    try:
+        problems, total = check(args.folder, args.intake, args.flag_delay)
+    except (OSError, ValueError, KeyError) as error:
+        print(f"FAIL {args.folder}: {error}")
+        return 1
+    if args.expect_events is not None and total != args.expect_events:
+        problems.append(f"{total} events taken, expected {args.expect_events}")
+    for problem in problems[:20]:
+        print(f"  {problem}")
+    print(f"{'PASS' if not problems else 'FAIL'} {args.folder}: {len(problems)} mismatches")
+    return 0 if not problems else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -12,15 +12,17 @@ checkpoint in a constant number of cycles.
                 +--------------------------------------------------------------+
  irq_i[31:0] -->|  F1 --> F2 --> F3 --> D --> X --> M --> W      gs_core       |
  hart_id_i   -->|  PC     ITCM   align  dec   ALU   DTCM  commit               |
- boot_run_i  -->|  BTB    ECC    RVC    RF    mul   mul   CSR, traps, PMP      |
+                |  BTB    ECC    RVC    RF    mul   mul   CSR, traps, PMP      |
                 |  RAS                  fwd   div   SB    journal              |
                 |                                                              |
                 |  ITCM 64 KiB   register file   DTCM 64 KiB   checkpoint unit |
                 |  SEC-DED       32x39 SEC-DED   SEC-DED       journal, 2 banks|
+                |  scrubber (power-on init, background scrub, load window)     |
                 |  store buffer, AXI4 master                                   |--> m_axi_*
-                |  timebase and time tags (not built)                          |--> tt_o[7:0]
- pps_i -------> |  (ignored until the timebase is built)                       |
- s_apb_* <----> |  safety manager (not built)                                  |--> fatal_o
+                |  timebase, mtime, eight time-tag channels                    |--> tt_o[7:0]
+ pps_i -------> |  PPS synchronizer, phase step                                |
+ boot_run_i --> |  safety manager: counters, log, watchdog, controlled reset,  |--> fatal_o
+ s_apb_* <----> |  run control, TCM load window                                |
                 +--------------------------------------------------------------+
 ```
 
@@ -47,14 +49,19 @@ Built and tested:
 - Checkpoint unit: intervals of at most 64 commits, a SEC-DED journal, a
   two-bank checkpoint register file, snapshots of PC, mode and the restorable
   CSRs, and a rollback that always takes 33 cycles.
-
-Not built yet: the memory scrubber (with the power-on TCM initialization), the
-64-bit timebase with its time-tagged outputs, mtime and the timer interrupt, and
-the APB4 safety manager with its counters, watchdog, fatal output and controlled
-reset. Until they are, `tt_o` and `fatal_o` stay low, `s_apb_pready` stays low,
-`pps_i` is ignored, local device accesses answer with an error, and a test
-environment loads both TCMs through the test access path during reset. The
-interface specification lists these fixed values.
+- 64-bit voted mission timebase, phase-stepped at a synchronized PPS edge,
+  with the PPS capture and edge count, `mtime` and `mtimecmp` with the timer
+  interrupt, and eight time-tagged outputs with 4-deep queues, late and
+  overflow flags. Nothing in it is touched by a rollback or a controlled
+  reset.
+- Scrubber: power-on zero initialization of both TCMs in 16,384 cycles, then a
+  background scrub that takes one port slot in 16 on each TCM and writes back
+  corrected words, and the path of the APB load window.
+- Safety manager on APB4: per-unit saturating counters for corrected, rolled
+  back, fatal and bus-error events, a 16-entry event log stamped with the
+  timebase, `fatal_o`, a windowed watchdog with lock, the controlled reset of
+  the core, core run control and whole-word access to both TCMs while the core
+  is held.
 
 ## Repository
 
@@ -72,7 +79,7 @@ interface specification lists these fixed values.
 | `dv/mutants/` | mutation table, draw and run scripts |
 | `doc/` | interface specification, microarchitecture, verification and design review notes |
 | `syn/` | elaboration checks, synthesis configuration and constraints |
-| `sw/include/gs_regs.h` | software view: memory map, custom CSRs, interrupt causes |
+| `sw/include/gs_regs.h` | software view: memory map, custom CSRs, interrupt causes, timebase and safety manager registers |
 
 ## Build and test
 
@@ -98,6 +105,8 @@ harness, so device reads agree between the two.
 | `make campaign-upsets` | single-replica upset campaign (outside CI) |
 | `make campaign-rollback` | double-bit error campaign (outside CI) |
 | `make measure-ckpt-stalls` | checkpoint stall share on the DCT program (outside CI) |
+| `make measure-scrub` | longest scrub revisit interval and scrubber port share from the TCM port trace (outside CI) |
+| `make campaign-scrub` | single-bit TCM errors every 1,000 cycles for two million cycles (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
 
 ## Measured results

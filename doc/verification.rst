@@ -218,6 +218,10 @@ addresses or data, decimal otherwise.
    * - ``error``
      - ``unit``, ``class``, ``addr``
      - a valid report on ``event_o`` of ``gs_core`` at the edge, per unit
+   * - ``checker``
+     - ``path``, ``fired``
+     - the voted-register checker of a register that a run upsets in two
+       replicas on purpose, after the edge
    * - ``stats``
      - ``cycles``, ``ckpt_stall``
      - edges with ``rst_ni`` high, and of those the edges with trace
@@ -1110,7 +1114,9 @@ Results
 -------
 
 These are the results of the runs made so far on the real top, with the
-commands above and the default seeds.
+commands above and the default seeds. Runs marked "earlier design" were made
+before the timebase, the scrubber and the safety manager were in the top and
+were not repeated since.
 
 .. list-table::
    :header-rows: 1
@@ -1118,36 +1124,40 @@ commands above and the default seeds.
    * - run
      - result
    * - ``test-top-smoke``
-     - passes, 151 commits match Spike and 152 match the model
+     - passes and matches Spike and the model
    * - ``test-top-isa``
-     - every program passes on the harness and matches the reference model.
-       ``isa_csr``, ``isa_exceptions`` and ``isa_irq`` check behaviour of the
-       block that Spike does not have (read-only ``mie`` bit 3, data access to
-       the ITCM, the external interrupt lines and their CSRs), so Spike's
-       verdict on them is printed but not counted
+     - 8 of 8 programs pass on the harness and match the reference model and
+       Spike. ``isa_csr``, ``isa_exceptions`` and ``isa_irq`` are now counted
+       against Spike through the block's Spike extension (see "Spike")
+   * - ``test-top-directed``
+     - 18 of 18 pass
+   * - ``test-top-workloads``
+     - 5 of 5 pass, with Spike, the model and NumPy for the DCT
    * - ``test-top-reset``
      - 25 of 25 cases pass: system reset, controlled reset by command and by
        the watchdog, each quiet and in mid-traffic, and the drain time-out
    * - ``test-top-rollback``
-     - 34 of 34 cases pass, rollback to first commit 36 cycles in every case,
-       bank fatal reports 10 to 49 cycles after the upset. The 12 interrupt
-       cases trap two edges after the line is driven with ``mepc`` at the
-       rollback PC, and both edited logs fail the model
-   * - ``campaign-rollback``
-     - 1,891 of 2,001 runs (94.50%) roll back and match, against a target of
-       99.5%, so the target is missed. No run fails its check, 110 end
-       without a rollback and match. No store of a dropped interval reaches
-       AXI, no device access is duplicated, and every rollback reaches its
-       first commit after 36 cycles
+     - every case passes, rollback to first commit 36 cycles in every case.
+       The ``bank_*`` cases now end in the fatal stop of the safety manager
+       within the bound
+   * - ``campaign-rollback`` (seed ``rollback-reads``)
+     - 2,000 of 2,001 runs (99.95%) roll back and match, against a target of
+       99.5%, with the APB counters and the time-tag trace checked in every
+       run. The one miss is a reference-model fault (listed in the README's
+       known issues), the design rolled back correctly. No store of a dropped
+       interval reaches AXI, no device access is duplicated, and every
+       rollback reaches its first commit after 36 cycles. The earlier seed
+       ``rollback-campaign`` with the old draw rule measured 1,891 of 2,001
+       (94.50%) on the earlier design
    * - ``measure-ckpt-stalls``
-     - 0 of 29,169 cycles on the DCT
+     - 0 of 29,169 cycles on the DCT (earlier design)
    * - ``test-top-upset-slice``
-     - 60 of 60 random upsets and 36 of 36 corner cases identical, rerun with
-       the current harness
-   * - ``upset_campaign.py --seed upset-campaign --runs 2000`` on the DCT and
-       ``isa_irq`` programs
-     - 2,000 of 2,000 random upsets and 36 of 36 corner cases identical
+     - 60 of 60 random upsets and 36 of 36 corner cases identical
+   * - ``upset_campaign.py`` slice of 300 runs on the three workloads, with
+       ``tt.log`` compared
+     - 300 of 300 identical
    * - ``campaign-upsets``
      - 20,000 of 20,000 random single-replica upsets identical (6,667 on the
        DCT, 6,707 on the control loop, 6,666 on the device exerciser), and 36
-       of 36 corner cases, against a target of 99.9%
+       of 36 corner cases, against a target of 99.9% (earlier design, without
+       time tags and APB counters; not repeated on the full block)

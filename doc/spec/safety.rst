@@ -71,9 +71,9 @@ COMMAND reset whose access cycle meets the start of a reset sequence is
 answered without an error and has no effect. A window access inserts wait
 states until the TCM word is written or read. ``pready`` is low while
 ``rst_ni`` is low, and an access phase that is still held when ``rst_ni``
-rises completes in the first cycle after the reset, answered from the decode
-of the last reset cycle. ``pprot`` is ignored. ``pslverr`` is only meaningful
-with ``pready``.
+rises completes in the first cycle after the reset with ``pslverr`` and
+changes nothing. ``pprot`` is ignored. ``pslverr`` is only meaningful with
+``pready``.
 
 A transfer is answered with ``pslverr`` in these cases, and an error response
 changes nothing:
@@ -420,6 +420,9 @@ log pointers and counts, the reset pulse and the watchdog lock.
    * - ``fatal`` (fatal-latency)
      - one ERR_FATAL report, ``fatal_o`` checked low in its cycle and high in
        the next, APB access after it
+   * - ``invalid_noise`` (invalid-slot-noise)
+     - report slots without ``valid`` carry random units and classes, fatal
+       included, and nothing is counted, logged or raised
    * - ``wdt_in_window`` (wdt-in-window), ``wdt_early`` (wdt-early-kick),
        ``wdt_late`` (wdt-late-kick)
      - kicks at WDT_OPEN, at WDT_CLOSE and inside the window, a wrong key, an

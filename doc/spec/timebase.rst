@@ -346,6 +346,10 @@ most also check the outcome the rule gives directly.
    * - ``step_arm_edge``
      - ``step-arm-at-edge``
      - writes of STEP and STEP_CTRL in the edge cycle and the cycle before
+   * - ``step_clear``
+     - ``step-clear-beside-write``
+     - accesses in the PPS edge cycle, STEP_CTRL reads zero after the step and
+       the next edge does not step again
    * - ``back_to_back``
      - ``back-to-back``
      - entries with times T and T+1, equal times, pushes while draining

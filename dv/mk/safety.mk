@@ -5,7 +5,7 @@ SAFETY_UNIT_TB    := dv/tb/safety/tb_gs_safety.vlt dv/tb/safety/tb_gs_safety.sv
 SAFETY_UNIT_VFLAGS := --x-assign unique --x-initial unique
 SAFETY_UNIT_CASES := apb_back_to_back:apb-back-to-back apb_gaps:apb-idle-gaps \
                 counters_saturate:counter-flood log_full:log-overflow all_sources:every-slot \
-                fatal:fatal-latency wdt_in_window:wdt-in-window wdt_early:wdt-early-kick \
+                fatal:fatal-latency invalid_noise:invalid-slot-noise wdt_in_window:wdt-in-window wdt_early:wdt-early-kick \
                 wdt_late:wdt-late-kick wdt_reset:wdt-reset-action reset_idle_early:drain-at-once \
                 reset_idle_late:drain-late reset_idle_never:drain-time-out run_boot_low:boot-strap-low \
                 run_boot_high:boot-strap-high window:window-loads replica_upsets:replica-flips meetings:same-cycle \
@@ -22,7 +22,8 @@ test-safety: $(SAFETY_UNIT_BUILD)/sim
 	  $(SAFETY_UNIT_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    > $(SAFETY_UNIT_BUILD)/$$test-$$name.log 2>&1 || true; \
 	  grep -E '^(PASS|FAIL|ERROR)' $(SAFETY_UNIT_BUILD)/$$test-$$name.log | head -n 5; \
-	  grep -q '^PASS' $(SAFETY_UNIT_BUILD)/$$test-$$name.log || failed=$$((failed + 1)); \
+	  grep -q '^PASS' $(SAFETY_UNIT_BUILD)/$$test-$$name.log \
+	    || { echo "FAIL $$test $$name"; failed=$$((failed + 1)); }; \
 	done; \
 	echo "test-safety: $$failed failing case(s)"; test $$failed -eq 0
 

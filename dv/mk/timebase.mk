@@ -6,7 +6,7 @@ TB_BENCH  := dv/tb/timebase/tb_timebase.vlt dv/tb/timebase/tb_timebase.sv
 TB_VFLAGS := --x-assign unique --x-initial unique --timescale 1ns/1ps
 TB_CASES  := regs:timebase-regs queue_full_empty:queue-full-empty flags:late-overflow-flags \
              step_skip:step-skip step_match:step-at-match step_arm_edge:step-arm-at-edge \
-             back_to_back:back-to-back \
+             step_clear:step-clear-beside-write back_to_back:back-to-back \
              pps_phase:pps-random-phase pps_phase:pps-phase-drift mtimecmp:mtimecmp-match \
              random_mixed:stream-mixed-a random_mixed:stream-mixed-b random_mixed:stream-mixed-c \
              random_push:stream-push-storm random_step:stream-step-storm \

@@ -378,6 +378,7 @@ module gs_csr (
   // WRITE VALUE
   // ---------------------------------------------------------------------------
   word_t write_value;
+  word_t mstatus_write;  // write value of an access to mstatus
   logic  is_pmp;
   priv_e data_priv_now;
   priv_e data_priv_new;
@@ -387,6 +388,16 @@ module gs_csr (
       CSR_RS:  write_value = read_value | access_operand_i;
       CSR_RC:  write_value = read_value & ~access_operand_i;
       default: write_value = access_operand_i;
+    endcase
+  end
+
+  // The refetch check takes mstatus alone, not the shared read mux, which
+  // keeps irq_i (read through mip and mxip) off the W redirect
+  always_comb begin
+    case (access_op_i)
+      CSR_RS:  mstatus_write = mstatus_value | access_operand_i;
+      CSR_RC:  mstatus_write = mstatus_value & ~access_operand_i;
+      default: mstatus_write = access_operand_i;
     endcase
   end
 
@@ -401,8 +412,8 @@ module gs_csr (
   endfunction
 
   assign data_priv_now = (state_q.priv == PRIV_M && state_q.mprv) ? state_q.mpp : state_q.priv;
-  assign data_priv_new = (state_q.priv == PRIV_M && write_value[MSTATUS_MPRV]) ? legal_mpp(
-      write_value[MSTATUS_MPP+:2]
+  assign data_priv_new = (state_q.priv == PRIV_M && mstatus_write[MSTATUS_MPRV]) ? legal_mpp(
+      mstatus_write[MSTATUS_MPP+:2]
   ) : state_q.priv;
   assign refetch_o = access_write_i && (access_addr_i == CSR_MSTATUS)
       && (data_priv_new != data_priv_now);

@@ -185,8 +185,13 @@ module gs_safety_apb
   assign dtcm_window.wdata = apb.pwdata;
 
   // RESPONSE
-  logic window_ready;
-  logic window_slverr;
+  // A register access answers from the decode of the cycle before, which
+  // keeps paddr off prdata and pslverr. APB holds the request from the setup
+  // cycle on, so that decode belongs to the transfer.
+  logic  window_ready;
+  logic  window_slverr;
+  logic  answer_error_q;
+  word_t answer_value_q;
 
   assign window_ready  = (state_q == WIN_DONE) || ((state_q == WIN_IDLE) && window_error);
   assign window_slverr = (state_q == WIN_IDLE) || (!write && rerr_q);
@@ -202,8 +207,8 @@ module gs_safety_apb
         if (window_ready && !window_slverr && !write) apb.prdata = rdata_q;
       end else begin
         apb.pready  = 1'b1;
-        apb.pslverr = reg_error;
-        if (!reg_error && !write) apb.prdata = value;
+        apb.pslverr = answer_error_q;
+        if (!answer_error_q && !write) apb.prdata = answer_value_q;
       end
     end
   end
@@ -214,7 +219,7 @@ module gs_safety_apb
   logic write_base;
   logic config_write;
 
-  assign write_base = rst_ni && access && write && !strobe_bad;
+  assign write_base = rst_ni && access && write && !strobe_bad && !answer_error_q;
   assign config_write = write_base && !wdt_enabled_i;
   assign wdata_o = apb.pwdata;
   assign cmd_run_o = write_base && is_command && !command_bad && (apb.pwdata[1:0] == SM_CMD_RUN);
@@ -228,7 +233,7 @@ module gs_safety_apb
   assign log_pop_o = write_base && (offset == SM_LOG_POP);
 
   // REGISTERS
-  logic [2:0] err;
+  logic [3:0] err;
 
   gs_tmr_reg #(
       .WIDTH($bits(window_e)),
@@ -262,6 +267,20 @@ module gs_safety_apb
       .d_i   (to_dtcm ? dtcm_window.rerr : itcm_window.rerr),
       .q_o   (rerr_q),
       .err_o (err[2])
+  );
+
+  // An access phase held across a reset is refused, because the decode of
+  // its setup cycle was lost in the reset
+  gs_tmr_reg #(
+      .WIDTH      (1 + XLEN),
+      .RESET_VALUE({1'b1, {XLEN{1'b0}}})
+  ) u_answer_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({reg_error, value}),
+      .q_o   ({answer_error_q, answer_value_q}),
+      .err_o (err[3])
   );
 
   assign tmr_err_o = |err;

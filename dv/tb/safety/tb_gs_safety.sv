@@ -93,6 +93,7 @@ module tb_gs_safety;
   err_event_t one_shot_event;
   int one_shot_unit;
   int one_shot_slot;
+  bit noise_payload;  // invalid slots carry a random unit and class
   int events_driven;
 
   assign safety.event_report = report;
@@ -120,6 +121,10 @@ module tb_gs_safety;
     for (int u = 0; u < NUM_UNITS; u++) begin
       for (int s = 0; s < EVENT_SLOTS; s++) begin
         report[u][s].addr = $urandom;  // payload of invalid slots is noise
+        if (noise_payload) begin
+          report[u][s].unit = unit_e'($urandom_range(0, NUM_UNITS - 1));
+          report[u][s].err_class = err_class_e'($urandom_range(0, NUM_CLASSES - 1));
+        end
         if (burst_all || $urandom_range(0, 999) < report_permille) report[u][s] = random_event();
         if (flood_on) begin
           report[u][s].valid = 1'b1;
@@ -451,7 +456,8 @@ module tb_gs_safety;
       end else begin
         bit error;
         word_t value;
-        model_access(apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb, error, value);
+        error = answer_error;
+        value = answer_value;
         apb_done++;
         if (error) apb_errors++;
         if (!apb.pready) fail($sformatf("register access %h waits", apb.paddr));
@@ -593,8 +599,16 @@ module tb_gs_safety;
       fail($sformatf("tmr_err_o %b with %0d upsets this cycle", tmr_err, flip_now));
   endtask
 
+  // A register access is answered from the decode of the cycle before it,
+  // and one held across a reset is refused
+  bit    answer_error;
+  word_t answer_value;
+
   always @(posedge clk) begin
+    bit    next_error;
+    word_t next_value;
     cycle++;
+    model_access(apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb, next_error, next_value);
     if (!rst_ni) begin
       if (apb.pready !== 1'b0) fail("pready high in reset");
       model_reset();
@@ -604,6 +618,8 @@ module tb_gs_safety;
       model_window();
       model_step();
     end
+    answer_error = next_error || !rst_ni;
+    answer_value = rst_ni ? next_value : '0;
     flip_now = 0;
     if (cycle > MAX_CYCLES) begin
       fail("time-out");
@@ -671,7 +687,9 @@ module tb_gs_safety;
   task automatic apb_xfer(input bit write, input logic [19:0] addr, input word_t wdata,
                           input logic [3:0] strb, output word_t rdata, output bit slverr);
     bit done;
+    bit to_window;
     int gap;
+    to_window = (addr >= SM_ITCM_WINDOW) && (addr < SM_DTCM_WINDOW + 20'h1_0000);
     gap = $urandom_range(0, gap_max);
     repeat (gap) begin
       apb_idle();
@@ -691,6 +709,13 @@ module tb_gs_safety;
       done   = apb.pready;
       rdata  = apb.prdata;
       slverr = apb.pslverr;
+
+      // A register access that waits is stopped here, because it would
+      // otherwise hang until the cycle limit
+      if (!done && rst_ni && !to_window) begin
+        fail($sformatf("register access %h not ready in its access cycle", addr));
+        finish_run();
+      end
       step();
     end while (!done);
     apb.psel = 1'b0;
@@ -1019,6 +1044,28 @@ module tb_gs_safety;
     report_permille = 0;
     flag_permille   = 0;
     step(3);
+    dump_all();
+  endtask
+
+  // Fatal class in slots without valid, beside valid traffic that carries none
+  task automatic test_invalid_noise();
+    system_reset(1, 5);
+    step(10);
+    noise_payload   = 1;
+    report_permille = 20;
+    flag_permille   = 5;
+    fatal_allowed   = 0;
+    for (int i = 0; i < 150; i++) begin
+      if ($urandom_range(0, 3) == 0) apb_write(SM_LOG_POP, $urandom);
+      else read_reg(register_list[$urandom_range(0, register_list.size()-1)]);
+    end
+    report_permille = 0;
+    flag_permille   = 0;
+    step(3);
+    noise_payload = 0;
+    read_reg(SM_STATUS);
+    read_reg(SM_FATAL_CAUSE);
+    if (fatal !== 1'b0 || m_fatal) fail("fatal raised by slots without valid");
     dump_all();
   endtask
 
@@ -1402,6 +1449,7 @@ module tb_gs_safety;
     flood_on = 0;
     burst_all = 0;
     one_shot = 0;
+    noise_payload = 0;
     init_delay = 10;
     idle_mode = 0;
     idle_delay = 0;
@@ -1424,6 +1472,7 @@ module tb_gs_safety;
       "log_full": test_log_full();
       "all_sources": test_all_sources();
       "fatal": test_fatal();
+      "invalid_noise": test_invalid_noise();
       "wdt_in_window": test_wdt_in_window();
       "wdt_early": test_wdt_fatal(1);
       "wdt_late": test_wdt_fatal(0);

@@ -954,6 +954,52 @@ module tb_timebase;
     expect_min("PPS edges", count_edges, 6);
   endtask
 
+  // Other accesses in the edge cycle e, each with bit 0 set: none of them
+  // keeps the step armed past its edge.
+  task automatic run_step_clear();
+    logic   [15:0] offsets    [5];
+    word_t         values     [5];
+    logic   [ 3:0] strobes    [5];
+    string         names      [5];
+    longint        edge_cycle;
+    word_t         step_low;
+
+    offsets = '{TB_STEP_LO, TB_TT_TIME_LO, TB_MTIMECMP_HI, TB_TT_FLAGS, TB_STEP_CTRL};
+    values = '{32'd0, 32'h0000_0101, 32'hFFFF_FFFF, 32'h0000_0001, 32'h0000_0001};
+    strobes = '{4'hF, 4'hF, 4'hF, 4'hF, 4'h1};
+    names = '{
+        "STEP_LO write",
+        "TT_TIME_LO write",
+        "MTIMECMP_HI write",
+        "TT_FLAGS write",
+        "sub-word STEP_CTRL write"
+    };
+
+    foreach (offsets[i]) begin
+      step_low = m_tb[31:0] + 32'd5000;
+      write64(TB_STEP_LO, {32'd0, step_low});
+      write_reg(TB_STEP_CTRL, 32'd1);
+      if (offsets[i] == TB_STEP_LO) values[i] = (step_low + 32'd4001) | 32'd1;
+
+      // Step at the edge with the access in e
+      edge_cycle = cycle + 2;
+      pps_pulse(PPS_PHASE_EARLY, 3);
+      while (cycle < edge_cycle) idle(1);
+      request(1'b1, offsets[i], values[i], strobes[i]);
+      idle(8);
+      read_expect(TB_TIME_LO, step_low + 32'(cycle - edge_cycle - 1), {"step beside a ", names[i]});
+      read_expect(TB_STEP_CTRL, 32'd0, {"armed cleared beside a ", names[i]});
+
+      // The next edge counts on
+      pps_pulse(PPS_PHASE_EARLY, 3);
+      idle(10);
+      read_expect(TB_TIME_LO, step_low + 32'(cycle - edge_cycle - 1), {
+                  "no second step after a ", names[i]});
+    end
+    expect_min("steps", count_steps, 5);
+    expect_min("PPS edges", count_edges, 10);
+  endtask
+
   // ---------------------------------------------------------------------------
   // BACK TO BACK
   // ---------------------------------------------------------------------------
@@ -1360,6 +1406,7 @@ module tb_timebase;
       "step_skip":        run_step_skip();
       "step_match":       run_step_match();
       "step_arm_edge":    run_step_arm_edge();
+      "step_clear":       run_step_clear();
       "back_to_back":     run_back_to_back();
       "pps_phase":        run_pps_phase();
       "mtimecmp":         run_mtimecmp();

@@ -214,6 +214,16 @@ module tb_wb_commit;
     csr_write(ADDR_MTVEC, HANDLER);
   endtask
 
+  // Unimplemented counters and events read zero in M mode and ignore writes
+  task automatic counter_views();
+    logic [11:0] addresses[6];
+    addresses = '{12'hB03, 12'hB1F, 12'hB83, 12'hB9F, 12'h323, 12'h33F};
+    foreach (addresses[i]) begin
+      csr_write(addresses[i], 32'h5A5A_0001);
+      csr_expect(addresses[i], 32'd0, $sformatf("counter view %h", addresses[i]));
+    end
+  endtask
+
   task automatic stall_rules();
     exec_pkt_t packet;
 
@@ -537,6 +547,7 @@ module tb_wb_commit;
     checks = 0;
     reset_all();
     basic_commit();
+    counter_views();
     stall_rules();
     exceptions();
     privilege();

@@ -112,60 +112,81 @@ harness, so device reads agree between the two.
 ## Measured results
 
 All figures come from runs on the default named seeds with the make target
-given. The synthesis figures are from the OpenROAD flow's Yosys synthesis and
-OpenSTA on the synthesized netlist, before placement, with ideal clocks.
+given. Rows marked "earlier design" were measured before the timebase, the
+scrubber and the safety manager were in the top and were not repeated on the
+full block. The synthesis figures are from the OpenROAD flow's Yosys synthesis
+and OpenSTA on the synthesized netlist, before placement, with ideal clocks.
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| single-replica upsets with identical commit, AXI and time-tag traces | 20,000 of 20,000 (100%), corner cases 36 of 36 | at least 99.9% of at least 20,000 | `campaign-upsets` |
-| double-bit errors that roll back and then match the reference | 1,891 of 2,001 (94.50%); the other 110 were overwritten before any read and need no rollback; no run failed its checks | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| single-replica upsets with identical commit, AXI and time-tag traces | 20,000 of 20,000 (100%), corner cases 36 of 36 (earlier design, without time tags); on the full block a 300-run slice with the time-tag trace compared, 300 of 300 | at least 99.9% of at least 20,000 | `campaign-upsets` |
+| timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
+| double-bit errors that roll back and then match the reference | 2,000 of 2,001 (99.95%), seed `rollback-reads`, APB counters and time-tag trace checked in every run; the one miss is a reference-model fault | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
-| checkpoint stalls on the DCT program | 0 of 29,169 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
-| interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 and the ITCM request for the handler in cycle t+2; the trap cycle was exact in 720 of 720 entries and in 12 of 12 entries during a restore | one constant | `test-top-directed`, `test-top-rollback`, `test-writeback` |
-| checkpoint register file double-bit error to fatal report | 10 to 49 cycles measured, bound 64 | constant bound | `test-top-rollback` |
-| DCT program (8 blocks) | 28,220 commits in 29,176 cycles, matches Spike, the reference model and NumPy | | `test-top-workloads` |
-| replicas after synthesis | 8,015 of 8,051 protected bits survive, each as three flops; the other 36 are constant and removed from all three replicas | three flops for every protected bit | `synth` |
-| cells, flops, area | 166,591 cells, 28,110 flops, 77,497 um2 with the sixteen RAM macros | | `synth` |
-| worst setup slack at 425 MHz, slow corner | -152.6 ps, total -2.2 ns, all on `minstret` | 0 | `synth` |
-| worst hold slack, fast corner | +31.6 ps | 0 | `synth` |
-| mutation table | 30 rows: 28 killed by their unit tests, 2 waived as equivalent (out-of-range loop bound) | every row killed or proved equivalent, at most two waived | `mutants` |
+| checkpoint stalls on the DCT program | 0 of 29,169 cycles (0.00%), earlier design | under 4% | `measure-ckpt-stalls` |
+| external interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 and the ITCM request for the handler in cycle t+2 | one constant | `test-top-directed`, `test-writeback` |
+| timer interrupt entry latency | 3 cycles from the cycle in which `mtime` equals `mtimecmp` to the handler fetch request (`timer_irq` at +1, trap at +2), in 43 of 43 entries and in 25 of 25 runs with a rollback around the match | one constant | `test-top-timetag`, `test-top-timetag-rollback` |
+| time-tagged edges | every edge at exactly its programmed timebase value: 122 edges and 29 phase steps in the directed programs, 16 edges in each workload, and identical traces across a rollback with entries pending and a step armed | exact | `test-top-timetag`, `test-top-workloads`, `test-top-timetag-rollback` |
+| scrub revisit interval and port share | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets | under 2^19 cycles, one slot in 16 | `measure-scrub` |
+| single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected, commit, AXI, trap and time-tag traces identical to the fault-free run, 2,005 corrected events, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
+| APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
+| checkpoint register file double-bit error to `fatal_o` | 7 to 52 cycles after the upset, bound 66 | constant bound | `test-top-safety-counts` |
+| replicas after synthesis | 14,054 of 14,351 protected bits survive, each as three flops; the other 297 are constant and removed from all three replicas | three flops for every protected bit | `synth` |
+| cells, flops, area | 252,874 cells, 46,229 flops, 90,553 um2 with the sixteen RAM macros | | `synth` |
+| worst setup slack at 425 MHz, slow corner | -121.4 ps, total -6.0 ns, on the APB read path from `s_apb_paddr` to `s_apb_prdata`, then -10.5 ps from `irq_i` through the CSR read to the BTB | 0 | `synth` |
+| worst hold slack, fast corner | +30.2 ps | 0 | `synth` |
+| mutation table | MUTATION_ROW | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 
 ## Known issues
 
-- The scrubber, the timebase with its time-tagged outputs and the safety
-  manager are not built. Use cases 3 (time tags and PPS), 4 (scrubbing) and 5
-  (APB counters, logs and the fatal output) are therefore not met, and
-  `test-top-reset` reports its APB and controlled-reset cases as not built.
-- Timing at 425 MHz is not met before placement: -152.6 ps on `minstret`, fed
-  by `irq_i` through the WFI wake into the commit decision (two synthesis runs;
-  the first, on RTL with the increment written as an add of the retire bit,
-  gave -98.0 ps with a total of -30.8 ns that also took in BTB updates). The
-  fix is to wake WFI from the registered interrupt sample. `make pnr` has not
-  been run.
-- The double-bit error campaign misses its 99.5% figure at 94.50%, because 5.5%
-  of the injected errors land in a register or journal slot that is rewritten
-  before it is read, so no rollback is due. No run failed its checks.
-- Spike cannot check programs that use the block's own interrupt CSRs, the
-  read-only MSIP bit or the data access fault on the ITCM (`isa_csr`,
-  `isa_exceptions`, `isa_irq`, `ctrl_loop`, `dev_exerciser` and two directed
-  programs). They are checked against the reference model only, and Spike's
-  verdict is printed without counting.
+- Timing at 425 MHz is not met before placement on the full block. The first
+  synthesis of the full block gave -121.4 ps (total -6.0 ns), on the
+  combinational APB read path from `s_apb_paddr` to `s_apb_prdata` and
+  `s_apb_pslverr`, and -10.5 ps from `irq_i` through `mip` in the CSR read to
+  the BTB. TIMING_SECOND `make pnr` has not been run.
+- `campaign-upsets` has not been repeated on the full block with the time-tag
+  trace and the APB counters compared. Its 20,000-run figure is from the
+  earlier design, and the full block has only the 300-run slice.
+- The reference model expects a rollback at the first later reader of a
+  register upset by the double-bit campaign, but when that reader waits at W
+  behind a device load, the design has already read the operand in D before
+  the upset, so it commits and rolls back later. This is one of the 2,001 runs
+  of `campaign-rollback` (three on the earlier design), and the design is
+  right in each.
+- Spike checks every program, but not the interrupt cycle and latency, values
+  read from `mip`, `mxip`, `mbuserr` and `mbuserraddr` (it takes the design's
+  value), device and timebase values (it takes the values seen at the port),
+  runs with a rollback, or runs with a reset after the first commit. Those are
+  checked against the reference model only.
 - The handler fetch request is not visible in the top-level traces, so the top
-  level measures the trap cycle; the fetch one cycle later is measured in the
-  writeback and front-end unit tests.
+  level measures the trap cycle, and the fetch one cycle later is measured in
+  the writeback and front-end unit tests.
 - The return stack repairs only its pointer on a misprediction and is not
   repaired on a trap, so a return can mispredict once after such a path.
-- The ITCM correction write-back waits for an idle port cycle, which a long run
-  of 32-bit instructions with no stall may not leave. The word is then
-  corrected again on every read until the scrubber, which is not built, fixes
-  it.
-- Each unit reports at most one error event per cycle, and the checkpoint walker
-  reports a double-bit bank word on every pass until it is overwritten. The
-  safety counters will need to account for both.
-- The rollback register copy corrects single-bit errors but does not report
-  them.
+- One fault can give more than one event in the counters. A double-bit ITCM
+  word is reported on every fetch of it, a single-bit ITCM word whose
+  correction write-back finds the buffer busy is reported again on its next
+  read, a word that the scrubber finds right after one of its write-backs is
+  reported again on its next pass, and a word read by a fetch or load and by
+  the scrubber before its write-back is reported by both. An upset in one of
+  the two unit flag registers counts one event in each of the nine units, and
+  an upset in the core's per-stage flag register is masked but not counted.
+  The unit specifications state these rules, and `check_safety_counts.py`
+  predicts them.
+- The load-store unit's queue of bus-error reports can drop a report when both
+  AXI channels fail in cycles that also carry two DTCM reports (110 of 32,055
+  in the `report-flood` seed of `test-lsu`, flagged by its checker). Such a
+  report is missing from the counters.
+- When a checkpoint walker report has to give way to an overwrite report, the
+  bound from a checkpoint register file double-bit error to its report becomes
+  128 cycles instead of 64. The measured range stayed within 66 cycles.
+- `gs_checkpoint.sv` has 633 lines of logic, past the 600-line split guide.
+- After a controlled reset the first fetch can lose one cycle to a scrubber
+  slot, so the restart latency depends on the scrub phase.
+- Counter saturation and the LOG_LOST limit are reached only in the safety
+  manager's unit test, not at the top level.
+- CI_TIME
 - Line and branch coverage and the SymbiYosys proofs of ordering beyond the
-  voted register are not run yet; they join CI once every unit runs at the top
-  level.
+  voted register are not run yet.

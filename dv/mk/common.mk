@@ -23,9 +23,13 @@ UNIT_TESTS += test-tmr test-secded
 # Mutation runs: each table row on a copy of the tree against its unit test
 MUTANT_PARALLEL := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 
+# A row's wall-clock limit covers its bench build, and the safety manager's
+# bench takes over 15 minutes to compile when the rows build side by side.
+MUTANT_TIMEOUT  := 3000
+
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --parallel $(MUTANT_PARALLEL) --jobs 2 --work $(BUILD)/mutants
+	python3 dv/mutants/run.py --parallel $(MUTANT_PARALLEL) --jobs 2 --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
 
 # The mutation rows run beside every other test
 LATE_TESTS += mutants

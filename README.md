@@ -93,8 +93,10 @@ make lint elab test
 Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, `gcc-riscv64-unknown-elf`
 and Spike. Spike comes from the PyPI package `spike`, which ships the simulator
 binary; the harness runs it with `--isa=rv32imc --log-commits`, the block's
-memory map and a device plugin built from the same C++ device model as the
-harness, so device reads agree between the two.
+memory map, a device plugin built from the same C++ device model as the
+harness, and an extension that takes each interrupt at the instruction where
+the design took it (from the run's `events.log`) and returns the device and
+local-port read values seen at the ports, so every program is checked by Spike.
 
 | target | what it runs |
 | --- | --- |
@@ -132,20 +134,24 @@ and OpenSTA on the synthesized netlist, before placement, with ideal clocks.
 | single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected, commit, AXI, trap and time-tag traces identical to the fault-free run, 2,005 corrected events, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 7 to 52 cycles after the upset, bound 66 | constant bound | `test-top-safety-counts` |
-| replicas after synthesis | 14,054 of 14,351 protected bits survive, each as three flops; the other 297 are constant and removed from all three replicas | three flops for every protected bit | `synth` |
+| replicas after synthesis | 14,090 of 14,387 protected bits survive, each as three flops; the other 297 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake whose bits are constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area | 252,874 cells, 46,229 flops, 90,553 um2 with the sixteen RAM macros | | `synth` |
-| worst setup slack at 425 MHz, slow corner | -121.4 ps, total -6.0 ns, on the APB read path from `s_apb_paddr` to `s_apb_prdata`, then -10.5 ps from `irq_i` through the CSR read to the BTB | 0 | `synth` |
-| worst hold slack, fast corner | +30.2 ps | 0 | `synth` |
-| mutation table | MUTATION_ROW | every row killed or proved equivalent, at most two waived | `mutants` |
+| worst setup slack at 425 MHz, slow corner | -59.9 ps, total -1.38 ns, 36 endpoints, all from the APB inputs to write-side registers of the safety manager (second synthesis of the full block; the first gave -121.4 ps) | 0 | `synth` |
+| worst hold slack, fast corner | +42.8 ps | 0 | `synth` |
+| mutation table | 49 rows, after six rows each were drawn for the timebase, the scrubber and the safety manager and two more for the core (M03 left the table when the WFI change removed its line): in the last full run 40 killed by their unit tests, M18 and M28 waived as equivalent (out-of-range loop bound), M42 proved equivalent by eqy (`dv/mutants/eqy/run_m42.sh`), and the six safety manager rows M44 to M49 cut off by the 900 s limit while their bench compiled; rerun alone with the 3,000 s limit now in `make mutants`, all six were killed (22 minutes for the six side by side) | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 
 ## Known issues
 
-- Timing at 425 MHz is not met before placement on the full block. The first
-  synthesis of the full block gave -121.4 ps (total -6.0 ns), on the
-  combinational APB read path from `s_apb_paddr` to `s_apb_prdata` and
-  `s_apb_pslverr`, and -10.5 ps from `irq_i` through `mip` in the CSR read to
-  the BTB. TIMING_SECOND `make pnr` has not been run.
+- Timing at 425 MHz is not met before placement on the full block after two
+  attempts. The first synthesis gave -121.4 ps on the combinational APB read
+  path and -10.5 ps from `irq_i` through the CSR read to the BTB. Both were
+  fixed in the RTL (the read answer is registered in the setup phase, and the
+  `mstatus` refetch check no longer takes the shared CSR read mux). The second
+  gave -59.9 ps (total -1.38 ns, 36 endpoints), all from `s_apb_pwdata` and
+  `s_apb_paddr` to write-side registers of the safety manager (watchdog
+  compare, LOG_LOST). Decoding the write strobes in the setup phase too is the
+  next fix. `make pnr` has not been run.
 - `campaign-upsets` has not been repeated on the full block with the time-tag
   trace and the APB counters compared. Its 20,000-run figure is from the
   earlier design, and the full block has only the 300-run slice.
@@ -187,6 +193,11 @@ and OpenSTA on the synthesized netlist, before placement, with ideal clocks.
   slot, so the restart latency depends on the scrub phase.
 - Counter saturation and the LOG_LOST limit are reached only in the safety
   manager's unit test, not at the top level.
-- CI_TIME
+- `.ci/run` took 53 minutes on an 8-core machine in its last full run, against
+  the aim of half an hour. The mutation rows run beside the other tests, and
+  the longest item is the safety manager's unit bench, whose generated C++
+  takes over 15 minutes to compile when several rows build it at once. Its
+  six rows ran into the 900 s wall-clock limit in that run, so the limit is
+  now 3,000 s.
 - Line and branch coverage and the SymbiYosys proofs of ordering beyond the
   voted register are not run yet.

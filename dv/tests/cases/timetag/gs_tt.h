@@ -74,4 +74,26 @@ static inline int tt_wait_empty(uint32_t channel, uint32_t polls)
     return 1;
 }
 
+/* Register reads that the rollback runs upset: s2 is read at rollback_use and
+   eight times after it. Call it once per program, because the label is global. */
+static inline __attribute__((always_inline)) uint32_t rollback_reads(void)
+{
+    uint32_t sum;
+    __asm__ volatile(
+        "li    s2, 0x1234\n"
+        ".rept 32\n"
+        "addi  %0, zero, 3\n"
+        ".endr\n"
+        ".globl rollback_use\n"
+        "rollback_use:\n"
+        "add   %0, s2, s2\n"
+        ".rept 8\n"
+        "add   %0, %0, s2\n"
+        ".endr\n"
+        : "=&r"(sum)
+        :
+        : "s2");
+    return sum;
+}
+
 #endif

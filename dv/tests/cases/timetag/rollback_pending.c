@@ -21,21 +21,7 @@ int main(void)
     tb_arm_step(step);
 
     /* REGISTER READS FOR THE UPSET */
-    uint32_t sum;
-    __asm__ volatile(
-        "li    s2, 0x1234\n"
-        ".rept 32\n"
-        "addi  %0, zero, 3\n"
-        ".endr\n"
-        ".globl rollback_use\n"
-        "rollback_use:\n"
-        "add   %0, s2, s2\n"
-        ".rept 8\n"
-        "add   %0, %0, s2\n"
-        ".endr\n"
-        : "=&r"(sum)
-        :
-        : "s2");
+    uint32_t sum = rollback_reads();
     if (sum != 0x1234u * 10)
         return 2;
 

@@ -212,7 +212,8 @@ AXI attributes
 
 ``awvalid`` and ``wvalid`` of one write rise together and each is held until
 its own handshake, with its payload stable. ``bready`` and ``rready`` are high
-outside reset. Responses return in order because every transfer uses ID 0.
+outside reset, except while the bus error queue is full (see Errors).
+Responses return in order because every transfer uses ID 0.
 
 Errors
 ~~~~~~
@@ -266,14 +267,30 @@ and a load that reads a word whose corrected copy still waits in the
 write-back buffer does not report it again. A word whose write-back was
 dropped, because a store drain wrote it first, holds new data. A new
 correction replaces a pending one, and the replaced word is reported again on
-its next read, because it was not repaired. Bus errors enter a four-entry queue in arrival order,
-with a write response ahead of a device read of the same cycle, and leave it
-from the next cycle on. The queue drains at least one entry per cycle and
-two in every cycle without two DTCM reports, so it can fill only when both
-channels fail in cycles that also carry two DTCM reports. A bus error that
-finds it full still sets ``bus_error_irq`` but is not reported, and the
-checker flags that case. The queue sits on ``rst_ni``, so reports queued
-before a controlled reset still go out.
+its next read, because it was not repaired.
+
+Bus errors enter a four-entry queue in arrival order, with a write response
+ahead of a device read of the same cycle, and leave it from the next cycle on.
+Every bus error is reported, and we keep it that way with back-pressure on
+AXI:
+
+- ``bready`` and ``rready`` are low in every cycle in which the queue holds
+  four reports, decided from the registered count alone.
+- The queue drains at least one entry per cycle, because DTCM reports take at
+  most two of the three slots.
+- The local device port has no ready and cannot be held. It returns at most
+  one response per cycle, which the entry freed in that cycle takes.
+
+The queue can only become full after a cycle with two DTCM reports, which is
+a read-modify-write cycle. The next cycle cannot carry another
+read-modify-write report, so it drains two entries and ``bready`` and
+``rready`` are never low for two cycles in a row. In the worst flood they are
+low in every other cycle. The queue is full only after bus errors, so a
+fault-free run or a single upset never sees ready low. AXI memory reads
+behind a held R channel wait with the errors.
+
+The queue sits on ``rst_ni``, so reports queued before a controlled reset
+still go out.
 
 A rollback of DTCM load data is reported by writeback under ``UNIT_LSU`` with
 the load address, not here.
@@ -380,8 +397,13 @@ The concurrent assertions are in ``gs_lsu_checker``.
 A second testbench (``tb_gs_lsu_report``, also run by ``make test-lsu``)
 drives the report block alone for 20,000 cycles and compares every slot, every
 cycle, with a reference queue. ``report-mix`` mixes DTCM reports, bus errors
-on both channels and controlled resets, and must lose no bus error.
+on both channels, device port errors and controlled resets.
 ``report-flood`` raises both channels in most cycles beside two DTCM reports,
-which fills the queue, and checks that every bus error is either reported in
-order or counted as dropped by the reference. Both seeds must reach cycles
-with three reports and controlled resets with reports queued.
+which fills the queue. The bench plays the AXI slave. It keeps an error
+response on its channel until a cycle without ``bus_hold``, and it adds device
+port errors in any cycle, held ones included. The reference predicts
+``bus_hold`` from its own queue every cycle. Both seeds fail on any bus error
+that finds the queue full, on a report missing at the end, and on a hold of
+two cycles in a row. Both must reach cycles with three reports and
+controlled resets with reports queued, and ``report-flood`` must reach held
+cycles with a device port error in them.

@@ -3,6 +3,7 @@ module gs_axi_master (
     input  logic                    clk_i,
     input  logic                    rst_ni,            // system reset
     input  logic                    core_rst_ni,       // turns every owed response stale
+    input  logic                    rsp_hold_i,        // hold bready and rready low
     output logic                    wr_free_o,
     input  logic                    wr_push_i,
     input  gs_pkg::word_t           wr_addr_i,
@@ -163,7 +164,7 @@ module gs_axi_master (
   assign axi.wstrb   = wr_req_q.strb;
   assign axi.wlast   = 1'b1;
   assign axi.wvalid  = wr_req_q.w_valid && rst_ni;
-  assign axi.bready  = run_q && rst_ni;
+  assign axi.bready  = run_q && rst_ni && !rsp_hold_i;
 
   // Write responses in issue order
   always_comb begin
@@ -212,7 +213,7 @@ module gs_axi_master (
   assign axi.arcache = rd_req_q.cache;
   assign axi.arprot  = rd_req_q.prot;
   assign axi.arvalid = rd_req_q.ar_valid && rst_ni;
-  assign axi.rready  = run_q && rst_ni;
+  assign axi.rready  = run_q && rst_ni && !rsp_hold_i;
 
   always_comb begin
     rd_track_d = rd_track_q;

@@ -173,11 +173,13 @@ module gs_lsu_bus (
   logic  rd_done_err;
   logic  axi_err;
   logic  port_err;
+  logic  bus_hold;
 
   gs_axi_master u_axi_master (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .core_rst_ni     (core_rst_ni),
+      .rsp_hold_i      (bus_hold),
       .wr_free_o       (wr_free),
       .wr_push_i       (wr_push),
       .wr_addr_i       (drain_addr),
@@ -267,6 +269,7 @@ module gs_lsu_bus (
       .bus_error_ack_i (bus_error_ack_i),
       .bus_error_irq_o (bus_error_irq_o),
       .bus_error_addr_o(bus_error_addr_o),
+      .bus_hold_o      (bus_hold),
       .event_o         (event_o),
       .tmr_err_o       (report_err)
   );

@@ -73,6 +73,8 @@ module gs_lsu_checker (
     input logic                 [ 2:0] bus_queue_popped,
     input logic                        write_error,
     input logic                        read_error,
+    input logic                        bus_hold,
+    input logic                        axi_run,
     input gs_pkg::unit_events_t        event_o
 );
 
@@ -207,9 +209,33 @@ module gs_lsu_checker (
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         event_o[slot].valid |-> event_o[slot].unit == gs_pkg::UNIT_LSU);
   end
+
+  // ---------------------------------------------------------------------------
+  // BUS ERROR QUEUE
+  // ---------------------------------------------------------------------------
   bus_queue_never_drops :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (int'(bus_queue_count) - int'(bus_queue_popped) + int'(write_error) + int'(read_error)) <= 4);
+  bus_queue_drains :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bus_queue_count != '0 |-> bus_queue_popped != '0);
+  full_queue_holds_responses :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bus_queue_count == 3'd4 |-> bus_hold && !bready && !rready);
+  ready_low_only_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_run && (!bready || !rready) |-> bus_queue_count == 3'd4);
+  hold_lasts_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bus_hold |=> !bus_hold);
+  only_device_port_while_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bus_hold |-> !(write_error && read_error));
+  cover_write_response_held :
+  cover property (bvalid && !bready && bus_hold);
+  cover_read_response_held :
+  cover property (rvalid && !rready && bus_hold);
+  cover_error_while_held :
+  cover property (bus_hold && (write_error || read_error));
   cover_read_in_core_reset :
   cover property (rvalid && rready && !core_rst_ni);
   cover_write_in_core_reset :
@@ -291,5 +317,7 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .bus_queue_popped(u_bus.u_report.popped),
     .write_error     (u_bus.write_error),
     .read_error      (u_bus.read_error),
+    .bus_hold        (u_bus.bus_hold),
+    .axi_run         (u_bus.u_axi_master.run_q),
     .event_o         (event_o)
 );

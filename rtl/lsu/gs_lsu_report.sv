@@ -15,6 +15,7 @@ module gs_lsu_report (
     input  logic                 bus_error_ack_i,
     output logic                 bus_error_irq_o,
     output gs_pkg::word_t        bus_error_addr_o,
+    output logic                 bus_hold_o,        // hold AXI responses, queue full
     output gs_pkg::unit_events_t event_o,
     output logic                 tmr_err_o
 );
@@ -84,9 +85,9 @@ module gs_lsu_report (
   // ---------------------------------------------------------------------------
   // BUS ERROR QUEUE
   // ---------------------------------------------------------------------------
-  // A write response and a device read can fail in the same cycle. The queue
-  // drains at least one entry every cycle, so it only fills when both fail
-  // in cycles that also carry two DTCM reports.
+  // Hold bready and rready low while the queue is full. At least one report
+  // leaves every cycle, and the local device port, which has no ready,
+  // returns at most one response per cycle, so an arrival always has room.
   always_comb begin
     queue_count_t count;
     queue_ptr_t   tail;
@@ -95,17 +96,19 @@ module gs_lsu_report (
     ptrs_d.head = ptrs_q.head + queue_ptr_t'(popped);
     count       = ptrs_q.count - popped;
     tail        = ptrs_d.head + queue_ptr_t'(count);
-    if (write_error_i && (count < queue_count_t'(QUEUE_DEPTH))) begin
+    if (write_error_i) begin
       queue_d[tail] = write_addr_i;
       tail          = tail + 1'b1;
       count         = count + 1'b1;
     end
-    if (read_error_i && (count < queue_count_t'(QUEUE_DEPTH))) begin
+    if (read_error_i) begin
       queue_d[tail] = read_addr_i;
       count         = count + 1'b1;
     end
     ptrs_d.count = count;
   end
+
+  assign bus_hold_o = (ptrs_q.count == queue_count_t'(QUEUE_DEPTH));
 
   // BUS ERROR INTERRUPT
   always_comb begin

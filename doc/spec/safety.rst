@@ -381,6 +381,14 @@ next count, so a fault or a time-out reaches the intake selection through a
 few gates only. LOG_LOST adds the drop count of the cycle by selecting one of
 three sums formed from registers.
 
+The APB register block decodes a transfer in its setup cycle. The read
+answer, the error decision, one write strobe per register, the window
+request and the write data are registered there, so no register update in
+the access cycle depends on an APB input. Only the COMMAND reset strobe is
+gated again in the access cycle, by the reset state of that cycle. The
+block relies on APB following every setup cycle with an access cycle, and
+the bound checker asserts it.
+
 The unit has not been through the ASAP7 flow on its own. A Yosys synthesis
 of the unit to generic two-input gates gives about 55,000 cells, 8,412 of
 them flip-flops, and a longest register-to-register path of 47 gates, the

@@ -48,11 +48,32 @@ module gs_safety_apb
     WIN_DONE
   } window_e;
 
+  typedef struct packed {
+    logic cmd_run;
+    logic cmd_reset;
+    logic drain_limit;
+    logic wdt_open;
+    logic wdt_close;
+    logic wdt_ctrl;
+    logic wdt_kick;
+    logic log_pop;
+  } strobes_t;
+
+  typedef struct packed {
+    logic      write;
+    logic      in_window;
+    logic      window_bad;  // partial strobe or unaligned
+    logic      to_dtcm;
+    tcm_addr_t word;
+  } request_t;
+
   logic [APB_ADDR_W-1:0] offset;
+  logic setup;
   logic access;
   logic write;
 
   assign offset = apb.paddr;
+  assign setup  = apb.psel && !apb.penable;
   assign access = apb.psel && apb.penable;
   assign write  = apb.pwrite;
 
@@ -141,12 +162,44 @@ module gs_safety_apb
   assign reg_error = !mapped || (write && (strobe_bad || !writable || (lockable && wdt_enabled_i)
       || (is_command && command_bad) || (is_kick && kick_bad)));
 
+  // SETUP CAPTURE
+  // Writes are decoded in the setup cycle like the read answer, and only
+  // registered strobes and data act in the access cycle.
+  strobes_t strobe_next;
+  strobes_t strobe_q;
+  request_t request_next;
+  request_t request_q;
+  word_t wdata_q;
+  logic window_start_next;
+  logic window_start_q;  // first access cycle of a window transfer
+
+  always_comb begin
+    strobe_next = '0;
+    if (setup && write && !reg_error) begin
+      strobe_next.cmd_run     = is_command && (apb.pwdata[1:0] == SM_CMD_RUN);
+      strobe_next.cmd_reset   = is_command && (apb.pwdata[1:0] == SM_CMD_RESET);
+      strobe_next.drain_limit = offset == SM_DRAIN_LIMIT;
+      strobe_next.wdt_open    = offset == SM_WDT_OPEN;
+      strobe_next.wdt_close   = offset == SM_WDT_CLOSE;
+      strobe_next.wdt_ctrl    = offset == SM_WDT_CTRL;
+      strobe_next.wdt_kick    = is_kick;
+      strobe_next.log_pop     = offset == SM_LOG_POP;
+    end
+  end
+
+  assign request_next = '{
+          write: write,
+          in_window: offset[APB_ADDR_W-1-:3] == WINDOW_TAG,
+          window_bad: strobe_bad || (offset[1:0] != 2'b00),
+          to_dtcm: offset[DTCM_SELECT],
+          word: offset[TCM_ADDR_W+1:2]
+      };
+  assign window_start_next = setup && request_next.in_window;
+
   // WINDOW SEQUENCE
   window_e state_q;
   logic [$bits(window_e)-1:0] state_bits;
   window_e state_next;
-  logic in_window;
-  logic to_dtcm;
   logic window_init;
   logic window_error;
   logic gnt;
@@ -156,33 +209,30 @@ module gs_safety_apb
   logic capture;
 
   assign state_q = window_e'(state_bits);
-  assign in_window = offset[APB_ADDR_W-1-:3] == WINDOW_TAG;
-  assign to_dtcm = offset[DTCM_SELECT];
-  assign window_init = to_dtcm ? dtcm_window.init_done : itcm_window.init_done;
-  assign window_error = strobe_bad || window_closed_i || !init_done_i || !window_init
-      || (offset[1:0] != 2'b00);
-  assign gnt = to_dtcm ? dtcm_window.gnt : itcm_window.gnt;
-  assign rvalid = to_dtcm ? dtcm_window.rvalid : itcm_window.rvalid;
+  assign window_init = request_q.to_dtcm ? dtcm_window.init_done : itcm_window.init_done;
+  assign window_error = request_q.window_bad || window_closed_i || !init_done_i || !window_init;
+  assign gnt = request_q.to_dtcm ? dtcm_window.gnt : itcm_window.gnt;
+  assign rvalid = request_q.to_dtcm ? dtcm_window.rvalid : itcm_window.rvalid;
   assign capture = (state_q == WIN_READ) && rvalid;
 
   always_comb begin
     state_next = state_q;
     case (state_q)
-      WIN_IDLE: if (access && in_window && !window_error) state_next = WIN_REQ;
-      WIN_REQ:  if (gnt) state_next = write ? WIN_DONE : WIN_READ;
+      WIN_IDLE: if (window_start_q && !window_error) state_next = WIN_REQ;
+      WIN_REQ:  if (gnt) state_next = request_q.write ? WIN_DONE : WIN_READ;
       WIN_READ: if (rvalid) state_next = WIN_DONE;
       default:  state_next = WIN_IDLE;
     endcase
   end
 
-  assign itcm_window.req   = (state_q == WIN_REQ) && !to_dtcm;
-  assign itcm_window.we    = write;
-  assign itcm_window.addr  = offset[TCM_ADDR_W+1:2];
-  assign itcm_window.wdata = apb.pwdata;
-  assign dtcm_window.req   = (state_q == WIN_REQ) && to_dtcm;
-  assign dtcm_window.we    = write;
-  assign dtcm_window.addr  = offset[TCM_ADDR_W+1:2];
-  assign dtcm_window.wdata = apb.pwdata;
+  assign itcm_window.req   = (state_q == WIN_REQ) && !request_q.to_dtcm;
+  assign itcm_window.we    = request_q.write;
+  assign itcm_window.addr  = request_q.word;
+  assign itcm_window.wdata = wdata_q;
+  assign dtcm_window.req   = (state_q == WIN_REQ) && request_q.to_dtcm;
+  assign dtcm_window.we    = request_q.write;
+  assign dtcm_window.addr  = request_q.word;
+  assign dtcm_window.wdata = wdata_q;
 
   // RESPONSE
   // A register access answers from the decode of the cycle before, which
@@ -194,46 +244,40 @@ module gs_safety_apb
   word_t answer_value_q;
 
   assign window_ready  = (state_q == WIN_DONE) || ((state_q == WIN_IDLE) && window_error);
-  assign window_slverr = (state_q == WIN_IDLE) || (!write && rerr_q);
+  assign window_slverr = (state_q == WIN_IDLE) || (!request_q.write && rerr_q);
 
   always_comb begin
     apb.pready  = 1'b0;
     apb.pslverr = 1'b0;
     apb.prdata  = '0;
     if (rst_ni && access) begin
-      if (in_window) begin
+      if (request_q.in_window) begin
         apb.pready  = window_ready;
         apb.pslverr = window_ready && window_slverr;
-        if (window_ready && !window_slverr && !write) apb.prdata = rdata_q;
+        if (window_ready && !window_slverr && !request_q.write) apb.prdata = rdata_q;
       end else begin
         apb.pready  = 1'b1;
         apb.pslverr = answer_error_q;
-        if (!answer_error_q && !write) apb.prdata = answer_value_q;
+        if (!answer_error_q && !request_q.write) apb.prdata = answer_value_q;
       end
     end
   end
 
   // WRITE STROBES
-  // Each strobe repeats only the error terms of its own register, so the
-  // command and lock checks stay off the paths into the log and watchdog.
-  logic write_base;
-  logic config_write;
-
-  assign write_base = rst_ni && access && write && !strobe_bad && !answer_error_q;
-  assign config_write = write_base && !wdt_enabled_i;
-  assign wdata_o = apb.pwdata;
-  assign cmd_run_o = write_base && is_command && !command_bad && (apb.pwdata[1:0] == SM_CMD_RUN);
-  assign cmd_reset_o      = write_base && is_command && !command_bad
-      && (apb.pwdata[1:0] == SM_CMD_RESET);
-  assign drain_limit_we_o = write_base && (offset == SM_DRAIN_LIMIT);
-  assign wdt_open_we_o = config_write && (offset == SM_WDT_OPEN);
-  assign wdt_close_we_o = config_write && (offset == SM_WDT_CLOSE);
-  assign wdt_ctrl_we_o = config_write && (offset == SM_WDT_CTRL);
-  assign wdt_kick_o = write_base && is_kick && !kick_bad;
-  assign log_pop_o = write_base && (offset == SM_LOG_POP);
+  // A reset command is checked again against the reset state of the access
+  // cycle, because a watchdog fault can start a sequence after the setup.
+  assign wdata_o          = wdata_q;
+  assign cmd_run_o        = strobe_q.cmd_run;
+  assign cmd_reset_o      = strobe_q.cmd_reset && !resetting_i;
+  assign drain_limit_we_o = strobe_q.drain_limit;
+  assign wdt_open_we_o    = strobe_q.wdt_open;
+  assign wdt_close_we_o   = strobe_q.wdt_close;
+  assign wdt_ctrl_we_o    = strobe_q.wdt_ctrl;
+  assign wdt_kick_o       = strobe_q.wdt_kick;
+  assign log_pop_o        = strobe_q.log_pop;
 
   // REGISTERS
-  logic [3:0] err;
+  logic [6:0] err;
 
   gs_tmr_reg #(
       .WIDTH($bits(window_e)),
@@ -253,7 +297,7 @@ module gs_safety_apb
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (capture),
-      .d_i   (to_dtcm ? dtcm_window.rdata : itcm_window.rdata),
+      .d_i   (request_q.to_dtcm ? dtcm_window.rdata : itcm_window.rdata),
       .q_o   (rdata_q),
       .err_o (err[1])
   );
@@ -264,7 +308,7 @@ module gs_safety_apb
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (capture),
-      .d_i   (to_dtcm ? dtcm_window.rerr : itcm_window.rerr),
+      .d_i   (request_q.to_dtcm ? dtcm_window.rerr : itcm_window.rerr),
       .q_o   (rerr_q),
       .err_o (err[2])
   );
@@ -281,6 +325,39 @@ module gs_safety_apb
       .d_i   ({reg_error, value}),
       .q_o   ({answer_error_q, answer_value_q}),
       .err_o (err[3])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1 + $bits(strobes_t))
+  ) u_strobe_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({window_start_next, strobe_next}),
+      .q_o   ({window_start_q, strobe_q}),
+      .err_o (err[4])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(request_t))
+  ) u_request_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (setup),
+      .d_i   (request_next),
+      .q_o   (request_q),
+      .err_o (err[5])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(XLEN)
+  ) u_wdata_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (setup),
+      .d_i   (apb.pwdata),
+      .q_o   (wdata_q),
+      .err_o (err[6])
   );
 
   assign tmr_err_o = |err;

@@ -13,6 +13,7 @@ module gs_safety_checker
     input logic         [APB_DATA_W-1:0] pwdata,
     input logic                          pready,
     input logic                          pslverr,
+    input logic                          write_strobe,
     input logic                          itcm_req,
     input logic                          itcm_gnt,
     input logic                          dtcm_req,
@@ -69,6 +70,14 @@ module gs_safety_checker
 
   access_stable :
   assert property (access && !pready |=> $stable({pwrite, paddr, pstrb, pwdata}));
+
+  // Every setup cycle must lead into an access cycle, because register writes
+  // act then from the setup decode without sampling the bus again
+  access_after_setup :
+  assert property (psel && !penable |=> access);
+
+  write_strobe_with_answer :
+  assert property (write_strobe == (access && pwrite && pready && !pslverr && !window_busy));
 
   // ---------------------------------------------------------------------------
   // LOAD WINDOW
@@ -186,6 +195,7 @@ bind gs_safety gs_safety_checker u_safety_checker (
     .pwdata       (apb.pwdata),
     .pready       (apb.pready),
     .pslverr      (apb.pslverr),
+    .write_strobe (u_apb.strobe_q != '0),
     .itcm_req     (itcm_window.req),
     .itcm_gnt     (itcm_window.gnt),
     .dtcm_req     (dtcm_window.req),

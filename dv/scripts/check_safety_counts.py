@@ -15,8 +15,11 @@ LOG_DEPTH = 16
 LOG_OFFERED = 2  # events of one cycle offered to the log
 INTAKE_EDGES = 1  # a report sampled at edge n reaches the counters at edge n + 1
 FLAG_EDGES = 2  # an upset after edge n is a registered unit flag sampled at edge n + 2
+SETUP_EDGES = 1  # a read answers with the register as it was in its setup cycle
 REVISIT_BOUND = 1 << 19
 ITCM_BASE, DTCM_BASE = 0x10000000, 0x20000000
+AXI_DEVICE_BASE = 0x80000000
+REPORT_QUEUE_EDGES = 8  # four queued bus errors leave within this many edges
 
 # SAFETY MANAGER REGISTERS
 WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK = 0x20, 0x24, 0x28, 0x2C
@@ -216,8 +219,19 @@ class Expectation:
                 side, bank, index = match.groups()
                 address = (ITCM_BASE if side == "i" else DTCM_BASE) + 4 * (int(bank) * 2048 + int(index))
                 tcm_words[address] = cycles
-        bus_errors = sum(1 for _, kind, item in live if kind == "axi" and item.get("ch") in ("b", "r")
-                         and item.get("resp", "0") != "0")
+        # Bus errors: AXI error responses to stores and device reads, and local
+        # device errors. A memory read error is a precise fault, not a report.
+        bus_errors = []
+        reads = []
+        for cycle, kind, item in live:
+            if kind == "axi" and item.get("ch") == "ar":
+                reads.append(int(item["addr"], 16))
+            failed = kind == "axi" and item.get("ch") in ("b", "r") and item.get("resp", "0") != "0"
+            if kind == "axi" and item.get("ch") == "r":
+                address = reads.pop(0) if reads else None
+                failed = failed and (address is None or address >= AXI_DEVICE_BASE)
+            if failed or (kind == "ldevrsp" and item.get("err") == "1"):
+                bus_errors.append(cycle)
         bus_reports = 0
         for cycle, kind, item in live:
             if kind != "error":
@@ -239,8 +253,11 @@ class Expectation:
                 continue
             self.problems.append(f"report at {cycle} (unit {UNITS[unit]}, class {CLASSES[error_class]}, "
                                  f"addr 0x{address:08x}) has no upset or AXI error behind it")
-        if bus_reports > bus_errors:
-            self.problems.append(f"{bus_reports} bus error reports for {bus_errors} AXI error responses")
+        # A response in the last cycles of the trace can still wait in the report queue
+        settled = sum(1 for cycle in bus_errors if cycle <= self.end - REPORT_QUEUE_EDGES)
+        if not settled <= bus_reports <= len(bus_errors):
+            self.problems.append(f"{bus_reports} bus error reports for {len(bus_errors)} error responses to "
+                                 f"stores and device reads")
 
         # TCM words that must have been reported
         stores = [(cycle, int(item["addr"], 16) & ~3) for cycle, kind, item in live
@@ -324,12 +341,12 @@ def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False):
         if name.startswith("COUNTER_"):
             counter_reads += 1
             unit, error_class = (int(value) for value in name.split("_")[1:])
-            expected = expectation.counters_at(read["cycle"]).get((unit, error_class), 0)
+            expected = expectation.counters_at(read["cycle"] - SETUP_EDGES).get((unit, error_class), 0)
             if read["data"] != expected:
                 problems.append(f"COUNTER({UNITS[unit]}, {CLASSES[error_class]}) reads {read['data']}, "
                                 f"expected {expected}")
         elif name == "FATAL_CAUSE":
-            expected = expectation.fatal_cause_at(read["cycle"])
+            expected = expectation.fatal_cause_at(read["cycle"] - SETUP_EDGES)
             if read["data"] != expected:
                 problems.append(f"FATAL_CAUSE reads 0x{read['data']:x}, expected 0x{expected:x}")
     if counter_reads != len(UNITS) * len(CLASSES):
@@ -342,12 +359,12 @@ def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False):
     for read in reads:
         name = read["reg"]
         if name in ("LOG_COUNT", "LOG_LOST"):
-            entries, lost = state_before(states, read["cycle"])
+            entries, lost = state_before(states, read["cycle"] - SETUP_EDGES)
             expected = len(entries) if name == "LOG_COUNT" else min(lost, LOST_MAX)
             if read["data"] != expected:
                 problems.append(f"{name} reads {read['data']} at {read['cycle']}, expected {expected}")
         elif name in ("LOG_INFO", "LOG_ADDR", "LOG_STAMP_LO", "LOG_STAMP_HI"):
-            entries, _ = state_before(states, read["cycle"])
+            entries, _ = state_before(states, read["cycle"] - SETUP_EDGES)
             head = entries[0] if entries else None
             if name == "LOG_INFO":
                 expected = (1 << 31 | head[3] << 8 | head[2]) if head else 0

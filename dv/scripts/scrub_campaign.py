@@ -109,6 +109,10 @@ def main():
     if not cycles:
         print(f"FAIL scrub campaign: the run ends at {tohost}, before the first error at {first}")
         return 1
+    if not args.ahead and len(cycles) < args.cycles // args.every:
+        print(f"FAIL scrub campaign: the run reaches TOHOST at {tohost}, so only {len(cycles)} of "
+              f"{args.cycles // args.every} errors fit")
+        return 1
 
     # RUN WITH ERRORS
     upset = os.path.join(args.out, "errors")

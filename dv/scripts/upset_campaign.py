@@ -15,6 +15,14 @@ TOHOST = 0x80000000
 SAFETY_CHECK = os.path.join(os.path.dirname(os.path.abspath(__file__)), "check_safety_counts.py")
 
 
+def unit_name(path):
+    """Unit of a voted register, the core split into its stages"""
+    parts = path.split(".")
+    if len(parts) > 2 and parts[1] == "u_core":
+        return parts[2][2:] if parts[2].startswith("u_") else parts[2]
+    return parts[1][2:] if len(parts) > 1 and parts[1].startswith("u_") else parts[1]
+
+
 def seed_number(name):
     """64-bit FNV-1a, the hash the harness uses for its seeds."""
     value = 0xCBF29CE484222325
@@ -105,6 +113,7 @@ class Program:
         self.tt = ""
         self.release = 0
         self.end = 0
+        self.dump_start = None
 
 
 def prepare(program, args):
@@ -131,6 +140,16 @@ def prepare(program, args):
                 program.release = int(fields[0])
             if fields[1] == "end":
                 program.end = int(fields[0])
+    commits = sum(1 for line in program.events if line.split()[1] == "commit")
+    axi = sum(1 for line in program.events if line.split()[1] == "axi")
+    edges = len(program.tt.splitlines())
+    reads = 0
+    if args.apb_dump:
+        dump = read_file(os.path.join(program.golden, "apb_dump.log")).splitlines()
+        reads = len(dump) - 2
+        program.dump_start = int(dump[0].split("=", 1)[1])
+    print(f"{program.name}: fault-free run of {program.end} cycles, {commits} commits, {axi} AXI events, "
+          f"{edges} time-tag edges compared" + (f", {reads} APB reads checked" if args.apb_dump else ""))
     return True
 
 
@@ -261,6 +280,56 @@ def corner_cases(rng, program, registers):
         bit = rng.randrange(width)
         jobs.append(([(cycle, path, first, bit), (cycle + 1, path, second, bit)], "two-replicas-successive"))
 
+    # Same, in the timebase, the scrubber and the safety manager
+    for unit in ("timebase", "scrubber", "safety"):
+        mine = [r for r in registers if unit_name(r[0]) == unit]
+        if not mine:
+            return None, f"no gs_tmr_reg in the {unit} unit"
+        for _ in range(4):
+            path, width = rng.choices(mine, weights=[w for _, w in mine])[0]
+            cycle = rng.randint(program.release + 1, program.end - 2)
+            first, second = rng.sample("abc", 2)
+            bit = rng.randrange(width)
+            jobs.append(([(cycle, path, first, bit), (cycle + 1, path, second, bit)],
+                         f"two-replicas-successive-{unit}"))
+
+    # Timebase and the firing channel upset in the cycles before a time-tag edge
+    with open(os.path.join(program.golden, "tt.log")) as file:
+        edges = [(int(fields[0]), int(fields[1])) for fields in (line.split() for line in file) if fields]
+    if not edges:
+        return None, f"{program.name} has no time-tag edge"
+    for cycle, channel in rng.sample(edges, min(4, len(edges))):
+        mine = [r for r in registers if re.search(rf"u_timebase\.(u_tb_q|u_tb_inc_q|g_channel\[{channel}\]\.)", r[0])]
+        if not mine:
+            return None, f"no timebase or channel {channel} register"
+        for offset in range(4):
+            path, width = rng.choice(mine)
+            jobs.append(([(cycle - offset, path, rng.choice("abc"), rng.randrange(width))], "timebase-tt-edge"))
+
+    # Safety manager upset while the counters and log are read over APB
+    apb_reads = []
+    with open(os.path.join(program.golden, "events.log")) as file:
+        for line in file:
+            fields = line.split()
+            if fields[1] == "apb" and "write=0" in fields[2:] and int(fields[0]) > program.release:
+                apb_reads.append(int(fields[0]))
+    safety = [r for r in registers if unit_name(r[0]) == "safety"]
+    if apb_reads:
+        for cycle in rng.sample(apb_reads, min(12, len(apb_reads))):
+            path, width = rng.choices(safety, weights=[w for _, w in safety])[0]
+            jobs.append(([(cycle - rng.randrange(3), path, rng.choice("abc"), rng.randrange(width))],
+                         "safety-apb-read"))
+
+    # Scrubber lanes upset in every cycle of one 16-cycle port window
+    lanes = [r for r in registers if re.search(r"u_scrubber\.u_[id]tcm_lane\.", r[0])]
+    if not lanes:
+        return None, "no scrubber lane register"
+    for _ in range(2):
+        start = rng.randint(program.release + 1, program.end - 18)
+        for offset in range(16):
+            path, width = rng.choices(lanes, weights=[w for _, w in lanes])[0]
+            jobs.append(([(start + offset, path, rng.choice("abc"), rng.randrange(width))], "scrubber-window"))
+
     # Controls: two replicas of one PC bit in the same cycle defeat the vote,
     # so some of these runs must differ or the upsets never reach the design.
     for _ in range(4):
@@ -350,11 +419,23 @@ def main():
     else:
         for program in programs:
             mine = [job for job in jobs if job[0] is program]
-            forked = run_forked(program, mine, args) if mine else []
+
+            # A run forked after the APB dump has started would lose the reads
+            # made before the fork, so those runs start from reset instead.
+            start = program.dump_start if program.dump_start is not None else program.end + 1
+            late = [job for job in mine if min(cycle for cycle, _, _, _ in job[2]) >= start]
+            early = [job for job in mine if min(cycle for cycle, _, _, _ in job[2]) < start]
+            forked = run_forked(program, early, args) if early else []
             if forked is None:
                 return 1
             results.extend(forked)
-            print(f"{program.name}: {len(mine)} runs done", flush=True)
+            if late:
+                with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+                    results.extend(pool.map(lambda job: execute(job, args), late))
+            done = results[-len(mine):]
+            print(f"{program.name}: {len(mine)} runs done, {sum(1 for r in done if r[4])} identical, "
+                  f"{sum(1 for r in done if r[3] == 'random' and r[4])} of "
+                  f"{sum(1 for r in done if r[3] == 'random')} random", flush=True)
 
     # REPORT
     results.sort(key=lambda result: (result[0], result[1]))
@@ -364,6 +445,28 @@ def main():
         print(f"MISS {name} u{index:05d} {label}: {where}: {detail}")
     random_results = [r for r in results if r[3] == "random"]
     identical = sum(1 for r in random_results if r[4])
+
+    # Share of the random upsets per unit
+    bits = {}
+    for path, width in registers:
+        bits[unit_name(path)] = bits.get(unit_name(path), 0) + width
+    runs, same = {}, {}
+    for r in random_results:
+        unit = unit_name(r[2][0][1])
+        runs[unit] = runs.get(unit, 0) + 1
+        same[unit] = same.get(unit, 0) + (1 if r[4] else 0)
+    print(f"{'unit':<14}{'bits':>7}{'share':>8}{'runs':>7}{'share':>8}{'identical':>11}")
+    for unit in sorted(bits, key=lambda u: -bits[u]):
+        print(f"{unit:<14}{bits[unit]:>7}{100 * bits[unit] / total_bits:>7.2f}%{runs.get(unit, 0):>7}"
+              f"{100 * runs.get(unit, 0) / max(len(random_results), 1):>7.2f}%{same.get(unit, 0):>11}")
+    labels = {}
+    for r in results:
+        if r[3] != "random":
+            count, good = labels.get(r[3], (0, 0))
+            labels[r[3]] = (count + 1, good + (1 if r[4] else 0))
+    for label, (count, good) in sorted(labels.items()):
+        print(f"{label}: {good} of {count} identical")
+
     share = identical / len(random_results) if random_results else 0.0
     controls = [r for r in results if r[3] == "control"]
     control_status = 0

@@ -765,8 +765,9 @@ each read, and each drained entry. The events are:
   anything not seen at the ports is not predicted, and the check then fails.
 
 Timing follows the safety manager specification. A report sampled at edge
-*n* reaches the counters and the log at edge *n + 1*, so it is seen by a read
-that samples ``pready`` at edge *n + 2* or later. The unit flag of an upset
+*n* reaches the counters and the log at edge *n + 1*. A read answers with the
+register as it was in its setup cycle, so the report is seen by a read that
+samples ``pready`` at edge *n + 3* or later. The unit flag of an upset
 applied after edge *n* is sampled at edge *n + 2*. FATAL_CAUSE follows an
 ERR_FATAL report without the intake stage. The log takes, of the events of
 one cycle, the watchdog fault first, then the drain time-out, then the reports
@@ -804,8 +805,11 @@ specification does not say which unit reports it.
 The script also checks the reports against the injection record. A report
 of a TCM word needs an earlier error in that word, a corrected register file
 report an error in that register, a checkpoint report an error in the journal
-or the banks, and a rollback report any array error. Bus error reports may not
-outnumber the AXI error responses. A TCM word that took an error and was
+or the banks, and a rollback report any array error. Bus error reports must match,
+one for one, the AXI error responses to stores and device reads and the error
+responses of the local device port. A memory read error is a precise load
+access fault and is not counted, and a response in the last eight cycles of a
+trace may still be queued, so it is not required. A TCM word that took an error and was
 neither reported nor stored to within 2^19 cycles fails the check.
 
 Scrub rate and error campaign

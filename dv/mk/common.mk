@@ -1,3 +1,9 @@
+# Compiler cache for every Verilator build. Generated headers are always newer
+# than the cache entries, so ccache must be told to ignore include file times.
+export OBJCACHE          ?= $(shell command -v ccache)
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 # Unit tests of the shared pieces: voted register and SEC-DED code.
 VUNIT := $(VERILATOR) --cc --exe --build --assert -Wall -Wno-fatal -j $(JOBS) -O2 \
          -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --x-initial unique --x-assign unique
@@ -23,13 +29,19 @@ UNIT_TESTS += test-tmr test-secded
 # Mutation runs: each table row on a copy of the tree against its unit test
 MUTANT_PARALLEL := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 
-# A row's wall-clock limit covers its bench build, and the safety manager's
-# bench takes over 15 minutes to compile when the rows build side by side.
+# A row's wall-clock limit covers its bench build, and the front-end bench
+# generates over 170 MB of C++ that takes more than 20 minutes to compile on a
+# loaded machine.
 MUTANT_TIMEOUT  := 3000
+
+# Benches with the longest rows first
+MUTANT_FIRST    := test-frontend test-safety test-lsu test-decode test-scrubber test-timebase \
+                   test-execute test-writeback test-checkpoint
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --parallel $(MUTANT_PARALLEL) --jobs 2 --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
+	python3 dv/mutants/run.py --parallel $(MUTANT_PARALLEL) --jobs 2 --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants \
+	  --first $(MUTANT_FIRST)
 
 # The mutation rows run beside every other test
 LATE_TESTS += mutants

@@ -2,7 +2,9 @@ SAFETY_UNIT_BUILD := $(BUILD)/safety
 SAFETY_UNIT_RTL   := rtl/pkg/gs_pkg.sv rtl/if/gs_apb_if.sv rtl/if/gs_safety_if.sv rtl/if/gs_window_if.sv \
                 rtl/common/gs_tmr_reg.sv $(shell cat rtl/safety/safety.f)
 SAFETY_UNIT_TB    := dv/tb/safety/tb_gs_safety.vlt dv/tb/safety/tb_gs_safety.sv
-SAFETY_UNIT_VFLAGS := --x-assign unique --x-initial unique
+# The model is mostly testbench code, and gcc builds it at -O0 in less than half
+# the time, while the cases still run in seconds
+SAFETY_UNIT_VFLAGS := --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 SAFETY_UNIT_CASES := apb_back_to_back:apb-back-to-back apb_gaps:apb-idle-gaps \
                 counters_saturate:counter-flood log_full:log-overflow all_sources:every-slot \
                 fatal:fatal-latency invalid_noise:invalid-slot-noise wdt_in_window:wdt-in-window wdt_early:wdt-early-kick \

@@ -689,37 +689,44 @@ module tb_gs_safety;
     bit done;
     bit to_window;
     int gap;
-    to_window = (addr >= SM_ITCM_WINDOW) && (addr < SM_DTCM_WINDOW + 20'h1_0000);
-    gap = $urandom_range(0, gap_max);
-    repeat (gap) begin
-      apb_idle();
-      step();
-    end
-    apb.psel = 1'b1;
-    apb.penable = 1'b0;
-    apb.pwrite = write;
-    apb.paddr = addr;
-    apb.pwdata = wdata;
-    apb.pstrb = write ? strb : 4'h0;
-    apb.pprot = 3'($urandom);
-    step();
-    apb.penable = 1'b1;
-    do begin
-      @(posedge clk);
-      done   = apb.pready;
-      rdata  = apb.prdata;
-      slverr = apb.pslverr;
+    // The body is forked so that Verilator builds it as a function of its own.
+    // Inlined at every call, the transfers formed one coroutine that gcc took
+    // many minutes to compile.
+    fork
+      begin
+        to_window = (addr >= SM_ITCM_WINDOW) && (addr < SM_DTCM_WINDOW + 20'h1_0000);
+        gap = $urandom_range(0, gap_max);
+        repeat (gap) begin
+          apb_idle();
+          step();
+        end
+        apb.psel = 1'b1;
+        apb.penable = 1'b0;
+        apb.pwrite = write;
+        apb.paddr = addr;
+        apb.pwdata = wdata;
+        apb.pstrb = write ? strb : 4'h0;
+        apb.pprot = 3'($urandom);
+        step();
+        apb.penable = 1'b1;
+        do begin
+          @(posedge clk);
+          done   = apb.pready;
+          rdata  = apb.prdata;
+          slverr = apb.pslverr;
 
-      // A register access that waits is stopped here, because it would
-      // otherwise hang until the cycle limit
-      if (!done && rst_ni && !to_window) begin
-        fail($sformatf("register access %h not ready in its access cycle", addr));
-        finish_run();
+          // A register access that waits is stopped here, because it would
+          // otherwise hang until the cycle limit
+          if (!done && rst_ni && !to_window) begin
+            fail($sformatf("register access %h not ready in its access cycle", addr));
+            ->stop_run;
+          end
+          step();
+        end while (!done);
+        apb.psel = 1'b0;
+        apb.penable = 1'b0;
       end
-      step();
-    end while (!done);
-    apb.psel = 1'b0;
-    apb.penable = 1'b0;
+    join
   endtask
 
   task automatic apb_read(input logic [19:0] addr, output word_t rdata);
@@ -1419,6 +1426,12 @@ module tb_gs_safety;
       fail($sformatf("%0d logged and %0d lost of %0d events", m_logged, m_lost, events_driven));
     end
   endtask
+
+  // A register access that waits ends the run from this process, which keeps
+  // the final accounting out of the code of every transfer
+  event stop_run;
+
+  always @(stop_run) finish_run();
 
   task automatic finish_run();
     check_accounting();

@@ -29,10 +29,8 @@ UNIT_TESTS += test-tmr test-secded
 # Mutation runs: each table row on a copy of the tree against its unit test
 MUTANT_PARALLEL := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 
-# A row's wall-clock limit covers its bench build, and the front-end bench
-# generates over 170 MB of C++ that takes more than 20 minutes to compile on a
-# loaded machine.
-MUTANT_TIMEOUT  := 3000
+# A row's wall-clock limit covers its bench build on a loaded machine
+MUTANT_TIMEOUT  := 1200
 
 # Benches with the longest rows first
 MUTANT_FIRST    := test-frontend test-safety test-lsu test-decode test-scrubber test-timebase \

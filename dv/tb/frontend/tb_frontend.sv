@@ -781,7 +781,8 @@ module tb_frontend;
   // ---------------------------------------------------------------------------
   // SCENARIO RUNNER
   // ---------------------------------------------------------------------------
-  task automatic run(input scenario_t settings, input string program_kind, input int min_gap);
+  task automatic run_scenario(input scenario_t settings, input string program_kind,
+                              input int min_gap);
     int start_errors;
     int limit;
     int reset_at;
@@ -921,6 +922,31 @@ module tb_frontend;
         settings.name, commits, x_redirects, pred_mismatches, reported_words, fatal_events,
         wb_writes, (errors == start_errors) ? "PASS" : "FAIL");
   endtask
+
+  // The scenario body with the program generators is too large to be copied
+  // for each scenario, as Verilator does when it inlines a task at every call.
+  // It is called once, here, by a process that run() hands each scenario to
+  // and waits for within the same time step.
+  scenario_t request_settings;
+  string     request_program;
+  int        request_gap;
+  bit        request_pending;
+
+  task automatic run(input scenario_t settings, input string program_kind, input int min_gap);
+    request_settings = settings;
+    request_program  = program_kind;
+    request_gap      = min_gap;
+    request_pending  = 1'b1;
+    wait (!request_pending);
+  endtask
+
+  initial begin
+    forever begin
+      wait (request_pending);
+      run_scenario(request_settings, request_program, request_gap);
+      request_pending = 1'b0;
+    end
+  end
 
   function automatic void compare_traces(input string name);
     int length;

@@ -971,6 +971,25 @@ zero), and ITCM word 0 once it is written (the image word). The smoke program is
 same way, once plainly and once with a system reset after it runs, which must
 load it again.
 
+``test-top-apb-regs`` walks the register map with three schedules in
+``dv/tests/cases/apb/`` and checks every APB transfer of the run (the
+schedule, the loader's polls and window writes, and the dump) against a
+reference of the register map in ``dv/scripts/apb_regs_check.py``, written
+from the interface and safety manager specifications. ``core_held`` loads the
+smoke program over the window with ``boot_run_i`` low, ``core_running`` runs
+the DCT with the strap high, and ``reset_traffic`` adds two system resets,
+the first one in the access phase of a write. The schedules read every
+register after reset, write every writable register with all ones, zeros and
+both alternating patterns and read it back at once, write every read-only and
+16 unmapped or unaligned offsets, send eleven bad COMMAND words, kick the
+watchdog while disabled, with a wrong key and at WDT_COUNT equal to WDT_OPEN,
+lock it, pop an empty log, and invert every ``paddr`` and ``pwdata`` bit from
+one transfer to the next. Most transfers follow each other with no idle
+cycle. The reference also requires two edges for every register transfer and
+no ``fatal_o``. The harness drives ``pstrb`` as 4'hF on every write, so a
+partial strobe is tested in the unit testbench only. Watchdog faults and
+non-empty logs are left to ``test-top-safety-counts``.
+
 .. list-table::
    :header-rows: 1
 
@@ -982,6 +1001,9 @@ load it again.
      - the count runs and the bank errors
    * - ``test-top-apb-load``
      - the APB load runs
+   * - ``test-top-apb-regs``
+     - the register walk, seeds ``apb-regs-core-held``,
+       ``apb-regs-core-running`` and ``apb-regs-reset-traffic``
    * - ``test-top-scrub-slice``
      - the rate check on the DCT (projected revisit), again with six
        controlled resets 5,000 cycles apart, and the error run on the DCT with
@@ -1010,6 +1032,9 @@ Results of these runs on the default seeds:
        last STATUS read with bit 3 set
    * - ``test-top-apb-load``
      - 3 of 3 runs pass, the twelve probes included
+   * - ``test-top-apb-regs``
+     - 3 of 3 schedules pass, 815 schedule transfers and 433 loader and dump
+       transfers checked
    * - ``test-top-safety-counts``
      - 12 of 12 runs pass. A checkpoint bank double-bit error raised
        ``fatal_o`` 7 to 52 cycles after the upset over 8 runs, against the

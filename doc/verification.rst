@@ -280,12 +280,18 @@ Random upsets are drawn from a generator seeded with the hash of the campaign
 seed. Each picks a register with a weight equal to its width, then a bit, a
 replica and a cycle between the release of ``rst_ni`` and the end of the
 fault-free run, all uniform. The corner cases are drawn from the fault-free
-run of an interrupt program:
+run of the corner program, which must take interrupts and program time tags:
 
 - a PC replica upset (a ``gs_tmr_reg`` with ``pc`` in its instance name) in
   each of the seven cycles up to the commit of a taken branch while an
   ``irq_i`` line is high,
-- two replicas of one bit upset in successive cycles.
+- two replicas of one bit upset in successive cycles, in the core and four
+  times each in the timebase, the scrubber and the safety manager,
+- an upset of the timebase or of the firing channel's registers in each of
+  the four cycles before a time-tag edge, at four edges,
+- with ``--apb-dump``, a safety manager upset in the three cycles up to an
+  APB read of the dump, at twelve reads,
+- a scrubber lane upset in each cycle of one 16-cycle port window, twice.
 
 By default the upset runs of a program are forked from one fault-free run
 (``+fork_list``, ``+fork_jobs``). Each child takes over the model in the cycle
@@ -337,8 +343,8 @@ Tests
        controlled reset
      - every case passes, the commits after each reset match Spike
    * - ``test-top-upset-slice``
-     - 60 random single upsets over the smoke and ``isa_irq`` programs, the
-       corner cases on ``isa_irq`` and the controls
+     - 60 random single upsets over the smoke, ``isa_irq`` and control loop
+       programs, the corner cases on the control loop and the controls
      - every run is identical to its fault-free run
    * - ``campaign-upsets``
      - 20,000 random single upsets over the DCT, the control loop and the
@@ -1181,7 +1187,7 @@ were not repeated since.
    * - ``measure-ckpt-stalls``
      - 0 of 29,169 cycles on the DCT (earlier design)
    * - ``test-top-upset-slice``
-     - 60 of 60 random upsets and 36 of 36 corner cases identical
+     - 60 of 60 random upsets and 96 of 96 corner cases identical
    * - ``upset_campaign.py`` slice of 300 runs on the three workloads, with
        ``tt.log`` compared
      - 300 of 300 identical

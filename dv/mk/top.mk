@@ -68,8 +68,9 @@ test-top-reset: $(HARNESS_BIN) $(SMOKE_ELF)
 
 test-top-upset-slice: $(HARNESS_BIN) $(SMOKE_ELF) programs
 	python3 dv/scripts/upset_campaign.py --harness $(HARNESS_BIN) --out $(HARNESS_RUNS)/upset_slice \
-	    --seed upset-slice --runs 60 --corner-cases --corner-program isa_irq --jobs $(JOBS) \
-	    --program smoke=$(SMOKE_ELF) --program isa_irq=$(BUILD)/programs/isa_irq.elf
+	    --seed upset-slice --runs 60 --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
+	    --program smoke=$(SMOKE_ELF) --program isa_irq=$(BUILD)/programs/isa_irq.elf \
+	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf
 
 # Outside TOP_TESTS: the acceptance run for single-replica upsets
 campaign-upsets: $(HARNESS_BIN) programs

@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 # Event kinds that must match the fault-free run exactly
 COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
@@ -191,13 +192,34 @@ def run_forked(program, jobs, args):
                f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}",
                f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}"] + (["+apb_dump"] if args.apb_dump else [])
     os.makedirs(parent, exist_ok=True)
-    with open(os.path.join(parent, "harness.out"), "w") as out:
-        subprocess.run(command, stdout=out, stderr=subprocess.STDOUT)
+
+    # Runs are checked, and identical ones removed, while the parent still
+    # forks, because the folders of one program can fill the disk.
+    waiting = {job[1]: job for job in jobs}
+    futures = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        with open(os.path.join(parent, "harness.out"), "w") as out:
+            process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT)
+            while process.poll() is None:
+                time.sleep(5)
+                for index in [i for i in waiting if finished(job_folder(program, i))]:
+                    futures[index] = pool.submit(evaluate, waiting.pop(index), args)
+        for index in list(waiting):
+            futures[index] = pool.submit(evaluate, waiting.pop(index), args)
+        results = [futures[job[1]].result() for job in jobs]
     if traces(parent, args.apb_dump)[0] != program.events:
         print(f"FAIL {program.name}: the forking fault-free run differs from the plain one")
         return None
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        return list(pool.map(lambda job: evaluate(job, args), jobs))
+    return results
+
+
+def finished(folder):
+    """A forked run has ended once its harness.out holds the closing line"""
+    try:
+        with open(os.path.join(folder, "harness.out")) as file:
+            return "checks_failed=" in file.read()
+    except OSError:
+        return False
 
 
 def evaluate(job, args):

@@ -804,9 +804,11 @@ A replica upset is assigned to the unit of its instance path:
    * - ``u_scrub*``, ``u_timebase``, ``u_safety*``
      - ``UNIT_SCRUBBER``, ``UNIT_TIMEBASE``, ``UNIT_SAFETY``
 
-An upset in any other register (the flag registers of ``gs_core`` and of the
-top, the TCM read bank registers) fails the check, because the interface
-specification does not say which unit reports it.
+The read bank registers of the ITCM and the DTCM count under
+``UNIT_FRONTEND`` and ``UNIT_LSU``. An upset in the unit flag registers of
+``gs_core`` or of the top counts one event in every unit, and one in the
+per-stage flag register of ``gs_core`` counts in no unit, as the README's
+known issues say. An upset in any other register fails the check.
 
 The script also checks the reports against the injection record. A report
 of a TCM word needs an earlier error in that word, a corrected register file

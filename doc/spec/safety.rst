@@ -110,8 +110,9 @@ of the register header. A write-only register reads zero without an error.
    * - ``0x00004``
      - STATUS
      - bit 0 core released (RUN seen since reset or ``boot_run_i``), bit 1
-       fatal, bit 2 ``init_done``, bit 3 controlled reset in progress (also
-       after a drain time-out), bit 4 watchdog locked
+       fatal, bit 2 ``init_done``, bit 3 controlled reset in progress (high
+       exactly while ``safety.quiesce`` is high, so also after a drain
+       time-out), bit 4 watchdog locked
      - error
    * - ``0x00008``
      - COMMAND
@@ -125,15 +126,16 @@ of the register header. A write-only register reads zero without an error.
      - error
    * - ``0x00010``
      - DRAIN_LIMIT
-     - drain time-out in cycles, reset ``SM_DRAIN_LIMIT_RESET`` (4096)
+     - drain time-out in cycles, 32 bits, reset ``SM_DRAIN_LIMIT_RESET``
+       (4096)
      - sets it
    * - ``0x00020``
      - WDT_OPEN
-     - first in-window value of WDT_COUNT, reset 0
+     - first in-window value of WDT_COUNT, 32 bits, reset 0
      - sets it unless locked
    * - ``0x00024``
      - WDT_CLOSE
-     - value of WDT_COUNT at which the window closes, reset 0
+     - value of WDT_COUNT at which the window closes, 32 bits, reset 0
      - sets it unless locked
    * - ``0x00028``
      - WDT_CTRL

@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
 
 import argparse
+import os
 import re
 import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from check_safety_counts import read_events  # noqa: E402
 
 # REGISTER MAP
 ID, STATUS, COMMAND, FATAL_CAUSE, DRAIN_LIMIT = 0x00000, 0x00004, 0x00008, 0x0000C, 0x00010
@@ -211,18 +215,6 @@ def read_schedule(path):
             lines.append(Line(number, case, int(fields[0], 0), fields[1] == "write", int(fields[2], 0),
                               int(fields[3], 0) if len(fields) == 4 else 0, strb))
     return lines
-
-
-def read_events(path):
-    events = []
-    with open(path) as file:
-        for number, text in enumerate(file, 1):
-            parts = text.split()
-            if len(parts) < 2 or not parts[0].isdigit():
-                raise ValueError(f"{path}:{number}: unparsed line: {text.strip()}")
-            items = dict(part.split("=", 1) for part in parts[2:] if "=" in part)
-            events.append((int(parts[0]), parts[1], items))
-    return events
 
 
 # CHECK

@@ -17,7 +17,9 @@ Fetch timing
 F1 sends a request only while ``ctrl.fetch_enable`` and ``scrub.init_done``
 are high, the unit is out of reset, and the queue has room for the word and
 every word already in flight. Cycle counts below assume that D is never held
-and that the scrubber does not take the port.
+and that the scrubber does not take the port after the first request. The
+first request after a reset, a hold or a redirect always gets the port (see
+the ITCM port).
 
 .. list-table::
    :header-rows: 1
@@ -28,6 +30,10 @@ and that the scrubber does not take the port.
      - bubbles in X
    * - last cycle of reset
      - *t+1* for ``RESET_PC``
+     - *t+4*
+     - n/a
+   * - last cycle of hold (``ctrl.fetch_enable`` or ``scrub.init_done`` low)
+     - *t+1* for the held fetch address
      - *t+4*
      - n/a
    * - redirect accepted (``ctrl.redirect_valid``)
@@ -170,15 +176,31 @@ ITCM port
 The ITCM port is shared by fetch, the scrubber and the write-back buffer, in
 this order of priority:
 
-1. fetch, in the first cycle after a redirect,
+1. fetch, in the first cycle after a redirect and in a restart cycle,
 2. the scrubber, whenever ``scrub.req`` is high,
 3. fetch,
 4. the write-back buffer.
 
+A restart cycle is the first cycle in which the unit is out of reset with
+``ctrl.fetch_enable`` and ``scrub.init_done`` high, after a cycle in which it
+was in reset or one of the two was low. This covers the end of a system or
+controlled reset, the release of the core by ``boot_run_i`` or the RUN
+command, and the end of initialization. The first fetch after a reset or a
+hold is therefore sent in the restart cycle whatever the scrub phase, and the
+restart latency is one constant.
+
 ``scrub.gnt`` is combinational from ``scrub.req`` and is low only in the
-first cycle after a redirect. Read data appears on ``scrub.rdata`` in the
-cycle after the grant. The arbiter keeps granting the scrubber while the
-front end is held in reset.
+first cycle after a redirect and in a restart cycle. A refused request is
+granted in the next cycle that is neither. Read data appears on
+``scrub.rdata`` in the cycle after the grant. The arbiter keeps granting the
+scrubber while the front end is held in reset or by a low enable.
+
+After a reset, and when the core is first released, the pipeline is empty,
+so a restart cycle is a single refused cycle. When fetch resumes after
+``ctrl.fetch_enable`` fell in mid-program, the restart cycle can join the
+refusals of redirects just before and after it into one run, one cycle
+longer than the two together. The scrubber needs every run of refusals to
+stay within 15 cycles.
 
 ITCM errors
 ~~~~~~~~~~~
@@ -230,7 +252,7 @@ Replica disagreement
    * - ``tmr_err_o`` bit
      - registers
    * - ``STAGE_F1``
-     - fetch address, redirect flag, BTB, return stack
+     - fetch address, redirect and hold flags, BTB, return stack
    * - ``STAGE_F2``
      - word in F2
    * - ``STAGE_F3``
@@ -269,6 +291,15 @@ binary takes ``+seed=NAME`` to run every scenario on other seeds.
      - ``itcm_fatal`` with its event, access faults with their ``tval``
    * - ``scrub-slots``
      - scrubber grants, read data and stream under scrub traffic
+   * - ``restart-scrub``
+     - the first fetch after the end of reset, of a low
+       ``ctrl.fetch_enable``, of a low ``scrub.init_done``, of a controlled
+       reset and of a hold with a redirect two cycles before the release,
+       each with the scrub window in all 16 phases. The reset PC is read in
+       the release cycle and reaches D three cycles later, a scrub request
+       of that cycle is granted in the next one, every walk slot is granted
+       within its window, and the grant follows the stated priority in
+       every cycle
    * - ``btb-upsets``
      - a single replica flip in a random BTB entry raises only the F1 bit of
        ``tmr_err_o``, clears one cycle later and leaves the trace identical

@@ -80,9 +80,10 @@ Pass time and revisit interval
 
 We count the revisit interval of a word from the grant of one walk read of it
 to the grant of the next. The owners grant the walk slot within its window.
-The ITCM owner refuses only in the first cycle after a redirect, so the slot is
-granted by the last cycle of the window as long as no run of refusals is longer
-than 15 cycles. The DTCM owner grants once the request has waited three
+The ITCM owner refuses only in the first cycle after a redirect and in the
+first cycle after the front end leaves reset or hold, so the slot is granted by
+the last cycle of the window as long as no run of refusals is longer than 15
+cycles. The DTCM owner grants once the request has waited three
 cycles. The grant therefore sits 0 to 15 cycles into the window on the ITCM and
 0 to 3 cycles on the DTCM.
 

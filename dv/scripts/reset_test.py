@@ -243,13 +243,11 @@ def control_trace(run, start, command):
     held = [cycle for cycle, _ in fetches if rise <= cycle < fall]
     if held:
         problems.append(f"{len(held)} ITCM fetches while quiesce is high, the first at edge {held[0]}")
-    # The restart is no redirect, so a scrub slot in that cycle goes first.
-    expected = fall
-    while expected in scrub_slots:
-        expected += 1
+    # The first fetch takes the port ahead of a scrub slot, so it never moves.
     first = next(((cycle, word) for cycle, word in fetches if cycle >= fall), None)
-    if first != (expected, 0):
-        problems.append(f"first fetch after the reset {first}, expected word 0 at edge {expected}")
+    if first != (fall, 0):
+        taken = ", where a scrub slot took the port" if fall in scrub_slots else ""
+        problems.append(f"first fetch after the reset {first}, expected word 0 at edge {fall}{taken}")
     return problems, (rise, pulse[0], fall)
 
 
@@ -357,7 +355,7 @@ def main():
     window_load = harness(args, os.path.join(args.out, "traffic_apb_load"), traffic_elf, seed, "30:40", "+load=apb")
     window_writes = [cycle for cycle, item in window_load.kind("apb")
                      if item.get("write") == "1" and int(item["addr"], 16) >= 0x40000]
-    restarts = []
+    restarts, latencies = [], []
     for reset in ("system", "command", "watchdog"):
         for condition in conditions:
             name = f"{reset}_{condition}"
@@ -451,6 +449,7 @@ def main():
                     problems += control_problems
                     if control:
                         detail += f", quiesce at {control[0]}, ctrl_reset at {control[1]}, run at {control[2]}"
+                        latencies.append(restart - control[2])
                     if end is not None:
                         restarts.append(restart - end)
                         detail += f", STATUS bit 3 last read set at {end}, reset PC commits at {restart}"
@@ -512,6 +511,11 @@ def main():
     if restarts:
         print(f"controlled reset: reset PC commits {min(restarts)} to {max(restarts)} cycles after the last "
               f"STATUS read with bit 3 set")
+    # The restart latency must not depend on the scrub phase or the reset kind
+    if latencies:
+        spread = sorted(set(latencies))
+        report("controlled_restart_latency", [] if len(spread) == 1 else [f"latencies {spread}"],
+               f"reset PC commits {spread} cycles after quiesce falls, {len(latencies)} controlled resets")
     passed = sum(results)
     print(f"{passed} passed, {len(results) - passed} failed")
     return 0 if passed == len(results) else 1

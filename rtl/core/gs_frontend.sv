@@ -77,6 +77,9 @@ module gs_frontend (
   word_t                       pc_q;
   word_t                       pc_d;
   logic                        redirect_first_q;
+  logic                        held_q;
+  logic                        fetch_go;
+  logic                        restart_first;
   logic                        in_itcm;
   logic                        credit_ok;
   logic                        fetch_want;
@@ -178,6 +181,7 @@ module gs_frontend (
 
   logic                        pc_err;
   logic                        redirect_first_err;
+  logic                        held_err;
   logic                        btb_err;
   logic                        ras_err;
   logic                        f2_err;
@@ -193,8 +197,13 @@ module gs_frontend (
   // Room for everything already in flight plus this word
   assign credit_ok = queue_count <= COUNT_W'(QUEUE_DEPTH - 2 - (f2_q.valid ? 2 : 0));
   // No fetch request leaves while the unit is held in reset
-  assign fetch_want = rst_ni && ctrl.fetch_enable && scrub.init_done && !halted_q && credit_ok;
-  assign port_free = redirect_first_q || !scrub.req;
+  assign fetch_go = rst_ni && ctrl.fetch_enable && scrub.init_done;
+  assign fetch_want = fetch_go && !halted_q && credit_ok;
+
+  // The first cycle out of reset or hold has the port like the first one after
+  // a redirect, so the restart latency does not depend on the scrub phase.
+  assign restart_first = held_q && fetch_go;
+  assign port_free = redirect_first_q || restart_first || !scrub.req;
   assign f1_fire = fetch_want && (!in_itcm || port_free);
   assign fetch_port = f1_fire && in_itcm;
 
@@ -255,6 +264,18 @@ module gs_frontend (
       .d_i   (ctrl.redirect_valid),
       .q_o   (redirect_first_q),
       .err_o (redirect_first_err)
+  );
+
+  gs_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_held_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (!(ctrl.fetch_enable && scrub.init_done)),
+      .q_o   (held_q),
+      .err_o (held_err)
   );
 
   // Training keys on the halfword of the last parcel, the one F1 sees first
@@ -385,8 +406,8 @@ module gs_frontend (
   // ---------------------------------------------------------------------------
   // ITCM PORT AND WRITE-BACK BUFFER
   // ---------------------------------------------------------------------------
-  // The scrubber wins every slot except the first one after a redirect.
-  assign scrub_gnt = scrub.req && !redirect_first_q;
+  // The scrubber wins every slot except the first one after a redirect or a restart
+  assign scrub_gnt = scrub.req && !redirect_first_q && !restart_first;
   assign wb_fire = rst_ni && wb_valid_q && !fetch_port && !scrub_gnt;
   assign wb_scrub_hit = wb_valid_q && scrub_gnt && scrub.we && (scrub.addr == wb_addr_q);
   assign wb_pending_same = wb_valid_q && (wb_addr_q == f2_q.pc[TCM_ADDR_W+1:2]);
@@ -626,7 +647,7 @@ module gs_frontend (
   // ---------------------------------------------------------------------------
   always_comb begin
     tmr_err_o           = '0;
-    tmr_err_o[STAGE_F1] = pc_err || redirect_first_err || btb_err || ras_err;
+    tmr_err_o[STAGE_F1] = pc_err || redirect_first_err || held_err || btb_err || ras_err;
     tmr_err_o[STAGE_F2] = f2_err;
     tmr_err_o[STAGE_F3] = queue_err || (|f3_err);
     tmr_err_o[STAGE_D]  = |d_err;

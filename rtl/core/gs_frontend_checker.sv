@@ -32,6 +32,20 @@ module gs_frontend_checker (
 
   default disable iff (!rst_ni);
 
+  // First cycle with fetch enabled after the unit was held or in reset
+  logic go_q;
+  logic restart;
+  logic reset_held_q;
+
+  always_ff @(posedge clk_i) go_q <= rst_ni && fetch_enable && init_done;
+
+  // Checker state, so it starts known even with random initial state. The
+  // first cycle of a reset still shows the registers from before it.
+  initial reset_held_q = 1'b0;
+  always @(posedge clk_i) reset_held_q <= !rst_ni;
+
+  assign restart = fetch_enable && init_done && !go_q;
+
   // ---------------------------------------------------------------------------
   // ITCM PORT
   // ---------------------------------------------------------------------------
@@ -48,7 +62,17 @@ module gs_frontend_checker (
   assert property (redirect_valid |=> !scrub_gnt);
 
   scrub_grant_on_request :
-  assert property (scrub_gnt == (scrub_req && !$past(redirect_valid)));
+  assert property (scrub_gnt == (scrub_req && !$past(redirect_valid) && !restart));
+
+  // The reset PC is requested in the first cycle out of reset, whatever the scrubber does
+  reset_pc_gets_port :
+  assert property (restart && $past(
+      !rst_ni
+  ) |-> fetch_port && (itcm_addr == RESET_PC[TCM_ADDR_W+1:2]) && !scrub_gnt);
+
+  scrub_grant_while_reset :
+  assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni && reset_held_q
+      |-> scrub_gnt == scrub_req);
 
   one_port_user :
   assert property ($onehot0({fetch_port, scrub_gnt, wb_fire}));
@@ -106,6 +130,9 @@ module gs_frontend_checker (
 
   cover_scrub_refused :
   cover property (scrub_req && !scrub_gnt);
+
+  cover_scrub_refused_on_restart :
+  cover property (scrub_req && restart);
 
   cover_write_back :
   cover property (wb_fire);

@@ -221,6 +221,7 @@ module tb_frontend;
   int         reported_words;
   int         fatal_events;
   bit         last_redirect;
+  bit         last_go;
   bit         scrub_read_pending;
   int         scrub_read_word;
   int         scrub_grants;
@@ -297,6 +298,11 @@ module tb_frontend;
     word_t replay_pc;
     bit    w_redirect;
     word_t w_pc;
+
+    if (restart_sweep) begin
+      drive_restart();
+      return;
+    end
 
     ctrl.redirect_valid    = 1'b0;
     ctrl.redirect_pc       = '0;
@@ -504,6 +510,8 @@ module tb_frontend;
   always @(negedge clk) drive();
 
   // SAMPLE
+  always @(posedge clk) last_go <= rst_n && ctrl.fetch_enable && scrub.init_done;
+
   always @(posedge clk) begin
     if (!rst_n || !running) begin
       release_edge = edge_count + 1;
@@ -516,9 +524,10 @@ module tb_frontend;
         end
         scrub_read_pending = 1'b0;
       end
-      if (scrub.gnt != (scrub.req && !last_redirect)) begin
-        $display("ERROR: scrub grant %0b with request %0b after redirect %0b", scrub.gnt,
-                 scrub.req, last_redirect);
+      if (scrub.gnt != (scrub.req && !last_redirect
+          && !(!last_go && ctrl.fetch_enable && scrub.init_done))) begin
+        $display("ERROR: scrub grant %0b with request %0b after redirect %0b, restart %0b",
+                 scrub.gnt, scrub.req, last_redirect, !last_go && ctrl.fetch_enable);
         errors++;
       end
       if (scrub.gnt) begin
@@ -779,6 +788,226 @@ module tb_frontend;
   end
 
   // ---------------------------------------------------------------------------
+  // RESTART AGAINST THE SCRUB PHASE
+  // ---------------------------------------------------------------------------
+  // The unit leaves reset or hold in cycle RESTART_CYCLE of a case, with the
+  // scrub window at every phase. The scrubber model raises its request in the
+  // first cycle of a window and holds it until granted, as the scrubber does.
+  localparam int RESTART_CYCLE = 40;
+  localparam int RESTART_CASE_CYCLES = RESTART_CYCLE + 40;
+  localparam int RESTART_KINDS = 5;
+
+  typedef enum int {
+    RESTART_RESET,       // reset ends with fetch enabled
+    RESTART_RUN,         // fetch enable rises after reset
+    RESTART_INIT,        // init_done rises with fetch enabled
+    RESTART_CONTROLLED,  // reset and fetch enable end together after a running stretch
+    RESTART_REDIRECT     // as RESTART_RUN, with a redirect two cycles before the release
+  } restart_kind_e;
+
+  bit            restart_sweep;
+  restart_kind_e sweep_kind;
+  int            sweep_phase;
+  int            sweep_cycle;
+  int            sweep_driven;
+  int            sweep_errors;
+  bit            sweep_req;
+  bit            sweep_we;
+  tcm_addr_t     sweep_addr;
+  int            sweep_window;
+  int            sweep_windows;
+  int            sweep_late_grants;
+  bit            sweep_last_redirect;
+  bit            sweep_last_go;
+  bit            sweep_request_at_release;
+  int            sweep_first_d;
+  int            sweep_conflicts;
+
+  function automatic void sweep_error(input string text);
+    $display("ERROR: restart %s phase %0d cycle %0d: %s", sweep_kind.name(), sweep_phase,
+             sweep_cycle - RESTART_CYCLE, text);
+    errors++;
+    sweep_errors++;
+  endfunction
+
+  // Ports for cycle sweep_cycle, set at the falling edge before it
+  function automatic void drive_restart();
+    int cycle;
+    cycle = sweep_cycle;
+    // The case start and the falling-edge driver can both call this
+    if (cycle == sweep_driven) return;
+    sweep_driven           = cycle;
+
+    ctrl.redirect_valid    = 1'b0;
+    ctrl.redirect_pc       = '0;
+    ctrl.redirect_from_x   = 1'b0;
+    ctrl.redirect_bp_meta  = '0;
+    ctrl.update_valid      = 1'b0;
+    ctrl.update_pc         = '0;
+    ctrl.update_target     = '0;
+    ctrl.update_taken      = 1'b0;
+    ctrl.update_kind       = BP_BRANCH;
+    ctrl.update_compressed = 1'b0;
+    ctrl.update_bp_meta    = '0;
+    fetch.ready            = 1'b1;
+
+    case (sweep_kind)
+      RESTART_RESET: begin
+        rst_n = (cycle >= RESTART_CYCLE);
+        ctrl.fetch_enable = 1'b1;
+        scrub.init_done = 1'b1;
+      end
+      RESTART_RUN, RESTART_REDIRECT: begin
+        rst_n = (cycle >= 3);
+        ctrl.fetch_enable = (cycle >= RESTART_CYCLE);
+        scrub.init_done = 1'b1;
+        if (sweep_kind == RESTART_REDIRECT && cycle == RESTART_CYCLE - 2) begin
+          ctrl.redirect_valid = 1'b1;
+          ctrl.redirect_pc    = RESET_PC;
+        end
+      end
+      RESTART_INIT: begin
+        rst_n = (cycle >= 3);
+        ctrl.fetch_enable = 1'b1;
+        scrub.init_done = (cycle >= RESTART_CYCLE);
+      end
+      default: begin
+        // Quiesce, then the reset pulse, as in a controlled reset
+        rst_n = (cycle < RESTART_CYCLE - 4) || (cycle >= RESTART_CYCLE);
+        ctrl.fetch_enable = (cycle >= 3) && ((cycle < RESTART_CYCLE - 9) || (cycle >= RESTART_CYCLE));
+        scrub.init_done = 1'b1;
+      end
+    endcase
+
+    // Scrubber: zeroing writes before init_done, then one walk slot per window
+    if (!scrub.init_done) begin
+      sweep_req  = rst_n;
+      sweep_we   = 1'b1;
+      sweep_addr = tcm_addr_t'(cycle);
+    end else if ((cycle - RESTART_CYCLE + sweep_phase) % 16 == 0) begin
+      if (sweep_req) sweep_error("walk request of the last window never granted");
+      sweep_req = 1'b1;
+      sweep_we = 1'b0;
+      sweep_addr = tcm_addr_t'(rand_range(0, cursor / 2));
+      sweep_window = cycle;
+      sweep_windows++;
+    end
+    scrub.req   = sweep_req;
+    scrub.we    = sweep_we;
+    scrub.addr  = sweep_addr;
+    scrub.wdata = itcm_golden[sweep_addr];
+  endfunction
+
+  always @(posedge clk) begin
+    if (restart_sweep) begin
+      bit go;
+      bit expect_gnt;
+      go = rst_n && ctrl.fetch_enable && scrub.init_done;
+
+      // Grant rule of the port, from the previous cycle's redirect and hold
+      expect_gnt = scrub.req && !sweep_last_redirect && !(go && !sweep_last_go);
+      if (scrub.gnt != expect_gnt) begin
+        sweep_error($sformatf("scrub grant %0b, expected %0b", scrub.gnt, expect_gnt));
+      end
+      if (!go && itcm.req && !itcm.we && !scrub.gnt) sweep_error("fetch read while held");
+
+      // The reset PC is read in the release cycle and the scrubber follows
+      if (sweep_cycle == RESTART_CYCLE) begin
+        sweep_request_at_release = scrub.req;
+        if (scrub.req) sweep_conflicts++;
+        if (!(itcm.req && !itcm.we && !scrub.gnt && itcm.addr == RESET_PC[TCM_ADDR_W+1:2])) begin
+          sweep_error("no fetch of the reset PC in the release cycle");
+        end
+      end
+      if (sweep_cycle == RESTART_CYCLE + 1 && sweep_request_at_release && !scrub.gnt) begin
+        sweep_error("scrub request of the release cycle not granted in the next one");
+      end
+
+      if (scrub.gnt && scrub.init_done) begin
+        if (sweep_cycle - sweep_window > 15) begin
+          sweep_error($sformatf(
+                      "walk slot granted %0d cycles into its window", sweep_cycle - sweep_window));
+          sweep_late_grants++;
+        end
+        sweep_req = 1'b0;
+      end
+      if (scrub.gnt && !scrub.init_done) sweep_req = 1'b0;
+
+      // Constant restart latency: the reset PC in D three cycles later
+      if (sweep_cycle >= RESTART_CYCLE && fetch.valid && sweep_first_d < 0) begin
+        sweep_first_d = sweep_cycle - RESTART_CYCLE;
+        if (sweep_first_d != 3 || fetch.pkt.pc != RESET_PC) begin
+          sweep_error($sformatf(
+                      "first instruction in D %0d cycles after the release, pc %h",
+                      sweep_first_d,
+                      fetch.pkt.pc
+                      ));
+        end
+      end
+
+      sweep_last_redirect = ctrl.redirect_valid;
+      sweep_last_go = go;
+      sweep_cycle++;
+    end
+  end
+
+  task automatic run_restart_sweep();
+    int start_errors;
+    int cases;
+    @(negedge clk);
+    running = 1'b0;
+    rst_n   = 1'b0;
+    stage_reset();
+    rng_state = seed_of({"restart-scrub", seed_suffix});
+    build_random(24, 55, 0);
+    load_image();
+    pmp.cfg = '0;
+    pmp.addr = '0;
+    pmp.fetch_priv = PRIV_M;
+    pmp.data_priv = PRIV_M;
+    start_errors = errors;
+    sweep_conflicts = 0;
+    sweep_windows = 0;
+    sweep_late_grants = 0;
+    cases = 0;
+    for (int kind = 0; kind < RESTART_KINDS; kind++) begin
+      for (int phase = 0; phase < 16; phase++) begin
+        @(negedge clk);
+        sweep_kind = restart_kind_e'(kind);
+        sweep_phase = phase;
+        sweep_cycle = 0;
+        sweep_driven = -1;
+        sweep_errors = 0;
+        sweep_req = 1'b0;
+        sweep_we = 1'b0;
+        sweep_addr = '0;
+        sweep_window = 0;
+        sweep_last_redirect = 1'b0;
+        sweep_last_go = 1'b0;
+        sweep_request_at_release = 1'b0;
+        sweep_first_d = -1;
+        restart_sweep = 1'b1;
+        drive_restart();
+        wait (sweep_cycle == RESTART_CASE_CYCLES);
+        @(negedge clk);
+        restart_sweep = 1'b0;
+        rst_n = 1'b0;
+        scrub.req = 1'b0;
+        if (sweep_first_d < 0) sweep_error("nothing reached D after the release");
+        cases++;
+      end
+    end
+    // Phase 0 of every kind, and phase 1 behind the redirect
+    if (sweep_conflicts != RESTART_KINDS + 1) begin
+      $display("ERROR: a scrub request met the release in %0d cases, expected %0d",
+               sweep_conflicts, RESTART_KINDS + 1);
+      errors++;
+    end
+    $display("%-16s cases %4d  requests at the release %3d  walk slots %4d  %s", "restart-scrub",
+             cases, sweep_conflicts, sweep_windows, (errors == start_errors) ? "PASS" : "FAIL");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SCENARIO RUNNER
   // ---------------------------------------------------------------------------
   task automatic run_scenario(input scenario_t settings, input string program_kind,
@@ -989,6 +1218,7 @@ module tb_frontend;
     trace_injection = $test$plusargs("trace_injection");
     errors = 0;
     running = 1'b0;
+    restart_sweep = 1'b0;
     edge_count = 0;
     last_enter_edge = 0;
 
@@ -1059,6 +1289,9 @@ module tb_frontend;
     settings.scrub_traffic = 1'b1;
     settings.ready_percent = 80;
     run(settings, "random", 0);
+
+    // First fetch after reset or hold against a scrub slot in every phase
+    run_restart_sweep();
 
     settings = plain("stale-entry");
     settings.timing_check = 1'b0;

@@ -130,6 +130,7 @@ on ``scrub.rdata`` in the next cycle.
      - the slot is granted but the write is not performed
    * - a sub-word store that finds a single-bit error
      - the merged word is written corrected, ``ERR_CORRECTED`` is reported
+       unless a load has reported the same upset (see Errors)
    * - a sub-word store that finds an uncorrectable word
      - the merged data is written with check bits 5 and 6 inverted, so the
        word stays uncorrectable, and ``ERR_ROLLED_BACK`` is reported with the
@@ -212,7 +213,8 @@ AXI attributes
 
 ``awvalid`` and ``wvalid`` of one write rise together and each is held until
 its own handshake, with its payload stable. ``bready`` and ``rready`` are high
-outside reset, except while the bus error queue is full (see Errors).
+from the second cycle after ``rst_ni`` rises, except while the bus error queue
+is full (see Errors).
 Responses return in order because every transfer uses ID 0.
 
 Errors
@@ -225,8 +227,8 @@ Errors
      - action
    * - single-bit DTCM error on a load
      - corrected in line, ``ERR_CORRECTED`` with the word address, corrected
-       word written back in an idle port cycle (not when the word came from
-       the held-load buffer and a store drain wrote it in the cycle before)
+       word written back in an idle port cycle (neither happens when the word
+       came from the held-load buffer and a store drain has written it since)
    * - uncorrectable DTCM word under a load, some bytes not forwarded
      - ``lsu.m_dtcm_uncorr``, the instruction rolls back at W
    * - the same word uncorrectable on the next load that reads it after that
@@ -268,6 +270,13 @@ write-back buffer does not report it again. A word whose write-back was
 dropped, because a store drain wrote it first, holds new data. A new
 correction replaces a pending one, and the replaced word is reported again on
 its next read, because it was not repaired.
+
+A sub-word store can read an upset that a load has found. Its
+read-modify-write does not report the word while the load's correction still
+waits for the port, or when a load reports the word in the same cycle. A load
+whose copy in the held-load buffer is older than a store drain to the word
+reports nothing, because the drain has replaced the upset, and a
+read-modify-write has reported it.
 
 Bus errors enter a four-entry queue in arrival order, with a write response
 ahead of a device read of the same cycle, and leave it from the next cycle on.
@@ -376,7 +385,10 @@ seed hashed from its name:
      - byte store onto an uncorrectable DTCM word
    * - ``dtcm_fix``
      - single-bit DTCM error read by a load, reported once and written back,
-       also when a reread of the word is interrupted in its read cycle
+       also when a reread of the word is interrupted in its read cycle, and
+       when a byte store to the word drains right after the load or while the
+       load is held in X, leaving X in the read or the write cycle of the
+       read-modify-write
    * - ``replica_upsets``
      - random stream with single replica flips in ten voted registers
    * - ``random_calm``, ``random_busy``, ``random_upset``
@@ -384,8 +396,10 @@ seed hashed from its name:
        DTCM bit flips, error responses and slow slaves
 
 Every AXI read and write is also checked for ``arsize`` and ``awsize`` against
-the access that caused it, and the first load of a poisoned word after its
-rollback must take the load access fault.
+the access that caused it, every ``ERR_BUS`` report and
+``lsu.bus_error_addr`` must name a word that the bench answers with an error,
+and the first load of a poisoned word after its rollback must take the load
+access fault.
 
 The reference in the testbench is written from the rules above. It predicts
 every load value, every exception, the exact order and content of every AXI

@@ -463,18 +463,25 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   logic      load_corrected;
   logic      load_report;
+  logic      rmw_report;
   logic      fix_valid;
   logic      fix_pending;
   tcm_addr_t fix_pending_addr;
 
   // A word from the X buffer may be older than a store drain of the cycle
-  // before, so it is written back only while the buffer is still valid.
+  // before, so it is written back and reported only while the buffer is still
+  // valid. The drain has replaced the upset, and a read-modify-write reports it.
   assign load_corrected = m_op_q.valid && m_op_q.first && m_dtcm_load && m_single && !m_double;
-  assign fix_valid      = load_corrected && (m_op_q.port || xbuf_q.valid);
+  assign fix_valid = load_corrected && (m_op_q.port || xbuf_q.valid);
 
   // A word whose corrected copy still waits for the port was reported by the
   // load that found it, so a later read of the same upset is not reported.
-  assign load_report    = load_corrected && !(fix_pending && (fix_pending_addr == m_word));
+  assign load_report = fix_valid && !(fix_pending && (fix_pending_addr == m_word));
+
+  // A read-modify-write can read an upset that a load has reported and whose
+  // correction is not yet written, or that a load reports in the same cycle.
+  assign rmw_report     = rmw_corrected && !(fix_pending && (fix_pending_addr == rmw_addr))
+      && !(load_report && (m_word == rmw_addr));
 
   gs_lsu_dtcm u_dtcm (
       .clk_i             (clk_i),
@@ -562,7 +569,7 @@ module gs_lsu (
       .dev_ret_data_o    (dev_ret_raw),
       .load_corrected_i  (load_report),
       .load_addr_i       (m_word),
-      .rmw_corrected_i   (rmw_corrected),
+      .rmw_corrected_i   (rmw_report),
       .rmw_uncorr_i      (rmw_uncorr),
       .rmw_addr_i        (rmw_addr),
       .bus_error_ack_i   (lsu.bus_error_ack),

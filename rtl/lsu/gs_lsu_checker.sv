@@ -75,7 +75,27 @@ module gs_lsu_checker (
     input logic                        read_error,
     input logic                        bus_hold,
     input logic                        axi_run,
-    input gs_pkg::unit_events_t        event_o
+    input gs_pkg::unit_events_t        event_o,
+    input logic                 [ 2:0] wr_count,
+    input logic                 [ 2:0] rd_count,
+    input logic                        dev_rsp_valid,
+    input logic                        dev_owed,
+    input logic                 [15:0] sb_valid,
+    input logic                 [15:0] sb_released,
+    input logic                 [ 3:0] sb_head,
+    input logic                 [ 3:0] sb_tail,
+    input logic                 [ 3:0] sb_drain,
+    input logic                        sb_free_head,
+    input logic                        mem_ret,
+    input logic                        w_read_owed,
+    input logic                        m_read_owed,
+    input logic                        dev_ret,
+    input logic                        dev_returned,
+    input logic                        fix_pending,
+    input logic                 [13:0] fix_pending_addr,
+    input logic                 [13:0] rmw_addr,
+    input logic                        load_from_copy,
+    input logic                        xbuf_valid
 );
 
   default clocking cb @(posedge clk_i);
@@ -124,6 +144,27 @@ module gs_lsu_checker (
   push_only_when_free :
   assert property ((rd_push |-> rd_free) and(wr_push |-> wr_free) and(dev_push |-> dev_free));
 
+  address_and_beat_together :
+  assert property (wr_push |=> awvalid && wvalid);
+
+  // RESPONSE TRACKERS
+  write_tracker_bound :
+  assert property (wr_count <= 3'd4);
+
+  read_tracker_bound :
+  assert property (rd_count <= 3'd4);
+
+  write_response_owed :
+  assert property (bvalid |-> wr_count != '0);
+
+  read_response_owed :
+  assert property (rvalid |-> rd_count != '0);
+
+  // Read data of a live load goes to W or M, whichever is owed it
+  memory_return_owned :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni)
+      mem_ret |-> w_read_owed || m_read_owed);
+
   // ---------------------------------------------------------------------------
   // DEVICE PORT
   // ---------------------------------------------------------------------------
@@ -147,11 +188,21 @@ module gs_lsu_checker (
   device_load_after_stores :
   assert property (dev_issue |-> !sb_device);
 
+  device_response_owed :
+  assert property (dev_rsp_valid |-> dev_owed || (dev_req_valid && dev_req_ready));
+
+  device_return_once :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni)
+      dev_ret |-> dev_pending && !dev_returned);
+
   // ---------------------------------------------------------------------------
   // DTCM PORT
   // ---------------------------------------------------------------------------
   refusal_only_for_a_load :
   assert property (x_stall |-> load_req && !load_gnt);
+
+  grant_only_on_request :
+  assert property ((load_gnt |-> load_req) and(scrub_gnt |-> scrub_req));
 
   rmw_write_follows_read :
   assert property (rmw_pending |-> dtcm_req && dtcm_we);
@@ -179,6 +230,30 @@ module gs_lsu_checker (
 
   idle_means_empty :
   assert property (stores_idle |-> sb_empty);
+
+  // Entries from head to tail are valid and no other
+  logic [15:0] sb_span;
+
+  always_comb begin
+    for (int k = 0; k < 16; k++) begin
+      sb_span[sb_head+4'(k)] = sb_full || (4'(k) < 4'(sb_tail - sb_head));
+    end
+  end
+
+  sb_contiguous :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni)
+      sb_valid == sb_span && (!sb_full || sb_head == sb_tail));
+
+  sb_drain_in_span :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni)
+      sb_drain == sb_tail || sb_valid[sb_drain]);
+
+  // A released entry leaves only as the completed head, so a discard keeps it
+  for (genvar entry = 0; entry < 16; entry++) begin : g_released
+    released_kept :
+    assert property (@(posedge clk_i) disable iff (!core_rst_ni)
+        sb_released[entry] && !(sb_free_head && sb_head == 4'(entry)) |=> sb_released[entry]);
+  end
 
   // ---------------------------------------------------------------------------
   // COVER
@@ -209,6 +284,29 @@ module gs_lsu_checker (
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         event_o[slot].valid |-> event_o[slot].unit == gs_pkg::UNIT_LSU);
   end
+
+  // ---------------------------------------------------------------------------
+  // DTCM REPORTS
+  // ---------------------------------------------------------------------------
+  // One upset is one report. A correction still pending was reported by the
+  // load that queued it, and a stale copy of the X buffer is not reported.
+  logic rmw_corrected;
+  logic load_corrected;
+
+  assign rmw_corrected  = event_o[0].valid && (event_o[0].err_class == gs_pkg::ERR_CORRECTED);
+  assign load_corrected = event_o[1].valid && (event_o[1].err_class == gs_pkg::ERR_CORRECTED);
+
+  rmw_report_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rmw_corrected |-> !(fix_pending && fix_pending_addr == rmw_addr));
+
+  one_corrected_report_per_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rmw_corrected && load_corrected && event_o[0].addr == event_o[1].addr));
+
+  load_report_from_current_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_corrected && load_from_copy |-> xbuf_valid);
 
   // ---------------------------------------------------------------------------
   // BUS ERROR QUEUE
@@ -319,5 +417,25 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .read_error      (u_bus.read_error),
     .bus_hold        (u_bus.bus_hold),
     .axi_run         (u_bus.u_axi_master.run_q),
-    .event_o         (event_o)
+    .event_o         (event_o),
+    .wr_count        (u_bus.u_axi_master.wr_ptrs_q.count),
+    .rd_count        (u_bus.u_axi_master.rd_ptrs_q.count),
+    .dev_rsp_valid   (dev.rsp_valid),
+    .dev_owed        (u_bus.u_dev_master.state_q.owed),
+    .sb_valid        (u_bus.u_store_buffer.valid_vec),
+    .sb_released     (u_bus.u_store_buffer.released_vec),
+    .sb_head         (u_bus.u_store_buffer.ptrs_q.head),
+    .sb_tail         (u_bus.u_store_buffer.ptrs_q.tail),
+    .sb_drain        (u_bus.u_store_buffer.ptrs_q.drain),
+    .sb_free_head    (u_bus.u_store_buffer.free_head),
+    .mem_ret         (mem_ret),
+    .w_read_owed     (w_q.valid && w_q.ar_issued && !w_q.axi_back),
+    .m_read_owed     (m_op_q.valid && m_cur.ar_issued && !m_cur.axi_back),
+    .dev_ret         (dev_ret),
+    .dev_returned    (dev_q.returned),
+    .fix_pending     (fix_pending),
+    .fix_pending_addr(fix_pending_addr),
+    .rmw_addr        (rmw_addr),
+    .load_from_copy  (!m_op_q.port),
+    .xbuf_valid      (xbuf_q.valid)
 );

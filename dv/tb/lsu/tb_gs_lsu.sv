@@ -555,6 +555,8 @@ module tb_gs_lsu;
   bit     irq_now;
   bit     rollback_now;  // random rollback from the journal drain
   bit     stall_d_now;
+  bit     force_w_stall;  // directed: W waits
+  bit     hold_close;  // directed: the open interval does not close
 
   typedef instr_t instr_queue_t[$];
   typedef int int_queue_t[$];
@@ -588,7 +590,7 @@ module tb_gs_lsu;
         && (dtcm.addr == x_i.addr[TCM_ADDR_W+1:2]);
     w_trap = (!quiesce && (w_exc_trap || irq_now || irq_issue || read_trap)) || w_rollback;
     w_stall       = w_i.valid && !w_trap && (lsu.w_wait || (w_device_load && !quiesced)
-        || (w_device_store && closed_busy) || quiesce);
+        || (w_device_store && closed_busy) || quiesce || force_w_stall);
     w_commit = w_i.valid && !w_trap && !w_stall;
   end
 
@@ -838,6 +840,9 @@ module tb_gs_lsu;
       if (axi.awvalid || axi.wvalid || axi.arvalid || dev.req_valid) fail("valid during reset");
     end
 
+    if (rst_ni && lsu.bus_error_irq && !is_error_word(lsu.bus_error_addr[31:2])) begin
+      fail($sformatf("bus error interrupt with address %h", lsu.bus_error_addr));
+    end
     if (rst_ni && cycle > 8 && tmr_err != '0 && !upset_recent) begin
       fail("replica disagreement without an upset");
     end
@@ -845,7 +850,11 @@ module tb_gs_lsu;
     for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
       if (event_o[slot].valid && rst_ni) begin
         if (event_o[slot].unit != UNIT_LSU) fail("event unit");
-        if (event_o[slot].err_class == ERR_BUS) got_bus_errors++;
+        if (event_o[slot].err_class == ERR_BUS) begin
+          got_bus_errors++;
+          if (!is_error_word(event_o[slot].addr[31:2]))
+            fail($sformatf("bus error reported at %h", event_o[slot].addr));
+        end
         if (event_o[slot].err_class == ERR_CORRECTED && (event_o[slot].addr & DTCM_MASK) != DTCM_BASE)
           fail("corrected event outside the DTCM");
       end
@@ -926,7 +935,7 @@ module tb_gs_lsu;
       if (w_rollback) discard_intervals();
 
       // Interval closes
-      if (open_count > 0 && !w_rollback && closed.size() == 0 && !quiesce && (ckpt.sb_full
+      if (open_count > 0 && !w_rollback && closed.size() == 0 && !quiesce && !hold_close && (ckpt.sb_full
           || open_count >= 64 || drain_all || $urandom_range(
               0, 15
           ) == 0 || (w_device_load && !w_commit))) begin
@@ -1371,7 +1380,113 @@ module tb_gs_lsu;
       repeat (8) @(negedge clk);
       if (fix_reports != 1) fail($sformatf("%0d corrected reports for one upset", fix_reports));
     end
+    for (int round = 0; round < FIX_ROUNDS; round++) run_rmw_fix(round);
+    for (int round = 0; round < FIX_ROUNDS; round++) run_held_fix(round);
     steady_issue = 0;
+  endtask
+
+  // A released byte store waits behind a stream of loads while the last load
+  // of the stream finds a single-bit error in the word of the store. The
+  // read-modify-write then reads the same upset before its correction is
+  // written back, and the upset must still be reported once.
+  localparam word_t RMW_FIX_BASE = 32'h2000_0600;
+  localparam word_t HELD_FIX_BASE = 32'h2000_0700;
+  localparam word_t LOAD_STREAM_BASE = 32'h2000_0800;
+
+  task automatic run_rmw_fix(input int round);
+    word_t     data;
+    word_t     expected;
+    code_t     clean;
+    tcm_addr_t word;
+    fix_word    = RMW_FIX_BASE + word_t'(16 * round);
+    word        = fix_word[TCM_ADDR_W+1:2];
+    data        = $urandom();
+    clean       = encode(data);
+    fix_reports = 0;
+    for (int b = 0; b < 4; b++) released_img[fix_word+word_t'(b)] = data[b*8+:8];
+    dtcm_mem[word] = clean ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
+
+    program_q.push_back(make_instr(
+                        OP_STORE, fix_word + word_t'(round % 4), MEM_BYTE, 0, $urandom()));
+    for (int i = 0; i < 150; i++) begin
+      program_q.push_back(make_instr(
+                          OP_LOAD, LOAD_STREAM_BASE + word_t'(4 * (i % 8)), MEM_WORD, 0, 0));
+    end
+    program_q.push_back(make_instr(OP_LOAD, fix_word, MEM_WORD, 0, 0));
+    wait_pipe_empty();
+    repeat (16) @(negedge clk);
+    if (pending.size() != 0) fail("byte store not released during the load stream");
+    expected = ref_load(fix_word, MEM_WORD, 1);
+    if (dtcm_mem[word] != encode(expected)) begin
+      fail($sformatf(
+           "DTCM %h holds %h after the byte store, expected %h",
+           fix_word,
+           dtcm_mem[word],
+           encode(expected)
+           ));
+    end
+    if (fix_reports != 1) begin
+      fail($sformatf("%0d corrected reports for one upset under a byte store", fix_reports));
+    end
+  endtask
+
+  // The load of the word is held in X, with its copy in the X buffer, while
+  // the byte store drains. It leaves X in the read cycle of the
+  // read-modify-write in even rounds and in its write cycle in odd rounds.
+  task automatic wait_port_read(input tcm_addr_t word);
+    for (int i = 0; i < 2000 && !(dtcm.req && !dtcm.we && dtcm.addr == word); i++) @(negedge clk);
+    if (!(dtcm.req && !dtcm.we && dtcm.addr == word)) fail("DTCM read of the word never seen");
+  endtask
+
+  task automatic run_held_fix(input int round);
+    word_t     data;
+    word_t     expected;
+    tcm_addr_t word;
+    fix_word    = HELD_FIX_BASE + word_t'(16 * round);
+    word        = fix_word[TCM_ADDR_W+1:2];
+    data        = $urandom();
+    fix_reports = 0;
+    for (int b = 0; b < 4; b++) released_img[fix_word+word_t'(b)] = data[b*8+:8];
+    dtcm_mem[word] = encode(data) ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
+
+    hold_close = 1;
+    program_q.push_back(make_instr(
+                        OP_STORE, fix_word + word_t'(round % 4), MEM_BYTE, 0, $urandom()));
+    add_gap(3);
+    program_q.push_back(make_instr(OP_LOAD, LOAD_STREAM_BASE, MEM_WORD, 0, 0));
+    add_gap(1);
+    program_q.push_back(make_instr(OP_LOAD, fix_word, MEM_WORD, 0, 0));
+    for (int i = 0; i < 2000 && !(w_i.valid && w_i.addr == LOAD_STREAM_BASE && x_i.valid
+        && x_i.addr == fix_word); i++) begin
+      @(negedge clk);
+    end
+    if (!(w_i.valid && x_i.valid && x_i.addr == fix_word)) fail("held load never reached X");
+    force_w_stall = 1;
+    wait_port_read(word);
+    @(negedge clk);
+    hold_close = 0;
+    wait_port_read(word);
+    if (round % 2 != 0) @(negedge clk);
+    force_w_stall = 0;
+    wait_pipe_empty();
+    repeat (16) @(negedge clk);
+    if (pending.size() != 0) fail("byte store not released under the held load");
+    expected = ref_load(fix_word, MEM_WORD, 1);
+    if (dtcm_mem[word] != encode(expected)) begin
+      fail($sformatf(
+           "DTCM %h holds %h after the byte store, expected %h",
+           fix_word,
+           dtcm_mem[word],
+           encode(expected)
+           ));
+    end
+    if (fix_reports != 1) begin
+      fail($sformatf(
+           "%0d corrected reports for one upset, held load leaving X %0d cycles after the read",
+           fix_reports,
+           round % 2
+           ));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1434,6 +1549,8 @@ module tb_gs_lsu;
     force_rollback    = 0;
     force_irq         = 0;
     steady_issue      = 0;
+    force_w_stall     = 0;
+    hold_close        = 0;
     fix_word          = '0;
     irq_at_issue      = 0;
     open_seq          = '0;

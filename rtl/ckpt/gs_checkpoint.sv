@@ -348,11 +348,12 @@ module gs_checkpoint (
   assign walk_collide = drain_write && (walk_bank == drain_bank) && (walk_rd == head_entry.rd);
 
   word_t restore_data;
-  code_t unused_restore_fixed;
+  code_t restore_fixed;
   logic  restore_single;
   logic  restore_double;
   walk_t restore_word;
   logic  restore_en;
+  logic  restore_fix;
 
   assign restore_word = {select_q[restore_index_q], restore_index_q};
   assign restore_en   = restore_busy_q && !(skip_valid_q && (skip_rd_q == restore_index_q));
@@ -362,7 +363,7 @@ module gs_checkpoint (
   ) u_restore_dec (
       .code_i  (bank_q[select_q[restore_index_q]][restore_index_q]),
       .data_o  (restore_data),
-      .code_o  (unused_restore_fixed),
+      .code_o  (restore_fixed),
       .single_o(restore_single),
       .double_o(restore_double)
   );
@@ -387,6 +388,11 @@ module gs_checkpoint (
   assign restore_report   = restore_en && (restore_single || restore_double)
       && !reported_q[restore_word];
 
+  // The restore copy writes back what it corrects. A single-bit error left
+  // marked in the bank would turn into an unreported double-bit error at the
+  // next upset of the same word.
+  assign restore_fix = restore_en && restore_single;
+
   // A word whose error was reported but not repaired stays marked until it is
   // written, so the walker and the drain do not report the same fault again.
   logic [NUM_BANKS*NUM_REGS-1:0] reported_d;
@@ -394,7 +400,8 @@ module gs_checkpoint (
   always_comb begin
     reported_d = reported_q;
     if (walk_report && walk_double) reported_d[walk_q] = 1'b1;
-    if (restore_report) reported_d[restore_word] = 1'b1;
+    if (restore_report && restore_double) reported_d[restore_word] = 1'b1;
+    if (restore_fix) reported_d[restore_word] = 1'b0;
     if (walk_fix) reported_d[walk_q] = 1'b0;
     if (drain_write) reported_d[overwrite_word] = 1'b0;
   end
@@ -406,6 +413,7 @@ module gs_checkpoint (
       end
     end else begin
       if (walk_fix) bank_q[walk_bank][walk_rd] <= walk_fixed;
+      if (restore_fix) bank_q[select_q[restore_index_q]][restore_index_q] <= restore_fixed;
       if (drain_write) bank_q[drain_bank][head_entry.rd] <= drain_code;
     end
   end
@@ -450,7 +458,7 @@ module gs_checkpoint (
     // Journal head
     event_d[SLOT_JOURNAL].addr = journal_addr;
     if (dev_lost) begin
-      event_d[SLOT_JOURNAL].valid     = 1'b1;
+      event_d[SLOT_JOURNAL].valid     = drain_fire;
       event_d[SLOT_JOURNAL].err_class = ERR_FATAL;
     end else if (drain_double) begin
       event_d[SLOT_JOURNAL].valid     = 1'b1;

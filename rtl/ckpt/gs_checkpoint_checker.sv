@@ -1,22 +1,27 @@
 // Assertions on the checkpoint unit, bound into every gs_checkpoint.
 `ifndef SYNTHESIS
 module gs_checkpoint_checker (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-          gs_ckpt_if.checkpoint       ckpt,
-          gs_rf_if.restorer           rf,
-    input logic                       closed_q,
-    input logic                       closed_dev_q,
-    input logic                       dev_slot_q,
-    input logic                       dev_wait_q,
-    input logic                 [3:0] fill_q,
-    input logic                       drain_end,
-    input logic                       bare_end,
-    input logic                       end_at_commit,
-    input logic                       restore_busy_q,
-    input logic                       quiesce_i,
-    input logic                       idle_o,
-    input gs_pkg::unit_events_t       event_o
+    input logic                        clk_i,
+    input logic                        rst_ni,
+          gs_ckpt_if.checkpoint        ckpt,
+          gs_rf_if.restorer            rf,
+    input logic                        closed_q,
+    input logic                        closed_dev_q,
+    input logic                        dev_slot_q,
+    input logic                        dev_wait_q,
+    input logic                 [ 3:0] fill_q,
+    input logic                        drain_end,
+    input logic                        bare_end,
+    input logic                        end_at_commit,
+    input logic                        restore_busy_q,
+    input logic                        quiesce_i,
+    input logic                        idle_o,
+    input logic                 [63:0] reported_q,
+    input logic                        walk_report,
+    input logic                        walk_double,
+    input logic                        restore_report,
+    input logic                        restore_double,
+    input gs_pkg::unit_events_t        event_o
 );
   import gs_pkg::*;
 
@@ -92,6 +97,23 @@ module gs_checkpoint_checker (
     event_address :
     assert property (event_o[slot].valid |-> event_o[slot].addr < 32'h0000_0200);
   end
+
+  // A device load entry is reported when it drains, never in a rollback
+  // cycle that keeps it. Only a double-bit error leaves a bank word marked.
+  logic        slot_committed_before;
+  logic        double_reported_before;
+  logic [63:0] marks_before;
+
+  always_ff @(posedge clk_i) begin
+    slot_committed_before  <= ckpt.dev_slot_committed;
+    double_reported_before <= (walk_report && walk_double) || (restore_report && restore_double);
+    marks_before           <= reported_q;
+  end
+
+  device_entry_fatal_when_drained :
+  assert property (event_o[0].valid && event_o[0].err_class == ERR_FATAL |-> slot_committed_before);
+  marked_only_for_double :
+  assert property ((reported_q & ~marks_before) != '0 |-> double_reported_before);
   bank_slots_hold_bank_words :
   assert property (event_o[1].valid || event_o[2].valid |->
       (!event_o[1].valid || event_o[1].addr < 32'h0000_0040)
@@ -136,6 +158,11 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .restore_busy_q(restore_busy_q),
     .quiesce_i     (quiesce_i),
     .idle_o        (idle_o),
+    .reported_q    (reported_q),
+    .walk_report   (walk_report),
+    .walk_double   (walk_double),
+    .restore_report(restore_report),
+    .restore_double(restore_double),
     .event_o       (event_o)
 );
 `endif

@@ -97,6 +97,9 @@ module tb_checkpoint;
   int unsigned p_bank_upset;
   int unsigned p_sb_drain;
   int unsigned p_quiesce;
+  int unsigned p_dev_upset;
+  int unsigned p_dev_upset_rollback;
+  int unsigned p_reupset;
   int unsigned max_latency;
 
   // ---------------------------------------------------------------------------
@@ -149,6 +152,9 @@ module tb_checkpoint;
   upset_e    bank_watch_kind;
   int        bank_watch_start;
   logic      bank_poisoned[2][NUM_REGS];
+  logic      reupset_pending;  // restore copy corrected this word, upset it again
+  int        reupset_bank;
+  int        reupset_rd;
 
   // Results
   int errors;
@@ -167,6 +173,9 @@ module tb_checkpoint;
   int owed_closes;
   int restore_reports;
   int ctrl_resets;
+  int dev_upsets;
+  int dev_upsets_at_rollback;
+  int reupsets;
   logic idle_seen;  // idle already seen in this quiesce
   int full_cycles;
 
@@ -220,6 +229,7 @@ module tb_checkpoint;
     dev_busy = 1'b0;
     scoreboard = 1'b0;
     bank_watch = 1'b0;
+    reupset_pending = 1'b0;
     idle_seen = 1'b0;
   endfunction
 
@@ -368,6 +378,11 @@ module tb_checkpoint;
         if (bank_watch_kind == UPSET_DOUBLE) bank_fatal++;
         else bank_corrected++;
         if (slot == 2) restore_reports++;
+        if (slot == 2 && bank_watch_kind == UPSET_SINGLE && p_reupset != 0 && chance(p_reupset)) begin
+          reupset_pending = 1'b1;
+          reupset_bank = bank_watch_bank;
+          reupset_rd = bank_watch_rd;
+        end
         if (cycle - bank_watch_start > worst_fatal_latency) worst_fatal_latency = cycle - bank_watch_start;
         bank_watch = 1'b0;
       end
@@ -377,7 +392,7 @@ module tb_checkpoint;
     event_next = '0;
     event_next.unit = UNIT_CHECKPOINT;
     if (dev_lost) begin
-      event_next.valid = 1'b1;
+      event_next.valid = drain_fire;
       event_next.err_class = ERR_FATAL;
     end else if (drain_double) begin
       event_next.valid = 1'b1;
@@ -406,6 +421,10 @@ module tb_checkpoint;
           m_pending_value[head.rd] = head.value;
           bank_poisoned[!m_select[head.rd]][head.rd] = 1'b0;
         end
+      end
+      if (dev_lost && head.rd != '0) begin
+        arch_regs[head.rd] = m_committed[head.rd];
+        closed_regs[head.rd] = m_committed[head.rd];
       end
       if (drain_end) begin
         if (!m_closed) fail("end entry without a closed interval");
@@ -515,6 +534,7 @@ module tb_checkpoint;
     snapshot_t arch_next;
     logic      want;
     logic      journal_slot_double;
+    logic      dev_upset_rollback;
 
     @(posedge clk);
     #1;
@@ -533,6 +553,21 @@ module tb_checkpoint;
     if (journal_slot_double && chance(p_double_at_release)) begin
       flip_journal(0, UPSET_DOUBLE);
       double_at_release++;
+    end
+    // Double error in a filled device load entry, in the cycle the drain
+    // would take it, sometimes with a rollback request in the same cycle
+    dev_upset_rollback = 1'b0;
+    if (p_dev_upset != 0 && m_journal.size() != 0 && m_journal[0].dev && m_journal[0].filled &&
+        m_journal[0].upset == UPSET_NONE && chance(p_dev_upset)) begin
+      flip_journal(0, UPSET_DOUBLE);
+      dev_upsets++;
+      dev_upset_rollback = !m_busy && !quiesce && chance(p_dev_upset_rollback);
+    end
+    // Second upset of a word whose single error the restore copy reported
+    if (reupset_pending && !bank_watch) begin
+      flip_bank(reupset_bank, reupset_rd, UPSET_SINGLE);
+      reupset_pending = 1'b0;
+      reupsets++;
     end
     // A word whose error is reported and not yet repaired gives no new event,
     // so upsets land on other words only
@@ -578,6 +613,10 @@ module tb_checkpoint;
         ckpt.rollback_req = 1'b1;
         rollback_at_release++;
       end
+    end
+    if (dev_upset_rollback) begin
+      ckpt.rollback_req = 1'b1;
+      dev_upsets_at_rollback++;
     end
     #1;
 
@@ -690,6 +729,9 @@ module tb_checkpoint;
     p_bank_upset = 0;
     p_sb_drain = 500;
     p_quiesce = 0;
+    p_dev_upset = 0;
+    p_dev_upset_rollback = 0;
+    p_reupset = 0;
     max_latency = 12;
     case (seed_name)
       "store-burst": begin
@@ -702,6 +744,8 @@ module tb_checkpoint;
         p_rollback = 10;
         p_store = 400;
         p_sb_drain = 100;
+        p_dev_upset = 150;
+        p_dev_upset_rollback = 500;
       end
       "close-storm": begin
         p_close = 150;
@@ -720,6 +764,7 @@ module tb_checkpoint;
         p_rollback = 25;
         p_bank_upset = 60;
         p_journal_upset = 5;
+        p_reupset = 1000;
       end
       "ctrl-reset": begin
         p_quiesce = 4;
@@ -739,6 +784,9 @@ module tb_checkpoint;
     drive_idle();
     errors = 0;
     cycle = 0;
+    dev_upsets = 0;
+    dev_upsets_at_rollback = 0;
+    reupsets = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int step = 0; step < RUN_CYCLES; step++) begin
@@ -753,12 +801,15 @@ module tb_checkpoint;
     $display("bank fatal %0d, bank corrected %0d (%0d by the restore copy), worst bank report latency %0d cycles, journal full %0d cycles",
              bank_fatal, bank_corrected, restore_reports, worst_fatal_latency, full_cycles);
     $display("controlled resets %0d", ctrl_resets);
+    $display("device entry double errors %0d (%0d with a rollback request), second upsets after a restore correction %0d",
+             dev_upsets, dev_upsets_at_rollback, reupsets);
     if (commits == 0 || releases == 0) fail("no traffic");
     if (seed_name == "device-load-rollback" && device_rollbacks == 0) fail("no rollback with a device load outstanding");
     if (seed_name == "journal-upset" && (double_at_release == 0 || drain_rollbacks == 0)) fail("no double error at release");
     if (seed_name == "close-storm" && (rollback_at_release == 0 || owed_closes == 0)) fail("no rollback at release or owed close");
     if (seed_name == "bank-upset" && (bank_fatal == 0 || bank_corrected == 0)) fail("no bank upset reported");
-    if (seed_name == "restore-upset" && restore_reports == 0) fail("no bank error reported by the restore copy");
+    if (seed_name == "restore-upset" && (restore_reports == 0 || reupsets == 0)) fail("no bank error reported by the restore copy");
+    if (seed_name == "device-load-rollback" && dev_upsets_at_rollback == 0) fail("no device entry double error with a rollback request");
     if (seed_name == "ctrl-reset" && ctrl_resets == 0) fail("no controlled reset");
     if (errors == 0) $display("PASS %s", seed_name);
     else $display("FAIL %s with %0d errors", seed_name, errors);

@@ -304,9 +304,11 @@ controlled reset in cycle p, starts the sequence. Cycle p+k is drain cycle k.
 
 The shortest sequence (``stores_idle`` already high) keeps ``quiesce`` high
 for 5 cycles. DRAIN_LIMIT is compared in every drain cycle with the drain
-cycle number, so a limit of zero acts as one. The counters, the log, the
-watchdog, the RUN state and every other register of the safety manager
-survive a controlled reset.
+cycle number, and the time-out is the first drain cycle whose number is at
+least the limit. A limit of zero therefore acts as one, and a limit written
+below the current drain cycle times out in the next one. The counters, the
+log, the watchdog, the RUN state and every other register of the safety
+manager survive a controlled reset.
 
 TCM load window
 ~~~~~~~~~~~~~~~
@@ -407,8 +409,12 @@ transfer, and ``fatal_o``, ``core_run``, ``quiesce``, ``ctrl_reset`` and
 ``tmr_err_o`` in every cycle. Window stand-ins grant after a random wait,
 return reads two cycles after the grant and keep a copy of every word
 written, with some words marked uncorrectable. The bound checker
-(``gs_safety_checker``) asserts the APB handshake, the window requests, the
-log pointers and counts, the reset pulse and the watchdog lock.
+(``gs_safety_checker``) asserts the APB handshake, the window requests and
+their grants and read data, the log pointers and counts, that an offered
+event is dropped only when no entry is free, the LOG_LOST step, the reset
+pulse and the watchdog lock. A property that looks back one cycle starts in
+the second cycle after ``rst_ni`` rises, because a reset can last a single
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -429,7 +435,8 @@ log pointers and counts, the reset pulse and the watchdog lock.
      - every unit, slot and flag reporting in one cycle, fatal classes included
    * - ``fatal`` (fatal-latency)
      - one ERR_FATAL report, ``fatal_o`` checked low in its cycle and high in
-       the next, APB access after it
+       the next, APB access after it, then a system reset of one cycle with
+       the log full and an access held across it
    * - ``invalid_noise`` (invalid-slot-noise)
      - report slots without ``valid`` carry random units and classes, fatal
        included, and nothing is counted, logged or raised
@@ -449,15 +456,18 @@ log pointers and counts, the reset pulse and the watchdog lock.
        initialization, restart after a controlled reset
    * - ``window`` (window-loads)
      - window reads and writes on both TCMs before and after initialization,
-       unaligned and partial writes, uncorrectable words, a refused access
-       after RUN
+       unaligned and partial writes, uncorrectable words, watchdog faults with
+       action controlled reset while transfers wait for their grants, a
+       refused access after RUN
    * - ``replica_upsets`` (replica-flips)
      - random traffic with one replica bit of a voted register flipped in one
        cycle of ten, ``tmr_err_o`` and every read checked
    * - ``meetings`` (same-cycle)
      - a counter write with an event on that counter, a pop of the empty log
        with an event written, a kick at WDT_CLOSE below WDT_OPEN, a late fault
-       with a reset command, a fatal report during a drain
+       with a reset command, a fatal report during a drain, a DRAIN_LIMIT
+       written below the current drain cycle
    * - ``random_mix`` (mix-calm, mix-reset-storm, mix-late-fatal)
      - random registers, commands, kicks, windows and events, with system
-       resets in mid-traffic and an access held across each reset
+       resets in mid-traffic (the first one a single cycle long) and an access
+       held across each reset

@@ -2,7 +2,10 @@
 `ifndef SYNTHESIS
 module gs_safety_checker
   import gs_pkg::*;
-(
+#(
+    parameter int unsigned LOG_TAKE = 2,
+    parameter int unsigned COUNT_W  = 6
+) (
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic                          psel,
@@ -16,15 +19,28 @@ module gs_safety_checker
     input logic                          write_strobe,
     input logic                          itcm_req,
     input logic                          itcm_gnt,
+    input logic                          itcm_we,
+    input tcm_addr_t                     itcm_addr,
+    input word_t                         itcm_wdata,
+    input logic                          itcm_rvalid,
     input logic                          dtcm_req,
     input logic                          dtcm_gnt,
+    input logic                          dtcm_we,
+    input tcm_addr_t                     dtcm_addr,
+    input word_t                         dtcm_wdata,
+    input logic                          dtcm_rvalid,
     input logic                          window_busy,
+    input logic                          window_capture,
+    input logic                          window_to_dtcm,
     input unit_events_t [ NUM_UNITS-1:0] event_report,
     input logic         [           4:0] log_count,
     input logic         [           3:0] log_head,
     input logic         [           3:0] log_tail,
     input logic                          log_pop,
     input logic         [           4:0] log_pushed,
+    input logic         [  LOG_TAKE-1:0] log_offered,
+    input logic         [   COUNT_W-1:0] log_excess,
+    input logic                          log_head_valid,
     input logic         [          31:0] log_lost,
     input logic                          quiesce,
     input logic                          ctrl_reset,
@@ -62,6 +78,13 @@ module gs_safety_checker
   pslverr_only_with_pready :
   assert property (pslverr |-> pready);
 
+  pready_only_in_access :
+  assert property (pready |-> access);
+
+  register_answer_in_first_access :
+  assert property (psel && !penable && paddr[APB_ADDR_W-1-:3] != SM_ITCM_WINDOW[APB_ADDR_W-1-:3]
+                   |=> pready);
+
   setup_before_access :
   assert property ($rose(penable) |-> $past(psel && !penable));
 
@@ -88,6 +111,26 @@ module gs_safety_checker
   dtcm_req_held :
   assert property (dtcm_req && !dtcm_gnt |=> dtcm_req);
 
+  itcm_request_stable :
+  assert property (itcm_req && !itcm_gnt |=> $stable({itcm_we, itcm_addr, itcm_wdata}));
+
+  dtcm_request_stable :
+  assert property (dtcm_req && !dtcm_gnt |=> $stable({dtcm_we, dtcm_addr, dtcm_wdata}));
+
+  // Grants answer requests, and read data comes only while a window read
+  // waits for it
+  itcm_gnt_with_req :
+  assert property (itcm_gnt |-> itcm_req);
+
+  dtcm_gnt_with_req :
+  assert property (dtcm_gnt |-> dtcm_req);
+
+  itcm_rvalid_awaited :
+  assert property (itcm_rvalid |-> window_capture && !window_to_dtcm);
+
+  dtcm_rvalid_awaited :
+  assert property (dtcm_rvalid |-> window_capture && window_to_dtcm);
+
   one_window_at_a_time :
   assert property (!(itcm_req && dtcm_req));
 
@@ -113,8 +156,12 @@ module gs_safety_checker
   log_pointers_agree :
   assert property (log_head + log_count[3:0] == log_tail);
 
+  // Properties that look one cycle back start in the second cycle after a
+  // reset, because a reset of one cycle leaves the pre-reset values in $past
   log_count_step :
-  assert property (log_count == $past(
+  assert property ($past(
+      rst_ni
+  ) |-> log_count == $past(
       log_count
   ) - 5'($past(
       log_pop && log_count != 0
@@ -122,8 +169,32 @@ module gs_safety_checker
       log_pushed
   ));
 
+  // An offered event is dropped only when no entry is free after the pop
+  logic [COUNT_W-1:0] log_offered_count;
+  logic [COUNT_W-1:0] log_room;
+  logic [33:0] log_lost_sum;
+
+  assign log_offered_count = COUNT_W'($countones(log_offered));
+  assign log_room = COUNT_W'(SM_LOG_DEPTH) - COUNT_W'(log_count) + COUNT_W'(log_pop && log_count != 0);
+  assign log_lost_sum = 34'(log_lost) + 34'(log_excess) + 34'(log_offered_count) - 34'(log_pushed);
+
+  log_takes_room :
+  assert property (COUNT_W'(log_pushed) == ((log_offered_count < log_room) ? log_offered_count : log_room));
+
+  log_lost_step :
+  assert property ($past(
+      rst_ni
+  ) |-> log_lost == (($past(
+      log_lost_sum
+  ) > 34'hFFFF_FFFF) ? 32'hFFFF_FFFF : $past(
+      log_lost_sum[31:0]
+  )));
+
+  log_head_valid_when_held :
+  assert property (log_head_valid == (log_count != 0));
+
   log_lost_never_falls :
-  assert property (log_lost >= $past(log_lost));
+  assert property ($past(rst_ni) |-> log_lost >= $past(log_lost));
 
   // ---------------------------------------------------------------------------
   // FATAL AND RUN CONTROL
@@ -132,7 +203,7 @@ module gs_safety_checker
   assert property (fatal |=> fatal);
 
   cause_bits_kept :
-  assert property (((fatal_cause & $past(fatal_cause)) == $past(fatal_cause)));
+  assert property ($past(rst_ni) |-> (fatal_cause & $past(fatal_cause)) == $past(fatal_cause));
 
   run_needs_all :
   assert property (core_run |-> init_done && !fatal && !quiesce);
@@ -153,7 +224,7 @@ module gs_safety_checker
   assert property (drain_timeout |=> quiesce && !ctrl_reset);
 
   quiesce_ends_after_pulse :
-  assert property ($fell(quiesce) |-> $past(ctrl_reset));
+  assert property ($past(rst_ni) && $fell(quiesce) |-> $past(ctrl_reset));
 
   pulse_after_drain :
   assert property ($rose(ctrl_reset) |-> $past(stores_idle));
@@ -184,43 +255,59 @@ module gs_safety_checker
 
 endmodule
 
-bind gs_safety gs_safety_checker u_safety_checker (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .psel         (apb.psel),
-    .penable      (apb.penable),
-    .pwrite       (apb.pwrite),
-    .paddr        (apb.paddr),
-    .pstrb        (apb.pstrb),
-    .pwdata       (apb.pwdata),
-    .pready       (apb.pready),
-    .pslverr      (apb.pslverr),
-    .write_strobe (u_apb.strobe_q != '0),
-    .itcm_req     (itcm_window.req),
-    .itcm_gnt     (itcm_window.gnt),
-    .dtcm_req     (dtcm_window.req),
-    .dtcm_gnt     (dtcm_window.gnt),
-    .window_busy  (u_apb.state_bits != '0),
-    .event_report (safety.event_report),
-    .log_count    (log_count),
-    .log_head     (u_log.head_q),
-    .log_tail     (u_log.tail_q),
-    .log_pop      (log_pop),
-    .log_pushed   (u_log.pushed),
-    .log_lost     (log_lost),
-    .quiesce      (quiesce),
-    .ctrl_reset   (safety.ctrl_reset),
-    .stores_idle  (safety.stores_idle),
-    .reset_start  (u_reset.start_i),
-    .drain_timeout(drain_timeout),
-    .core_run     (core_run),
-    .init_done    (safety.init_done),
-    .fatal        (fatal_q),
-    .fatal_cause  (cause_q),
-    .wdt_enabled  (wdt_enabled),
-    .wdt_open     (wdt_open),
-    .wdt_close    (wdt_close),
-    .wdt_ctrl     (wdt_ctrl),
-    .wdt_count    (wdt_count)
+bind gs_safety gs_safety_checker #(
+    .LOG_TAKE(LOG_TAKE),
+    .COUNT_W (COUNT_W)
+) u_safety_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .psel          (apb.psel),
+    .penable       (apb.penable),
+    .pwrite        (apb.pwrite),
+    .paddr         (apb.paddr),
+    .pstrb         (apb.pstrb),
+    .pwdata        (apb.pwdata),
+    .pready        (apb.pready),
+    .pslverr       (apb.pslverr),
+    .write_strobe  (u_apb.strobe_q != '0),
+    .itcm_req      (itcm_window.req),
+    .itcm_gnt      (itcm_window.gnt),
+    .itcm_we       (itcm_window.we),
+    .itcm_addr     (itcm_window.addr),
+    .itcm_wdata    (itcm_window.wdata),
+    .itcm_rvalid   (itcm_window.rvalid),
+    .dtcm_req      (dtcm_window.req),
+    .dtcm_gnt      (dtcm_window.gnt),
+    .dtcm_we       (dtcm_window.we),
+    .dtcm_addr     (dtcm_window.addr),
+    .dtcm_wdata    (dtcm_window.wdata),
+    .dtcm_rvalid   (dtcm_window.rvalid),
+    .window_busy   (u_apb.state_bits != '0),
+    .window_capture(u_apb.capture),
+    .window_to_dtcm(u_apb.request_q.to_dtcm),
+    .event_report  (safety.event_report),
+    .log_count     (log_count),
+    .log_head      (u_log.head_q),
+    .log_tail      (u_log.tail_q),
+    .log_pop       (log_pop),
+    .log_pushed    (u_log.pushed),
+    .log_offered   ({u_log.take_i[1].valid, u_log.take_i[0].valid}),
+    .log_excess    (u_log.excess_i),
+    .log_head_valid(u_log.head_o.valid),
+    .log_lost      (log_lost),
+    .quiesce       (quiesce),
+    .ctrl_reset    (safety.ctrl_reset),
+    .stores_idle   (safety.stores_idle),
+    .reset_start   (u_reset.start_i),
+    .drain_timeout (drain_timeout),
+    .core_run      (core_run),
+    .init_done     (safety.init_done),
+    .fatal         (fatal_q),
+    .fatal_cause   (cause_q),
+    .wdt_enabled   (wdt_enabled),
+    .wdt_open      (wdt_open),
+    .wdt_close     (wdt_close),
+    .wdt_ctrl      (wdt_ctrl),
+    .wdt_count     (wdt_count)
 );
 `endif

@@ -69,9 +69,9 @@
 #define GS_SM_WDT_CLOSE       0x00024u /* cycles from a kick until the window closes */
 #define GS_SM_WDT_CTRL        0x00028u /* bit 0 enable (locks), bit 1 action */
 #define GS_SM_WDT_KICK        0x0002Cu /* write GS_SM_WDT_KEY */
-#define GS_SM_WDT_COUNT       0x00030u /* cycles since the last kick */
+#define GS_SM_WDT_COUNT       0x00030u /* cycles since enable, the last kick or the last fault */
 #define GS_SM_LOG_COUNT       0x00040u /* entries held */
-#define GS_SM_LOG_LOST        0x00044u /* events that found the log full */
+#define GS_SM_LOG_LOST        0x00044u /* events not logged (log full, or past the first two of a cycle) */
 #define GS_SM_LOG_POP         0x00048u /* any write drops the oldest entry */
 #define GS_SM_LOG_INFO        0x00050u /* oldest entry: bit 31 valid, class in 9:8, unit in 3:0 */
 #define GS_SM_LOG_ADDR        0x00054u

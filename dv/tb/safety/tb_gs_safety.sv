@@ -198,9 +198,12 @@ module tb_gs_safety;
     dtcm_window.rdata = dtcm_window.rvalid ? read_word[1] : $urandom;
     itcm_window.rerr = itcm_window.rvalid ? read_err[0] : 1'($urandom);
     dtcm_window.rerr = dtcm_window.rvalid ? read_err[1] : 1'($urandom);
-    itcm_window.init_done = safety.init_done;
-    dtcm_window.init_done = safety.init_done;
   end
+
+  // Continuous, so that the windows never see initialization end a cycle
+  // after the safety manager does
+  assign itcm_window.init_done = safety.init_done;
+  assign dtcm_window.init_done = safety.init_done;
 
   // ---------------------------------------------------------------------------
   // REFERENCE MODEL
@@ -406,7 +409,10 @@ module tb_gs_safety;
     event_t arrived[$];
     bit report_fatal;
     logic [17:0] cause_now;
+    word_t limit;
 
+    // A DRAIN_LIMIT write is compared from the cycle after its access
+    limit = m_limit;
     cmd_run = 0;
     cmd_reset = 0;
     kick = 0;
@@ -520,7 +526,7 @@ module tb_gs_safety;
           m_seq = SEQ_RESET;
           m_seq_count = 1;
           ctrl_resets++;
-        end else if (m_seq_count >= m_limit) begin
+        end else if (m_seq_count >= limit) begin
           m_seq   = SEQ_HALT;
           timeout = 1;
           drain_timeouts++;
@@ -1048,6 +1054,13 @@ module tb_gs_safety;
     apb_write(SM_DRAIN_LIMIT, 77);
     read_reg(SM_DRAIN_LIMIT);
     step(100);
+    read_reg(SM_LOG_LOST);
+
+    // A one-cycle system reset clears the fatal state, the log and LOG_LOST
+    reset_with_held_access(1);
+    read_reg(SM_STATUS);
+    read_reg(SM_FATAL_CAUSE);
+    step(100);
     report_permille = 0;
     flag_permille   = 0;
     step(3);
@@ -1234,6 +1247,17 @@ module tb_gs_safety;
         window_access($urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 63), 4'hF, 0);
       endcase
     end
+
+    // Watchdog faults with action controlled reset while window transfers
+    // wait for their grants, which leaves the held core held
+    idle_mode = 3;
+    wdt_setup(0, 25, 1);
+    for (int i = 0; i < 60; i++) begin
+      gnt_percent = 4;
+      window_access($urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 63), 4'hF, 0);
+    end
+    if (wdt_faults < 20) fail($sformatf("only %0d watchdog faults beside the window", wdt_faults));
+
     command(SM_CMD_RUN);
     window_access(0, 0, 3, 0, 0);
     window_access(1, 1, 3, 4'hF, 0);
@@ -1315,6 +1339,18 @@ module tb_gs_safety;
     read_reg(SM_STATUS);
     read_reg(SM_FATAL_CAUSE);
     if (!m_fatal || ctrl_resets < 3) fail("fatal during a controlled reset stopped the sequence");
+
+    // Drain limit written below the current drain cycle
+    wait_idle_sequence(100);
+    idle_mode = 2;
+    apb_write(SM_DRAIN_LIMIT, SM_DRAIN_LIMIT_RESET);
+    if (m_seq == SEQ_IDLE) command(SM_CMD_RESET);
+    step(30);
+    apb_write(SM_DRAIN_LIMIT, 10);
+    step(2);
+    if (m_seq != SEQ_HALT || drain_timeouts != 1) fail("lowered drain limit did not time out");
+    read_reg(SM_STATUS);
+    read_reg(SM_FATAL_CAUSE);
     dump_all();
   endtask
 
@@ -1364,6 +1400,30 @@ module tb_gs_safety;
     if (upsets_done < 500) fail($sformatf("only %0d upsets", upsets_done));
   endtask
 
+  // System reset of the given length with a register read held across it
+  task automatic reset_with_held_access(input int length);
+    bit ready;
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b0;
+    apb.paddr = register_list[$urandom_range(0, register_list.size()-1)];
+    apb.pstrb = 4'h0;
+    step();
+    apb.penable = 1'b1;
+    rst_ni = 1'b0;
+    boot_run = 1'($urandom);
+    init_delay = $urandom_range(0, 100);
+    step(length);
+    rst_ni = 1'b1;
+    do begin
+      @(posedge clk);
+      ready = apb.pready;
+      step();
+    end while (!ready);
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+  endtask
+
   task automatic test_random_mix();
     system_reset(1'($urandom), $urandom_range(0, 100));
     step(10);
@@ -1372,31 +1432,11 @@ module tb_gs_safety;
     fatal_allowed = $urandom_range(0, 3) == 0;
     idle_mode = 3;
     for (int round = 0; round < 4; round++) begin
-      word_t rdata;
-      bit slverr;
       random_traffic(400);
 
-      // System reset in mid-traffic, with an access held across it
-      apb.psel = 1'b1;
-      apb.penable = 1'b0;
-      apb.pwrite = 1'b0;
-      apb.paddr = register_list[$urandom_range(0, register_list.size()-1)];
-      apb.pstrb = 4'h0;
-      step();
-      apb.penable = 1'b1;
-      rst_ni = 1'b0;
-      boot_run = 1'($urandom);
-      init_delay = $urandom_range(0, 100);
-      step($urandom_range(2, 5));
-      rst_ni = 1'b1;
-      do begin
-        @(posedge clk);
-        rdata  = apb.prdata;
-        slverr = apb.pready;
-        step();
-      end while (!slverr);
-      apb.psel = 1'b0;
-      apb.penable = 1'b0;
+      // System reset in mid-traffic, with an access held across it. The
+      // first one lasts a single cycle.
+      reset_with_held_access((round == 0) ? 1 : $urandom_range(2, 5));
     end
     random_traffic(300);
     report_permille = 0;

@@ -7,6 +7,9 @@ register file and restores the register file on a rollback. Its control state
 is built from ``gs_tmr_reg`` and reports on the W stage flag, except the bank
 walker, which reports on ``STAGE_SYS``. The journal (``journal_q``, 8 entries of
 45 bits) and the banks (``bank_q[b][r]``, 2 x 32 words of 39 bits) are arrays.
+The interval count, the close decision and the snapshots sit in the submodule
+``gs_checkpoint_interval`` (instance ``u_interval``), so their voted registers
+are found under that instance.
 
 Intervals
 ~~~~~~~~~
@@ -72,7 +75,9 @@ at the earliest. ``ckpt.dev_slot_committed`` is high in the cycle that entry is
 drained, together with ``release_valid``. A rollback never drops this interval,
 and it becomes the rollback target. A double-bit error in its filled entry is
 fatal, because a rollback past it would issue the load again. The entry is
-then consumed without a register write and the interval is released.
+then consumed without a register write and the interval is released. When a
+rollback starts in the cycle the drain finds that error, the entry stays and
+is reported when it drains in a later cycle.
 
 Rollback and restore
 ~~~~~~~~~~~~~~~~~~~~
@@ -116,7 +121,8 @@ Error reports and the fatal bound
 A walker reads one bank word per cycle. Its index is ``{b, r}``, starts at 0
 after reset and advances every cycle, so every word is read once in 64 cycles.
 It corrects a single-bit error by writing the word back. The drain also checks
-the word it overwrites, and the restore copy decodes every word it copies.
+the word it overwrites. The restore copy decodes every word it copies and
+writes a corrected word back to the bank, as the walker does.
 
 ``event_o`` is registered, so a report appears in the cycle after the error is
 seen. It has three slots, and each report is counted on its own:
@@ -152,12 +158,14 @@ reported by writeback.
 One fault is one event. We count it as follows:
 
 - A journal entry is reported once, when it drains.
-- A bank word is reported once per error. A word whose error was reported and
-  is not yet repaired is marked, and it is not reported again until the drain
-  writes it or the walker corrects it. A double-bit error is therefore
-  reported once and not on every walker pass.
+- A bank word is reported once per error. A single-bit error is repaired by
+  the reader that reports it. A word whose double-bit error was reported is
+  marked, and it is not reported again until the drain writes it or the
+  walker corrects it, so it is not reported on every walker pass. Only a
+  double-bit error leaves a mark, because a marked single-bit error would turn
+  into an unreported double-bit error at the next upset of that word.
 - When the restore copy and the walker read the same word in one cycle, the
-  restore copy reports it and the walker corrects it without a report.
+  restore copy reports it and both write back the same corrected word.
 - When the drain and the walker read the same word, the walker leaves it to
   the drain.
 - When the overwrite check reports in slot 1, a walker that found an
@@ -247,7 +255,8 @@ reference written from these rules on seven named seeds, as listed below.
      - store buffer full closes, release order
    * - ``device-load-rollback``
      - rollbacks with a device load outstanding and a busy store buffer, full
-       journal
+       journal, double-bit errors in a filled device load entry, half of them
+       in a rollback cycle
    * - ``close-storm``
      - owed closes, fences, rollback requests in the cycle an interval commits
    * - ``journal-upset``
@@ -258,7 +267,8 @@ reference written from these rules on seven named seeds, as listed below.
        reported exactly once
    * - ``restore-upset``
      - bank errors during frequent restores, reported by the restore copy in
-       slot 2 and not again by the walker
+       slot 2 and not again by the walker, and a second upset of each word the
+       restore copy corrected
    * - ``ctrl-reset``
      - quiesce at random points with device loads outstanding, ``idle_o``
        against the reference and held once high, then a controlled reset of 2

@@ -14,8 +14,6 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   // PARAMETERS AND TYPES
   // ---------------------------------------------------------------------------
-  localparam int unsigned INTERVAL_COMMITS = 64;
-  localparam int unsigned COUNT_W = $clog2(INTERVAL_COMMITS + 1);
   localparam int unsigned JOURNAL_DEPTH = 8;
   localparam int unsigned JOURNAL_PTR_W = $clog2(JOURNAL_DEPTH);
   localparam int unsigned JOURNAL_FILL_W = JOURNAL_PTR_W + 1;
@@ -23,7 +21,6 @@ module gs_checkpoint (
   localparam int unsigned WALK_W = REG_ADDR_W + 1;  // {bank, register}
   localparam logic [31:0] JOURNAL_ADDR_BASE = 32'h0000_0100;
 
-  typedef logic [COUNT_W-1:0] count_t;
   typedef logic [JOURNAL_PTR_W-1:0] journal_ptr_t;
   typedef logic [JOURNAL_FILL_W-1:0] journal_fill_t;
   typedef logic [JOURNAL_CODE_W-1:0] journal_code_t;
@@ -35,13 +32,6 @@ module gs_checkpoint (
     word_t     value;
   } journal_entry_t;
 
-  localparam snapshot_t RESET_SNAPSHOT = '{
-      pc: RESET_PC,
-      priv: PRIV_M,
-      mstatus_mpp: PRIV_U,
-      default: '0
-  };
-
   // ---------------------------------------------------------------------------
   // ARRAYS
   // ---------------------------------------------------------------------------
@@ -51,15 +41,6 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   // REGISTERED STATE
   // ---------------------------------------------------------------------------
-  seq_t open_seq_q;
-  count_t open_count_q;
-  logic owed_close_q;
-  logic closed_q;
-  seq_t closed_seq_q;
-  logic closed_dev_q;
-  logic capture_q;
-  snapshot_t pending_snapshot_q;
-  snapshot_t committed_snapshot_q;
   journal_ptr_t head_q;
   journal_ptr_t tail_q;
   journal_fill_t fill_q;
@@ -116,7 +97,6 @@ module gs_checkpoint (
   assign drain_double = drain_valid && head_double;
   assign dev_lost     = drain_double && dev_slot_q;
   assign rollback     = ckpt.rollback_req || (drain_double && !dev_slot_q);
-  assign keep_closed  = closed_q && closed_dev_q;
   assign drain_fire   = drain_valid && !rollback;
   assign drain_end    = drain_fire && (head_entry.last || dev_lost);
   assign drain_write  = drain_fire && !head_double && (head_entry.rd != '0);
@@ -153,55 +133,52 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   // INTERVALS
   // ---------------------------------------------------------------------------
-  logic commit;
-  logic has_write;
-  logic close_due;
-  logic end_at_commit;
-  logic bare_end;
-  logic close_now;
-  logic journal_full;
-  logic append;
+  logic      commit;
+  logic      has_write;
+  logic      journal_full;
+  logic      end_at_commit;
+  logic      bare_end;
+  logic      close_now;
+  logic      closed_q;
+  logic      closed_dev_q;
+  logic      quiesced;
+  seq_t      open_seq;
+  seq_t      closed_seq;
+  snapshot_t target;
+  logic      interval_err;
+  logic      append;
 
   assign commit = ckpt.commit;
   assign has_write = ckpt.commit_rd_we && (ckpt.commit_rd != '0) && !ckpt.commit_dev_load;
   assign journal_full = (fill_q == journal_fill_t'(JOURNAL_DEPTH));
-  assign close_due    = owed_close_q || ckpt.sb_full || ckpt.close_req ||
-                        (open_count_q >= count_t'(INTERVAL_COMMITS));
 
-  // A second close waits for the closed interval to commit. Commits keep
-  // joining the open interval meanwhile, and a device store or CSR write
-  // that could not end its own interval leaves an owed close behind.
-  assign end_at_commit = commit && !closed_q &&
-                         (close_due || ckpt.commit_close || ckpt.commit_dev_load ||
-                          (open_count_q == count_t'(INTERVAL_COMMITS - 1)));
-  assign bare_end = !commit && !rollback && close_due && (open_count_q != '0) && !closed_q &&
-                    !journal_full && !quiesce_i;
-  assign close_now = end_at_commit || bare_end;
+  gs_checkpoint_interval u_interval (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .quiesce_i        (quiesce_i),
+      .commit_i         (commit),
+      .commit_close_i   (ckpt.commit_close),
+      .commit_dev_load_i(ckpt.commit_dev_load),
+      .close_req_i      (ckpt.close_req),
+      .sb_full_i        (ckpt.sb_full),
+      .arch_state_i     (ckpt.arch_state),
+      .journal_full_i   (journal_full),
+      .rollback_i       (rollback),
+      .drain_end_i      (drain_end),
+      .end_at_commit_o  (end_at_commit),
+      .bare_end_o       (bare_end),
+      .close_now_o      (close_now),
+      .closed_o         (closed_q),
+      .closed_dev_o     (closed_dev_q),
+      .keep_closed_o    (keep_closed),
+      .quiesced_o       (quiesced),
+      .open_seq_o       (open_seq),
+      .closed_seq_o     (closed_seq),
+      .target_o         (target),
+      .tmr_err_o        (interval_err)
+  );
+
   assign append = (commit && (has_write || end_at_commit || ckpt.commit_dev_load)) || bare_end;
-
-  count_t open_count_d;
-  logic   owed_close_d;
-  logic   closed_d;
-
-  always_comb begin
-    open_count_d = open_count_q;
-    if (rollback || close_now) open_count_d = '0;
-    else if (commit && (open_count_q != count_t'(INTERVAL_COMMITS)))
-      open_count_d = open_count_q + 1'b1;
-  end
-
-  always_comb begin
-    owed_close_d = owed_close_q;
-    if (rollback || close_now) owed_close_d = 1'b0;
-    else if (commit && ckpt.commit_close) owed_close_d = 1'b1;
-  end
-
-  always_comb begin
-    closed_d = closed_q;
-    if (close_now) closed_d = 1'b1;
-    else if (drain_end) closed_d = 1'b0;
-    else if (rollback && !keep_closed) closed_d = 1'b0;
-  end
 
   // ---------------------------------------------------------------------------
   // JOURNAL WRITE
@@ -309,15 +286,6 @@ module gs_checkpoint (
       pending_d = '0;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // SNAPSHOTS
-  // ---------------------------------------------------------------------------
-  // The closed snapshot is taken one cycle after the close, when arch_state
-  // includes the closing commit. A drain or rollback in that cycle bypasses it.
-  snapshot_t closed_snapshot;
-
-  assign closed_snapshot = capture_q ? ckpt.arch_state : pending_snapshot_q;
 
   // ---------------------------------------------------------------------------
   // WALKER AND RESTORE READ
@@ -494,111 +462,9 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   // VOTED REGISTERS
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_W_REGS = 23;
+  localparam int unsigned NUM_W_REGS = 14;
   logic [NUM_W_REGS-1:0] w_err;
   logic walk_err;
-
-  gs_tmr_reg #(
-      .WIDTH      (SEQ_W),
-      .RESET_VALUE(SEQ_W'(1))
-  ) u_open_seq_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (close_now),
-      .d_i   (open_seq_q + 1'b1),
-      .q_o   (open_seq_q),
-      .err_o (w_err[0])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH(COUNT_W)
-  ) u_open_count_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (open_count_d),
-      .q_o   (open_count_q),
-      .err_o (w_err[1])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH(1)
-  ) u_owed_close_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (owed_close_d),
-      .q_o   (owed_close_q),
-      .err_o (w_err[2])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH(1)
-  ) u_closed_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (closed_d),
-      .q_o   (closed_q),
-      .err_o (w_err[3])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH(SEQ_W)
-  ) u_closed_seq_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (close_now),
-      .d_i   (open_seq_q),
-      .q_o   (closed_seq_q),
-      .err_o (w_err[4])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH(1)
-  ) u_closed_dev_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (close_now),
-      .d_i   (dev_issue),
-      .q_o   (closed_dev_q),
-      .err_o (w_err[5])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH(1)
-  ) u_capture_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (close_now),
-      .q_o   (capture_q),
-      .err_o (w_err[6])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH      ($bits(snapshot_t)),
-      .RESET_VALUE(RESET_SNAPSHOT)
-  ) u_pending_snapshot_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (capture_q),
-      .d_i   (ckpt.arch_state),
-      .q_o   (pending_snapshot_q),
-      .err_o (w_err[7])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH      ($bits(snapshot_t)),
-      .RESET_VALUE(RESET_SNAPSHOT)
-  ) u_committed_snapshot_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (drain_end),
-      .d_i   (closed_snapshot),
-      .q_o   (committed_snapshot_q),
-      .err_o (w_err[8])
-  );
 
   gs_tmr_reg #(
       .WIDTH(JOURNAL_PTR_W)
@@ -608,7 +474,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (head_d),
       .q_o   (head_q),
-      .err_o (w_err[9])
+      .err_o (w_err[0])
   );
 
   gs_tmr_reg #(
@@ -619,7 +485,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (tail_d),
       .q_o   (tail_q),
-      .err_o (w_err[10])
+      .err_o (w_err[1])
   );
 
   gs_tmr_reg #(
@@ -630,7 +496,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (fill_d),
       .q_o   (fill_q),
-      .err_o (w_err[11])
+      .err_o (w_err[2])
   );
 
   gs_tmr_reg #(
@@ -641,7 +507,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (dev_slot_d),
       .q_o   (dev_slot_q),
-      .err_o (w_err[12])
+      .err_o (w_err[3])
   );
 
   gs_tmr_reg #(
@@ -652,7 +518,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (dev_wait_d),
       .q_o   (dev_wait_q),
-      .err_o (w_err[13])
+      .err_o (w_err[4])
   );
 
   gs_tmr_reg #(
@@ -663,7 +529,7 @@ module gs_checkpoint (
       .en_i  (dev_issue),
       .d_i   (ckpt.commit_dev_rd),
       .q_o   (dev_rd_q),
-      .err_o (w_err[14])
+      .err_o (w_err[5])
   );
 
   gs_tmr_reg #(
@@ -674,7 +540,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (select_d),
       .q_o   (select_q),
-      .err_o (w_err[15])
+      .err_o (w_err[6])
   );
 
   gs_tmr_reg #(
@@ -685,7 +551,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (pending_d),
       .q_o   (pending_q),
-      .err_o (w_err[16])
+      .err_o (w_err[7])
   );
 
   gs_tmr_reg #(
@@ -696,7 +562,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (restore_busy_d),
       .q_o   (restore_busy_q),
-      .err_o (w_err[17])
+      .err_o (w_err[8])
   );
 
   gs_tmr_reg #(
@@ -707,7 +573,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (restore_index_d),
       .q_o   (restore_index_q),
-      .err_o (w_err[18])
+      .err_o (w_err[9])
   );
 
   // The register of a device load still in flight is skipped by the copy
@@ -719,7 +585,7 @@ module gs_checkpoint (
       .en_i  (rollback),
       .d_i   (dev_slot_q),
       .q_o   (skip_valid_q),
-      .err_o (w_err[19])
+      .err_o (w_err[10])
   );
 
   gs_tmr_reg #(
@@ -730,7 +596,7 @@ module gs_checkpoint (
       .en_i  (rollback),
       .d_i   (dev_rd_q),
       .q_o   (skip_rd_q),
-      .err_o (w_err[20])
+      .err_o (w_err[11])
   );
 
   gs_tmr_reg #(
@@ -741,7 +607,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (event_d),
       .q_o   (event_q),
-      .err_o (w_err[21])
+      .err_o (w_err[12])
   );
 
   gs_tmr_reg #(
@@ -752,7 +618,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (reported_d),
       .q_o   (reported_q),
-      .err_o (w_err[22])
+      .err_o (w_err[13])
   );
 
   gs_tmr_reg #(
@@ -770,14 +636,14 @@ module gs_checkpoint (
   // OUTPUTS
   // ---------------------------------------------------------------------------
   assign ckpt.journal_full = journal_full;
-  assign ckpt.quiesced = (open_count_q == '0) && !closed_q;
-  assign ckpt.open_seq = open_seq_q;
+  assign ckpt.quiesced = quiesced;
+  assign ckpt.open_seq = open_seq;
   assign ckpt.release_valid = drain_end;
-  assign ckpt.release_seq = closed_seq_q;
+  assign ckpt.release_seq = closed_seq;
   assign ckpt.discard = rollback;
   assign ckpt.dev_slot_committed = drain_fire && dev_slot_q;
   assign ckpt.rollback = rollback;
-  assign ckpt.target = keep_closed ? closed_snapshot : committed_snapshot_q;
+  assign ckpt.target = target;
   assign ckpt.restore_busy = restore_busy_q;
 
   assign rf.restore_en = restore_en;
@@ -789,7 +655,7 @@ module gs_checkpoint (
 
   always_comb begin
     tmr_err_o            = '0;
-    tmr_err_o[STAGE_W]   = |w_err;
+    tmr_err_o[STAGE_W]   = |w_err || interval_err;
     tmr_err_o[STAGE_SYS] = walk_err;
   end
 

@@ -8,6 +8,15 @@
 
 namespace gs {
 
+static bool parse_strobe(const std::string &token, uint8_t &strb) {
+  if (token.rfind("strb=", 0) != 0 || token.size() == 5) return false;
+  char *end = nullptr;
+  const unsigned long value = std::strtoul(token.c_str() + 5, &end, 0);
+  if (*end != '\0' || value > kApbStrobeWord) return false;
+  strb = static_cast<uint8_t>(value);
+  return true;
+}
+
 bool read_apb_schedule(const std::string &path, std::vector<ApbTransfer> &transfers, std::string &error) {
   std::ifstream file(path);
   if (!file) {
@@ -23,10 +32,13 @@ bool read_apb_schedule(const std::string &path, std::vector<ApbTransfer> &transf
     ApbTransfer transfer{};
     std::string kind;
     if (!(fields >> transfer.cycle)) continue;
-    std::string address, data = "0";
-    if (!(fields >> kind >> address) || (kind != "read" && kind != "write") ||
-        (kind == "write" && !(fields >> data))) {
-      error = path + ":" + std::to_string(number) + ": expected <edge> read <addr> or <edge> write <addr> <data>";
+    std::string address, data = "0", token;
+    bool valid = (fields >> kind >> address) && (kind == "read" || (kind == "write" && fields >> data));
+    if (valid && fields >> token) valid = kind == "write" && parse_strobe(token, transfer.strb);
+    if (valid && fields >> token) valid = false;
+    if (!valid) {
+      error = path + ":" + std::to_string(number) +
+              ": expected <edge> read <addr> or <edge> write <addr> <data> [strb=<mask>]";
       return false;
     }
     transfer.write = kind == "write";
@@ -54,8 +66,8 @@ void ApbMaster::step(uint64_t cycle, bool in_reset, const ApbSample &sample, Vgs
   }
   if (phase_ == Phase::access && pready) {
     ApbResult result{current_, cycle, current_.write ? current_.data : sample.prdata, sample.pslverr};
-    recorder.event("apb write=%u addr=0x%05x data=0x%08x slverr=%u", current_.write, current_.address,
-                   result.rdata, static_cast<unsigned>(result.slverr));
+    recorder.event("apb write=%u addr=0x%05x data=0x%08x strb=0x%x slverr=%u", current_.write, current_.address,
+                   result.rdata, current_.write ? current_.strb : 0u, static_cast<unsigned>(result.slverr));
     results_.push_back(result);
     phase_ = Phase::idle;
   } else if (phase_ == Phase::access && cycle - started_ > kTimeout + reset_cycles_) {
@@ -86,7 +98,7 @@ void ApbMaster::step(uint64_t cycle, bool in_reset, const ApbSample &sample, Vgs
   top.s_apb_pwrite = current_.write;
   top.s_apb_paddr = current_.address;
   top.s_apb_pwdata = current_.data;
-  top.s_apb_pstrb = current_.write ? 0xF : 0x0;
+  top.s_apb_pstrb = current_.write ? current_.strb : 0;
   top.s_apb_pprot = 0;
 }
 

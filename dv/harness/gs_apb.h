@@ -32,6 +32,7 @@ constexpr uint32_t kSmCmdRun = 1;
 constexpr uint32_t kSmStatusInit = 1u << 2;
 constexpr unsigned kSmUnits = 9;
 constexpr unsigned kSmClasses = 4;
+constexpr uint8_t kApbStrobeWord = 0xF;
 
 enum class ApbOwner { schedule, loader, dump };
 
@@ -41,6 +42,7 @@ struct ApbTransfer {
   uint32_t address = 0;
   uint32_t data = 0;
   ApbOwner owner = ApbOwner::schedule;
+  uint8_t strb = kApbStrobeWord;  // driven on writes, pstrb is zero on reads
 };
 
 // Slave outputs in the cycle before an edge, read before the edge is evaluated

@@ -30,6 +30,8 @@ test-top-apb-regs: $(APB_REGS_HARNESS) $(APB_REGS_MODEL) $(APB_REGS_SMOKE) $(APB
 	then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	if $(call apb_regs_run,reset_traffic,$(APB_REGS_SMOKE),1,$(APB_REGS_RESETS)); \
 	then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	if $(call apb_regs_run,strobes,$(APB_REGS_DCT),0); \
+	then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	echo "test-top-apb-regs: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

@@ -40,6 +40,7 @@ INIT_CYCLES = 16384
 QUIESCE_CYCLES = 5  # shortest controlled reset, stores_idle high in drain cycle 1
 STATUS_RUN, STATUS_FATAL, STATUS_INIT, STATUS_RESETTING, STATUS_WDT_LOCK = 1, 2, 4, 8, 16
 WORD = 0xFFFFFFFF
+STROBE_WORD = 0xF
 
 OUTSIDE_MODEL = ("error", "inject", "rollback")
 
@@ -106,7 +107,7 @@ class SafetyManager:
         return self.enabled() and self.wdt_restart + self.wdt_close < edge
 
     def window_refused(self, edge, address, strb):
-        return self.released() or not self.init_done(edge) or address & 3 != 0 or strb != 0xF
+        return self.released() or not self.init_done(edge) or address & 3 != 0 or strb != STROBE_WORD
 
     def mapped(self, address):
         return address in NAMES
@@ -115,7 +116,7 @@ class SafetyManager:
         # pslverr and prdata, prdata None where the specification leaves it free
         edge = edge_done - 2
         if in_window(address):
-            if self.window_refused(edge, address, 0xF):
+            if self.window_refused(edge, address, STROBE_WORD):
                 return True, None
             return False, self.tcm.get(address, 0)
         if not self.mapped(address):
@@ -140,7 +141,7 @@ class SafetyManager:
                 return True
             self.tcm[address] = data
             return False
-        if not self.mapped(address) or strb != 0xF or address in READ_ONLY:
+        if not self.mapped(address) or strb != STROBE_WORD or address in READ_ONLY:
             return True
         if address in LOCKED and self.enabled():
             return True
@@ -253,13 +254,11 @@ def check(name, schedule, events, boot_run):
             continue
         if kind != "apb":
             continue
-        if not {"write", "addr", "data", "slverr"} <= item.keys():
+        if not {"write", "addr", "data", "strb", "slverr"} <= item.keys():
             problems.append(f"{name} edge {cycle}: unparsed APB event {item}")
             continue
         write, address = item["write"] == "1", int(item["addr"], 16)
-        data, slverr = int(item["data"], 16), item["slverr"] == "1"
-        # The harness master drives pstrb 4'hF on every write and logs no strobe.
-        strb = int(item.get("strb", "0xf" if write else "0x0"), 16)
+        data, strb, slverr = int(item["data"], 16), int(item["strb"], 16), item["slverr"] == "1"
         if in_reset and cycle != reset_edge or idle_from is None:
             problems.append(f"{name} edge {cycle}: transfer completed with rst_ni low")
             continue
@@ -273,12 +272,10 @@ def check(name, schedule, events, boot_run):
                     (not write or candidate.data == data) and candidate.cycle <= cycle - 2:
                 line = candidate
                 next_line += 1
-        if line and line.strb is not None and item.get("strb") is None:
-            problems.append(f"{where(line, cycle)}: the harness logged no pstrb, so strb={line.strb:#x} was "
-                            "not driven")
-        elif line and line.strb is not None and int(item["strb"], 16) != line.strb:
-            problems.append(f"{where(line, cycle)}: pstrb {item['strb']} driven, the schedule gives "
-                            f"{line.strb:#x}")
+        # Writes without a strb token and the loader's and the dump's writes drive 4'hF, reads drive zero.
+        driven = line.strb if line and line.strb is not None else STROBE_WORD if write else 0
+        if strb != driven:
+            problems.append(f"{where(line, cycle)}: pstrb 0x{strb:x} driven, expected 0x{driven:x}")
         if held_over_reset:
             if cycle != model.release + 1:
                 problems.append(f"{where(line, cycle)}: {name_of(address)} held over the reset completed "

@@ -27,6 +27,9 @@ WDT_KEY = 0x4B1C0DE5
 COMMAND, COMMAND_RESET, DRAIN_LIMIT = 0x08, 0xA5C30002, 0x10
 DRAIN_LIMIT_RESET = 4096
 FATAL_WATCHDOG, FATAL_DRAIN = 1 << 16, 1 << 17
+FATAL_CAUSE, LOG_POP, COUNTERS, STROBE_WORD = 0x0C, 0x48, 0x100, 0xF
+LOG_REGISTERS = {0x40: "LOG_COUNT", 0x44: "LOG_LOST", 0x50: "LOG_INFO", 0x54: "LOG_ADDR", 0x58: "LOG_STAMP_LO",
+                 0x5C: "LOG_STAMP_HI"}
 
 # Unit flag of a voted register, by instance path. The writeback stage owns
 # the CSRs, so its registers report under the CSR unit.
@@ -292,6 +295,62 @@ class Expectation:
         return cause
 
 
+def register_name(address):
+    """Dump name of a register the count check compares, None for the others."""
+    if address == FATAL_CAUSE:
+        return "FATAL_CAUSE"
+    unit, offset = divmod(address - COUNTERS, 16)
+    if 0 <= unit < len(UNITS) and offset % 4 == 0 and offset < 4 * len(CLASSES):
+        return f"COUNTER_{unit}_{offset // 4}"
+    return LOG_REGISTERS.get(address)
+
+
+def bus_transfers(events, start, dump_cycles):
+    """Reads of the counters and the log on the bus after the last reset, outside the dump, in the form of
+    the dump, and the edges of the LOG_POP writes that completed without an error."""
+    reads, pops, problems = [], [], []
+    for cycle, kind, item in events:
+        if kind != "apb" or cycle <= start:
+            continue
+        address, error = int(item["addr"], 16), item["slverr"] == "1"
+        if item["write"] == "1":
+            if int(item.get("strb", "0xf"), 16) != STROBE_WORD and not error:
+                problems.append(f"write of 0x{address:05x} with pstrb {item['strb']} at {cycle} completed "
+                                "without an error")
+            if address == LOG_POP and not error:
+                pops.append(cycle)
+            continue
+        name = register_name(address)
+        if name and cycle not in dump_cycles:
+            reads.append({"cycle": cycle, "reg": name, "entry": None, "data": int(item["data"], 16),
+                          "slverr": int(error)})
+    return reads, pops, problems
+
+
+def check_saturation(expectation, reads, unit, error_class, step_over):
+    """The counter must pass 0xFFFF, be read below it and twice at it with events taken in between."""
+    problems = []
+    taken = sorted(arrival[0] for arrival in expectation.arrivals if arrival[2:4] == (unit, error_class))
+    name = f"COUNTER({UNITS[unit]}, {CLASSES[error_class]})"
+    if len(taken) <= COUNTER_MAX:
+        return [f"{name} takes {len(taken)} events, it never saturates"], ""
+    crossing = taken[COUNTER_MAX - 1]
+    before = sum(1 for cycle in taken if cycle < crossing)
+    step = sum(1 for cycle in taken if cycle == crossing)
+    if step_over and before + step <= COUNTER_MAX:
+        problems.append(f"{name} reaches 0xFFFF at edge {crossing} by {step} event from {before}, no step past it")
+    raw = [sum(1 for cycle in taken if cycle < read["cycle"] - SETUP_EDGES)
+           for read in reads if read["reg"] == f"COUNTER_{unit}_{error_class}"]
+    held = [count for count in raw if count > COUNTER_MAX]
+    if not any(count < COUNTER_MAX for count in raw):
+        problems.append(f"{name} is never read below 0xFFFF")
+    if len(held) < 2 or held[-1] == held[0]:
+        problems.append(f"{name} is read {len(held)} times past saturation, without events in between")
+    detail = (f"{name} takes {len(taken)} events, reaches 0xFFFF at edge {crossing} with {step} events on "
+              f"{before}, read {len(raw)} times, {len(held)} of them past saturation")
+    return problems, detail
+
+
 def log_model(arrivals, pops):
     """Log contents and lost count over time. The first two events of a cycle are offered, a pop
     taking effect at the same edge is applied first, and every other event is lost."""
@@ -324,36 +383,40 @@ def state_before(states, cycle):
     return entries, lost
 
 
-def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False):
+def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False, bus=False, saturated=None,
+          step_over=False):
     problems = []
     events = read_events(os.path.join(folder, "events.log"))
-    reads = read_dump(os.path.join(folder, "apb_dump.log"))
+    dump = read_dump(os.path.join(folder, "apb_dump.log"))
+    expectation = Expectation(events, intake, flag_delay)
+    problems += expectation.problems
+    reads, pops = dump, [read["cycle"] for read in dump if read["reg"] == "LOG_POP"]
+    if bus:
+        bus_reads, pops, bus_problems = bus_transfers(events, expectation.start, {read["cycle"] for read in dump})
+        reads = sorted(dump + bus_reads, key=lambda read: read["cycle"])
+        problems += bus_problems
     for read in reads:
         if read["slverr"]:
             problems.append(f"error response on {read['reg']} at {read['cycle']}")
-    expectation = Expectation(events, intake, flag_delay)
-    problems += expectation.problems
 
     # COUNTERS AND FATAL_CAUSE
-    counter_reads = 0
     for read in reads:
         name = read["reg"]
         if name.startswith("COUNTER_"):
-            counter_reads += 1
             unit, error_class = (int(value) for value in name.split("_")[1:])
             expected = expectation.counters_at(read["cycle"] - SETUP_EDGES).get((unit, error_class), 0)
             if read["data"] != expected:
-                problems.append(f"COUNTER({UNITS[unit]}, {CLASSES[error_class]}) reads {read['data']}, "
-                                f"expected {expected}")
+                problems.append(f"COUNTER({UNITS[unit]}, {CLASSES[error_class]}) reads {read['data']} at "
+                                f"{read['cycle']}, expected {expected}")
         elif name == "FATAL_CAUSE":
             expected = expectation.fatal_cause_at(read["cycle"] - SETUP_EDGES)
             if read["data"] != expected:
                 problems.append(f"FATAL_CAUSE reads 0x{read['data']:x}, expected 0x{expected:x}")
+    counter_reads = sum(1 for read in dump if read["reg"].startswith("COUNTER_"))
     if counter_reads != len(UNITS) * len(CLASSES):
         problems.append(f"{counter_reads} counters in the dump, expected {len(UNITS) * len(CLASSES)}")
 
     # LOG
-    pops = [read["cycle"] for read in reads if read["reg"] == "LOG_POP"]
     states = log_model(expectation.arrivals, pops)
     entry_fields = {}
     for read in reads:
@@ -387,6 +450,12 @@ def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False):
     if len(offsets) > 1:
         problems.append(f"log stamps do not follow the event cycles (offsets {sorted(offsets)[:4]})")
 
+    if saturated:
+        saturation_problems, detail = check_saturation(expectation, reads, *saturated, step_over)
+        problems += saturation_problems
+        if detail and not quiet:
+            print(detail)
+
     total = len(expectation.arrivals)
     if not quiet:
         by_class = {}
@@ -406,9 +475,18 @@ def main():
                         help="edges from an upset to the sample of its registered unit flag")
     parser.add_argument("--expect-events", type=int, default=None,
                         help="fail unless the run takes exactly this many events")
+    parser.add_argument("--bus", action="store_true",
+                        help="also check the reads of the counters and the log in events.log, and take the pops "
+                             "from there")
+    parser.add_argument("--saturated", metavar="UNIT,CLASS",
+                        help="fail unless this counter saturates and is read before and twice after")
+    parser.add_argument("--step-over", action="store_true",
+                        help="with --saturated, the cycle that saturates the counter must take it past 0xFFFF")
     args = parser.parse_args()
+    saturated = tuple(int(value) for value in args.saturated.split(",")) if args.saturated else None
     try:
-        problems, total = check(args.folder, args.intake, args.flag_delay)
+        problems, total = check(args.folder, args.intake, args.flag_delay, bus=args.bus, saturated=saturated,
+                                step_over=args.step_over)
     except (OSError, ValueError, KeyError) as error:
         print(f"FAIL {args.folder}: {error}")
         return 1

@@ -13,7 +13,7 @@ $(CKPT_BUILD)/tb/Vtb_checkpoint: rtl/ckpt/checkpoint.f $(wildcard rtl/ckpt/*.sv)
 
 test-checkpoint: $(CKPT_BUILD)/tb/Vtb_checkpoint
 	@set -e; for seed in $(CKPT_SEEDS); do \
-	  $< +seed=$$seed > $(CKPT_BUILD)/tb/$$seed.log; \
+	  $< +seed=$$seed $(COVERAGE_RUNARGS) > $(CKPT_BUILD)/tb/$$seed.log; \
 	  grep -E '^(seed|device|bank|controlled|PASS|FAIL|ERROR)' $(CKPT_BUILD)/tb/$$seed.log; \
 	  grep -q '^PASS' $(CKPT_BUILD)/tb/$$seed.log; \
 	done

@@ -4,9 +4,13 @@ export OBJCACHE          ?= $(shell command -v ccache)
 export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
+# Coverage builds, set up by make coverage in their own build folder
+COVERAGE_VFLAGS := $(if $(COVERAGE_DIR),--coverage-line --coverage-user)
+VSIM            += $(COVERAGE_VFLAGS)
+
 # Unit tests of the shared pieces: voted register and SEC-DED code.
 VUNIT := $(VERILATOR) --cc --exe --build --assert -Wall -Wno-fatal -j $(JOBS) -O2 \
-         -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --x-initial unique --x-assign unique
+         -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --x-initial unique --x-assign unique $(COVERAGE_VFLAGS)
 
 .PHONY: test-tmr test-secded
 
@@ -14,14 +18,14 @@ test-tmr:
 	@mkdir -p $(BUILD)/tmr
 	$(VUNIT) --Mdir $(BUILD)/tmr --top-module tb_gs_tmr_reg dv/tb/tmr/public.vlt \
 	  rtl/pkg/gs_pkg.sv rtl/common/gs_tmr_reg.sv rtl/common/gs_tmr_reg_checker.sv \
-	  dv/tb/tmr/tb_gs_tmr_reg.sv dv/tb/tmr/main.cpp -o Vtb_gs_tmr_reg
+	  dv/tb/tmr/tb_gs_tmr_reg.sv $(call coverage_hook,tb_gs_tmr_reg) dv/tb/tmr/main.cpp -o Vtb_gs_tmr_reg
 	$(BUILD)/tmr/Vtb_gs_tmr_reg +verilator+rand+reset+2
 
 test-secded:
 	@mkdir -p $(BUILD)/secded
 	$(VUNIT) --Mdir $(BUILD)/secded --top-module tb_gs_secded \
 	  rtl/pkg/gs_pkg.sv rtl/common/gs_secded_enc.sv rtl/common/gs_secded_dec.sv \
-	  dv/tb/secded/tb_gs_secded.sv dv/tb/secded/main.cpp -o Vtb_gs_secded
+	  dv/tb/secded/tb_gs_secded.sv $(call coverage_hook,tb_gs_secded) dv/tb/secded/main.cpp -o Vtb_gs_secded
 	$(BUILD)/secded/Vtb_gs_secded
 
 UNIT_TESTS += test-tmr test-secded

@@ -18,4 +18,4 @@ $(addprefix test-decode-,$(DECODE_BENCHES)): test-decode-%:
 	@mkdir -p $(DECODE_BUILD)/$*
 	$(VSIM) $(DECODE_VFLAGS) --top-module tb_$* -Mdir $(DECODE_BUILD)/$* -o sim \
 	    $(DECODE_RTL) dv/tb/decode/tb_$*.sv
-	$(DECODE_BUILD)/$*/sim $(DECODE_RUNARGS)
+	$(DECODE_BUILD)/$*/sim $(DECODE_RUNARGS) $(COVERAGE_RUNARGS)

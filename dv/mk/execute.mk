@@ -19,4 +19,4 @@ $(addprefix test-execute-,$(EXECUTE_BENCHES)): test-execute-%:
 	@mkdir -p $(EXECUTE_BUILD)/$*
 	$(VSIM) $(EXECUTE_VFLAGS) --top-module tb_gs_$* -Mdir $(EXECUTE_BUILD)/$* -o sim \
 	    $(EXECUTE_RTL) $(EXECUTE_TB_PKG) dv/tb/execute/tb_gs_$*.sv
-	$(EXECUTE_BUILD)/$*/sim $(EXECUTE_RUNARGS)
+	$(EXECUTE_BUILD)/$*/sim $(EXECUTE_RUNARGS) $(COVERAGE_RUNARGS)

@@ -11,5 +11,5 @@ test-frontend:
 	$(VSIM) $(FRONTEND_VFLAGS) --top-module tb_frontend --Mdir $(FRONTEND_BUILD)/obj -o Vtb_frontend dv/tb/frontend/tb_frontend.vlt \
 	  +incdir+dv/tb/frontend -f $(COMMON_F) -f rtl/core/frontend.f rtl/core/gs_pmp.sv \
 	  dv/tb/frontend/tb_frontend.sv > $(FRONTEND_BUILD)/build.log 2>&1 || (tail -40 $(FRONTEND_BUILD)/build.log; exit 1)
-	$(FRONTEND_BUILD)/obj/Vtb_frontend | tee $(FRONTEND_BUILD)/run.log
+	$(FRONTEND_BUILD)/obj/Vtb_frontend $(COVERAGE_RUNARGS) | tee $(FRONTEND_BUILD)/run.log
 	grep -q "TEST PASSED" $(FRONTEND_BUILD)/run.log

@@ -20,19 +20,19 @@ UNIT_TESTS += test-lsu
 test-lsu: $(LSU_BUILD)/sim $(LSU_BUILD)/report/sim
 	@set -e; for test in $(LSU_DIRECTED); do \
 	  seed=$$(printf '%s' "$$test" | cksum | awk '{print $$1 % 2147483647}'); \
-	  $(LSU_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  $(LSU_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(COVERAGE_RUNARGS) \
 	    | tee $(LSU_BUILD)/$$test.log; \
 	  grep -q '^PASS' $(LSU_BUILD)/$$test.log; \
 	done
 	@set -e; for pair in $(LSU_RANDOM); do \
 	  test=$${pair%%:*}; name=$${pair##*:}; \
 	  seed=$$(printf '%s' "$$name" | cksum | awk '{print $$1 % 2147483647}'); \
-	  $(LSU_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  $(LSU_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(COVERAGE_RUNARGS) \
 	    | tee $(LSU_BUILD)/$$test-$$name.log; \
 	  grep -q '^PASS' $(LSU_BUILD)/$$test-$$name.log; \
 	done
 	@set -e; for name in $(LSU_REPORT_SEEDS); do \
-	  $(LSU_BUILD)/report/sim +seed=$$name | tee $(LSU_BUILD)/report-$$name.log; \
+	  $(LSU_BUILD)/report/sim +seed=$$name $(COVERAGE_RUNARGS) | tee $(LSU_BUILD)/report-$$name.log; \
 	  grep -q '^PASS' $(LSU_BUILD)/report-$$name.log; \
 	done
 

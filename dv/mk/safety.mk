@@ -21,7 +21,7 @@ test-safety: $(SAFETY_UNIT_BUILD)/sim
 	@set -e; failed=0; for pair in $(SAFETY_UNIT_CASES); do \
 	  test=$${pair%%:*}; name=$${pair##*:}; \
 	  seed=$$(printf '%s' "$$name" | cksum | awk '{print $$1 % 2147483647}'); \
-	  $(SAFETY_UNIT_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  $(SAFETY_UNIT_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(COVERAGE_RUNARGS) \
 	    > $(SAFETY_UNIT_BUILD)/$$test-$$name.log 2>&1 || true; \
 	  grep -E '^(PASS|FAIL|ERROR)' $(SAFETY_UNIT_BUILD)/$$test-$$name.log | head -n 5; \
 	  grep -q '^PASS' $(SAFETY_UNIT_BUILD)/$$test-$$name.log \

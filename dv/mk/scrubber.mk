@@ -15,7 +15,7 @@ test-scrubber: $(SCRUB_BUILD)/sim
 	@set -e; for pair in $(SCRUB_TESTS); do \
 	  test=$${pair%%:*}; name=$${pair##*:}; \
 	  seed=$$(printf '%s' "$$name" | cksum | awk '{print $$1 % 2147483647}'); \
-	  $(SCRUB_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  $(SCRUB_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(COVERAGE_RUNARGS) \
 	    | tee $(SCRUB_BUILD)/$$test-$$name.log; \
 	  grep -q '^PASS' $(SCRUB_BUILD)/$$test-$$name.log; \
 	done
@@ -24,7 +24,7 @@ test-scrubber: $(SCRUB_BUILD)/sim
 	  for run in clean upsets; do \
 	    flags=""; [ $$run = upsets ] && flags=+upsets; \
 	    $(SCRUB_BUILD)/sim +test=replica_upsets +seed=$$seed $$flags +trace=$(SCRUB_BUILD)/trace-$$run.txt \
-	      +verilator+rand+reset+2 +verilator+seed+$$seed | tee $(SCRUB_BUILD)/replica_upsets-$$run.log; \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed $(COVERAGE_RUNARGS) | tee $(SCRUB_BUILD)/replica_upsets-$$run.log; \
 	    grep -q '^PASS' $(SCRUB_BUILD)/replica_upsets-$$run.log; \
 	  done; \
 	  cmp $(SCRUB_BUILD)/trace-clean.txt $(SCRUB_BUILD)/trace-upsets.txt; \

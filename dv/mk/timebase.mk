@@ -20,7 +20,7 @@ test-timebase: $(TB_BUILD)/sim
 	@set -e; fails=0; for pair in $(TB_CASES); do \
 	  test=$${pair%%:*}; name=$${pair##*:}; \
 	  seed=$$(printf '%s' "$$name" | cksum | awk '{print $$1 % 2147483647}'); \
-	  $(TB_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  $(TB_BUILD)/sim +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(COVERAGE_RUNARGS) \
 	    > $(TB_BUILD)/$$test-$$name.log 2>&1 || true; \
 	  if grep -q '^PASS' $(TB_BUILD)/$$test-$$name.log; then echo "PASS $$test $$name"; \
 	  else echo "FAIL $$test $$name"; tail -n 20 $(TB_BUILD)/$$test-$$name.log; fails=$$((fails + 1)); fi; \

@@ -15,7 +15,7 @@ HARNESS_DEPS    := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt'
 # Random initial state and assertions on, no host-specific code generation
 HARNESS_VFLAGS  := --cc --exe --build -j $(JOBS) -O2 --x-initial unique --x-assign unique --assert \
                    -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) \
-                   -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/harness"
+                   -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/harness" $(COVERAGE_VFLAGS)
 
 SMOKE_ELF       := $(HARNESS_BUILD)/programs/smoke.elf
 ISA_ELFS         = $(sort $(wildcard $(BUILD)/programs/isa_*.elf))
@@ -33,7 +33,7 @@ harness: $(HARNESS_BIN)
 $(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_MON) dv/harness/public.vlt $(HARNESS_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(@D) -o gs_harness \
-	    $(HARNESS_RTL) dv/harness/public.vlt $(HARNESS_MON) $(HARNESS_CPP) > $(@D)/build.log 2>&1 || \
+	    $(HARNESS_RTL) dv/harness/public.vlt $(HARNESS_MON) $(call coverage_hook,$(TOP)) $(HARNESS_CPP) > $(@D)/build.log 2>&1 || \
 	    { grep -m 20 -E '%Error|error:' $(@D)/build.log; exit 1; }
 
 $(SMOKE_ELF): dv/tests/cases/smoke/smoke.S

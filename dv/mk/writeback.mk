@@ -14,6 +14,6 @@ $(WB_BUILD)/%.pass: dv/tb/writeback/%.sv $(WB_SRC)
 	@mkdir -p $(WB_BUILD)/$*
 	$(VSIM) --Mdir $(WB_BUILD)/$* --top-module $* -o V$* $(WB_SRC) $< > $(WB_BUILD)/$*/build.log 2>&1 \
 	  || { cat $(WB_BUILD)/$*/build.log; exit 1; }
-	$(WB_BUILD)/$*/V$* | tee $(WB_BUILD)/$*/run.log
+	$(WB_BUILD)/$*/V$* $(COVERAGE_RUNARGS) | tee $(WB_BUILD)/$*/run.log
 	grep -q '^PASS' $(WB_BUILD)/$*/run.log
 	touch $@

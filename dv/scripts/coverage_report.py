@@ -1,0 +1,240 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import pathlib
+import re
+import sys
+import textwrap
+
+TARGET = 90.0
+CODE_TYPES = ("line", "branch")
+RECORD = re.compile(r"C '(.*)' (\d+)")
+SUMMARY_ROW = re.compile(r"\s*(\w+)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)")
+
+
+class ParseError(Exception):
+    pass
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="utf-8") as data:
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = RECORD.fullmatch(text)
+            if not match:
+                raise ParseError(f"{path}:{number}: not a coverage record")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                name, separator, value = item.partition("\x02")
+                if not separator:
+                    raise ParseError(f"{path}:{number}: field without a value")
+                fields[name] = value
+            if not {"f", "l", "t"} <= fields.keys():
+                raise ParseError(f"{path}:{number}: record without file, line or type")
+            points.append((fields, int(match.group(2))))
+    if not points:
+        raise ParseError(f"{path}: no coverage records")
+    return points
+
+
+def span(fields):
+    # S lists the source lines of the block, as in "4-5,9"
+    lines = {int(fields["l"])}
+    for item in fields.get("S", fields["l"]).split(","):
+        first, _, last = item.partition("-")
+        if not first.isdigit() or (last and not last.isdigit()):
+            raise ParseError(f"unreadable line span {fields.get('S')!r} in {fields['f']}")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_summary(path):
+    totals = {}
+    for text in pathlib.Path(path).read_text().splitlines():
+        match = SUMMARY_ROW.fullmatch(text)
+        if match:
+            totals[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    for kind in CODE_TYPES:
+        if kind not in totals:
+            raise ParseError(f"{path}: no {kind} row in the verilator_coverage summary")
+    return totals
+
+
+def read_info(path):
+    lines = {}
+    source = None
+    for text in pathlib.Path(path).read_text().splitlines():
+        if text.startswith("SF:"):
+            source = text[3:]
+        elif text.startswith("DA:"):
+            line, count = text[3:].split(",")[:2]
+            lines[(source, int(line))] = int(count)
+    if not lines:
+        raise ParseError(f"{path}: no line records")
+    return lines
+
+
+def relative(name, root):
+    path = pathlib.Path(name)
+    if path.is_absolute():
+        try:
+            return str(path.resolve().relative_to(root))
+        except ValueError:
+            return str(path)
+    return str(path)
+
+
+def is_rtl(name):
+    return name.startswith("rtl/") and not name.startswith("rtl/sim/")
+
+
+def check_against_tool(points, summary, info):
+    # Point totals must equal the tool's summary, and the highest count on each
+    # source line must equal its lcov line record.
+    for kind in CODE_TYPES:
+        hit = sum(1 for fields, count in points if fields["t"] == kind and count > 0)
+        total = sum(1 for fields, _ in points if fields["t"] == kind)
+        if (hit, total) != summary[kind]:
+            raise ParseError(f"{kind}: {hit}/{total} points read, the summary gives {summary[kind][0]}/{summary[kind][1]}")
+    highest = {}
+    for fields, count in points:
+        # The lcov output counts a point on its own line and on its block
+        for line in span(fields):
+            key = (fields["f"], line)
+            highest[key] = max(highest.get(key, 0), count)
+    if highest != info:
+        differing = sorted(set(highest.items()) ^ set(info.items()))[:3]
+        raise ParseError(f"line counts differ from the lcov output, for example {differing}")
+
+
+def merge_hierarchies(points, root):
+    # Unit benches and the harness reach one source line through different
+    # hierarchies, so a point is keyed by its place in the source.
+    merged = collections.defaultdict(int)
+    for fields, count in points:
+        key = (relative(fields["f"], root), int(fields["l"]), fields.get("n", ""), fields["t"],
+               fields.get("o", ""), fields.get("S", fields["l"]))
+        merged[key] += count
+    return merged
+
+
+def cell(row, kind):
+    hit, total = row[kind + "_hit"], row[kind + "_total"]
+    share = f"{100.0 * hit / total:.1f}%" if total else "-"
+    return f"{hit:>8}/{total:<6}{share:>8}"
+
+
+def print_table(merged, rtl_files):
+    tally = collections.defaultdict(lambda: collections.Counter())
+    for (name, _, _, kind, _, _), count in merged.items():
+        if is_rtl(name) and kind in CODE_TYPES:
+            tally[name][kind + "_total"] += 1
+            tally[name][kind + "_hit"] += count > 0
+    if not tally:
+        raise ParseError("no line or branch point in an RTL file")
+    width = max(len(name) for name in tally) + 2
+    print(f"{'file':<{width}}{'line points':>23}{'branch points':>23}")
+    print("-" * (width + 46))
+    total = collections.Counter()
+    for name in sorted(tally):
+        row = tally[name]
+        total.update(row)
+        print(f"{name:<{width}}{cell(row, 'line')}{cell(row, 'branch')}")
+    print("-" * (width + 46))
+    print(f"{'total':<{width}}{cell(total, 'line')}{cell(total, 'branch')}")
+    without = sorted(set(rtl_files) - set(tally))
+    if without:
+        print(f"\nRTL files without line or branch points ({len(without)}):")
+        print(textwrap.fill(" ".join(without), width=100, initial_indent="  ", subsequent_indent="  "))
+    return total
+
+
+def print_cover_properties(merged):
+    covers = sorted((key, count) for key, count in merged.items() if is_rtl(key[0]) and key[3] == "user")
+    if not covers:
+        return
+    print(f"\ncover properties: {sum(1 for _, count in covers if count > 0)} of {len(covers)} reached")
+    width = max(len(f"{key[0]}:{key[1]}") for key, _ in covers) + 2
+    for (name, line, _, _, label, _), count in covers:
+        print(f"  {f'{name}:{line}':<{width}}{label:<40}{count:>10}")
+
+
+def uncovered_groups(merged, root):
+    lines = collections.defaultdict(set)
+    for (name, line, _, kind, _, lines_text), count in merged.items():
+        if is_rtl(name) and kind in CODE_TYPES and count == 0:
+            lines[name].update(span({"f": name, "l": lines_text.split("-")[0].split(",")[0], "S": lines_text}))
+    groups = []
+    for name, numbers in lines.items():
+        numbers = sorted(numbers)
+        start = previous = numbers[0]
+        members = [start]
+        for number in numbers[1:]:
+            # A blank line or an end between two uncovered lines keeps the group
+            if number - previous > 2:
+                groups.append((name, members))
+                members = []
+            members.append(number)
+            previous = number
+        groups.append((name, members))
+    groups.sort(key=lambda group: (-len(group[1]), group[0], group[1][0]))
+    return groups
+
+
+def print_groups(groups, count, root):
+    print(f"\nlargest groups of uncovered lines ({min(count, len(groups))} of {len(groups)} groups):")
+    for name, members in groups[:count]:
+        source = (root / name).read_text().splitlines() if (root / name).exists() else []
+        first = source[members[0] - 1].strip() if len(source) >= members[0] else ""
+        print(f"  {name}:{members[0]}-{members[-1]}  {len(members)} lines  {first[:60]}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Line and branch coverage per RTL file")
+    parser.add_argument("data", help="merged coverage file written by verilator_coverage --write")
+    parser.add_argument("--summary", required=True, help="output of verilator_coverage --report summary")
+    parser.add_argument("--info", required=True, help="output of verilator_coverage --write-info")
+    parser.add_argument("--root", default=".", help="repository root")
+    parser.add_argument("--groups", type=int, default=10, help="uncovered line groups to list")
+    parser.add_argument("--started", help="file touched when the runs began")
+    args = parser.parse_args()
+    root = pathlib.Path(args.root).resolve()
+
+    try:
+        points = read_points(args.data)
+        check_against_tool(points, read_summary(args.summary), read_info(args.info))
+    except (OSError, ValueError, ParseError) as error:
+        print(f"FAIL coverage report: {error}")
+        return 1
+
+    merged = merge_hierarchies(points, root)
+    rtl_files = [str(path.relative_to(root)) for path in sorted((root / "rtl").rglob("*.sv"))
+                 if is_rtl(str(path.relative_to(root)))]
+    try:
+        total = print_table(merged, rtl_files)
+    except ParseError as error:
+        print(f"FAIL coverage report: {error}")
+        return 1
+    print_cover_properties(merged)
+    print_groups(uncovered_groups(merged, root), args.groups, root)
+
+    lines = 100.0 * total["line_hit"] / max(total["line_total"], 1)
+    branches = 100.0 * total["branch_hit"] / max(total["branch_total"], 1)
+    print(f"\ntarget {TARGET:.0f}% of lines and branches: line {lines:.1f}%, branch {branches:.1f}%. "
+          "Not enforced yet, because the exclusions are not written.")
+
+    # Builds from two versions of one file give points on the wrong lines
+    if args.started:
+        started = pathlib.Path(args.started).stat().st_mtime
+        changed = [name for name in rtl_files if (root / name).stat().st_mtime > started]
+        if changed:
+            print("FAIL coverage report: RTL changed while the tests ran: " + " ".join(changed))
+            return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -65,8 +65,11 @@ All ports are synchronous to ``clk_i`` except ``pps_i``.
      - fatal error, held until ``rst_ni``
 
 Every AXI transfer is a single beat (``awlen`` and ``arlen`` zero, ``INCR``
-burst, ``wlast`` high) with ID 0. The master keeps every valid signal low while
-``rst_ni`` is low.
+burst, ``wlast`` high) with ID 0. The lock, cache and protection attributes are
+given in the load-store unit specification, section AXI attributes. The master
+keeps every valid signal low while ``rst_ni`` is low. The AXI slave must be
+reset with ``rst_ni``, so no response arrives for a transfer issued before a
+system reset.
 
 Reset
 -----
@@ -155,7 +158,8 @@ Where requests meet
      - the store reaches the bus first, the load never takes its data from the
        store buffer
    * - an AXI memory load and an older AXI store to the same word
-     - the load is issued only after the store's write response
+     - the load takes the store's bytes from the store buffer, and its read
+       is not sent while the store's write waits for its response
    * - an interrupt and an instruction waiting in W (full store buffer, AXI
        load, divider, device load not yet issued, interval commit)
      - the interrupt wins, the instruction does not commit and ``mepc`` holds
@@ -164,19 +168,24 @@ Where requests meet
      - the interrupt wins, the load is not issued
    * - an interrupt and a rollback
      - both take effect, ``mepc`` holds the rollback target PC
-   * - an ITCM fetch after a redirect and a scrubber slot
-     - the fetch gets the port
+   * - an ITCM fetch after a redirect, or the first one after a reset or a
+       hold, and a scrubber slot
+     - the fetch gets the port, and the scrubber is served later in the same
+       scrub window
    * - a rollback and the timebase, ``mtime``, the time-tag queues or a
        released local device store
      - nothing in the timebase unit is restored, and released stores still
        drain, so time and the outputs run on as in a run without the rollback
    * - a controlled reset and an AXI transfer in flight
-     - every accepted handshake is finished (an owed write beat goes out with
-       zero strobes) and responses of transfers issued before the reset are
-       absorbed
+     - cannot meet, because the reset pulse waits until no AXI read or write is
+       requested or owed (``stores_idle``), and a drain that does not get there
+       within DRAIN_LIMIT cycles ends in a fatal error instead. The AXI master
+       keeps its channel state through the reset in any case (see the
+       load-store unit specification)
    * - an APB window access and the core
      - cannot meet, because the window answers with ``pslverr`` while the core
-       is released
+       is released, and opens after a fatal error only once the core has
+       stopped for good
 
 Test access
 -----------

@@ -73,7 +73,9 @@ start.
        ``<length>`` cycles
    * - ``+apb=<file>``
      - APB transfers, one a line, ``<edge> read <addr>`` or
-       ``<edge> write <addr> <data>``, started after that edge
+       ``<edge> write <addr> <data> [strb=<mask>]``, started after that
+       edge. A write drives ``pstrb`` with the mask, 4'hF without one, and a
+       read drives it zero
    * - ``+list_tmr``
      - print every ``gs_tmr_reg`` instance of the build and its width, then
        exit
@@ -218,6 +220,10 @@ addresses or data, decimal otherwise.
    * - ``error``
      - ``unit``, ``class``, ``addr``
      - a valid report on ``event_o`` of ``gs_core`` at the edge, per unit
+   * - ``apb``
+     - ``write``, ``addr``, ``data`` (read or written), ``strb`` (as
+       driven), ``slverr``
+     - each completed transfer at the edge that sampled ``pready``
    * - ``checker``
      - ``path``, ``fired``
      - the voted-register checker of a register that a run upsets in two
@@ -915,9 +921,10 @@ After a controlled reset these must hold:
   ``safety.ctrl_reset`` is high for 4 cycles after it, and ``quiesce`` falls
   as ``ctrl_reset`` ends (from the run control lines of ``tcm.log``).
 - No ITCM fetch is made while ``quiesce`` is high, and the first fetch after
-  it reads word 0 in the cycle ``quiesce`` falls. When a scrub slot takes the
-  ITCM port in that cycle, the fetch follows in the next one, because the
-  front end puts fetch ahead of the scrubber only after a redirect.
+  it reads word 0 in the cycle ``quiesce`` falls, also when a scrub slot is
+  due in that cycle, because the front end puts its first fetch after a reset
+  ahead of the scrubber. The reset PC then commits the same number of cycles
+  after ``quiesce`` falls in every controlled reset of the run.
 - The STATUS reads, back to back from the start of the reset, complete
   without a wait state and show bit 3 set for one unbroken stretch.
 - The core commits from the reset PC again and from there matches Spike with
@@ -941,6 +948,83 @@ An AXI handshake in the first cycle after a reset cannot be forced from the
 slave, because the core makes no request until it has fetched. The slave is
 ready from that cycle, and the port monitor checks every handshake that
 follows.
+
+Interface rules
+~~~~~~~~~~~~~~~
+
+Four more targets check rules of the interface specification that the tests
+above reach without asserting them. Every expected value comes from the
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target and case
+     - stimulus
+     - passes when
+   * - ``test-spec-reset`` ``release_strap_one_cycle``
+     - smoke program, ``rst_ni`` low at one edge in mid-traffic, ID read
+       started in the first cycle after it
+     - after each release the first fetch reads word 0 and ``core_run``
+       rises in cycle 16,384 after it, the ID read completes two edges
+       later, and the commits before and after the reset match Spike
+   * - ``release_run_command``
+     - smoke program loaded over the window with the strap low
+     - the first fetch and ``core_run`` come in the cycle after the RUN
+       command completes
+   * - ``fatal_then_system_reset``
+     - watchdog enabled with action fatal and WDT_CLOSE set so that the late
+       fault falls halfway through the program, then ``rst_ni`` low for 2
+       cycles
+     - ``fatal_o`` and the fall of ``core_run`` in the cycle after the fault,
+       no TOHOST before the reset, STATUS, FATAL_CAUSE, WDT_COUNT, the log
+       entry and COUNTER(8, 2) as specified, a later kick without error, then
+       in the first cycle after the reset FATAL_CAUSE, STATUS, WDT_CTRL,
+       LOG_COUNT, LOG_LOST and the counter at zero, DRAIN_LIMIT at 4096, no
+       second rise of ``fatal_o``, and a run that passes and matches Spike
+   * - ``ctrl_reset_timebase``, ``ctrl_reset_timebase_late``
+     - ``dv/tests/cases/reset_edge/timebase_keep.S``: each run reads TB and
+       ``mtime``, the first queues a rising edge on output 0, a COMMAND reset
+       restarts the core, the second queues a falling edge
+     - both reads differ by the cycles between them, and both edges lag their
+       programmed TB by the same number of cycles
+   * - ``first_interval_system``, ``first_interval_system_late``,
+       ``first_interval_controlled``
+     - ``dv/tests/cases/reset_edge/first_interval.S``: a system or COMMAND
+       reset in mid-run, then a double-bit error in the zero codeword of
+       x31 before its first read after the restart
+     - one rollback, to the reset PC, after the error, and x31 reads zero
+       after it
+   * - ``ctrl_reset_axi_outstanding``, ``ctrl_reset_device_read``,
+       ``ctrl_reset_buffer_full``
+     - traffic program with a COMMAND reset at a point with AXI transfers
+       owed, STATUS read back to back through the sequence
+     - every AW has its W and B and every AR its R before ``ctrl_reset``
+       rises, no AXI handshake while it is high, and the STATUS reads
+       complete without wait state or error
+   * - ``test-spec-axi-order``
+     - ``dv/tests/cases/axi_order/partial_store_load.S`` (partial stores to
+       AXI memory words and a whole-word load 0 to 3 instructions later,
+       with and without a device read between them) at AXI latency 0, 0 to
+       6, 4 to 24 and 0 to 60
+     - harness, model and Spike pass, and no AR to a word is sent while an
+       older store to it is on AW without its write response, with at least
+       24 such meetings per run
+   * - ``test-spec-irq-wait``
+     - ``dv/tests/cases/irq_wait/irq_wait.S``: an interrupt line swept over
+       bursts of 20 AXI stores, device stores and PMP address writes, at AXI
+       latency 0 to 6, 4 to 24 and 10 to 60
+     - harness, model and Spike pass, every trap comes two edges after the
+       line, the instruction at ``mepc`` commits after the handler, and at
+       least 10 interrupts meet a store and 4 a PMP write held in W
+   * - ``test-spec-fetch-scrub``
+     - ``isa_branch`` and the control loop with the TCM trace
+     - every ITCM walk slot is granted within its window, every cycle it
+       waits carries a core fetch, and at least 10 slots per run wait
+
+A load behind a store that is not yet on AW takes the store's bytes from the
+buffer and may send its read, because the rule covers a write that waits for
+its response. Such reads are counted but not checked.
 
 Safety counts and the fatal output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -966,6 +1050,29 @@ bound is 66 cycles from the upset edge to the edge that first samples
 ``fatal_o`` high: the error is present from the next cycle, the checkpoint
 unit reports it within 64 cycles, and ``fatal_o`` follows the report by one.
 
+``test-top-counter-saturation`` drives COUNTER(6, 0), the scrubber's
+corrected count, past 0xFFFF. It runs ``dv/tests/cases/counters/spin.S``, an
+ALU loop without memory traffic, and upsets one replica bit of the scrubber
+timer in every cycle from edge 100 to 65,633, which leaves the counter at
+0xFFFE. Both scrub lanes then report word 3080, given a single-bit error in
+each TCM, at edge 65,675, so the counter takes two events at 0xFFFE. The
+timer upsets start again for 1,000 cycles, a second word pair is reported,
+and replicas of the counter itself and of LOG_LOST are upset while it holds
+0xFFFF. The case file also gives every other unit one to eight flag cycles
+and upsets each flag register once. The schedule reads the counter before,
+across and after the crossing (back to back around it), LOG_LOST and the
+other counters, and once no event arrives it writes LOG_POP with nine
+partial or zero strobes and two full ones. The dump starts at edge 67,200.
+
+The test runs ``check_safety_counts.py`` with ``--bus``, which also checks
+every read of the counters and the log on the bus, takes the pops from the
+bus and fails any write with a partial strobe that got no error response.
+``--saturated 6,0 --step-over`` further requires that the counter take more
+than 0xFFFF events, that it be read below 0xFFFF and twice past saturation
+with events taken in between, and that the edge on which it reaches 0xFFFF
+carry it past that value. The harness run must end with status ``dumped``
+and no failure.
+
 ``test-top-apb-load`` loads ``dv/tests/cases/apb_load/apb_load.S``, which
 keeps code at the top of the ITCM and a table in the DTCM, over the window
 with ``boot_run_i`` low and checks it against Spike. Its schedule adds
@@ -979,14 +1086,16 @@ zero), and ITCM word 0 once it is written (the image word). The smoke program is
 same way, once plainly and once with a system reset after it runs, which must
 load it again.
 
-``test-top-apb-regs`` walks the register map with three schedules in
+``test-top-apb-regs`` walks the register map with four schedules in
 ``dv/tests/cases/apb/`` and checks every APB transfer of the run (the
 schedule, the loader's polls and window writes, and the dump) against a
 reference of the register map in ``dv/scripts/apb_regs_check.py``, written
 from the interface and safety manager specifications. ``core_held`` loads the
 smoke program over the window with ``boot_run_i`` low, ``core_running`` runs
 the DCT with the strap high, and ``reset_traffic`` adds two system resets,
-the first one in the access phase of a write. The schedules read every
+the first one in the access phase of a write. ``strobes`` loads the DCT over
+the window with the strap low and writes with partial and zero strobes,
+first with the core held and again while the program runs. The other three read every
 register after reset, write every writable register with all ones, zeros and
 both alternating patterns and read it back at once, write every read-only and
 16 unmapped or unaligned offsets, send eleven bad COMMAND words, kick the
@@ -994,9 +1103,16 @@ watchdog while disabled, with a wrong key and at WDT_COUNT equal to WDT_OPEN,
 lock it, pop an empty log, and invert every ``paddr`` and ``pwdata`` bit from
 one transfer to the next. Most transfers follow each other with no idle
 cycle. The reference also requires two edges for every register transfer and
-no ``fatal_o``. The harness drives ``pstrb`` as 4'hF on every write, so a
-partial strobe is tested in the unit testbench only. Watchdog faults and
-non-empty logs are left to ``test-top-safety-counts``.
+no ``fatal_o``. Every write with ``pstrb`` other than 4'hF must be answered
+with ``pslverr`` and change nothing, which ``strobes`` checks with all 15
+such masks on DRAIN_LIMIT and with each single byte lane, its complement and
+zero on WDT_OPEN and WDT_CLOSE, each write read back at once. It also sends
+an enabling WDT_CTRL word, RUN and controlled-reset commands, watchdog kicks
+(enabled and disabled), LOG_POP, and window writes while the core is held,
+all with partial strobes, and reads STATUS, WDT_COUNT or the word after
+them. The reference checks that the logged ``pstrb`` is the one the schedule
+gives. Watchdog faults and non-empty logs are left to
+``test-top-safety-counts`` and ``test-top-counter-saturation``.
 
 .. list-table::
    :header-rows: 1
@@ -1011,7 +1127,10 @@ non-empty logs are left to ``test-top-safety-counts``.
      - the APB load runs
    * - ``test-top-apb-regs``
      - the register walk, seeds ``apb-regs-core-held``,
-       ``apb-regs-core-running`` and ``apb-regs-reset-traffic``
+       ``apb-regs-core-running``, ``apb-regs-reset-traffic`` and
+       ``apb-regs-strobes``
+   * - ``test-top-counter-saturation``
+     - the saturation run, seed ``counter-saturation``
    * - ``test-top-scrub-slice``
      - the rate check on the DCT (projected revisit), again with six
        controlled resets 5,000 cycles apart, and the error run on the DCT with
@@ -1033,16 +1152,24 @@ Results of these runs on the default seeds:
    * - run
      - result
    * - ``test-top-reset``
-     - 25 of 25 cases pass: six system resets of the smoke program, the 18
-       cases of the traffic program and the drain time-out. The first fetch after a controlled
-       reset reads word 0 in the cycle ``quiesce`` falls, or one cycle later
-       behind a scrub slot, and the reset PC commits 7 to 8 cycles after the
-       last STATUS read with bit 3 set
+     - 26 of 26 cases pass: six system resets of the smoke program, the 18
+       cases of the traffic program, the drain time-out and the restart
+       latency. In all 12 controlled resets the first fetch reads word 0 in
+       the cycle ``quiesce`` falls (in one of them a scrub slot was due in
+       that cycle), and the reset PC commits 6 cycles after ``quiesce``
+       falls
    * - ``test-top-apb-load``
      - 3 of 3 runs pass, the twelve probes included
    * - ``test-top-apb-regs``
-     - 3 of 3 schedules pass, 815 schedule transfers and 433 loader and dump
-       transfers checked
+     - 4 of 4 schedules pass, 1,182 schedule transfers and 1,181 loader and
+       dump transfers checked, 167 writes with a partial or zero strobe among
+       them, each refused
+   * - ``test-top-counter-saturation``
+     - passes. COUNTER(6, 0) takes 66,538 events and reads 0xFFFE up to edge
+       65,676, then 0xFFFF in 12 reads while 1,002 more events arrive. The
+       other counters, LOG_LOST (66,577 at the dump) and the 14 drained
+       entries match the prediction. Run and check take 13 s with the
+       harness built at -O2 and 38 s with its C++ built at -O0
    * - ``test-top-safety-counts``
      - 12 of 12 runs pass. A checkpoint bank double-bit error raised
        ``fatal_o`` 7 to 52 cycles after the upset over 8 runs, against the
@@ -1147,6 +1274,21 @@ The value of a register read from ``mcycle``, ``cycle``, ``time`` or their
 high halves is masked. A missing TOHOST store at the end of the Spike log is
 expected.
 
+Coverage
+--------
+
+``make coverage`` rebuilds every unit bench and the harness with Verilator's
+``--coverage-line --coverage-user`` in ``$(BUILD)/coverage``, runs the unit
+and top-level targets with one coverage file per simulation, merges them with
+``verilator_coverage`` and prints line and branch points per RTL file from
+``dv/scripts/coverage_report.py``. Points of one source line reached through
+different hierarchies (unit bench and harness) are merged by file and line.
+The script fails when its totals differ from the summary that
+``verilator_coverage`` prints itself. Verilator counts statement blocks and
+the arms of ``if``, ``case`` and ``?:``, so continuous assignments have no
+points. The run is valid only on a tree that does not change while it runs,
+and it fails when an RTL file is newer than its start.
+
 Results
 -------
 
@@ -1171,8 +1313,9 @@ were not repeated since.
    * - ``test-top-workloads``
      - 5 of 5 pass, with Spike, the model and NumPy for the DCT
    * - ``test-top-reset``
-     - 25 of 25 cases pass: system reset, controlled reset by command and by
-       the watchdog, each quiet and in mid-traffic, and the drain time-out
+     - 26 of 26 cases pass: system reset, controlled reset by command and by
+       the watchdog, each quiet and in mid-traffic, the drain time-out and
+       the restart latency
    * - ``test-top-rollback``
      - every case passes, rollback to first commit 36 cycles in every case.
        The ``bank_*`` cases now end in the fatal stop of the safety manager
@@ -1187,7 +1330,7 @@ were not repeated since.
        ``rollback-campaign`` with the old draw rule measured 1,891 of 2,001
        (94.50%) on the earlier design
    * - ``measure-ckpt-stalls``
-     - 0 of 29,169 cycles on the DCT (earlier design)
+     - 0 of 46,019 cycles on the DCT
    * - ``test-top-upset-slice``
      - 60 of 60 random upsets and 96 of 96 corner cases identical
    * - ``upset_campaign.py`` slice of 300 runs on the three workloads, with

@@ -113,6 +113,7 @@ local-port read values seen at the ports, so every program is checked by Spike.
 | `make measure-ckpt-stalls` | checkpoint stall share on the DCT program (outside CI) |
 | `make measure-scrub` | longest scrub revisit interval and scrubber port share from the TCM port trace (outside CI) |
 | `make campaign-scrub` | single-bit TCM errors every 1,000 cycles for two million cycles (outside CI) |
+| `make coverage` | line, branch and cover-property coverage of the unit and top-level tests, one table per RTL file (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
 
 ## Measured results
@@ -127,9 +128,10 @@ and OpenSTA on the synthesized netlist, before placement, with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces | 20,000 of 20,000 (100%), corner cases 36 of 36 (earlier design, without time tags); on the full block a 300-run slice with the time-tag trace compared, 300 of 300 | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference | 2,000 of 2,001 (99.95%), seed `rollback-reads`, APB counters and time-tag trace checked in every run; the one miss is a reference-model fault | at least 99.5% of at least 2,000 | `campaign-rollback` |
-| stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 | 0 and 0 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference | 2,000 of 2,001 (99.95%), seed `rollback-reads`, APB counters and time-tag trace checked in every run; the one miss is a reference-model fault. Measured before the checkpoint restore copy wrote corrected bank words back and before a store drain stopped reporting a DTCM upset that a load had reported; not repeated since | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 (same run as above) | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
+| restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
 | checkpoint stalls on the DCT program | 0 of 46,019 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
 | external interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 and the ITCM request for the handler in cycle t+2 | one constant | `test-top-directed`, `test-writeback` |
 | timer interrupt entry latency | 3 cycles from the cycle in which `mtime` equals `mtimecmp` to the handler fetch request (`timer_irq` at +1, trap at +2), in 43 of 43 entries and in 25 of 25 runs with a rollback around the match | one constant | `test-top-timetag`, `test-top-timetag-rollback` |
@@ -168,8 +170,9 @@ and OpenSTA on the synthesized netlist, before placement, with ideal clocks.
 - Spike checks every program, but not the interrupt cycle and latency, values
   read from `mip`, `mxip`, `mbuserr` and `mbuserraddr` (it takes the design's
   value), device and timebase values (it takes the values seen at the port),
-  runs with a rollback, or runs with a reset after the first commit. Those are
-  checked against the reference model only.
+  or runs with a rollback. Those are checked against the reference model only.
+  The reference model does not follow a reset after the first commit, so such
+  runs are compared with Spike one segment at a time from the reset PC.
 - The handler fetch request is not visible in the top-level traces, so the top
   level measures the trap cycle, and the fetch one cycle later is measured in
   the writeback and front-end unit tests.
@@ -188,13 +191,24 @@ and OpenSTA on the synthesized netlist, before placement, with ideal clocks.
 - When a checkpoint walker report has to give way to an overwrite report, the
   bound from a checkpoint register file double-bit error to its report becomes
   128 cycles instead of 64. The measured range stayed within 66 cycles.
-- `gs_checkpoint.sv` has 633 lines of logic, past the 600-line split guide.
-- After a controlled reset the first fetch can lose one cycle to a scrubber
-  slot, so the restart latency depends on the scrub phase.
-- Counter saturation and the LOG_LOST limit are reached only in the safety
-  manager's unit test, not at the top level.
-- The harness drives `s_apb_pstrb` as 4'hF on every write, so a write with a
-  partial strobe (answered with `pslverr`) is tested only in the safety
-  manager's unit test, not at the top level.
-- Line and branch coverage and the SymbiYosys proofs of ordering beyond the
-  voted register are not run yet.
+- The DTCM port drops a scrub-port write to the word the scrubber read last
+  once a store has written that word. This is meant for scrub write-backs, but
+  it also applies to an APB window write, and the window opens after a fatal
+  error while released stores may still drain, so such a window write could be
+  answered without being performed. No test reaches this timing.
+- The LOG_LOST limit is reached only in the safety manager's unit test, not at
+  the top level.
+- Coverage runs outside CI (`make coverage`, about 30 minutes on eight cores)
+  and its exclusions are not written, so the 90% target is measured but not
+  enforced. Verilator counts statement blocks and branch arms, not continuous
+  assignments. The last run reached 521 of 541 line points (96.3%), 582 of
+  586 branch points (99.3%) and 38 of the 45 cover properties of the bound
+  checkers. The misses are the counter CSRs (`instret` and `mcounteren`
+  reads, low-word writes of `mcycle` and `minstret`), one BTB update case,
+  two unreachable decoder defaults, the constant functions of the SEC-DED
+  code (elaboration only), case items in `gs_lsu` functions whose body is a
+  `return` (which this Verilator never counts), and seven LSU and checkpoint
+  cover properties (bus error events, held responses, accesses during a core
+  reset, three reports in one cycle).
+- The SymbiYosys proofs of ordering beyond the voted register are not written
+  yet.

@@ -358,8 +358,8 @@ Tests
      - at least 99.9% identical and every corner case identical
 
 ``campaign-upsets`` is not part of ``make test``. A DCT run takes about 7 s
-from reset, so the whole campaign needs about an hour on eight cores with
-forked runs.
+from reset. With forked runs the whole campaign took 82 minutes at six jobs on
+eight cores that were also running a synthesis and the CI tests.
 
 Rollback runs
 -------------
@@ -1295,7 +1295,10 @@ Results
 These are the results of the runs made so far on the real top, with the
 commands above and the default seeds. Runs marked "earlier design" were made
 before the timebase, the scrubber and the safety manager were in the top and
-were not repeated since.
+were not repeated since. ``campaign-rollback`` was run before the restore copy
+wrote corrected bank words back and before a store drain stopped reporting a
+DTCM upset that a load had reported, and was not repeated after those
+changes.
 
 .. list-table::
    :header-rows: 1
@@ -1333,11 +1336,16 @@ were not repeated since.
      - 0 of 46,019 cycles on the DCT
    * - ``test-top-upset-slice``
      - 60 of 60 random upsets and 96 of 96 corner cases identical
-   * - ``upset_campaign.py`` slice of 300 runs on the three workloads, with
-       ``tt.log`` compared
-     - 300 of 300 identical
-   * - ``campaign-upsets``
-     - 20,000 of 20,000 random single-replica upsets identical (6,667 on the
-       DCT, 6,707 on the control loop, 6,666 on the device exerciser), and 36
-       of 36 corner cases, against a target of 99.9% (earlier design, without
-       time tags and APB counters; not repeated on the full block)
+   * - ``campaign-upsets`` (seed ``upset-campaign``)
+     - 20,000 of 20,000 random single-replica upsets identical, with the
+       commit, AXI and time-tag traces compared and the APB counters and log
+       checked against the injection record (6,667 on the DCT, 6,667 on the
+       control loop, 6,666 on the device exerciser), and 108 of 108 corner
+       cases, against a target of 99.9%. The four controls changed the run and
+       each fired its voted-register checker. The share of runs per unit
+       follows its share of protected bits within 0.5 points
+   * - ``upset_campaign.py`` with the campaign's options on seed
+       ``upset-presweep``, 2,000 runs
+     - 2,000 of 2,000 and 108 of 108 identical, on the design before the
+       restart fetch priority, the restore-copy write-back and the single
+       DTCM report of a store drain went in

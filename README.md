@@ -90,10 +90,10 @@ make lint elab test
 ```
 
 `.ci/run` installs the packages the tests use and runs it. On a clean clone
-on an 8-core machine it took 18 minutes, with a six-job campaign running
-beside it. Every Verilator build goes through `ccache`, and each mutation
-bench is built and passed unmodified before its rows, so a row compiles only
-the files that its mutation changes. The tools are Verilator 5, slang, Yosys
+on an 8-core machine it took 25 minutes, with a six-job upset campaign and
+a synthesis run beside it. Every Verilator build goes through `ccache`, and
+each mutation bench is built and passed unmodified before its rows, so a row
+compiles only the files that its mutation changes. The tools are Verilator 5, slang, Yosys
 with `read_slang`, SymbiYosys, `gcc-riscv64-unknown-elf` and Spike. Spike
 comes from the PyPI package `spike`, which ships the simulator binary; the
 harness runs it with `--isa=rv32imc --log-commits`, the block's
@@ -118,15 +118,14 @@ local-port read values seen at the ports, so every program is checked by Spike.
 
 ## Measured results
 
-All figures come from runs on the default named seeds with the make target
-given. Rows marked "earlier design" were measured before the timebase, the
-scrubber and the safety manager were in the top and were not repeated on the
-full block. The synthesis figures are from the OpenROAD flow's Yosys synthesis
-and OpenSTA on the synthesized netlist, before placement, with ideal clocks.
+All figures come from runs of the full block on the default named seeds with
+the make target given. The synthesis figures are from the OpenROAD flow's
+Yosys synthesis and OpenSTA on the synthesized netlist, before placement,
+with ideal clocks.
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| single-replica upsets with identical commit, AXI and time-tag traces | 20,000 of 20,000 (100%), corner cases 36 of 36 (earlier design, without time tags); on the full block a 300-run slice with the time-tag trace compared, 300 of 300 | at least 99.9% of at least 20,000 | `campaign-upsets` |
+| single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser), corner cases 108 of 108, and the four double-upset controls caught by the voted-register checker | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
 | double-bit errors that roll back and then match the reference | 2,000 of 2,001 (99.95%), seed `rollback-reads`, APB counters and time-tag trace checked in every run; the one miss is a reference-model fault. Measured before the checkpoint restore copy wrote corrected bank words back and before a store drain stopped reporting a DTCM upset that a load had reported; not repeated since | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 (same run as above) | 0 and 0 | `campaign-rollback` |
@@ -144,21 +143,13 @@ and OpenSTA on the synthesized netlist, before placement, with ideal clocks.
 | cells, flops, area | 252,841 cells, 46,514 flops, 90,612 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner | +234.4 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (third synthesis of the full block; the first gave -121.4 ps and the second -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
-| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last full run each unit bench first passed unmodified, then 46 rows were killed by their unit tests, M18 and M28 survived as waived equivalents (out-of-range loop bound) and M42 as proved equivalent by eqy (`dv/mutants/eqy/run_m42.sh`), in 541 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
+| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last full run each unit bench first passed unmodified, then 46 rows were killed by their unit tests, M18 and M28 survived as waived equivalents (out-of-range loop bound) and M42 as proved equivalent by eqy (`dv/mutants/eqy/run_m42.sh`), in 488 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 
 ## Known issues
 
 - Timing at 425 MHz is met only on the synthesized netlist before placement,
   with ideal clocks. `make pnr` has not been run.
-- `campaign-upsets` has not been completed on the full block with the
-  time-tag trace and the APB counters compared, so its 20,000-run figure is
-  still from the earlier design. On the full block there are the 300-run
-  slice, `test-top-upset-slice` (60 random upsets and 96 corner cases in the
-  timebase, the scrubber, the safety manager and the core) and a trial of
-  1,000 runs of `upset_campaign.py` with the campaign's options on seed
-  `upset-trial-full` (1,000 of 1,000 identical, 108 of 108 corner cases), made
-  before the bus error hold and the setup-cycle APB write decode went in.
 - The campaign runs have no PPS input, so an upset at a PPS step is checked
   only by `test-top-timetag-corner`.
 - The reference model expects a rollback at the first later reader of a

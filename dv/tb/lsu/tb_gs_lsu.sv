@@ -100,22 +100,22 @@ module tb_gs_lsu;
   gs_pipe_ctrl u_pipe_ctrl (.pipe(pipe));
 
   gs_lsu dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_ni),
-      .core_rst_ni(core_rst_ni),
-      .quiesce_i  (quiesce),
-      .pipe       (pipe),
-      .lsu        (lsu),
-      .fwd        (fwd),
-      .ckpt       (ckpt),
-      .pmp        (pmp),
-      .dtcm       (dtcm),
-      .scrub      (scrub),
-      .axi        (axi),
-      .dev        (dev),
+      .clk_i        (clk),
+      .rst_ni       (rst_ni),
+      .core_rst_ni  (core_rst_ni),
+      .quiesce_i    (quiesce),
+      .pipe         (pipe),
+      .lsu          (lsu),
+      .fwd          (fwd),
+      .ckpt         (ckpt),
+      .pmp          (pmp),
+      .dtcm         (dtcm),
+      .scrub        (scrub),
+      .axi          (axi),
+      .dev          (dev),
       .stores_idle_o(stores_idle),
-      .event_o    (event_o),
-      .tmr_err_o  (tmr_err)
+      .event_o      (event_o),
+      .tmr_err_o    (tmr_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -1229,9 +1229,9 @@ module tb_gs_lsu;
   int quiesce_waits;
 
   task automatic run_quiesce_reset();
-    int  waited;
-    bit  idle_seen;
-    int  reads_at_idle;
+    int waited;
+    bit idle_seen;
+    int reads_at_idle;
     build_random(1500);
     for (int round = 0; round < 4; round++) begin
       repeat (150 + $urandom_range(0, 200)) @(negedge clk);
@@ -1395,7 +1395,6 @@ module tb_gs_lsu;
 
   task automatic run_rmw_fix(input int round);
     word_t     data;
-    word_t     expected;
     code_t     clean;
     tcm_addr_t word;
     fix_word    = RMW_FIX_BASE + word_t'(16 * round);
@@ -1406,8 +1405,8 @@ module tb_gs_lsu;
     for (int b = 0; b < 4; b++) released_img[fix_word+word_t'(b)] = data[b*8+:8];
     dtcm_mem[word] = clean ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
 
-    program_q.push_back(make_instr(
-                        OP_STORE, fix_word + word_t'(round % 4), MEM_BYTE, 0, $urandom()));
+    program_q.push_back(make_instr(OP_STORE, fix_word + word_t'(round % 4), MEM_BYTE, 0, $urandom()
+                        ));
     for (int i = 0; i < 150; i++) begin
       program_q.push_back(make_instr(
                           OP_LOAD, LOAD_STREAM_BASE + word_t'(4 * (i % 8)), MEM_WORD, 0, 0));
@@ -1416,17 +1415,25 @@ module tb_gs_lsu;
     wait_pipe_empty();
     repeat (16) @(negedge clk);
     if (pending.size() != 0) fail("byte store not released during the load stream");
+    check_fixed_word(word);
+    if (fix_reports != 1) begin
+      fail($sformatf("%0d corrected reports for one upset under a byte store", fix_reports));
+    end
+  endtask
+
+  // The word holds the byte store merged into the corrected data
+  task automatic check_fixed_word(input tcm_addr_t word);
+    word_t expected;
     expected = ref_load(fix_word, MEM_WORD, 1);
     if (dtcm_mem[word] != encode(expected)) begin
       fail($sformatf(
            "DTCM %h holds %h after the byte store, expected %h",
            fix_word,
            dtcm_mem[word],
-           encode(expected)
+           encode(
+               expected
+           )
            ));
-    end
-    if (fix_reports != 1) begin
-      fail($sformatf("%0d corrected reports for one upset under a byte store", fix_reports));
     end
   endtask
 
@@ -1440,7 +1447,6 @@ module tb_gs_lsu;
 
   task automatic run_held_fix(input int round);
     word_t     data;
-    word_t     expected;
     tcm_addr_t word;
     fix_word    = HELD_FIX_BASE + word_t'(16 * round);
     word        = fix_word[TCM_ADDR_W+1:2];
@@ -1450,14 +1456,18 @@ module tb_gs_lsu;
     dtcm_mem[word] = encode(data) ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
 
     hold_close = 1;
-    program_q.push_back(make_instr(
-                        OP_STORE, fix_word + word_t'(round % 4), MEM_BYTE, 0, $urandom()));
+    program_q.push_back(make_instr(OP_STORE, fix_word + word_t'(round % 4), MEM_BYTE, 0, $urandom()
+                        ));
     add_gap(3);
     program_q.push_back(make_instr(OP_LOAD, LOAD_STREAM_BASE, MEM_WORD, 0, 0));
     add_gap(1);
     program_q.push_back(make_instr(OP_LOAD, fix_word, MEM_WORD, 0, 0));
-    for (int i = 0; i < 2000 && !(w_i.valid && w_i.addr == LOAD_STREAM_BASE && x_i.valid
-        && x_i.addr == fix_word); i++) begin
+    for (
+        int i = 0;
+        i < 2000 && !(w_i.valid && w_i.addr == LOAD_STREAM_BASE && x_i.valid
+        && x_i.addr == fix_word);
+        i++
+    ) begin
       @(negedge clk);
     end
     if (!(w_i.valid && x_i.valid && x_i.addr == fix_word)) fail("held load never reached X");
@@ -1471,15 +1481,7 @@ module tb_gs_lsu;
     wait_pipe_empty();
     repeat (16) @(negedge clk);
     if (pending.size() != 0) fail("byte store not released under the held load");
-    expected = ref_load(fix_word, MEM_WORD, 1);
-    if (dtcm_mem[word] != encode(expected)) begin
-      fail($sformatf(
-           "DTCM %h holds %h after the byte store, expected %h",
-           fix_word,
-           dtcm_mem[word],
-           encode(expected)
-           ));
-    end
+    check_fixed_word(word);
     if (fix_reports != 1) begin
       fail($sformatf(
            "%0d corrected reports for one upset, held load leaving X %0d cycles after the read",

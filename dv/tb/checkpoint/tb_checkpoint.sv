@@ -105,25 +105,25 @@ module tb_checkpoint;
   // ---------------------------------------------------------------------------
   // REFERENCE STATE
   // ---------------------------------------------------------------------------
-  seq_t      m_open_seq;
-  int        m_open_count;
-  logic      m_owed;
-  logic      m_closed;
-  seq_t      m_closed_seq;
-  logic      m_closed_dev;
+  seq_t m_open_seq;
+  int m_open_count;
+  logic m_owed;
+  logic m_closed;
+  seq_t m_closed_seq;
+  logic m_closed_dev;
   snapshot_t m_closed_snapshot;
   snapshot_t m_committed_snapshot;
-  entry_t    m_journal[$];
-  int        m_head;
-  word_t     m_committed[NUM_REGS];
-  word_t     m_pending_value[NUM_REGS];
-  logic      m_pending[NUM_REGS];
-  logic      m_select[NUM_REGS];
-  logic      m_dev_slot;
+  entry_t m_journal[$];
+  int m_head;
+  word_t m_committed[NUM_REGS];
+  word_t m_pending_value[NUM_REGS];
+  logic m_pending[NUM_REGS];
+  logic m_select[NUM_REGS];
+  logic m_dev_slot;
   reg_addr_t m_dev_rd;
-  logic      m_busy;
-  int        m_restore_index;
-  logic      m_skip;
+  logic m_busy;
+  int m_restore_index;
+  logic m_skip;
   reg_addr_t m_skip_rd;
   err_event_t m_event;
 
@@ -131,30 +131,30 @@ module tb_checkpoint;
   // ENVIRONMENT STATE (W STAGE, STORE BUFFER, DEVICE)
   // ---------------------------------------------------------------------------
   snapshot_t arch;
-  word_t     arch_regs[NUM_REGS];
-  word_t     closed_regs[NUM_REGS];  // register state at the close of the closed interval
-  seq_t      sb_seq[$];
-  logic      sb_released[$];
-  logic      w_device_load;      // W holds a device load waiting for quiesced
-  logic      w_fence;
-  logic      dev_busy;           // load issued, data owed
-  int        dev_countdown;
+  word_t arch_regs[NUM_REGS];
+  word_t closed_regs[NUM_REGS];  // register state at the close of the closed interval
+  seq_t sb_seq[$];
+  logic sb_released[$];
+  logic w_device_load;  // W holds a device load waiting for quiesced
+  logic w_fence;
+  logic dev_busy;  // load issued, data owed
+  int dev_countdown;
   reg_addr_t dev_rd;
-  logic      scoreboard;
-  int        rollback_countdown;
-  int        restore_length;
-  int        cycle;
+  logic scoreboard;
+  int rollback_countdown;
+  int restore_length;
+  int cycle;
 
   // Bank upsets waiting for their report
-  logic      bank_watch;
-  int        bank_watch_bank;
-  int        bank_watch_rd;
-  upset_e    bank_watch_kind;
-  int        bank_watch_start;
-  logic      bank_poisoned[2][NUM_REGS];
-  logic      reupset_pending;  // restore copy corrected this word, upset it again
-  int        reupset_bank;
-  int        reupset_rd;
+  logic bank_watch;
+  int bank_watch_bank;
+  int bank_watch_rd;
+  upset_e bank_watch_kind;
+  int bank_watch_start;
+  logic bank_poisoned[2][NUM_REGS];
+  logic reupset_pending;  // restore copy corrected this word, upset it again
+  int reupset_bank;
+  int reupset_rd;
 
   // Results
   int errors;
@@ -277,7 +277,8 @@ module tb_checkpoint;
     int second = (first + 1 + next_random() % (JOURNAL_CODE_W - 1)) % JOURNAL_CODE_W;
     dut.journal_q[slot][first] = !dut.journal_q[slot][first];
     if (kind == UPSET_DOUBLE) dut.journal_q[slot][second] = !dut.journal_q[slot][second];
-    if (m_journal[position].upset == UPSET_NONE || kind == UPSET_DOUBLE) m_journal[position].upset = kind;
+    if (m_journal[position].upset == UPSET_NONE || kind == UPSET_DOUBLE)
+      m_journal[position].upset = kind;
     else m_journal[position].upset = UPSET_DOUBLE;
   endfunction
 
@@ -342,12 +343,15 @@ module tb_checkpoint;
     // OUTPUT CHECKS
     if (ckpt.journal_full !== journal_full) fail($sformatf("journal_full %0b", ckpt.journal_full));
     if (ckpt.quiesced !== (m_open_count == 0 && !m_closed)) fail("quiesced");
-    if (ckpt.open_seq !== m_open_seq) fail($sformatf("open_seq %0d, expected %0d", ckpt.open_seq, m_open_seq));
+    if (ckpt.open_seq !== m_open_seq)
+      fail($sformatf("open_seq %0d, expected %0d", ckpt.open_seq, m_open_seq));
     if (ckpt.release_valid !== drain_end) fail($sformatf("release_valid %0b", ckpt.release_valid));
-    if (drain_end && ckpt.release_seq !== m_closed_seq) fail($sformatf("release_seq %0d, expected %0d", ckpt.release_seq, m_closed_seq));
+    if (drain_end && ckpt.release_seq !== m_closed_seq)
+      fail($sformatf("release_seq %0d, expected %0d", ckpt.release_seq, m_closed_seq));
     if (ckpt.discard !== rollback) fail("discard");
     if (ckpt.rollback !== rollback) fail("rollback");
-    if (rollback && ckpt.target !== target) fail($sformatf("target pc %h, expected %h", ckpt.target.pc, target.pc));
+    if (rollback && ckpt.target !== target)
+      fail($sformatf("target pc %h, expected %h", ckpt.target.pc, target.pc));
     if (ckpt.dev_slot_committed !== (drain_fire && head.dev)) fail("dev_slot_committed");
     if (ckpt.restore_busy !== m_busy) fail("restore_busy");
     if (rf.restore_en !== restore_en) fail($sformatf("restore_en at index %0d", m_restore_index));
@@ -355,7 +359,12 @@ module tb_checkpoint;
       if (rf.restore_addr !== reg_addr_t'(m_restore_index)) fail("restore_addr");
       if (!bank_poisoned[m_select[m_restore_index]][m_restore_index] &&
           rf.restore_data !== m_committed[m_restore_index])
-        fail($sformatf("restore x%0d = %h, expected %h", m_restore_index, rf.restore_data, m_committed[m_restore_index]));
+        fail($sformatf(
+             "restore x%0d = %h, expected %h",
+             m_restore_index,
+             rf.restore_data,
+             m_committed[m_restore_index]
+             ));
     end
 
     if (idle !== !m_closed) fail($sformatf("idle %0b with closed %0b", idle, m_closed));
@@ -364,7 +373,8 @@ module tb_checkpoint;
 
     // Journal events are exact. Bank words are reported once each, within
     // the walker bound, from the bank slot or the restore slot.
-    if (event_o[0] !== m_event) fail($sformatf("journal event %p, expected %p", event_o[0], m_event));
+    if (event_o[0] !== m_event)
+      fail($sformatf("journal event %p, expected %p", event_o[0], m_event));
     if (m_event.valid && m_event.err_class == ERR_CORRECTED) journal_corrected++;
     for (int slot = 1; slot < EVENT_SLOTS; slot++) begin
       if (!event_o[slot].valid) continue;
@@ -373,17 +383,22 @@ module tb_checkpoint;
       end else if (!bank_watch || event_o[slot].addr != 32'(bank_watch_bank * NUM_REGS + bank_watch_rd)) begin
         fail($sformatf("unexpected or repeated bank event %p in slot %0d", event_o[slot], slot));
       end else begin
-        if (bank_watch_kind == UPSET_DOUBLE && event_o[slot].err_class != ERR_FATAL) fail("bank double error not fatal");
-        if (bank_watch_kind == UPSET_SINGLE && event_o[slot].err_class != ERR_CORRECTED) fail("bank single error not corrected");
+        if (bank_watch_kind == UPSET_DOUBLE && event_o[slot].err_class != ERR_FATAL)
+          fail("bank double error not fatal");
+        if (bank_watch_kind == UPSET_SINGLE && event_o[slot].err_class != ERR_CORRECTED)
+          fail("bank single error not corrected");
         if (bank_watch_kind == UPSET_DOUBLE) bank_fatal++;
         else bank_corrected++;
         if (slot == 2) restore_reports++;
-        if (slot == 2 && bank_watch_kind == UPSET_SINGLE && p_reupset != 0 && chance(p_reupset)) begin
+        if (slot == 2 && bank_watch_kind == UPSET_SINGLE && p_reupset != 0 && chance(
+                p_reupset
+            )) begin
           reupset_pending = 1'b1;
           reupset_bank = bank_watch_bank;
           reupset_rd = bank_watch_rd;
         end
-        if (cycle - bank_watch_start > worst_fatal_latency) worst_fatal_latency = cycle - bank_watch_start;
+        if (cycle - bank_watch_start > worst_fatal_latency)
+          worst_fatal_latency = cycle - bank_watch_start;
         bank_watch = 1'b0;
       end
     end
@@ -423,7 +438,7 @@ module tb_checkpoint;
         end
       end
       if (dev_lost && head.rd != '0) begin
-        arch_regs[head.rd] = m_committed[head.rd];
+        arch_regs[head.rd]   = m_committed[head.rd];
         closed_regs[head.rd] = m_committed[head.rd];
       end
       if (drain_end) begin
@@ -438,7 +453,12 @@ module tb_checkpoint;
         m_committed_snapshot = m_closed_snapshot;
         for (int index = 1; index < NUM_REGS; index++) begin
           if (m_committed[index] !== closed_regs[index])
-            fail($sformatf("committed x%0d = %h, register state at close %h", index, m_committed[index], closed_regs[index]));
+            fail($sformatf(
+                 "committed x%0d = %h, register state at close %h",
+                 index,
+                 m_committed[index],
+                 closed_regs[index]
+                 ));
         end
         m_closed = 1'b0;
         releases++;
@@ -456,11 +476,12 @@ module tb_checkpoint;
 
     // DEVICE LOAD RETURN
     if (ckpt.dev_ret_valid) begin
-      if (!(m_journal.size() != 0 && m_journal[0].dev && !m_journal[0].filled)) fail("return without a slot");
+      if (!(m_journal.size() != 0 && m_journal[0].dev && !m_journal[0].filled))
+        fail("return without a slot");
       else begin
         m_journal[0].filled = 1'b1;
-        m_journal[0].value = ckpt.dev_ret_data;
-        m_journal[0].upset = UPSET_NONE;
+        m_journal[0].value  = ckpt.dev_ret_data;
+        m_journal[0].upset  = UPSET_NONE;
       end
       arch_regs[dev_rd] = (dev_rd == '0) ? '0 : ckpt.dev_ret_data;
       if (m_dev_slot && m_closed && m_closed_dev) closed_regs[dev_rd] = arch_regs[dev_rd];
@@ -482,7 +503,7 @@ module tb_checkpoint;
       end
       if (entry.dev) begin
         m_dev_slot = 1'b1;
-        m_dev_rd = ckpt.commit_dev_rd;
+        m_dev_rd   = ckpt.commit_dev_rd;
       end
       if (entry.dev || has_write || end_at_commit || bare_end) m_journal.push_back(entry);
     end
@@ -558,7 +579,9 @@ module tb_checkpoint;
     // would take it, sometimes with a rollback request in the same cycle
     dev_upset_rollback = 1'b0;
     if (p_dev_upset != 0 && m_journal.size() != 0 && m_journal[0].dev && m_journal[0].filled &&
-        m_journal[0].upset == UPSET_NONE && chance(p_dev_upset)) begin
+        m_journal[0].upset == UPSET_NONE && chance(
+            p_dev_upset
+        )) begin
       flip_journal(0, UPSET_DOUBLE);
       dev_upsets++;
       dev_upset_rollback = !m_busy && !quiesce && chance(p_dev_upset_rollback);
@@ -578,8 +601,12 @@ module tb_checkpoint;
         flip_bank(bank, rd, chance(300) ? UPSET_DOUBLE : UPSET_SINGLE);
     end
     if (bank_watch && cycle - bank_watch_start > FATAL_BOUND) begin
-      fail($sformatf("bank upset at %0d/%0d not reported within %0d cycles", bank_watch_bank,
-                     bank_watch_rd, FATAL_BOUND));
+      fail($sformatf(
+           "bank upset at %0d/%0d not reported within %0d cycles",
+           bank_watch_bank,
+           bank_watch_rd,
+           FATAL_BOUND
+           ));
       bank_watch = 1'b0;
     end
 
@@ -609,7 +636,9 @@ module tb_checkpoint;
     if (!m_busy && !quiesce && (want || w_device_load || w_fence)) begin
       if (chance(p_rollback)) ckpt.rollback_req = 1'b1;
       if (m_closed && !m_closed_dev && m_journal.size() == 1 && m_journal[0].last &&
-          m_journal[0].upset == UPSET_NONE && chance(p_rollback_at_release)) begin
+          m_journal[0].upset == UPSET_NONE && chance(
+              p_rollback_at_release
+          )) begin
         ckpt.rollback_req = 1'b1;
         rollback_at_release++;
       end
@@ -702,7 +731,8 @@ module tb_checkpoint;
     ctrl_resets++;
     for (int bank = 0; bank < 2; bank++) begin
       for (int index = 0; index < NUM_REGS; index++) begin
-        if (dut.bank_q[bank][index] !== ZERO_CODEWORD) fail($sformatf("bank %0d x%0d not zero after reset", bank, index));
+        if (dut.bank_q[bank][index] !== ZERO_CODEWORD)
+          fail($sformatf("bank %0d x%0d not zero after reset", bank, index));
       end
     end
     if (ckpt.quiesced !== 1'b1 || ckpt.open_seq !== 4'd1 || idle !== 1'b1 || ckpt.restore_busy !== 1'b0)
@@ -794,22 +824,32 @@ module tb_checkpoint;
       if (chance(p_quiesce)) controlled_reset();
     end
 
-    $display("seed %s: %0d cycles, %0d commits, %0d releases, %0d rollbacks (%0d from the drain, %0d keeping a device load)",
-             seed_name, cycle, commits, releases, rollbacks, drain_rollbacks, device_rollbacks);
-    $display("device loads %0d, owed closes %0d, rollback at release %0d, double error at release %0d, journal corrected %0d",
-             device_loads, owed_closes, rollback_at_release, double_at_release, journal_corrected);
-    $display("bank fatal %0d, bank corrected %0d (%0d by the restore copy), worst bank report latency %0d cycles, journal full %0d cycles",
-             bank_fatal, bank_corrected, restore_reports, worst_fatal_latency, full_cycles);
+    $display(
+        "seed %s: %0d cycles, %0d commits, %0d releases, %0d rollbacks (%0d from the drain, %0d keeping a device load)",
+        seed_name, cycle, commits, releases, rollbacks, drain_rollbacks, device_rollbacks);
+    $display(
+        "device loads %0d, owed closes %0d, rollback at release %0d, double error at release %0d, journal corrected %0d",
+        device_loads, owed_closes, rollback_at_release, double_at_release, journal_corrected);
+    $display(
+        "bank fatal %0d, bank corrected %0d (%0d by the restore copy), worst bank report latency %0d cycles, journal full %0d cycles",
+        bank_fatal, bank_corrected, restore_reports, worst_fatal_latency, full_cycles);
     $display("controlled resets %0d", ctrl_resets);
-    $display("device entry double errors %0d (%0d with a rollback request), second upsets after a restore correction %0d",
-             dev_upsets, dev_upsets_at_rollback, reupsets);
+    $display(
+        "device entry double errors %0d (%0d with a rollback request), second upsets after a restore correction %0d",
+        dev_upsets, dev_upsets_at_rollback, reupsets);
     if (commits == 0 || releases == 0) fail("no traffic");
-    if (seed_name == "device-load-rollback" && device_rollbacks == 0) fail("no rollback with a device load outstanding");
-    if (seed_name == "journal-upset" && (double_at_release == 0 || drain_rollbacks == 0)) fail("no double error at release");
-    if (seed_name == "close-storm" && (rollback_at_release == 0 || owed_closes == 0)) fail("no rollback at release or owed close");
-    if (seed_name == "bank-upset" && (bank_fatal == 0 || bank_corrected == 0)) fail("no bank upset reported");
-    if (seed_name == "restore-upset" && (restore_reports == 0 || reupsets == 0)) fail("no bank error reported by the restore copy");
-    if (seed_name == "device-load-rollback" && dev_upsets_at_rollback == 0) fail("no device entry double error with a rollback request");
+    if (seed_name == "device-load-rollback" && device_rollbacks == 0)
+      fail("no rollback with a device load outstanding");
+    if (seed_name == "journal-upset" && (double_at_release == 0 || drain_rollbacks == 0))
+      fail("no double error at release");
+    if (seed_name == "close-storm" && (rollback_at_release == 0 || owed_closes == 0))
+      fail("no rollback at release or owed close");
+    if (seed_name == "bank-upset" && (bank_fatal == 0 || bank_corrected == 0))
+      fail("no bank upset reported");
+    if (seed_name == "restore-upset" && (restore_reports == 0 || reupsets == 0))
+      fail("no bank error reported by the restore copy");
+    if (seed_name == "device-load-rollback" && dev_upsets_at_rollback == 0)
+      fail("no device entry double error with a rollback request");
     if (seed_name == "ctrl-reset" && ctrl_resets == 0) fail("no controlled reset");
     if (errors == 0) $display("PASS %s", seed_name);
     else $display("FAIL %s with %0d errors", seed_name, errors);

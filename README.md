@@ -139,9 +139,9 @@ with ideal clocks.
 | single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected, commit, AXI, trap and time-tag traces identical to the fault-free run, 1,999 corrected events (13 DTCM stack words were stored to before any read), counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 7 to 52 cycles after the upset, bound 66 | constant bound | `test-top-safety-counts` |
-| replicas after synthesis | 14,149 of 14,446 protected bits survive, each as three flops; the other 297 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake whose bits are constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
-| cells, flops, area | 252,841 cells, 46,514 flops, 90,612 um2 with the sixteen RAM macros | | `synth` |
-| worst setup slack at 425 MHz, slow corner | +234.4 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (third synthesis of the full block; the first gave -121.4 ps and the second -59.9 ps, both fixed in the RTL) | 0 | `synth` |
+| replicas after synthesis | 14,150 of 14,447 protected bits survive, each as three flops; the other 297 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake whose bits are constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
+| cells, flops, area | 253,699 cells, 46,517 flops, 90,754 um2 with the sixteen RAM macros | | `synth` |
+| worst setup slack at 425 MHz, slow corner | +153.3 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (the third synthesis of the full block gave +234.4 ps before the restore copy wrote corrected bank words back; the first gave -121.4 ps and the second -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last full run each unit bench first passed unmodified, then 46 rows were killed by their unit tests, M18 and M28 survived as waived equivalents (out-of-range loop bound) and M42 as proved equivalent by eqy (`dv/mutants/eqy/run_m42.sh`), in 488 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |

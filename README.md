@@ -75,7 +75,7 @@ Built and tested:
 | `dv/spike/` | Spike runner and its device plugin |
 | `dv/tests/cases/` | test programs written for this block |
 | `dv/murphi/` | Murphi models of the checkpoint protocol and the W stage |
-| `dv/formal/` | SymbiYosys proof of the voted register |
+| `dv/formal/` | SymbiYosys proof of the voted register, Yosys equivalence script of the checkpoint unit split |
 | `dv/mutants/` | mutation table, draw and run scripts |
 | `doc/` | interface specification, microarchitecture, verification and design review notes |
 | `syn/` | elaboration checks, synthesis configuration and constraints |
@@ -114,6 +114,7 @@ local-port read values seen at the ports, so every program is checked by Spike.
 | `make measure-scrub` | longest scrub revisit interval and scrubber port share from the TCM port trace (outside CI) |
 | `make campaign-scrub` | single-bit TCM errors every 1,000 cycles for two million cycles (outside CI) |
 | `make coverage` | line, branch and cover-property coverage of the unit and top-level tests, one table per RTL file (outside CI) |
+| `make ckpt-split-equiv` | equivalence of the split checkpoint unit with the unit as one module in the commit before the split (outside CI, needs the git history) |
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
 
 ## Measured results

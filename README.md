@@ -90,8 +90,8 @@ make lint elab test
 ```
 
 `.ci/run` installs the packages the tests use and runs it. On a clean clone
-on an 8-core machine it took 25 minutes, with a six-job upset campaign and
-a synthesis run beside it. Every Verilator build goes through `ccache`, and
+on an otherwise idle 8-core machine with an empty home folder it took 16
+minutes. Every Verilator build goes through `ccache`, and
 each mutation bench is built and passed unmodified before its rows, so a row
 compiles only the files that its mutation changes. The tools are Verilator 5, slang, Yosys
 with `read_slang`, SymbiYosys, `gcc-riscv64-unknown-elf` and Spike. Spike
@@ -144,7 +144,7 @@ with ideal clocks.
 | cells, flops, area | 253,699 cells, 46,517 flops, 90,754 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner | +153.3 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (the third synthesis of the full block gave +234.4 ps before the restore copy wrote corrected bank words back; the first gave -121.4 ps and the second -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
-| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last full run each unit bench first passed unmodified, then 46 rows were killed by their unit tests, M18 and M28 survived as waived equivalents (out-of-range loop bound) and M42 as proved equivalent by eqy (`dv/mutants/eqy/run_m42.sh`), in 488 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
+| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last full run each unit bench first passed unmodified, then 46 rows were killed by their unit tests, M18 and M28 survived as waived equivalents (out-of-range loop bound) and M42 as proved equivalent by eqy (`dv/mutants/eqy/run_m42.sh`), in 471 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 
 ## Known issues

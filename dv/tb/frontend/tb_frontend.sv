@@ -293,17 +293,8 @@ module tb_frontend;
     end
   endfunction
 
-  // DRIVE
-  task automatic drive();
-    word_t replay_pc;
-    bit    w_redirect;
-    word_t w_pc;
-
-    if (restart_sweep) begin
-      drive_restart();
-      return;
-    end
-
+  // No redirect and no predictor update this cycle
+  function automatic void ctrl_idle();
     ctrl.redirect_valid    = 1'b0;
     ctrl.redirect_pc       = '0;
     ctrl.redirect_from_x   = 1'b0;
@@ -315,12 +306,26 @@ module tb_frontend;
     ctrl.update_kind       = BP_BRANCH;
     ctrl.update_compressed = 1'b0;
     ctrl.update_bp_meta    = '0;
+  endfunction
+
+  // DRIVE
+  task automatic drive();
+    word_t replay_pc;
+    bit    w_redirect;
+    word_t w_pc;
+
+    if (restart_sweep) begin
+      drive_restart();
+      return;
+    end
+
+    ctrl_idle();
     // Fetch held now and then under heavy backpressure
-    ctrl.fetch_enable      = (cfg.ready_percent >= 50) || (rand_range(0, 9) != 0);
-    fetch.ready            = (rand_range(0, 99) < cfg.ready_percent);
-    x_redirected           = 1'b0;
-    w_redirect             = 1'b0;
-    w_pc                   = '0;
+    ctrl.fetch_enable = (cfg.ready_percent >= 50) || (rand_range(0, 9) != 0);
+    fetch.ready       = (rand_range(0, 99) < cfg.ready_percent);
+    x_redirected      = 1'b0;
+    w_redirect        = 1'b0;
+    w_pc              = '0;
 
     if (!running) begin
       scrub.req = 1'b0;
@@ -836,20 +841,10 @@ module tb_frontend;
     cycle = sweep_cycle;
     // The case start and the falling-edge driver can both call this
     if (cycle == sweep_driven) return;
-    sweep_driven           = cycle;
+    sweep_driven = cycle;
 
-    ctrl.redirect_valid    = 1'b0;
-    ctrl.redirect_pc       = '0;
-    ctrl.redirect_from_x   = 1'b0;
-    ctrl.redirect_bp_meta  = '0;
-    ctrl.update_valid      = 1'b0;
-    ctrl.update_pc         = '0;
-    ctrl.update_target     = '0;
-    ctrl.update_taken      = 1'b0;
-    ctrl.update_kind       = BP_BRANCH;
-    ctrl.update_compressed = 1'b0;
-    ctrl.update_bp_meta    = '0;
-    fetch.ready            = 1'b1;
+    ctrl_idle();
+    fetch.ready = 1'b1;
 
     case (sweep_kind)
       RESTART_RESET: begin

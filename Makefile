@@ -3,6 +3,12 @@ SHELL     := /bin/bash
 BUILD     ?= build
 export TMPDIR ?= /tmp
 
+# Python packages of the tests live in the virtual environment that .ci/run makes
+VENV      := $(CURDIR)/build/venv
+ifneq ($(wildcard $(VENV)/bin/python3),)
+export PATH := $(VENV)/bin:$(PATH)
+endif
+
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys

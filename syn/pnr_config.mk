@@ -1,0 +1,41 @@
+# OpenROAD flow configuration for the layout of one unit, named by UNIT.
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(UNIT)
+export DESIGN_NICKNAME    = $(UNIT)
+export FLOW_VARIANT       = base
+
+export VERILOG_FILES      = $(shell sed -e '/^-f /d' -e '/_checker\.sv$$/d' $(REPO)/rtl/gs_common.f | sed 's#^#$(REPO)/#') \
+                            $(shell cat $(REPO)/rtl/core/*.f $(REPO)/rtl/lsu/lsu.f $(REPO)/rtl/ckpt/checkpoint.f \
+                                        $(REPO)/rtl/timebase/timebase.f $(REPO)/rtl/scrub/scrub.f $(REPO)/rtl/safety/safety.f | \
+                                    grep -v '_checker\.sv$$' | sed 's#^#$(REPO)/#') \
+                            $(REPO)/rtl/core/gs_pipe_ctrl.sv $(REPO)/rtl/core/gs_core.sv $(REPO)/rtl/top/gs_subsystem.sv
+export SDC_FILE           = $(REPO)/syn/constraints.sdc
+
+# Unit tops keep their interface ports, which become flat ports of the netlist
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
+
+# FLOORPLAN
+# The TCM wrapper is eight 20 x 167 um macros in a row with little logic, so
+# it gets a fixed die. Every other unit is sized from its cell area.
+ifeq ($(UNIT),gs_tcm)
+export DIE_AREA           = 0 0 260 210
+export CORE_AREA          = 5 5 255 205
+export PLACE_DENSITY      = 0.40
+else
+export CORE_UTILIZATION   = 45
+export CORE_ASPECT_RATIO  = 1
+export PLACE_DENSITY      = 0.60
+endif

@@ -8,7 +8,8 @@ the test or run that covers it. "Not yet covered" means no test exercises the
 case yet. Rows 16 to 18 come from a second reading of the plan. Rows 19 to 27 are
 cases where requests meet on the state of the timebase, the scrubber and the
 safety manager, worked through when those units were designed. The plan held
-for each of them, and the row names the rule that decides the outcome.
+for each of them, and the row names the rule that decides the outcome. Row 28
+was found later, in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -195,3 +196,14 @@ for each of them, and the row names the rule that decides the outcome.
      - quiesce stops commits and interval closes, and the reset waits for
        ``stores_idle``, which only rises once nothing released or owed is left
      - ``test-top-reset`` (store buffer full, AXI writes outstanding), ``test-checkpoint`` (``ctrl-reset``)
+   * - 28
+     - a fatal error while released stores drain to a DTCM word that the
+       scrubber has just read, then an APB window write to that word: the DTCM
+       owner drops it like a stale scrub write-back, and the window answers
+       OKAY with the word unchanged
+     - high
+     - the scrub port carries ``window`` for window accesses, and the DTCM
+       owner drops only write-backs. A window write to the word also marks it
+       as written, so its later write-back is still dropped. The ITCM owner
+       drops no scrub write and needed no change
+     - ``test-lsu`` (``window_write``), ``test-top-window-write``

@@ -110,7 +110,10 @@ would move a later port cycle, so a single-bit error would change the timing.
 
 The correction write-back uses only idle cycles, so it never delays another
 request. The scrubber gets ``gnt`` in the cycle of its slot and the read data
-on ``scrub.rdata`` in the next cycle.
+on ``scrub.rdata`` in the next cycle. The owner remembers the word of the last
+scrubber read that was not a window access, and whether any write other than
+a scrubber write-back has reached it since. Only a write-back (``scrub.we``
+high and ``scrub.window`` low after initialization) is ever dropped.
 
 .. list-table::
    :header-rows: 1
@@ -128,6 +131,10 @@ on ``scrub.rdata`` in the next cycle.
      - the write wins, no write-back is kept
    * - a scrubber write-back to a word written since the scrubber read it
      - the slot is granted but the write is not performed
+   * - a window write (``scrub.window`` high) to a word written since the
+       scrubber read it
+     - the write is performed, and the word stays marked as written, so a
+       later write-back of it is still dropped
    * - a sub-word store that finds a single-bit error
      - the merged word is written corrected, ``ERR_CORRECTED`` is reported
        unless a load has reported the same upset (see Errors)
@@ -389,6 +396,10 @@ seed hashed from its name:
        when a byte store to the word drains right after the load or while the
        load is held in X, leaving X in the read or the write cycle of the
        read-modify-write
+   * - ``window_write``
+     - the scrubber reads a word, a full-word store drains to it, the stale
+       write-back of the word is dropped, a window write to the word is then
+       performed, and both a window read and a load return the window data
    * - ``replica_upsets``
      - random stream with single replica flips in ten voted registers
    * - ``random_calm``, ``random_busy``, ``random_upset``
@@ -406,7 +417,8 @@ every load value, every exception, the exact order and content of every AXI
 write and device access, and the bus error count. It releases a store only
 after its interval commits and drops a discarded interval, so any store that
 leaves the buffer early or after a discard shows up as an unexpected transfer.
-The concurrent assertions are in ``gs_lsu_checker``.
+The concurrent assertions are in ``gs_lsu_checker`` and, for the DTCM port,
+in ``gs_lsu_dtcm_checker``.
 
 A second testbench (``tb_gs_lsu_report``, also run by ``make test-lsu``)
 drives the report block alone for 20,000 cycles and compares every slot, every

@@ -71,9 +71,9 @@ reported, and the next pass finds it again. Write-backs therefore take at most
 one slot in three.
 
 The write-back must take the slot right after its read, because the DTCM owner
-drops a scrubber write to a word written since the last scrub read and keeps
-only that one address. For the same reason a window read is not issued between
-a walk read and its write-back.
+drops a scrubber write-back to a word written since the last scrub read and
+keeps only that one address. For the same reason a window read is not issued
+between a walk read and its write-back.
 
 Pass time and revisit interval
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -158,6 +158,9 @@ window request is granted at most 27 cycles after it is raised.
   corrected ``rdata``. ``rerr`` is set for an uncorrectable word, and
   ``rdata`` then holds the stored data bits.
 - A granted write stores the SEC-DED codeword of ``wdata``.
+- Every window access carries ``scrub.window`` high on the scrub port, and
+  walk slots and initialization writes carry it low. The owners never drop a
+  window write.
 - A window read waits while a walk read or its write-back is in flight.
 
 Requests on one word
@@ -241,8 +244,8 @@ Unit test results
 assertions of the bound checker on and random initial state. Two TCM memory
 models sit behind owner models. The ITCM owner refuses in random cycles, in
 runs of at most two, as redirects would. The DTCM owner grants after 0 to 3
-cycles of wait and drops a scrubber write to a word written since the last
-scrub read. Both owners write words in free cycles as fetch correction
+cycles of wait and drops a scrubber write-back, never a window write, to a
+word written since the last scrub read. Both owners write words in free cycles as fetch correction
 write-backs and store drains would. A slot model written from this
 specification predicts every walk request, report and window read cycle by
 cycle. A write-back that would bring back data older than the last store or

@@ -10,8 +10,13 @@ module gs_frontend_checker (
     input logic                     itcm_req,
     input logic                     itcm_we,
     input gs_pkg::tcm_addr_t        itcm_addr,
+    input gs_pkg::code_t            itcm_wdata,
     input logic                     scrub_req,
     input logic                     scrub_gnt,
+    input logic                     scrub_we,
+    input logic                     scrub_window,
+    input gs_pkg::tcm_addr_t        scrub_addr,
+    input gs_pkg::code_t            scrub_wdata,
     input logic                     fetch_port,
     input logic                     wb_fire,
     input logic                     fetch_valid,
@@ -80,6 +85,10 @@ module gs_frontend_checker (
   write_back_in_idle_slot :
   assert property (wb_fire |-> !scrub_req && !fetch_port && itcm_we);
 
+  scrub_slot_performed :
+  assert property (scrub_gnt |-> itcm_req && (itcm_we == scrub_we) && (itcm_addr == scrub_addr)
+      && (!scrub_we || (itcm_wdata == scrub_wdata)));
+
   // ---------------------------------------------------------------------------
   // PARCEL QUEUE
   // ---------------------------------------------------------------------------
@@ -137,6 +146,9 @@ module gs_frontend_checker (
   cover_write_back :
   cover property (wb_fire);
 
+  cover_window_write :
+  cover property (scrub_gnt && scrub_we && scrub_window);
+
   cover_queue_full :
   cover property (queue_count == 4'(QUEUE_DEPTH));
 
@@ -152,8 +164,13 @@ bind gs_frontend gs_frontend_checker u_checker (
     .itcm_req      (itcm.req),
     .itcm_we       (itcm.we),
     .itcm_addr     (itcm.addr),
+    .itcm_wdata    (itcm.wdata),
     .scrub_req     (scrub.req),
     .scrub_gnt     (scrub.gnt),
+    .scrub_we      (scrub.we),
+    .scrub_window  (scrub.window),
+    .scrub_addr    (scrub.addr),
+    .scrub_wdata   (scrub.wdata),
     .fetch_port    (fetch_port),
     .wb_fire       (wb_fire),
     .fetch_valid   (fetch.valid),

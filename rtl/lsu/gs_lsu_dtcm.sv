@@ -142,7 +142,9 @@ module gs_lsu_dtcm (
 
   // A scrubber write-back of a word written since the scrubber read it is
   // granted but not performed, because it would restore the older value.
-  assign scrub_blocked = scrub.we && seen_q.valid && seen_q.dirty && (seen_q.addr == scrub.addr);
+  // Window writes carry new data and are always performed.
+  assign scrub_blocked = scrub.we && !scrub.window && seen_q.valid && seen_q.dirty
+      && (seen_q.addr == scrub.addr);
 
   always_comb begin
     dtcm.req   = 1'b0;
@@ -210,7 +212,9 @@ module gs_lsu_dtcm (
 
   always_comb begin
     seen_d = seen_q;
-    if (write && (write_addr_o == seen_q.addr) && (grant != GRANT_SCRUB)) seen_d.dirty = 1'b1;
+    if (write && (write_addr_o == seen_q.addr) && ((grant != GRANT_SCRUB) || scrub.window)) begin
+      seen_d.dirty = 1'b1;
+    end
     if ((grant == GRANT_SCRUB) && !scrub.we) begin
       seen_d.valid = 1'b1;
       seen_d.dirty = 1'b0;

@@ -93,6 +93,7 @@ module gs_scrub_lane
 
   assign scrub.req       = init_active || port_q.req;
   assign scrub.we        = init_active || port_q.we;
+  assign scrub.window    = !init_active && holds_window;
   assign scrub.addr      = init_active ? init_addr_i : port_q.addr;
   assign scrub.wdata     = init_active ? ZERO_CODEWORD : port_q.wdata;
   assign scrub.init_done = init_done_i;

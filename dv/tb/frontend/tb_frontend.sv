@@ -330,6 +330,7 @@ module tb_frontend;
     if (!running) begin
       scrub.req = 1'b0;
       scrub.we = 1'b0;
+      scrub.window = 1'b0;
       scrub.addr = '0;
       scrub.wdata = '0;
       return;
@@ -502,12 +503,14 @@ module tb_frontend;
     // Scrubber traffic: a read or a clean rewrite every 16 cycles
     scrub.req = 1'b0;
     scrub.we = 1'b0;
+    scrub.window = 1'b0;
     scrub.addr = '0;
     scrub.wdata = '0;
     if (cfg.scrub_traffic && (edge_count % 16) == 5) begin
       scrub.req = 1'b1;
       scrub.addr = tcm_addr_t'(rand_range(0, cursor / 2));
       scrub.we = (rand_range(0, 3) == 0);
+      scrub.window = scrub.we && scrub.addr[0];
       scrub.wdata = itcm_golden[scrub.addr];
     end
   endtask
@@ -889,6 +892,7 @@ module tb_frontend;
     end
     scrub.req   = sweep_req;
     scrub.we    = sweep_we;
+    scrub.window = 1'b0;
     scrub.addr  = sweep_addr;
     scrub.wdata = itcm_golden[sweep_addr];
   endfunction

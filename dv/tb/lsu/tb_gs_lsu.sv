@@ -213,10 +213,23 @@ module tb_gs_lsu;
   // ---------------------------------------------------------------------------
   // One slot in 16: a read of a random word, and in a later window a write of
   // the corrected word it read, which must never undo a store in between.
-  int    scrub_phase;
-  bit    scrub_have;
-  bit    scrub_reading;
-  code_t scrub_code;
+  // Directed cases queue their own requests, which go first.
+  typedef struct {
+    bit        we;
+    bit        window;
+    tcm_addr_t addr;
+    code_t     wdata;
+  } scrub_request_t;
+
+  int             scrub_phase;
+  bit             scrub_have;
+  bit             scrub_reading;
+  bit             scrub_window_read;
+  code_t          scrub_code;
+  scrub_request_t scrub_script                                     [$];
+  bit             scrub_pause;  // directed: no requests of its own
+  code_t          window_rdata;
+  int             window_reads;
 
   function automatic code_t correct(input code_t code);
     logic [CHECK_W-1:0] syndrome;
@@ -234,26 +247,44 @@ module tb_gs_lsu;
       scrub_phase   <= 0;
       scrub_have    <= 0;
       scrub_reading <= 0;
+      window_reads  <= 0;
       scrub.req     <= 1'b0;
       scrub.we      <= 1'b0;
+      scrub.window  <= 1'b0;
       scrub.addr    <= '0;
       scrub.wdata   <= '0;
     end else begin
-      if (scrub_reading) begin
+      if (scrub_reading && scrub_window_read) begin
+        window_rdata  <= scrub.rdata;
+        window_reads  <= window_reads + 1;
+        scrub_reading <= 0;
+      end else if (scrub_reading) begin
         scrub_code    <= correct(scrub.rdata);
         scrub_have    <= 1;
         scrub_reading <= 0;
       end
       if (scrub.req && scrub.gnt) begin
         scrub.req <= 1'b0;
-        if (!scrub.we) scrub_reading <= 1;
-        else scrub_have <= 0;
+        if (!scrub.we) begin
+          scrub_reading     <= 1;
+          scrub_window_read <= scrub.window;
+        end else if (!scrub.window) begin
+          scrub_have <= 0;
+        end
       end
       scrub_phase <= (scrub_phase + 1) % 16;
-      if (scrub_phase == 0 && !scrub.req && !scrub_reading) begin
-        scrub.req   <= 1'b1;
-        scrub.we    <= scrub_have;
-        scrub.wdata <= scrub_code;
+      if (scrub_phase == 0 && !scrub.req && !scrub_reading && scrub_script.size() != 0) begin
+        scrub.req    <= 1'b1;
+        scrub.we     <= scrub_script[0].we;
+        scrub.window <= scrub_script[0].window;
+        scrub.addr   <= scrub_script[0].addr;
+        scrub.wdata  <= scrub_script[0].wdata;
+        void'(scrub_script.pop_front());
+      end else if (scrub_phase == 0 && !scrub.req && !scrub_reading && !scrub_pause) begin
+        scrub.req    <= 1'b1;
+        scrub.we     <= scrub_have;
+        scrub.window <= 1'b0;
+        scrub.wdata  <= scrub_code;
         if (!scrub_have) scrub.addr <= tcm_addr_t'($urandom_range(0, 15));
       end
     end
@@ -1492,6 +1523,94 @@ module tb_gs_lsu;
   endtask
 
   // ---------------------------------------------------------------------------
+  // WINDOW WRITE AFTER A STORE
+  // ---------------------------------------------------------------------------
+  // The scrubber reads a word and a released store then drains to it, as after
+  // a fatal error. The scrubber write-back of the older value must be dropped,
+  // a window write to the word must still be performed, and both a window read
+  // and a load must return the window data.
+  localparam word_t WINDOW_BASE = 32'h2000_0A00;
+  localparam int WINDOW_ROUNDS = 4;
+
+  task automatic wait_scrub_slot(input string what);
+    int waited;
+    waited = 0;
+    while (!(scrub.req && scrub.gnt) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!(scrub.req && scrub.gnt)) fail($sformatf("%s never granted", what));
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic push_scrub(input bit we, input bit window, input tcm_addr_t word,
+                            input code_t wdata);
+    scrub_request_t request;
+    request.we     = we;
+    request.window = window;
+    request.addr   = word;
+    request.wdata  = wdata;
+    scrub_script.push_back(request);
+  endtask
+
+  task automatic run_window_write();
+    scrub_pause = 1;
+    for (int round = 0; round < WINDOW_ROUNDS; round++) begin
+      word_t     address;
+      tcm_addr_t word;
+      word_t     stored;
+      word_t     written;
+      int        reads_before;
+      address = WINDOW_BASE + word_t'(16 * round);
+      word    = address[TCM_ADDR_W+1:2];
+      stored  = $urandom();
+      written = $urandom();
+      while (scrub.req || scrub_reading) @(negedge clk);
+
+      // Walk read, then a store to the word drains
+      push_scrub(0, 0, word, '0);
+      wait_scrub_slot("walk read");
+      program_q.push_back(make_instr(OP_STORE, address, MEM_WORD, 0, stored));
+      wait_pipe_empty();
+      for (int i = 0; i < 2000 && (pending.size() != 0 || !lsu.stores_idle); i++) @(negedge clk);
+      if (dtcm_mem[word] != encode(stored)) fail("store did not reach the DTCM");
+
+      // Stale write-back is dropped
+      push_scrub(1, 0, word, scrub_code);
+      wait_scrub_slot("write-back");
+      if (dtcm_mem[word] != encode(stored)) begin
+        fail($sformatf("write-back of the read value undid the store to %h", address));
+      end
+
+      // Window write is performed
+      push_scrub(1, 1, word, encode(written));
+      wait_scrub_slot("window write");
+      if (dtcm_mem[word] != encode(written)) begin
+        fail($sformatf(
+             "window write to %h granted but not performed: DTCM holds %h, expected %h",
+             address,
+             dtcm_mem[word][XLEN-1:0],
+             written
+             ));
+      end
+      for (int b = 0; b < 4; b++) released_img[address+word_t'(b)] = written[b*8+:8];
+
+      // Window read and load see it
+      reads_before = window_reads;
+      push_scrub(0, 1, word, '0);
+      wait_scrub_slot("window read");
+      if (window_reads != reads_before + 1) fail("window read data never arrived");
+      else if (window_rdata != encode(written)) begin
+        fail($sformatf(
+             "window read of %h gave %h, expected %h", address, window_rdata[XLEN-1:0], written));
+      end
+      program_q.push_back(make_instr(OP_LOAD, address, MEM_WORD, 0, 0));
+      wait_pipe_empty();
+    end
+    scrub_pause = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // REPLICA UPSETS
   // ---------------------------------------------------------------------------
   // One replica bit of a voted register is flipped between clock edges. The
@@ -1553,6 +1672,7 @@ module tb_gs_lsu;
     steady_issue      = 0;
     force_w_stall     = 0;
     hold_close        = 0;
+    scrub_pause       = 0;
     fix_word          = '0;
     irq_at_issue      = 0;
     open_seq          = '0;
@@ -1606,6 +1726,7 @@ module tb_gs_lsu;
       end
       "rmw_poison":      run_rmw_poison();
       "dtcm_fix":        run_dtcm_fix();
+      "window_write":    run_window_write();
       "replica_upsets": begin
         upsets_on = 1;
         axi_ready_pct   = 60;

@@ -77,6 +77,7 @@ module tb_gs_scrubber;
   // ---------------------------------------------------------------------------
   logic      req           [NUM_TCMS];
   logic      we            [NUM_TCMS];
+  logic      window_slot   [NUM_TCMS];
   tcm_addr_t addr          [NUM_TCMS];
   code_t     wdata         [NUM_TCMS];
   logic      init_done     [NUM_TCMS];
@@ -99,11 +100,13 @@ module tb_gs_scrubber;
 
   assign req[ITCM]         = itcm_scrub.req;
   assign we[ITCM]          = itcm_scrub.we;
+  assign window_slot[ITCM] = itcm_scrub.window;
   assign addr[ITCM]        = itcm_scrub.addr;
   assign wdata[ITCM]       = itcm_scrub.wdata;
   assign init_done[ITCM]   = itcm_scrub.init_done;
   assign req[DTCM]         = dtcm_scrub.req;
   assign we[DTCM]          = dtcm_scrub.we;
+  assign window_slot[DTCM] = dtcm_scrub.window;
   assign addr[DTCM]        = dtcm_scrub.addr;
   assign wdata[DTCM]       = dtcm_scrub.wdata;
   assign init_done[DTCM]   = dtcm_scrub.init_done;
@@ -541,6 +544,8 @@ module tb_gs_scrubber;
             walk_active[tcm] = 0;
             walk_active_at_grant[tcm] = 1;
             if (win_gnt[tcm]) fail("window granted on the walk slot");
+            if (window_slot[tcm])
+              fail($sformatf("%s walk slot marked as a window access", tcm_name(tcm)));
             if (we[tcm]) begin
               write_backs[tcm]++;
             end else begin
@@ -564,6 +569,7 @@ module tb_gs_scrubber;
                     win_wdata_q[tcm]
                 )))
               fail($sformatf("%s window access carried wrongly", tcm_name(tcm)));
+            if (!window_slot[tcm]) fail($sformatf("%s window access not marked", tcm_name(tcm)));
             if (we[tcm]) begin
               window_writes[tcm]++;
               if (m_wb_valid[tcm] && m_wb_addr[tcm] == addr[tcm]) begin
@@ -601,7 +607,8 @@ module tb_gs_scrubber;
       for (int tcm = 0; tcm < NUM_TCMS; tcm++) begin
         if (req[tcm] && gnt[tcm] && !we[tcm]) rdata_q[tcm] <= mem[tcm][addr[tcm]];
         if (req[tcm] && gnt[tcm] && we[tcm]) begin
-          if (tcm == DTCM && init_done[tcm] && seen_valid && seen_dirty && seen_addr == addr[tcm]) begin
+          if (tcm == DTCM && init_done[tcm] && walk_active_at_grant[tcm] && seen_valid && seen_dirty
+              && seen_addr == addr[tcm]) begin
             owner_drops++;
           end else begin
             // A write-back must never bring back data older than the last write
@@ -617,6 +624,10 @@ module tb_gs_scrubber;
                    ));
             mem[tcm][addr[tcm]] = wdata[tcm];
             if (!walk_active_at_grant[tcm]) golden[tcm][addr[tcm]] = wdata[tcm][XLEN-1:0];
+            if (tcm == DTCM && init_done[tcm] && !walk_active_at_grant[tcm] && seen_valid
+                && seen_addr == addr[tcm]) begin
+              seen_dirty = 1;
+            end
           end
         end
         if (tcm == DTCM && req[tcm] && gnt[tcm] && !we[tcm]) begin

@@ -1,0 +1,98 @@
+// Assertions on the DTCM port owner, bound into gs_lsu_dtcm.
+`ifndef SYNTHESIS
+module gs_lsu_dtcm_checker
+  import gs_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      load_gnt,
+    input logic      scrub_gnt,
+    input logic      drain_gnt,
+    input logic      fix_gnt,
+    input logic      rmw_write,
+    input logic      scrub_req,
+    input logic      scrub_we,
+    input logic      scrub_window,
+    input tcm_addr_t scrub_addr,
+    input code_t     scrub_wdata,
+    input logic      init_done,
+    input logic      seen_dirty,    // the last scrub read word was written since
+    input logic      dtcm_req,
+    input logic      dtcm_we,
+    input tcm_addr_t dtcm_addr,
+    input code_t     dtcm_wdata
+);
+
+  localparam int unsigned WAIT_W = 3;
+  localparam logic [WAIT_W-1:0] SCRUB_WAIT_LIMIT = 3'd3;
+
+  logic [WAIT_W-1:0] waited_q;  // refused cycles of the pending scrub request
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) waited_q <= '0;
+    else if (scrub_req && !scrub_gnt && (waited_q != '1)) waited_q <= waited_q + 1'b1;
+    else if (!(scrub_req && !scrub_gnt)) waited_q <= '0;
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // PORT
+  // ---------------------------------------------------------------------------
+  one_port_user :
+  assert property ($onehot0({load_gnt, scrub_gnt, drain_gnt, fix_gnt, rmw_write}));
+
+  port_use_granted :
+  assert property (dtcm_req |-> load_gnt || scrub_gnt || drain_gnt || fix_gnt || rmw_write);
+
+  scrub_grant_within_bound :
+  assert property (init_done && scrub_req && (waited_q >= SCRUB_WAIT_LIMIT) |-> scrub_gnt);
+
+  // ---------------------------------------------------------------------------
+  // SCRUB WRITES
+  // ---------------------------------------------------------------------------
+  window_write_performed :
+  assert property (scrub_gnt && scrub_we && scrub_window |-> dtcm_req && dtcm_we
+      && (dtcm_addr == scrub_addr) && (dtcm_wdata == scrub_wdata));
+
+  only_stale_write_back_dropped :
+  assert property (scrub_gnt && !dtcm_req |-> scrub_we && !scrub_window && init_done && seen_dirty);
+
+  // ---------------------------------------------------------------------------
+  // COVERAGE
+  // ---------------------------------------------------------------------------
+  cover_write_back_dropped :
+  cover property (scrub_gnt && scrub_we && !scrub_window && !dtcm_req);
+
+  cover_window_write_after_store :
+  cover property (scrub_gnt && scrub_we && scrub_window && seen_dirty);
+
+  cover_scrub_waited_longest :
+  cover property (init_done && scrub_gnt && (waited_q == SCRUB_WAIT_LIMIT));
+
+endmodule
+
+bind gs_lsu_dtcm gs_lsu_dtcm_checker u_dtcm_checker (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .load_gnt    (load_gnt_o),
+    .scrub_gnt   (scrub.gnt),
+    .drain_gnt   (grant == GRANT_DRAIN),
+    .fix_gnt     (grant == GRANT_FIX),
+    .rmw_write   (grant == GRANT_RMW_WRITE),
+    .scrub_req   (scrub.req),
+    .scrub_we    (scrub.we),
+    .scrub_window(scrub.window),
+    .scrub_addr  (scrub.addr),
+    .scrub_wdata (scrub.wdata),
+    .init_done   (scrub.init_done),
+    .seen_dirty  (seen_q.valid && seen_q.dirty && (seen_q.addr == scrub.addr)),
+    .dtcm_req    (dtcm.req),
+    .dtcm_we     (dtcm.we),
+    .dtcm_addr   (dtcm.addr),
+    .dtcm_wdata  (dtcm.wdata)
+);
+`endif

@@ -307,3 +307,39 @@ binary takes ``+seed=NAME`` to run every scenario on other seeds.
      - a trained branch overwritten by a non-branch, and a trained compressed
        branch overwritten by a 32-bit instruction, each refetched by F3 at
        the stated cost
+
+Formal proof of the ITCM port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-formal-tcm`` proves the ITCM port of the front end with
+SymbiYosys. The harness (``dv/formal/tcm``) connects the whole
+``gs_frontend`` at full size to a real ``gs_scrub_lane``. Redirects,
+training, ``ctrl.fetch_enable``, ``fetch.ready``, the PMP settings, the ITCM
+read data and the core reset are free, within these assumptions:
+
+- no redirect before the end of initialization,
+- while a window request is raised or waits in the lane, the core is held
+  (``ctrl.fetch_enable`` low) and no redirect comes,
+- every run of refusal cycles (the first cycle after a redirect and restart
+  cycles) is at most 15 cycles long,
+- a window request is held with its fields until ``gnt``.
+
+The harness scrub timer ends initialization after 16 cycles instead of
+16,384 and then keeps the window phases of ``gs_scrubber``. These properties
+are proved by k-induction at depth 20:
+
+- at most one of fetch, scrubber and write-back buffer uses the port in a
+  cycle, and the port is used only by one of them,
+- ``scrub.gnt`` equals ``scrub.req`` except in a refusal cycle, also while
+  the front end is in reset,
+- at most one walk slot is granted in each 16-cycle scrub window, and the
+  walk slot of every window is granted within it,
+- a window write granted on the scrub port is written to the array with its
+  address and codeword.
+
+The concurrent forms are ``one_port_user``, ``port_use_granted``,
+``scrub_grant_on_request`` and ``scrub_slot_performed`` in
+``gs_frontend_checker``, and the slot rules in ``gs_scrubber_checker``. The
+task ``long_refusals`` allows runs of 16 refusal cycles and must fail, and
+does, by bounded model checking at depth 40, with a walk slot that misses its
+window.

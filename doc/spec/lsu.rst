@@ -433,3 +433,41 @@ that finds the queue full, on a report missing at the end, and on a hold of
 two cycles in a row. Both must reach cycles with three reports and
 controlled resets with reports queued, and ``report-flood`` must reach held
 cycles with a device port error in them.
+
+Formal proof of the DTCM port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-formal-tcm`` proves the DTCM port owner with SymbiYosys. The
+harness (``dv/formal/tcm``) connects ``gs_lsu_dtcm`` to a real
+``gs_scrub_lane`` and leaves loads, store drains, correction write-backs, the
+read data, the core reset and the window master free, apart from the window
+handshake (a request is held with its fields until ``gnt``). Addresses and
+data are full size. The harness scrub timer ends initialization after 16
+cycles instead of 16,384 and then keeps the window phases of
+``gs_scrubber``. These properties are proved by k-induction at depth 20,
+that is for every reachable state:
+
+- at most one of load, scrubber, store drain, correction write-back and
+  read-modify-write write is granted in a cycle, and the port is used only
+  for a granted request,
+- a scrubber request is granted in every cycle of initialization, and once it
+  has been refused three times after it,
+- at most one walk slot is granted in each 16-cycle scrub window, and the
+  walk slot of every window is granted within it,
+- a window write granted on the scrub port is written to the array with its
+  address and codeword.
+
+The same rules are concurrent assertions in ``gs_lsu_dtcm_checker`` (port use,
+grant bound, window writes) and ``gs_scrubber_checker`` (one slot per window,
+with the real owners in the top-level tests). Note that any 16 consecutive
+cycles can still hold two walk grants, one late in a window and one early in
+the next.
+
+Two tasks of the same proof must fail, and do, by bounded model checking:
+
+- ``unmarked_window`` (depth 40) clears ``scrub.window`` between the lane and
+  the owner, so a window write to a word stored since the last scrub read is
+  dropped,
+- ``late_window`` (depth 64) lets the lane take window requests in every phase
+  of the scrub window, so a window slot still waiting at the end of a window
+  pushes the next walk slot out.

@@ -82,6 +82,9 @@ module gs_frontend_checker (
   one_port_user :
   assert property ($onehot0({fetch_port, scrub_gnt, wb_fire}));
 
+  port_use_granted :
+  assert property (itcm_req |-> fetch_port || scrub_gnt || wb_fire);
+
   write_back_in_idle_slot :
   assert property (wb_fire |-> !scrub_req && !fetch_port && itcm_we);
 

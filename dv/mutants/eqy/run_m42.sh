@@ -4,9 +4,9 @@
 set -euo pipefail
 out=build/mutants/eqy/M42
 mkdir -p "$out"
-sed '229s/uncorr_ptr_q + 1'"'"'b1;/uncorr_ptr_q - 1'"'"'b1;/' rtl/scrub/gs_scrub_lane.sv > "$out/gate.sv"
+sed '230s/uncorr_ptr_q + 1'"'"'b1;/uncorr_ptr_q - 1'"'"'b1;/' rtl/scrub/gs_scrub_lane.sv > "$out/gate.sv"
 if cmp -s rtl/scrub/gs_scrub_lane.sv "$out/gate.sv"; then
-  echo "FAIL row M42 no longer applies at line 229"
+  echo "FAIL row M42 no longer applies at line 230"
   exit 1
 fi
 eqy -f -d "$out/work" dv/mutants/eqy/M42.eqy

@@ -202,17 +202,63 @@ unit u with address zero. A watchdog fault and a drain time-out are each one
 ERR_FATAL event of UNIT_SAFETY with address zero. A report must name a unit
 from 0 to 8, and the bound checker asserts it.
 
-The top builds ``safety.tmr_flag`` from the registered unit flags of the
-core and from one more flag register for the rest. A replica disagreement is
-flagged under the unit that holds the register, with these additions:
+The top builds ``safety.tmr_flag`` as the OR of two flag registers
+(``gs_tmr_flags``), the core's unit flag register and the top's system flag
+register. Each holds one bit per unit and registers the OR of the
+disagreement flags of the voted registers counted under that unit. Every
+replica reloads the voted value at the next edge, so a single-replica upset
+of any voted register raises exactly one flag for exactly one cycle and
+counts one ERR_CORRECTED event of the unit in this table.
 
-- the ITCM and DTCM wrappers' read-bank registers count under UNIT_FRONTEND
-  and UNIT_LSU,
-- a disagreement inside one of the two unit flag registers (the core's and
-  the top's) sets every unit's flag for one cycle, so it counts one event in
-  each of the nine units,
-- a disagreement inside the core's per-stage flag register is masked but not
-  counted, because the per-stage flags are not taken by the safety manager.
+.. list-table::
+   :header-rows: 1
+
+   * - voted registers
+     - counted under
+     - flag register
+   * - front end (``u_core.u_frontend``), ITCM read bank (``u_itcm``)
+     - UNIT_FRONTEND
+     - core, top
+   * - decode and register file (``u_core.u_decode``, ``u_core.u_regfile``)
+     - UNIT_DECODE
+     - core
+   * - execute (``u_core.u_execute``)
+     - UNIT_EXECUTE
+     - core
+   * - load-store (``u_core.u_lsu``), DTCM read bank (``u_dtcm``)
+     - UNIT_LSU
+     - core, top
+   * - writeback and CSRs (``u_core.u_writeback``)
+     - UNIT_CSR
+     - core
+   * - checkpoint (``u_core.u_checkpoint``)
+     - UNIT_CHECKPOINT
+     - core
+   * - scrubber (``u_scrubber``)
+     - UNIT_SCRUBBER
+     - top
+   * - timebase and time-tag unit (``u_timebase``)
+     - UNIT_TIMEBASE
+     - top
+   * - safety manager (``u_safety``)
+     - UNIT_SAFETY
+     - top
+   * - the core's per-stage and unit flag registers (``u_core.u_stage_flags``,
+       ``u_core.u_unit_flags``)
+     - UNIT_SAFETY
+     - core
+   * - the top's system flag register (``u_system_flags``)
+     - UNIT_SAFETY
+     - top
+
+A flag register's own disagreement is fed back into the UNIT_SAFETY input of
+the flag register named in the table, which is the register itself except for
+the per-stage flag register. It is not spread over the other groups. An upset
+applied after edge n therefore disagrees in cycle n+1 and raises its flag in
+cycle n+2, wherever it lands. Upsets of several registers of one unit in one
+cycle, or of one unit in both flag registers, give one event. Upsets in
+successive cycles give one event each. The per-stage flags
+(``stage_flag_o``) are not taken by the safety manager.
 
 An event that arrives in cycle n is registered in the intake stage and
 reaches the counters and the log at the end of cycle n+1, so an APB read
@@ -411,8 +457,9 @@ return reads two cycles after the grant and keep a copy of every word
 written, with some words marked uncorrectable. The bound checker
 (``gs_safety_checker``) asserts the APB handshake, the window requests and
 their grants and read data, the log pointers and counts, that an offered
-event is dropped only when no entry is free, the LOG_LOST step, the reset
-pulse and the watchdog lock. A property that looks back one cycle starts in
+event is dropped only when no entry is free, the LOG_LOST step, that every
+ERR_CORRECTED counter steps by exactly the raised flag and the corrected
+reports of its unit, the reset pulse and the watchdog lock. A property that looks back one cycle starts in
 the second cycle after ``rst_ni`` rises, because a reset can last a single
 cycle.
 
@@ -462,6 +509,11 @@ cycle.
    * - ``replica_upsets`` (replica-flips)
      - random traffic with one replica bit of a voted register flipped in one
        cycle of ten, ``tmr_err_o`` and every read checked
+   * - ``flag_upsets`` (flag-register-flips)
+     - a system flag register wired as in the top, with replica upsets in it
+       and in the unit, no other event source. The flags are checked in every
+       cycle, and every ERR_CORRECTED counter is checked at the end against
+       one UNIT_SAFETY event per upset.
    * - ``meetings`` (same-cycle)
      - a counter write with an event on that counter, a pop of the empty log
        with an event written, a kick at WDT_CLOSE below WDT_OPEN, a late fault

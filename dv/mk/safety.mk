@@ -1,6 +1,6 @@
 SAFETY_UNIT_BUILD := $(BUILD)/safety
 SAFETY_UNIT_RTL   := rtl/pkg/gs_pkg.sv rtl/if/gs_apb_if.sv rtl/if/gs_safety_if.sv rtl/if/gs_window_if.sv \
-                rtl/common/gs_tmr_reg.sv $(shell cat rtl/safety/safety.f)
+                rtl/common/gs_tmr_reg.sv rtl/common/gs_tmr_flags.sv $(shell cat rtl/safety/safety.f)
 SAFETY_UNIT_TB    := dv/tb/safety/tb_gs_safety.vlt dv/tb/safety/tb_gs_safety.sv
 # The model is mostly testbench code, and gcc builds it at -O0 in less than half
 # the time, while the cases still run in seconds
@@ -10,7 +10,7 @@ SAFETY_UNIT_CASES := apb_back_to_back:apb-back-to-back apb_gaps:apb-idle-gaps \
                 fatal:fatal-latency invalid_noise:invalid-slot-noise wdt_in_window:wdt-in-window wdt_early:wdt-early-kick \
                 wdt_late:wdt-late-kick wdt_reset:wdt-reset-action reset_idle_early:drain-at-once \
                 reset_idle_late:drain-late reset_idle_never:drain-time-out run_boot_low:boot-strap-low \
-                run_boot_high:boot-strap-high window:window-loads replica_upsets:replica-flips meetings:same-cycle \
+                run_boot_high:boot-strap-high window:window-loads replica_upsets:replica-flips flag_upsets:flag-register-flips meetings:same-cycle \
                 random_mix:mix-calm random_mix:mix-reset-storm random_mix:mix-late-fatal
 
 UNIT_TESTS += test-safety

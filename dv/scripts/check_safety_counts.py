@@ -32,8 +32,11 @@ LOG_REGISTERS = {0x40: "LOG_COUNT", 0x44: "LOG_LOST", 0x50: "LOG_INFO", 0x54: "L
                  0x5C: "LOG_STAMP_HI"}
 
 # Unit flag of a voted register, by instance path. The writeback stage owns
-# the CSRs, so its registers report under the CSR unit.
+# the CSRs, so its registers report under the CSR unit. The three flag
+# registers report their own disagreement under the safety manager.
 UNIT_OF_PATH = (
+    (r"^gs_subsystem\.u_core\.u_(stage|unit)_flags\.", 8),
+    (r"^gs_subsystem\.u_system_flags\.", 8),
     (r"^gs_subsystem\.u_core\.u_frontend\.", 0),
     (r"^gs_subsystem\.u_core\.u_decode\.", 1),
     (r"^gs_subsystem\.u_core\.u_regfile\.", 1),
@@ -47,12 +50,6 @@ UNIT_OF_PATH = (
     (r"^gs_subsystem\.u_itcm\.", 0),
     (r"^gs_subsystem\.u_dtcm\.", 3),
 )
-
-# A flag register's own disagreement sets every group it holds: the unit flag
-# registers of the core and of the top give one event in every unit, the
-# stage flags are not counted.
-ALL_UNITS = re.compile(r"^gs_subsystem\.(u_core\.u_unit_flags|u_system_flags)\.")
-NO_UNIT = re.compile(r"^gs_subsystem\.u_core\.u_stage_flags\.")
 
 TCM_WORD = re.compile(r"^gs_subsystem\.u_([id])tcm\.g_bank\[(\d+)\]\.u_ram\.mem\[(\d+)\]$")
 REGFILE_WORD = re.compile(r"^gs_subsystem\.u_core\.u_regfile\.word_q\[(\d+)\]$")
@@ -121,11 +118,6 @@ class Expectation:
         flagged = set()
         for cycle, kind, item in live:
             if kind != "inject" or item.get("replica") not in ("a", "b", "c"):
-                continue
-            if NO_UNIT.match(item["path"]):
-                continue
-            if ALL_UNITS.match(item["path"]):
-                flagged.update((cycle + flag_delay, unit) for unit in range(len(UNITS)))
                 continue
             unit = unit_of(item["path"])
             if unit is None:

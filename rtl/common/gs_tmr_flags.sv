@@ -5,22 +5,21 @@ module gs_tmr_flags #(
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic [GROUPS-1:0] err_i,
-    output logic [GROUPS-1:0] flag_o
+    output logic [GROUPS-1:0] flag_o,
+    output logic              err_o    // own replica disagreement, not registered
 );
 
-  logic own_err;
-
-  // The flag register's own disagreement is reported with every group, so
-  // an upset here shows up as an event instead of vanishing.
+  // The own disagreement is left to the parent, which returns it as the
+  // input of exactly one group, so one upset here is one event.
   gs_tmr_reg #(
       .WIDTH(GROUPS)
   ) u_flag_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (err_i | {GROUPS{own_err}}),
+      .d_i   (err_i),
       .q_o   (flag_o),
-      .err_o (own_err)
+      .err_o (err_o)
   );
 
 endmodule

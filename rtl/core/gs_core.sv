@@ -200,10 +200,14 @@ module gs_core (
   // ---------------------------------------------------------------------------
   stage_flags_t stage_err;
   unit_flags_t  unit_err;
+  logic         stage_flags_err;
+  logic         unit_flags_err;
 
   assign stage_err = frontend_err | decode_err | execute_err | lsu_err | writeback_err | checkpoint_err
       | (stage_flags_t'(regfile_err) << STAGE_D);
 
+  // Both flag registers report their own disagreement as UNIT_SAFETY, the
+  // unit that counts the flags, and nowhere else
   always_comb begin
     unit_err                  = '0;
     unit_err[UNIT_FRONTEND]   = |frontend_err;
@@ -212,6 +216,7 @@ module gs_core (
     unit_err[UNIT_LSU]        = |lsu_err;
     unit_err[UNIT_CSR]        = |writeback_err;
     unit_err[UNIT_CHECKPOINT] = |checkpoint_err;
+    unit_err[UNIT_SAFETY]     = stage_flags_err || unit_flags_err;
   end
 
   gs_tmr_flags #(
@@ -220,7 +225,8 @@ module gs_core (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .err_i (stage_err),
-      .flag_o(stage_flag_o)
+      .flag_o(stage_flag_o),
+      .err_o (stage_flags_err)
   );
 
   gs_tmr_flags #(
@@ -229,7 +235,8 @@ module gs_core (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .err_i (unit_err),
-      .flag_o(unit_flag_o)
+      .flag_o(unit_flag_o),
+      .err_o (unit_flags_err)
   );
 
 endmodule

@@ -4,7 +4,8 @@ module gs_safety_checker
   import gs_pkg::*;
 #(
     parameter int unsigned LOG_TAKE = 2,
-    parameter int unsigned COUNT_W  = 6
+    parameter int unsigned COUNT_W  = 6,
+    parameter int unsigned COUNTS_W = NUM_UNITS * 4 * SM_COUNTER_W
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -33,6 +34,8 @@ module gs_safety_checker
     input logic                          window_capture,
     input logic                          window_to_dtcm,
     input unit_events_t [ NUM_UNITS-1:0] event_report,
+    input logic         [ NUM_UNITS-1:0] tmr_flag,
+    input logic         [  COUNTS_W-1:0] counters,        // unit u, class k at 16 (4u + k)
     input logic         [           4:0] log_count,
     input logic         [           3:0] log_head,
     input logic         [           3:0] log_tail,
@@ -148,6 +151,44 @@ module gs_safety_checker
       report_unit_known :
       assert property (event_report[u][s].valid |-> 32'(event_report[u][s].unit) < NUM_UNITS);
     end
+  end
+
+  // Each raised flag is one ERR_CORRECTED event of its own unit, in the
+  // counter two cycles later
+  logic [NUM_UNITS-1:0][     COUNT_W-1:0] corrected_in;
+  logic [NUM_UNITS-1:0][     COUNT_W-1:0] corrected_in_q;
+  logic [NUM_UNITS-1:0][SM_COUNTER_W-1:0] corrected_count;
+  logic [NUM_UNITS-1:0][  SM_COUNTER_W:0] corrected_sum;
+
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      corrected_in[u] = COUNT_W'(tmr_flag[u]);
+      for (int r = 0; r < NUM_UNITS; r++) begin
+        for (int s = 0; s < EVENT_SLOTS; s++) begin
+          if (event_report[r][s].valid && 32'(event_report[r][s].unit) == u
+              && event_report[r][s].err_class == ERR_CORRECTED) begin
+            corrected_in[u] = corrected_in[u] + COUNT_W'(1);
+          end
+        end
+      end
+      corrected_count[u] = counters[(4*u+int'(ERR_CORRECTED))*SM_COUNTER_W+:SM_COUNTER_W];
+      corrected_sum[u]   = {1'b0, corrected_count[u]} + (SM_COUNTER_W + 1)'(corrected_in_q[u]);
+    end
+  end
+
+  always_ff @(posedge clk_i) corrected_in_q <= corrected_in;
+
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_corrected
+    corrected_counted :
+    assert property ($past(
+        rst_ni
+    ) && $past(
+        rst_ni, 2
+    ) |-> corrected_count[u] == ($past(
+        corrected_sum[u][SM_COUNTER_W]
+    ) ? '1 : $past(
+        corrected_sum[u][SM_COUNTER_W-1:0]
+    )));
   end
 
   log_bounded :
@@ -286,6 +327,8 @@ bind gs_safety gs_safety_checker #(
     .window_capture(u_apb.capture),
     .window_to_dtcm(u_apb.request_q.to_dtcm),
     .event_report  (safety.event_report),
+    .tmr_flag      (safety.tmr_flag),
+    .counters      (counters),
     .log_count     (log_count),
     .log_head      (u_log.head_q),
     .log_tail      (u_log.tail_q),

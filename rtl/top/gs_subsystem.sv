@@ -91,6 +91,7 @@ module gs_subsystem
   logic                         timebase_err;
   logic                         scrubber_err;
   logic                         safety_err;
+  logic                         system_flags_err;
 
   // Controlled reset reaches the core units only
   assign core_rst_n = rst_ni && !safety.ctrl_reset;
@@ -170,14 +171,15 @@ module gs_subsystem
   end
 
   // Disagreement flags of the memories and the units outside the core, with
-  // the same one-cycle delay as the core's own unit flags
+  // the same one-cycle delay as the core's own unit flags. The flag register
+  // reports its own disagreement as UNIT_SAFETY, like those of the core.
   always_comb begin
     system_err                = '0;
     system_err[UNIT_FRONTEND] = itcm_err;
     system_err[UNIT_LSU]      = dtcm_err;
     system_err[UNIT_SCRUBBER] = scrubber_err;
     system_err[UNIT_TIMEBASE] = timebase_err;
-    system_err[UNIT_SAFETY]   = safety_err;
+    system_err[UNIT_SAFETY]   = safety_err || system_flags_err;
   end
 
   gs_tmr_flags #(
@@ -186,7 +188,8 @@ module gs_subsystem
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .err_i (system_err),
-      .flag_o(system_flag)
+      .flag_o(system_flag),
+      .err_o (system_flags_err)
   );
 
   assign safety.tmr_flag    = core_flag | system_flag;

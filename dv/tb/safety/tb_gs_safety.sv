@@ -38,7 +38,9 @@ module tb_gs_safety;
   logic [63:0] time_q;
   logic fatal;
   logic tmr_err;
-  logic tmr_err_q;
+  logic flags_err;  // own disagreement of the flag register
+  unit_flags_t system_err;
+  unit_flags_t system_flag;
 
   string test_name;
   int seed;
@@ -97,10 +99,24 @@ module tb_gs_safety;
   int events_driven;
 
   assign safety.event_report = report;
-  assign safety.tmr_flag = flag_stim | {tmr_err_q, {(NUM_UNITS - 1) {1'b0}}};
+  assign safety.tmr_flag = flag_stim | system_flag;
 
-  // The top registers the disagreement flag before it comes back
-  always @(posedge clk) tmr_err_q <= rst_ni && tmr_err;
+  // Flag register wired as in the top, so upsets of its replicas reach the
+  // safety manager the way they do there
+  always_comb begin
+    system_err = '0;
+    system_err[UNIT_SAFETY] = tmr_err || flags_err;
+  end
+
+  gs_tmr_flags #(
+      .GROUPS(NUM_UNITS)
+  ) u_system_flags (
+      .clk_i (clk),
+      .rst_ni(rst_ni),
+      .err_i (system_err),
+      .flag_o(system_flag),
+      .err_o (flags_err)
+  );
 
   function automatic err_event_t random_event();
     err_event_t value;
@@ -592,6 +608,8 @@ module tb_gs_safety;
 
   // Output checks, every cycle before the edge takes effect
   bit flip_now;
+  bit flag_flip_now;  // upset in the flag register
+  unit_flags_t flag_expect;
 
   task automatic model_check();
     if (fatal !== m_fatal) fail($sformatf("fatal_o %b, expected %b", fatal, m_fatal));
@@ -603,6 +621,10 @@ module tb_gs_safety;
       fail($sformatf("core_run %b, expected %b", safety.core_run, m_core_run()));
     if (tmr_err !== flip_now)
       fail($sformatf("tmr_err_o %b with %0d upsets this cycle", tmr_err, flip_now));
+    if (flags_err !== flag_flip_now)
+      fail($sformatf("flag register err_o %b with %0d upsets in it", flags_err, flag_flip_now));
+    if (system_flag !== flag_expect)
+      fail($sformatf("unit flags %b, expected %b", system_flag, flag_expect));
   endtask
 
   // A register access is answered from the decode of the cycle before it,
@@ -626,7 +648,12 @@ module tb_gs_safety;
     end
     answer_error = next_error || !rst_ni;
     answer_value = rst_ni ? next_value : '0;
+
+    // One upset anywhere is one UNIT_SAFETY flag in the next cycle
+    flag_expect = '0;
+    flag_expect[UNIT_SAFETY] = rst_ni && (flip_now || flag_flip_now);
     flip_now = 0;
+    flag_flip_now = 0;
     if (cycle > MAX_CYCLES) begin
       fail("time-out");
       finish_run();
@@ -637,6 +664,8 @@ module tb_gs_safety;
   // REPLICA UPSETS
   // ---------------------------------------------------------------------------
   int flip_permille;
+  int flag_flip_percent;  // share of the upsets that hit the flag register
+  int flag_upsets_done;
 
   always @(negedge clk) begin
     if (flip_permille > 0 && rst_ni && m_reset_seen && $urandom_range(0, 999) < flip_permille) begin
@@ -644,33 +673,43 @@ module tb_gs_safety;
       int unsigned index;
       pick  = $urandom_range(0, 22);
       index = $urandom_range(0, 1023);
-      case (pick)
-        0: dut.u_counters.g_unit[0].g_class[0].u_count_q.rep_a_q[index%SM_COUNTER_W] ^= 1'b1;
-        1: dut.u_counters.g_unit[8].g_class[2].u_count_q.rep_b_q[index%SM_COUNTER_W] ^= 1'b1;
-        2: dut.u_counters.g_unit[4].g_class[1].u_count_q.rep_c_q[index%SM_COUNTER_W] ^= 1'b1;
-        3: dut.u_log.g_entry[0].u_entry_q.rep_a_q[index%102] ^= 1'b1;
-        4: dut.u_log.g_entry[9].u_entry_q.rep_b_q[index%102] ^= 1'b1;
-        5: dut.u_log.g_entry[15].u_entry_q.rep_c_q[index%102] ^= 1'b1;
-        6: dut.u_log.u_head_q.rep_a_q[index%4] ^= 1'b1;
-        7: dut.u_log.u_tail_q.rep_b_q[index%4] ^= 1'b1;
-        8: dut.u_log.u_count_q.rep_c_q[index%5] ^= 1'b1;
-        9: dut.u_log.u_lost_q.rep_a_q[index%32] ^= 1'b1;
-        10: dut.u_intake.u_incr_q.rep_b_q[index%216] ^= 1'b1;
-        11: dut.u_intake.u_take_q.rep_c_q[index%78] ^= 1'b1;
-        12: dut.u_intake.u_stamp_q.rep_a_q[index%64] ^= 1'b1;
-        13: dut.u_wdt.u_count_q.rep_b_q[index%32] ^= 1'b1;
-        14: dut.u_wdt.u_ctrl_q.rep_c_q[index%2] ^= 1'b1;
-        15: dut.u_reset.u_state_q.rep_a_q[index%2] ^= 1'b1;
-        16: dut.u_reset.u_count_q.rep_b_q[index%32] ^= 1'b1;
-        17: dut.u_apb.u_state_q.rep_c_q[index%2] ^= 1'b1;
-        18: dut.u_fatal_q.rep_a_q[0] ^= 1'b1;
-        19: dut.u_wdt.u_below_open_q.rep_a_q[0] ^= 1'b1;
-        20: dut.u_wdt.u_at_close_q.rep_b_q[0] ^= 1'b1;
-        21: dut.u_reset.u_reached_q.rep_c_q[0] ^= 1'b1;
-        default: dut.u_run_seen_q.rep_b_q[0] ^= 1'b1;
-      endcase
+      if (flag_flip_percent > 0 && $urandom_range(0, 99) < flag_flip_percent) begin
+        case (index % 3)
+          0: u_system_flags.u_flag_q.rep_a_q[pick%NUM_UNITS] ^= 1'b1;
+          1: u_system_flags.u_flag_q.rep_b_q[pick%NUM_UNITS] ^= 1'b1;
+          default: u_system_flags.u_flag_q.rep_c_q[pick%NUM_UNITS] ^= 1'b1;
+        endcase
+        flag_upsets_done++;
+        flag_flip_now = 1;
+      end else begin
+        case (pick)
+          0: dut.u_counters.g_unit[0].g_class[0].u_count_q.rep_a_q[index%SM_COUNTER_W] ^= 1'b1;
+          1: dut.u_counters.g_unit[8].g_class[2].u_count_q.rep_b_q[index%SM_COUNTER_W] ^= 1'b1;
+          2: dut.u_counters.g_unit[4].g_class[1].u_count_q.rep_c_q[index%SM_COUNTER_W] ^= 1'b1;
+          3: dut.u_log.g_entry[0].u_entry_q.rep_a_q[index%102] ^= 1'b1;
+          4: dut.u_log.g_entry[9].u_entry_q.rep_b_q[index%102] ^= 1'b1;
+          5: dut.u_log.g_entry[15].u_entry_q.rep_c_q[index%102] ^= 1'b1;
+          6: dut.u_log.u_head_q.rep_a_q[index%4] ^= 1'b1;
+          7: dut.u_log.u_tail_q.rep_b_q[index%4] ^= 1'b1;
+          8: dut.u_log.u_count_q.rep_c_q[index%5] ^= 1'b1;
+          9: dut.u_log.u_lost_q.rep_a_q[index%32] ^= 1'b1;
+          10: dut.u_intake.u_incr_q.rep_b_q[index%216] ^= 1'b1;
+          11: dut.u_intake.u_take_q.rep_c_q[index%78] ^= 1'b1;
+          12: dut.u_intake.u_stamp_q.rep_a_q[index%64] ^= 1'b1;
+          13: dut.u_wdt.u_count_q.rep_b_q[index%32] ^= 1'b1;
+          14: dut.u_wdt.u_ctrl_q.rep_c_q[index%2] ^= 1'b1;
+          15: dut.u_reset.u_state_q.rep_a_q[index%2] ^= 1'b1;
+          16: dut.u_reset.u_count_q.rep_b_q[index%32] ^= 1'b1;
+          17: dut.u_apb.u_state_q.rep_c_q[index%2] ^= 1'b1;
+          18: dut.u_fatal_q.rep_a_q[0] ^= 1'b1;
+          19: dut.u_wdt.u_below_open_q.rep_a_q[0] ^= 1'b1;
+          20: dut.u_wdt.u_at_close_q.rep_b_q[0] ^= 1'b1;
+          21: dut.u_reset.u_reached_q.rep_c_q[0] ^= 1'b1;
+          default: dut.u_run_seen_q.rep_b_q[0] ^= 1'b1;
+        endcase
+        flip_now = 1;
+      end
       upsets_done++;
-      flip_now = 1;
     end
   end
 
@@ -1401,6 +1440,43 @@ module tb_gs_safety;
   endtask
 
   // System reset of the given length with a register read held across it
+  // Upsets of the flag register and of the unit, no other event source. Each
+  // upset must be one ERR_CORRECTED event of UNIT_SAFETY and nothing else.
+  task automatic test_flag_upsets();
+    word_t value;
+    system_reset(1, 20);
+    step(25);
+    report_permille = 0;
+    flag_permille = 0;
+    fatal_allowed = 0;
+    idle_mode = 3;
+    flip_permille = 150;
+    flag_flip_percent = 50;
+    apb_write(SM_DRAIN_LIMIT, 100);
+    random_traffic(1500);
+    flip_permille = 0;
+    step(5);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        int expected;
+        expected = (k == ERR_CORRECTED) ? ((u == UNIT_SAFETY) ? upsets_done : 0) : m_counter[u][k];
+        apb_read(counter_addr(u, k), value);
+        if (value != word_t'(expected))
+          fail($sformatf(
+               "COUNTER(%0d, %0d) reads %0d after %0d upsets, expected %0d",
+               u,
+               k,
+               value,
+               upsets_done,
+               expected
+               ));
+      end
+    end
+    dump_all();
+    if (flag_upsets_done < 100 || upsets_done - flag_upsets_done < 100)
+      fail($sformatf("only %0d flag register upsets of %0d", flag_upsets_done, upsets_done));
+  endtask
+
   task automatic reset_with_held_access(input int length);
     bit ready;
     apb.psel = 1'b1;
@@ -1482,6 +1558,7 @@ module tb_gs_safety;
              window_reads, window_read_errors, window_writes, wdt_faults);
     $display("  %0d reset pulses, %0d drain time-outs, %0d rejected commands, %0d replica upsets",
              ctrl_resets, drain_timeouts, cmd_rejected, upsets_done);
+    $display("  %0d of them in the flag register", flag_upsets_done);
     if (errors == 0 && apb_done > 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
@@ -1509,6 +1586,7 @@ module tb_gs_safety;
     gnt_percent = 60;
     gap_max = 2;
     flip_permille = 0;
+    flag_flip_percent = 0;
     m_reset_seen = 0;
     apb_idle();
     step(2);
@@ -1537,6 +1615,7 @@ module tb_gs_safety;
       "run_boot_high": test_run_control(1);
       "window": test_window();
       "replica_upsets": test_replica_upsets();
+      "flag_upsets": test_flag_upsets();
       "meetings": test_meetings();
       "random_mix": test_random_mix();
       default: fail($sformatf("unknown test %s", test_name));

@@ -459,7 +459,8 @@ written, with some words marked uncorrectable. The bound checker
 their grants and read data, the log pointers and counts, that an offered
 event is dropped only when no entry is free, the LOG_LOST step, that every
 ERR_CORRECTED counter steps by exactly the raised flag and the corrected
-reports of its unit, the reset pulse and the watchdog lock. A property that looks back one cycle starts in
+reports of its unit, the reset pulse and the watchdog lock. It also states
+the properties of the formal proof below as concurrent SVA. A property that looks back one cycle starts in
 the second cycle after ``rst_ni`` rises, because a reset can last a single
 cycle.
 
@@ -523,3 +524,40 @@ cycle.
      - random registers, commands, kicks, windows and events, with system
        resets in mid-traffic (the first one a single cycle long) and an access
        held across each reset
+
+Formal proof
+~~~~~~~~~~~~
+
+``make test-formal-safety`` runs a bounded SymbiYosys proof of the APB
+register block (``gs_safety_apb``) on its own, at full size because the
+block has no size parameters. The inputs from the rest of the unit are free.
+The harness (``dv/formal/safety``) drives an APB master that follows the
+protocol and holds a transfer stable until ``pready``, also across a reset.
+Window stand-ins grant a request within 3 cycles and return read data within
+3 cycles of a read grant.
+
+A write is performed when we can see it take effect:
+
+- a register write when exactly the write strobe of its register fires in
+  the completing access cycle with the transfer data,
+- a well-formed COMMAND reset (right key, bits 15:2 zero, full strobe) whose
+  access cycle meets the start of a controlled reset, because the sequence it
+  asks for then runs,
+- a window write when its request is granted with the transfer address and
+  data.
+
+The proof covers these properties to a depth of 32 cycles:
+
+- every access phase ends with ``pready`` within 7 cycles,
+- a completing write carries ``pslverr`` exactly when it was not performed,
+- a write strobe fires only in the completing cycle of a register write
+  answered without ``pslverr``,
+- a window request is raised only while a window transfer waits, and a
+  refused window write never raises one.
+
+Induction does not close, because unreachable states of the voted registers
+are not excluded, so the proof stays bounded. The task ``unstable_transfer``
+lets the master change the transfer between setup and access and must fail.
+The bound checker asserts the same properties in simulation, except that the
+wait has no bound there. It asserts instead that a transfer waits only on its
+window and completes in the cycle after the write grant or the read data.

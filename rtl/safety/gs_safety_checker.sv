@@ -36,6 +36,8 @@ module gs_safety_checker
     input unit_events_t [ NUM_UNITS-1:0] event_report,
     input logic         [ NUM_UNITS-1:0] tmr_flag,
     input logic         [  COUNTS_W-1:0] counters,        // unit u, class k at 16 (4u + k)
+    input logic         [           7:0] write_strobes,   // RUN, reset, DRAIN_LIMIT, WDT_*, LOG_POP
+    input logic         [APB_DATA_W-1:0] write_data,
     input logic         [           4:0] log_count,
     input logic         [           3:0] log_head,
     input logic         [           3:0] log_tail,
@@ -104,6 +106,77 @@ module gs_safety_checker
 
   write_strobe_with_answer :
   assert property (write_strobe == (access && pwrite && pready && !pslverr && !window_busy));
+
+  // ---------------------------------------------------------------------------
+  // WRITES PERFORMED OR REFUSED
+  // ---------------------------------------------------------------------------
+  // A register write is performed when exactly the strobe of its register
+  // fires with its data. A well-formed reset command whose access cycle meets
+  // the start of a controlled reset is dropped without an error and counts as
+  // performed. A window write is performed when its request is granted.
+  logic [7:0] write_expected;
+  logic in_window;
+  logic done;
+  logic reset_absorbed;
+  logic register_performed;
+  logic window_granted;
+  logic window_performed_q;
+  logic window_requested_q;
+  logic quiesce_q;
+
+  assign in_window = paddr[APB_ADDR_W-1-:3] == SM_ITCM_WINDOW[APB_ADDR_W-1-:3];
+  assign done = access && pready;
+
+  always_comb begin
+    write_expected    = '0;
+    write_expected[7] = paddr == SM_COMMAND && pwdata[1:0] == SM_CMD_RUN;
+    write_expected[6] = paddr == SM_COMMAND && pwdata[1:0] == SM_CMD_RESET;
+    write_expected[5] = paddr == SM_DRAIN_LIMIT;
+    write_expected[4] = paddr == SM_WDT_OPEN;
+    write_expected[3] = paddr == SM_WDT_CLOSE;
+    write_expected[2] = paddr == SM_WDT_CTRL;
+    write_expected[1] = paddr == SM_WDT_KICK;
+    write_expected[0] = paddr == SM_LOG_POP;
+  end
+
+  assign reset_absorbed = write_expected[6] && pwdata[31:16] == SM_COMMAND_KEY && pwdata[15:2] == '0
+      && pstrb == 4'hF && quiesce && !quiesce_q && write_strobes == '0;
+  assign register_performed = write_expected != '0 && write_data == pwdata
+      && (write_strobes == write_expected || reset_absorbed);
+  assign window_granted = paddr[16] ? (dtcm_gnt && dtcm_we && dtcm_addr == paddr[15:2] && dtcm_wdata == pwdata)
+      : (itcm_gnt && itcm_we && itcm_addr == paddr[15:2] && itcm_wdata == pwdata);
+
+  always_ff @(posedge clk_i) quiesce_q <= quiesce;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !access || pready) begin
+      window_performed_q <= 1'b0;
+      window_requested_q <= 1'b0;
+    end else begin
+      window_performed_q <= window_performed_q || window_granted;
+      window_requested_q <= window_requested_q || itcm_req || dtcm_req;
+    end
+  end
+
+  write_performed_or_refused :
+  assert property (done && pwrite |-> pslverr != (in_window ? window_performed_q : register_performed));
+
+  strobes_only_when_accepted :
+  assert property (write_strobes != '0 |-> done && pwrite && !pslverr && !in_window);
+
+  refused_write_never_requested :
+  assert property (done && pwrite && pslverr |-> !window_requested_q);
+
+  // A transfer waits only on its window request or read data, and completes
+  // in the cycle after the write grant or the read data
+  transfer_waits_on_window :
+  assert property (access && !pready |=> window_busy);
+
+  window_write_completes :
+  assert property ((itcm_gnt && itcm_we || dtcm_gnt && dtcm_we) |=> pready);
+
+  window_read_completes :
+  assert property (window_capture |=> pready);
 
   // ---------------------------------------------------------------------------
   // LOAD WINDOW
@@ -311,6 +384,8 @@ bind gs_safety gs_safety_checker #(
     .pready        (apb.pready),
     .pslverr       (apb.pslverr),
     .write_strobe  (u_apb.strobe_q != '0),
+    .write_strobes ({u_apb.strobe_q.cmd_run, cmd_reset, u_apb.strobe_q[5:0]}),
+    .write_data    (wdata),
     .itcm_req      (itcm_window.req),
     .itcm_gnt      (itcm_window.gnt),
     .itcm_we       (itcm_window.we),

@@ -4,7 +4,8 @@ module gs_safety_checker
   import gs_pkg::*;
 #(
     parameter int unsigned LOG_TAKE = 2,
-    parameter int unsigned COUNT_W  = 6
+    parameter int unsigned COUNT_W  = 6,
+    parameter int unsigned COUNTS_W = NUM_UNITS * 4 * SM_COUNTER_W
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -33,6 +34,10 @@ module gs_safety_checker
     input logic                          window_capture,
     input logic                          window_to_dtcm,
     input unit_events_t [ NUM_UNITS-1:0] event_report,
+    input logic         [ NUM_UNITS-1:0] tmr_flag,
+    input logic         [  COUNTS_W-1:0] counters,        // unit u, class k at 16 (4u + k)
+    input logic         [           7:0] write_strobes,   // RUN, reset, DRAIN_LIMIT, WDT_*, LOG_POP
+    input logic         [APB_DATA_W-1:0] write_data,
     input logic         [           4:0] log_count,
     input logic         [           3:0] log_head,
     input logic         [           3:0] log_tail,
@@ -103,6 +108,77 @@ module gs_safety_checker
   assert property (write_strobe == (access && pwrite && pready && !pslverr && !window_busy));
 
   // ---------------------------------------------------------------------------
+  // WRITES PERFORMED OR REFUSED
+  // ---------------------------------------------------------------------------
+  // A register write is performed when exactly the strobe of its register
+  // fires with its data. A well-formed reset command whose access cycle meets
+  // the start of a controlled reset is dropped without an error and counts as
+  // performed. A window write is performed when its request is granted.
+  logic [7:0] write_expected;
+  logic in_window;
+  logic done;
+  logic reset_absorbed;
+  logic register_performed;
+  logic window_granted;
+  logic window_performed_q;
+  logic window_requested_q;
+  logic quiesce_q;
+
+  assign in_window = paddr[APB_ADDR_W-1-:3] == SM_ITCM_WINDOW[APB_ADDR_W-1-:3];
+  assign done = access && pready;
+
+  always_comb begin
+    write_expected    = '0;
+    write_expected[7] = paddr == SM_COMMAND && pwdata[1:0] == SM_CMD_RUN;
+    write_expected[6] = paddr == SM_COMMAND && pwdata[1:0] == SM_CMD_RESET;
+    write_expected[5] = paddr == SM_DRAIN_LIMIT;
+    write_expected[4] = paddr == SM_WDT_OPEN;
+    write_expected[3] = paddr == SM_WDT_CLOSE;
+    write_expected[2] = paddr == SM_WDT_CTRL;
+    write_expected[1] = paddr == SM_WDT_KICK;
+    write_expected[0] = paddr == SM_LOG_POP;
+  end
+
+  assign reset_absorbed = write_expected[6] && pwdata[31:16] == SM_COMMAND_KEY && pwdata[15:2] == '0
+      && pstrb == 4'hF && quiesce && !quiesce_q && write_strobes == '0;
+  assign register_performed = write_expected != '0 && write_data == pwdata
+      && (write_strobes == write_expected || reset_absorbed);
+  assign window_granted = paddr[16] ? (dtcm_gnt && dtcm_we && dtcm_addr == paddr[15:2] && dtcm_wdata == pwdata)
+      : (itcm_gnt && itcm_we && itcm_addr == paddr[15:2] && itcm_wdata == pwdata);
+
+  always_ff @(posedge clk_i) quiesce_q <= quiesce;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !access || pready) begin
+      window_performed_q <= 1'b0;
+      window_requested_q <= 1'b0;
+    end else begin
+      window_performed_q <= window_performed_q || window_granted;
+      window_requested_q <= window_requested_q || itcm_req || dtcm_req;
+    end
+  end
+
+  write_performed_or_refused :
+  assert property (done && pwrite |-> pslverr != (in_window ? window_performed_q : register_performed));
+
+  strobes_only_when_accepted :
+  assert property (write_strobes != '0 |-> done && pwrite && !pslverr && !in_window);
+
+  refused_write_never_requested :
+  assert property (done && pwrite && pslverr |-> !window_requested_q);
+
+  // A transfer waits only on its window request or read data, and completes
+  // in the cycle after the write grant or the read data
+  transfer_waits_on_window :
+  assert property (access && !pready |=> window_busy);
+
+  window_write_completes :
+  assert property ((itcm_gnt && itcm_we || dtcm_gnt && dtcm_we) |=> pready);
+
+  window_read_completes :
+  assert property (window_capture |=> pready);
+
+  // ---------------------------------------------------------------------------
   // LOAD WINDOW
   // ---------------------------------------------------------------------------
   itcm_req_held :
@@ -148,6 +224,44 @@ module gs_safety_checker
       report_unit_known :
       assert property (event_report[u][s].valid |-> 32'(event_report[u][s].unit) < NUM_UNITS);
     end
+  end
+
+  // Each raised flag is one ERR_CORRECTED event of its own unit, in the
+  // counter two cycles later
+  logic [NUM_UNITS-1:0][     COUNT_W-1:0] corrected_in;
+  logic [NUM_UNITS-1:0][     COUNT_W-1:0] corrected_in_q;
+  logic [NUM_UNITS-1:0][SM_COUNTER_W-1:0] corrected_count;
+  logic [NUM_UNITS-1:0][  SM_COUNTER_W:0] corrected_sum;
+
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      corrected_in[u] = COUNT_W'(tmr_flag[u]);
+      for (int r = 0; r < NUM_UNITS; r++) begin
+        for (int s = 0; s < EVENT_SLOTS; s++) begin
+          if (event_report[r][s].valid && 32'(event_report[r][s].unit) == u
+              && event_report[r][s].err_class == ERR_CORRECTED) begin
+            corrected_in[u] = corrected_in[u] + COUNT_W'(1);
+          end
+        end
+      end
+      corrected_count[u] = counters[(4*u+int'(ERR_CORRECTED))*SM_COUNTER_W+:SM_COUNTER_W];
+      corrected_sum[u]   = {1'b0, corrected_count[u]} + (SM_COUNTER_W + 1)'(corrected_in_q[u]);
+    end
+  end
+
+  always_ff @(posedge clk_i) corrected_in_q <= corrected_in;
+
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_corrected
+    corrected_counted :
+    assert property ($past(
+        rst_ni
+    ) && $past(
+        rst_ni, 2
+    ) |-> corrected_count[u] == ($past(
+        corrected_sum[u][SM_COUNTER_W]
+    ) ? '1 : $past(
+        corrected_sum[u][SM_COUNTER_W-1:0]
+    )));
   end
 
   log_bounded :
@@ -270,6 +384,8 @@ bind gs_safety gs_safety_checker #(
     .pready        (apb.pready),
     .pslverr       (apb.pslverr),
     .write_strobe  (u_apb.strobe_q != '0),
+    .write_strobes ({u_apb.strobe_q.cmd_run, cmd_reset, u_apb.strobe_q[5:0]}),
+    .write_data    (wdata),
     .itcm_req      (itcm_window.req),
     .itcm_gnt      (itcm_window.gnt),
     .itcm_we       (itcm_window.we),
@@ -286,6 +402,8 @@ bind gs_safety gs_safety_checker #(
     .window_capture(u_apb.capture),
     .window_to_dtcm(u_apb.request_q.to_dtcm),
     .event_report  (safety.event_report),
+    .tmr_flag      (safety.tmr_flag),
+    .counters      (counters),
     .log_count     (log_count),
     .log_head      (u_log.head_q),
     .log_tail      (u_log.tail_q),

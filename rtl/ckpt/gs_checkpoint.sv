@@ -337,29 +337,33 @@ module gs_checkpoint (
   );
 
   // BANK ERROR REPORTS
-  // The overwrite check and the walker share one report slot. A walker that
-  // finds the slot taken leaves its word alone and reports it on its next
-  // pass, so no correction goes unreported.
+  // The overwrite check takes the bank slot. A walker report that meets it
+  // moves to the restore slot, and a restore copy report there gives way and
+  // leaves its word to the walker, which reads every word within 64 cycles.
+  // The walker never yields, so its bound holds whatever the drain does.
   walk_t overwrite_word;
   logic  overwrite_report;
   logic  walk_silent;
   logic  walk_report;
+  logic  walk_moved;
+  logic  restore_found;
   logic  restore_report;
 
   assign overwrite_word = {drain_bank, head_entry.rd};
   assign overwrite_report = drain_write && (overwrite_single || overwrite_double)
       && !reported_q[overwrite_word];
   assign walk_silent = reported_q[walk_q] || (restore_en && (restore_word == walk_q));
-  assign walk_fix = walk_single && !walk_collide && (walk_silent || !overwrite_report);
-  assign walk_report      = (walk_single || walk_double) && !walk_collide && !walk_silent
-      && !overwrite_report;
-  assign restore_report   = restore_en && (restore_single || restore_double)
+  assign walk_fix = walk_single && !walk_collide;
+  assign walk_report = (walk_single || walk_double) && !walk_collide && !walk_silent;
+  assign walk_moved = walk_report && overwrite_report;
+  assign restore_found = restore_en && (restore_single || restore_double)
       && !reported_q[restore_word];
+  assign restore_report = restore_found && !walk_moved;
 
   // The restore copy writes back what it corrects. A single-bit error left
   // marked in the bank would turn into an unreported double-bit error at the
   // next upset of the same word.
-  assign restore_fix = restore_en && restore_single;
+  assign restore_fix = restore_en && restore_single && !walk_moved;
 
   // A word whose error was reported but not repaired stays marked until it is
   // written, so the walker and the drain do not report the same fault again.
@@ -447,8 +451,12 @@ module gs_checkpoint (
       event_d[SLOT_BANK].addr      = word_t'(walk_q);
     end
 
-    // Restore copy
-    if (restore_report) begin
+    // Walker report moved out of the bank slot, else the restore copy
+    if (walk_moved) begin
+      event_d[SLOT_RESTORE].valid     = 1'b1;
+      event_d[SLOT_RESTORE].err_class = walk_double ? ERR_FATAL : ERR_CORRECTED;
+      event_d[SLOT_RESTORE].addr      = word_t'(walk_q);
+    end else if (restore_report) begin
       event_d[SLOT_RESTORE].valid     = 1'b1;
       event_d[SLOT_RESTORE].err_class = restore_double ? ERR_FATAL : ERR_CORRECTED;
       event_d[SLOT_RESTORE].addr      = word_t'(restore_word);

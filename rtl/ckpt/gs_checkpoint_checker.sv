@@ -21,6 +21,8 @@ module gs_checkpoint_checker (
     input logic                        walk_double,
     input logic                        restore_report,
     input logic                        restore_double,
+    input logic                        walk_moved,
+    input gs_pkg::code_t               bank_q        [2][32],
     input gs_pkg::unit_events_t        event_o
 );
   import gs_pkg::*;
@@ -120,6 +122,43 @@ module gs_checkpoint_checker (
       && (!event_o[2].valid || event_o[2].addr < 32'h0000_0040));
 
   // ---------------------------------------------------------------------------
+  // FATAL BOUND
+  // ---------------------------------------------------------------------------
+  // A bank word must not decode as a double-bit error without its mark for
+  // more than 64 cycles, because the report sets the mark in the same edge.
+  localparam int unsigned FATAL_BOUND = 64;
+  localparam int unsigned AGE_W = 7;
+
+  for (genvar word = 0; word < 2 * NUM_REGS; word++) begin : g_word
+    logic              found_double;
+    logic              unreported;
+    logic  [AGE_W-1:0] age_q;
+    word_t             unused_data;
+    code_t             unused_fixed;
+    logic              unused_single;
+
+    gs_secded_dec #(
+        .DATA_W(XLEN)
+    ) u_dec (
+        .code_i  (bank_q[word/NUM_REGS][word%NUM_REGS]),
+        .data_o  (unused_data),
+        .code_o  (unused_fixed),
+        .single_o(unused_single),
+        .double_o(found_double)
+    );
+
+    assign unreported = found_double && !reported_q[word];
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !unreported) age_q <= '0;
+      else if (age_q != '1) age_q <= age_q + 1'b1;
+    end
+
+    bank_double_reported_in_bound :
+    assert property (unreported |-> age_q < AGE_W'(FATAL_BOUND));
+  end
+
+  // ---------------------------------------------------------------------------
   // QUIESCE
   // ---------------------------------------------------------------------------
   no_close_under_quiesce :
@@ -137,6 +176,8 @@ module gs_checkpoint_checker (
   cover property (event_o[1].valid && event_o[1].err_class == ERR_FATAL);
   cover_restore_report :
   cover property (event_o[2].valid);
+  cover_walker_moved :
+  cover property (walk_moved);
   cover_three_reports :
   cover property (event_o[0].valid && event_o[1].valid && event_o[2].valid);
 
@@ -163,6 +204,8 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .walk_double   (walk_double),
     .restore_report(restore_report),
     .restore_double(restore_double),
+    .walk_moved    (walk_moved),
+    .bank_q        (bank_q),
     .event_o       (event_o)
 );
 `endif

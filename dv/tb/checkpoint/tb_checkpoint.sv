@@ -12,6 +12,7 @@ module tb_checkpoint;
   localparam int unsigned SB_DEPTH_TB = 16;
   localparam int unsigned RUN_CYCLES = 12000;
   localparam logic [31:0] JOURNAL_ADDR_BASE = 32'h100;
+  localparam int unsigned BANK_WORDS = 2 * NUM_REGS;
 
   typedef enum int {
     UPSET_NONE,
@@ -100,6 +101,7 @@ module tb_checkpoint;
   int unsigned p_dev_upset;
   int unsigned p_dev_upset_rollback;
   int unsigned p_reupset;
+  int unsigned p_walker_meets_drain;
   int unsigned max_latency;
 
   // ---------------------------------------------------------------------------
@@ -145,16 +147,23 @@ module tb_checkpoint;
   int restore_length;
   int cycle;
 
-  // Bank upsets waiting for their report
-  logic bank_watch;
-  int bank_watch_bank;
-  int bank_watch_rd;
-  upset_e bank_watch_kind;
-  int bank_watch_start;
+  // Bank upsets waiting for their report, by word {bank, register}
+  logic bank_watch[BANK_WORDS];
+  upset_e bank_watch_kind[BANK_WORDS];
+  int bank_watch_start[BANK_WORDS];
+  int bank_watches;
   logic bank_poisoned[2][NUM_REGS];
   logic reupset_pending;  // restore copy corrected this word, upset it again
   int reupset_bank;
   int reupset_rd;
+
+  // Walker read of a double-bit word in the cycle the drain overwrites a bad word
+  logic meet_armed;
+  int meet_cycle;  // walker reads the word and the drain overwrites
+  int meet_word;
+  reg_addr_t meet_rd;
+  int meet_overwrite_word;
+  int meets;
 
   // Results
   int errors;
@@ -176,6 +185,7 @@ module tb_checkpoint;
   int dev_upsets;
   int dev_upsets_at_rollback;
   int reupsets;
+  int meets_reached;
   logic idle_seen;  // idle already seen in this quiesce
   int full_cycles;
 
@@ -228,8 +238,10 @@ module tb_checkpoint;
     w_fence = 1'b0;
     dev_busy = 1'b0;
     scoreboard = 1'b0;
-    bank_watch = 1'b0;
+    for (int word = 0; word < BANK_WORDS; word++) bank_watch[word] = 1'b0;
+    bank_watches = 0;
     reupset_pending = 1'b0;
+    meet_armed = 1'b0;
     idle_seen = 1'b0;
   endfunction
 
@@ -290,11 +302,10 @@ module tb_checkpoint;
       dut.bank_q[bank][rd][second] = !dut.bank_q[bank][rd][second];
       bank_poisoned[bank][rd] = 1'b1;
     end
-    bank_watch = 1'b1;
-    bank_watch_bank = bank;
-    bank_watch_rd = rd;
-    bank_watch_kind = kind;
-    bank_watch_start = cycle;
+    if (!bank_watch[bank*NUM_REGS+rd]) bank_watches++;
+    bank_watch[bank*NUM_REGS+rd] = 1'b1;
+    bank_watch_kind[bank*NUM_REGS+rd] = kind;
+    bank_watch_start[bank*NUM_REGS+rd] = cycle;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -380,26 +391,28 @@ module tb_checkpoint;
       if (!event_o[slot].valid) continue;
       if (event_o[slot].unit != UNIT_CHECKPOINT || event_o[slot].addr >= 32'(2 * NUM_REGS)) begin
         fail($sformatf("bad bank event %p", event_o[slot]));
-      end else if (!bank_watch || event_o[slot].addr != 32'(bank_watch_bank * NUM_REGS + bank_watch_rd)) begin
+      end else if (!bank_watch[event_o[slot].addr]) begin
         fail($sformatf("unexpected or repeated bank event %p in slot %0d", event_o[slot], slot));
       end else begin
-        if (bank_watch_kind == UPSET_DOUBLE && event_o[slot].err_class != ERR_FATAL)
+        int word = int'(event_o[slot].addr);
+        if (bank_watch_kind[word] == UPSET_DOUBLE && event_o[slot].err_class != ERR_FATAL)
           fail("bank double error not fatal");
-        if (bank_watch_kind == UPSET_SINGLE && event_o[slot].err_class != ERR_CORRECTED)
+        if (bank_watch_kind[word] == UPSET_SINGLE && event_o[slot].err_class != ERR_CORRECTED)
           fail("bank single error not corrected");
-        if (bank_watch_kind == UPSET_DOUBLE) bank_fatal++;
+        if (bank_watch_kind[word] == UPSET_DOUBLE) bank_fatal++;
         else bank_corrected++;
         if (slot == 2) restore_reports++;
-        if (slot == 2 && bank_watch_kind == UPSET_SINGLE && p_reupset != 0 && chance(
+        if (slot == 2 && bank_watch_kind[word] == UPSET_SINGLE && p_reupset != 0 && chance(
                 p_reupset
             )) begin
           reupset_pending = 1'b1;
-          reupset_bank = bank_watch_bank;
-          reupset_rd = bank_watch_rd;
+          reupset_bank = word / NUM_REGS;
+          reupset_rd = word % NUM_REGS;
         end
-        if (cycle - bank_watch_start > worst_fatal_latency)
-          worst_fatal_latency = cycle - bank_watch_start;
-        bank_watch = 1'b0;
+        if (cycle - bank_watch_start[word] > worst_fatal_latency)
+          worst_fatal_latency = cycle - bank_watch_start[word];
+        bank_watch[word] = 1'b0;
+        bank_watches--;
       end
     end
 
@@ -587,27 +600,64 @@ module tb_checkpoint;
       dev_upset_rollback = !m_busy && !quiesce && chance(p_dev_upset_rollback);
     end
     // Second upset of a word whose single error the restore copy reported
-    if (reupset_pending && !bank_watch) begin
+    if (reupset_pending && bank_watches == 0) begin
       flip_bank(reupset_bank, reupset_rd, UPSET_SINGLE);
       reupset_pending = 1'b0;
       reupsets++;
     end
     // A word whose error is reported and not yet repaired gives no new event,
     // so upsets land on other words only
-    if (!bank_watch && chance(p_bank_upset)) begin
+    if (bank_watches == 0 && chance(p_bank_upset)) begin
       int bank = next_random() % 2;
       int rd = 1 + next_random() % (NUM_REGS - 1);
       if (!bank_poisoned[bank][rd] && !dut.reported_q[bank*NUM_REGS+rd])
         flip_bank(bank, rd, chance(300) ? UPSET_DOUBLE : UPSET_SINGLE);
     end
-    if (bank_watch && cycle - bank_watch_start > FATAL_BOUND) begin
-      fail($sformatf(
-           "bank upset at %0d/%0d not reported within %0d cycles",
-           bank_watch_bank,
-           bank_watch_rd,
-           FATAL_BOUND
-           ));
-      bank_watch = 1'b0;
+    for (int word = 0; word < BANK_WORDS; word++) begin
+      if (bank_watch[word] && cycle - bank_watch_start[word] > FATAL_BOUND) begin
+        fail($sformatf(
+             "bank upset at %0d/%0d not reported within %0d cycles",
+             word / NUM_REGS,
+             word % NUM_REGS,
+             FATAL_BOUND
+             ));
+        bank_watch[word] = 1'b0;
+        bank_watches--;
+      end
+    end
+
+    // WALKER MEETS AN OVERWRITE REPORT
+    // The double-bit word is the one the walker read last, so it is read
+    // again 63 cycles later, when a forced write drains over a word with a
+    // single-bit error. Both must be reported in that cycle.
+    if (meet_armed && cycle == meet_cycle + 1) begin
+      meet_armed = 1'b0;
+      if (event_o[1].valid && int'(event_o[1].addr) == meet_overwrite_word) meets_reached++;
+    end
+    if (meet_armed && cycle == meet_cycle) begin
+      meet_overwrite_word = int'(!dut.select_q[meet_rd]) * NUM_REGS + int'(meet_rd);
+      if (!bank_watch[meet_word] || m_busy || m_journal.size() != 1 || !m_journal[0].filled ||
+          m_journal[0].rd != meet_rd || bank_poisoned[meet_overwrite_word/NUM_REGS][meet_rd] ||
+          dut.reported_q[meet_overwrite_word]) begin
+        meet_armed = 1'b0;
+      end else begin
+        flip_bank(meet_overwrite_word / NUM_REGS, int'(meet_rd), UPSET_SINGLE);
+        meets++;
+      end
+    end
+    if (p_walker_meets_drain != 0 && !meet_armed && bank_watches == 0 && !m_busy && chance(
+            p_walker_meets_drain
+        )) begin
+      meet_word = (int'(dut.walk_q) + BANK_WORDS - 1) % BANK_WORDS;
+      if (meet_word % NUM_REGS != 0 && !bank_poisoned[meet_word/NUM_REGS][meet_word%NUM_REGS] &&
+          !dut.reported_q[meet_word]) begin
+        flip_bank(meet_word / NUM_REGS, meet_word % NUM_REGS, UPSET_DOUBLE);
+        meet_armed = 1'b1;
+        meet_cycle = cycle + BANK_WORDS - 1;
+        meet_rd = reg_addr_t'(1 + next_random() % (NUM_REGS - 1));
+        if (int'(meet_rd) == meet_word % NUM_REGS)
+          meet_rd = (meet_rd == 5'd31) ? 5'd1 : meet_rd + 1'b1;
+      end
     end
 
     // STORE BUFFER
@@ -668,6 +718,11 @@ module tb_checkpoint;
           ckpt.commit = 1'b1;
           w_fence = 1'b0;
         end
+      end else if (meet_armed && cycle == meet_cycle - 1 && m_journal.size() <= 1) begin
+        ckpt.commit = 1'b1;
+        ckpt.commit_rd_we = 1'b1;
+        ckpt.commit_rd = meet_rd;
+        ckpt.commit_rd_data = next_random();
       end else if (want) begin
         logic store = chance(p_store);
         if (!(store && ckpt.sb_full)) begin
@@ -762,6 +817,7 @@ module tb_checkpoint;
     p_dev_upset = 0;
     p_dev_upset_rollback = 0;
     p_reupset = 0;
+    p_walker_meets_drain = 0;
     max_latency = 12;
     case (seed_name)
       "store-burst": begin
@@ -796,6 +852,12 @@ module tb_checkpoint;
         p_journal_upset = 5;
         p_reupset = 1000;
       end
+      "walker-meets-drain": begin
+        p_rollback = 0;
+        p_device_load = 0;
+        p_fence = 0;
+        p_walker_meets_drain = 20;
+      end
       "ctrl-reset": begin
         p_quiesce = 4;
         p_device_load = 30;
@@ -817,6 +879,8 @@ module tb_checkpoint;
     dev_upsets = 0;
     dev_upsets_at_rollback = 0;
     reupsets = 0;
+    meets = 0;
+    meets_reached = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int step = 0; step < RUN_CYCLES; step++) begin
@@ -831,9 +895,11 @@ module tb_checkpoint;
         "device loads %0d, owed closes %0d, rollback at release %0d, double error at release %0d, journal corrected %0d",
         device_loads, owed_closes, rollback_at_release, double_at_release, journal_corrected);
     $display(
-        "bank fatal %0d, bank corrected %0d (%0d by the restore copy), worst bank report latency %0d cycles, journal full %0d cycles",
+        "bank fatal %0d, bank corrected %0d (%0d in the restore slot), worst bank report latency %0d cycles, journal full %0d cycles",
         bank_fatal, bank_corrected, restore_reports, worst_fatal_latency, full_cycles);
     $display("controlled resets %0d", ctrl_resets);
+    $display("bank walker read a double-bit word beside an overwrite report %0d times (%0d set up)",
+             meets_reached, meets);
     $display(
         "device entry double errors %0d (%0d with a rollback request), second upsets after a restore correction %0d",
         dev_upsets, dev_upsets_at_rollback, reupsets);
@@ -851,6 +917,8 @@ module tb_checkpoint;
     if (seed_name == "device-load-rollback" && dev_upsets_at_rollback == 0)
       fail("no device entry double error with a rollback request");
     if (seed_name == "ctrl-reset" && ctrl_resets == 0) fail("no controlled reset");
+    if (seed_name == "walker-meets-drain" && meets_reached == 0)
+      fail("walker never read a double-bit word beside an overwrite report");
     if (errors == 0) $display("PASS %s", seed_name);
     else $display("FAIL %s with %0d errors", seed_name, errors);
     $finish;

@@ -25,6 +25,8 @@ module gs_timebase_checker
     input logic                     irq,
     input logic [NUM_TT*FILL_W-1:0] tt_fill,
     input logic [       NUM_TT-1:0] push,
+    input logic [             63:0] push_time,
+    input logic                     push_level,
     input logic [       NUM_TT-1:0] accept,
     input logic [       NUM_TT-1:0] fire,
     input logic [       NUM_TT-1:0] late,
@@ -37,7 +39,10 @@ module gs_timebase_checker
 
   default disable iff (!rst_ni);
 
-  logic out_of_reset_q;
+  logic        out_of_reset_q;
+  logic [63:0] tb_next;  // TB of the next cycle, which a fire in this cycle shows
+
+  assign tb_next = step_now ? step : tb_inc;
 
   always_ff @(posedge clk_i) begin
     out_of_reset_q <= rst_ni;
@@ -126,35 +131,91 @@ module gs_timebase_checker
 
     output_moves_on_fire :
     assert property (out_of_reset_q && !fire[c] |=> $stable(tt[c]));
+
+    // Queue model in push order, the head in slot 0
+    logic [63:0] model_time  [TT_DEPTH];
+    logic        model_level [TT_DEPTH];
+    logic [ 2:0] model_count;
+    logic        model_out;
+    logic        model_full;
+    logic        model_fire;
+    logic [ 2:0] model_slot;
+
+    assign model_full = model_count == 3'(TT_DEPTH);
+    assign model_fire = model_count != '0 && model_time[0] <= tb_next;
+    assign model_slot = model_count - 3'(model_fire);
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        model_count <= '0;
+        model_out   <= 1'b0;
+      end else begin
+        model_count <= model_count + 3'(push[c] && !model_full) - 3'(model_fire);
+        if (model_fire) model_out <= model_level[0];
+        for (int slot = 0; slot < TT_DEPTH; slot++) begin
+          if (model_fire && slot < TT_DEPTH - 1) begin
+            model_time[slot]  <= model_time[slot+1];
+            model_level[slot] <= model_level[slot+1];
+          end
+          if (push[c] && !model_full && model_slot == 3'(slot)) begin
+            model_time[slot]  <= push_time;
+            model_level[slot] <= push_level;
+          end
+        end
+      end
+    end
+
+    head_fires_at_its_time :
+    assert property (model_count != '0 && model_time[0] == tb_next |-> fire[c] && !late[c]);
+
+    head_never_early :
+    assert property (fire[c] |-> model_count != '0 && model_time[0] <= tb_next);
+
+    head_never_held_past :
+    assert property (model_count != '0 && model_time[0] <= tb_next |-> fire[c]);
+
+    late_only_when_past :
+    assert property (fire[c] |-> late[c] == (model_time[0] < tb_next));
+
+    leaves_in_push_order :
+    assert property (out_of_reset_q |-> tt[c] == model_out);
+
+    nothing_lost :
+    assert property (level == FILL_W'(model_count));
+
+    lost_only_with_overflow :
+    assert property (overflow[c] == (push[c] && model_full));
   end
 
 endmodule
 
 bind gs_timebase gs_timebase_checker u_timebase_checker (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_valid(dev.req_valid),
-    .req_ready(dev.req_ready),
-    .rsp_valid(dev.rsp_valid),
-    .rsp_err  (dev.rsp_err),
-    .rsp_rdata(dev.rsp_rdata),
-    .tb       (tb_q),
-    .tb_inc   (tb_inc_q),
-    .step     (step),
-    .step_inc (step_inc),
-    .step_now (step_now),
-    .armed    (armed),
-    .pps_edge (pps_edge),
-    .pps_count(pps_count_q),
-    .mtime    (mtime_q),
-    .mtimecmp (mtimecmp),
-    .irq      (irq_q),
-    .tt_fill  (tt_fill),
-    .push     (push),
-    .accept   (accept),
-    .fire     (fire),
-    .late     (late),
-    .overflow (overflow),
-    .tt       (tt_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_valid (dev.req_valid),
+    .req_ready (dev.req_ready),
+    .rsp_valid (dev.rsp_valid),
+    .rsp_err   (dev.rsp_err),
+    .rsp_rdata (dev.rsp_rdata),
+    .tb        (tb_q),
+    .tb_inc    (tb_inc_q),
+    .step      (step),
+    .step_inc  (step_inc),
+    .step_now  (step_now),
+    .armed     (armed),
+    .pps_edge  (pps_edge),
+    .pps_count (pps_count_q),
+    .mtime     (mtime_q),
+    .mtimecmp  (mtimecmp),
+    .irq       (irq_q),
+    .tt_fill   (tt_fill),
+    .push      (push),
+    .push_time (tt_time),
+    .push_level(push_level),
+    .accept    (accept),
+    .fire      (fire),
+    .late      (late),
+    .overflow  (overflow),
+    .tt        (tt_o)
 );
 `endif

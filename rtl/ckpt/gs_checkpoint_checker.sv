@@ -14,6 +14,8 @@ module gs_checkpoint_checker (
     input logic                        bare_end,
     input logic                        end_at_commit,
     input logic                        restore_busy_q,
+    input logic                        skip_valid_q,
+    input logic                 [ 4:0] skip_rd_q,
     input logic                        quiesce_i,
     input logic                        idle_o,
     input logic                 [63:0] reported_q,
@@ -89,6 +91,14 @@ module gs_checkpoint_checker (
   assert property (rf.restore_en |-> ckpt.restore_busy);
   restore_busy_matches :
   assert property (ckpt.restore_busy == restore_busy_q);
+  restore_copies_every_register :
+  assert property (rf.restore_en == (restore_busy_q && !(skip_valid_q && skip_rd_q == rf.restore_addr)));
+  no_rollback_during_restore :
+  assert property (ckpt.restore_busy |-> !ckpt.rollback);
+  restore_journal_holds_device_entry :
+  assert property (ckpt.restore_busy |-> fill_q == '0 || (fill_q == 4'd1 && dev_slot_q));
+  wait_needs_slot :
+  assert property (dev_wait_q |-> dev_slot_q);
 
   // ---------------------------------------------------------------------------
   // EVENTS
@@ -197,6 +207,8 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .bare_end      (bare_end),
     .end_at_commit (end_at_commit),
     .restore_busy_q(restore_busy_q),
+    .skip_valid_q  (skip_valid_q),
+    .skip_rd_q     (skip_rd_q),
     .quiesce_i     (quiesce_i),
     .idle_o        (idle_o),
     .reported_q    (reported_q),

@@ -1,0 +1,113 @@
+// Formal harness of the checkpoint unit: the restore length from any state in which a rollback starts.
+module gs_checkpoint_fv
+  import gs_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      quiesce_i,
+    input logic      commit,
+    input logic      commit_rd_we,
+    input reg_addr_t commit_rd,
+    input word_t     commit_rd_data,
+    input logic      commit_close,
+    input logic      commit_dev_load,
+    input reg_addr_t commit_dev_rd,
+    input logic      close_req,
+    input snapshot_t arch_state,
+    input logic      sb_full,
+    input logic      dev_ret_valid,
+    input word_t     dev_ret_data,
+    input logic      rollback_req
+);
+
+  localparam int unsigned RESTORE_CYCLES = NUM_REGS;
+  localparam int unsigned SINCE_W = 6;
+
+  gs_ckpt_if ckpt ();
+  gs_rf_if rf ();
+
+  logic         idle;
+  unit_events_t unused_event;
+  stage_flags_t unused_tmr_err;
+
+  assign ckpt.commit          = commit;
+  assign ckpt.commit_rd_we    = commit_rd_we;
+  assign ckpt.commit_rd       = commit_rd;
+  assign ckpt.commit_rd_data  = commit_rd_data;
+  assign ckpt.commit_close    = commit_close;
+  assign ckpt.commit_dev_load = commit_dev_load;
+  assign ckpt.commit_dev_rd   = commit_dev_rd;
+  assign ckpt.close_req       = close_req;
+  assign ckpt.arch_state      = arch_state;
+  assign ckpt.sb_full         = sb_full;
+  assign ckpt.dev_ret_valid   = dev_ret_valid;
+  assign ckpt.dev_ret_data    = dev_ret_data;
+  assign ckpt.rollback_req    = rollback_req;
+
+  gs_checkpoint dut (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .quiesce_i(quiesce_i),
+      .ckpt     (ckpt),
+      .rf       (rf),
+      .idle_o   (idle),
+      .event_o  (unused_event),
+      .tmr_err_o(unused_tmr_err)
+  );
+
+  // WRITEBACK RULES
+  // The same rules the bound checker asserts on the writeback side
+  logic started_q = 1'b0;
+
+  always @(posedge clk_i) started_q <= 1'b1;
+  always @(*) if (!started_q) assume (!rst_ni);
+
+  always @(*) if (ckpt.journal_full || ckpt.rollback || ckpt.restore_busy) assume (!commit);
+  always @(*) if (commit && commit_dev_load) assume (ckpt.quiesced && !dut.dev_slot_q);
+`ifndef REQUEST_DURING_COPY
+  always @(*) if (ckpt.restore_busy) assume (!rollback_req);
+`endif
+  always @(*) if (dev_ret_valid) assume (dut.dev_wait_q);
+
+  // CYCLES SINCE THE ROLLBACK
+  // One in the first cycle of the copy, saturating past its end
+  logic [SINCE_W-1:0] since_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) since_q <= '0;
+    else if (ckpt.rollback) since_q <= SINCE_W'(1);
+    else if (since_q != '0 && since_q != '1) since_q <= since_q + 1'b1;
+  end
+
+  // PROPERTIES
+  logic checked;
+  logic in_copy;
+  logic skipped;
+
+  assign checked = started_q && rst_ni;
+  assign in_copy = since_q >= SINCE_W'(1) && since_q <= SINCE_W'(RESTORE_CYCLES);
+  assign skipped = dut.skip_valid_q && dut.skip_rd_q == rf.restore_addr;
+
+  // The copy runs for 32 cycles after the rollback cycle, one register a cycle
+  always @(*) if (checked) assert (ckpt.restore_busy == in_copy);
+  always @(*) if (checked && in_copy) assert (rf.restore_addr == reg_addr_t'(since_q - 1'b1));
+  always @(*) if (checked) assert (rf.restore_en == (in_copy && !skipped));
+
+  // Nothing starts a second rollback during the copy
+  always @(*) if (checked && ckpt.restore_busy) assert (!ckpt.rollback);
+
+  // INDUCTION INVARIANTS
+  // During the copy the journal holds at most the kept device load entry,
+  // and the open interval is empty, so no entry can be appended or drained
+  // into a rollback.
+  always @(*)
+    if (checked && ckpt.restore_busy)
+      assert (dut.fill_q == '0 || (dut.fill_q == 4'd1 && dut.dev_slot_q));
+  always @(*) if (checked && ckpt.restore_busy) assert (dut.u_interval.open_count_q == '0);
+  always @(*) if (checked) assert (dut.fill_q <= 4'd8 && dut.u_interval.open_count_q <= 7'd64);
+  always @(*) if (checked && dut.dev_wait_q) assert (dut.dev_slot_q);
+  always @(*) if (checked && dut.closed_q && dut.closed_dev_q) assert (dut.dev_slot_q);
+  always @(*)
+    if (checked && dut.dev_slot_q) assert (dut.fill_q != '0 && dut.closed_q && dut.closed_dev_q);
+
+endmodule

@@ -14,6 +14,8 @@ module gs_checkpoint_checker (
     input logic                        bare_end,
     input logic                        end_at_commit,
     input logic                        restore_busy_q,
+    input logic                        skip_valid_q,
+    input logic                 [ 4:0] skip_rd_q,
     input logic                        quiesce_i,
     input logic                        idle_o,
     input logic                 [63:0] reported_q,
@@ -21,6 +23,8 @@ module gs_checkpoint_checker (
     input logic                        walk_double,
     input logic                        restore_report,
     input logic                        restore_double,
+    input logic                        walk_moved,
+    input gs_pkg::code_t               bank_q        [2][32],
     input gs_pkg::unit_events_t        event_o
 );
   import gs_pkg::*;
@@ -87,6 +91,14 @@ module gs_checkpoint_checker (
   assert property (rf.restore_en |-> ckpt.restore_busy);
   restore_busy_matches :
   assert property (ckpt.restore_busy == restore_busy_q);
+  restore_copies_every_register :
+  assert property (rf.restore_en == (restore_busy_q && !(skip_valid_q && skip_rd_q == rf.restore_addr)));
+  no_rollback_during_restore :
+  assert property (ckpt.restore_busy |-> !ckpt.rollback);
+  restore_journal_holds_device_entry :
+  assert property (ckpt.restore_busy |-> fill_q == '0 || (fill_q == 4'd1 && dev_slot_q));
+  wait_needs_slot :
+  assert property (dev_wait_q |-> dev_slot_q);
 
   // ---------------------------------------------------------------------------
   // EVENTS
@@ -120,6 +132,43 @@ module gs_checkpoint_checker (
       && (!event_o[2].valid || event_o[2].addr < 32'h0000_0040));
 
   // ---------------------------------------------------------------------------
+  // FATAL BOUND
+  // ---------------------------------------------------------------------------
+  // A bank word must not decode as a double-bit error without its mark for
+  // more than 64 cycles, because the report sets the mark in the same edge.
+  localparam int unsigned FATAL_BOUND = 64;
+  localparam int unsigned AGE_W = 7;
+
+  for (genvar word = 0; word < 2 * NUM_REGS; word++) begin : g_word
+    logic              found_double;
+    logic              unreported;
+    logic  [AGE_W-1:0] age_q;
+    word_t             unused_data;
+    code_t             unused_fixed;
+    logic              unused_single;
+
+    gs_secded_dec #(
+        .DATA_W(XLEN)
+    ) u_dec (
+        .code_i  (bank_q[word/NUM_REGS][word%NUM_REGS]),
+        .data_o  (unused_data),
+        .code_o  (unused_fixed),
+        .single_o(unused_single),
+        .double_o(found_double)
+    );
+
+    assign unreported = found_double && !reported_q[word];
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !unreported) age_q <= '0;
+      else if (age_q != '1) age_q <= age_q + 1'b1;
+    end
+
+    bank_double_reported_in_bound :
+    assert property (unreported |-> age_q < AGE_W'(FATAL_BOUND));
+  end
+
+  // ---------------------------------------------------------------------------
   // QUIESCE
   // ---------------------------------------------------------------------------
   no_close_under_quiesce :
@@ -137,6 +186,8 @@ module gs_checkpoint_checker (
   cover property (event_o[1].valid && event_o[1].err_class == ERR_FATAL);
   cover_restore_report :
   cover property (event_o[2].valid);
+  cover_walker_moved :
+  cover property (walk_moved);
   cover_three_reports :
   cover property (event_o[0].valid && event_o[1].valid && event_o[2].valid);
 
@@ -156,6 +207,8 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .bare_end      (bare_end),
     .end_at_commit (end_at_commit),
     .restore_busy_q(restore_busy_q),
+    .skip_valid_q  (skip_valid_q),
+    .skip_rd_q     (skip_rd_q),
     .quiesce_i     (quiesce_i),
     .idle_o        (idle_o),
     .reported_q    (reported_q),
@@ -163,6 +216,8 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .walk_double   (walk_double),
     .restore_report(restore_report),
     .restore_double(restore_double),
+    .walk_moved    (walk_moved),
+    .bank_q        (bank_q),
     .event_o       (event_o)
 );
 `endif

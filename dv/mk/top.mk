@@ -22,6 +22,12 @@ ISA_ELFS         = $(sort $(wildcard $(BUILD)/programs/isa_*.elf))
 RUN_TOP_TEST    := dv/scripts/run_top_test.sh
 export SPIKE_BUILD := $(HARNESS_BUILD)/spike
 
+# Campaign PPS train: the programs arm their phase steps on it, and its first
+# pulse after main starts in every program lies clear of the arming writes.
+CAMPAIGN_PPS    := 2500:1000
+UPSET_CAMPAIGN_RUNS    ?= 20000
+ROLLBACK_CAMPAIGN_RUNS ?= 2001
+
 ROLLBACK_ELF    := $(HARNESS_BUILD)/programs/rollback.elf
 ROLLBACK_IRQ_ELF := $(HARNESS_BUILD)/programs/rollback_irq.elf
 
@@ -75,8 +81,8 @@ test-top-upset-slice: $(HARNESS_BIN) $(SMOKE_ELF) programs
 # Outside TOP_TESTS: the acceptance run for single-replica upsets
 campaign-upsets: $(HARNESS_BIN) programs
 	python3 dv/scripts/upset_campaign.py --harness $(HARNESS_BIN) --out $(HARNESS_RUNS)/campaign \
-	    --seed upset-campaign --runs 20000 --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
-	    --target 0.999 --apb-dump \
+	    --seed upset-campaign --runs $(UPSET_CAMPAIGN_RUNS) --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
+	    --target 0.999 --apb-dump --pps $(CAMPAIGN_PPS) \
 	    --program dct=$(BUILD)/programs/dct.elf \
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf \
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
@@ -90,7 +96,8 @@ test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_EL
 # Spike follows the design's interrupts only in a run without rollbacks.
 campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs
 	python3 dv/scripts/rollback_campaign.py --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
-	    --out $(HARNESS_RUNS)/campaign_rollback --seed rollback-reads --runs 2001 --jobs 4 --target 0.995 --apb-dump \
+	    --out $(HARNESS_RUNS)/campaign_rollback --seed rollback-reads --runs $(ROLLBACK_CAMPAIGN_RUNS) --jobs 4 --target 0.995 --apb-dump \
+	    --pps $(CAMPAIGN_PPS) \
 	    --program dct=$(BUILD)/programs/dct.elf=spike \
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf=model \
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf=model

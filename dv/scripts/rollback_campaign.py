@@ -12,6 +12,7 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
+import pps_check  # noqa: E402
 import rollback_check  # noqa: E402
 
 REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
@@ -214,6 +215,46 @@ def safety_counts(folder):
     return "APB counters: " + (problems[0] if problems else f"check exited with {result.returncode}")
 
 
+# PPS STEPS AND TIME-TAG EDGES
+def pps_problem(job):
+    folder, pps = job
+    try:
+        problems = pps_check.check(folder, pps)[1]
+    except (OSError, ValueError, IndexError, KeyError) as error:
+        problems = [f"run folder cannot be read: {error}"]
+    return "PPS check: " + problems[0] if problems else None
+
+
+def pps_controls(name, plain, harness, common, pps):
+    """Problem text when the fault-free run fails the PPS check, or when the check
+    passes a run whose train is one cycle late or a copy with one edge moved"""
+    figures, problems = pps_check.check(plain, pps)
+    if problems:
+        return f"{name}: fault-free run, PPS check: {problems[0]}"
+    train = pps_check.parse_train(pps)
+    print(f"{name}: PPS {pps}, {figures['pulses']} pulses, {figures['steps']} steps, {figures['reads']} timebase "
+          f"reads, {figures['edges']} time-tag edges at their pushed times", flush=True)
+    if train is not None and figures["steps"] == 0:
+        return f"{name}: no phase step in the fault-free run"
+    controls = []
+    moved = os.path.join(os.path.dirname(plain), "pps_control_moved_edge")
+    if pps_check.moved_edge(plain, moved):
+        controls.append(("one tt.log edge a cycle late", moved))
+    if train is not None:
+        shifted = os.path.join(os.path.dirname(plain), "pps_control_shifted")
+        os.makedirs(shifted, exist_ok=True)
+        with open(os.path.join(shifted, "harness.out"), "w") as out:
+            subprocess.run([harness, f"+out={shifted}", *common, f"+pps={train[0]}:{train[1] + 1}"],
+                           stdout=out, stderr=subprocess.STDOUT)
+        controls.append(("PPS train one cycle late", shifted))
+    for control, folder in controls:
+        caught = pps_problem((folder, pps))
+        print(f"{name}: PPS control, {control}: " + (f"caught, {caught}" if caught else "NOT caught"), flush=True)
+        if not caught:
+            return f"{name}: the PPS check passes a run with {control}"
+    return None
+
+
 def check_one(job):
     folder, spike_log, model, elf, kind, plain, apb_dump = job
     spike = rollback_check.read_spike(spike_log) if spike_log else None
@@ -242,6 +283,7 @@ def main():
     parser.add_argument("--target", type=float, default=0.995)
     parser.add_argument("--program", action="append", required=True,
                         help="name=elf=reference, reference spike or model")
+    parser.add_argument("--pps", default="0:0", help="PPS train of every run, <period>:<phase>")
     parser.add_argument("--apb-dump", action="store_true",
                         help="dump the APB counters and log after TOHOST and check them against the errors")
     args = parser.parse_args()
@@ -268,16 +310,21 @@ def main():
             spike_log = os.path.join(spike_dir, "spike_commits.log")
         common = [f"+elf={elf}", f"+seed={name}", f"+axi_latency={args.latency}", "+max_cycles=2000000"] + \
             (["+apb_dump"] if args.apb_dump else [])
+        pps_common = common + [f"+pps={args.pps}"]
         plain = os.path.join(base, "fault_free")
         os.makedirs(plain, exist_ok=True)
         with open(os.path.join(plain, "harness.out"), "w") as out:
-            status = subprocess.run([harness, f"+out={plain}", *common], stdout=out, stderr=subprocess.STDOUT)
+            status = subprocess.run([harness, f"+out={plain}", *pps_common], stdout=out, stderr=subprocess.STDOUT)
         if status.returncode != 0:
             failures.append(f"{name}: fault-free run fails")
             continue
         problem = safety_counts(plain) if args.apb_dump else None
         if problem:
             failures.append(f"{name}: fault-free run, {problem}")
+            continue
+        problem = pps_controls(name, plain, harness, common, args.pps)
+        if problem:
+            failures.append(problem)
             continue
         reads, loads, journal = targets(plain)
         count = args.runs // len(programs) + (index < args.runs % len(programs))
@@ -297,11 +344,15 @@ def main():
         os.makedirs(parent, exist_ok=True)
         with open(os.path.join(parent, "harness.out"), "w") as out:
             subprocess.run([harness, f"+out={parent}", f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}",
-                            *common], stdout=out, stderr=subprocess.STDOUT)
+                            *pps_common], stdout=out, stderr=subprocess.STDOUT)
         print(f"{name}: {count} runs done", flush=True)
 
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(check_one, jobs, chunksize=4)
+        timing = pool.map(pps_problem, [(job[0], args.pps) for job in jobs], chunksize=4)
+    for result, problem in zip(results, timing):
+        if problem:
+            result["problems"].append(problem)
 
     # SUMMARY
     summary = {kind: {"runs": 0, "rolled_back_clean": 0, "masked": 0, "failed": 0} for kind in KINDS}

@@ -14,6 +14,8 @@ import time
 COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
 TOHOST = 0x80000000
 SAFETY_CHECK = os.path.join(os.path.dirname(os.path.abspath(__file__)), "check_safety_counts.py")
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import pps_check  # noqa: E402
 
 
 def unit_name(path):
@@ -33,9 +35,9 @@ def seed_number(name):
     return value
 
 
-def run_harness(harness, elf, folder, seed, latency, max_cycles, inject=None, apb_dump=False):
+def run_harness(harness, elf, folder, seed, latency, max_cycles, inject=None, apb_dump=False, pps="0:0"):
     os.makedirs(folder, exist_ok=True)
-    command = [harness, f"+elf={elf}", f"+out={folder}", f"+seed={seed}",
+    command = [harness, f"+elf={elf}", f"+out={folder}", f"+seed={seed}", f"+pps={pps}",
                f"+axi_latency={latency}", f"+max_cycles={max_cycles}"] + (["+apb_dump"] if apb_dump else [])
     if inject:
         command.append(f"+inject={inject}")
@@ -115,6 +117,8 @@ class Program:
         self.release = 0
         self.end = 0
         self.dump_start = None
+        self.timebase_view = None
+        self.timebase_problems = []
 
 
 def prepare(program, args):
@@ -122,7 +126,7 @@ def prepare(program, args):
         print(f"FAIL {program.name}: {program.elf} not built")
         return False
     status = run_harness(args.harness, program.elf, program.golden, program.seed, args.latency, args.max_cycles,
-                         apb_dump=args.apb_dump)
+                         apb_dump=args.apb_dump, pps=args.pps)
     if status != 0:
         print(f"FAIL {program.name}: fault-free run does not pass, see {program.golden}/harness.out")
         return False
@@ -151,7 +155,58 @@ def prepare(program, args):
         program.dump_start = int(dump[0].split("=", 1)[1])
     print(f"{program.name}: fault-free run of {program.end} cycles, {commits} commits, {axi} AXI events, "
           f"{edges} time-tag edges compared" + (f", {reads} APB reads checked" if args.apb_dump else ""))
+    return prepare_pps(program, args)
+
+
+# PPS STEPS AND TIME-TAG EDGES
+def timebase_view(folder):
+    """Lines that decide the PPS check of a run: its train, local port traffic, resets and tt.log"""
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = [line for line in file if line.split(maxsplit=2)[1:2] and line.split(maxsplit=2)[1] in pps_check.KINDS]
+    return lines, read_file(os.path.join(folder, "tt.log"))
+
+
+def prepare_pps(program, args):
+    """Checks the fault-free run against its PPS train, and shows that the check
+    fails on a run whose train is one cycle late and on a copy of the
+    fault-free run with one time-tag edge moved."""
+    figures, problems = pps_check.check(program.golden, args.pps)
+    if problems:
+        print(f"FAIL {program.name}: fault-free run, {problems[0]}")
+        return False
+    program.timebase_view = timebase_view(program.golden)
+    print(f"{program.name}: PPS {args.pps}, {figures['pulses']} pulses, {figures['steps']} steps, "
+          f"{figures['reads']} timebase reads ({figures['reads_after_step']} after a step), "
+          f"{figures['edges']} time-tag edges at their pushed times")
+    if figures["steps"] == 0 and pps_check.parse_train(args.pps) is not None:
+        print(f"FAIL {program.name}: no phase step in the fault-free run")
+        return False
+
+    controls = []
+    moved = os.path.join(program.folder, "pps_control_moved_edge")
+    if pps_check.moved_edge(program.golden, moved):
+        controls.append(("one tt.log edge a cycle late", moved))
+    train = pps_check.parse_train(args.pps)
+    if train is not None:
+        shifted = os.path.join(program.folder, "pps_control_shifted")
+        run_harness(args.harness, program.elf, shifted, program.seed, args.latency, args.max_cycles,
+                    apb_dump=args.apb_dump, pps=f"{train[0]}:{train[1] + 1}")
+        controls.append(("PPS train one cycle late", shifted))
+    for name, folder in controls:
+        caught = pps_check.check(folder, args.pps)[1]
+        print(f"{program.name}: PPS control, {name}: " + (f"caught, {caught[0]}" if caught else "NOT caught"))
+        if not caught:
+            print(f"FAIL {program.name}: the PPS check passes a run with {name}")
+            return False
     return True
+
+
+def pps_problem(program, folder, args):
+    """PPS and time-tag problem text of an upset run, empty when it has none"""
+    if program.timebase_view is not None and timebase_view(folder) == program.timebase_view:
+        return ""
+    problems = pps_check.check(folder, args.pps)[1]
+    return "PPS check: " + problems[0] if problems else ""
 
 
 def list_registers(harness):
@@ -176,7 +231,7 @@ def execute(job, args):
         for cycle, path, replica, bit in upsets:
             file.write(f"{cycle} {path} {replica} {bit}\n")
     run_harness(args.harness, program.elf, folder, program.seed, args.latency, args.max_cycles, inject,
-                args.apb_dump)
+                args.apb_dump, args.pps)
     return evaluate(job, args)
 
 
@@ -189,7 +244,7 @@ def run_forked(program, jobs, args):
             file.write(f"{job_folder(program, index)} {groups}\n")
     parent = os.path.join(program.folder, "parent")
     command = [args.harness, f"+elf={program.elf}", f"+out={parent}", f"+seed={program.seed}",
-               f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}",
+               f"+pps={args.pps}", f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}",
                f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}"] + (["+apb_dump"] if args.apb_dump else [])
     os.makedirs(parent, exist_ok=True)
 
@@ -242,6 +297,10 @@ def evaluate(job, args):
     elif args.apb_dump and label != "control":
         detail = safety_counts(folder)
         identical = not detail
+    if label != "control":
+        timing = pps_problem(program, folder, args)
+        detail = detail or timing
+        identical = identical and not timing
     if identical and not args.keep:
         shutil.rmtree(folder)
     return program.name, index, upsets, label, identical, detail, fired
@@ -378,6 +437,7 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the folders of identical runs")
     parser.add_argument("--apb-dump", action="store_true",
                         help="dump the APB counters and log after TOHOST and check them against the upsets")
+    parser.add_argument("--pps", default="0:0", help="PPS train of every run, <period>:<phase>")
     parser.add_argument("--separate", action="store_true",
                         help="start every upset run from reset instead of forking it from the fault-free run")
     args = parser.parse_args()

@@ -31,12 +31,50 @@ static volatile uint32_t ticks;
 static volatile uint64_t next_tick;
 static volatile uint32_t late_ticks;
 
+/* Each tick that sees a new PPS edge checks the step armed for it and arms the
+   next one. A step goes back by up to STEP_BACK cycles from the time read
+   before arming, so it can delay a pending entry but never skip one. */
+#define STEP_BACK 192u
+#define STEP_SETTLE 20000u
+
+static volatile uint32_t pps_seen;
+static volatile uint32_t step_armed;
+static volatile uint64_t step_value;
+static volatile uint64_t step_armed_at;
+static volatile uint32_t steps_taken;
+static volatile uint32_t step_errors;
+
+static void pps_discipline(void)
+{
+    uint32_t count = tb_pps_count();
+    if (count == pps_seen)
+        return;
+    pps_seen = count;
+
+    /* CHECK THE STEP */
+    if (step_armed) {
+        uint64_t capture = tb_capture();
+        uint64_t now = tb_now();
+        if (TB(GS_TB_STEP_CTRL) != 0 || capture < step_armed_at || now < step_value ||
+            now - step_value > STEP_SETTLE)
+            step_errors++;
+        steps_taken++;
+    }
+
+    /* ARM THE NEXT */
+    step_armed_at = tb_now();
+    step_value = step_armed_at - STEP_BACK * (steps_taken & 3);
+    tb_arm_step(step_value);
+    step_armed = 1;
+}
+
 static void timer_tick(void)
 {
     uint64_t now = tb_mtime();
     if (now < next_tick)
         late_ticks++;
     tt_push(ticks % GS_TT_CHANNELS, tb_now() + TICK_LEAD, (ticks / GS_TT_CHANNELS + 1) & 1);
+    pps_discipline();
     ticks++;
     next_tick += TICK_PERIOD;
     if (ticks < TICKS)
@@ -141,6 +179,7 @@ int main(void)
     gs_csr_write(0x7C0, (1u << LINES) - 1);
     gs_csr_write(mie, GS_MIE_MEIE | GS_MIE_MTIE);
     ticks = late_ticks = 0;
+    pps_seen = tb_pps_count();
     tt_clear_flags(0xFFFF);
     next_tick = tb_mtime() + TICK_PERIOD;
     tb_set_mtimecmp(next_tick);
@@ -178,6 +217,8 @@ int main(void)
         return 11;
     if (ticks != TICKS || late_ticks)
         return 13;
+    if (step_errors)
+        return 16;
     for (uint32_t channel = 0; channel < GS_TT_CHANNELS; channel++)
         if (!tt_wait_empty(channel, 100000u))
             return 14;

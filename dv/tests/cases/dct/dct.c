@@ -73,22 +73,43 @@ static void dct_8x8(const int16_t *samples, int16_t *coefficients)
     }
 }
 
-/* The outputs are scheduled at fixed times without reading the timebase back,
-   which keeps every access of the program a store. The core starts about
-   16,400 cycles after reset, once the scrubber has initialized the TCMs, and
-   nothing steps the timebase here. */
-#define MARK_FIRST 20000u
-#define MARK_SPACING 3000u
-#define MARK_WIDTH 700u
+/* The outputs and both phase steps are programmed by stores alone, which keeps
+   the program free of timebase reads that Spike could not follow. The first
+   step moves the timebase to MISSION_EPOCH at the first PPS edge after main
+   starts, the second one steps across the low word wrap at the edge that
+   follows block 3. No entry lies in the span the second step skips, so every
+   entry fires on its time whichever edge takes a step, and entries behind the
+   first step wait for it. Without PPS only the two early edges fire. */
+#define EARLY_RISE 18000u
+#define EARLY_FALL 18100u
+#define MISSION_EPOCH 0xFFFFC000ull
+#define SECOND_STEP (MISSION_EPOCH + 20000u)
+#define FIRST_SPAN 1000u   /* entries from the first step, under MISSION_EPOCH + 12,000 */
+#define SECOND_SPAN 21000u /* entries from the second step, above SECOND_STEP */
+#define MARK_SPACING 1400u
+#define MARK_WIDTH 300u
+#define STEP_BLOCK 3
+
+static void mark(uint32_t channel, uint64_t start, uint32_t width)
+{
+    tt_push(channel, start, 1);
+    tt_push(channel, start + width, 0);
+}
 
 int main(void)
 {
-    for (uint32_t b = 0; b < DCT_BLOCKS; b++) {
-        uint64_t mark = MARK_FIRST + (uint64_t)MARK_SPACING * b;
-        tt_push(b % GS_TT_CHANNELS, mark, 1);
-        tt_push(b % GS_TT_CHANNELS, mark + MARK_WIDTH + b, 0);
+    tb_arm_step(MISSION_EPOCH);
+    mark(GS_TT_CHANNELS - 1, EARLY_RISE, EARLY_FALL - EARLY_RISE);
+    for (uint32_t c = 0; c < GS_TT_CHANNELS; c++) {
+        if (c < GS_TT_CHANNELS - 1)
+            mark(c, MISSION_EPOCH + FIRST_SPAN + MARK_SPACING * c, MARK_WIDTH + c);
+        mark(c, MISSION_EPOCH + SECOND_SPAN + MARK_SPACING * c, MARK_WIDTH - c);
     }
-    for (int b = 0; b < DCT_BLOCKS; b++)
+
+    for (int b = 0; b < DCT_BLOCKS; b++) {
         dct_8x8(dct_input[b], dct_output[b]);
+        if (b == STEP_BLOCK)
+            tb_arm_step(SECOND_STEP);
+    }
     return 0;
 }

@@ -28,11 +28,33 @@ static uint32_t next_generated(void)
     return GS_FIFO_FIRST + generated_pops++ * GS_FIFO_STEP;
 }
 
+/* A forward step to just under the 2^33 boundary is armed at the start, and
+   the outputs are programmed once it has been taken, because an entry pending
+   at a forward step would be skipped. A backward step is armed over the
+   pending entries. Without PPS the waits run out and no step is taken. */
+#define MISSION_TIME 0x1FFFFF800ull
+#define STEP_BACK 400u
+#define PPS_POLLS 1000u
+#define STEP_SETTLE 20000u
+
+static uint32_t step_taken(uint32_t count, uint64_t armed_at, uint64_t value)
+{
+    if (tb_wait_pps(count, PPS_POLLS) == count)
+        return 1;
+    uint64_t capture = tb_capture();
+    uint64_t now = tb_now();
+    return TB(GS_TB_STEP_CTRL) == 0 && capture >= armed_at && now >= value && now - value <= STEP_SETTLE;
+}
+
 int main(void)
 {
     volatile uint32_t *axi = (volatile uint32_t *)GS_AXI_MEM_BASE;
     volatile uint8_t *axi_bytes = (volatile uint8_t *)GS_AXI_MEM_BASE;
     volatile uint16_t *axi_halves = (volatile uint16_t *)GS_AXI_MEM_BASE;
+
+    uint32_t pps_count = tb_pps_count();
+    uint64_t armed_at = tb_now();
+    tb_arm_step(MISSION_TIME);
 
     /* WRITE THEN READ, SAME AND OTHER REGISTERS */
     device_write(GS_SCRATCH, 0x12345678u);
@@ -123,6 +145,9 @@ int main(void)
 
     /* TIME-TAGGED OUTPUTS BETWEEN AXI DEVICE ACCESSES */
     /* Local device accesses do not count for ACCESS_COUNT. */
+    if (!step_taken(pps_count, armed_at, MISSION_TIME))
+        return 23;
+    pps_count = tb_pps_count();
     uint64_t start = tb_now() + 1500;
     for (uint32_t channel = 0; channel < GS_TT_CHANNELS; channel++) {
         tt_push(channel, start + 40 * channel, 1);
@@ -131,11 +156,15 @@ int main(void)
         if (device_read(GS_FIFO) != next_generated())
             return 20;
     }
+    armed_at = tb_now();
+    tb_arm_step(armed_at - STEP_BACK);
     for (uint32_t channel = 0; channel < GS_TT_CHANNELS; channel++)
         if (!tt_wait_empty(channel, 100000u))
             return 21;
     if (tt_levels() != 0 || tt_flags() != 0)
         return 22;
+    if (!step_taken(pps_count, armed_at, armed_at - STEP_BACK))
+        return 24;
 
     /* EVERY ACCESS COUNTED ONCE */
     if (device_read(GS_ACCESS_COUNT) != device_accesses - 1)

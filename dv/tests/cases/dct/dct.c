@@ -73,13 +73,11 @@ static void dct_8x8(const int16_t *samples, int16_t *coefficients)
     }
 }
 
-/* The outputs and both phase steps are programmed by stores alone, which keeps
-   the program free of timebase reads that Spike could not follow. The first
-   step moves the timebase to MISSION_EPOCH at the first PPS edge after main
-   starts, the second one steps across the low word wrap at the edge that
-   follows block 3. No entry lies in the span the second step skips, so every
-   entry fires on its time whichever edge takes a step, and entries behind the
-   first step wait for it. Without PPS only the two early edges fire. */
+/* The outputs and both phase steps are set by stores alone, because Spike
+   cannot follow a timebase read. The first step sets MISSION_EPOCH and the
+   second one crosses the low word wrap. No entry lies in the span the second
+   step skips, so every entry fires on its time whichever edge takes the step.
+   Without PPS only the two early edges fire. */
 #define EARLY_RISE 18000u
 #define EARLY_FALL 18100u
 #define MISSION_EPOCH 0xFFFFC000ull

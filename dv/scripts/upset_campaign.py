@@ -201,6 +201,24 @@ def prepare_pps(program, args):
     return True
 
 
+STEP_REGISTERS = re.compile(r"u_timebase\.(u_tb_q|u_tb_inc_q|u_pps_prev_q|u_regs\.(u_step_q|u_step_inc_q|u_armed_q))$")
+
+
+def step_cases(rng, program, registers, args):
+    """Timebase and step register upsets in the edge cycle, the step cycle and
+    the cycle after, at up to four steps of the fault-free run"""
+    mine = [r for r in registers if STEP_REGISTERS.search(r[0])]
+    timebase = pps_check.rebuild(pps_check.read_events(program.golden), pps_check.parse_train(args.pps))[0]
+    edges = [edge for edge, _, _ in timebase.steps if edge + 2 < program.end]
+    jobs = []
+    for edge in rng.sample(edges, min(4, len(edges))) if mine else []:
+        for cycle in (edge, edge + 1, edge + 2):
+            for _ in range(2):
+                path, width = rng.choices(mine, weights=[w for _, w in mine])[0]
+                jobs.append([(cycle, path, rng.choice("abc"), rng.randrange(width))])
+    return jobs
+
+
 def pps_problem(program, folder, args):
     """PPS and time-tag problem text of an upset run, empty when it has none"""
     if program.timebase_view is not None and timebase_view(folder) == program.timebase_view:
@@ -488,6 +506,13 @@ def main():
         else:
             for upsets, label in corner_jobs:
                 jobs.append((corner, len(jobs), upsets, label))
+
+    # Drawn on a stream of their own, so the draws above do not move
+    if pps_check.parse_train(args.pps) is not None:
+        step_rng = random.Random(seed_number(args.seed + "/pps"))
+        for program in programs:
+            for upsets in step_cases(step_rng, program, registers, args):
+                jobs.append((program, len(jobs), upsets, "timebase-pps-step"))
 
     # RUN
     results = []

@@ -221,9 +221,12 @@ def step_cases(rng, program, registers, args):
 
 def pps_problem(program, folder, args):
     """PPS and time-tag problem text of an upset run, empty when it has none"""
-    if program.timebase_view is not None and timebase_view(folder) == program.timebase_view:
-        return ""
-    problems = pps_check.check(folder, args.pps)[1]
+    try:
+        if program.timebase_view is not None and timebase_view(folder) == program.timebase_view:
+            return ""
+        problems = pps_check.check(folder, args.pps)[1]
+    except (OSError, ValueError, IndexError, KeyError) as error:
+        problems = [f"run folder cannot be read: {error}"]
     return "PPS check: " + problems[0] if problems else ""
 
 

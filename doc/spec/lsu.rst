@@ -111,9 +111,9 @@ would move a later port cycle, so a single-bit error would change the timing.
 The correction write-back uses only idle cycles, so it never delays another
 request. The scrubber gets ``gnt`` in the cycle of its slot and the read data
 on ``scrub.rdata`` in the next cycle. The owner remembers the word of the last
-scrubber read that was not a window access, and whether any write other than
-a scrubber write-back has reached it since. Only a write-back (``scrub.we``
-high and ``scrub.window`` low after initialization) is ever dropped.
+scrubber read, window reads included, and whether any write other than a
+scrubber write-back has reached it since. Only a write-back (``scrub.we`` high
+and ``scrub.window`` low after initialization) is ever dropped.
 
 .. list-table::
    :header-rows: 1

@@ -245,11 +245,11 @@ assertions of the bound checker on and random initial state. Two TCM memory
 models sit behind owner models. The ITCM owner refuses in random cycles, in
 runs of at most two, as redirects would. The DTCM owner grants after 0 to 3
 cycles of wait and drops a scrubber write-back, never a window write, to a
-word written since the last scrub read. Both owners write words in free cycles as fetch correction
-write-backs and store drains would. A slot model written from this
-specification predicts every walk request, report and window read cycle by
-cycle. A write-back that would bring back data older than the last store or
-window write fails the run.
+word written since the last scrub read. Both owners write words in free
+cycles as fetch correction write-backs and store drains would. A slot model
+written from this specification predicts every walk request, report and
+window read cycle by cycle. A write-back that would bring back data older
+than the last store or window write fails the run.
 
 .. list-table::
    :header-rows: 1

@@ -552,6 +552,14 @@ StepResult Hart::step()
     return result;
 }
 
+uint32_t Hart::decoded(uint32_t insn, int length) const
+{
+    if (length == 4) return insn;
+    bool illegal = false;
+    uint32_t expanded = expand_compressed(static_cast<uint16_t>(insn), illegal);
+    return illegal ? 0 : expanded;
+}
+
 std::string commit_line(const Commit &commit)
 {
     char text[160];

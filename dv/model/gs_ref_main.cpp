@@ -4,8 +4,10 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <fstream>
 #include <memory>
+#include <set>
 #include <sstream>
 
 using namespace gs_ref;
@@ -158,8 +160,9 @@ class Checker {
 
     // Array upsets that must end in a rollback
     std::map<std::string, std::vector<unsigned>> array_upsets_;
-    uint64_t last_upset_cycle_ = 0;
+    std::map<std::string, uint64_t> double_upset_cycle_;  // edge after which the word holds two bad bits
     bool double_upset_pending_ = false;
+    std::deque<uint64_t> recent_commits_;  // cycles of the last three commits, oldest first
 
     void mismatch(uint64_t cycle, const std::string &what, const std::string &expected, const std::string &seen)
     {
@@ -222,6 +225,12 @@ class Checker {
         while (snapshots_.size() > 4 * options_.rollback_window) snapshots_.pop_front();
     }
 
+    static std::string register_path(uint32_t reg)
+    {
+        return "gs_subsystem.u_core.u_regfile.word_q[" + std::to_string(reg) + "]";
+    }
+
+    void check_missed_rollback(uint64_t cycle, const Commit &commit);
     void check_commit(const Event &event, const Commit &commit, const std::vector<Event> &events, size_t at);
     bool replay_matches(const Snapshot &candidate, const std::vector<Event> &events, size_t at);
     void restore(const Snapshot &snapshot);
@@ -229,6 +238,32 @@ class Checker {
     void check_device_order(const std::vector<Event> &events);
     void check_local_devices();
 };
+
+void Checker::check_missed_rollback(uint64_t cycle, const Commit &commit)
+{
+    uint32_t insn = hart_.decoded(commit.insn, commit.length);
+    uint32_t opcode = insn & 0x7F, funct3 = (insn >> 12) & 7;
+    bool uses_rs1 = insn != 0 && opcode != 0x37 && opcode != 0x17 && opcode != 0x6F && opcode != 0x0F &&
+                    !(opcode == 0x73 && (funct3 == 0 || funct3 >= 5));
+    bool uses_rs2 = opcode == 0x33 || opcode == 0x23 || opcode == 0x63;
+    std::set<uint32_t> sources;
+    if (uses_rs1) sources.insert((insn >> 15) & 31);
+    if (uses_rs2) sources.insert((insn >> 20) & 31);
+    sources.erase(0);
+
+    for (uint32_t reg : sources) {
+        std::string path = register_path(reg);
+        auto bits = array_upsets_.find(path);
+        if (bits == array_upsets_.end() || bits->second.size() < 2) continue;
+        uint64_t upset = double_upset_cycle_[path];
+        if (recent_commits_.front() > upset)
+            mismatch(cycle, "rollback",
+                     "rollback before " + hex(commit.pc) + " reads x" + std::to_string(reg) + ", upset after edge " +
+                         std::to_string(upset) + " and third older commit at " +
+                         std::to_string(recent_commits_.front()),
+                     "commit");
+    }
+}
 
 void Checker::check_commit(const Event &event, const Commit &commit, const std::vector<Event> &events, size_t at)
 {
@@ -359,6 +394,7 @@ void Checker::rollback(const std::vector<Event> &events, size_t at)
         mismatch(event.cycle, "rollback", "no rollback without an uncorrectable error", "rollback to " + hex(target));
     double_upset_pending_ = false;
     array_upsets_.clear();
+    double_upset_cycle_.clear();
 
     // Device accesses already on AXI, in program order, must stay before the target
     size_t issued = 0;
@@ -496,8 +532,8 @@ int Checker::run(const std::vector<Event> &events)
             if (event.text("replica") == "-") {
                 auto &bits = array_upsets_[event.text("path")];
                 bits.push_back(static_cast<unsigned>(event.number("bit")));
+                if (bits.size() == 2) double_upset_cycle_[event.text("path")] = event.cycle;
                 if (bits.size() >= 2) double_upset_pending_ = true;
-                last_upset_cycle_ = event.cycle;
             }
             continue;
         }
@@ -597,32 +633,20 @@ int Checker::run(const std::vector<Event> &events)
         check_commit(event, result.commit, events, at);
         if (log_) std::fprintf(log_, "%s\n", commit_line(result.commit).c_str());
 
-        // Reads of a register that holds a double-bit error must roll back
-        if (double_upset_pending_ && event.cycle > last_upset_cycle_ + 8) {
-            uint32_t insn = result.commit.insn;
-            for (auto &[path, bits] : array_upsets_) {
-                auto open = path.find("word_q[");
-                if (bits.size() < 2 || open == std::string::npos) continue;
-                uint32_t reg = std::atoi(path.c_str() + open + 7);
-                bool compressed = result.commit.length == 2;
-                uint32_t opcode = insn & 0x7F, funct3 = (insn >> 12) & 7;
-                bool uses_rs1 = opcode != 0x37 && opcode != 0x17 && opcode != 0x6F && opcode != 0x0F &&
-                                !(opcode == 0x73 && (funct3 == 0 || funct3 >= 5));
-                bool uses_rs2 = opcode == 0x33 || opcode == 0x23 || opcode == 0x63;
-                bool reads = !compressed && reg != 0 &&
-                             ((uses_rs1 && ((insn >> 15) & 31) == reg) || (uses_rs2 && ((insn >> 20) & 31) == reg));
-                if (reads)
-                    mismatch(event.cycle, "rollback", "rollback before " + hex(result.commit.pc) + " reads x" +
-                             std::to_string(reg), "commit");
-            }
-        }
+        // MISSED ROLLBACK
+        // Operands are read once, as the instruction enters X, and X takes it only after the third older
+        // commit. Only an upset before that commit must reach the reader, because a reader held behind a
+        // stalled W may have read its operands long before it commits.
+        if (double_upset_pending_ && recent_commits_.size() == 3)
+            check_missed_rollback(event.cycle, result.commit);
+        recent_commits_.push_back(event.cycle);
+        if (recent_commits_.size() > 3) recent_commits_.pop_front();
 
         if (result.commit.device_access && result.commit.has_mem && !result.commit.mem_write)
             hard_boundary_ = hart_.commit_count;
 
         // A register written after its upset holds a clean word again
-        if (result.commit.rd > 0 && array_upsets_.erase("gs_subsystem.u_core.u_regfile.word_q[" +
-                                                        std::to_string(result.commit.rd) + "]")) {
+        if (result.commit.rd > 0 && array_upsets_.erase(register_path(static_cast<uint32_t>(result.commit.rd)))) {
             double_upset_pending_ = false;
             for (auto &[path, bits] : array_upsets_) double_upset_pending_ |= bits.size() >= 2;
         }

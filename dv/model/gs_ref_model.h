@@ -156,6 +156,8 @@ class Hart {
     uint32_t symbol_size(const std::string &name) const;
 
     StepResult step();
+    // Instruction as decode sees it, a compressed parcel expanded (zero when it is illegal)
+    uint32_t decoded(uint32_t insn, int length) const;
     // Takes the highest priority enabled interrupt, if any, instead of an instruction.
     std::optional<Trap> take_interrupt();
     uint32_t pending_interrupts() const;  // bit per cause: lines as 16 + n, bus error 48 as bit 63

@@ -85,15 +85,13 @@ test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_EL
 	python3 dv/scripts/rollback_test.py --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
 	    --irq-elf $(ROLLBACK_IRQ_ELF) --model $(MODEL_BIN) --out $(HARNESS_RUNS)/rollback
 
-# Outside TOP_TESTS: the acceptance run for double-bit errors. The control
-# loop and the device exerciser are checked by the reference model, because
-# Spike follows the design's interrupts only in a run without rollbacks.
+# Outside TOP_TESTS: the acceptance run for double-bit errors
 campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs
 	python3 dv/scripts/rollback_campaign.py --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
 	    --out $(HARNESS_RUNS)/campaign_rollback --seed rollback-reads --runs 2001 --jobs 4 --target 0.995 --apb-dump \
-	    --program dct=$(BUILD)/programs/dct.elf=spike \
-	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf=model \
-	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf=model
+	    --program dct=$(BUILD)/programs/dct.elf \
+	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf \
+	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
 
 measure-ckpt-stalls: $(HARNESS_BIN) programs
 	python3 dv/scripts/rollback_stalls.py --harness $(HARNESS_BIN) --elf $(BUILD)/programs/dct.elf \

@@ -214,11 +214,16 @@ def safety_counts(folder):
     return "APB counters: " + (problems[0] if problems else f"check exited with {result.returncode}")
 
 
+def reference_problem(folder, elf, model):
+    """Problem text when a run does not match Spike and the model, None when it does"""
+    result = rollback_check.check(folder, elf, spike=True, model=model)
+    return result["problems"][0] if result["problems"] else None
+
+
 def check_one(job):
-    folder, spike_log, model, elf, kind, plain, apb_dump = job
-    spike = rollback_check.read_spike(spike_log) if spike_log else None
+    folder, model, elf, kind, plain, apb_dump = job
     try:
-        result = rollback_check.check(folder, spike, model if spike is None else None, elf)
+        result = rollback_check.check(folder, elf, spike=True, model=model)
         result["problems"] += [problem for problem in (tt_difference(folder, plain),
                                                        safety_counts(folder) if apb_dump else None) if problem]
     except Exception as error:  # a run folder that cannot be read counts as a failure
@@ -233,15 +238,14 @@ def main():
     parser = argparse.ArgumentParser(description="Double-bit errors in the register file, DTCM load data and "
                                                  "journal, each run checked after its rollbacks.")
     parser.add_argument("--harness", required=True)
-    parser.add_argument("--model", required=True, help="gs_ref_model, the reference where Spike cannot run")
+    parser.add_argument("--model", required=True, help="gs_ref_model, which checks every run with Spike")
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", default="rollback-campaign")
     parser.add_argument("--runs", type=int, default=2000)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--latency", default="0:6")
     parser.add_argument("--target", type=float, default=0.995)
-    parser.add_argument("--program", action="append", required=True,
-                        help="name=elf=reference, reference spike or model")
+    parser.add_argument("--program", action="append", required=True, help="name=elf")
     parser.add_argument("--apb-dump", action="store_true",
                         help="dump the APB counters and log after TOHOST and check them against the errors")
     args = parser.parse_args()
@@ -252,20 +256,12 @@ def main():
     harness = os.path.join(args.out, "gs_harness")
     shutil.copy2(args.harness, harness)
     rng = random.Random(seed_number(args.seed))
-    programs = [item.split("=") for item in args.program]
+    programs = [item.split("=", 1) for item in args.program]
     jobs = []
     failures = []
 
-    for index, (name, elf, reference) in enumerate(programs):
+    for index, (name, elf) in enumerate(programs):
         base = os.path.join(args.out, name)
-        spike_log = None
-        if reference == "spike":
-            spike_dir = os.path.join(base, "spike")
-            if subprocess.run([os.path.join(HERE, "..", "spike", "run_spike.sh"), elf, spike_dir],
-                              capture_output=True).returncode != 0:
-                failures.append(f"{name}: Spike run failed")
-                continue
-            spike_log = os.path.join(spike_dir, "spike_commits.log")
         common = [f"+elf={elf}", f"+seed={name}", f"+axi_latency={args.latency}", "+max_cycles=2000000"] + \
             (["+apb_dump"] if args.apb_dump else [])
         plain = os.path.join(base, "fault_free")
@@ -275,7 +271,7 @@ def main():
         if status.returncode != 0:
             failures.append(f"{name}: fault-free run fails")
             continue
-        problem = safety_counts(plain) if args.apb_dump else None
+        problem = reference_problem(plain, elf, args.model) or (safety_counts(plain) if args.apb_dump else None)
         if problem:
             failures.append(f"{name}: fault-free run, {problem}")
             continue
@@ -289,7 +285,7 @@ def main():
             upsets = draw(kind, rng, reads, loads, journal)
             folder = os.path.join(base, f"run{number:04d}_{kind}")
             lines.append(folder + " " + " ".join(f"{cycle} {path} - {bit}" for cycle, path, bit in upsets))
-            jobs.append((folder, spike_log, args.model, elf, kind, plain, args.apb_dump))
+            jobs.append((folder, args.model, elf, kind, plain, args.apb_dump))
         fork_list = os.path.join(base, "fork_list.txt")
         with open(fork_list, "w") as file:
             file.write("\n".join(lines) + "\n")
@@ -305,7 +301,7 @@ def main():
 
     # SUMMARY
     summary = {kind: {"runs": 0, "rolled_back_clean": 0, "masked": 0, "failed": 0} for kind in KINDS}
-    restore, leaked, duplicated, fatal, model_only = set(), 0, 0, 0, 0
+    restore, leaked, duplicated, fatal = set(), 0, 0, 0
     for result in results:
         row = summary[result["kind"]]
         row["runs"] += 1
@@ -315,8 +311,6 @@ def main():
         restore |= set(result["restore"])
         if result["problems"]:
             row["failed"] += 1
-            only_model = all(p.startswith("reference model") for p in result["problems"])
-            model_only += only_model and result.get("replay_consistent", False)
             print(f"MISS {result['folder']}: {result['problems'][0]}")
         elif result["rollbacks"]:
             row["rolled_back_clean"] += 1
@@ -332,7 +326,6 @@ def main():
     print(f"stores of discarded intervals on AXI: {leaked}")
     print(f"duplicated device accesses: {duplicated}")
     print(f"runs with a fatal report: {fatal}")
-    print(f"failed only in the reference model, with a replay that repeats every dropped commit: {model_only}")
     print(f"rollback to first commit, cycles: {sorted(restore)}")
     with open(os.path.join(args.out, "summary.json"), "w") as file:
         json.dump({"summary": summary, "share": share, "leaked": leaked, "duplicated": duplicated,

@@ -3,6 +3,7 @@
 import argparse
 import json
 import os
+import shutil
 import subprocess
 import sys
 
@@ -13,6 +14,8 @@ AXI_DEVICE = 0x80000000
 LOCAL_DEVICE = 0x03000000
 LOCAL_SIZE = 0x10000
 RESTORE_WINDOW = 128
+SPIKE_RETRIES = 6
+RUN_SPIKE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "spike", "run_spike.sh")
 
 # mcycle, mcycleh, cycle, cycleh, time, timeh, minstret, minstreth, instret, instreth
 MASKED_CSRS = {0xB00, 0xB80, 0xC00, 0xC80, 0xC01, 0xC81, 0xB02, 0xB82, 0xC02, 0xC82}
@@ -41,6 +44,7 @@ def read_events(path):
             event = fields(tokens[2:])
             event["cycle"] = int(tokens[0])
             event["kind"] = tokens[1]
+            event["text"] = line.rstrip("\n")
             events.append(event)
     # A trap in the cycle of a rollback is applied on top of the restored state
     for index in range(len(events) - 1):
@@ -114,19 +118,21 @@ def read_spike(path):
 
 
 class Run:
-    def __init__(self, events, oracle=None):
+    def __init__(self, events, choices=None):
         self.events = events
-        self.oracle = oracle    # oracle(boundary, replayed commits) tells a true restore point
+        self.choices = choices or {}  # rollback number -> rank among the consistent boundaries
         self.kept = []          # edited stream, commits and traps in order
         self.discarded = []     # commits dropped by rollbacks
+        self.dropped = set()    # indices in events of the commits and traps dropped by rollbacks
         self.rollbacks = []
         self.problems = []
         self.restore_samples = []  # (offset, class of the first commit)
         self.build()
 
-    def commit_from(self, event):
+    def commit_from(self, event, at):
         commit = {"pc": number(event["pc"]), "instr": number(event["instr"]), "priv": int(event["priv"]),
-                  "rd": None, "store": None, "cycle": event["cycle"], "devload": event.get("devload") == "1"}
+                  "rd": None, "store": None, "cycle": event["cycle"], "devload": event.get("devload") == "1",
+                  "event": at}
         if "rd" in event and int(event["rd"]) != 0:
             commit["rd"] = (int(event["rd"]), number(event["data"]))
         if "addr" in event:
@@ -145,10 +151,10 @@ class Run:
     def build(self):
         pending_devload = []
         open_rollback = None
-        for event in self.events:
+        for at, event in enumerate(self.events):
             kind = event["kind"]
             if kind == "commit":
-                commit = self.commit_from(event)
+                commit = self.commit_from(event, at)
                 if commit["devload"]:
                     pending_devload.append(commit)
                 self.kept.append(commit)
@@ -166,7 +172,7 @@ class Run:
                         commit["rd"] = (int(event["rd"]), number(event["data"]))
             elif kind == "trap":
                 self.kept.append({"trap": True, "cycle": event["cycle"], "epc": number(event["epc"]),
-                                  "interrupt": event["interrupt"] == "1"})
+                                  "interrupt": event["interrupt"] == "1", "event": at})
                 if open_rollback is not None and "first_commit" not in open_rollback:
                     open_rollback["trap_between"] = True
                     open_rollback["trap_cycle"] = event["cycle"]
@@ -175,7 +181,8 @@ class Run:
                 if open_rollback is not None:
                     self.settle(open_rollback)
                 open_rollback = {"cycle": event["cycle"], "pc": number(event["pc"]), "after": [],
-                                 "trap_between": False, "start": len(self.kept), "w_pc": None}
+                                 "trap_between": False, "start": len(self.kept), "w_pc": None,
+                                 "number": len(self.rollbacks)}
                 self.rollbacks.append(open_rollback)
             elif kind == "error" and event["class"] == "1" and open_rollback is not None and \
                     event["cycle"] == open_rollback["cycle"] and number(event["addr"]) >= RESET_PC:
@@ -194,12 +201,11 @@ class Run:
         after = self.kept[start:]
         commits_before = [i for i, item in enumerate(before) if "trap" not in item]
         last_device = max((i for i, item in enumerate(before) if item.get("devload")), default=-1)
-        replay = [item for item in after if "trap" not in item]
-        replay_until_trap = []
+        replay = []
         for item in after:
             if "trap" in item:
                 break
-            replay_until_trap.append(item)
+            replay.append(item)
         candidates = []
         # Boundaries from the latest back to the window, keeping any issued device load
         for back in range(0, min(RESTORE_WINDOW, len(commits_before)) + 1):
@@ -212,25 +218,21 @@ class Run:
             if next_pc != rollback["pc"]:
                 continue
             dropped = [item for item in following if "trap" not in item]
-            overlap = min(len(dropped), len(replay_until_trap))
+            overlap = min(len(dropped), len(replay))
             consistent = all(commit_key(dropped[i], not dropped[i]["devload"]) ==
-                             commit_key(replay_until_trap[i], not replay_until_trap[i]["devload"])
-                             for i in range(overlap))
-            kept_commits = sum(1 for item in before[:boundary] if "trap" not in item)
-            candidates.append((boundary, len(dropped), consistent and overlap > 0, consistent, kept_commits))
-        # A replay that repeats the dropped commits is the strongest evidence, an
-        # empty overlap proves nothing, and the oracle settles what is left.
+                             commit_key(replay[i], not replay[i]["devload"]) for i in range(overlap))
+            candidates.append((boundary, len(dropped), consistent and overlap > 0, consistent))
+
+        # A replay that repeats the dropped commits is the strongest evidence and
+        # an empty overlap proves nothing. Spike settles what is left by a rerun
+        # with another rank.
         best = None
-        for boundary, dropped_count, strong, consistent, kept_commits in \
-                sorted(candidates, key=lambda c: (not c[2], not c[3])):
-            if not consistent:
-                continue
-            if self.oracle is None or self.oracle(kept_commits, replay):
-                best = (boundary, dropped_count)
-                break
-        if best is None and candidates:
+        ranked = [c for c in sorted(candidates, key=lambda c: (not c[2], not c[3])) if c[3]]
+        rollback["alternatives"] = len(ranked)
+        if ranked:
+            best = ranked[min(self.choices.get(rollback["number"], 0), len(ranked) - 1)][:2]
+        elif candidates:
             best = candidates[0][:2]
-            rollback["replay_differs"] = True
         if best is None:
             self.problems.append(f"rollback at cycle {rollback['cycle']} to 0x{rollback['pc']:08x}: no commit "
                                  f"boundary with that next PC within {RESTORE_WINDOW} commits")
@@ -238,11 +240,24 @@ class Run:
         boundary, dropped_count = best
         rollback["discarded"] = dropped_count
         self.discarded.extend(item for item in before[boundary:] if "trap" not in item)
+        self.dropped.update(item["event"] for item in before[boundary:])
         self.kept = before[:boundary] + after
         rollback["start_boundary"] = boundary
 
     def commits(self):
         return [item for item in self.kept if "trap" not in item]
+
+    def design_trace(self, path):
+        """events.log as Spike must follow it, without the dropped commits and traps
+
+        A device load issues at commit and the restore point never lies before
+        it, so every device read at the ports belongs to a load of the edited
+        stream and keeps its place.
+        """
+        with open(path, "w") as out:
+            for at, event in enumerate(self.events):
+                if at not in self.dropped and event["kind"] != "rollback":
+                    out.write(event["text"] + "\n")
 
 
 def compare_spike(commits, spike):
@@ -344,19 +359,55 @@ def masked_events(source, target):
             out.write(line)
 
 
-def check(folder, spike=None, model=None, elf=None):
+def spike_difference(run, folder, elf):
+    """First difference between the edited stream and Spike following it, None when they match"""
+    trace = os.path.join(folder, "events.spike.log")
+    run.design_trace(trace)
+    out = os.path.join(folder, "spike")
+    status = subprocess.run([RUN_SPIKE, elf, out], env={**os.environ, "GS_SPIKE_EVENTS": trace},
+                            capture_output=True, text=True)
+    commits = os.path.join(out, "spike_commits.log")
+    difference = compare_spike(run.commits(), read_spike(commits) if os.path.exists(commits) else [])
+    if status.returncode == 0:
+        # A campaign keeps thousands of run folders, so only a mismatch keeps the Spike files
+        if difference is None:
+            shutil.rmtree(out)
+            os.remove(trace)
+        return difference
+    notes = []
+    if os.path.exists(os.path.join(out, "spike.out")):
+        with open(os.path.join(out, "spike.out")) as file:
+            notes = [line.strip() for line in file if any(word in line for word in ("FAIL", "TOHOST", "error"))]
+    reason = notes[0] if notes else (status.stderr.strip().splitlines() or [f"status {status.returncode}"])[-1]
+    return f"Spike run failed ({reason})" + (f", then {difference}" if difference else "")
+
+
+def follow_spike(events, folder, elf):
+    """Edited stream that Spike follows, and the difference when none does
+
+    When more than one boundary explains a rollback, the next ranks are tried
+    one rollback at a time, at most SPIKE_RETRIES runs in all.
+    """
+    run = Run(events)
+    first = spike_difference(run, folder, elf)
+    if first is None:
+        return run, None
+    retries = [{r["number"]: rank} for r in run.rollbacks for rank in range(1, r.get("alternatives", 0))]
+    for choices in retries[:SPIKE_RETRIES]:
+        other = Run(events, choices)
+        if spike_difference(other, folder, elf) is None:
+            return other, None
+    if retries:
+        spike_difference(run, folder, elf)
+    return run, first
+
+
+def check(folder, elf, spike=False, model=None):
     events = read_events(os.path.join(folder, "events.log"))
-    oracle = None
-    if spike is not None:
-        def oracle(kept, replay):
-            # Spike stops before the TOHOST store
-            end = next((i for i, c in enumerate(replay) if c["store"] and c["store"][0] == TOHOST), len(replay))
-            replay = replay[:end]
-            segment = spike[kept:kept + len(replay)]
-            return len(segment) == len(replay) and all(
-                commit_key(mine, not mine["devload"]) == commit_key(theirs, not mine["devload"])
-                for mine, theirs in zip(replay, segment))
-    run = Run(events, oracle)
+    if spike:
+        run, difference = follow_spike(events, folder, elf)
+    else:
+        run, difference = Run(events), None
     result = {"rollbacks": len(run.rollbacks), "problems": list(run.problems)}
     end = next((e for e in events if e["kind"] == "end"), None)
     result["end"] = end["status"] if end else "none"
@@ -366,8 +417,7 @@ def check(folder, spike=None, model=None, elf=None):
     result["fatal"] = [(e["cycle"], e["addr"]) for e in events if e["kind"] == "error" and e["class"] == "2"]
     if end is None or end["status"] != "pass":
         result["problems"].append(f"run ended with {result['end']}")
-    if spike is not None:
-        difference = compare_spike(run.commits(), spike)
+    if spike:
         result["spike"] = difference is None
         if difference:
             result["problems"].append("Spike: " + difference)
@@ -384,7 +434,7 @@ def check(folder, spike=None, model=None, elf=None):
     result["problems"] += problems
     if len(result["restore"]) > 1:
         result["problems"].append(f"restore times differ within the run: {result['restore']}")
-    result["replay_consistent"] = all(not r.get("replay_differs") and "discarded" in r for r in run.rollbacks)
+    result["ranks"] = {str(number): rank for number, rank in run.choices.items()}
     result["rollback_list"] = [(r["cycle"], f"0x{r['pc']:08x}", r.get("discarded"), r.get("trap_cycle"),
                                 r.get("trap_epc")) for r in run.rollbacks]
     result["stats"] = next(({k: int(v) for k, v in e.items() if k in ("cycles", "ckpt_stall")}
@@ -396,13 +446,12 @@ def main():
     parser = argparse.ArgumentParser(description="Check a harness run with rollbacks against Spike or the "
                                                  "reference model, the AXI writes and the device accesses.")
     parser.add_argument("folder", help="run folder with events.log")
-    parser.add_argument("--spike", help="Spike commit log of the program")
+    parser.add_argument("--elf", required=True, help="program of the run")
+    parser.add_argument("--spike", action="store_true", help="run Spike on the edited stream and compare")
     parser.add_argument("--model", help="gs_ref_model binary, checks the run event by event")
-    parser.add_argument("--elf", help="program, needed with --model")
     parser.add_argument("--expect-rollbacks", type=int, default=None)
     args = parser.parse_args()
-    spike = read_spike(args.spike) if args.spike else None
-    result = check(args.folder, spike, args.model, args.elf)
+    result = check(args.folder, args.elf, args.spike, args.model)
     if args.expect_rollbacks is not None and result["rollbacks"] < args.expect_rollbacks:
         result["problems"].append(f"{result['rollbacks']} rollbacks, expected at least {args.expect_rollbacks}")
     print(json.dumps(result))

@@ -93,6 +93,71 @@ def edit_rollback_pc(lines):
     lines[at] = lines[at].replace(f"pc={target}", f"pc={before}")
 
 
+def edit_interrupt_late(lines):
+    """First interrupt trap after the rollback moved behind the commit that follows it"""
+    at = next(i for i, line in enumerate(lines) if " rollback " in line)
+    trap = next(i for i in range(at, len(lines)) if " trap " in lines[i] and "interrupt=1" in lines[i])
+    after = next(i for i in range(trap, len(lines)) if " commit " in lines[i])
+    lines.insert(after, lines.pop(trap))
+
+
+def edit_rollback_dropped(lines):
+    """Rollback removed, so the discarded interval stays in the stream"""
+    del lines[next(i for i, line in enumerate(lines) if " rollback " in line)]
+
+
+def device_read_lines(lines):
+    """Line numbers of the AR and R handshakes of the last device read"""
+    requests, pairs = [], []
+    for i, line in enumerate(lines):
+        if " axi ch=ar " in line:
+            requests.append(i)
+        elif " axi ch=r " in line and requests:
+            request = requests.pop(0)
+            if int(lines[request].split("addr=")[1].split()[0], 16) >= 0x80000000:
+                pairs.append((request, i))
+    return pairs[-1]
+
+
+def edit_device_value(lines):
+    """One bit of the data of the last device read beat flipped"""
+    at = device_read_lines(lines)[1]
+    data = lines[at].split(" data=")[1].split()[0]
+    lines[at] = lines[at].replace(f" data={data}", f" data=0x{int(data, 16) ^ 0x100:08x}")
+
+
+def edit_device_read_twice(lines):
+    """The last device read made a second time on AXI"""
+    request, response = device_read_lines(lines)
+    lines.insert(response + 1, lines[response])
+    lines.insert(request + 1, lines[request])
+
+
+def planted_copy(args, source, edit):
+    folder = os.path.join(args.out, "planted", edit.__name__)
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(source, "events.log")) as file:
+        lines = file.read().splitlines()
+    edit(lines)
+    with open(os.path.join(folder, "events.log"), "w") as file:
+        file.write("\n".join(lines) + "\n")
+    return folder
+
+
+def upset_before_reader(events, reader_pc, register, offset):
+    """Edit that places a double-bit error of a register at the third older commit of a reader plus offset"""
+    commits = [e for e in events if e["kind"] == "commit"]
+    reader = next(i for i, e in enumerate(commits) if int(e["pc"], 16) == reader_pc)
+    cycle = commits[reader - 3]["cycle"] + offset
+
+    def edit(lines):
+        at = next(i for i, line in enumerate(lines) if line.split()[0].isdigit() and int(line.split()[0]) > cycle)
+        for bit in (3, 17):
+            lines.insert(at, f"{cycle} inject path={REGFILE.format(register)} replica=- bit={bit}")
+    edit.__name__ = f"upset_x{register}_{'minus' if offset < 0 else 'plus'}{abs(offset)}"
+    return edit, cycle
+
+
 def edited_model_check(args, elf, folder, edit):
     with open(os.path.join(folder, "events.log")) as file:
         lines = file.read().splitlines()
@@ -135,7 +200,7 @@ def main():
         nonlocal failures
         folder = os.path.join(args.out, seed, name)
         events = run(args, folder, seed, latency, upsets)
-        result = rollback_check.check(folder, spike)
+        result = rollback_check.check(folder, args.elf, spike=True, model=args.model)
         problems = list(result["problems"])
         if expect_rollback and result["rollbacks"] == 0:
             problems.append("no rollback")
@@ -292,7 +357,7 @@ def main():
         folder = os.path.join(args.out, seed, name)
         upset = requests[section] + UPSET_AFTER_REQUEST
         events = run(args, folder, seed, "0:0", double(upset, REGFILE.format(S2)), elf=irq_elf)
-        result = rollback_check.check(folder, None, args.model, irq_elf)
+        result = rollback_check.check(folder, irq_elf, spike=True, model=args.model)
         problems = list(result["problems"])
         rollbacks = [e for e in events if e["kind"] == "rollback"]
         if len(rollbacks) != 1:
@@ -353,6 +418,47 @@ def main():
                 failures += not caught
                 print(f"{'PASS' if caught else 'FAIL'} model rejects {edit.__name__}: {text}")
     print(f"interrupt trap offsets from the rollback, cycles: {sorted(o for o in offsets if o is not None)}")
+
+    # PLANTED FAULTS
+    # Each edit of a copy of a passing run must fail the check it aims at.
+    def planted(name, caught, text):
+        nonlocal failures
+        failures += not caught
+        print(f"{'PASS' if caught else 'FAIL'} {name}: {text}")
+
+    spike_cases = [(edit, folder, irq_elf) for edit in (edit_replay_data, edit_interrupt_late, edit_rollback_dropped)
+                   if offsets] + \
+        [(edit, os.path.join(args.out, "rollback-device-outstanding", "device_read_outstanding"), args.elf)
+         for edit in (edit_device_value, edit_device_read_twice)]
+    for edit, source, elf in spike_cases:
+        result = rollback_check.check(planted_copy(args, source, edit), elf, spike=True)
+        problem = next((p for p in result["problems"] if p.startswith("Spike")), "no Spike difference")
+        planted(f"Spike on the edited stream rejects {edit.__name__}", not result["spike"], problem[:160])
+
+    raw = os.path.join(args.out, "planted", "raw_trace")
+    status = subprocess.run([os.path.join(HERE, "..", "spike", "run_spike.sh"), args.elf, raw],
+                            env={**os.environ, "GS_SPIKE_EVENTS": os.path.join(
+                                args.out, "rollback-device-outstanding", "device_read_outstanding", "events.log")},
+                            capture_output=True, text=True)
+    with open(os.path.join(raw, "spike.out")) as file:
+        refusal = next((line.strip() for line in file if "has a rollback" in line), "")
+    planted("Spike refuses a trace with a rollback", status.returncode != 0 and bool(refusal), refusal)
+
+    # A reader must roll back when its third older commit follows the upset,
+    # and may commit when it does not. The later compressed reader of s2 then
+    # holds the error.
+    source = os.path.join(args.out, "rollback-operand", "fault_free")
+    events = rollback_check.read_events(os.path.join(source, "events.log"))
+    for offset in (-1, 0):
+        edit, cycle = upset_before_reader(events, label["operand_use"], S2, offset)
+        folder = planted_copy(args, source, edit)
+        result = subprocess.run([args.model, args.elf, "--events", os.path.join(folder, "events.log"), "--quiet"],
+                                capture_output=True, text=True)
+        missed = [line for line in result.stdout.splitlines() if "rollback before" in line]
+        at_reader = any(f"before 0x{label['operand_use']:08x} reads x{S2}," in line for line in missed)
+        caught = result.returncode != 0 and (at_reader if offset < 0 else not at_reader and bool(missed))
+        planted(f"model with x{S2} upset after edge {cycle} ({edit.__name__})", caught,
+                missed[0] if missed else "no missed rollback reported")
 
     print(f"rollback to first commit, cycles: {sorted(restore)}")
     if len(restore) != 1:

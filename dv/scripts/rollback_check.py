@@ -221,13 +221,15 @@ class Run:
             overlap = min(len(dropped), len(replay))
             consistent = all(commit_key(dropped[i], not dropped[i]["devload"]) ==
                              commit_key(replay[i], not replay[i]["devload"]) for i in range(overlap))
-            candidates.append((boundary, len(dropped), consistent and overlap > 0, consistent))
+            candidates.append((boundary, len(dropped), overlap, consistent))
 
-        # A replay that repeats the dropped commits is the strongest evidence and
-        # an empty overlap proves nothing. Spike settles what is left by a rerun
-        # with another rank.
+        # The boundary whose dropped commits the replay repeats at the greatest
+        # length comes first, because a short repeat can be chance (one commit
+        # at the rollback PC that writes the same value). An empty overlap
+        # proves nothing, so ties keep the latest boundary. Spike settles what
+        # is left by a rerun with another rank.
         best = None
-        ranked = [c for c in sorted(candidates, key=lambda c: (not c[2], not c[3])) if c[3]]
+        ranked = sorted((c for c in candidates if c[3]), key=lambda c: -c[2])
         rollback["alternatives"] = len(ranked)
         if ranked:
             best = ranked[min(self.choices.get(rollback["number"], 0), len(ranked) - 1)][:2]

@@ -87,9 +87,15 @@ expected value and the seen value, and exits with status 1 on any.
   registers, CSRs, memory and device state to it. A rollback that no
   candidate explains is a mismatch. A rollback and a trap in the same cycle
   are taken in that order.
-- A committed instruction that reads a register holding a double-bit upset,
-  more than eight cycles after the upset, is reported as a missed rollback.
-  A register written after its upset is clean again.
+- A committed instruction that reads a register holding a double-bit upset
+  is reported as a missed rollback when the third commit before it came after
+  the upset. Decode reads the operands once, in the cycle before the
+  instruction enters X, and X takes an instruction only after the third older
+  one has committed, so such a reader has read the bad word. A reader whose
+  third older commit came at or before the upset may have read its operands
+  first, for example while held behind a device load waiting in W, and may
+  then commit or roll back. Compressed instructions are checked in their
+  expanded form. A register written after its upset is clean again.
 - At the end, the device accesses on the AXI ``aw``, ``w`` and ``ar``
   handshakes in the device region must equal the model's device accesses in
   order and number. Write data is compared on the bytes its strobes enable.
@@ -207,29 +213,41 @@ Top-level flow
 ``dv/scripts/run_top_test.sh`` runs a program on the harness, then the model
 on the run's ``events.log``, then Spike, and compares Spike's commits with the
 harness's. It needs the model binary in ``GS_REF_MODEL``, which ``make`` sets,
-and fails when it is missing. A run passes when the harness passes, the model
-reports no mismatch and the commits match Spike.
+and fails when it is missing. Spike takes the interrupts, the device read data
+and the local port read data from the run's ``events.log``, as the Spike
+section of the verification notes describes. A run passes when the harness
+passes, the model reports no mismatch and the commits match Spike, for every
+program.
 
-Some programs check behaviour of the block that Spike does not have. For
-these the model is the reference, and Spike's verdict is printed but not
-counted. They are listed in one table at the top of the script, each with its
-reason:
+Rollback runs
+-------------
 
-.. list-table::
-   :header-rows: 1
+A run with rollbacks is checked by ``dv/scripts/rollback_check.py`` against
+both references:
 
-   * - program
-     - what Spike does not model
-   * - ``isa_csr``
-     - ``mie`` bit 3 is read-only here, and the custom CSRs ``0x7C0``,
-       ``0x7C1``, ``0xFC0`` and ``0xFC1``
-   * - ``isa_exceptions``
-     - the access fault of a data access to the ITCM
-   * - ``isa_irq``, ``ctrl_loop``, ``dev_exerciser``, ``directed_wfi_order``,
-       ``directed_irq_latency``
-     - interrupts from the harness devices and the custom interrupt CSRs
+- Spike follows an edited copy of ``events.log`` (``events.spike.log``)
+  without the commits and traps of the discarded intervals and without the
+  ``rollback`` events. Interrupts are therefore taken at their instruction of
+  the edited stream. A restore point never lies before a device load, so every
+  device and local port read of the run belongs to a load of the edited
+  stream and is fed to Spike once, in order.
+- The Spike extension refuses a trace that still holds a ``rollback`` event,
+  because its commit numbers would count the discarded intervals.
+- The restore points whose dropped commits the replay repeats are ranked by
+  the length of that repeat, the latest first among equals. When Spike does
+  not follow the first choice, the next ones are tried one rollback at a time,
+  at most six Spike runs in all.
+- The model checks the same run with ``--events``, so the interrupt entry
+  cycles, the rollback targets and the missed rollback rule above apply too.
 
-Every other program must match both the model and Spike.
+``test-top-rollback`` requires each of these edits of a copy of a passing run
+to fail the check it aims at: a register value of the first commit after a
+rollback, an interrupt trap moved behind the next commit, a rollback event
+removed, a device read beat with one bit flipped, a device read made twice,
+and a double-bit error of ``x18`` one edge before the third older commit of
+its reader. The same error one edge later must move the reported missed
+rollback to the next reader of ``x18``, a compressed ``c.add``. Spike must also
+refuse the unedited ``events.log`` of a rollback run.
 
 Directed programs
 -----------------
@@ -315,15 +333,16 @@ These are the results of the runs made with the targets above.
    * - ``test-top-smoke``
      - passes, model and Spike match
    * - ``test-top-isa``
-     - 8 of 8 programs pass, the model matches all of them and Spike the five
-       it counts
+     - 8 of 8 programs pass and match the model and Spike
    * - ``test-top-directed``
      - 18 of 18 runs pass, the event checks included
+   * - ``test-top-rollback``
+     - every case passes, each rollback run matching Spike on the edited
+       stream and the model, and all ten planted faults are caught
    * - ``test-model-checks``
      - 16 of 16 edited logs fail their check
    * - ``test-top-workloads``
-     - 4 of 4 runs pass, the DCT matches Spike, the control loop and the
-       device exerciser match the model
+     - 5 of 5 runs pass and match the model and Spike
    * - interrupt entry latency (``test-top-directed``, ``irq_latency`` on
        three seeds)
      - 720 of 720 traps two edges after the line was driven, one edge after

@@ -8,7 +8,8 @@ the test or run that covers it. "Not yet covered" means no test exercises the
 case yet. Rows 16 to 18 come from a second reading of the plan. Rows 19 to 27 are
 cases where requests meet on the state of the timebase, the scrubber and the
 safety manager, worked through when those units were designed. The plan held
-for each of them, and the row names the rule that decides the outcome.
+for each of them, and the row names the rule that decides the outcome. Row 28
+was found in the built design.
 
 .. list-table::
    :header-rows: 1
@@ -195,3 +196,14 @@ for each of them, and the row names the rule that decides the outcome.
      - quiesce stops commits and interval closes, and the reset waits for
        ``stores_idle``, which only rises once nothing released or owed is left
      - ``test-top-reset`` (store buffer full, AXI writes outstanding), ``test-checkpoint`` (``ctrl-reset``)
+   * - 28
+     - the bank walker reads a word with a double-bit error in the cycle the
+       drain overwrites another bad word, gives the report slot to the
+       overwrite report and finds the word again only 64 cycles later, so
+       ``fatal_o`` rises up to 130 cycles after the upset
+     - high
+     - the walker report moves to the restore slot and the restore copy gives
+       way for that cycle, so ``fatal_o`` rises at most 66 cycles after the
+       upset
+     - ``test-checkpoint`` (``walker-meets-drain``),
+       ``test-top-ckpt-fatal-bound``, ``test-top-safety-counts``

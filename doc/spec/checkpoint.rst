@@ -118,6 +118,13 @@ high.
 Error reports and the fatal bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+A double-bit error in the checkpoint register file raises ``fatal_o`` at most
+65 cycles after the first cycle it is present, in every case. The unit reports
+it as ``ERR_FATAL`` at most 64 cycles after that cycle, and the safety manager
+raises ``fatal_o`` in the cycle after the report. At the top level an upset
+applied after edge *c* is present in the cycle that ends at edge *c+1*, so
+``fatal_o`` is high by edge *c+66*.
+
 A walker reads one bank word per cycle. Its index is ``{b, r}``, starts at 0
 after reset and advances every cycle, so every word is read once in 64 cycles.
 It corrects a single-bit error by writing the word back. The drain also checks
@@ -145,7 +152,8 @@ seen. It has three slots, and each report is counted on its own:
        double-bit error
      - ``{b, r}``
    * - 2
-     - word read by the restore copy
+     - the walker when slot 1 holds an overwrite report, else the word read
+       by the restore copy
      - ``ERR_CORRECTED`` for a single-bit error, ``ERR_FATAL`` for a
        double-bit error
      - ``{b, r}``
@@ -168,14 +176,19 @@ One fault is one event. We count it as follows:
   restore copy reports it and both write back the same corrected word.
 - When the drain and the walker read the same word, the walker leaves it to
   the drain.
-- When the overwrite check reports in slot 1, a walker that found an
-  unmarked error elsewhere neither reports nor corrects it in that cycle. It
-  finds the word again on its next pass.
+- When the overwrite check reports in slot 1 and the walker finds an
+  unmarked error elsewhere, the walker reports in slot 2. A restore copy
+  that found an error in that cycle neither reports nor corrects it, and
+  the walker reaches that word within 64 cycles of its upset.
 
-A double-bit error in the checkpoint register file is reported as
-``ERR_FATAL`` at most 64 cycles after the first cycle it is present, and at
-most 128 cycles when the walker has to give way to an overwrite report of
-another faulty word in that cycle.
+The walker never gives way. It reads every word within 64 cycles of the
+first cycle an error is present and reports it unless the word was reported
+already, which gives the bound above. The checker asserts the bound on every
+bank word, which must not decode as a double-bit error without its mark for
+more than 64 cycles. ``test-top-ckpt-fatal-bound`` reaches the worst case,
+an upset just after the walker read the word and a walker read in the cycle
+the drain overwrites another bad word, and measures 66 cycles from the upset
+edge to ``fatal_o``.
 
 Quiesce and controlled reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -244,7 +257,7 @@ The models settled these rules:
 
 Each counterexample is a check in the unit testbench (``make
 test-checkpoint``), which compares every output of the unit with a cycle
-reference written from these rules on seven named seeds, as listed below.
+reference written from these rules on eight named seeds, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -269,8 +282,48 @@ reference written from these rules on seven named seeds, as listed below.
      - bank errors during frequent restores, reported by the restore copy in
        slot 2 and not again by the walker, and a second upset of each word the
        restore copy corrected
+   * - ``walker-meets-drain``
+     - a double-bit word read by the walker in the cycle the drain overwrites
+       a word with a single-bit error, the double-bit word upset just after
+       the walker last read it, so its report takes the full 64 cycles
    * - ``ctrl-reset``
      - quiesce at random points with device loads outstanding, ``idle_o``
        against the reference and held once high, then a controlled reset of 2
        to 4 cycles after which both banks hold zero codewords and interval 0
        is committed
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make test-formal-ckpt`` runs two proofs at full size (8 journal entries,
+2 x 32 bank words).
+
+- The restore. A harness drives every input of ``gs_checkpoint`` freely under
+  the writeback rules: no commit while ``journal_full``, ``rollback`` or
+  ``restore_busy`` is high, a device load only while ``quiesced`` with no
+  reserved slot, no ``rollback_req`` while ``restore_busy`` is high and
+  ``dev_ret_valid`` only while the data is owed. SymbiYosys proves by
+  k-induction (depth 4) that after every rollback ``restore_busy`` is high in
+  exactly the next 32 cycles, ``rf.restore_addr`` counts from 0 to 31,
+  ``rf.restore_en`` is high in each of them except for the skipped device
+  load register, and no rollback starts during the copy. The induction needs
+  four invariants, which are proved with it: the journal holds at most the
+  kept device load entry during the copy, the open interval is empty then,
+  a reserved slot belongs to a closed device load interval, and the fill
+  never exceeds 8. The ``early_request`` task drops the rule on
+  ``rollback_req`` and must fail.
+- The timebase cone. Yosys flattens ``gs_subsystem``, turns the five local
+  device request nets into free inputs and follows the input cone of the 188
+  flops of the timebase through every flop and gate. The cone holds no other
+  flop and no named net except ``clk_i``, ``rst_ni``, ``pps_i`` and the cut
+  requests, so no rollback, discard, restore or controlled reset net reaches
+  the timebase. Requests reach the port only from committed device stores and
+  loads, as the load-store unit specifies. The same check is run on a copy of
+  the subsystem whose timebase reset is gated by ``ckpt.rollback``, and it
+  must find that path.
+
+The checker states the restore properties again as concurrent assertions
+(``restore_constant``, ``restore_steps``, ``restore_copies_every_register``,
+``no_rollback_during_restore``, ``restore_journal_holds_device_entry``), and
+every checkpoint and top-level test runs them. The cone check has no
+assertion, and ``test-top-timetag-rollback`` covers it in simulation.

@@ -308,7 +308,8 @@ it in the next cycle. The timer compare is registered directly into
 ``timer_irq``. No latency in this section differs from the rules above.
 
 The bound checker ``gs_timebase_checker`` asserts the device handshake, the
-fill of every queue against its pushes and fires, the TB+1 and STEP+1
+fill of every queue against its pushes and fires, the fire cycle, late flag,
+order and overflow of every queue against a queue model, the TB+1 and STEP+1
 invariants, the step and count rules and the timer register.
 
 Unit testbench
@@ -368,3 +369,34 @@ most also check the outcome the rule gives directly.
      - one replica bit flipped in 18 registers in each of the seven cycles
        around a match and around a step, outputs and reads compared with the
        fault-free run, ``tmr_err_o`` checked in the upset cycle
+
+Formal proof
+~~~~~~~~~~~~
+
+``make test-formal-timetag`` proves one ``gs_tt_channel`` at full size (4
+entries, 64-bit times) by k-induction (depth 4). The harness gives it a
+timebase that starts at 0 after reset and in every cycle either counts by one
+or takes a free step value with a free step flag, and free pushes of any time
+and level. A queue model in push order is kept beside it. These hold in every
+cycle:
+
+- an entry at the head whose time equals the next timebase value fires in
+  this cycle, so the output shows its level in exactly the cycle in which the
+  timebase holds its time, and it is not late,
+- the head never fires before the next timebase value reaches its time and
+  is never held once it has,
+- ``late`` is set exactly when the head fires with its time below the next
+  timebase value,
+- the output level is the level of the last entry fired from the model, so
+  entries leave in push order,
+- the fill equals the model count, a push is either accepted or flagged as an
+  overflow, and the overflow flag is set exactly for a push to a full queue,
+  so no entry is lost without it.
+
+The queue contents equal the model contents, which closes the induction. The
+``timebase_skips`` task lets the harness timebase jump by two without a step,
+which the channel is not told, and must fail. ``gs_timebase_checker`` asserts
+the same properties on every channel against the same model
+(``head_fires_at_its_time``, ``head_never_early``, ``head_never_held_past``,
+``late_only_when_past``, ``leaves_in_push_order``, ``nothing_lost``,
+``lost_only_with_overflow``), and every timebase and top-level test runs them.

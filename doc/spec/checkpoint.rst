@@ -257,7 +257,7 @@ The models settled these rules:
 
 Each counterexample is a check in the unit testbench (``make
 test-checkpoint``), which compares every output of the unit with a cycle
-reference written from these rules on eight named seeds, as listed below.
+reference written from these rules on nine named seeds, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -286,6 +286,11 @@ reference written from these rules on eight named seeds, as listed below.
      - a double-bit word read by the walker in the cycle the drain overwrites
        a word with a single-bit error, the double-bit word upset just after
        the walker last read it, so its report takes the full 64 cycles
+   * - ``three-readers``
+     - a kept device load entry drained during the copy over a word with a
+       single-bit error while the walker and the restore copy each read
+       another bad word, the restore copy word reported later by the walker
+       within the 64-cycle bound
    * - ``ctrl-reset``
      - quiesce at random points with device loads outstanding, ``idle_o``
        against the reference and held once high, then a controlled reset of 2

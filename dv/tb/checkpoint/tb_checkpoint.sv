@@ -102,6 +102,7 @@ module tb_checkpoint;
   int unsigned p_dev_upset_rollback;
   int unsigned p_reupset;
   int unsigned p_walker_meets_drain;
+  int unsigned p_three_readers;
   int unsigned max_latency;
 
   // ---------------------------------------------------------------------------
@@ -186,6 +187,11 @@ module tb_checkpoint;
   int dev_upsets_at_rollback;
   int reupsets;
   int meets_reached;
+  logic three_armed;  // three bad words read in the previous cycle
+  int three_overwrite_word;
+  int three_walk_word;
+  int three_cases;
+  int three_reached;
   logic idle_seen;  // idle already seen in this quiesce
   int full_cycles;
 
@@ -626,6 +632,40 @@ module tb_checkpoint;
       end
     end
 
+    // THREE READERS IN ONE CYCLE
+    // A kept device load entry drains during the copy while the walker and
+    // the restore copy each read another bad word. The overwrite and walker
+    // reports take both slots, and the restore copy leaves its word to the
+    // walker, which must still report it within the bound.
+    if (three_armed) begin
+      three_armed = 1'b0;
+      if (event_o[1].valid && int'(event_o[1].addr) == three_overwrite_word &&
+          event_o[2].valid && int'(event_o[2].addr) == three_walk_word)
+        three_reached++;
+    end
+    if (p_three_readers != 0 && bank_watches == 0 && m_busy && m_journal.size() == 1 &&
+        m_journal[0].dev && m_journal[0].filled && m_journal[0].upset == UPSET_NONE &&
+        m_journal[0].rd != '0 && !(m_skip && m_skip_rd == reg_addr_t'(m_restore_index)) &&
+        chance(
+            p_three_readers
+        )) begin
+      int overwrite_word = int'(!dut.select_q[m_journal[0].rd]) * NUM_REGS + int'(m_journal[0].rd);
+      int restore_word = int'(dut.select_q[m_restore_index]) * NUM_REGS + m_restore_index;
+      int walk_word = int'(dut.walk_q);
+      if (walk_word % NUM_REGS != 0 && m_restore_index != 0 && walk_word != overwrite_word &&
+          walk_word != restore_word && restore_word != overwrite_word) begin
+        flip_bank(overwrite_word / NUM_REGS, overwrite_word % NUM_REGS, UPSET_SINGLE);
+        flip_bank(restore_word / NUM_REGS, restore_word % NUM_REGS, chance(500
+                  ) ? UPSET_DOUBLE : UPSET_SINGLE);
+        flip_bank(walk_word / NUM_REGS, walk_word % NUM_REGS, chance(500
+                  ) ? UPSET_DOUBLE : UPSET_SINGLE);
+        three_armed = 1'b1;
+        three_overwrite_word = overwrite_word;
+        three_walk_word = walk_word;
+        three_cases++;
+      end
+    end
+
     // WALKER MEETS AN OVERWRITE REPORT
     // The double-bit word is the one the walker read last, so it is read
     // again 63 cycles later, when a forced write drains over a word with a
@@ -818,6 +858,7 @@ module tb_checkpoint;
     p_dev_upset_rollback = 0;
     p_reupset = 0;
     p_walker_meets_drain = 0;
+    p_three_readers = 0;
     max_latency = 12;
     case (seed_name)
       "store-burst": begin
@@ -858,6 +899,12 @@ module tb_checkpoint;
         p_fence = 0;
         p_walker_meets_drain = 20;
       end
+      "three-readers": begin
+        p_device_load = 40;
+        max_latency = 40;
+        p_rollback = 25;
+        p_three_readers = 1000;
+      end
       "ctrl-reset": begin
         p_quiesce = 4;
         p_device_load = 30;
@@ -881,6 +928,9 @@ module tb_checkpoint;
     reupsets = 0;
     meets = 0;
     meets_reached = 0;
+    three_armed = 1'b0;
+    three_cases = 0;
+    three_reached = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int step = 0; step < RUN_CYCLES; step++) begin
@@ -901,6 +951,9 @@ module tb_checkpoint;
     $display("bank walker read a double-bit word beside an overwrite report %0d times (%0d set up)",
              meets_reached, meets);
     $display(
+        "bank words read by the drain, the walker and the restore copy in one cycle %0d times (%0d set up)",
+        three_reached, three_cases);
+    $display(
         "device entry double errors %0d (%0d with a rollback request), second upsets after a restore correction %0d",
         dev_upsets, dev_upsets_at_rollback, reupsets);
     if (commits == 0 || releases == 0) fail("no traffic");
@@ -917,6 +970,8 @@ module tb_checkpoint;
     if (seed_name == "device-load-rollback" && dev_upsets_at_rollback == 0)
       fail("no device entry double error with a rollback request");
     if (seed_name == "ctrl-reset" && ctrl_resets == 0) fail("no controlled reset");
+    if (seed_name == "three-readers" && three_reached == 0)
+      fail("no cycle with a bad word for each of the three readers");
     if (seed_name == "walker-meets-drain" && meets_reached == 0)
       fail("walker never read a double-bit word beside an overwrite report");
     if (errors == 0) $display("PASS %s", seed_name);

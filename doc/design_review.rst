@@ -205,5 +205,5 @@ was found in the built design.
      - the walker report moves to the restore slot and the restore copy gives
        way for that cycle, so ``fatal_o`` rises at most 66 cycles after the
        upset
-     - ``test-checkpoint`` (``walker-meets-drain``),
+     - ``test-checkpoint`` (``walker-meets-drain``, ``three-readers``),
        ``test-top-ckpt-fatal-bound``, ``test-top-safety-counts``

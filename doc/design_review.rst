@@ -10,6 +10,8 @@ cases where requests meet on the state of the timebase, the scrubber and the
 safety manager, worked through when those units were designed. The plan held
 for each of them, and the row names the rule that decides the outcome. Row 28
 was found later, in the RTL.
+   * - 29
+was found in the built design.
 
 .. list-table::
    :header-rows: 1
@@ -207,3 +209,14 @@ was found later, in the RTL.
        as written, so its later write-back is still dropped. The ITCM owner
        drops no scrub write and needed no change
      - ``test-lsu`` (``window_write``), ``test-top-window-write``
+   * - 29
+     - the bank walker reads a word with a double-bit error in the cycle the
+       drain overwrites another bad word, gives the report slot to the
+       overwrite report and finds the word again only 64 cycles later, so
+       ``fatal_o`` rises up to 130 cycles after the upset
+     - high
+     - the walker report moves to the restore slot and the restore copy gives
+       way for that cycle, so ``fatal_o`` rises at most 66 cycles after the
+       upset
+     - ``test-checkpoint`` (``walker-meets-drain``, ``three-readers``),
+       ``test-top-ckpt-fatal-bound``, ``test-top-safety-counts``

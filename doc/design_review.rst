@@ -195,3 +195,14 @@ for each of them, and the row names the rule that decides the outcome.
      - quiesce stops commits and interval closes, and the reset waits for
        ``stores_idle``, which only rises once nothing released or owed is left
      - ``test-top-reset`` (store buffer full, AXI writes outstanding), ``test-checkpoint`` (``ctrl-reset``)
+   * - 28
+     - one replica bit of the core's unit flag register or the top's system
+       flag register upset: every unit flag rises for a cycle and nine events
+       are counted, while an upset of the core's per-stage flag register is
+       not counted, so the counters and log differ from the injection record
+     - medium
+     - each flag register returns its own disagreement as the UNIT_SAFETY
+       input of one flag register, so every single-replica upset of a voted
+       register is one ERR_CORRECTED event of one unit
+     - ``test-safety`` (``flag_upsets``), ``test-top-safety-counts``,
+       ``test-top-counter-saturation``, ``campaign-upsets``

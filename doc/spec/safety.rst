@@ -218,7 +218,7 @@ counts one ERR_CORRECTED event of the unit in this table.
      - flag register
    * - front end (``u_core.u_frontend``), ITCM read bank (``u_itcm``)
      - UNIT_FRONTEND
-     - core, top
+     - core, top for the read bank
    * - decode and register file (``u_core.u_decode``, ``u_core.u_regfile``)
      - UNIT_DECODE
      - core
@@ -227,7 +227,7 @@ counts one ERR_CORRECTED event of the unit in this table.
      - core
    * - load-store (``u_core.u_lsu``), DTCM read bank (``u_dtcm``)
      - UNIT_LSU
-     - core, top
+     - core, top for the read bank
    * - writeback and CSRs (``u_core.u_writeback``)
      - UNIT_CSR
      - core

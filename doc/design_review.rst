@@ -220,3 +220,14 @@ was found in the built design.
        upset
      - ``test-checkpoint`` (``walker-meets-drain``, ``three-readers``),
        ``test-top-ckpt-fatal-bound``, ``test-top-safety-counts``
+   * - 30
+     - one replica bit of the core's unit flag register or the top's system
+       flag register upset: every unit flag rises for a cycle and nine events
+       are counted, while an upset of the core's per-stage flag register is
+       not counted, so the counters and log differ from the injection record
+     - medium
+     - each flag register returns its own disagreement as the UNIT_SAFETY
+       input of one flag register, so every single-replica upset of a voted
+       register is one ERR_CORRECTED event of one unit
+     - ``test-safety`` (``flag_upsets``), ``test-top-safety-counts``,
+       ``test-top-counter-saturation``, ``campaign-upsets``

@@ -207,7 +207,9 @@ was found in the built design.
      - the scrub port carries ``window`` for window accesses, and the DTCM
        owner drops only write-backs. A window write to the word also marks it
        as written, so its later write-back is still dropped. The ITCM owner
-       drops no scrub write and needed no change
+       drops no scrub write and needed no change. The window also stays
+       closed until every released store has drained, so no older store can
+       overwrite an accepted window write
      - ``test-lsu`` (``window_write``), ``test-top-window-write``
    * - 29
      - the bank walker reads a word with a double-bit error in the cycle the

@@ -185,15 +185,15 @@ Where requests meet
    * - an APB window access and the core
      - cannot meet, because the window answers with ``pslverr`` while the core
        is released, and opens after a fatal error only once the core has
-       stopped fetching and committing for good. Stores released before the
-       fatal error still drain to the DTCM after it
+       stopped fetching and committing for good
    * - an APB window write and a released store draining to the same DTCM
-       word after a fatal error, with the scrubber having read that word last
-     - both writes are performed in the order of their port cycles. A window
-       write is either performed or refused with ``pslverr``, and is never
-       completed with ``pready`` without reaching the TCM. A window read that
-       completes after the window write returns the written data, unless a
-       store drained to the word between the two
+       word after a fatal error or a hold, with the scrubber having read that
+       word last
+     - cannot meet, because the window answers with ``pslverr`` until every
+       released store has drained (``stores_idle``). A window write is either
+       performed or refused with ``pslverr``, and is never completed with
+       ``pready`` without reaching the TCM, so a window read that completes
+       after an accepted window write returns the written data
 
 Test access
 -----------

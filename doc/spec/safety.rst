@@ -361,11 +361,15 @@ TCM load window
 
 The windows map each TCM as 16,384 data words. A window access is refused
 with ``pslverr`` in its first access cycle when the core is released and no
-fatal error was raised, when ``init_done`` is low, when ``paddr[1:0]`` is not
+fatal error was raised, while ``stores_idle`` is low, when ``init_done`` is low, when ``paddr[1:0]`` is not
 zero, or for a write with ``pstrb`` other than ``4'hF``. The window therefore
 also stays closed while a released core sits in a controlled reset, because
 the core restarts when the sequence ends and the request could still be
-waiting for its grant then.
+waiting for its grant then. Stores released before a fatal error or a hold
+still drain to the DTCM after it, so the window stays closed until
+``stores_idle`` is high, and every accepted window write is newer than every
+store of the core. After a fatal error with an AXI write that never completes
+the window stays closed, and only ``rst_ni`` opens it.
 
 An accepted access raises ``req`` of its window in the cycle after its first
 access cycle and holds it, with ``we``, ``addr`` and ``wdata``, until

@@ -12,3 +12,4 @@ $(WINDOW_WRITE_ELF): dv/tests/cases/window_write/window_write.S
 test-top-window-write: $(HARNESS_BIN) $(WINDOW_WRITE_ELF)
 	python3 dv/scripts/window_write_test.py --harness $(HARNESS_BIN) --elf $(WINDOW_WRITE_ELF) \
 	    --out $(WINDOW_WRITE_RUNS) --jobs $(JOBS)
+TOP_TESTS += test-top-window-write

@@ -16,6 +16,7 @@ WDT_KEY = 0x4B1C0DE5
 DTCM_WINDOW = 0x50000
 FIRST_WORD, WORDS = 192, 16  # DTCM words the program stores to
 WRITE_VALUE = 0xC0FFEE00
+SECOND_WRITE_DELAY = 100  # a second write once the released stores have drained
 READ_DELAY = 200
 CANDIDATES = 2
 
@@ -47,11 +48,14 @@ def watchdog_setup():
 
 def one(args, word, kick, start):
     """A fatal error from an early watchdog kick after edge kick, a window write
-    of the word started after edge start and a window read of it after the drains."""
+    of the word started after edge start, a second one after the drains and a
+    window read of the word after both."""
     folder = os.path.join(args.out, f"word_{word}_kick_{kick}_write_{start}")
     value = WRITE_VALUE | (start & 0xFF)
     address = DTCM_WINDOW + 4 * word
+    second = value ^ 0xFF000000
     schedule = watchdog_setup() + [(kick, "write", WDT_KICK, WDT_KEY), (start, "write", address, value),
+                                   (start + SECOND_WRITE_DELAY, "write", address, second),
                                    (start + READ_DELAY, "read", address, 0)]
     events, accesses = run(args, folder, schedule, start + READ_DELAY + 100)
     accesses = [(cycle, port, kind) for cycle, port, kind, number in accesses if number == word]
@@ -62,35 +66,41 @@ def one(args, word, kick, start):
     reads = [(cycle, item) for cycle, item in window if item["write"] == "0"]
     if not fatal:
         problems.append("no fatal error")
-    if len(writes) != 1 or len(reads) != 1:
-        problems.append(f"{len(writes)} window writes and {len(reads)} window reads completed, expected one each")
+    if len(writes) != 2 or len(reads) != 1:
+        problems.append(f"{len(writes)} window writes and {len(reads)} window reads completed, expected two and one")
         return folder, (word, kick, start), None, problems, None
     write_done, write = writes[0]
     refused = write["slverr"] == "1"
-    if reads[0][1]["slverr"] == "1":
+    second_done, second_write = writes[1]
+    if second_write["slverr"] == "1":
+        problems.append(f"window write at edge {second_done} refused after the released stores drained")
+    elif reads[0][1]["slverr"] == "1":
         problems.append("window read refused")
-    elif not refused and int(reads[0][1]["data"], 16) != value:
-        problems.append(f"window write of 0x{value:08x} answered OKAY at edge {write_done}, "
+    elif int(reads[0][1]["data"], 16) != second:
+        problems.append(f"window write of 0x{second:08x} answered OKAY at edge {second_done}, "
                         f"window read returns {reads[0][1]['data']}")
 
-    # The case: a drain to the word after the scrubber read it, and the window
-    # write granted in the cycle before pready, before the next scrub read.
+    # The case: a drain to the word after the scrubber read it and before the
+    # window write completed, whether the write was refused or performed.
     grant = write_done - 1
-    performed = any(cycle == grant and port == "scrub" and kind == "w" for cycle, port, kind in accesses)
     scrub_reads = [cycle for cycle, port, kind in accesses if port == "scrub" and kind == "r" and cycle < grant]
     case = None
-    if not refused and scrub_reads and grant - scrub_reads[-1] < 16:
+    if scrub_reads:
         drains = [cycle for cycle, port, kind in accesses if port == "core" and kind == "w"
-                  and scrub_reads[-1] < cycle < grant]
+                  and scrub_reads[-1] < cycle < write_done]
         if drains:
-            case = (scrub_reads[-1], drains[-1], grant)
-    if problems and not refused and not performed:
-        problems.append(f"no write of the word on the DTCM port at edge {grant}")
-    granted = [grant]
-    late = [cycle for cycle, port, kind in accesses if port == "core" and kind == "w" and granted and
-            granted[-1] < cycle]
-    if late and problems:
-        problems.append(f"a drain to the word at edge {late[0]}, after the window write grant")
+            case = (scrub_reads[-1], drains[-1], grant, refused)
+
+    # Every accepted window write reaches the port at its grant, and no store
+    # drains to the word after it
+    for done, item in writes:
+        if item["slverr"] == "1":
+            continue
+        if not any(cycle == done - 1 and port == "scrub" and kind == "w" for cycle, port, kind in accesses):
+            problems.append(f"no write of the word on the DTCM port at edge {done - 1}")
+        late = [cycle for cycle, port, kind in accesses if port == "core" and kind == "w" and cycle >= done - 1]
+        if late:
+            problems.append(f"a drain to the word at edge {late[0]}, after the window write granted at {done - 1}")
     return folder, (word, kick, start), (fatal[0] if fatal else None, write_done, refused), problems, case
 
 
@@ -141,12 +151,12 @@ def main():
             failed += 1
             where = f"fatal at edge {timing[0]}, write done at edge {timing[1]}" if timing else ""
             if case:
-                where += f", scrub read at {case[0]}, drain at {case[1]}, window write granted at {case[2]}"
+                where += f", scrub read at {case[0]}, drain at {case[1]}, window write done at {case[2] + 1}"
             print(f"FAIL word {word} kick {kick} write {start}: {'; '.join(problems)} ({where})")
-    print(f"{len(results)} runs, {landed} with a drain between the scrub read and the window write grant, "
+    print(f"{len(results)} runs, {landed} with a drain between the scrub read and the end of the window write, "
           f"{refused} writes refused")
     if landed == 0:
-        print("FAIL no run put a drain between the scrub read of the word and the window write")
+        print("FAIL no run put a drain between the scrub read of the word and the first window write")
         failed += 1
     print(f"test-top-window-write: {len(results) - failed} passed, {failed} failed")
     return 1 if failed else 0

@@ -204,6 +204,12 @@ module gs_safety
   // request could still be waiting for its grant then.
   logic apb_err;
 
+  // The window waits for the released stores as well, so a window write can
+  // never be overwritten by an older store draining after it
+  logic window_closed;
+
+  assign window_closed = (released && !fatal_q) || !safety.stores_idle;
+
   gs_safety_apb u_apb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -214,7 +220,7 @@ module gs_safety
       .fatal_i         (fatal_q),
       .init_done_i     (safety.init_done),
       .resetting_i     (quiesce),
-      .window_closed_i (released && !fatal_q),
+      .window_closed_i (window_closed),
       .wdt_enabled_i   (wdt_enabled),
       .fatal_cause_i   (cause_q),
       .drain_limit_i   (drain_limit),

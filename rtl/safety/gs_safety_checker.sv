@@ -343,6 +343,9 @@ module gs_safety_checker
   pulse_after_drain :
   assert property ($rose(ctrl_reset) |-> $past(stores_idle));
 
+  window_after_drain :
+  assert property ((itcm_req && !$past(itcm_req)) || (dtcm_req && !$past(dtcm_req)) |-> $past(stores_idle));
+
   quiesce_rises_on_start :
   assert property ($rose(quiesce) |-> $past(reset_start));
 

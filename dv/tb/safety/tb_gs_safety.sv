@@ -367,8 +367,8 @@ module tb_gs_safety;
 
   function automatic bit window_error(input bit write, input logic [19:0] addr,
                                       input logic [3:0] strb);
-    return (write && strb != 4'hF) || (m_released() && !m_fatal) || !safety.init_done
-        || addr[1:0] != 0;
+    return (write && strb != 4'hF) || (m_released() && !m_fatal) || !safety.stores_idle
+        || !safety.init_done || addr[1:0] != 0;
   endfunction
 
   // Window side at the clock edge: grants and read returns
@@ -1288,10 +1288,11 @@ module tb_gs_safety;
     end
 
     // Watchdog faults with action controlled reset while window transfers
-    // wait for their grants, which leaves the held core held
+    // wait for their grants, which leaves the held core held. The window is
+    // refused while stores_idle is low, so more transfers are needed.
     idle_mode = 3;
     wdt_setup(0, 25, 1);
-    for (int i = 0; i < 60; i++) begin
+    for (int i = 0; i < 150; i++) begin
       gnt_percent = 4;
       window_access($urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 63), 4'hF, 0);
     end

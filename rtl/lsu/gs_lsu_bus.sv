@@ -1,5 +1,7 @@
 // Store buffer, AXI master, local device port and error reports of the load-store unit.
-module gs_lsu_bus (
+module gs_lsu_bus #(
+    parameter int unsigned BUFFER_DEPTH = gs_pkg::SB_DEPTH
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,              // system reset
     input  logic                        core_rst_ni,         // system or controlled reset
@@ -85,7 +87,9 @@ module gs_lsu_bus (
   word_t           complete_addr;
   logic            sb_err;
 
-  gs_store_buffer u_store_buffer (
+  gs_store_buffer #(
+      .DEPTH(BUFFER_DEPTH)
+  ) u_store_buffer (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_ni),
       .push_i          (push_i),

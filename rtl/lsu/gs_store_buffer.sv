@@ -1,5 +1,7 @@
 // Sixteen-entry store buffer held until interval release, with load forwarding.
-module gs_store_buffer (
+module gs_store_buffer #(
+    parameter int unsigned DEPTH = gs_pkg::SB_DEPTH
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     push_i,
@@ -42,7 +44,7 @@ module gs_store_buffer (
 );
   import gs_pkg::*;
 
-  localparam int unsigned PTR_W = $clog2(SB_DEPTH);
+  localparam int unsigned PTR_W = $clog2(DEPTH);
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -66,23 +68,23 @@ module gs_store_buffer (
     ptr_t drain;
   } ptrs_t;
 
-  entry_t [SB_DEPTH-1:0] entry_q;
-  entry_t [SB_DEPTH-1:0] entry_d;
-  ptrs_t                 ptrs_q;
-  ptrs_t                 ptrs_d;
-  logic   [SB_DEPTH-1:0] entry_err;
-  logic                  ptrs_err;
+  entry_t [DEPTH-1:0] entry_q;
+  entry_t [DEPTH-1:0] entry_d;
+  ptrs_t              ptrs_q;
+  ptrs_t              ptrs_d;
+  logic   [DEPTH-1:0] entry_err;
+  logic               ptrs_err;
 
   // ---------------------------------------------------------------------------
   // STATUS
   // ---------------------------------------------------------------------------
-  logic   [SB_DEPTH-1:0] valid_vec;
-  logic   [SB_DEPTH-1:0] released_vec;
-  logic   [SB_DEPTH-1:0] device_vec;
-  logic   [SB_DEPTH-1:0] device_busy_vec;
+  logic   [DEPTH-1:0] valid_vec;
+  logic   [DEPTH-1:0] released_vec;
+  logic   [DEPTH-1:0] device_vec;
+  logic   [DEPTH-1:0] device_busy_vec;
 
   always_comb begin
-    for (int i = 0; i < SB_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       valid_vec[i]       = entry_q[i].valid;
       released_vec[i]    = entry_q[i].valid && entry_q[i].released;
       device_vec[i]      = entry_q[i].valid && region_is_device(entry_q[i].region);
@@ -101,28 +103,27 @@ module gs_store_buffer (
   // ---------------------------------------------------------------------------
   // Each lane takes the youngest matching entry. Matches are rotated so that
   // bit 0 is the head, then the highest set bit is the youngest.
-  function automatic logic [SB_DEPTH-1:0] rotate_from(input logic [SB_DEPTH-1:0] vec,
-                                                      input ptr_t start);
-    logic [SB_DEPTH-1:0] rotated;
-    for (int k = 0; k < SB_DEPTH; k++) rotated[k] = vec[start+ptr_t'(k)];
+  function automatic logic [DEPTH-1:0] rotate_from(input logic [DEPTH-1:0] vec, input ptr_t start);
+    logic [DEPTH-1:0] rotated;
+    for (int k = 0; k < DEPTH; k++) rotated[k] = vec[start+ptr_t'(k)];
     return rotated;
   endfunction
 
-  function automatic ptr_t youngest(input logic [SB_DEPTH-1:0] age_vec);
+  function automatic ptr_t youngest(input logic [DEPTH-1:0] age_vec);
     ptr_t found;
     found = '0;
-    for (int k = 0; k < SB_DEPTH; k++) begin
+    for (int k = 0; k < DEPTH; k++) begin
       if (age_vec[k]) found = ptr_t'(k);
     end
     return found;
   endfunction
 
-  logic [SB_DEPTH-1:0] word_match;
-  logic [SB_DEPTH-1:0] inflight_match;
-  logic [SB_DEPTH-1:0] probe_match;
+  logic [DEPTH-1:0] word_match;
+  logic [DEPTH-1:0] inflight_match;
+  logic [DEPTH-1:0] probe_match;
 
   always_comb begin
-    for (int i = 0; i < SB_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       word_match[i] = entry_q[i].valid && (entry_q[i].addr[31:2] == fwd_word_i);
       inflight_match[i] = word_match[i] && entry_q[i].issued && !entry_q[i].done;
       probe_match[i]    = entry_q[i].valid && entry_q[i].issued && !entry_q[i].done
@@ -134,11 +135,11 @@ module gs_store_buffer (
   assign probe_inflight_o = |probe_match;
 
   always_comb begin
-    logic [SB_DEPTH-1:0] lane_match;
-    logic [SB_DEPTH-1:0] lane_age;
-    ptr_t                slot;
+    logic [DEPTH-1:0] lane_match;
+    logic [DEPTH-1:0] lane_age;
+    ptr_t             slot;
     for (int lane = 0; lane < 4; lane++) begin
-      for (int i = 0; i < SB_DEPTH; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         lane_match[i] = word_match[i] && entry_q[i].strb[lane];
       end
       lane_age = rotate_from(lane_match, ptrs_q.head);
@@ -188,7 +189,7 @@ module gs_store_buffer (
     kept    = '0;
 
     // Release and completion
-    for (int i = 0; i < SB_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       if (release_i && entry_q[i].valid && (entry_q[i].seq == release_seq_i)) begin
         entry_d[i].released = 1'b1;
       end
@@ -211,7 +212,7 @@ module gs_store_buffer (
     // Discard keeps exactly the released prefix, which includes an interval
     // released in the same cycle. A store pushed in that cycle is dropped.
     if (discard_i) begin
-      for (int i = 0; i < SB_DEPTH; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         if (!entry_d[i].released) entry_d[i].valid = 1'b0;
         kept += (PTR_W + 1)'(entry_d[i].valid);
       end
@@ -235,7 +236,7 @@ module gs_store_buffer (
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  for (genvar i = 0; i < SB_DEPTH; i++) begin : g_entry
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
     gs_tmr_reg #(
         .WIDTH($bits(entry_t))
     ) u_entry_q (

@@ -406,7 +406,98 @@ every load value, every exception, the exact order and content of every AXI
 write and device access, and the bus error count. It releases a store only
 after its interval commits and drops a discarded interval, so any store that
 leaves the buffer early or after a discard shows up as an unexpected transfer.
-The concurrent assertions are in ``gs_lsu_checker``.
+The concurrent assertions are in ``gs_lsu_checker``, ``gs_store_buffer_checker``
+and ``gs_lsu_bus_checker``.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make test-formal-lsu`` runs SymbiYosys on ``dv/formal/lsu``. Each harness
+keeps a reference of its own (a queue of the stores in program order, or the
+device flags of every transfer on the bus) and lets the solver choose every
+input, including when a rollback (``discard_i``) and a controlled reset
+happen. All proofs are bounded model checks from reset, and the depth counts
+the reset cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - unit and size
+     - depth
+     - properties
+   * - ``buffer4``
+     - ``gs_store_buffer``, 4 entries
+     - 7
+     - see the store buffer list below
+   * - ``buffer2``
+     - ``gs_store_buffer``, 2 entries
+     - 10
+     - the same
+   * - ``bus``
+     - ``gs_lsu_bus`` with a 4-entry buffer, AXI master, device port and
+       report queue
+     - 11
+     - see the bus list below
+   * - ``buffer_overrun``
+     - as ``buffer4``, a store may be pushed into a full buffer
+     - 7
+     - must fail
+   * - ``bus_stray_reset``
+     - as ``bus``, the controlled reset may come while a transfer is owed
+     - 11
+     - must fail
+
+The store buffer harness checks every cycle that:
+
+- no store is offered for draining before its interval is released,
+- the offered store is the oldest one not yet issued, with the payload it
+  was pushed with, and it is offered whenever the ordering rules allow it,
+- the buffer holds exactly the reference queue slot for slot from its head
+  (address, data, strobes, sequence number, released, issued and done), so a
+  rollback leaves exactly the released prefix,
+- stores pushed equal stores retired, discarded by a rollback, dropped by a
+  controlled reset or still held,
+- ``full_o``, ``empty_o``, ``released_o``, ``device_o``, ``device_busy_o``,
+  the forwarding outputs and ``complete_addr_o`` match the reference.
+
+The bus harness checks every cycle that:
+
+- ``awvalid``, ``wvalid``, ``arvalid`` and ``req_valid`` stay high with a
+  stable payload until their handshake,
+- at most one device access (AXI device region or local device port) is
+  between its request and its response,
+- every device access handed to a channel register reaches the bus exactly
+  once.
+
+The harnesses assume what the interfaces promise:
+
+- a store is pushed only while ``full_o`` is low, its sequence number is the
+  open interval, and the checkpoint releases the oldest closed interval, with
+  at most fifteen intervals between the oldest unreleased one and the open
+  one,
+- the bus issues only the offered drain, ``drain_done_i`` comes with the
+  issue, and a completion names an entry that is owed one,
+- device loads follow the waiting rules of the previous section, and the
+  device load is committed only after its data has returned,
+- the AXI slave answers only transfers it has accepted and holds ``bvalid``
+  and ``rvalid`` until taken, and the device port responds in the cycle of
+  acceptance or later,
+- a controlled reset starts only after a cycle in which ``stores_idle_o`` was
+  high and nothing new was pushed, released or issued, and nothing is pushed,
+  released or issued while it lasts.
+
+The two must-fail tasks each drop one of these assumptions. A store pushed
+into a full buffer overwrites the head, and a reset with an AXI device write
+owed lets a device read go out in the first cycle after it, so two device
+accesses are on the bus together.
+
+We also tried k-induction of the store buffer harness, with the slot-for-slot
+properties as invariants, and PDR. We stopped both unfinished, the induction
+step after nine minutes and PDR after eight, so the store buffer result is
+bounded. The depths are set so that each task takes under three minutes of
+CPU time (about 100 s for ``buffer4``, 70 s for ``buffer2`` and 40 s for
+``bus``).
 
 A second testbench (``tb_gs_lsu_report``, also run by ``make test-lsu``)
 drives the report block alone for 20,000 cycles and compares every slot, every

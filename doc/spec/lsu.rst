@@ -409,6 +409,20 @@ leaves the buffer early or after a discard shows up as an unexpected transfer.
 The concurrent assertions are in ``gs_lsu_checker``, ``gs_store_buffer_checker``
 and ``gs_lsu_bus_checker``.
 
+A second testbench (``tb_gs_lsu_report``, also run by ``make test-lsu``)
+drives the report block alone for 20,000 cycles and compares every slot, every
+cycle, with a reference queue. ``report-mix`` mixes DTCM reports, bus errors
+on both channels, device port errors and controlled resets.
+``report-flood`` raises both channels in most cycles beside two DTCM reports,
+which fills the queue. The bench plays the AXI slave. It keeps an error
+response on its channel until a cycle without ``bus_hold``, and it adds device
+port errors in any cycle, held ones included. The reference predicts
+``bus_hold`` from its own queue every cycle. Both seeds fail on any bus error
+that finds the queue full, on a report missing at the end, and on a hold of
+two cycles in a row. Both must reach cycles with three reports and
+controlled resets with reports queued, and ``report-flood`` must reach held
+cycles with a device port error in them.
+
 Formal proofs
 ~~~~~~~~~~~~~
 
@@ -443,6 +457,10 @@ the reset cycle.
      - as ``buffer4``, a store may be pushed into a full buffer
      - 7
      - must fail
+   * - ``buffer2_overrun``
+     - as ``buffer2``, a store may be pushed into a full buffer
+     - 10
+     - must fail
    * - ``bus_stray_reset``
      - as ``bus``, the controlled reset may come while a transfer is owed
      - 11
@@ -457,7 +475,9 @@ The store buffer harness checks every cycle that:
   (address, data, strobes, sequence number, released, issued and done), so a
   rollback leaves exactly the released prefix,
 - stores pushed equal stores retired, discarded by a rollback, dropped by a
-  controlled reset or still held,
+  controlled reset or still held, and the stores released and the stores
+  issued to the bus each equal the stores retired plus those the buffer still
+  holds released (or issued) plus those a controlled reset dropped,
 - ``full_o``, ``empty_o``, ``released_o``, ``device_o``, ``device_busy_o``,
   the forwarding outputs and ``complete_addr_o`` match the reference.
 
@@ -483,11 +503,12 @@ The harnesses assume what the interfaces promise:
 - the AXI slave answers only transfers it has accepted and holds ``bvalid``
   and ``rvalid`` until taken, and the device port responds in the cycle of
   acceptance or later,
-- a controlled reset starts only after a cycle in which ``stores_idle_o`` was
-  high and nothing new was pushed, released or issued, and nothing is pushed,
-  released or issued while it lasts.
+- in the bus harness, a controlled reset starts only after a cycle in which
+  ``stores_idle_o`` was high and nothing new was pushed, released or issued,
+  and nothing is pushed, released or issued while it lasts. The store buffer
+  harness takes a controlled reset in any cycle.
 
-The two must-fail tasks each drop one of these assumptions. A store pushed
+The must-fail tasks each drop one of these assumptions. A store pushed
 into a full buffer overwrites the head, and a reset with an AXI device write
 owed lets a device read go out in the first cycle after it, so two device
 accesses are on the bus together.
@@ -496,19 +517,13 @@ We also tried k-induction of the store buffer harness, with the slot-for-slot
 properties as invariants, and PDR. We stopped both unfinished, the induction
 step after nine minutes and PDR after eight, so the store buffer result is
 bounded. The depths are set so that each task takes under three minutes of
-CPU time (about 100 s for ``buffer4``, 70 s for ``buffer2`` and 40 s for
-``bus``).
+CPU time. ``make test-formal-lsu`` measured about 100 s for ``buffer4``, 70 s
+for ``buffer2`` and 40 s for ``bus``, and one step deeper ``bus`` took 166 s.
 
-A second testbench (``tb_gs_lsu_report``, also run by ``make test-lsu``)
-drives the report block alone for 20,000 cycles and compares every slot, every
-cycle, with a reference queue. ``report-mix`` mixes DTCM reports, bus errors
-on both channels, device port errors and controlled resets.
-``report-flood`` raises both channels in most cycles beside two DTCM reports,
-which fills the queue. The bench plays the AXI slave. It keeps an error
-response on its channel until a cycle without ``bus_hold``, and it adds device
-port errors in any cycle, held ones included. The reference predicts
-``bus_hold`` from its own queue every cycle. Both seeds fail on any bus error
-that finds the queue full, on a report missing at the end, and on a hold of
-two cycles in a row. Both must reach cycles with three reports and
-controlled resets with reports queued, and ``report-flood`` must reach held
-cycles with a device port error in them.
+The same properties run as concurrent assertions in every ``make test-lsu``
+test and in the top-level tests. ``gs_store_buffer_checker`` (bound into
+``gs_store_buffer``) keeps its own reference queue and checks release, order,
+payload and the accounting, and ``gs_lsu_bus_checker`` (bound into
+``gs_lsu_bus``) checks one device access at a time and each issued once. The
+handshake properties are those of ``gs_lsu_checker``. Forwarding is left to
+the testbench reference, which predicts every load value.

@@ -27,7 +27,10 @@ module gs_store_buffer_checker #(
     input logic                  drain_done_i,
     input logic                  complete_i,
     input logic            [3:0] complete_slot_i,
-    input logic            [4:0] occupancy
+    input logic            [4:0] occupancy,
+    input logic            [4:0] released_count,
+    input logic            [3:0] drain_span,
+    input logic                  head_issued
 );
   import gs_pkg::*;
 
@@ -62,6 +65,9 @@ module gs_store_buffer_checker #(
   count_t              pushed;
   count_t              retired;
   count_t              discarded;
+  count_t              released_total;
+  count_t              drained_total;
+  level_t              newly_released;
   logic                device_on_bus;
   logic                released_held;
   logic                next_released;
@@ -88,6 +94,18 @@ module gs_store_buffer_checker #(
     );
   end
 
+  always_comb begin
+    newly_released = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if ((level_t'(k) < ref_count) && release_i && !ref_q[at(
+              level_t'(k)
+          )].released && (ref_q[at(
+              level_t'(k)
+          )].seq == release_seq_i))
+        newly_released++;
+    end
+  end
+
   assign released_held = |held_released;
   assign device_on_bus = |held_device;
   assign next_released = ref_q[at(ref_issued)].released;
@@ -105,12 +123,14 @@ module gs_store_buffer_checker #(
     level_t kept;
     store_t entry;
     if (!rst_ni) begin
-      ref_head   <= '0;
-      ref_count  <= '0;
-      ref_issued <= '0;
-      pushed     <= '0;
-      retired    <= '0;
-      discarded  <= '0;
+      ref_head       <= '0;
+      ref_count      <= '0;
+      ref_issued     <= '0;
+      pushed         <= '0;
+      retired        <= '0;
+      discarded      <= '0;
+      released_total <= '0;
+      drained_total  <= '0;
     end else begin
       count = ref_count;
 
@@ -126,6 +146,9 @@ module gs_store_buffer_checker #(
         ref_q[at(ref_issued)].done <= drain_done_i;
         ref_q[at(ref_issued)].slot <= drain_slot_o;
       end
+
+      released_total <= released_total + count_t'(newly_released);
+      drained_total  <= drained_total + count_t'(drain_issue_i);
 
       // Retire the completed head
       if ((count != '0) && ref_q[ref_head].done) begin
@@ -187,6 +210,18 @@ module gs_store_buffer_checker #(
   assert property (pushed == retired + discarded + count_t'(ref_count)
       && occupancy == 5'(ref_count));
 
+  // Issued entries run from the head to the drain pointer, all of them when
+  // the pointers meet on an issued head
+  level_t issued_count;
+
+  assign issued_count = ((drain_span[INDEX_W-1:0] == '0) && head_issued) ? level_t'(DEPTH)
+      : level_t'(drain_span[INDEX_W-1:0]);
+
+  released_and_drained_accounted :
+  assert property (released_total == retired + count_t'(released_count)
+      && drained_total == retired + count_t'(issued_count));
+
+
   discard_keeps_released :
   assert property (discard_i |=> occupancy == 5'(ref_count) && released_o == released_held);
 
@@ -226,6 +261,9 @@ bind gs_store_buffer gs_store_buffer_checker #(
     .drain_done_i   (drain_done_i),
     .complete_i     (complete_i),
     .complete_slot_i(complete_slot_i),
-    .occupancy      (5'($countones(valid_vec)))
+    .occupancy      (5'($countones(valid_vec))),
+    .released_count (5'($countones(released_vec))),
+    .drain_span     (4'(ptrs_q.drain - ptrs_q.head)),
+    .head_issued    (entry_q[ptrs_q.head].valid && entry_q[ptrs_q.head].issued)
 );
 `endif

@@ -2,6 +2,7 @@
 buffer4
 buffer2
 buffer_overrun
+buffer2_overrun
 bus
 bus_stray_reset
 
@@ -13,6 +14,9 @@ buffer2: depth 10
 buffer_overrun: mode bmc
 buffer_overrun: depth 7
 buffer_overrun: expect fail
+buffer2_overrun: mode bmc
+buffer2_overrun: depth 10
+buffer2_overrun: expect fail
 bus: mode bmc
 bus: depth 11
 bus_stray_reset: mode bmc
@@ -29,6 +33,8 @@ buffer_overrun: read_slang -DPUSH_WHEN_FULL gs_pkg.sv gs_tmr_reg.sv gs_store_buf
 buffer4: prep -top gs_store_buffer_fv
 buffer2: prep -top gs_store_buffer_fv
 buffer_overrun: prep -top gs_store_buffer_fv
+buffer2_overrun: read_slang -DPUSH_WHEN_FULL gs_pkg.sv gs_tmr_reg.sv gs_store_buffer.sv gs_store_buffer_fv.sv --top gs_store_buffer_fv -G DEPTH=2
+buffer2_overrun: prep -top gs_store_buffer_fv
 bus: read_slang gs_pkg.sv gs_axi_if.sv gs_dev_if.sv gs_tmr_reg.sv gs_store_buffer.sv gs_axi_master.sv gs_dev_master.sv gs_lsu_report.sv gs_lsu_bus.sv gs_lsu_bus_fv.sv --top gs_lsu_bus_fv
 bus_stray_reset: read_slang -DSTRAY_RESET gs_pkg.sv gs_axi_if.sv gs_dev_if.sv gs_tmr_reg.sv gs_store_buffer.sv gs_axi_master.sv gs_dev_master.sv gs_lsu_report.sv gs_lsu_bus.sv gs_lsu_bus_fv.sv --top gs_lsu_bus_fv
 bus: prep -top gs_lsu_bus_fv

@@ -155,6 +155,13 @@ module gs_store_buffer_fv #(
   count_t             retired;
   count_t             discarded;
   count_t             reset_dropped;
+  count_t             released_total;  // entries released by the checkpoint
+  count_t             drained_total;  // entries issued to the bus
+  count_t             released_dropped;  // released entries dropped by a controlled reset
+  count_t             issued_dropped;
+  logic   [INDEX_W:0] newly_released;
+  logic   [INDEX_W:0] held_released;
+  logic   [INDEX_W:0] held_issued;
 
   function automatic index_t at(input logic [INDEX_W:0] offset);
     return ref_head + index_t'(offset);
@@ -247,8 +254,12 @@ module gs_store_buffer_fv #(
 
     started_q <= 1'b1;
     if (!rst_ni) begin
-      reset_dropped <= started_q ? reset_dropped + count_t'(ref_count) + count_t'(push_i) : '0;
-      pushed        <= started_q ? pushed + count_t'(push_i) : '0;
+      reset_dropped    <= started_q ? reset_dropped + count_t'(ref_count) + count_t'(push_i) : '0;
+      released_dropped <= started_q ? released_dropped + count_t'(held_released) : '0;
+      issued_dropped   <= started_q ? issued_dropped + count_t'(held_issued) : '0;
+      released_total   <= started_q ? released_total : '0;
+      drained_total    <= started_q ? drained_total : '0;
+      pushed           <= started_q ? pushed + count_t'(push_i) : '0;
       if (!started_q) begin
         retired       <= '0;
         discarded     <= '0;
@@ -287,6 +298,9 @@ module gs_store_buffer_fv #(
       end else begin
         ref_issued <= ref_issued + (INDEX_W + 1)'(drain_issue_i);
       end
+
+      released_total <= released_total + count_t'(newly_released);
+      drained_total  <= drained_total + count_t'(drain_issue_i);
 
       // Checkpoint
       if (release_i) begin
@@ -336,7 +350,20 @@ module gs_store_buffer_fv #(
 
   always_comb begin
     occupancy = '0;
-    for (int i = 0; i < DEPTH; i++) occupancy += (INDEX_W + 1)'(dut.valid_vec[i]);
+    held_released = '0;
+    held_issued = '0;
+    newly_released = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      occupancy += (INDEX_W + 1)'(dut.valid_vec[i]);
+      held_released += (INDEX_W + 1)'(dut.released_vec[i]);
+      held_issued += (INDEX_W + 1)'(dut.valid_vec[i] && dut.entry_q[i].issued);
+      if (((INDEX_W + 1)'(i) < ref_count) && release_i && !ref_q[at(
+              (INDEX_W+1)'(i)
+          )].released && (ref_q[at(
+              (INDEX_W+1)'(i)
+          )].interval == released_upto))
+        newly_released++;
+    end
   end
 
   always_comb begin
@@ -354,6 +381,10 @@ module gs_store_buffer_fv #(
 
       // Nothing lost or duplicated
       occupancy_matches : assert (occupancy == ref_count);
+      released_accounting :
+      assert (released_total == retired + count_t'(held_released) + released_dropped);
+      drained_accounting :
+      assert (drained_total == retired + count_t'(held_issued) + issued_dropped);
       accounting :
       assert (count_t'(pushed) == discarded + reset_dropped + retired + count_t'(ref_count));
       full_matches : assert (full == (ref_count == (INDEX_W + 1)'(DEPTH)));

@@ -517,8 +517,9 @@ We also tried k-induction of the store buffer harness, with the slot-for-slot
 properties as invariants, and PDR. We stopped both unfinished, the induction
 step after nine minutes and PDR after eight, so the store buffer result is
 bounded. The depths are set so that each task takes under three minutes of
-CPU time. ``make test-formal-lsu`` measured about 100 s for ``buffer4``, 70 s
-for ``buffer2`` and 40 s for ``bus``, and one step deeper ``bus`` took 166 s.
+CPU time. Runs of ``make test-formal-lsu`` on a loaded machine took 90 to 120 s for
+``buffer4``, 60 to 80 s for ``buffer2`` and about 40 s for ``bus``, and one step
+deeper ``bus`` took 166 s.
 
 The same properties run as concurrent assertions in every ``make test-lsu``
 test and in the top-level tests. ``gs_store_buffer_checker`` (bound into

@@ -1,4 +1,4 @@
-// Formal harness of the bus side of the load-store unit: AXI and device handshakes and accounting.
+// Formal harness of the AXI and device path of the load-store unit.
 module gs_lsu_bus_fv #(
     parameter int unsigned BUFFER_DEPTH = 4
 ) (

@@ -23,15 +23,17 @@ TOP       := gs_subsystem
 VSIM      := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
              -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 
-# Each test fragment appends its targets to UNIT_TESTS or TOP_TESTS
+# Each test fragment appends its targets to UNIT_TESTS or TOP_TESTS, and
+# each proof to the prerequisites of formal. A test in KNOWN_ISSUE_TESTS
+# runs after the others and its failure is reported without failing make test.
 UNIT_TESTS :=
 TOP_TESTS  :=
-LATE_TESTS :=
+KNOWN_ISSUE_TESTS :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint elab test unit-tests top-tests late-tests clean
+.PHONY: all lint elab test unit-tests top-tests coverage formal mutants clean
 
-all: lint elab test
+all: lint elab test coverage formal mutants
 
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(SIM_F)
@@ -41,18 +43,30 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# The mutation rows build and run on their own copies of the tree, so they
-# run beside the serial unit and top-level tests instead of after them.
+# The unit benches and the harness share no build, so the two streams run
+# side by side. Every test runs to its end after a failure, so that the
+# coverage data of the others is still written.
 test:
-	@$(MAKE) --no-print-directory late-tests & late=$$!; \
-	status=0; $(MAKE) --no-print-directory unit-tests top-tests || status=1; \
-	wait $$late || status=1; exit $$status
+	@rm -rf $(COVERAGE_DATA) && mkdir -p $(addprefix $(COVERAGE_DATA)/,$(COVERAGE_TESTS))
+	@touch $(COVERAGE_DATA)/started
+	@$(MAKE) --no-print-directory --keep-going COVERAGE=1 unit-tests & unit=$$!; \
+	status=0; $(MAKE) --no-print-directory --keep-going COVERAGE=1 top-tests || status=1; \
+	wait $$unit || status=1; \
+	for known in $(KNOWN_ISSUE_TESTS); do \
+	  $(MAKE) --no-print-directory COVERAGE=1 $$known || echo "KNOWN ISSUE $$known failed, listed in the README"; \
+	done; \
+	if [ $$status -eq 0 ]; then touch $(COVERAGE_DATA)/finished; else echo "test: FAIL"; fi; exit $$status
 
-unit-tests: $(UNIT_TESTS)
+unit-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(UNIT_TESTS))
 
-late-tests: $(LATE_TESTS)
+top-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS))
 
-top-tests: $(TOP_TESTS)
+# Each test writes its coverage files into a folder of its own. A test that
+# another one needs first keeps its own folder.
+ifneq ($(COVERAGE),)
+$(foreach test,$(COVERAGE_TESTS),$(eval $(test): COVERAGE_DIR := $(COVERAGE_DATA)/$(test)))
+$(foreach test,$(COVERAGE_TESTS),$(eval $(test): export GS_COVERAGE_DIR := $(COVERAGE_DATA)/$(test)))
+endif
 
 clean:
 	rm -rf $(BUILD)

@@ -4,8 +4,8 @@ export OBJCACHE          ?= $(shell command -v ccache)
 export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-# Coverage builds, set up by make coverage in their own build folder
-COVERAGE_VFLAGS := $(if $(COVERAGE_DIR),--coverage-line --coverage-user)
+# Coverage-instrumented builds, made by make test
+COVERAGE_VFLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
 VSIM            += $(COVERAGE_VFLAGS)
 
 # Unit tests of the shared pieces: voted register and SEC-DED code.
@@ -30,8 +30,10 @@ test-secded:
 
 UNIT_TESTS += test-tmr test-secded
 
-# Mutation runs: each table row on a copy of the tree against its unit test
-MUTANT_PARALLEL := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+# MUTATION TABLE
+# Every row runs on a copy of the tree against its unit test, in a build
+# without coverage.
+MUTANT_PARALLEL := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) * 3 / 4 : 1 )))
 
 # A row's wall-clock limit covers its bench build on a loaded machine
 MUTANT_TIMEOUT  := 1200
@@ -40,10 +42,6 @@ MUTANT_TIMEOUT  := 1200
 MUTANT_FIRST    := test-frontend test-safety test-lsu test-decode test-scrubber test-timebase \
                    test-execute test-writeback test-checkpoint
 
-.PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --parallel $(MUTANT_PARALLEL) --jobs 2 --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants \
 	  --first $(MUTANT_FIRST)
-
-# The mutation rows run beside every other test
-LATE_TESTS += mutants

@@ -1,17 +1,17 @@
-# Line, branch and cover-property coverage of the unit and top-level tests, outside CI.
-# Every test target runs in an instrumented build of its own folder and writes
-# its coverage files into COVERAGE_DIR, one file per simulation.
-COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_DATA  := $(abspath $(COVERAGE_BUILD))/data
-COVERAGE_HOOKS := $(abspath $(BUILD))/coverage-hooks
-VCOVERAGE      ?= verilator_coverage
+# Line, branch and cover-property coverage of the unit and top-level tests.
+# make test runs every test in an instrumented build that writes its coverage
+# files into a folder per test, and make coverage merges them.
+COVERAGE_BUILD   := $(abspath $(BUILD))/coverage
+COVERAGE_DATA    := $(COVERAGE_BUILD)/data
+COVERAGE_MERGED  := $(COVERAGE_BUILD)/merged
+COVERAGE_HOOKS   := $(abspath $(BUILD))/coverage-hooks
+COVERAGE_WAIVERS := dv/coverage/waivers.txt
+VCOVERAGE        ?= verilator_coverage
 
-# The voted-register proof runs no simulation
-COVERAGE_UNIT_TESTS = $(filter-out test-formal-tmr,$(UNIT_TESTS))
+COVERAGE_TESTS    = $(UNIT_TESTS) $(TOP_TESTS)
 
-ifneq ($(COVERAGE_DIR),)
-export GS_COVERAGE_DIR := $(COVERAGE_DIR)
-endif
+# Tests that check logs of other tests and run no simulation of their own
+COVERAGE_NO_SIM  := test-model-checks
 
 # Run arguments of a bench built with --binary. The file is created before the
 # run, so a run that ends without writing coverage leaves it empty.
@@ -36,40 +36,31 @@ endmodule
 bind $(1) gs_coverage_save coverage_save ();
 endef
 
-coverage_hook = $(if $(COVERAGE_DIR),$(shell mkdir -p $(COVERAGE_HOOKS))$(file >$(COVERAGE_HOOKS)/$(1).sv,$(call coverage_hook_source,$(1)))$(COVERAGE_HOOKS)/$(1).sv)
+coverage_hook = $(if $(COVERAGE),$(shell mkdir -p $(COVERAGE_HOOKS))$(file >$(COVERAGE_HOOKS)/$(1).sv,$(call coverage_hook_source,$(1)))$(COVERAGE_HOOKS)/$(1).sv)
 
-.PHONY: coverage
-
-# Every target runs even after a failure, so the table shows what was reached.
-# A failed target, a run without a coverage file, a failed merge or RTL edited
-# during the runs fails the whole target at the end. The instrumented builds
-# start clean every time, because a bench whose sources changed while it was
-# being built looks up to date to make afterwards.
+# MERGE AND REPORT
+# Every test must have left at least one coverage file and no empty one. The
+# report fails below the target, on a point it cannot read, on a waiver that
+# matches no source line, and on RTL edited after make test started.
 coverage:
-	@rm -rf $(COVERAGE_BUILD) && mkdir -p $(COVERAGE_DATA) && touch $(COVERAGE_DATA)/started
-	@start=$$(date +%s); failed=""; \
-	for target in $(COVERAGE_UNIT_TESTS) $(TOP_TESTS); do \
-	  dir=$(COVERAGE_DATA)/$$target; mkdir -p $$dir; \
-	  echo "== $$target"; \
-	  $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) COVERAGE_DIR=$$dir $$target \
-	    || { echo "FAIL $$target: test failed"; failed="$$failed $$target"; }; \
-	  written=$$(find $$dir -name '*.dat' -size +0 | wc -l); empty=$$(find $$dir -name '*.dat' -empty | wc -l); \
-	  echo "$$target: $$written coverage files"; \
+	@data=$(COVERAGE_DATA); merged=$(COVERAGE_MERGED); failed=""; \
+	if [ ! -f $$data/started ]; then echo "coverage: FAIL no coverage data in $$data, run make test first"; exit 1; fi; \
+	[ -f $$data/finished ] || { echo "FAIL make test did not finish cleanly"; failed="$$failed test"; }; \
+	rm -rf $$merged && mkdir -p $$merged; \
+	for target in $(filter-out $(COVERAGE_NO_SIM),$(COVERAGE_TESTS)); do \
+	  dir=$$data/$$target; \
+	  written=$$(find $$dir -name '*.dat' -size +0 2>/dev/null | wc -l); \
+	  empty=$$(find $$dir -name '*.dat' -empty 2>/dev/null | wc -l); \
 	  if [ $$written -eq 0 ] || [ $$empty -ne 0 ]; then \
-	    echo "FAIL $$target: $$empty runs wrote no coverage file"; failed="$$failed $$target"; fi; \
-	  [ $$written -eq 0 ] || $(VCOVERAGE) --unlink --write $(COVERAGE_DATA)/$$target.dat $$(find $$dir -name '*.dat' -size +0) \
+	    echo "FAIL $$target: $$written coverage files, $$empty runs without one"; failed="$$failed $$target"; continue; fi; \
+	  (cd $$dir && $(VCOVERAGE) --write $$merged/$$target.dat $$(find . -name '*.dat' -size +0)) \
 	    || { echo "FAIL $$target: merge failed"; failed="$$failed $$target"; }; \
 	done; \
-	data=$(COVERAGE_DATA); \
-	unit=$$(for t in $(COVERAGE_UNIT_TESTS); do [ ! -f $$data/$$t.dat ] || echo $$data/$$t.dat; done); \
-	top=$$(for t in $(TOP_TESTS); do [ ! -f $$data/$$t.dat ] || echo $$data/$$t.dat; done); \
-	{ [ -n "$$unit" ] && $(VCOVERAGE) --write $$data/unit.dat $$unit; } || failed="$$failed unit-merge"; \
-	{ [ -n "$$top" ] && $(VCOVERAGE) --write $$data/top.dat $$top; } || failed="$$failed top-merge"; \
-	$(VCOVERAGE) --write $$data/merged.dat $$data/unit.dat $$data/top.dat && \
-	$(VCOVERAGE) --report summary $$data/merged.dat > $$data/summary.txt && \
-	$(VCOVERAGE) --write-info $$data/merged.info $$data/merged.dat && \
-	$(VCOVERAGE) --annotate $$data/annotated $$data/merged.dat > /dev/null || failed="$$failed merge"; \
-	python3 dv/scripts/coverage_report.py --root $(CURDIR) --summary $$data/summary.txt \
-	  --info $$data/merged.info --started $$data/started --groups 10 $$data/merged.dat || failed="$$failed report"; \
-	echo "coverage: $$(( $$(date +%s) - start )) s"; \
+	{ $(VCOVERAGE) --write $$merged/all.dat $$merged/test-*.dat && \
+	  $(VCOVERAGE) --report summary $$merged/all.dat > $$merged/summary.txt && \
+	  $(VCOVERAGE) --write-info $$merged/all.info $$merged/all.dat && \
+	  $(VCOVERAGE) --annotate $$merged/annotated $$merged/all.dat > /dev/null; } || failed="$$failed merge"; \
+	python3 dv/scripts/coverage_report.py --root $(CURDIR) --summary $$merged/summary.txt \
+	  --info $$merged/all.info --started $$data/started --waivers $(COVERAGE_WAIVERS) --groups 10 \
+	  $$merged/all.dat || failed="$$failed report"; \
 	if [ -n "$$failed" ]; then echo "coverage: FAIL$$failed"; exit 1; fi

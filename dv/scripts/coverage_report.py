@@ -91,6 +91,97 @@ def is_rtl(name):
     return name.startswith("rtl/") and not name.startswith("rtl/sim/")
 
 
+def is_design(name):
+    # The bound checkers count for their cover properties only
+    return is_rtl(name) and not name.endswith("_checker.sv")
+
+
+class Waiver:
+    def __init__(self, fields, where):
+        missing = {"file", "match", "lines", "reason"} - fields.keys()
+        if missing:
+            raise ParseError(f"{where}: waiver without {', '.join(sorted(missing))}")
+        if not fields["lines"].isdigit() or int(fields["lines"]) < 1:
+            raise ParseError(f"{where}: lines must be a positive count")
+        if not fields["reason"]:
+            raise ParseError(f"{where}: waiver without a reason")
+        self.name = fields["file"]
+        self.match = fields["match"]
+        self.then = fields.get("then")
+        self.kinds = set(fields.get("kinds", "line branch user").split())
+        if not self.kinds or not self.kinds <= {"line", "branch", "user"}:
+            raise ParseError(f"{where}: kinds must be line, branch or user")
+        self.count = int(fields["lines"])
+        self.reason = fields["reason"]
+        self.where = where
+        self.first = None
+
+    def place(self, root):
+        # The waiver follows its line by text, because the RTL moves under it
+        path = root / self.name
+        if not path.exists():
+            raise ParseError(f"{self.where}: {self.name} does not exist")
+        source = [text.strip() for text in path.read_text().splitlines()]
+        numbers = [number for number, text in enumerate(source, 1) if text == self.match]
+        if len(numbers) != 1:
+            raise ParseError(f"{self.where}: {len(numbers)} lines of {self.name} read {self.match!r}, one expected")
+        self.first = numbers[0]
+
+        # A line that is not unique is found as the next one after a unique line
+        if self.then is not None:
+            later = [number for number, text in enumerate(source, 1) if number > self.first and text == self.then]
+            if not later:
+                raise ParseError(f"{self.where}: no line reads {self.then!r} after {self.name}:{self.first}")
+            self.first = later[0]
+
+    def covers(self, name, line, kind):
+        return name == self.name and self.first <= line < self.first + self.count and kind in self.kinds
+
+
+def read_waivers(path, root):
+    waivers = []
+    fields = {}
+    start = None
+    lines = pathlib.Path(path).read_text().splitlines() + [""]
+    for number, text in enumerate(lines, 1):
+        if text.startswith("#"):
+            continue
+        if not text.strip():
+            if fields:
+                waivers.append(Waiver(fields, f"{path}:{start}"))
+                fields = {}
+            continue
+        key, separator, value = text.partition(":")
+        if not separator or key not in ("file", "match", "then", "lines", "kinds", "reason") or key in fields:
+            raise ParseError(f"{path}:{number}: not a waiver field")
+        fields[key] = value.strip()
+        start = start if len(fields) > 1 else number
+    for waiver in waivers:
+        waiver.place(root)
+    return waivers
+
+
+def apply_waivers(merged, waivers):
+    # Every waiver must take out at least one point, and none that was reached
+    kept = {}
+    taken = collections.defaultdict(list)
+    for key, count in merged.items():
+        waiver = next((waiver for waiver in waivers if waiver.covers(key[0], key[1], key[3])), None)
+        if waiver is None:
+            kept[key] = count
+        else:
+            taken[waiver].append((key, count))
+    problems = []
+    for waiver in waivers:
+        points = taken.get(waiver, [])
+        if not points:
+            problems.append(f"{waiver.where}: no coverage point on {waiver.name}:{waiver.first}")
+        reached = [key for key, count in points if count > 0]
+        if reached:
+            problems.append(f"{waiver.where}: {len(reached)} waived points on {waiver.name}:{waiver.first} were reached")
+    return kept, taken, problems
+
+
 def check_against_tool(points, summary, info):
     # Point totals must equal the tool's summary, and the highest count on each
     # source line must equal its lcov line record.
@@ -130,11 +221,11 @@ def cell(row, kind):
 def print_table(merged, rtl_files):
     tally = collections.defaultdict(lambda: collections.Counter())
     for (name, _, _, kind, _, _), count in merged.items():
-        if is_rtl(name) and kind in CODE_TYPES:
+        if is_design(name) and kind in CODE_TYPES:
             tally[name][kind + "_total"] += 1
             tally[name][kind + "_hit"] += count > 0
     if not tally:
-        raise ParseError("no line or branch point in an RTL file")
+        raise ParseError("no line or branch point in a design file")
     width = max(len(name) for name in tally) + 2
     print(f"{'file':<{width}}{'line points':>23}{'branch points':>23}")
     print("-" * (width + 46))
@@ -147,25 +238,39 @@ def print_table(merged, rtl_files):
     print(f"{'total':<{width}}{cell(total, 'line')}{cell(total, 'branch')}")
     without = sorted(set(rtl_files) - set(tally))
     if without:
-        print(f"\nRTL files without line or branch points ({len(without)}):")
+        print(f"\ndesign files without line or branch points ({len(without)}):")
         print(textwrap.fill(" ".join(without), width=100, initial_indent="  ", subsequent_indent="  "))
     return total
 
 
-def print_cover_properties(merged):
+def print_cover_properties(merged, taken):
     covers = sorted((key, count) for key, count in merged.items() if is_rtl(key[0]) and key[3] == "user")
+    waived = sorted(key for points in taken.values() for key, _ in points if key[3] == "user")
     if not covers:
-        return
-    print(f"\ncover properties: {sum(1 for _, count in covers if count > 0)} of {len(covers)} reached")
+        raise ParseError("no cover property in the coverage data")
+    missed = [key for key, count in covers if count == 0]
+    print(f"\ncover properties: {len(covers) - len(missed)} of {len(covers)} reached, {len(waived)} waived")
     width = max(len(f"{key[0]}:{key[1]}") for key, _ in covers) + 2
     for (name, line, _, _, label, _), count in covers:
         print(f"  {f'{name}:{line}':<{width}}{label:<40}{count:>10}")
+    return missed
+
+
+def print_waivers(waivers, taken):
+    print(f"\nexclusions ({len(waivers)}):")
+    for waiver in waivers:
+        kinds = collections.Counter(key[3] for key, _ in taken.get(waiver, []))
+        points = ", ".join(f"{number} {kind}" for kind, number in sorted(kinds.items())) or "no points"
+        last = waiver.first + waiver.count - 1
+        span_text = f"{waiver.first}" if last == waiver.first else f"{waiver.first}-{last}"
+        print(f"  {waiver.name}:{span_text}  {points}")
+        print(textwrap.fill(waiver.reason, width=100, initial_indent="    ", subsequent_indent="    "))
 
 
 def uncovered_groups(merged, root):
     lines = collections.defaultdict(set)
     for (name, line, _, kind, _, lines_text), count in merged.items():
-        if is_rtl(name) and kind in CODE_TYPES and count == 0:
+        if is_design(name) and kind in CODE_TYPES and count == 0:
             lines[name].update(span({"f": name, "l": lines_text.split("-")[0].split(",")[0], "S": lines_text}))
     groups = []
     for name, numbers in lines.items():
@@ -200,6 +305,7 @@ def main():
     parser.add_argument("--root", default=".", help="repository root")
     parser.add_argument("--groups", type=int, default=10, help="uncovered line groups to list")
     parser.add_argument("--started", help="file touched when the runs began")
+    parser.add_argument("--waivers", required=True, help="exclusions with their reasons")
     args = parser.parse_args()
     root = pathlib.Path(args.root).resolve()
 
@@ -212,28 +318,41 @@ def main():
 
     merged = merge_hierarchies(points, root)
     rtl_files = [str(path.relative_to(root)) for path in sorted((root / "rtl").rglob("*.sv"))
-                 if is_rtl(str(path.relative_to(root)))]
+                 if is_design(str(path.relative_to(root)))]
     try:
-        total = print_table(merged, rtl_files)
-    except ParseError as error:
+        waivers = read_waivers(args.waivers, root)
+        kept, taken, problems = apply_waivers(merged, waivers)
+        total = print_table(kept, rtl_files)
+        missed = print_cover_properties(merged, taken)
+    except (OSError, ParseError) as error:
         print(f"FAIL coverage report: {error}")
         return 1
-    print_cover_properties(merged)
-    print_groups(uncovered_groups(merged, root), args.groups, root)
+    print_waivers(waivers, taken)
+    print_groups(uncovered_groups(kept, root), args.groups, root)
 
+    failures = [f"waiver {problem}" for problem in problems]
+    waived = {key for points in taken.values() for key, _ in points}
+    failures += [f"cover property {key[4]} ({key[0]}:{key[1]}) not reached and not waived"
+                 for key in missed if key not in waived]
     lines = 100.0 * total["line_hit"] / max(total["line_total"], 1)
     branches = 100.0 * total["branch_hit"] / max(total["branch_total"], 1)
-    print(f"\ntarget {TARGET:.0f}% of lines and branches: line {lines:.1f}%, branch {branches:.1f}%. "
-          "Not enforced yet, because the exclusions are not written.")
+    print(f"\ndesign files: line {total['line_hit']}/{total['line_total']} ({lines:.1f}%), "
+          f"branch {total['branch_hit']}/{total['branch_total']} ({branches:.1f}%), target {TARGET:.0f}% of each")
+    if lines < TARGET:
+        failures.append(f"line coverage {lines:.1f}% below {TARGET:.0f}%")
+    if branches < TARGET:
+        failures.append(f"branch coverage {branches:.1f}% below {TARGET:.0f}%")
 
     # Builds from two versions of one file give points on the wrong lines
     if args.started:
         started = pathlib.Path(args.started).stat().st_mtime
-        changed = [name for name in rtl_files if (root / name).stat().st_mtime > started]
+        changed = [str(path.relative_to(root)) for path in sorted((root / "rtl").rglob("*.sv"))
+                   if path.stat().st_mtime > started]
         if changed:
-            print("FAIL coverage report: RTL changed while the tests ran: " + " ".join(changed))
-            return 1
-    return 0
+            failures.append("RTL changed while the tests ran: " + " ".join(changed))
+    for failure in failures:
+        print(f"FAIL coverage report: {failure}")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

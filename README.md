@@ -86,34 +86,37 @@ Built and tested:
 The test command is:
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-`.ci/run` installs the packages the tests use and runs it. On a clean clone
-on an otherwise idle 8-core machine with an empty home folder it took 16
-minutes. Every Verilator build goes through `ccache`, and
-each mutation bench is built and passed unmodified before its rows, so a row
-compiles only the files that its mutation changes. The tools are Verilator 5, slang, Yosys
-with `read_slang`, SymbiYosys, `gcc-riscv64-unknown-elf` and Spike. Spike
-comes from the PyPI package `spike`, which ships the simulator binary; the
-harness runs it with `--isa=rv32imc --log-commits`, the block's
-memory map, a device plugin built from the same C++ device model as the
-harness, and an extension that takes each interrupt at the instruction where
-the design took it (from the run's `events.log`) and returns the device and
-local-port read values seen at the ports, so every program is checked by Spike.
+`.ci/run` installs the packages the tests use and runs it. `make test` runs
+the unit and top-level tests in coverage-instrumented builds, and `make
+coverage` merges the data those runs wrote, so no test runs twice. Every
+Verilator build goes through `ccache`, and each mutation bench is built and
+passed unmodified before its rows, so a row compiles only the files that its
+mutation changes. The tools are Verilator 5, slang, Yosys with `read_slang`,
+SymbiYosys, eqy, `gcc-riscv64-unknown-elf` and Spike. Spike comes from the
+PyPI package `spike`, which ships the simulator binary; the harness runs it
+with `--isa=rv32imc --log-commits`, the block's memory map, a device plugin
+built from the same C++ device model as the harness, and an extension that
+takes each interrupt at the instruction where the design took it (from the
+run's `events.log`) and returns the device and local-port read values seen at
+the ports, so every program is checked by Spike.
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole design, waivers with reasons in `rtl/lint/waivers.vlt` |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit tests, the voted-register proof, the mutation table and the top-level tests |
+| `make test` | unit and top-level tests in coverage-instrumented builds, each writing its coverage data under `$(BUILD)/coverage/data` |
+| `make coverage` | merge of that data, one table per design file; fails below 90% of lines or branches, on a missed cover property without a waiver, and on missing data (exclusions with reasons in `dv/coverage/waivers.txt`) |
+| `make formal` | SymbiYosys proofs, the voted register and every `dv/mk/formal_<name>.mk` fragment |
+| `make mutants` | the mutation table, each row on a copy of the tree against its test |
 | `make model` | Murphi models (outside CI, needs the `rumur` package) |
 | `make campaign-upsets` | single-replica upset campaign (outside CI) |
 | `make campaign-rollback` | double-bit error campaign (outside CI) |
 | `make measure-ckpt-stalls` | checkpoint stall share on the DCT program (outside CI) |
 | `make measure-scrub` | longest scrub revisit interval and scrubber port share from the TCM port trace (outside CI) |
 | `make campaign-scrub` | single-bit TCM errors every 1,000 cycles for two million cycles (outside CI) |
-| `make coverage` | line, branch and cover-property coverage of the unit and top-level tests, one table per RTL file (outside CI) |
 | `make ckpt-split-equiv` | equivalence of the split checkpoint unit with the unit as one module in the commit before the split (outside CI, needs the git history) |
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
 

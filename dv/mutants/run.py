@@ -18,6 +18,8 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.csv"
 WAIVERS = ROOT / "dv/mutants/waivers.csv"
+PROOFS = ROOT / "dv/mutants/proofs.csv"
+MOST_WAIVED = 2
 BUILD_ERROR_MARKS = ("Exiting due to", ": error:", "Cannot find file", "Can't write file")
 RUN_FAILURE_MARKS = ("Assertion failed", "FAIL", "failed", "MISMATCH", "mismatch", "watchdog", "Verilog $stop")
 
@@ -103,6 +105,12 @@ def build_and_run(row, tree, work, timeout, jobs):
     return "killed" if ran else "unclassified failure", times
 
 
+def run_proof(key, command, work):
+    with (work / f"{key}-proof.log").open("w") as log:
+        command = command.replace("$(BUILD)", str(work.parent))
+        return subprocess.run(command, shell=True, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", nargs="*", help="only rows whose test is listed")
@@ -119,6 +127,13 @@ def main():
     if WAIVERS.exists():
         with WAIVERS.open() as handle:
             waived = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
+    proofs = {}
+    if PROOFS.exists():
+        with PROOFS.open() as handle:
+            proofs = {row["id"]: row["command"] for row in csv.DictReader(handle)}
+    if len(waived) > MOST_WAIVED:
+        print(f"FAIL {len(waived)} rows waived, at most {MOST_WAIVED} may be")
+        return 1
     if args.tests is not None:
         rows = [row for row in rows if row["test"] in args.tests]
     if not rows:
@@ -137,6 +152,9 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        # The proofs take minutes, so they start with the unmodified benches
+        proof_futures = {key: pool.submit(run_proof, key, command, work) for key, command in proofs.items()
+                         if key in {row["id"] for row in rows}}
         pristine = {pool.submit(run_row, {"id": f"unmodified-{test}", "file": None, "test": test}, work,
                                 args.timeout, args.jobs): test for test in tests}
         pending = {}
@@ -148,6 +166,7 @@ def main():
                 if row["test"] == test:
                     pending[row["id"]] = pool.submit(run_row, row, work, args.timeout, args.jobs)
         results = {key: future.result() for key, future in pending.items()}
+        proof_results = {key: future.result() for key, future in proof_futures.items()}
     failures = 0
     for test in tests:
         outcome, times = clean[test]
@@ -161,8 +180,15 @@ def main():
         for row in rows:
             outcome, times = results[row["id"]]
             shutil.rmtree(work / row["id"], ignore_errors=True)
-            ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
-            note = f" (waived: {waived[row['id']]})" if row["id"] in waived and outcome == "survived" else ""
+            note = ""
+            if outcome == "survived" and row["id"] in proofs:
+                # An equivalence proof stands in for a kill only while it passes
+                proved = proof_results[row["id"]]
+                outcome = "proved equivalent" if proved else "survived, proof failed"
+                note = f" ({proofs[row['id']]}, log {work / (row['id'] + '-proof.log')})"
+            elif outcome == "survived" and row["id"] in waived:
+                note = f" (waived: {waived[row['id']]})"
+            ok = outcome in ("killed", "proved equivalent") or (outcome == "survived" and row["id"] in waived)
             spent = ""
             if times:
                 spent = f" [build {times['build']:.0f} s, run {times['run']:.0f} s, cpu {times['cpu']:.0f} s]"

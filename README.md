@@ -89,7 +89,14 @@ The test command is:
 make lint elab test coverage formal mutants
 ```
 
-`.ci/run` installs the packages the tests use and runs it. `make test` runs
+`.ci/run` installs the packages the tests use and runs it. The last timed
+run of the six targets was made on an 8-core machine shared with other
+builds, campaigns and a layout (load average 25 to 34). It took 7 s for
+`lint`, 15 s for `elab`, 52 minutes for `test` with `JOBS=3` (about 10 of
+them in a reference-model run of `test-top-counter-csr` that did not end, now
+cut off after 90 s), 54 s for `coverage`, 1 s for `formal` and 16 minutes for
+`mutants` with all cores. The time on an idle machine has not been measured.
+`make test` runs
 the unit and top-level tests in coverage-instrumented builds, and `make
 coverage` merges the data those runs wrote, so no test runs twice. Every
 Verilator build goes through `ccache`, and each mutation bench is built and

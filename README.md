@@ -75,7 +75,8 @@ Built and tested:
 | `dv/spike/` | Spike runner and its device plugin |
 | `dv/tests/cases/` | test programs written for this block |
 | `dv/murphi/` | Murphi models of the checkpoint protocol and the W stage |
-| `dv/formal/` | SymbiYosys proof of the voted register, Yosys equivalence script of the checkpoint unit split |
+| `dv/formal/` | SymbiYosys proofs of the voted register, the TCM port owners, the store buffer and AXI path, the checkpoint restore, the time-tag channel and the safety manager's APB slave, Yosys equivalence script of the checkpoint unit split |
+| `dv/coverage/` | coverage exclusions with their reasons |
 | `dv/mutants/` | mutation table, draw and run scripts |
 | `doc/` | interface specification, microarchitecture, verification and design review notes |
 | `syn/` | elaboration checks, synthesis configuration and constraints |
@@ -149,30 +150,32 @@ with ideal clocks.
 | scrub revisit interval and port share | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets | under 2^19 cycles, one slot in 16 | `measure-scrub` |
 | single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected, commit, AXI, trap and time-tag traces identical to the fault-free run, 1,999 corrected events (13 DTCM stack words were stored to before any read), counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
-| checkpoint register file double-bit error to `fatal_o` | 7 to 52 cycles after the upset, bound 66 | constant bound | `test-top-safety-counts` |
+| checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
+| APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 of 180 runs: a window write is refused while released stores drain, every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data | performed or refused, never lost | `test-top-window-write` |
 | replicas after synthesis | 14,150 of 14,447 protected bits survive, each as three flops; the other 297 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake whose bits are constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area | 253,699 cells, 46,517 flops, 90,754 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner | +153.3 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (the third synthesis of the full block gave +234.4 ps before the restore copy wrote corrected bank words back; the first gave -121.4 ps and the second -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last full run each unit bench first passed unmodified, then 46 rows were killed by their unit tests, M18 and M28 survived as waived equivalents (out-of-range loop bound) and M42 as proved equivalent by eqy (`dv/mutants/eqy/run_m42.sh`), in 471 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
+| TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed; k-induction at depth 20, three must-fail tasks fail | | `test-formal-tcm` |
+| store buffer and AXI path proofs | bounded: store buffer at 4 entries to depth 7 and at 2 entries to depth 10 (release after commit, program order, rollback keeps exactly the released stores, nothing lost or duplicated), load-store bus with a 4-entry buffer to depth 11 (valid and payload held until ready, one device access outstanding, each issued once, across rollbacks and controlled resets); three must-fail tasks fail | | `test-formal-lsu` |
+| checkpoint proofs | k-induction at depth 4: the restore takes 33 cycles from every state in which a rollback starts; a cone check of the flattened block finds no path from the rollback into the timebase's registers except the committed device requests, and finds the planted one | | `test-formal-ckpt` |
+| time-tag channel proof | k-induction at depth 4: the head fires in exactly the cycle the timebase reaches its time, late only when past, push order, no loss without the overflow flag; a timebase that skips a value fails it | | `test-formal-timetag` |
+| safety manager APB proof | bounded at depth 32: every transfer is answered within 7 access cycles, and a write is performed or refused with `pslverr`, never both and never neither | | `test-formal-safety` |
 
 ## Known issues
 
 - Timing at 425 MHz is met only on the synthesized netlist before placement,
   with ideal clocks. `make pnr` has not been run.
-- The campaign runs have no PPS input, so an upset at a PPS step is checked
-  only by `test-top-timetag-corner`.
-- The reference model expects a rollback at the first later reader of a
-  register upset by the double-bit campaign, but when that reader waits at W
-  behind a device load, the design has already read the operand in D before
-  the upset, so it commits and rolls back later. This is one of the 2,001 runs
-  of `campaign-rollback` (three on the earlier design), and the design is
-  right in each.
 - Spike checks every program, but not the interrupt cycle and latency, values
   read from `mip`, `mxip`, `mbuserr` and `mbuserraddr` (it takes the design's
-  value), device and timebase values (it takes the values seen at the port),
-  or runs with a rollback. Those are checked against the reference model only.
+  value), or device and timebase values (it takes the values seen at the
+  port). Those are checked against the reference model only. Runs with a
+  rollback are checked by Spike on the edited commit stream, in which the
+  restore point is chosen among at most six candidates ranked by the length
+  of the repeated commits, and `minstret` is not compared there. The
+  time-tag programs do not run on Spike.
   The reference model does not follow a reset after the first commit, so such
   runs are compared with Spike one segment at a time from the reset PC.
 - The handler fetch request is not visible in the top-level traces, so the top
@@ -185,32 +188,27 @@ with ideal clocks.
   correction write-back finds the buffer busy is reported again on its next
   read, a word that the scrubber finds right after one of its write-backs is
   reported again on its next pass, and a word read by a fetch or load and by
-  the scrubber before its write-back is reported by both. An upset in one of
-  the two unit flag registers counts one event in each of the nine units, and
-  an upset in the core's per-stage flag register is masked but not counted.
-  The unit specifications state these rules, and `check_safety_counts.py`
+  the scrubber before its write-back is reported by both. The unit specifications state these rules, and `check_safety_counts.py`
   predicts them.
-- When a checkpoint walker report has to give way to an overwrite report, the
-  bound from a checkpoint register file double-bit error to its report becomes
-  128 cycles instead of 64. The measured range stayed within 66 cycles.
-- The DTCM port drops a scrub-port write to the word the scrubber read last
-  once a store has written that word. This is meant for scrub write-backs, but
-  it also applies to an APB window write, and the window opens after a fatal
-  error while released stores may still drain, so such a window write could be
-  answered without being performed. No test reaches this timing.
 - The LOG_LOST limit is reached only in the safety manager's unit test, not at
   the top level.
-- Coverage runs outside CI (`make coverage`, about 30 minutes on eight cores)
-  and its exclusions are not written, so the 90% target is measured but not
-  enforced. Verilator counts statement blocks and branch arms, not continuous
-  assignments. The last run reached 521 of 541 line points (96.3%), 582 of
-  586 branch points (99.3%) and 38 of the 45 cover properties of the bound
-  checkers. The misses are the counter CSRs (`instret` and `mcounteren`
-  reads, low-word writes of `mcycle` and `minstret`), one BTB update case,
-  two unreachable decoder defaults, the constant functions of the SEC-DED
-  code (elaboration only), case items in `gs_lsu` functions whose body is a
-  `return` (which this Verilator never counts), and seven LSU and checkpoint
-  cover properties (bus error events, held responses, accesses during a core
-  reset, three reports in one cycle).
-- The SymbiYosys proofs of ordering beyond the voted register are not written
-  yet.
+- The store buffer proofs are bounded (k-induction and PDR did not finish),
+  at 7 cycles for 4 entries and 10 cycles for 2 entries, so they do not reach
+  every fill, drain and rollback order. The safety manager's APB proof is
+  bounded at 32 cycles and covers the APB block alone with free inputs.
+- The scrubber takes one walk slot in every aligned 16-cycle window of each
+  TCM, proved and asserted per window. Two walk slots can fall closer than 16
+  cycles apart, one late in a window and one early in the next (1 cycle apart
+  on the ITCM, 13 on the DTCM).
+- The ITCM owner proof assumes no redirect and fetch held while a window
+  request waits, which holds because the window is only open while the core
+  is held or stopped.
+- The load-store unit itself does not keep a controlled reset away from an
+  owed device write. The safety manager's reset sequence waits for
+  `stores_idle`, and a drain that does not finish ends in a fatal error
+  instead, so this meeting cannot happen in the block.
+- After a fatal error with an AXI write that never completes, the TCM window
+  stays closed, because it opens only once every released store has drained.
+  Only `rst_ni` opens it then.
+- Single-replica upsets of the three flag registers are counted as corrected
+  events of the safety manager's unit, not of the unit whose flags they hold.

@@ -265,8 +265,10 @@ bool Hart::pmp_allows(uint32_t address, int size, int access, int priv) const
             base = addr;
             top = addr + 4;
         } else if (mode == 3) {
+            // All ones selects the whole 34-bit space. The scan stops at 32 ones
+            // because a 32-bit shift by 32 is undefined and wraps to bit 0 on x86.
             uint64_t ones = 0;
-            while ((state.csr.pmpaddr[i] >> ones) & 1u) ones++;
+            while (ones < 32 && ((state.csr.pmpaddr[i] >> ones) & 1u)) ones++;
             uint64_t span = 8ull << ones;
             base = addr & ~(span - 1);
             top = base + span;

@@ -417,7 +417,10 @@ bool Hart::execute(uint32_t insn, int length, StepResult &result)
             if (illegal) return trap(CAUSE_ILLEGAL, raw);
             old = *value;
         }
-        if (nondeterministic && reads) take_oracle(old);
+        if (nondeterministic && reads) {
+            take_oracle(old);
+            if (oracle && rd != 0 && oracle->next_rd_value()) learn_mcycle(number, old);
+        }
         if (writes) {
             uint32_t value = operand;
             if ((funct3 & 3) == 2) value = old | operand;

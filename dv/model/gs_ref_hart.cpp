@@ -310,8 +310,13 @@ std::optional<uint32_t> Hart::csr_read(uint32_t number, bool &illegal, bool &non
             illegal = true;
             return std::nullopt;
         }
-        nondeterministic = true;
         if ((number & 0x7F) == 2) return static_cast<uint32_t>(c.minstret >> ((number & 0x80) ? 32 : 0));
+        if ((number & 0x7F) == 0) {
+            bool high = number & 0x80;
+            nondeterministic = !(high ? mcycle.high_known : mcycle.low_known);
+            return static_cast<uint32_t>((now + mcycle.offset) >> (high ? 32 : 0));
+        }
+        nondeterministic = true;
         return static_cast<uint32_t>(now >> ((number & 0x80) ? 32 : 0));
     }
     switch (number) {
@@ -343,12 +348,13 @@ std::optional<uint32_t> Hart::csr_read(uint32_t number, bool &illegal, bool &non
     case CSR_MBUSERR:
         return c.buserr;
     case CSR_MCYCLE:
+        nondeterministic = !mcycle.low_known;
+        return static_cast<uint32_t>(now + mcycle.offset);
     case CSR_MCYCLEH:
-        nondeterministic = true;
-        return static_cast<uint32_t>(now >> (number == CSR_MCYCLEH ? 32 : 0));
+        nondeterministic = !mcycle.high_known;
+        return static_cast<uint32_t>((now + mcycle.offset) >> 32);
     case CSR_MINSTRET:
     case CSR_MINSTRETH:
-        nondeterministic = true;
         return static_cast<uint32_t>(c.minstret >> (number == CSR_MINSTRETH ? 32 : 0));
     case CSR_MVENDORID:
     case CSR_MARCHID:
@@ -440,12 +446,15 @@ void Hart::csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector
             break;
         case CSR_MCYCLE:
         case CSR_MCYCLEH:
+            write_mcycle(number == CSR_MCYCLEH, value);
             break;
         case CSR_MINSTRET:
             c.minstret = (c.minstret & ~0xFFFFFFFFull) | value;
+            instret_written = true;
             break;
         case CSR_MINSTRETH:
             c.minstret = (c.minstret & 0xFFFFFFFFull) | static_cast<uint64_t>(value) << 32;
+            instret_written = true;
             break;
         default:
             illegal = true;
@@ -453,6 +462,36 @@ void Hart::csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector
         }
     }
     log.emplace_back(number, logged);
+}
+
+// CYCLE COUNTER
+// A write replaces the increment of its own cycle, so the instruction after
+// it reads the written value. The other half keeps the value it has in the
+// writing cycle.
+void Hart::write_mcycle(bool high, uint32_t value)
+{
+    uint64_t current = now + mcycle.offset;
+    uint64_t next = high ? (static_cast<uint64_t>(value) << 32 | (current & 0xFFFFFFFFull))
+                         : ((current & ~0xFFFFFFFFull) | value);
+    mcycle.offset = next - (now + 1);
+    if (high)
+        mcycle.high_known = mcycle.low_known;
+    else
+        mcycle.low_known = true;
+}
+
+void Hart::learn_mcycle(uint32_t number, uint32_t seen)
+{
+    bool high = number == CSR_MCYCLEH || number == CSR_CYCLEH;
+    if (!high && number != CSR_MCYCLE && number != CSR_CYCLE) return;
+    uint64_t current = now + mcycle.offset;
+    if (!high && !mcycle.low_known) {
+        mcycle.offset = ((current & ~0xFFFFFFFFull) | seen) - now;
+        mcycle.low_known = true;
+    } else if (high && !mcycle.high_known && mcycle.low_known) {
+        mcycle.offset = (static_cast<uint64_t>(seen) << 32 | (current & 0xFFFFFFFFull)) - now;
+        mcycle.high_known = true;
+    }
 }
 
 // TRAPS
@@ -511,6 +550,7 @@ StepResult Hart::step()
         result.kind = StepResult::Halted;
         return result;
     }
+    instret_written = false;
     uint32_t pc = state.pc;
     bool fault = false;
     uint32_t low = fetch16(pc, fault);
@@ -549,7 +589,7 @@ StepResult Hart::step()
     if (!execute(expanded, length, result)) return result;
 
     state.x[0] = 0;
-    state.csr.minstret++;
+    if (!instret_written) state.csr.minstret++;
     result.commit.index = commit_count++;
     return result;
 }

@@ -339,6 +339,7 @@ bool Checker::replay_matches(const Snapshot &candidate, const std::vector<Event>
                 hart_.timer_pending = false;
                 if (!taken || taken->cause != event.number("cause")) trial_mismatches_++;
             } else {
+                hart_.now = event.cycle;
                 StepResult result = hart_.step();
                 if (result.kind != StepResult::Trapped || result.trap.cause != event.number("cause") ||
                     result.trap.epc != event.number("epc"))
@@ -351,6 +352,7 @@ bool Checker::replay_matches(const Snapshot &candidate, const std::vector<Event>
 
         oracle_.value.reset();
         if (event.has("rd")) oracle_.value = static_cast<uint32_t>(event.number("data"));
+        hart_.now = event.cycle;
         StepResult result = hart_.step();
         if (result.kind != StepResult::Committed) {
             trial_mismatches_++;
@@ -373,9 +375,7 @@ void Checker::restore(const Snapshot &snapshot)
         hart_.write_byte(hart_.undo_log.back().address, hart_.undo_log.back().old_value);
         hart_.undo_log.pop_back();
     }
-    ArchState restored = snapshot.state;
-    restored.csr.minstret = hart_.state.csr.minstret;
-    hart_.state = restored;
+    hart_.state = snapshot.state;
     hart_.commit_count = snapshot.commits;
 
     // A device store still in the store buffer is dropped, so its effect on the devices is undone
@@ -509,6 +509,7 @@ int Checker::run(const std::vector<Event> &events)
     hart_.devices.drive_irq = false;
     hart_.oracle = &oracle_;
     hart_.step_timebase = false;
+    hart_.mcycle = Hart::CycleCounter{0, false, false};
     timebase_.run(events, trace_path_);
     hart_.port_reads = &timebase_.port_reads;
 
@@ -593,6 +594,7 @@ int Checker::run(const std::vector<Event> &events)
                 if (trap.cause != cause)
                     mismatch(event.cycle, "interrupt cause", hex(trap.cause), hex(cause));
             } else {
+                hart_.now = event.cycle;
                 StepResult result = hart_.step();
                 if (result.kind != StepResult::Trapped) {
                     mismatch(event.cycle, "exception at " + event.text("epc"), "commit of " + hex(result.commit.pc),
@@ -623,6 +625,7 @@ int Checker::run(const std::vector<Event> &events)
                      "trap cause " + std::to_string(predicted_cause_), "commit of " + event.text("pc"));
             break;
         }
+        hart_.now = event.cycle;
         StepResult result = hart_.step();
         if (result.kind != StepResult::Committed) {
             mismatch(event.cycle, "commit of " + event.text("pc"),

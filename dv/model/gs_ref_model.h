@@ -184,6 +184,16 @@ class Hart {
     uint64_t commit_count = 0;
     bool wfi_waiting = false;
 
+    // mcycle is never restored, so it lives outside ArchState. A checked run
+    // learns each half from the first read of it that the model cannot
+    // predict, and from then on every read is checked.
+    struct CycleCounter {
+        uint64_t offset = 0;  // value read at cycle now is now + offset
+        bool low_known = true;
+        bool high_known = true;
+    } mcycle;
+    bool instret_written = false;  // this instruction wrote minstret or minstreth
+
     // Memory writes for undo on rollback
     struct MemoryWrite {
         uint64_t commit_index;
@@ -205,6 +215,8 @@ class Hart {
     uint32_t fetch16(uint32_t address, bool &fault);
     bool pmp_allows(uint32_t address, int size, int access, int priv) const;  // access: 0 read, 1 write, 2 exec
     std::optional<uint32_t> csr_read(uint32_t number, bool &illegal, bool &nondeterministic);
+    void learn_mcycle(uint32_t number, uint32_t seen);
+    void write_mcycle(bool high, uint32_t value);
     void csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector<std::pair<uint32_t, uint32_t>> &log);
     Trap enter_trap(uint32_t cause, uint32_t tval, uint32_t epc);
     uint32_t expand_compressed(uint16_t parcel, bool &illegal) const;

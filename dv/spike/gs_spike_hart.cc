@@ -38,6 +38,7 @@ constexpr reg_t kCauseLine0 = 16;
 constexpr reg_t kCauseBusError = 48;
 constexpr unsigned kLines = 32;
 constexpr uint64_t kWfi = 0x10500073;
+constexpr reg_t kCounterEnableBits = 7;  // CY, TM, IR
 constexpr reg_t kSerializeBefore = 3;  // PC_SERIALIZE_BEFORE of Spike, the instruction runs again
 
 struct Hart {
@@ -46,6 +47,7 @@ struct Hart {
   uint64_t commits = 0;
   size_t next_interrupt = 0;
   reg_t bus_error_enable = 0;
+  reg_t counter_enable = 0;  // mcounteren bits as written
   csr_t_p mxie;
   std::unordered_map<uint64_t, const insn_desc_t *> base;
 };
@@ -65,21 +67,50 @@ Hart hart;
 
 // CSRS SPIKE DOES NOT HAVE
 // Reads of mip, mxip, mbuserr and mbuserraddr depend on the cycle, so they
-// return the value the design committed for the same instruction.
+// return the value the design committed for the same instruction. Without
+// Zicntr, which --isa=rv32imc does not name, Spike's mcounteren is read-only
+// zero, so its reads come from the design too and its written bits only gate
+// the user counters below.
+uint32_t design_value() {
+  uint32_t value = 0;
+  return gs::DesignTrace::get().result(hart.commits, value) ? value : 0;
+}
+
 class design_value_csr_t : public csr_t {
  public:
   design_value_csr_t(processor_t *proc, reg_t address) : csr_t(proc, address) {}
 
-  reg_t read() const noexcept override {
-    uint32_t value = 0;
-    return gs::DesignTrace::get().result(hart.commits, value) ? value : 0;
-  }
+  reg_t read() const noexcept override { return design_value(); }
 
  protected:
   bool unlogged_write(const reg_t value) noexcept override {
     if (address == kCsrMbuserr) hart.bus_error_enable = value & 1;
+    if (address == CSR_MCOUNTEREN) hart.counter_enable = value & kCounterEnableBits;
     return address == kCsrMbuserr;
   }
+};
+
+// cycle, time, instret and their high halves are missing from Spike's map
+// for the same reason. instret and instreth read Spike's own minstret, the
+// others the design's value, which the commit comparison masks anyway.
+class user_counter_csr_t : public csr_t {
+ public:
+  user_counter_csr_t(processor_t *proc, reg_t address, csr_t_p source)
+      : csr_t(proc, address), source_(std::move(source)) {}
+
+  void verify_permissions(insn_t insn, bool write) const override {
+    csr_t::verify_permissions(insn, write);
+    if (state->prv == PRV_U && !((hart.counter_enable >> (address & 0x1F)) & 1))
+      throw trap_illegal_instruction(insn.bits());
+  }
+
+  reg_t read() const noexcept override { return source_ ? source_->read() & 0xFFFFFFFF : design_value(); }
+
+ protected:
+  bool unlogged_write(const reg_t) noexcept override { return false; }
+
+ private:
+  csr_t_p source_;
 };
 
 // mie keeps only MTIE and MEIE writable, as in the design
@@ -224,14 +255,20 @@ void install_csrs(processor_t *p) {
   state_t *state = p->get_state();
   hart.mxie = std::make_shared<basic_csr_t>(p, kCsrMxie, 0);
   state->csrmap[kCsrMxie] = hart.mxie;
-  for (const reg_t address : {reg_t{CSR_MIP}, kCsrMbuserr, kCsrMxip, kCsrMbuserraddr})
+  for (const reg_t address : {reg_t{CSR_MIP}, reg_t{CSR_MCOUNTEREN}, kCsrMbuserr, kCsrMxip, kCsrMbuserraddr})
     state->csrmap[address] = std::make_shared<design_value_csr_t>(p, address);
   state->csrmap[CSR_MIE] =
       std::make_shared<masked_csr_t>(p, CSR_MIE, state->csrmap[CSR_MIE], MIP_MTIP | MIP_MEIP);
 
   // minstret has counted the boot ROM, which the design does not have
-  for (const reg_t address : {reg_t{CSR_MINSTRET}, reg_t{CSR_INSTRET}})
-    state->csrmap[address] = std::make_shared<offset_csr_t>(p, address, state->csrmap[address], hart.boot);
+  state->csrmap[CSR_MINSTRET] = std::make_shared<offset_csr_t>(p, CSR_MINSTRET, state->csrmap[CSR_MINSTRET], hart.boot);
+
+  // User counters
+  const std::pair<reg_t, csr_t_p> counters[] = {
+      {CSR_CYCLE, nullptr},  {CSR_TIME, nullptr},  {CSR_INSTRET, state->csrmap[CSR_MINSTRET]},
+      {CSR_CYCLEH, nullptr}, {CSR_TIMEH, nullptr}, {CSR_INSTRETH, state->csrmap[CSR_MINSTRETH]}};
+  for (const auto &[address, source] : counters)
+    state->csrmap[address] = std::make_shared<user_counter_csr_t>(p, address, source);
 }
 
 reg_t execute(processor_t *p, insn_t insn, reg_t pc) {

@@ -110,9 +110,36 @@ with the same offset, strobes and written bytes, and a rollback drops the
 accesses of the discarded interval like the device accesses on AXI.
 
 Values the model cannot know are taken from the run. These are the register
-writes of reads of ``mcycle``, ``minstret``, ``cycle``, ``time``,
-``instret`` and their high halves, ``mip``, ``mxip``, ``mhartid`` and loads
-from the local device region.
+writes of reads of ``time``, ``timeh``, ``mip``, ``mxip`` and ``mhartid``,
+loads from the local device region, and the first reads of ``mcycle`` that
+the next section names.
+
+Counters
+--------
+
+``minstret`` counts commits from the first commit after reset, so every read
+of it and of ``instret`` is predicted and checked. A rollback restores it
+with the other snapshot fields.
+
+``mcycle`` counts every cycle and is never restored, so the model keeps it
+apart from the restorable state. In a checked run the value read by an
+instruction that commits at edge *e* is *e* plus an offset. The model does
+not know the offset at reset. It learns the low half from the first read of
+``mcycle`` or ``cycle`` that it cannot predict, and the high half from the
+first read of ``mcycleh`` or ``cycleh`` once the low half is known. Every
+later read is predicted and checked. A standalone run reads model time.
+
+A write to a counter replaces its increment in that cycle. We apply this to
+the whole 64-bit counter, whichever half is written:
+
+- A write of the low half at edge *t* makes the next cycle read the written
+  value, so a read at edge *t + k* returns the value plus *k - 1*.
+- A write of the high half keeps the low half as it was in the writing
+  cycle, without the increment.
+- The instruction that writes ``minstret`` or ``minstreth`` is not counted.
+
+A write of ``mcycleh`` while the low half is still unknown leaves both halves
+unknown, because a carry out of the unknown low half cannot be ruled out.
 
 What is not modelled
 --------------------
@@ -206,6 +233,8 @@ does not state yet:
   ``mip.MEIP`` is set while an enabled line or the bus error is pending, and
   an unsupported ``mstatus.MPP`` value is written as U.
 - A write to a read-only CSR is an illegal instruction.
+- A write of ``minstreth`` or ``mcycleh`` replaces the increment of the whole
+  64-bit counter, as a write of the low half does.
 
 Top-level flow
 --------------
@@ -218,6 +247,22 @@ and the local port read data from the run's ``events.log``, as the Spike
 section of the verification notes describes. A run passes when the harness
 passes, the model reports no mismatch and the commits match Spike, for every
 program.
+
+Spike runs with ``--isa=rv32imc``, which does not name Zicntr. Spike then
+builds ``mcounteren`` as a read-only zero and leaves ``cycle``, ``time``,
+``instret`` and their high halves out of its CSR map, so it cannot hold the
+enable bits that the design keeps. The Spike extension handles this as it
+handles ``mbuserr``:
+
+- A read of ``mcounteren`` returns the value the design committed for the
+  same instruction.
+- A write keeps bits 2:0, which decide whether a U-mode read of ``cycle``,
+  ``time`` or ``instret`` (or a high half) traps as an illegal instruction.
+- ``instret`` and ``instreth`` read Spike's own ``minstret`` and
+  ``minstreth``, so Spike checks them. ``cycle`` and ``time`` return the
+  design's value and are masked in the comparison, like ``mcycle``.
+
+The values read from ``mcounteren`` are therefore checked by the model only.
 
 Rollback runs
 -------------
@@ -320,6 +365,14 @@ one moved past a device write.
 ``make test-top-workloads`` runs the DCT, the control loop and the device
 exerciser whole in the same way.
 
+``make test-top-counter-csr`` runs the counter program and then edits copies
+of its run. Each edit must be reported at the PC it changed, so a run that
+already fails elsewhere cannot hide a missed edit. The model must report a
+``minstret`` read, an ``instret`` read, an ``mcycle`` read and the ``mcycleh``
+read after the carry each made one more, and an ``mcounteren`` read with bit 0
+flipped. The Spike comparison must report a ``minstret`` read made one more
+in ``commits.log``.
+
 Results
 -------
 
@@ -343,6 +396,12 @@ These are the results of the runs made with the targets above.
      - 16 of 16 edited logs fail their check
    * - ``test-top-workloads``
      - 5 of 5 runs pass and match the model and Spike
+   * - ``test-top-counter-csr``
+     - known issue: the program passes on the harness, and the model and
+       Spike agree with each other but read one less than the design at the
+       three ``minstret`` and ``instret`` reads after a ``minstreth`` write.
+       Every other read matches, and all six planted counter faults are
+       caught
    * - interrupt entry latency (``test-top-directed``, ``irq_latency`` on
        three seeds)
      - 720 of 720 traps two edges after the line was driven, one edge after

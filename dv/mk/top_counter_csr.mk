@@ -9,14 +9,19 @@ $(COUNTER_CSR_ELF): $(PROG_DIR)/counter_csr/counter_csr.S $(PROG_COMMON) $(PROG_
 	@mkdir -p $(@D)
 	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
 
-# The reference model does not end on this run, so the run is cut off after
-# 90 seconds. A time-out fails the test.
+# The run is checked against Spike and the model, then each planted counter
+# read fault must be reported at its own PC by the model or by the Spike
+# comparison. A time-out fails the test.
 test-top-counter-csr: $(HARNESS_BIN) $(MODEL_BIN) $(COUNTER_CSR_ELF)
+	@status=0; \
 	timeout 90 $(RUN_TOP_TEST) $(HARNESS_BIN) $(COUNTER_CSR_ELF) $(COUNTER_CSR_RUN) \
-	    +seed=counter-csr +axi_latency=$(HARNESS_LATENCY) +max_cycles=50000
+	    +seed=counter-csr +axi_latency=$(HARNESS_LATENCY) +max_cycles=50000 || status=1; \
+	python3 dv/model/edited_logs.py --model $(MODEL_BIN) \
+	    --run counter-csr:$(COUNTER_CSR_ELF):$(COUNTER_CSR_RUN) || status=1; \
+	exit $$status
 
-# Spike, run with --isa=rv32imc, reads mcounteren as zero after a write of
-# one, and the reference model counts the instruction that writes minstret.
-# Both are listed in the README's known issues.
+# The design counts a minstreth write in the low word, where the writeback
+# specification replaces the whole counter's increment, so the model and
+# Spike both read one less from then on. Listed in the README's known issues.
 TOP_TESTS += test-top-counter-csr
 KNOWN_ISSUE_TESTS += test-top-counter-csr

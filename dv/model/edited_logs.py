@@ -169,6 +169,53 @@ def edit_timer_trap_late(lines):
     lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
 
 
+# COUNTER EDITS
+# The counter program reads each counter after a write, so the model predicts
+# these reads. Each edit returns the PC whose mismatch must be reported.
+def csr_read_at(line, number):
+    if " commit " not in line or "rd=" not in line or field(line, "rd") == "0":
+        return False
+    instr = int(field(line, "instr"), 0)
+    return instr & 0x7F == 0x73 and (instr >> 12) & 3 != 0 and instr >> 20 == number
+
+
+def bump_counter_read(lines, number, last=False, flip=False):
+    hits = [i for i, l in enumerate(lines) if csr_read_at(l, number) and (not flip or int(field(l, "data"), 0))]
+    at = hits[-1] if last else hits[0]
+    value = int(field(lines[at], "data"), 0)
+    lines[at] = set_field(lines[at], "data", f"0x{(value ^ 1 if flip else value + 1) & 0xFFFFFFFF:08x}")
+    return field(lines[at], "pc")
+
+
+def edit_minstret_read(lines):
+    return bump_counter_read(lines, 0xB02)
+
+
+def edit_instret_read(lines):
+    return bump_counter_read(lines, 0xC02)
+
+
+def edit_mcycle_read(lines):
+    return bump_counter_read(lines, 0xB00)
+
+
+def edit_mcycleh_carry(lines):
+    return bump_counter_read(lines, 0xB80, last=True)
+
+
+def edit_mcounteren_read(lines):
+    return bump_counter_read(lines, 0x306, flip=True)
+
+
+# Spike's commit log line of a minstret read, one more than Spike's value
+def edit_spike_minstret(lines):
+    at = first(lines, lambda l: re.search(r"\(0xb02[0-9a-f]{3}[7f]3\) x[1-9]", l))
+    words = lines[at].split()
+    words[-1] = f"0x{int(words[-1], 16) + 1:08x}"
+    lines[at] = " ".join(words)
+    return words[3]
+
+
 MODEL_EDITS = {
     "store-load": [edit_register_data, edit_store_data, edit_store_strobe, edit_store_address, edit_pc, edit_instr,
                    edit_priv, edit_drop_end],
@@ -177,6 +224,11 @@ MODEL_EDITS = {
     "timetag": [edit_tt_late, edit_tt_extra, edit_tt_dropped, edit_read_data, edit_response_late, edit_push_dropped],
     "pps": [edit_pps_early],
     "timer": [edit_timer_trap_late],
+    "counter-csr": [edit_minstret_read, edit_instret_read, edit_mcycle_read, edit_mcycleh_carry,
+                    edit_mcounteren_read],
+}
+SPIKE_EDITS = {
+    "counter-csr": [edit_spike_minstret],
 }
 EVENT_EDITS = {
     "wfi-order": [edit_late_response],
@@ -190,7 +242,7 @@ def main():
     parser.add_argument("--model", required=True)
     parser.add_argument("--run", action="append", default=[], metavar="KIND:ELF:FOLDER",
                         help="a clean run: store-load, device, irq-latency, wfi-order, fence-order, timetag, "
-                             "pps or timer")
+                             "pps, timer or counter-csr")
     options = parser.parse_args()
 
     failures = 0
@@ -208,15 +260,28 @@ def main():
                 commands.append((edit, [options.model, "--quiet", elf, "--events"]))
             for edit in EVENT_EDITS.get(kind, []):
                 commands.append((edit, [sys.executable, os.path.join(HERE, "check_events.py"), kind]))
+            for edit in SPIKE_EDITS.get(kind, []):
+                commands.append((edit, [sys.executable, os.path.join(HERE, "..", "scripts", "compare_commits.py")]))
             for edit, command in commands:
+                spike = edit in SPIKE_EDITS.get(kind, [])
+                source = os.path.join(folder, "commits.log") if spike else None
                 lines = list(clean)
-                edit(lines)
+                if spike:
+                    with open(source) as file:
+                        lines = file.read().splitlines()
+                pc = edit(lines)
                 path = os.path.join(scratch, f"{kind}-{edit.__name__}.log")
                 with open(path, "w") as file:
                     file.write("\n".join(lines) + "\n")
-                result = subprocess.run(command + [path], capture_output=True, text=True)
+                arguments = [path, os.path.join(folder, "spike_commits.log")] if spike else [path]
+                result = subprocess.run(command + arguments, capture_output=True, text=True)
                 tried += 1
+                # An edit that names its PC must be reported there, so a run
+                # that already fails elsewhere cannot hide a missed edit.
                 caught = result.returncode != 0
+                if pc is not None:
+                    caught = caught and any(f"at {pc}" in l or f"pc {pc}" in l for l in result.stdout.splitlines()
+                                            if l.startswith(("MISMATCH", "  seen", "  expected")))
                 verdict = "caught" if caught else "MISSED"
                 last = result.stdout.strip().splitlines()
                 print(f"{verdict:7} {kind:12} {edit.__name__:30} {last[0] if last else ''}")

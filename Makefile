@@ -68,3 +68,5 @@ synth:
 	    $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib | tee $(SYNTH_DIR)/tmr_count.log
 	cd $(SYNTH_DIR) && REPO=$(CURDIR) sta -no_init -exit $(CURDIR)/syn/sta.tcl > sta.log
 	grep -E '^worst slack|^tns' $(SYNTH_DIR)/sta.log
+
+include syn/pnr.mk

@@ -39,3 +39,6 @@ export CORE_UTILIZATION   = 45
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY      = 0.60
 endif
+
+# Per-corner slack and unrouted nets for the figures table
+export POST_FINAL_REPORT_TCL = $(REPO)/syn/pnr_corners.tcl

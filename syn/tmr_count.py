@@ -1,13 +1,20 @@
 #!/usr/bin/env python3
-"""Replica count after synthesis: every surviving protected bit is three flops."""
+"""Replica count on a synthesized or routed netlist: every surviving protected bit is three flops."""
+import argparse
 import os
 import re
 import subprocess
 import sys
 import tempfile
 
-NETLIST = sys.argv[1]
-SEQ_LIB = sys.argv[2]
+parser = argparse.ArgumentParser()
+parser.add_argument("netlist")
+parser.add_argument("seq_lib")
+parser.add_argument("--top", default="gs_subsystem")
+args = parser.parse_args()
+NETLIST = args.netlist
+SEQ_LIB = args.seq_lib
+TOP = args.top
 
 # The bits are counted in the design as the flow read it, which the flow keeps
 # beside the netlist, so that later edits of the tree do not enter the count
@@ -23,7 +30,7 @@ def yosys(script, selection):
         return listing.read()
 
 
-rtl = yosys(f"read_rtlil {DESIGN}; hierarchy -top gs_subsystem; proc; flatten; splitnets",
+rtl = yosys(f"read_rtlil {DESIGN}; hierarchy -top {TOP}; proc; flatten; splitnets",
             "w:*rep_a_q* w:$* %d")
 rtl_bits = {re.sub(r"\.rep_a_q", "", line.strip().split("/", 1)[-1]) for line in rtl.splitlines()
             if "rep_a_q" in line}
@@ -32,7 +39,7 @@ counts = {}
 kept = {}
 for replica in "abc":
     out = yosys(f"read_liberty -lib {SEQ_LIB}; read_verilog -lib syn/fakeram7_2048x39_bb.v; "
-                f"read_verilog {NETLIST}; hierarchy -top gs_subsystem",
+                f"read_verilog {NETLIST}; hierarchy -top {TOP}",
                 f"w:*rep_{replica}_q* %ci1:+[Q] t:DFF* %i %co1:+[Q] w:*rep_{replica}_q* %i")
     wires = {re.sub(rf"\.rep_{replica}_q", "", line.strip().split("/", 1)[-1]) for line in out.splitlines()
              if f"rep_{replica}_q" in line}

@@ -1,0 +1,42 @@
+# Unit layout with the OpenROAD flow (ASAP7)
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+
+# Stable units first, so a layout of a unit under change starts from newer RTL
+PNR_UNITS := gs_tcm gs_execute gs_decode gs_regfile gs_timebase gs_scrubber \
+             gs_frontend gs_writeback gs_lsu gs_checkpoint gs_safety
+PNR_DIR    = $(BUILD)/pnr/$(UNIT)
+PNR_LIB   := $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+PNR_FLOW   = cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/pnr_config.mk UNIT=$(UNIT) REPO=$(CURDIR) NUM_CORES=$(JOBS)
+
+.PHONY: pnr pnr-check-unit pnr-synth pnr-all pnr-table
+
+pnr-check-unit:
+	@test -n "$(UNIT)" || { echo "name the unit: make pnr UNIT=<module>, one of $(PNR_UNITS)"; exit 1; }
+
+# One unit through route and final reports, then its figures and replica count
+pnr: pnr-check-unit
+	mkdir -p $(PNR_DIR)
+	git rev-parse --short HEAD > $(PNR_DIR)/commit.txt
+	git status --porcelain --untracked-files=no -- rtl syn >> $(PNR_DIR)/commit.txt
+	($(PNR_FLOW)) > $(PNR_DIR)/flow.log 2>&1
+	set -o pipefail; python3 syn/tmr_count.py --top $(UNIT) \
+	    $(PNR_DIR)/results/asap7/$(UNIT)/base/6_final.v $(PNR_LIB) | tee $(PNR_DIR)/tmr_count.log
+	python3 syn/pnr_figures.py $(PNR_DIR)
+
+# Synthesis of one unit only, to size it before a layout
+pnr-synth: pnr-check-unit
+	mkdir -p $(PNR_DIR)
+	($(PNR_FLOW) synth) > $(PNR_DIR)/synth.log 2>&1
+	grep -E 'cells$$|Chip area' $(PNR_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
+
+# The layouts run one after another, because one unit can take 18 GB
+pnr-all:
+	status=0; for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr UNIT=$$unit || status=1; \
+	done; exit $$status
+
+pnr-table:
+	python3 syn/pnr_figures.py $(wildcard $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)))
+

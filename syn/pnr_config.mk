@@ -30,9 +30,13 @@ export GDS_ALLOW_EMPTY    = fake.*
 # FLOORPLAN
 # The TCM wrapper is eight 20 x 167 um macros in a row with little logic, so
 # it gets a fixed die. Every other unit is sized from its cell area.
+# The macros keep 12 um apart because the pins of two neighbours face each
+# other, 184 pins in one channel. With 4 um channels the detailed router
+# still had 195 violations partway through its second pass.
 ifeq ($(UNIT),gs_tcm)
-export DIE_AREA           = 0 0 260 210
-export CORE_AREA          = 5 5 255 205
+export DIE_AREA           = 0 0 290 210
+export CORE_AREA          = 5 5 285 205
+export MACRO_PLACE_HALO   = 6 2
 export PLACE_DENSITY      = 0.40
 else
 export CORE_UTILIZATION   = 45

@@ -40,3 +40,26 @@ pnr-all:
 pnr-table:
 	python3 syn/pnr_figures.py $(wildcard $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)))
 
+# Gate-level run of the full-block netlist from make synth in Icarus
+RV_PREFIX   ?= riscv64-unknown-elf-
+GLS_DIR     := $(BUILD)/gls
+GLS_NETLIST := $(BUILD)/synth/results/asap7/gs_subsystem/base/1_2_yosys.v
+GLS_CELLS   := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
+               AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
+               SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+
+.PHONY: gls
+
+$(GLS_DIR)/smoke.hex: dv/tests/cases/smoke/smoke.S
+	@mkdir -p $(@D)
+	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
+	    -Ttext=0x10000000 -o $(GLS_DIR)/smoke.elf $<
+	$(RV_PREFIX)objcopy -O binary $(GLS_DIR)/smoke.elf $(GLS_DIR)/smoke.bin
+	od -An -v -tx4 -w4 $(GLS_DIR)/smoke.bin > $@
+
+gls: $(GLS_DIR)/smoke.hex
+	@test -f $(GLS_NETLIST) || { echo "FAIL no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+	iverilog -g2012 -o $(GLS_DIR)/gls.vvp -s gs_gls_tb dv/gls/gs_gls_tb.sv rtl/sim/fakeram7_2048x39.sv \
+	    $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_DIR)/build.log 2>&1 || { tail -20 $(GLS_DIR)/build.log; exit 1; }
+	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" vvp -n gls.vvp +image=smoke.hex 2>&1 | tee gls.log
+	grep -q '^PASS' $(GLS_DIR)/gls.log

@@ -66,10 +66,13 @@ def unit_figures(folder):
     reports = os.path.join(folder, "reports", "asap7", unit, "base")
     with open(os.path.join(folder, "commit.txt")) as handle:
         commit = handle.readline().strip()
-    cells, macros, area, utilization = metrics(
+    # Tap cells are left out of the cell count, because they only grow with the die
+    stdcells, taps, macros, area, utilization = metrics(
         os.path.join(logs, "6_report.json"),
-        ["finish__design__instance__count__stdcell", "finish__design__instance__count__macros",
-         "finish__design__instance__area", "finish__design__instance__utilization"])
+        ["finish__design__instance__count__stdcell", "finish__design__instance__count__class:tap_cell",
+         "finish__design__instance__count__macros", "finish__design__instance__area",
+         "finish__design__instance__utilization"])
+    cells = stdcells - taps
     (drc,) = metrics(os.path.join(logs, "5_2_route.json"), ["detailedroute__route__drc_errors"])
     slack, unrouted = corners(os.path.join(reports, "6_corners.rpt"))
     bits, flops, replicas_pass = replicas(os.path.join(folder, "tmr_count.log"))

@@ -368,5 +368,6 @@ PMP registers are the only side-effecting ones.
      -
      - address of the first recorded bus error
 
-The mode resets to M. A write to a counter replaces its increment in that
-cycle.
+The mode resets to M. A write to either half of ``mcycle`` or ``minstret``
+replaces the increment of the whole 64-bit counter in that cycle, so the half
+that is not written keeps its value.

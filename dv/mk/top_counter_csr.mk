@@ -20,8 +20,4 @@ test-top-counter-csr: $(HARNESS_BIN) $(MODEL_BIN) $(COUNTER_CSR_ELF)
 	    --run counter-csr:$(COUNTER_CSR_ELF):$(COUNTER_CSR_RUN) || status=1; \
 	exit $$status
 
-# The design counts a minstreth write in the low word, where the writeback
-# specification replaces the whole counter's increment, so the model and
-# Spike both read one less from then on. Listed in the README's known issues.
 TOP_TESTS += test-top-counter-csr
-KNOWN_ISSUE_TESTS += test-top-counter-csr

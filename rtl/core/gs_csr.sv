@@ -501,7 +501,8 @@ module gs_csr (
   end
 
   // COUNTERS
-  // A write to a counter takes the place of its increment in that cycle.
+  // A write to either half of a counter takes the place of the whole 64-bit
+  // increment in that cycle, so the other half keeps its value, as Spike does.
   // mcycle is never restored, minstret is.
   // The increment is formed from the register alone and the late retire
   // signal only selects it, so retire does not ride the carry chain.
@@ -511,14 +512,14 @@ module gs_csr (
 
   always_comb begin
     mcycle_d = mcycle_q + 64'd1;
-    if (csr_write && access_addr_i == CSR_MCYCLE) mcycle_d[31:0] = write_value;
-    if (csr_write && access_addr_i == CSR_MCYCLEH) mcycle_d[63:32] = write_value;
+    if (csr_write && access_addr_i == CSR_MCYCLE) mcycle_d = {mcycle_q[63:32], write_value};
+    if (csr_write && access_addr_i == CSR_MCYCLEH) mcycle_d = {write_value, mcycle_q[31:0]};
 
     minstret_d = minstret_q;
     if (retire_i) minstret_d = minstret_next;
     if (rollback_i) minstret_d = target_i.minstret;
-    if (csr_write && access_addr_i == CSR_MINSTRET) minstret_d[31:0] = write_value;
-    if (csr_write && access_addr_i == CSR_MINSTRETH) minstret_d[63:32] = write_value;
+    if (csr_write && access_addr_i == CSR_MINSTRET) minstret_d = {minstret_q[63:32], write_value};
+    if (csr_write && access_addr_i == CSR_MINSTRETH) minstret_d = {write_value, minstret_q[31:0]};
   end
 
   // BUS ERROR

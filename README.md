@@ -127,6 +127,40 @@ the ports, so every program is checked by Spike.
 | `make campaign-scrub` | single-bit TCM errors every 1,000 cycles for two million cycles (outside CI) |
 | `make ckpt-split-equiv` | equivalence of the split checkpoint unit with the unit as one module in the commit before the split (outside CI, needs the git history) |
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
+| `make pnr UNIT=<module>` | layout of one unit through the OpenROAD flow, its figures and its replica count on the routed netlist (outside CI); `make pnr-all` lays out every unit one after another, `make pnr-table` prints the figures |
+| `make gls` | Icarus run of the `make synth` netlist with the ASAP7 cell models from unknown state through reset, an APB program load and the smoke program (outside CI) |
+
+## Layout
+
+The block synthesizes to about 254,000 cells, and a layout of 60,000 cells
+on ASAP7 takes about 18 GB, so `make pnr` lays the block out one unit at a
+time from one configuration (`syn/pnr_config.mk`, the unit's module as
+`UNIT`) and the SDC that `make synth` uses, with the same maximum and minimum
+delays on every port. A unit top keeps its interface ports, which become flat
+ports of its netlist. The register file is a run of its own because it sits
+beside `gs_decode` in `gs_core`. The TCM wrapper with its eight RAM macros is
+one run and serves both TCMs. The glue logic of `gs_core` and
+`gs_subsystem` is not laid out. Each unit's ports get the block's port budget
+of 40% of the cycle, so a path between two units inside the core is timed in
+these runs only as two halves, and as a whole only by `make synth`.
+
+| unit | cells after synthesis (`make pnr-synth`) |
+| --- | --- |
+| `gs_checkpoint` | 43,602 |
+| `gs_frontend` | 41,876 |
+| `gs_lsu` | 38,268 |
+| `gs_timebase` | 37,190 |
+| `gs_execute` | 21,084 |
+| `gs_writeback` | 16,246 |
+| `gs_regfile` | 12,643 |
+| `gs_scrubber` | 6,611 |
+| `gs_decode` | 3,883 |
+| `gs_tcm` | 598 and eight `fakeram7_2048x39` macros |
+| `gs_safety` | not measured |
+
+| unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `gs_decode` | bcd192b | 5,020 | 744 | 53.2% | +23.7 | +9.1 | +265.7 | +12.1 | 0 | 0 | 314 bits, three flops each | `pnr UNIT=gs_decode` |
 
 ## Measured results
 
@@ -166,8 +200,17 @@ with ideal clocks.
 
 ## Known issues
 
-- Timing at 425 MHz is met only on the synthesized netlist before placement,
-  with ideal clocks. `make pnr` has not been run.
+- Only `gs_decode` has been laid out (at 425 MHz it met every criterion). The
+  other units have no layout yet. Two layouts of `gs_tcm` ended in detailed
+  routing, the first stopped with 195 router violations and the second ended
+  with 146 after its first pass, both with positive slack at global route
+  (setup +363.5 ps and hold +64.3 ps worst over both corners in the second).
+  Timing of the whole block is known only from the synthesized netlist
+  before placement, with ideal clocks.
+- `make gls` has not yet run on the netlist of the final RTL. Its testbench
+  passed against the RTL only. Its AXI slave takes one transaction at a time
+  with a fixed latency and no error response, and the unknown-value check
+  starts when reset ends.
 - Spike checks every program, but not the interrupt cycle and latency, values
   read from `mip`, `mxip`, `mbuserr` and `mbuserraddr` (it takes the design's
   value), or device and timebase values (it takes the values seen at the

@@ -233,3 +233,12 @@ was found in the built design.
        register is one ERR_CORRECTED event of one unit
      - ``test-safety`` (``flag_upsets``), ``test-top-safety-counts``,
        ``test-top-counter-saturation``, ``campaign-upsets``
+   * - 31
+     - ``csrw minstreth`` followed by a read of ``minstret``: the writing
+       instruction still counts in the low word, so the read is one more than
+       Spike gives
+     - low
+     - a write to either half of ``mcycle`` or ``minstret`` replaces the
+       increment of the whole 64-bit counter, and the writeback specification
+       says so
+     - ``test-top-counter-csr``

@@ -180,13 +180,24 @@ def tt_pushes(folder):
     return pushes
 
 
+def step_writes(folder):
+    """Values written to the phase step registers at the local port, in order"""
+    return [(int(event["offset"], 16), int(event["data"], 16))
+            for event in rollback_check.read_events(os.path.join(folder, "events.log"))
+            if event["kind"] == "ldev" and event["write"] == "1"
+            and int(event["offset"], 16) in (pps_check.STEP_LO, pps_check.STEP_HI, pps_check.STEP_CTRL)]
+
+
 def tt_difference(folder, plain):
     """Problem text when an output does not fire as in the fault-free run, None when it does"""
     with open(os.path.join(plain, "tt.log")) as file:
         expected = file.read().splitlines()
     with open(os.path.join(folder, "tt.log")) as file:
         seen = file.read().splitlines()
-    if tt_pushes(folder) == tt_pushes(plain):
+    # A step armed from a timebase read lands elsewhere after a rollback, so
+    # the edge cycles are compared only when the same steps were armed. The
+    # PPS check times every edge against the timebase in either case.
+    if tt_pushes(folder) == tt_pushes(plain) and step_writes(folder) == step_writes(plain):
         for index in range(max(len(expected), len(seen))):
             mine = seen[index] if index < len(seen) else "nothing"
             theirs = expected[index] if index < len(expected) else "nothing"
@@ -194,8 +205,9 @@ def tt_difference(folder, plain):
                 return f"tt.log line {index + 1}: expected '{theirs}', seen '{mine}'"
         return None
 
-    # A program that reads the timebase pushes later times after a rollback,
-    # so each edge is checked against the entries the run itself pushed.
+    # A program that reads the timebase pushes later times or arms other steps
+    # after a rollback, so each edge is checked against the entries the run
+    # itself pushed.
     pushed = set(tt_pushes(folder))
     for line in seen:
         _, output, level, time = line.split()

@@ -1,7 +1,11 @@
-# OpenROAD flow configuration for the whole subsystem (synthesis and timing).
+# OpenROAD flow configuration of the whole subsystem (make synth) or of one
+# unit named by UNIT (make pnr).
+UNIT ?= gs_subsystem
+
 export PLATFORM           = asap7
-export DESIGN_NAME        = gs_subsystem
-export DESIGN_NICKNAME    = gs_subsystem
+export DESIGN_NAME        = $(UNIT)
+export DESIGN_NICKNAME    = $(UNIT)
+export FLOW_VARIANT       = base
 
 export VERILOG_FILES      = $(shell sed -e '/^-f /d' -e '/_checker\.sv$$/d' $(REPO)/rtl/gs_common.f | sed 's#^#$(REPO)/#') \
                             $(shell cat $(REPO)/rtl/core/*.f $(REPO)/rtl/lsu/lsu.f $(REPO)/rtl/ckpt/checkpoint.f \
@@ -10,7 +14,9 @@ export VERILOG_FILES      = $(shell sed -e '/^-f /d' -e '/_checker\.sv$$/d' $(RE
                             $(REPO)/rtl/core/gs_pipe_ctrl.sv $(REPO)/rtl/core/gs_core.sv $(REPO)/rtl/top/gs_subsystem.sv
 export SDC_FILE           = $(REPO)/syn/constraints.sdc
 
+# Unit tops keep their interface ports, which become flat ports of the netlist
 export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
@@ -23,3 +29,23 @@ export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
+
+# FLOORPLAN
+# The TCM wrapper is eight 20 x 167 um macros in a row with little logic, so
+# it gets a fixed die. Every other unit is sized from its cell area.
+# The macros keep 12 um apart because the pins of two neighbours face each
+# other, 184 pins in one channel. With 4 um channels the detailed router
+# still had 195 violations partway through its second pass.
+ifeq ($(UNIT),gs_tcm)
+export DIE_AREA           = 0 0 290 210
+export CORE_AREA          = 5 5 285 205
+export MACRO_PLACE_HALO   = 6 2
+export PLACE_DENSITY      = 0.40
+else
+export CORE_UTILIZATION   = 45
+export CORE_ASPECT_RATIO  = 1
+export PLACE_DENSITY      = 0.60
+endif
+
+# Per-corner slack and unrouted nets for the figures table
+export POST_FINAL_REPORT_TCL = $(REPO)/syn/pnr_corners.tcl

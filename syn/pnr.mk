@@ -8,7 +8,7 @@ PNR_UNITS := gs_tcm gs_execute gs_decode gs_regfile gs_timebase gs_scrubber \
 PNR_DIR    = $(BUILD)/pnr/$(UNIT)
 PNR_LIB   := $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 PNR_FLOW   = cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(CURDIR)/syn/pnr_config.mk UNIT=$(UNIT) REPO=$(CURDIR) NUM_CORES=$(JOBS)
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) REPO=$(CURDIR) NUM_CORES=$(JOBS)
 
 .PHONY: pnr pnr-check-unit pnr-synth pnr-all pnr-table
 

@@ -134,8 +134,8 @@ the ports, so every program is checked by Spike.
 
 The block synthesizes to about 254,000 cells, and a layout of 60,000 cells
 on ASAP7 takes about 18 GB, so `make pnr` lays the block out one unit at a
-time from one configuration (`syn/pnr_config.mk`, the unit's module as
-`UNIT`) and the SDC that `make synth` uses, with the same maximum and minimum
+time from one configuration (`syn/config.mk`, the unit's module as
+`UNIT`, which `make synth` uses for the whole block) and the SDC that `make synth` uses, with the same maximum and minimum
 delays on every port. A unit top keeps its interface ports, which become flat
 ports of its netlist. The register file is a run of its own because it sits
 beside `gs_decode` in `gs_core`. The TCM wrapper with its eight RAM macros is

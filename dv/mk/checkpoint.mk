@@ -1,6 +1,6 @@
 CKPT_BUILD := $(BUILD)/checkpoint
 CKPT_SEEDS := store-burst device-load-rollback close-storm journal-upset bank-upset restore-upset ctrl-reset \
-  walker-meets-drain three-readers
+  walker-meets-drain three-readers three-reports
 
 UNIT_TESTS += test-checkpoint
 

@@ -103,6 +103,7 @@ module tb_checkpoint;
   int unsigned p_reupset;
   int unsigned p_walker_meets_drain;
   int unsigned p_three_readers;
+  logic three_journal;  // the drained entry of three-readers is upset too
   int unsigned max_latency;
 
   // ---------------------------------------------------------------------------
@@ -190,8 +191,10 @@ module tb_checkpoint;
   logic three_armed;  // three bad words read in the previous cycle
   int three_overwrite_word;
   int three_walk_word;
+  int three_words[3];
   int three_cases;
   int three_reached;
+  int three_reports;  // cycles with all three report slots valid
   logic idle_seen;  // idle already seen in this quiesce
   int full_cycles;
 
@@ -642,7 +645,10 @@ module tb_checkpoint;
       if (event_o[1].valid && int'(event_o[1].addr) == three_overwrite_word &&
           event_o[2].valid && int'(event_o[2].addr) == three_walk_word)
         three_reached++;
+      if (three_journal && !(event_o[0].valid && event_o[0].err_class == ERR_CORRECTED))
+        fail("drained entry with a single-bit error not reported beside the two bank reports");
     end
+    if (event_o[0].valid && event_o[1].valid && event_o[2].valid) three_reports++;
     if (p_three_readers != 0 && bank_watches == 0 && m_busy && m_journal.size() == 1 &&
         m_journal[0].dev && m_journal[0].filled && m_journal[0].upset == UPSET_NONE &&
         m_journal[0].rd != '0 && !(m_skip && m_skip_rd == reg_addr_t'(m_restore_index)) &&
@@ -652,13 +658,25 @@ module tb_checkpoint;
       int overwrite_word = int'(!dut.select_q[m_journal[0].rd]) * NUM_REGS + int'(m_journal[0].rd);
       int restore_word = int'(dut.select_q[m_restore_index]) * NUM_REGS + m_restore_index;
       int walk_word = int'(dut.walk_q);
-      if (walk_word % NUM_REGS != 0 && m_restore_index != 0 && walk_word != overwrite_word &&
-          walk_word != restore_word && restore_word != overwrite_word) begin
+      logic words_clean = 1'b1;
+      // A poisoned or marked word takes no second upset, as elsewhere in the bench
+      three_words[0] = overwrite_word;
+      three_words[1] = restore_word;
+      three_words[2] = walk_word;
+      foreach (three_words[index]) begin
+        if (bank_poisoned[three_words[index]/NUM_REGS][three_words[index]%NUM_REGS] ||
+            dut.reported_q[three_words[index]])
+          words_clean = 1'b0;
+      end
+      if (words_clean && walk_word % NUM_REGS != 0 && m_restore_index != 0 &&
+          walk_word != overwrite_word && walk_word != restore_word &&
+          restore_word != overwrite_word) begin
         flip_bank(overwrite_word / NUM_REGS, overwrite_word % NUM_REGS, UPSET_SINGLE);
         flip_bank(restore_word / NUM_REGS, restore_word % NUM_REGS, chance(500
                   ) ? UPSET_DOUBLE : UPSET_SINGLE);
         flip_bank(walk_word / NUM_REGS, walk_word % NUM_REGS, chance(500
                   ) ? UPSET_DOUBLE : UPSET_SINGLE);
+        if (three_journal) flip_journal(0, UPSET_SINGLE);
         three_armed = 1'b1;
         three_overwrite_word = overwrite_word;
         three_walk_word = walk_word;
@@ -859,6 +877,7 @@ module tb_checkpoint;
     p_reupset = 0;
     p_walker_meets_drain = 0;
     p_three_readers = 0;
+    three_journal = 1'b0;
     max_latency = 12;
     case (seed_name)
       "store-burst": begin
@@ -905,6 +924,13 @@ module tb_checkpoint;
         p_rollback = 25;
         p_three_readers = 1000;
       end
+      "three-reports": begin
+        p_device_load = 40;
+        max_latency = 40;
+        p_rollback = 25;
+        p_three_readers = 1000;
+        three_journal = 1'b1;
+      end
       "ctrl-reset": begin
         p_quiesce = 4;
         p_device_load = 30;
@@ -931,6 +957,7 @@ module tb_checkpoint;
     three_armed = 1'b0;
     three_cases = 0;
     three_reached = 0;
+    three_reports = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int step = 0; step < RUN_CYCLES; step++) begin
@@ -953,6 +980,7 @@ module tb_checkpoint;
     $display(
         "bank words read by the drain, the walker and the restore copy in one cycle %0d times (%0d set up)",
         three_reached, three_cases);
+    $display("cycles with three reports %0d", three_reports);
     $display(
         "device entry double errors %0d (%0d with a rollback request), second upsets after a restore correction %0d",
         dev_upsets, dev_upsets_at_rollback, reupsets);
@@ -972,6 +1000,8 @@ module tb_checkpoint;
     if (seed_name == "ctrl-reset" && ctrl_resets == 0) fail("no controlled reset");
     if (seed_name == "three-readers" && three_reached == 0)
       fail("no cycle with a bad word for each of the three readers");
+    if (seed_name == "three-reports" && (three_reached == 0 || three_reports == 0))
+      fail("no cycle with a report in each of the three slots");
     if (seed_name == "walker-meets-drain" && meets_reached == 0)
       fail("walker never read a double-bit word beside an overwrite report");
     if (errors == 0) $display("PASS %s", seed_name);

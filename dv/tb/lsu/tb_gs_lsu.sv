@@ -318,6 +318,7 @@ module tb_gs_lsu;
   axi_rsp_t        r_queue                              [     $];
   bit              hold_w;  // directed: keep wready low
   bit              hold_r;  // directed: keep rvalid low
+  bit              hold_b;  // directed: keep bvalid low
   int              aw_count;
   int              w_count;
   int              ar_count;
@@ -475,7 +476,7 @@ module tb_gs_lsu;
         void'(r_queue.pop_front());
       end
       axi.bvalid <= 1'b0;
-      if (b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
+      if (b_queue.size() != 0 && !hold_b && b_queue[0].ready_at <= cycle) begin
         axi.bvalid <= 1'b1;
         axi.bresp  <= b_queue[0].resp;
       end
@@ -1645,6 +1646,204 @@ module tb_gs_lsu;
   end
 
   // ---------------------------------------------------------------------------
+  // RESPONSES DURING A CONTROLLED RESET
+  // ---------------------------------------------------------------------------
+  // As ctrl_reset, but the held beat and read are let go while the core reset
+  // is low, so the write and the stale read complete inside the reset
+  int reset_b_count;
+  int reset_r_count;
+
+  always @(posedge clk) begin
+    if (rst_ni && !core_rst_ni) begin
+      if ((axi.bvalid && !axi.bready) || (axi.rvalid && !axi.rready))
+        fail("AXI response refused during a controlled reset with the error queue empty");
+      if (axi.bvalid && axi.bready) reset_b_count++;
+      if (axi.rvalid && axi.rready) reset_r_count++;
+    end
+  end
+
+  task automatic run_reset_response();
+    instr_t load_after;
+    hold_w = 1;
+    hold_r = 1;
+    program_q.push_back(make_instr(OP_STORE, AXIMEM_BASE + 32'h14, MEM_WORD, 0, 32'hC0DE_0002));
+    add_gap(2);
+    wait_cycles_until_aw(2000);
+    program_q.push_back(make_instr(OP_LOAD, AXIMEM_BASE + 32'h24, MEM_WORD, 0, 0));
+    wait_cycles_until_ar(2000);
+    if (aw_count != 1 || w_count != 0 || ar_count != 1) fail("reset setup not reached");
+
+    load_after    = make_instr(OP_LOAD, AXIMEM_BASE + 32'h34, MEM_WORD, 0, 0);
+    x_after_reset = load_after;
+    @(negedge clk);
+    core_rst_ni = 1'b0;
+    @(negedge clk);
+    hold_w = 0;
+    hold_r = 0;
+    repeat (12) @(negedge clk);
+    core_rst_ni   = 1'b1;
+    x_after_reset = nop();
+  endtask
+
+  task automatic check_reset_response();
+    if (reset_b_count != 1 || reset_r_count != 1) begin
+      fail($sformatf(
+           "%0d write and %0d read responses inside the reset, expected one each",
+           reset_b_count,
+           reset_r_count
+           ));
+    end
+    if (b_count != aw_count || r_count != ar_count) begin
+      fail($sformatf(
+           "%0d of %0d writes and %0d of %0d reads answered", b_count, aw_count, r_count, ar_count
+           ));
+    end
+    if (axi_byte(AXIMEM_BASE + 32'h14) != 8'h02) fail("write completed in the reset lost its data");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // THIRD REPORT SLOT
+  // ---------------------------------------------------------------------------
+  // A byte store drains onto an upset word while a load of another upset word,
+  // held in X with its copy, leaves for M in the read cycle of the
+  // read-modify-write. Both DTCM slots then report in the write cycle. An AXI
+  // store error held back on B is let go at a swept offset after the release,
+  // so that in one round it is queued just ahead of that cycle and must leave
+  // in slot 2.
+  localparam word_t SLOT_STORE_BASE = 32'h2000_0B00;
+  localparam word_t SLOT_LOAD_BASE = 32'h2000_0C00;
+  localparam int SLOT_ROUNDS = 24;
+  word_t slot_store_word;
+  word_t slot_load_word;
+  int    slot_store_reports;
+  int    slot_load_reports;
+  int    slot_bus_reports;
+  int    triple_cycles;
+  bit    slot_rounds_on;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
+        if (event_o[slot].valid && event_o[slot].err_class == ERR_CORRECTED) begin
+          if (event_o[slot].addr[31:2] == slot_store_word[31:2]) slot_store_reports++;
+          if (event_o[slot].addr[31:2] == slot_load_word[31:2]) slot_load_reports++;
+        end
+      end
+      if (event_o[2].valid && event_o[2].err_class == ERR_BUS) begin
+        slot_bus_reports++;
+        if (event_o[2].addr != AXIMEM_ERR_WORD) fail("slot 2 bus error address");
+      end
+      if (slot_rounds_on && event_o[0].valid && event_o[1].valid) begin
+        triple_cycles++;
+        if (event_o[0].err_class != ERR_CORRECTED || event_o[0].addr[31:2] != slot_store_word[31:2])
+          fail("slot 0 does not carry the read-modify-write report");
+        if (event_o[1].err_class != ERR_CORRECTED || event_o[1].addr[31:2] != slot_load_word[31:2])
+          fail("slot 1 does not carry the load report");
+      end
+    end
+  end
+
+  task automatic run_slot_round(input int round, input int offset);
+    word_t     store_data;
+    word_t     load_data;
+    tcm_addr_t store_index;
+    tcm_addr_t load_index;
+    bit        read_seen;
+    slot_store_word    = SLOT_STORE_BASE + word_t'(4 * (round % 16));
+    slot_load_word     = SLOT_LOAD_BASE + word_t'(4 * (round % 16));
+    store_index        = slot_store_word[TCM_ADDR_W+1:2];
+    load_index         = slot_load_word[TCM_ADDR_W+1:2];
+    store_data         = $urandom();
+    load_data          = $urandom();
+    slot_store_reports = 0;
+    slot_load_reports  = 0;
+    for (int b = 0; b < 4; b++) begin
+      released_img[slot_store_word+word_t'(b)] = store_data[b*8+:8];
+      released_img[slot_load_word+word_t'(b)]  = load_data[b*8+:8];
+    end
+    dtcm_mem[store_index] = encode(store_data) ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
+    dtcm_mem[load_index]  = encode(load_data) ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
+
+    // Error store released and written, its response held
+    hold_b = 1;
+    program_q.push_back(make_instr(OP_STORE, AXIMEM_ERR_WORD, MEM_WORD, 0, $urandom()));
+    for (int i = 0; i < 2000 && (pending.size() != 0 || program_q.size() != 0 || b_queue.size() == 0);
+         i++)
+    @(negedge clk);
+    if (b_queue.size() != 1) fail("error store not written ahead of the round");
+
+    // Byte store held in the open interval, load held in X
+    hold_close = 1;
+    program_q.push_back(make_instr(OP_STORE, slot_store_word + word_t'(round % 4), MEM_BYTE, 0,
+                                   $urandom()));
+    add_gap(3);
+    program_q.push_back(make_instr(OP_LOAD, LOAD_STREAM_BASE, MEM_WORD, 0, 0));
+    add_gap(1);
+    program_q.push_back(make_instr(OP_LOAD, slot_load_word, MEM_WORD, 0, 0));
+    for (
+        int i = 0;
+        i < 2000 && !(w_i.valid && w_i.addr == LOAD_STREAM_BASE && x_i.valid
+        && x_i.addr == slot_load_word);
+        i++
+    ) begin
+      @(negedge clk);
+    end
+    if (!(w_i.valid && x_i.valid && x_i.addr == slot_load_word)) fail("held load never reached X");
+    force_w_stall = 1;
+    wait_port_read(load_index);
+    @(negedge clk);
+
+    // Release, then the response and the held load at their offsets
+    hold_close = 0;
+    for (int i = 0; i < 2000 && !release_now; i++) @(negedge clk);
+    read_seen = 0;
+    for (int i = 0; i < 64 && (hold_b || !read_seen); i++) begin
+      if (i == offset) hold_b = 0;
+      if (!read_seen && dtcm.req && !dtcm.we && dtcm.addr == store_index) begin
+        read_seen     = 1;
+        force_w_stall = 0;
+      end
+      @(negedge clk);
+    end
+    hold_b        = 0;
+    force_w_stall = 0;
+    if (!read_seen) fail("read-modify-write of the byte store never seen");
+    wait_pipe_empty();
+    repeat (16) @(negedge clk);
+
+    if (pending.size() != 0) fail("byte store not released");
+    if (dtcm_mem[store_index] != encode(ref_load(slot_store_word, MEM_WORD, 1)))
+      fail($sformatf("DTCM %h wrong after the byte store", slot_store_word));
+    if (slot_store_reports != 1 || slot_load_reports != 1) begin
+      fail($sformatf(
+           "round %0d: %0d reports for the store word and %0d for the load word, expected one each",
+           round,
+           slot_store_reports,
+           slot_load_reports
+           ));
+    end
+  endtask
+
+  task automatic run_slot_report();
+    steady_issue    = 1;
+    scrub_pause     = 1;
+    slot_rounds_on  = 1;
+    axi_ready_pct   = 100;
+    axi_max_latency = 0;
+    for (int round = 0; round < SLOT_ROUNDS; round++) run_slot_round(round, round % 6);
+    steady_issue   = 0;
+    scrub_pause    = 0;
+    slot_rounds_on = 0;
+  endtask
+
+  task automatic check_slot_report();
+    $display("slot_report: %0d cycles with both DTCM slots, %0d bus errors in slot 2", triple_cycles,
+             slot_bus_reports);
+    if (triple_cycles == 0) fail("no cycle with both DTCM report slots");
+    if (slot_bus_reports == 0) fail("no bus error left in slot 2");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   function automatic bit idle();
@@ -1666,6 +1865,8 @@ module tb_gs_lsu;
     cycle             = 0;
     hold_w            = 0;
     hold_r            = 0;
+    hold_b            = 0;
+    slot_rounds_on    = 0;
     drain_all         = 0;
     force_rollback    = 0;
     force_irq         = 0;
@@ -1727,6 +1928,12 @@ module tb_gs_lsu;
       "rmw_poison":      run_rmw_poison();
       "dtcm_fix":        run_dtcm_fix();
       "window_write":    run_window_write();
+      "reset_response": begin
+        axi_ready_pct   = 100;
+        axi_max_latency = 0;
+        run_reset_response();
+      end
+      "slot_report":     run_slot_report();
       "replica_upsets": begin
         upsets_on = 1;
         axi_ready_pct   = 60;
@@ -1783,6 +1990,8 @@ module tb_gs_lsu;
       fail($sformatf("%0d replica upsets, %0d flagged", upsets_done, upsets_seen));
     end
     if (test_name == "rmw_poison") check_rmw_poison();
+    if (test_name == "reset_response") check_reset_response();
+    if (test_name == "slot_report") check_slot_report();
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s with %0d errors", test_name, errors);
     $finish;

@@ -2,7 +2,7 @@
 LSU_BUILD    := $(BUILD)/lsu
 LSU_RTL      := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/common/gs_secded_enc.sv \
                 rtl/common/gs_secded_dec.sv rtl/core/gs_pmp.sv rtl/core/gs_pipe_ctrl.sv \
-                $(shell cat rtl/lsu/lsu.f) rtl/lsu/gs_lsu_checker.sv
+                $(shell cat rtl/lsu/lsu.f)
 LSU_TB       := dv/tb/lsu/tb_gs_lsu.vlt dv/tb/lsu/tb_gs_lsu.sv
 LSU_VFLAGS   := --x-assign unique --x-initial unique
 LSU_DIRECTED := store_load device axi_store_load uncorr_device ctrl_reset quiesce_reset rollback_device irq_device rmw_poison \

@@ -1,4 +1,5 @@
 // Assertions on the load-store unit, bound into gs_lsu.
+`ifndef SYNTHESIS
 module gs_lsu_checker (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -439,3 +440,4 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .load_from_copy  (!m_op_q.port),
     .xbuf_valid      (xbuf_q.valid)
 );
+`endif

@@ -341,7 +341,8 @@ waiver can be limited to line, branch or cover points. The exclusions are
 two decoder defaults whose case lists every value, the SEC-DED mask
 functions that run only during elaboration, the return-only case items of
 the ``gs_lsu`` access functions (Verilator 5.052 places their counters after
-the return), and the seven cover properties below.
+the return), one training arm of the BTB and the three cover properties
+below, none of which can be reached.
 
 Cover points
 ~~~~~~~~~~~~
@@ -378,20 +379,25 @@ be reached by a test or carry a waiver.
      - ``test-writeback``, ``test-top-rollback``
    * - ``gs_lsu_checker``
      - ``cover_full``, ``cover_refusal``, ``cover_rmw``,
-       ``cover_idle_under_quiesce``, ``cover_error_while_held``
+       ``cover_idle_under_quiesce``, ``cover_bus_event_in_first_slot``
      - ``test-lsu``
    * - ``gs_lsu_checker``
-     - ``cover_bus_event``, ``cover_bus_event_in_first_slot``,
-       ``cover_write_response_held``, ``cover_read_response_held``,
-       ``cover_read_in_core_reset``, ``cover_write_in_core_reset``
-     - not reached, waived
+     - ``cover_bus_event``
+     - ``test-lsu`` (``slot_report``)
+   * - ``gs_lsu_checker``
+     - ``cover_read_in_core_reset``, ``cover_write_in_core_reset``
+     - ``test-lsu`` (``reset_response``)
+   * - ``gs_lsu_checker``
+     - ``cover_write_response_held``, ``cover_read_response_held``,
+       ``cover_error_while_held``
+     - cannot be reached, waived
    * - ``gs_checkpoint_checker``
      - ``cover_device_load_rollback``, ``cover_rollback_at_release``,
        ``cover_full_journal``, ``cover_fatal``, ``cover_restore_report``
      - ``test-checkpoint``, ``test-top-rollback``
    * - ``gs_checkpoint_checker``
      - ``cover_three_reports``
-     - not reached, waived
+     - ``test-checkpoint`` (``three-reports``)
    * - ``gs_scrubber_checker``
      - ``cover_corrected``, ``cover_uncorrectable``, ``cover_listed_again``,
        ``cover_window_read``, ``cover_refused_walk``
@@ -401,21 +407,35 @@ be reached by a test or carry a waiver.
        ``cover_window_read``
      - ``test-safety``
 
-Seven cover properties are not reached by any test, and their waivers say
-so and why:
+``gs_lsu_checker`` is listed in ``rtl/lsu/lsu.f``, so it is bound in
+``test-lsu`` and in every top-level test. Two cases of ``test-lsu`` and one
+seed of ``test-checkpoint`` reach the covers that no random stream aligns:
 
-- ``gs_lsu_checker`` is bound in ``test-lsu`` only, because
-  ``rtl/lsu/lsu.f`` does not list it. A bus error in slot 2 and a full bus
-  error queue (held write and read responses, an error while held) need a
-  read-modify-write report and a load correction report in the cycle that
-  bus errors wait or arrive in pairs, and the bench never aligns them.
-- A response accepted during a core reset cannot happen at the top level,
-  where the controlled reset waits until no AXI transfer is owed. The
-  ``ctrl_reset`` case of ``test-lsu`` has responses owed at the reset, but
-  they arrive after it ends.
-- ``cover_three_reports`` needs a restore copy error, the drain of a kept
-  device load entry with an error and a faulty overwritten or walker word in
-  one cycle. ``test-checkpoint`` makes each of them apart.
+- ``slot_report`` drains a byte store onto a word with a single-bit error
+  while a load of another such word, held in X, leaves for M in the read
+  cycle of the read-modify-write. An AXI store error held back on B is let go
+  at a swept offset, so that it leaves the queue in slot 2 next to both DTCM
+  reports. Each round must give one report per upset word, and the case
+  fails if no bus error ever takes slot 2.
+- ``reset_response`` lets the held write beat and read response of
+  ``ctrl_reset`` go while the core reset is low. Both responses must be
+  accepted inside the reset, the write must land with its data, and the load
+  issued after the reset must read its own word.
+- ``three-reports`` runs the ``three-readers`` set-up with a single-bit error
+  in the drained device load entry, so the journal, overwrite and walker
+  reports fill all three slots in one cycle.
+
+The bus error queue never fills inside ``gs_lsu``. It reaches four entries
+only after two consecutive cycles that each bring a write error and a device
+read error, and one device load cannot issue until the previous one has
+returned and its slot has committed. The three held-response covers are
+therefore waived with that reason. The report block alone reaches the full
+queue in ``report-flood``, which checks the held cycles.
+
+The BTB arm that invalidates a hit trained as a not-taken jump is waived as
+well. Jumps are always taken, so only an instruction that is not a transfer
+and was predicted taken could send that update from X, and F3 drops such a
+prediction before the instruction leaves the front end.
 
 Figures
 -------

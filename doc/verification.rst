@@ -116,16 +116,19 @@ checker is compiled in, so its assertions and cover properties count.
        branch target buffer replica upsets, and restart against the scrub
        phase
    * - ``test-lsu``
-     - 11 directed sequences (store and load, device order, rollback with a
-       device access, controlled reset, quiesce, DTCM correction) and 8 random
+     - 14 directed sequences (store and load, device order, rollback with a
+       device access, controlled reset, quiesce, DTCM correction, window
+       writes, bus reports in every slot, responses inside a core reset) and 8 random
        streams with backpressure and upsets, plus the report stage alone on
        two seeds
    * - ``test-writeback``
      - PMP against a reference with directed and random regions, interrupt
        priority and entry with random lines and enables, and commit cases
    * - ``test-checkpoint``
-     - seven seeds: store bursts, device load rollback, interval closes,
-       journal, bank and restore upsets, controlled reset
+     - ten seeds: store bursts, device load rollback, interval closes,
+       journal, bank and restore upsets, controlled reset, a walker read
+       beside an overwrite report, three readers of bad bank words, and three
+       reports in one cycle
    * - ``test-scrubber``
      - power-up, full pass, slots under busy owners, write-back races, reports
        of both TCMs, double errors listed once, window loads, and the port

@@ -161,6 +161,7 @@ these runs only as two halves, and as a whole only by `make synth`.
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gs_decode` | bcd192b | 5,020 | 744 | 53.2% | +23.7 | +9.1 | +265.7 | +12.1 | 0 | 0 | 314 bits, three flops each | `pnr UNIT=gs_decode` |
+| `gs_scrubber` | 8ae739e | 7,378 | 1,200 | 50.0% | +62.1 | +31.2 | +271.6 | +17.6 | 0 | 0 | 571 bits, three flops each | `pnr UNIT=gs_scrubber` |
 
 ## Measured results
 
@@ -200,7 +201,8 @@ with ideal clocks.
 
 ## Known issues
 
-- Only `gs_decode` has been laid out (at 425 MHz it met every criterion). The
+- Only `gs_decode` and `gs_scrubber` have been laid out (at 425 MHz both met
+  every criterion, and the RTL they use has not changed since). The
   other units have no layout yet. Two layouts of `gs_tcm` ended in detailed
   routing, the first stopped with 195 router violations and the second ended
   with 146 after its first pass, both with positive slack at global route

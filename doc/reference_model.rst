@@ -278,6 +278,14 @@ both references:
   stream and is fed to Spike once, in order.
 - The Spike extension refuses a trace that still holds a ``rollback`` event,
   because its commit numbers would count the discarded intervals.
+- A restore point is a commit boundary whose next PC is the rollback PC. For
+  the latest boundary the next PC is the PC that a register file rollback
+  reports, or else the successor of the last commit, computed from its
+  instruction and the register values of the stream. A DTCM rollback reports
+  the load address, not a PC. After ``mret`` or a trap the next PC of the
+  latest boundary is left to Spike.
+- The first commit after a rollback, or the ``mepc`` of a trap taken before
+  it, must be at the rollback PC.
 - The restore points whose dropped commits the replay repeats are ranked by
   the length of that repeat, the latest first among equals. When Spike does
   not follow the first choice, the next ones are tried one rollback at a time,
@@ -293,6 +301,13 @@ and a double-bit error of ``x18`` one edge before the third older commit of
 its reader. The same error one edge later must move the reported missed
 rollback to the next reader of ``x18``, a compressed ``c.add``. Spike must also
 refuse the unedited ``events.log`` of a rollback run.
+
+The DTCM rollback is also moved to the boundary just before its load, with
+the replayed commits up to the load removed, which the check must accept.
+On top of that copy, a rollback PC set to the last commit before it and a
+changed load value of the replay must each fail. The successor rule must
+give the next PC of every commit pair without a trap between in the
+fault-free runs of the DTCM and interrupt seeds.
 
 Directed programs
 -----------------
@@ -391,7 +406,9 @@ These are the results of the runs made with the targets above.
      - 18 of 18 runs pass, the event checks included
    * - ``test-top-rollback``
      - every case passes, each rollback run matching Spike on the edited
-       stream and the model, and all ten planted faults are caught
+       stream and the model, all twelve planted faults are caught, the
+       DTCM rollback at the latest boundary is accepted and the successor
+       rule holds for 229 and 3,956 commits
    * - ``test-model-checks``
      - 16 of 16 edited logs fail their check
    * - ``test-top-workloads``

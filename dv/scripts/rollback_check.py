@@ -14,6 +14,8 @@ AXI_DEVICE = 0x80000000
 LOCAL_DEVICE = 0x03000000
 LOCAL_SIZE = 0x10000
 RESTORE_WINDOW = 128
+UNIT_DECODE = 1
+MRET = 0x30200073
 SPIKE_RETRIES = 6
 RUN_SPIKE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "spike", "run_spike.sh")
 
@@ -75,6 +77,45 @@ def instruction_class(instr):
     if opcode == 0x33 and instr >> 25 == 1 and (instr >> 12) & 7 >= 4:
         return "divide"
     return "plain"
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) & 1 else value
+
+
+def successor(commit, registers):
+    """PC that follows a committed instruction, None after mret, whose target is mepc"""
+    pc, instr = commit["pc"], commit["instr"]
+    bit = lambda n: (instr >> n) & 1  # noqa: E731
+    value = lambda r: registers[r] & 0xFFFFFFFF  # noqa: E731
+    if instr & 3 != 3:
+        quadrant, funct3 = instr & 3, (instr >> 13) & 7
+        if quadrant == 1 and funct3 in (1, 5):  # c.jal, c.j
+            offset = bit(12) << 11 | bit(11) << 4 | ((instr >> 9) & 3) << 8 | bit(8) << 10 | bit(7) << 6 | \
+                bit(6) << 7 | ((instr >> 3) & 7) << 1 | bit(2) << 5
+            return (pc + signed(offset, 12)) & 0xFFFFFFFF
+        if quadrant == 1 and funct3 in (6, 7):  # c.beqz, c.bnez
+            offset = bit(12) << 8 | ((instr >> 10) & 3) << 3 | ((instr >> 5) & 3) << 6 | \
+                ((instr >> 3) & 3) << 1 | bit(2) << 5
+            taken = (value(((instr >> 7) & 7) + 8) == 0) == (funct3 == 6)
+            return (pc + signed(offset, 9)) & 0xFFFFFFFF if taken else pc + 2
+        if quadrant == 2 and funct3 == 4 and (instr >> 2) & 31 == 0 and (instr >> 7) & 31:  # c.jr, c.jalr
+            return value((instr >> 7) & 31) & ~1
+        return pc + 2
+    opcode = instr & 0x7F
+    first, second = value((instr >> 15) & 31), value((instr >> 20) & 31)
+    if opcode == 0x6F:
+        offset = bit(31) << 20 | ((instr >> 12) & 0xFF) << 12 | bit(20) << 11 | ((instr >> 21) & 0x3FF) << 1
+        return (pc + signed(offset, 21)) & 0xFFFFFFFF
+    if opcode == 0x67:
+        return (first + signed(instr >> 20, 12)) & 0xFFFFFFFE
+    if opcode == 0x63:
+        offset = bit(31) << 12 | bit(7) << 11 | ((instr >> 25) & 0x3F) << 5 | ((instr >> 8) & 0xF) << 1
+        taken = {0: first == second, 1: first != second, 4: signed(first, 32) < signed(second, 32),
+                 5: signed(first, 32) >= signed(second, 32), 6: first < second, 7: first >= second}
+        return (pc + signed(offset, 13)) & 0xFFFFFFFF if taken[(instr >> 12) & 7] else pc + 4
+    return None if instr == MRET else pc + 4
 
 
 def masked(instr):
@@ -165,6 +206,7 @@ class Run:
                         if not open_rollback["trap_between"]:
                             self.restore_samples.append((event["cycle"] - open_rollback["cycle"],
                                                          instruction_class(commit["instr"])))
+                            self.refetch(open_rollback, commit["pc"], "the first commit")
             elif kind == "devret":
                 if pending_devload:
                     commit = pending_devload.pop(0)
@@ -174,6 +216,8 @@ class Run:
                 self.kept.append({"trap": True, "cycle": event["cycle"], "epc": number(event["epc"]),
                                   "interrupt": event["interrupt"] == "1", "event": at})
                 if open_rollback is not None and "first_commit" not in open_rollback:
+                    if not open_rollback["trap_between"]:
+                        self.refetch(open_rollback, number(event["epc"]), "mepc of the first trap")
                     open_rollback["trap_between"] = True
                     open_rollback["trap_cycle"] = event["cycle"]
                     open_rollback["trap_epc"] = number(event["epc"])
@@ -184,15 +228,34 @@ class Run:
                                  "trap_between": False, "start": len(self.kept), "w_pc": None,
                                  "number": len(self.rollbacks)}
                 self.rollbacks.append(open_rollback)
-            elif kind == "error" and event["class"] == "1" and open_rollback is not None and \
-                    event["cycle"] == open_rollback["cycle"] and number(event["addr"]) >= RESET_PC:
-                # W reports the PC of the instruction it rolled back
+            elif kind == "error" and event["class"] == "1" and int(event["unit"]) == UNIT_DECODE and \
+                    open_rollback is not None and event["cycle"] == open_rollback["cycle"]:
+                # A register file rollback reports the PC of the instruction in
+                # W, a DTCM rollback the load address instead.
                 open_rollback["w_pc"] = number(event["addr"])
             elif kind == "reset":
                 if event.get("level") == "0" and self.kept:
                     self.problems.append("a system reset in mid-run is outside the rollback check")
         if open_rollback is not None:
             self.settle(open_rollback)
+
+    def refetch(self, rollback, pc, what):
+        if pc != rollback["pc"]:
+            self.problems.append(f"rollback at cycle {rollback['cycle']} to 0x{rollback['pc']:08x}: {what} after "
+                                 f"it is at 0x{pc:08x}")
+
+    @staticmethod
+    def latest_next_pc(before):
+        """Next PC after every commit and trap so far, None when the stream does not tell it"""
+        if not before:
+            return RESET_PC
+        if "trap" in before[-1]:
+            return None
+        registers = [0] * 32
+        for item in before[:-1]:
+            if "trap" not in item and item["rd"]:
+                registers[item["rd"][0]] = item["rd"][1]
+        return successor(before[-1], registers)
 
     def settle(self, rollback):
         """Drops the commits back to the restore point of one rollback."""
@@ -213,9 +276,12 @@ class Run:
             if boundary <= last_device:
                 break
             following = before[boundary:]
-            next_pc = following[0]["epc"] if following and "trap" in following[0] else \
-                (following[0]["pc"] if following else rollback["w_pc"])
-            if next_pc != rollback["pc"]:
+            if following:
+                next_pc = following[0]["epc"] if "trap" in following[0] else following[0]["pc"]
+            else:
+                next_pc = rollback["w_pc"] if rollback["w_pc"] is not None else self.latest_next_pc(before)
+            # An unknown next PC (after mret or a trap) leaves the candidate to Spike
+            if next_pc is not None and next_pc != rollback["pc"]:
                 continue
             dropped = [item for item in following if "trap" not in item]
             overlap = min(len(dropped), len(replay))

@@ -106,6 +106,51 @@ def edit_rollback_dropped(lines):
     del lines[next(i for i, line in enumerate(lines) if " rollback " in line)]
 
 
+def latest_boundary(load_pc):
+    """Edit that moves a DTCM rollback to the boundary just before its load, as when the load's interval
+    had just opened, and drops the replayed commits up to the load"""
+    def edit(lines):
+        at = next(i for i, line in enumerate(lines) if " rollback " in line)
+        target = lines[at].split("pc=")[1].split()[0]
+        lines[at] = lines[at].replace(f"pc={target}", f"pc=0x{load_pc:08x}")
+        load = next(i for i in range(at, len(lines)) if f" commit pc=0x{load_pc:08x} " in lines[i])
+        lines[at + 1:load] = [line for line in lines[at + 1:load] if " commit " not in line]
+    edit.__name__ = "latest_boundary"
+    return edit
+
+
+def edit_refetch_pc(lines):
+    """Rollback PC set to the last commit before it, while the replay starts at the true target"""
+    at = next(i for i, line in enumerate(lines) if " rollback " in line)
+    target = lines[at].split("pc=")[1].split()[0]
+    last = next(line for line in reversed(lines[:at]) if " commit " in line).split("pc=")[1].split()[0]
+    lines[at] = lines[at].replace(f"pc={target}", f"pc={last}")
+
+
+def successor_misses(events):
+    """Commit pairs without a trap between whose second PC is not the successor of the first"""
+    registers, previous, misses, count = [0] * 32, None, [], 0
+    for event in events:
+        if event["kind"] == "trap":
+            previous = None
+        if event["kind"] == "devret" and int(event["rd"]):
+            registers[int(event["rd"])] = int(event["data"], 16)
+        if event["kind"] != "commit":
+            continue
+        commit = {"pc": int(event["pc"], 16), "instr": int(event["instr"], 16)}
+        if previous is not None:
+            expected = rollback_check.successor(previous, before)
+            count += expected is not None
+            if expected is not None and expected != commit["pc"]:
+                misses.append(f"0x{previous['instr']:x} at 0x{previous['pc']:08x} gives 0x{expected:08x}, "
+                              f"next commit at 0x{commit['pc']:08x}")
+        before = list(registers)
+        if "rd" in event and int(event["rd"]) and event.get("devload") != "1":
+            registers[int(event["rd"])] = int(event["data"], 16)
+        previous = commit
+    return count, misses
+
+
 def device_read_lines(lines):
     """Line numbers of the AR and R handshakes of the last device read"""
     requests, pairs = [], []
@@ -434,6 +479,29 @@ def main():
         result = rollback_check.check(planted_copy(args, source, edit), elf, spike=True)
         problem = next((p for p in result["problems"] if p.startswith("Spike")), "no Spike difference")
         planted(f"Spike on the edited stream rejects {edit.__name__}", not result["spike"], problem[:160])
+
+    # A DTCM rollback reports the load address, not a PC, so the latest
+    # boundary is found from the last commit and its successor.
+    dtcm_run = os.path.join(args.out, "rollback-dtcm", "dtcm_load_data")
+    edit = latest_boundary(label["dtcm_load"])
+    latest = planted_copy(args, dtcm_run, edit)
+    result = rollback_check.check(latest, args.elf, spike=True)
+    planted("DTCM rollback to the boundary just before its load is accepted",
+            not result["problems"] and result["discarded"] == [0],
+            (result["problems"] or [f"discarded {result['discarded']}"])[0][:160])
+    for fault in (edit_refetch_pc, edit_replay_data):
+        def both(lines, fault=fault):
+            edit(lines)
+            fault(lines)
+        both.__name__ = f"latest_boundary_{fault.__name__}"
+        result = rollback_check.check(planted_copy(args, dtcm_run, both), args.elf, spike=True)
+        planted(f"check rejects {both.__name__}", bool(result["problems"]),
+                (result["problems"] or ["no problem found"])[0][:160])
+    for source in (os.path.join(args.out, "rollback-dtcm", "fault_free"),
+                   os.path.join(args.out, "rollback-interrupt", "fault_free")):
+        count, misses = successor_misses(rollback_check.read_events(os.path.join(source, "events.log")))
+        planted(f"successor PC of {count} commits in {source}", count > 0 and not misses,
+                misses[0] if misses else f"{count} commits")
 
     raw = os.path.join(args.out, "planted", "raw_trace")
     status = subprocess.run([os.path.join(HERE, "..", "spike", "run_spike.sh"), args.elf, raw],

@@ -87,6 +87,12 @@ expected value and the seen value, and exits with status 1 on any.
   registers, CSRs, memory and device state to it. A rollback that no
   candidate explains is a mismatch. A rollback and a trap in the same cycle
   are taken in that order.
+- A DTCM rollback marks the word of the load address it reports. An
+  exception trap of a load access fault is the model's own when the load
+  reads exactly the address in ``mtval``, that word is marked, and it still
+  holds two upset bits from ``inject`` events. A word store clears the upset
+  bits of its word. The mark is cleared by the fault, by a committed load of
+  the word and by the next DTCM rollback.
 - A committed instruction that reads a register holding a double-bit upset
   is reported as a missed rollback when the third commit before it came after
   the upset. Decode reads the operands once, in the cycle before the
@@ -278,6 +284,10 @@ both references:
   stream and is fed to Spike once, in order.
 - The Spike extension refuses a trace that still holds a ``rollback`` event,
   because its commit numbers would count the discarded intervals.
+- Spike's memory has no check bits, so the extension takes a load access
+  fault with a DTCM ``mtval`` at the instruction where the design took it.
+  It fails when that instruction is not a load of exactly that address. The
+  model decides whether the fault was due.
 - A restore point is a commit boundary whose next PC is the rollback PC. For
   the latest boundary the next PC is the PC that a register file rollback
   reports, or else the successor of the last commit, computed from its
@@ -301,6 +311,13 @@ and a double-bit error of ``x18`` one edge before the third older commit of
 its reader. The same error one edge later must move the reported missed
 rollback to the next reader of ``x18``, a compressed ``c.add``. Spike must also
 refuse the unedited ``events.log`` of a rollback run.
+
+In ``dtcm_persistent`` the DTCM word keeps its double-bit error. The replayed
+load must take the load access fault with the load address in ``mtval``, and
+the model and Spike must follow the run up to the fetch fault loop that
+follows, since the program has no trap handler. The model must reject the
+same fault on the replay of ``dtcm_load_data``, whose word is clean again,
+and a fault whose ``mtval`` names the next word, which Spike must refuse too.
 
 The DTCM rollback is also moved to the boundary just before its load, with
 the replayed commits up to the load removed, which the check must accept.
@@ -406,7 +423,7 @@ These are the results of the runs made with the targets above.
      - 18 of 18 runs pass, the event checks included
    * - ``test-top-rollback``
      - every case passes, each rollback run matching Spike on the edited
-       stream and the model, all twelve planted faults are caught, the
+       stream and the model, all fifteen planted faults are caught, the
        DTCM rollback at the latest boundary is accepted and the successor
        rule holds for 229 and 3,956 commits
    * - ``test-model-checks``

@@ -15,6 +15,7 @@ using namespace gs_ref;
 namespace {
 
 constexpr uint64_t WFI_INSTR = 0x10500073;
+constexpr uint64_t UNIT_LSU = 3;
 
 struct Options {
     std::string elf;
@@ -163,6 +164,12 @@ class Checker {
     std::map<std::string, uint64_t> double_upset_cycle_;  // edge after which the word holds two bad bits
     bool double_upset_pending_ = false;
     std::deque<uint64_t> recent_commits_;  // cycles of the last three commits, oldest first
+
+    // DTCM words with upset bits, and the word of the last DTCM rollback
+    std::map<uint32_t, std::set<unsigned>> dtcm_flips_;
+    std::optional<uint32_t> dtcm_mark_;
+
+    std::optional<Trap> persistent_fault(const Event &event);
 
     void mismatch(uint64_t cycle, const std::string &what, const std::string &expected, const std::string &seen)
     {
@@ -314,6 +321,24 @@ void Checker::check_commit(const Event &event, const Commit &commit, const std::
     }
 }
 
+// The next load of a word after its DTCM rollback takes a load access fault instead of a second rollback
+// when the word is still uncorrectable.
+std::optional<Trap> Checker::persistent_fault(const Event &event)
+{
+    uint32_t address = static_cast<uint32_t>(event.number("tval"));
+    if (event.number("cause") != CAUSE_LOAD_FAULT || !dtcm_mark_ || *dtcm_mark_ != (address & ~3u))
+        return std::nullopt;
+    auto flips = dtcm_flips_.find(address & ~3u);
+    if (flips == dtcm_flips_.end() || flips->second.size() != 2) return std::nullopt;
+    Hart probe = hart_;
+    probe.now = event.cycle;
+    StepResult result = probe.step();
+    if (result.kind != StepResult::Committed || !result.commit.has_mem || result.commit.mem_write ||
+        result.commit.mem_address != address)
+        return std::nullopt;
+    return hart_.take_load_fault(address);
+}
+
 // Commits and traps after the rollback at events[at] are run on a copy of the hart restored to the
 // candidate, up to the next rollback, the end of the run or the replay window.
 bool Checker::replay_matches(const Snapshot &candidate, const std::vector<Event> &events, size_t at)
@@ -338,6 +363,8 @@ bool Checker::replay_matches(const Snapshot &candidate, const std::vector<Event>
                 auto taken = hart_.take_interrupt();
                 hart_.timer_pending = false;
                 if (!taken || taken->cause != event.number("cause")) trial_mismatches_++;
+            } else if (auto fault = persistent_fault(event)) {
+                if (fault->epc != event.number("epc")) trial_mismatches_++;
             } else {
                 hart_.now = event.cycle;
                 StepResult result = hart_.step();
@@ -395,6 +422,11 @@ void Checker::rollback(const std::vector<Event> &events, size_t at)
     double_upset_pending_ = false;
     array_upsets_.clear();
     double_upset_cycle_.clear();
+
+    // A DTCM rollback reports its load address in the same cycle
+    for (size_t next = at + 1; next < events.size() && events[next].cycle == event.cycle; next++)
+        if (events[next].kind == "error" && events[next].number("unit") == UNIT_LSU && events[next].number("class") == 1)
+            dtcm_mark_ = static_cast<uint32_t>(events[next].number("addr")) & ~3u;
 
     // Device accesses already on AXI, in program order, must stay before the target
     size_t issued = 0;
@@ -535,6 +567,13 @@ int Checker::run(const std::vector<Event> &events)
                 bits.push_back(static_cast<unsigned>(event.number("bit")));
                 if (bits.size() == 2) double_upset_cycle_[event.text("path")] = event.cycle;
                 if (bits.size() >= 2) double_upset_pending_ = true;
+                unsigned bank = 0, index = 0;
+                if (std::sscanf(event.text("path").c_str(), "gs_subsystem.u_dtcm.g_bank[%u].u_ram.mem[%u]", &bank,
+                                &index) == 2) {
+                    auto &flips = dtcm_flips_[DTCM_BASE + 4 * (bank << 11 | index)];
+                    unsigned bit = static_cast<unsigned>(event.number("bit"));
+                    if (!flips.erase(bit)) flips.insert(bit);
+                }
             }
             continue;
         }
@@ -593,6 +632,9 @@ int Checker::run(const std::vector<Event> &events)
                 trap = *taken;
                 if (trap.cause != cause)
                     mismatch(event.cycle, "interrupt cause", hex(trap.cause), hex(cause));
+            } else if (auto fault = persistent_fault(event)) {
+                trap = *fault;
+                dtcm_mark_.reset();
             } else {
                 hart_.now = event.cycle;
                 StepResult result = hart_.step();
@@ -647,6 +689,13 @@ int Checker::run(const std::vector<Event> &events)
 
         if (result.commit.device_access && result.commit.has_mem && !result.commit.mem_write)
             hard_boundary_ = hart_.commit_count;
+
+        // A clean read clears the mark, and a word store writes a fresh codeword
+        if (dtcm_mark_ && result.commit.has_mem && !result.commit.mem_write &&
+            (result.commit.mem_address & ~3u) == *dtcm_mark_)
+            dtcm_mark_.reset();
+        if (result.commit.has_mem && result.commit.mem_write && result.commit.mem_size == 4)
+            dtcm_flips_.erase(result.commit.mem_address);
 
         // A register written after its upset holds a clean word again
         if (result.commit.rd > 0 && array_upsets_.erase(register_path(static_cast<uint32_t>(result.commit.rd)))) {

@@ -156,6 +156,7 @@ class Hart {
     uint32_t symbol_size(const std::string &name) const;
 
     StepResult step();
+    Trap take_load_fault(uint32_t address) { return enter_trap(CAUSE_LOAD_FAULT, address, state.pc); }
     // Instruction as decode sees it, a compressed parcel expanded (zero when it is illegal)
     uint32_t decoded(uint32_t insn, int length) const;
     // Takes the highest priority enabled interrupt, if any, instead of an instruction.

@@ -19,6 +19,7 @@ TOHOST = 0x80000000
 UNIT_CHECKPOINT = 5
 ERR_FATAL = 2
 FATAL_BOUND = 64
+LOAD_FAULT = 5
 
 # Registers of the directed program
 T1, S2, S4, S5, S6, S8, S9 = 6, 18, 20, 21, 22, 24, 25
@@ -151,6 +152,45 @@ def successor_misses(events):
     return count, misses
 
 
+def spike_prefix(args, folder):
+    """Problem text when Spike, following a run that ends without TOHOST, differs from its commits"""
+    run = rollback_check.Run(rollback_check.read_events(os.path.join(folder, "events.log")))
+    commits = run.commits()
+    trace = os.path.join(folder, "events.spike.log")
+    run.design_trace(trace)
+    out = os.path.join(folder, "spike")
+    subprocess.run([os.path.join(HERE, "..", "spike", "run_spike.sh"), args.elf, out, str(len(commits) + 200)],
+                   env={**os.environ, "GS_SPIKE_EVENTS": trace}, capture_output=True)
+    with open(os.path.join(out, "spike.out")) as file:
+        failed = next((line.strip() for line in file if "GS_SPIKE FAIL" in line), None)
+    if failed:
+        return failed
+    spike = rollback_check.read_spike(os.path.join(out, "spike_commits.log"))
+    if len(spike) < len(commits):
+        return f"Spike made {len(spike)} commits, the run {len(commits)}"
+    wrong = next((i for i, c in enumerate(commits)
+                  if rollback_check.commit_key(c) != rollback_check.commit_key(spike[i])), None)
+    return None if wrong is None else f"commit {wrong} at 0x{commits[wrong]['pc']:08x} is not Spike's"
+
+
+def load_fault_in_replay(load_pc, address):
+    """Edit that turns the first replayed commit of a load into a load access fault"""
+    def edit(lines):
+        at = next(i for i, line in enumerate(lines) if " rollback " in line)
+        load = next(i for i in range(at, len(lines)) if f" commit pc=0x{load_pc:08x} " in lines[i])
+        cycle = lines[load].split()[0]
+        lines[load] = f"{cycle} trap interrupt=0 cause=0x{LOAD_FAULT:08x} epc=0x{load_pc:08x} tval=0x{address:08x}"
+    edit.__name__ = "load_fault_on_clean_word"
+    return edit
+
+
+def edit_fault_address(lines):
+    """mtval of the first load access fault moved to the next word"""
+    at = next(i for i, line in enumerate(lines) if " trap " in line and " cause=0x00000005 " in line)
+    tval = lines[at].split("tval=")[1].split()[0]
+    lines[at] = lines[at].replace(f"tval={tval}", f"tval=0x{int(tval, 16) + 4:08x}")
+
+
 def device_read_lines(lines):
     """Line numbers of the AR and R handshakes of the last device read"""
     requests, pairs = [], []
@@ -281,6 +321,37 @@ def main():
     word = 0x200 // 4
     path = DTCM.format((word >> 11) & 7, word & 0x7FF)
     case("dtcm_load_data", seed, "0:6", double(cycle - 5, path) + double(cycle + 1, path))
+
+    # PERSISTENT DTCM ERROR
+    # The word stays bad, so the replayed load must take the load access fault.
+    # The program has no trap handler, and the run ends in a fetch fault loop.
+    dtcm_word = DTCM_BASE + 0x200
+
+    def persistent(events, result):
+        at = next((i for i, e in enumerate(events) if e["kind"] == "rollback"), None)
+        if at is None:
+            return ["no rollback"]
+        after = next((e for e in events[at:] if e["kind"] == "trap" or
+                      e["kind"] == "commit" and int(e["pc"], 16) == label["dtcm_load"]), None)
+        if after is None or after["kind"] != "trap" or int(after["cause"], 16) != LOAD_FAULT or \
+                int(after["epc"], 16) != label["dtcm_load"] or int(after["tval"], 16) != dtcm_word:
+            return [f"replayed load: expected a load access fault at 0x{label['dtcm_load']:08x} with mtval "
+                    f"0x{dtcm_word:08x}, seen {after['text'] if after else 'nothing'}"]
+        return []
+
+    folder = os.path.join(args.out, seed, "dtcm_persistent")
+    persistent_events = run(args, folder, seed, "0:6", double(cycle - 5, path), max_cycles=cycle + 2000)
+    problems = persistent(persistent_events, None)
+    model_ok, model_text = model_check(args, args.elf, folder)
+    if not model_ok:
+        problems.append(f"reference model: {model_text}")
+    spike_problem = spike_prefix(args, folder)
+    if spike_problem:
+        problems.append(spike_problem)
+    failures += bool(problems)
+    print(f"{'FAIL' if problems else 'PASS'} dtcm_persistent (seed {seed}): load access fault after the rollback")
+    for problem in problems[:4]:
+        print(f"  {problem}")
 
     # JOURNAL ENTRY
     seed = "rollback-journal"
@@ -497,6 +568,16 @@ def main():
         result = rollback_check.check(planted_copy(args, dtcm_run, both), args.elf, spike=True)
         planted(f"check rejects {both.__name__}", bool(result["problems"]),
                 (result["problems"] or ["no problem found"])[0][:160])
+    # The load access fault is right only while the word is still bad
+    for source, fault in ((dtcm_run, load_fault_in_replay(label["dtcm_load"], DTCM_BASE + 0x200)),
+                          (os.path.join(args.out, "rollback-dtcm", "dtcm_persistent"), edit_fault_address)):
+        copy = planted_copy(args, source, fault)
+        passed, text = model_check(args, args.elf, copy)
+        planted(f"model rejects {fault.__name__}", not passed, text)
+    problem = spike_prefix(args, copy)
+    planted("Spike refuses a load access fault at another address", bool(problem and "GS_SPIKE FAIL" in problem),
+            problem or "no Spike difference")
+
     for source in (os.path.join(args.out, "rollback-dtcm", "fault_free"),
                    os.path.join(args.out, "rollback-interrupt", "fault_free")):
         count, misses = successor_misses(rollback_check.read_events(os.path.join(source, "events.log")))

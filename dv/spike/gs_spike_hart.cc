@@ -46,6 +46,7 @@ struct Hart {
   uint64_t boot = 0;     // boot ROM instructions before the reset PC
   uint64_t commits = 0;
   size_t next_interrupt = 0;
+  size_t next_load_fault = 0;
   reg_t bus_error_enable = 0;
   reg_t counter_enable = 0;  // mcounteren bits as written
   csr_t_p mxie;
@@ -201,12 +202,12 @@ void take_scheduled_interrupt(processor_t *p, reg_t pc) {
   throw trap_t(taken.cause);
 }
 
-// DATA ACCESS TO THE ITCM
-void check_data_address(processor_t *p, insn_t insn) {
+// DATA ACCESSES
+// Address of a load or store, false for any other instruction
+bool data_address(processor_t *p, insn_t insn, reg_t &address, bool &store) {
   const state_t *state = p->get_state();
   const uint64_t bits = insn.bits();
-  reg_t address = 0;
-  bool store = false;
+  store = false;
   if ((bits & 3) == 3) {
     const unsigned opcode = bits & 0x7F;
     if (opcode == 0x03) {
@@ -215,7 +216,7 @@ void check_data_address(processor_t *p, insn_t insn) {
       address = state->XPR[insn.rs1()] + insn.s_imm();
       store = true;
     } else {
-      return;
+      return false;
     }
   } else {
     const unsigned form = (bits & 3) << 3 | ((bits >> 13) & 7);
@@ -228,12 +229,34 @@ void check_data_address(processor_t *p, insn_t insn) {
       address = state->XPR[2] + insn.rvc_swsp_imm();
       store = true;
     } else {
-      return;
+      return false;
     }
   }
   address &= 0xFFFFFFFF;
-  if (address - kItcmBase >= kItcmSize) return;
+  return true;
+}
+
+void check_data_address(processor_t *p, insn_t insn) {
+  reg_t address = 0;
+  bool store = false;
+  if (!data_address(p, insn, address, store) || address - kItcmBase >= kItcmSize) return;
   if (store) throw trap_store_access_fault(false, address, 0, 0);
+  throw trap_load_access_fault(false, address, 0, 0);
+}
+
+// A DTCM word still uncorrectable after its rollback faults the next load
+// that reads it. Spike's memory holds no check bits, so the fault is taken
+// where the design took it, and only when the instruction is a load of that
+// address.
+void take_dtcm_load_fault(processor_t *p, insn_t insn, reg_t pc) {
+  const auto &faults = gs::DesignTrace::get().dtcm_load_faults();
+  if (hart.next_load_fault >= faults.size() || faults[hart.next_load_fault].commits != hart.commits) return;
+  const gs::TakenLoadFault &fault = faults[hart.next_load_fault++];
+  reg_t address = 0;
+  bool store = false;
+  if ((pc & 0xFFFFFFFF) != fault.epc || !data_address(p, insn, address, store) || store || address != fault.tval)
+    fail("the design took a DTCM load access fault with mepc 0x%08x and mtval 0x%08x, Spike is at 0x%08llx",
+         fault.epc, fault.tval, static_cast<unsigned long long>(pc));
   throw trap_load_access_fault(false, address, 0, 0);
 }
 
@@ -280,6 +303,7 @@ reg_t execute(processor_t *p, insn_t insn, reg_t pc) {
     take_scheduled_interrupt(p, pc);
     if ((pc & 0xFFFFFFFF) - kItcmBase >= kItcmSize) throw trap_instruction_access_fault(false, pc, 0, 0);
     check_data_address(p, insn);
+    take_dtcm_load_fault(p, insn, pc);
 
     // Spike would sleep in wfi until its own mip wakes it, which never
     // happens here, so in M mode wfi commits as a nop and the design's trace

@@ -10,6 +10,9 @@ namespace gs {
 namespace {
 
 constexpr uint32_t kDeviceBase = 0x80000000u;
+constexpr uint32_t kDtcmBase = 0x20000000u;
+constexpr uint32_t kDtcmSize = 0x10000u;
+constexpr uint32_t kCauseLoadFault = 5;
 
 std::map<std::string, std::string> fields(std::istringstream &line) {
   std::map<std::string, std::string> values;
@@ -65,6 +68,9 @@ void DesignTrace::load(const std::string &path) {
       }
     } else if (kind == "trap" && values.count("interrupt") && values.at("interrupt") == "1") {
       interrupts_.push_back({commits, number(values.at("cause")), number(values.at("epc")), cycle});
+    } else if (kind == "trap" && values.count("interrupt") && number(values.at("cause")) == kCauseLoadFault &&
+               number(values.at("tval")) - kDtcmBase < kDtcmSize) {
+      dtcm_load_faults_.push_back({commits, number(values.at("epc")), number(values.at("tval"))});
     } else if (kind == "irq") {
       lines_[number(values.at("line"))].push_back({cycle, values.at("level") == "1"});
     } else if (kind == "axi" && values.count("ch")) {

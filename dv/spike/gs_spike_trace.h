@@ -18,6 +18,12 @@ struct TakenInterrupt {
   uint64_t cycle;
 };
 
+struct TakenLoadFault {
+  uint64_t commits;  // commits before the trap
+  uint32_t epc;
+  uint32_t tval;
+};
+
 class DesignTrace {
  public:
   // The run named by GS_SPIKE_EVENTS, read once. Empty when it is not set.
@@ -25,6 +31,8 @@ class DesignTrace {
 
   bool present() const { return present_; }
   const std::vector<TakenInterrupt> &interrupts() const { return interrupts_; }
+  // Load access faults of DTCM loads, which the reference model checks
+  const std::vector<TakenLoadFault> &dtcm_load_faults() const { return dtcm_load_faults_; }
 
   // Register result of commit number index, false when it wrote none.
   bool result(uint64_t index, uint32_t &value) const;
@@ -46,6 +54,7 @@ class DesignTrace {
 
   bool present_ = false;
   std::vector<TakenInterrupt> interrupts_;
+  std::vector<TakenLoadFault> dtcm_load_faults_;
   std::map<uint64_t, uint32_t> results_;
   std::map<unsigned, std::vector<std::pair<uint64_t, bool>>> lines_;  // driven after the edge
   std::deque<uint32_t> device_reads_;

@@ -75,10 +75,16 @@ the commits line by line with ``compare_commits.py``. Values read from
 with ``--isa=rv32imc`` and a device plugin built from the harness's device
 model. Its extension ``gs_hart`` takes every interrupt at the instruction
 where the design took it, returns the device and local-port values seen at
-the ports, and gives data accesses to the ITCM an access fault. The
-interrupt cycle, the values of ``mip``, ``mxip``, ``mbuserr`` and
-``mbuserraddr``, device and timebase values, and runs with a rollback are
-therefore checked against the model only.
+the ports, and gives data accesses to the ITCM an access fault. It also
+takes a load access fault with a DTCM address at the instruction where the
+design took it, and fails when that instruction is not a load of that
+address. Spike has no Zicntr under ``--isa=rv32imc``, so the extension
+supplies ``cycle``, ``time``, ``instret`` and their high halves, with
+``instret`` read from Spike's own ``minstret``. The interrupt cycle, the
+values of ``mip``, ``mxip``, ``mcounteren``, ``mbuserr`` and
+``mbuserraddr``, and device and timebase values are therefore checked
+against the model only. A run with a rollback is checked by Spike on the
+edited commit stream (see the rollback campaign).
 
 Upsets are given as a schedule (``+inject``) of cycle, ``gs_tmr_reg`` path,
 replica and bit, inverted right after the edge. Array paths (register file,

@@ -214,15 +214,19 @@ with ideal clocks.
   with a fixed latency and no error response, and the unknown-value check
   starts when reset ends.
 - Spike checks every program, but not the interrupt cycle and latency, values
-  read from `mip`, `mxip`, `mbuserr` and `mbuserraddr` (it takes the design's
-  value), or device and timebase values (it takes the values seen at the
-  port). Those are checked against the reference model only. Runs with a
-  rollback are checked by Spike on the edited commit stream, in which the
-  restore point is chosen among at most six candidates ranked by the length
-  of the repeated commits, and `minstret` is not compared there. The
-  time-tag programs do not run on Spike.
-  The reference model does not follow a reset after the first commit, so such
-  runs are compared with Spike one segment at a time from the reset PC.
+  read from `mip`, `mxip`, `mcounteren`, `mbuserr` and `mbuserraddr` (it
+  takes the design's value), or device and timebase values (it takes the
+  values seen at the port). Spike under `--isa=rv32imc` has no counter
+  extension, so its extension supplies `cycle`, `time` and `instret`
+  (`instret` from Spike's own `minstret`). A DTCM load access fault is taken
+  by Spike where the design took it, and the reference model checks that it
+  was due. Those values are checked against the reference model only. Runs
+  with a rollback are checked by Spike on the edited commit stream, in which
+  the restore point is chosen among at most six candidates ranked by the
+  length of the repeated commits, and `minstret` is not compared there. The
+  time-tag programs do not run on Spike. The reference model does not follow
+  a reset after the first commit, so such runs are compared with Spike one
+  segment at a time from the reset PC.
 - The handler fetch request is not visible in the top-level traces, so the top
   level measures the trap cycle, and the fetch one cycle later is measured in
   the writeback and front-end unit tests.

@@ -162,6 +162,7 @@ these runs only as two halves, and as a whole only by `make synth`.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gs_decode` | bcd192b | 5,020 | 744 | 53.2% | +23.7 | +9.1 | +265.7 | +12.1 | 0 | 0 | 314 bits, three flops each | `pnr UNIT=gs_decode` |
 | `gs_scrubber` | 8ae739e | 7,378 | 1,200 | 50.0% | +62.1 | +31.2 | +271.6 | +17.6 | 0 | 0 | 571 bits, three flops each | `pnr UNIT=gs_scrubber` |
+| `gs_tcm` | 8ae739e | 1,760 and eight RAM macros | 27,632 | 49.4% | +439.1 | +120.2 | +924.3 | +43.1 | 0 | 0 | 3 bits, three flops each | `pnr UNIT=gs_tcm` |
 
 ## Measured results
 
@@ -201,14 +202,13 @@ with ideal clocks.
 
 ## Known issues
 
-- Only `gs_decode` and `gs_scrubber` have been laid out (at 425 MHz both met
-  every criterion, and the RTL they use has not changed since). The
-  other units have no layout yet. Two layouts of `gs_tcm` ended in detailed
-  routing, the first stopped with 195 router violations and the second ended
-  with 146 after its first pass, both with positive slack at global route
-  (setup +363.5 ps and hold +64.3 ps worst over both corners in the second).
-  Timing of the whole block is known only from the synthesized netlist
-  before placement, with ideal clocks.
+- Three units have been laid out, `gs_decode`, `gs_scrubber` and `gs_tcm`,
+  and each met every criterion at 425 MHz. The RTL they use has not changed
+  since. The other eight units have no layout yet. The TCM wrapper needed
+  12 um channels between its RAM macros: with 4 um channels the detailed
+  router still had 195 violations in its second pass, and that run was
+  stopped. Timing of the whole block is known only from the synthesized
+  netlist before placement, with ideal clocks.
 - `make gls` has not yet run on the netlist of the final RTL. Its testbench
   passed against the RTL only. Its AXI slave takes one transaction at a time
   with a fixed latency and no error response, and the unknown-value check

@@ -175,7 +175,7 @@ with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser), corner cases 108 of 108, and the four double-upset controls caught by the voted-register checker, measured before the flag-register count rule, the window rule, the checkpoint report change and the PPS train. On the final RTL (f65d45c) with the PPS train and phase steps: 1,000 runs on the same seed (`UPSET_CAMPAIGN_RUNS=1000`) 1,000 of 1,000, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), controls 4 of 4 caught | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference | 1,992 of 2,001 (99.55%), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run. The 7 misses are DTCM double-bit runs (see the known issues), and 2 further DTCM runs matched without a rollback. Measured at f65d45c | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference | 1,999 of 2,001 (99.90%), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run. The other 2 runs are DTCM double-bit errors that matched without a rollback, and no run failed. Measured at 095e353 | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |

@@ -204,7 +204,12 @@ with ideal clocks.
 
 - Three units have been laid out, `gs_decode`, `gs_scrubber` and `gs_tcm`,
   and each met every criterion at 425 MHz. The RTL they use has not changed
-  since. The other eight units have no layout yet. The TCM wrapper needed
+  since. The layout of `gs_regfile` was still in its first attempt when
+  these figures were taken, at -628 ps worst setup slack after placement on
+  the path from `rf.raddr_b` to `rf.uncorr_b`: the read port is
+  combinational from address to data, and the block's 40% input and 40%
+  output budgets leave 470 ps for it, so a through path of a unit needs its
+  own budget. The other seven units have no layout yet. The TCM wrapper needed
   12 um channels between its RAM macros: with 4 um channels the detailed
   router still had 195 violations in its second pass, and that run was
   stopped. Timing of the whole block is known only from the synthesized

@@ -192,6 +192,7 @@ with ideal clocks.
 | cells, flops, area | 253,699 cells, 46,517 flops, 90,754 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner | +153.3 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (the third synthesis of the full block gave +234.4 ps before the restore copy wrote corrected bank words back; the first gave -121.4 ps and the second -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
+| coverage of the design files from the runs of `make test` | 506 of 506 line points and 572 of 572 branch points after 16 excluded line points (96.9% of lines without them), 49 of the 52 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (f65d45c) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 367 s for the whole table on a shared machine | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 | TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed; k-induction at depth 20, three must-fail tasks fail | | `test-formal-tcm` |

@@ -250,6 +250,9 @@ with ideal clocks.
   predicts them.
 - The LOG_LOST limit is reached only in the safety manager's unit test, not at
   the top level.
+- Verilator's line coverage counts statement blocks and branch arms, not
+  continuous assignments, so the line figure says nothing of `assign`
+  statements.
 - The store buffer proofs are bounded (k-induction and PDR did not finish),
   at 7 cycles for 4 entries and 10 cycles for 2 entries, so they do not reach
   every fill, drain and rollback order. The safety manager's APB proof is

@@ -90,13 +90,15 @@ The test command is:
 make lint elab test coverage formal mutants
 ```
 
-`.ci/run` installs the packages the tests use and runs it. The last timed
-run of the six targets was made on an 8-core machine shared with other
-builds, campaigns and a layout (load average 25 to 34). It took 7 s for
-`lint`, 15 s for `elab`, 52 minutes for `test` with `JOBS=3` (about 10 of
-them in a reference-model run of `test-top-counter-csr` that did not end, now
-cut off after 90 s), 54 s for `coverage`, 1 s for `formal` and 16 minutes for
-`mutants` with all cores. The time on an idle machine has not been measured.
+`.ci/run` installs the packages the tests use and runs it. The Python
+packages (`spike`, whose wheel is built for CPython 3.11 only, and `numpy`)
+go into a virtual environment in `build/venv`, made with `python3.11 -m
+venv`, which the Makefile puts first on the PATH. Its last run on a
+clean clone with an empty home folder took 35 minutes on an 8-core machine
+that also ran a layout and, for the first quarter of an hour, a four-job
+campaign (load average 7 to 11): under a minute for the installs, `lint` and
+`elab`, 26 minutes for `test` and `coverage`, 2 minutes for `formal` and 6
+minutes for `mutants`. The time on an idle machine has not been measured.
 `make test` runs
 the unit and top-level tests in coverage-instrumented builds, and `make
 coverage` merges the data those runs wrote, so no test runs twice. Every

@@ -93,7 +93,7 @@ make lint elab test coverage formal mutants
 `.ci/run` installs the packages the tests use and runs it. The Python
 packages (`spike`, whose wheel is built for CPython 3.11 only, and `numpy`)
 go into a virtual environment in `build/venv`, made with `python3.11 -m
-venv`, which the Makefile puts first on the PATH. Its last run on a
+venv`, which the Makefile puts first on the PATH. The last run of `.ci/run` on a
 clean clone with an empty home folder took 35 minutes on an 8-core machine
 that also ran a layout and, for the first quarter of an hour, a four-job
 campaign (load average 7 to 11): under a minute for the installs, `lint` and

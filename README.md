@@ -227,11 +227,11 @@ with ideal clocks.
 - Spike checks every program, but not the interrupt cycle and latency, values
   read from `mip`, `mxip`, `mcounteren`, `mbuserr` and `mbuserraddr` (it
   takes the design's value), or device and timebase values (it takes the
-  values seen at the port). Spike under `--isa=rv32imc` has no counter
-  extension, so its extension supplies `cycle`, `time` and `instret`
-  (`instret` from Spike's own `minstret`). A DTCM load access fault is taken
-  by Spike where the design took it, and the reference model checks that it
-  was due. Those values are checked against the reference model only. Runs
+  values seen at the port). Those values are checked against the reference
+  model only. Spike under `--isa=rv32imc` has no counter extension, so the
+  harness's extension supplies `cycle`, `time` and `instret` (`instret` from
+  Spike's own `minstret`). A DTCM load access fault is taken by Spike where
+  the design took it, and the reference model checks that it was due. Runs
   with a rollback are checked by Spike on the edited commit stream, in which
   the restore point is chosen among at most six candidates ranked by the
   length of the repeated commits, and `minstret` is not compared there. The
@@ -248,8 +248,9 @@ with ideal clocks.
   correction write-back finds the buffer busy is reported again on its next
   read, a word that the scrubber finds right after one of its write-backs is
   reported again on its next pass, and a word read by a fetch or load and by
-  the scrubber before its write-back is reported by both. The unit specifications state these rules, and `check_safety_counts.py`
-  predicts them.
+  the scrubber before its write-back is reported by both. The unit
+  specifications state these rules, and `check_safety_counts.py` predicts
+  them.
 - The LOG_LOST limit is reached only in the safety manager's unit test, not at
   the top level.
 - Verilator's line coverage counts statement blocks and branch arms, not

@@ -208,8 +208,9 @@ with ideal clocks.
 - Three units have been laid out, `gs_decode`, `gs_scrubber` and `gs_tcm`,
   and each met every criterion at 425 MHz. The RTL they use has not changed
   since. The layout of `gs_regfile` was still in its first attempt when
-  these figures were taken, at -628 ps worst setup slack after placement on
-  the path from `rf.raddr_b` to `rf.uncorr_b`: the read port is
+  these figures were taken, at -613.2 ps worst setup slack after clock tree
+  synthesis (-628 ps after placement) on the path from `rf.raddr_b` to
+  `rf.uncorr_b`: the read port is
   combinational from address to data, and the block's 40% input and 40%
   output budgets leave 470 ps for it, so a through path of a unit needs its
   own budget. The other seven units have no layout yet. The TCM wrapper needed

@@ -3,41 +3,27 @@
 import argparse
 import os
 import shutil
-import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 import check_safety_counts  # noqa: E402
+from scrub_counts import BANK, FATAL, FATAL_BOUND, UNIT_CHECKPOINT, write_upsets  # noqa: E402
+import scrub_counts  # noqa: E402
 
-BANK = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
-UNIT_CHECKPOINT, CORRECTED, FATAL = 5, 0, 2
+CORRECTED = 0
 NUM_REGS, BANK_WORDS = 32, 64
 T0 = 5
 PHASE_WORD = 31  # never written by the program
 
-# A bank word with two bad bits raises fatal_o at most 65 cycles after the
-# first cycle it is present (checkpoint specification). An upset applied
-# after edge c is present in the cycle ending at edge c + 1.
-FATAL_BOUND = 1 + 64 + 1
-
 
 def harness(args, name, upsets):
     folder = os.path.join(args.out, name)
-    if os.path.isdir(folder):
-        shutil.rmtree(folder)
-    os.makedirs(folder)
     extra = []
     if upsets:
-        path = folder + ".inject"
-        with open(path, "w") as file:
-            file.writelines(f"{cycle} {target} - {bit}\n" for cycle, target, bit in upsets)
+        path = write_upsets(folder, [(cycle, target, "-", bit) for cycle, target, bit in upsets])
         extra = [f"+inject={path}", f"+apb_dump_at={max(cycle for cycle, _, _ in upsets) + 200}"]
-    command = [args.harness, f"+elf={args.elf}", f"+out={folder}", f"+seed={args.seed}", "+axi_latency=0:6",
-               "+max_cycles=100000", *extra]
-    with open(os.path.join(folder, "harness.out"), "w") as out:
-        status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
-    text = open(os.path.join(folder, "harness.out")).read().strip().splitlines()
+    status, text = scrub_counts.harness(args, folder, *extra)
     events = check_safety_counts.read_events(os.path.join(folder, "events.log"))
     return folder, status, text, events
 

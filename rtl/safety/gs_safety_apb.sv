@@ -12,7 +12,7 @@ module gs_safety_apb
     input logic fatal_i,
     input logic init_done_i,
     input logic resetting_i,
-    input logic window_closed_i,  // core released and not stopped
+    input logic window_closed_i,  // core running, or released stores still draining
     input logic wdt_enabled_i,
     input logic [17:0] fatal_cause_i,
     input logic [31:0] drain_limit_i,

@@ -237,7 +237,7 @@ module gs_lsu_checker (
 
   always_comb begin
     for (int k = 0; k < 16; k++) begin
-      sb_span[sb_head+4'(k)] = sb_full || (4'(k) < 4'(sb_tail - sb_head));
+      sb_span[sb_head+4'(k)] = sb_full || (4'(k) < sb_tail - sb_head);
     end
   end
 

@@ -166,13 +166,17 @@ def draw(kind, rng, reads, loads, journal):
     return [(cycle - 1, JOURNAL, bit) for bit in bits]
 
 
-def tt_pushes(folder):
-    """Time-tag entries pushed at the local port, as (output, level, time)"""
+def local_writes(folder):
+    """Writes at the local port, as (offset, data) in order"""
+    return [(int(event["offset"], 16), int(event["data"], 16))
+            for event in rollback_check.read_events(os.path.join(folder, "events.log"))
+            if event["kind"] == "ldev" and event["write"] == "1"]
+
+
+def tt_pushes(writes):
+    """Time-tag entries pushed, as (output, level, time)"""
     time, pushes = [0, 0], []
-    for event in rollback_check.read_events(os.path.join(folder, "events.log")):
-        if event["kind"] != "ldev" or event["write"] != "1":
-            continue
-        offset, data = int(event["offset"], 16), int(event["data"], 16)
+    for offset, data in writes:
         if offset in (TT_TIME_LO, TT_TIME_HI):
             time[offset == TT_TIME_HI] = data
         elif TT_PUSH <= offset < TT_PUSH + 4 * TT_OUTPUTS:
@@ -180,12 +184,10 @@ def tt_pushes(folder):
     return pushes
 
 
-def step_writes(folder):
-    """Values written to the phase step registers at the local port, in order"""
-    return [(int(event["offset"], 16), int(event["data"], 16))
-            for event in rollback_check.read_events(os.path.join(folder, "events.log"))
-            if event["kind"] == "ldev" and event["write"] == "1"
-            and int(event["offset"], 16) in (pps_check.STEP_LO, pps_check.STEP_HI, pps_check.STEP_CTRL)]
+def step_writes(writes):
+    """Values written to the phase step registers, in order"""
+    return [(offset, data) for offset, data in writes
+            if offset in (pps_check.STEP_LO, pps_check.STEP_HI, pps_check.STEP_CTRL)]
 
 
 def tt_difference(folder, plain):
@@ -197,7 +199,8 @@ def tt_difference(folder, plain):
     # A step armed from a timebase read lands elsewhere after a rollback, so
     # the edge cycles are compared only when the same steps were armed. The
     # PPS check times every edge against the timebase in either case.
-    if tt_pushes(folder) == tt_pushes(plain) and step_writes(folder) == step_writes(plain):
+    writes, plain_writes = local_writes(folder), local_writes(plain)
+    if tt_pushes(writes) == tt_pushes(plain_writes) and step_writes(writes) == step_writes(plain_writes):
         for index in range(max(len(expected), len(seen))):
             mine = seen[index] if index < len(seen) else "nothing"
             theirs = expected[index] if index < len(expected) else "nothing"
@@ -208,7 +211,7 @@ def tt_difference(folder, plain):
     # A program that reads the timebase pushes later times or arms other steps
     # after a rollback, so each edge is checked against the entries the run
     # itself pushed.
-    pushed = set(tt_pushes(folder))
+    pushed = set(tt_pushes(writes))
     for line in seen:
         _, output, level, time = line.split()
         if (int(output), int(level), int(time, 16)) not in pushed:

@@ -24,6 +24,10 @@ int main(void)
         depth = max_depth = pops = pop_sum = pushed_sum = 0;
         scratch_errors = fifo_errors = nested_seen = 0;
 
+        /* The DCT has re-armed the phase step since the last round, so the
+           control loop starts its step checks afresh. */
+        step_armed = steps_taken = step_errors = 0;
+
         /* The device FIFO carries on from the values popped in the last round and across a
            controlled reset, so the sum of the pops (code 12) cannot be checked here. */
         int code = ctrl_loop_main();

@@ -10,7 +10,7 @@ PNR_LIB   := $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_2
 PNR_FLOW   = cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) REPO=$(CURDIR) NUM_CORES=$(JOBS)
 
-.PHONY: pnr pnr-check-unit pnr-synth pnr-all pnr-table
+.PHONY: pnr pnr-check-unit pnr-synth pnr-all pnr-table pnr-ports
 
 pnr-check-unit:
 	@test -n "$(UNIT)" || { echo "name the unit: make pnr UNIT=<module>, one of $(PNR_UNITS)"; exit 1; }
@@ -39,6 +39,14 @@ pnr-all:
 
 pnr-table:
 	python3 syn/pnr_figures.py $(wildcard $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)))
+
+# Port arrivals and input windows of a routed unit, for the budgets of its neighbours
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(UNIT)/base
+
+pnr-ports: pnr-check-unit
+	@test -f $(PNR_RESULTS)/6_final.spef || { echo "FAIL no routed $(UNIT) in $(PNR_DIR)"; exit 1; }
+	UNIT=$(UNIT) RESULTS_DIR=$(PNR_RESULTS) sta -no_init -exit syn/pnr_ports.tcl 2>&1 | grep -v '^Warning'; \
+	    test $${PIPESTATUS[0]} -eq 0
 
 # Gate-level run of the full-block netlist from make synth in Icarus
 RV_PREFIX   ?= riscv64-unknown-elf-

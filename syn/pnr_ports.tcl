@@ -1,0 +1,84 @@
+# Port timing of a routed unit at the slow corner, read from its final netlist
+# and parasitics, for the budget of the unit on the other side of each port.
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set unit $::env(UNIT)
+set results $::env(RESULTS_DIR)
+
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
+               SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+read_liberty $lib_dir/fakeram7_2048x39.lib
+read_verilog $results/6_final.v
+link_design $unit
+read_sdc $results/6_final.sdc
+read_spef $results/6_final.spef
+
+set period [get_property [get_clocks clk] period]
+
+proc bus_name {port} {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {}
+}
+
+# Arrival at the first and the last point of a path, in picoseconds
+proc start_arrival {path_end} {
+  get_property [lindex [get_property $path_end points] 0] arrival
+}
+
+proc end_arrival {path_end} {
+  get_property [lindex [get_property $path_end points] end] arrival
+}
+
+# OUTPUTS
+# The latest arrival is the input delay the receiving unit can take. A bus
+# whose worst path starts at an input port is a through path of this unit.
+foreach port [all_outputs] {
+  set path_end [lindex [find_timing_paths -path_delay max -to $port] 0]
+  if {$path_end eq ""} {
+    continue
+  }
+  set name [bus_name $port]
+  set arrival [end_arrival $path_end]
+  if {![info exists output_arrival($name)] || $arrival > $output_arrival($name)} {
+    set output_arrival($name) $arrival
+    set output_start($name) [get_full_name [get_property $path_end startpoint]]
+  }
+}
+
+puts "output                                    latest arrival (ps)  worst path from"
+foreach name [lsort [array names output_arrival]] {
+  puts [format "%-40s  %19.1f  %s" $name $output_arrival($name) $output_start($name)]
+}
+
+# INPUTS
+# The latest arrival that still meets the flops is the input delay plus the
+# worst slack into registers, and the period less that arrival is the output
+# delay the driving unit can take. Paths on to outputs are listed apart,
+# because they depend on the budget of the next unit.
+set flops [all_registers -data_pins]
+foreach port [all_inputs -no_clocks] {
+  set name [bus_name $port]
+  set path_end [lindex [find_timing_paths -path_delay max -from $port -to $flops] 0]
+  if {$path_end ne ""} {
+    set latest [expr {[start_arrival $path_end] + [get_property $path_end slack]}]
+    if {![info exists input_latest($name)] || $latest < $input_latest($name)} {
+      set input_latest($name) $latest
+    }
+  }
+  if {[llength [find_timing_paths -path_delay max -from $port -to [all_outputs]]] > 0} {
+    set input_through($name) 1
+  }
+  set input_seen($name) 1
+}
+
+puts ""
+puts "input                                     latest arrival (ps)  driver output delay (ps)  through"
+foreach name [lsort [array names input_seen]] {
+  set through [expr {[info exists input_through($name)] ? "yes" : "no"}]
+  if {[info exists input_latest($name)]} {
+    puts [format "%-40s  %19.1f  %24.1f  %s" $name $input_latest($name) \
+              [expr {$period - $input_latest($name)}] $through]
+  } else {
+    puts [format "%-40s  %19s  %24s  %s" $name "no flop" "" $through]
+  }
+}

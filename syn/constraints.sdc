@@ -27,3 +27,26 @@ if {[llength $pps_first_flops] > 0} {
   set_false_path -from [get_ports pps_i] -to $pps_first_flops \
       -comment "pps_i is asynchronous, synchronized by gs_sync"
 }
+
+# REGISTER FILE READ PORTS
+# The read ports of gs_regfile are combinational from address to data, and
+# gs_decode drives the address and takes the data within one cycle, so the
+# block budget on both sides left only 470 ps for the array read and the
+# SEC-DED correction. These ports take gs_decode's own figures instead, from
+# its routed netlist and parasitics at the slow corner (make pnr-ports
+# UNIT=gs_decode): the read addresses arrive at 1102.7 ps, and the read data
+# and the error flags must arrive 98.9 ps before the capturing edge. Each side
+# gets 50 ps more for the wire between the two units and the skew between
+# their clock trees, which neither layout sees. The address figure holds only
+# while the fetch packet reaches gs_decode at the block budget. corr_a and
+# corr_b have no load in gs_decode and are held to the read data figure.
+if {[current_design] eq "gs_regfile"} {
+  set decode_address_arrival 1102.7
+  set decode_data_required 98.9
+  set neighbour_margin 50
+
+  set_input_delay -clock clk -max [expr {$decode_address_arrival + $neighbour_margin}] \
+      [get_ports {rf.raddr_a* rf.raddr_b*}]
+  set_output_delay -clock clk -max [expr {$decode_data_required + $neighbour_margin}] \
+      [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
+}

@@ -128,7 +128,9 @@ clears every action flag, ``rd_we``, ``rs1_used`` and ``rs2_used`` of an
 illegal instruction and sets ``ctrl.illegal``.
 
 Decode raises ``EXC_ILLEGAL`` for an illegal instruction unless the fetch
-already reported an exception. ``tval``, which becomes ``mtval`` at the trap,
+already reported an exception or set ``itcm_fatal``, because the bits of a
+word with an uncorrectable error are not an instruction and W must see the
+fetch fault alone. ``tval``, which becomes ``mtval`` at the trap,
 holds the instruction bits as fetched: the 32-bit word, or the 16-bit parcel
 zero-extended for a compressed instruction. A fetch exception
 (``fetch.pkt.exc``) and ``itcm_fatal`` pass through unchanged. Such an

@@ -117,7 +117,7 @@ module gs_decode (
     next_pkt.itcm_fatal  = fetch.pkt.itcm_fatal;
     next_pkt.rf_uncorr   = (ctrl.rs1_used && rs1.uncorr) || (ctrl.rs2_used && rs2.uncorr);
     next_pkt.exc         = fetch.pkt.exc;
-    if (!fetch.pkt.exc.valid && ctrl.illegal) begin
+    if (!fetch_fault && ctrl.illegal) begin
       next_pkt.exc.valid = 1'b1;
       next_pkt.exc.cause = EXC_ILLEGAL;
       next_pkt.exc.tval  = fetch.pkt.compressed ? word_t'(fetch.pkt.parcel) : fetch.pkt.instr;

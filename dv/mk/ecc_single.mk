@@ -1,0 +1,20 @@
+# Single-bit errors in the register file, the journal and the checkpoint banks at the top level
+# programs.mk and top.mk are read after this file, so the paths are spelled out here.
+ECC_SINGLE_ELF  = $(BUILD)/programs/ecc_single.elf
+ECC_SINGLE_RUNS = $(BUILD)/harness/runs/ecc_single
+
+.PHONY: test-top-ecc-single
+
+$(ECC_SINGLE_ELF): dv/tests/cases/ecc_single/ecc_single.S dv/tests/cases/common/crt0.S | programs-toolchain
+	@mkdir -p $(@D)
+	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
+
+# The fault-free run is checked by Spike and the model. The upset run must
+# repeat it cycle for cycle with one correction report per upset, and both
+# planted controls must be caught.
+.SECONDEXPANSION:
+test-top-ecc-single: $$(HARNESS_BIN) $$(MODEL_BIN) $$(ECC_SINGLE_ELF) dv/scripts/requirement_checks.py
+	python3 dv/scripts/requirement_checks.py ecc-single --harness $(HARNESS_BIN) --elf $(ECC_SINGLE_ELF) \
+	    --nm $(RV_PREFIX)nm --out $(ECC_SINGLE_RUNS) --seed ecc-single --latency $(HARNESS_LATENCY)
+
+TOP_TESTS += test-top-ecc-single

@@ -1,0 +1,273 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import random
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+RUN_TOP_TEST = os.path.join(HERE, "run_top_test.sh")
+
+# Event kinds that an upset run must repeat exactly
+COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
+
+REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
+BANK = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
+JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
+REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX = (name.split("[")[0] + "[" for name in (REGFILE, BANK, JOURNAL))
+UNIT_DECODE, UNIT_CHECKPOINT = 1, 5
+ERR_CORRECTED = 0
+
+# Codeword widths of the arrays
+WORD_BITS, JOURNAL_BITS = 39, 45
+
+# Registers that ecc_single.S writes once before its loop and reads in every iteration
+CONSTANT_REGISTERS = list(range(18, 28))
+LOOP_REGISTERS = [5, 6, 7, 11, 12, 13, 14, 28, 29, 30]
+
+# Report windows after the upset edge. A bank word is read by the walker
+# within 64 cycles of its upset and reported one cycle later. A journal entry
+# drains within the 8 entries ahead of it and is reported one cycle later.
+BANK_WINDOW = 1 + 64
+JOURNAL_WINDOW = 1 + 8 + 1
+
+
+def read_events(path):
+    events = []
+    with open(path) as file:
+        for number, line in enumerate(file, 1):
+            parts = line.split()
+            if len(parts) < 2 or not parts[0].isdigit():
+                raise ValueError(f"{path}:{number}: unparsed line: {line.strip()}")
+            fields = dict(part.split("=", 1) for part in parts[2:] if "=" in part)
+            events.append((int(parts[0]), parts[1], fields))
+    return events
+
+
+def run_harness(args, elf, folder, *extra):
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    command = [args.harness, f"+elf={elf}", f"+out={folder}", f"+seed={args.seed}",
+               f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}", *extra]
+    with open(os.path.join(folder, "harness.out"), "w") as out:
+        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+
+
+def run_checked(args, elf, folder, *extra):
+    """A run checked by the harness, the reference model and Spike."""
+    command = [RUN_TOP_TEST, args.harness, elf, folder, f"+seed={args.seed}", f"+axi_latency={args.latency}",
+               f"+max_cycles={args.max_cycles}", *extra]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    print(result.stdout.rstrip())
+    return result.returncode
+
+
+def traces(folder):
+    compared = []
+    with open(os.path.join(folder, "events.log")) as file:
+        for line in file:
+            parts = line.split()
+            if len(parts) >= 2 and parts[1] in COMPARED_KINDS:
+                compared.append(line)
+    with open(os.path.join(folder, "commits.log")) as file:
+        commits = file.readlines()
+    with open(os.path.join(folder, "tt.log")) as file:
+        timetags = file.readlines()
+    return compared, commits, timetags
+
+
+def trace_difference(golden, seen):
+    for name, expected, actual in zip(("events.log", "commits.log", "tt.log"), golden, seen):
+        for index, (left, right) in enumerate(zip(expected, actual)):
+            if left != right:
+                return f"{name} differs at compared line {index + 1}: expected '{left.strip()}', seen '{right.strip()}'"
+        if len(expected) != len(actual):
+            return f"{name} has {len(actual)} compared lines, the fault-free run {len(expected)}"
+    return None
+
+
+def symbol_address(nm, elf, name):
+    output = subprocess.run([nm, elf], stdout=subprocess.PIPE, text=True, check=True).stdout
+    for line in output.splitlines():
+        parts = line.split()
+        if len(parts) == 3 and parts[2] == name:
+            return int(parts[0], 16)
+    raise ValueError(f"{elf}: no symbol {name}")
+
+
+def report(name, problems, summary):
+    for problem in problems[:10]:
+        print(f"  {name}: {problem}")
+    print(f"{'FAIL' if problems else 'PASS'} {name}: {summary}")
+    return not problems
+
+
+# SINGLE-BIT ARRAY ERRORS
+
+def draw_array_upsets(rng, first, last, spacing):
+    upsets = []
+    last_bit = {}
+
+    def fresh_bit(path, width):
+        bit = rng.randrange(width)
+        while bit == last_bit.get(path):
+            bit = rng.randrange(width)
+        last_bit[path] = bit
+        return bit
+
+    kinds = ("regfile", "bank", "journal")
+    for index, cycle in enumerate(range(first, last, spacing)):
+        kind = kinds[index % len(kinds)]
+        if kind == "regfile":
+            path = REGFILE.format(rng.choice(CONSTANT_REGISTERS))
+            upsets.append((cycle, path, fresh_bit(path, WORD_BITS)))
+        elif kind == "bank":
+            path = BANK.format(rng.randrange(2), rng.choice(CONSTANT_REGISTERS + LOOP_REGISTERS))
+            upsets.append((cycle, path, fresh_bit(path, WORD_BITS)))
+        else:
+            upsets.append((cycle, JOURNAL, rng.randrange(JOURNAL_BITS)))
+    return upsets
+
+
+def write_upsets(path, upsets):
+    with open(path, "w") as file:
+        file.writelines(f"{cycle} {target} - {bit}\n" for cycle, target, bit in upsets)
+
+
+def expected_report(path, spacing):
+    """Unit, address and window of the one correction report an upset of this word must give."""
+    if path.startswith(REGFILE_PREFIX):
+        return UNIT_DECODE, int(path.rsplit("[", 1)[1].rstrip("]")), spacing - 1
+    if path.startswith(BANK_PREFIX):
+        bank, register = (int(part.rstrip("]")) for part in path[len(BANK_PREFIX):].split("["))
+        return UNIT_CHECKPOINT, bank << 5 | register, BANK_WINDOW
+    if path.startswith(JOURNAL_PREFIX):
+        return UNIT_CHECKPOINT, 0x100 + int(path.rsplit("[", 1)[1].rstrip("]")), JOURNAL_WINDOW
+    raise ValueError(f"no report rule for {path}")
+
+
+def correction_problems(events, spacing):
+    problems = []
+    upsets = [(cycle, item["path"]) for cycle, kind, item in events if kind == "inject"]
+    reports = [(cycle, int(item["unit"]), int(item["class"]), int(item["addr"], 16))
+               for cycle, kind, item in events if kind == "error"]
+    matched = set()
+    for cycle, path in upsets:
+        unit, address, window = expected_report(path, spacing)
+        found = [index for index, (at, report_unit, _, report_address) in enumerate(reports)
+                 if cycle < at <= cycle + window and report_unit == unit and report_address == address]
+        if len(found) != 1:
+            problems.append(f"upset of {path} after edge {cycle}: {len(found)} reports of unit {unit} "
+                            f"address 0x{address:x} within {window} cycles, expected 1")
+        for index in found:
+            if reports[index][2] != ERR_CORRECTED:
+                problems.append(f"upset of {path} after edge {cycle}: reported with class {reports[index][2]}")
+        matched.update(found)
+    for index, (at, unit, error_class, address) in enumerate(reports):
+        if index not in matched:
+            problems.append(f"report at edge {at} (unit {unit}, class {error_class}, address 0x{address:x}) "
+                            f"has no upset")
+    if len(upsets) == 0:
+        problems.append("no upset was applied")
+    return problems
+
+
+def evaluate_upset_run(folder, golden, spacing, expected_upsets):
+    problems = []
+    events = read_events(os.path.join(folder, "events.log"))
+    applied = sum(1 for _, kind, _ in events if kind == "inject")
+    if applied != expected_upsets:
+        problems.append(f"{applied} upsets applied of {expected_upsets}")
+    difference = trace_difference(golden, traces(folder))
+    if difference:
+        problems.append(difference)
+    problems += correction_problems(events, spacing)
+    return problems
+
+
+def ecc_single(args):
+    golden_folder = os.path.join(args.out, "fault_free")
+    if run_checked(args, args.elf, golden_folder) != 0:
+        return report("ecc-single", ["fault-free run failed"], "no upset run")
+    golden = traces(golden_folder)
+
+    # UPSET WINDOW
+    loop = symbol_address(args.nm, args.elf, "loop")
+    loop_commits = [cycle for cycle, kind, item in read_events(os.path.join(golden_folder, "events.log"))
+                    if kind == "commit" and int(item["pc"], 16) == loop]
+    if len(loop_commits) < 2:
+        return report("ecc-single", ["the loop does not run in the fault-free run"], "no upset run")
+    first, last = loop_commits[0] + 50, loop_commits[-1] - args.spacing
+    rng = random.Random(args.seed)
+    upsets = draw_array_upsets(rng, first, last, args.spacing)
+
+    # UPSET RUN
+    schedule = os.path.join(args.out, "upsets.inject")
+    write_upsets(schedule, upsets)
+    folder = os.path.join(args.out, "upsets")
+    problems = []
+    if run_harness(args, args.elf, folder, f"+inject={schedule}") != 0:
+        problems.append(f"harness run failed, see {folder}/harness.out")
+    problems += evaluate_upset_run(folder, golden, args.spacing, len(upsets))
+    counts = {kind: sum(1 for _, path, _ in upsets if kind in path) for kind in ("regfile", "bank_q", "journal")}
+    passed = report("ecc-single", problems, f"{len(upsets)} single-bit upsets (register file {counts['regfile']}, "
+                    f"checkpoint banks {counts['bank_q']}, journal {counts['journal']}) from edge {first} to {last}, "
+                    f"traces equal to the fault-free run and one correction report each")
+
+    # PLANTED CONTROLS
+    # A second bit in the first register file upset leaves an uncorrectable
+    # word, and a deleted report stands for a correction that was never
+    # reported. Both must be caught.
+    caught = []
+    regfile_first = next(index for index, (_, path, _) in enumerate(upsets) if path.startswith(REGFILE_PREFIX))
+    cycle, path, bit = upsets[regfile_first]
+    doubled = upsets + [(cycle, path, (bit + 11) % WORD_BITS)]
+    control_schedule = os.path.join(args.out, "control_double.inject")
+    write_upsets(control_schedule, sorted(doubled))
+    control = os.path.join(args.out, "control_double")
+    run_harness(args, args.elf, control, f"+inject={control_schedule}")
+    found = evaluate_upset_run(control, golden, args.spacing, len(doubled))
+    caught.append(report("control-double-bit", [] if found else ["a double-bit register file word was not noticed"],
+                         f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}: "
+                         f"{found[0] if found else 'nothing found'}"))
+
+    control = os.path.join(args.out, "control_unreported")
+    if os.path.isdir(control):
+        shutil.rmtree(control)
+    shutil.copytree(folder, control)
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = file.readlines()
+    dropped = next(index for index, line in enumerate(lines)
+                   if line.split()[1] == "error" and f"unit={UNIT_DECODE} " in line)
+    with open(os.path.join(control, "events.log"), "w") as file:
+        file.writelines(lines[:dropped] + lines[dropped + 1:])
+    found = correction_problems(read_events(os.path.join(control, "events.log")), args.spacing)
+    caught.append(report("control-unreported", [] if found else ["a missing correction report was not noticed"],
+                         f"report '{lines[dropped].strip()}' deleted: {found[0] if found else 'nothing found'}"))
+    return passed and all(caught)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Top-level checks of requirements that no other test reaches.")
+    commands = parser.add_subparsers(dest="command", required=True)
+    ecc = commands.add_parser("ecc-single", help="single-bit errors in the register file, journal and banks")
+    ecc.add_argument("--spacing", type=int, default=300, help="cycles between two upsets")
+    for command in (ecc,):
+        command.add_argument("--harness", required=True)
+        command.add_argument("--elf", required=True)
+        command.add_argument("--nm", default="riscv64-unknown-elf-nm")
+        command.add_argument("--out", required=True)
+        command.add_argument("--seed", required=True)
+        command.add_argument("--latency", default="0:6")
+        command.add_argument("--max-cycles", type=int, default=400000)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    passed = {"ecc-single": ecc_single}[args.command](args)
+    sys.exit(0 if passed else 1)
+
+
+if __name__ == "__main__":
+    main()

@@ -250,12 +250,229 @@ def ecc_single(args):
     return passed and all(caught)
 
 
+# WINDOWED WATCHDOG
+
+WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK, WDT_COUNT = 0x20, 0x24, 0x28, 0x2C, 0x30
+WDT_KEY = 0x4B1C0DE5
+UNIT_SAFETY, ERR_FATAL = 8, 2
+FATAL_CAUSE_WATCHDOG = 1 << 16
+STATUS_FATAL, STATUS_LOCKED = 1 << 1, 1 << 4
+LOG_VALID = 1 << 31
+RESET_PC = 0x10000000
+
+
+class Watchdog:
+    """The watchdog of the safety manager specification, stepped on the APB completions of a run."""
+
+    def __init__(self):
+        self.open = self.close = self.ctrl = 0
+        self.zero = None  # first cycle with WDT_COUNT zero
+        self.stopped = False
+        self.faults = []  # (cycle, kind)
+        self.kicks = []   # (cycle, WDT_COUNT, verdict)
+
+    def enabled(self):
+        return bool(self.ctrl & 1)
+
+    def advance(self, cycle):
+        """Late faults in cycles before this one."""
+        while self.enabled() and not self.stopped and self.zero + self.close < cycle:
+            self.fault(self.zero + self.close, "late")
+
+    def fault(self, cycle, kind):
+        self.faults.append((cycle, kind))
+        if self.ctrl & 2:
+            self.zero = cycle + 1
+        else:
+            self.stopped = True
+
+    def count(self, cycle):
+        return 0 if not self.enabled() or self.stopped else cycle - self.zero
+
+    def transfer(self, cycle, write, address, data):
+        """Expected error response and read data of a transfer that completes at this edge."""
+        setup = cycle - 1
+        self.advance(setup)
+        if not write:
+            values = {WDT_OPEN: self.open, WDT_CLOSE: self.close, WDT_CTRL: self.ctrl, WDT_COUNT: self.count(setup)}
+            return 0, values.get(address)
+        self.advance(cycle)
+        if address in (WDT_OPEN, WDT_CLOSE, WDT_CTRL):
+            if self.enabled():
+                return 1, None
+            if address == WDT_OPEN:
+                self.open = data
+            elif address == WDT_CLOSE:
+                self.close = data
+            else:
+                self.ctrl = data & 3
+                if self.enabled():
+                    self.zero = cycle + 1
+            return 0, None
+        if address == WDT_KICK:
+            if data != WDT_KEY or not self.enabled():
+                return 1, None
+            if self.stopped:
+                self.kicks.append((cycle, None, "stopped"))
+                return 0, None
+            count = cycle - self.zero
+            if count < self.open:
+                self.kicks.append((cycle, count, "early"))
+                self.fault(cycle, "early")
+            else:
+                self.kicks.append((cycle, count, "good"))
+                self.zero = cycle + 1
+            return 0, None
+        return None, None
+
+
+def read_dump(path):
+    reads = []
+    with open(path) as file:
+        lines = [line.split() for line in file if line.strip()]
+    if not lines or lines[0][0] != "start" or lines[-1] != ["end"]:
+        raise ValueError(f"{path}: dump incomplete")
+    for parts in lines[1:-1]:
+        item = dict(part.split("=", 1) for part in parts)
+        reads.append((item["reg"], item.get("entry"), int(item["data"], 16), int(item["slverr"])))
+    return reads
+
+
+def watchdog_problems(folder, fatal_action, required, late_required=False):
+    problems = []
+    events = read_events(os.path.join(folder, "events.log"))
+    dump_start = int(open(os.path.join(folder, "apb_dump.log")).readline().split("=")[1])
+    watchdog = Watchdog()
+
+    # SCHEDULED TRANSFERS
+    for cycle, kind, item in events:
+        if kind != "apb" or cycle > dump_start:
+            continue
+        write, address, data, error = (item["write"] == "1", int(item["addr"], 16), int(item["data"], 16),
+                                       int(item["slverr"]))
+        expected_error, expected_data = watchdog.transfer(cycle, write, address, data)
+        if expected_error is None:
+            problems.append(f"transfer to 0x{address:05x} at edge {cycle} is outside this test")
+        elif error != expected_error:
+            problems.append(f"transfer to 0x{address:05x} at edge {cycle}: pslverr {error}, expected {expected_error}")
+        elif expected_data is not None and data != expected_data:
+            problems.append(f"read of 0x{address:05x} at edge {cycle}: 0x{data:x}, expected 0x{expected_data:x}")
+    watchdog.advance(dump_start)
+    faults = len(watchdog.faults)
+    dump_end = max(cycle for cycle, kind, _ in events if kind == "apb")
+    watchdog.advance(dump_end)
+    if len(watchdog.faults) != faults:
+        problems.append(f"a fault falls inside the APB dump (edges {dump_start} to {dump_end}), move the dump")
+    verdicts = {(verdict, count) for _, count, verdict in watchdog.kicks}
+    for case in required:
+        if case not in verdicts:
+            problems.append(f"case not reached: kick {case[0]} at WDT_COUNT {case[1]}")
+    if late_required and not any(kind == "late" for _, kind in watchdog.faults):
+        problems.append("case not reached: late fault")
+
+    # FATAL OUTPUT
+    rises = [cycle for cycle, kind, item in events if kind == "fatal" and item["level"] == "1"]
+    expected_rises = [watchdog.faults[0][0] + 1] if fatal_action and watchdog.faults else []
+    if rises != expected_rises:
+        problems.append(f"fatal_o rose at {rises}, expected {expected_rises}")
+
+    # RESTART AFTER EACH CONTROLLED RESET
+    if not fatal_action:
+        commits = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "commit"]
+        for fault, _ in watchdog.faults:
+            quiet = [cycle for cycle, _ in commits if fault + 1 < cycle <= fault + 6]
+            restart = [cycle for cycle, pc in commits if fault + 6 < cycle <= fault + 64 and pc == RESET_PC]
+            if quiet or not restart:
+                problems.append(f"fault at edge {fault}: commits at {quiet} while quiesced, reset PC commits at "
+                                f"{restart[:1]}")
+
+    # COUNTERS AND LOG
+    dump = read_dump(os.path.join(folder, "apb_dump.log"))
+    values = {(name, entry): data for name, entry, data, _ in dump}
+    faults = len(watchdog.faults)
+    expected = {("FATAL_CAUSE", None): FATAL_CAUSE_WATCHDOG if fatal_action and faults else 0,
+                ("LOG_LOST", None): 0}
+    for unit in range(9):
+        for error_class in range(4):
+            expected[(f"COUNTER_{unit}_{error_class}", None)] = \
+                faults if (unit, error_class) == (UNIT_SAFETY, ERR_FATAL) else 0
+    for key, value in expected.items():
+        if values.get(key) != value:
+            problems.append(f"{key[0]} reads {values.get(key)}, expected {value}")
+    status = values.get(("STATUS", None), 0)
+    if status & (STATUS_FATAL | STATUS_LOCKED) != (STATUS_FATAL if fatal_action and faults else 0) | STATUS_LOCKED:
+        problems.append(f"STATUS reads 0x{status:x}")
+    entries = sorted({int(entry) for name, entry, _, _ in dump if entry is not None})
+    if len(entries) != min(faults, 16):
+        problems.append(f"{len(entries)} log entries, expected {faults}")
+    # TB is zero in the first cycle with rst_ni high, and a fault at edge n
+    # is taken in the cycle that starts at edge n - 1.
+    release = max(cycle for cycle, kind, item in events if kind == "reset" and item["level"] == "1")
+    for entry, (fault, _) in zip(entries, watchdog.faults):
+        info = values.get(("LOG_INFO", str(entry)))
+        if info != LOG_VALID | ERR_FATAL << 8 | UNIT_SAFETY or values.get(("LOG_ADDR", str(entry))) != 0:
+            problems.append(f"log entry {entry}: LOG_INFO 0x{info or 0:x}, expected a fatal event of the safety unit")
+        stamp = values.get(("LOG_STAMP_HI", str(entry)), 0) << 32 | values.get(("LOG_STAMP_LO", str(entry)), 0)
+        if stamp != fault - 1 - release:
+            problems.append(f"log entry {entry}: stamp {stamp}, expected {fault - 1 - release} for the fault at "
+                            f"edge {fault}")
+    return problems, watchdog
+
+
+def watchdog(args):
+    passed = True
+    cases = (("window_fatal", True, {("good", 200), ("good", 400), ("early", 199), ("stopped", None)}, False),
+             ("window_reset", False, {("good", 250), ("early", 150), ("good", 350)}, True))
+    for name, fatal_action, required, late_required in cases:
+        schedule = os.path.join(args.cases, f"{name}.apb")
+        folder = os.path.join(args.out, name)
+        run_harness(args, args.elf, folder, f"+apb={schedule}", f"+apb_dump_at={args.dump_at}")
+        problems = []
+        with open(os.path.join(folder, "harness.out")) as file:
+            problems += [line.strip() for line in file if line.startswith("FAIL cycle")]
+        events = read_events(os.path.join(folder, "events.log"))
+        if not any(kind == "end" and item.get("status") == "dumped" for _, kind, item in events):
+            problems.append("the run did not end with the APB dump")
+            passed = report(name, problems, "no verdict") and passed
+            continue
+        found, model = watchdog_problems(folder, fatal_action, required, late_required)
+        problems += found
+        passed = report(name, problems, f"{len(model.kicks)} kicks, faults "
+                        f"{', '.join(f'{kind} at {cycle}' for cycle, kind in model.faults)}") and passed
+
+    # PLANTED CONTROL
+    # The early kick moved to WDT_COUNT equal to WDT_OPEN stands for a
+    # watchdog that takes it as good. The fault the design raised must then
+    # disagree with the prediction.
+    source = os.path.join(args.out, "window_fatal")
+    control = os.path.join(args.out, "control_early_as_good")
+    if os.path.isdir(control):
+        shutil.rmtree(control)
+    shutil.copytree(source, control)
+    with open(os.path.join(source, "events.log")) as file:
+        lines = file.readlines()
+    _, model = watchdog_problems(source, True, set())
+    early = next(cycle for cycle, _, verdict in model.kicks if verdict == "early")
+    edited = [line.replace(f"{early} apb", f"{early + 1} apb", 1) if line.startswith(f"{early} apb") else line
+              for line in lines]
+    with open(os.path.join(control, "events.log"), "w") as file:
+        file.writelines(edited)
+    found, _ = watchdog_problems(control, True, set())
+    passed = report("control-early-as-good", [] if found else ["a missed early fault was not noticed"],
+                    f"early kick at edge {early} moved one cycle later: {found[0] if found else 'nothing found'}") \
+        and passed
+    return passed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of requirements that no other test reaches.")
     commands = parser.add_subparsers(dest="command", required=True)
     ecc = commands.add_parser("ecc-single", help="single-bit errors in the register file, journal and banks")
     ecc.add_argument("--spacing", type=int, default=300, help="cycles between two upsets")
-    for command in (ecc,):
+    wdt = commands.add_parser("watchdog", help="windowed watchdog schedules on a running core")
+    wdt.add_argument("--cases", required=True, help="folder of the APB schedules")
+    wdt.add_argument("--dump-at", type=int, default=19000, help="edge of the APB dump that ends each run")
+    for command in (ecc, wdt):
         command.add_argument("--harness", required=True)
         command.add_argument("--elf", required=True)
         command.add_argument("--nm", default="riscv64-unknown-elf-nm")
@@ -265,7 +482,7 @@ def main():
         command.add_argument("--max-cycles", type=int, default=400000)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    passed = {"ecc-single": ecc_single}[args.command](args)
+    passed = {"ecc-single": ecc_single, "watchdog": watchdog}[args.command](args)
     sys.exit(0 if passed else 1)
 
 

@@ -464,6 +464,40 @@ def watchdog(args):
     return passed
 
 
+# PMP REGIONS AND MEMORY MAP
+
+def pmp_regions(args):
+    folder = os.path.join(args.out, "pmp_regions")
+    passed = report("pmp-regions", [] if run_checked(args, args.elf, folder) == 0 else ["run failed"],
+                    "harness, reference model and Spike")
+
+    # PLANTED CONTROL
+    # The load that region 12 must refuse is shown as committed, as if the
+    # higher-numbered region 13 had decided. The model must reject the log.
+    control = os.path.join(args.out, "control_priority")
+    if os.path.isdir(control):
+        shutil.rmtree(control)
+    shutil.copytree(folder, control)
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = file.readlines()
+    fault = next(index for index, line in enumerate(lines)
+                 if " trap " in line and f"tval=0x{args.refused:08x}" in line and "cause=0x00000005" in line)
+    cycle, _, *fields = lines[fault].split()
+    pc = dict(field.split("=") for field in fields)["epc"]
+    instruction = next(line.split()[3] for line in lines if f" commit pc={pc} " in line)
+    lines[fault] = f"{cycle} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
+    with open(os.path.join(control, "events.log"), "w") as file:
+        file.writelines(lines)
+    model = os.environ.get("GS_REF_MODEL", "")
+    result = subprocess.run([model, "--quiet", args.elf, "--events", os.path.join(control, "events.log")],
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    mismatches = [line for line in result.stdout.splitlines() if line.startswith("MISMATCH")]
+    caught = result.returncode == 1 and mismatches
+    return report("control-priority", [] if caught else [f"model status {result.returncode}, no mismatch"],
+                  f"load of 0x{args.refused:08x} at {pc} shown as committed: "
+                  f"{mismatches[0] if mismatches else 'nothing found'}") and passed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of requirements that no other test reaches.")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -472,7 +506,10 @@ def main():
     wdt = commands.add_parser("watchdog", help="windowed watchdog schedules on a running core")
     wdt.add_argument("--cases", required=True, help="folder of the APB schedules")
     wdt.add_argument("--dump-at", type=int, default=19000, help="edge of the APB dump that ends each run")
-    for command in (ecc, wdt):
+    pmp = commands.add_parser("pmp-regions", help="PMP regions 0 to 15 and the memory map edges")
+    pmp.add_argument("--refused", type=lambda text: int(text, 0), default=0x2000A040,
+                     help="address that region 12 refuses and region 13 would grant")
+    for command in (ecc, wdt, pmp):
         command.add_argument("--harness", required=True)
         command.add_argument("--elf", required=True)
         command.add_argument("--nm", default="riscv64-unknown-elf-nm")
@@ -482,7 +519,7 @@ def main():
         command.add_argument("--max-cycles", type=int, default=400000)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    passed = {"ecc-single": ecc_single, "watchdog": watchdog}[args.command](args)
+    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions}[args.command](args)
     sys.exit(0 if passed else 1)
 
 

@@ -1,0 +1,18 @@
+# PMP regions 8 to 15, region priority, TOR bounds, MPRV, a locked TOR region and the memory map edges
+# programs.mk and top.mk are read after this file, so the paths are spelled out here.
+PMP_REGIONS_ELF  = $(BUILD)/programs/pmp_regions.elf
+PMP_REGIONS_RUNS = $(BUILD)/harness/runs/pmp_regions
+
+.PHONY: test-top-pmp-regions
+
+$(PMP_REGIONS_ELF): dv/tests/cases/pmp_regions/pmp_regions.S dv/tests/cases/common/crt0.S \
+    dv/tests/cases/common/gs_trap.h | programs-toolchain
+	@mkdir -p $(@D)
+	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
+
+.SECONDEXPANSION:
+test-top-pmp-regions: $$(HARNESS_BIN) $$(MODEL_BIN) $$(PMP_REGIONS_ELF) dv/scripts/requirement_checks.py
+	python3 dv/scripts/requirement_checks.py pmp-regions --harness $(HARNESS_BIN) --elf $(PMP_REGIONS_ELF) \
+	    --out $(PMP_REGIONS_RUNS) --seed pmp-regions --latency $(HARNESS_LATENCY)
+
+TOP_TESTS += test-top-pmp-regions

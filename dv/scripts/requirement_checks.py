@@ -474,10 +474,6 @@ def pmp_regions(args):
     # PLANTED CONTROL
     # The load that region 12 must refuse is shown as committed, as if the
     # higher-numbered region 13 had decided. The model must reject the log.
-    control = os.path.join(args.out, "control_priority")
-    if os.path.isdir(control):
-        shutil.rmtree(control)
-    shutil.copytree(folder, control)
     with open(os.path.join(folder, "events.log")) as file:
         lines = file.readlines()
     fault = next(index for index, line in enumerate(lines)
@@ -486,16 +482,55 @@ def pmp_regions(args):
     pc = dict(field.split("=") for field in fields)["epc"]
     instruction = next(line.split()[3] for line in lines if f" commit pc={pc} " in line)
     lines[fault] = f"{cycle} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
+    control = os.path.join(args.out, "control_priority")
+    copy_run(folder, control, lines)
+    return model_rejects("control-priority", args.elf, control, f"load of 0x{args.refused:08x} at {pc} shown as "
+                         f"committed") and passed
+
+
+def copy_run(source, control, lines):
+    if os.path.isdir(control):
+        shutil.rmtree(control)
+    shutil.copytree(source, control)
     with open(os.path.join(control, "events.log"), "w") as file:
         file.writelines(lines)
+
+
+def model_rejects(name, elf, folder, edit):
     model = os.environ.get("GS_REF_MODEL", "")
-    result = subprocess.run([model, "--quiet", args.elf, "--events", os.path.join(control, "events.log")],
+    result = subprocess.run([model, "--quiet", elf, "--events", os.path.join(folder, "events.log")],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     mismatches = [line for line in result.stdout.splitlines() if line.startswith("MISMATCH")]
     caught = result.returncode == 1 and mismatches
-    return report("control-priority", [] if caught else [f"model status {result.returncode}, no mismatch"],
-                  f"load of 0x{args.refused:08x} at {pc} shown as committed: "
-                  f"{mismatches[0] if mismatches else 'nothing found'}") and passed
+    return report(name, [] if caught else [f"model status {result.returncode}, no mismatch"],
+                  f"{edit}: {mismatches[0] if mismatches else 'nothing found'}")
+
+
+# INTERRUPT PRIORITY
+
+def irq_priority(args):
+    folder = os.path.join(args.out, "irq_priority")
+    problems = [] if run_checked(args, args.elf, folder) == 0 else ["run failed"]
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = file.readlines()
+    traps = [index for index, line in enumerate(lines) if " trap interrupt=1 " in line]
+    causes = [lines[index].split()[3] for index in traps]
+    expected = [f"cause=0x{0x80000010 + line:08x}" for line in range(32)]
+    if causes != expected:
+        problems.append(f"interrupt causes {causes[:4]}..., expected lines 0 to 31 in order")
+    passed = report("irq-priority", problems, f"{len(traps)} interrupts with every line pending")
+
+    # PLANTED CONTROL
+    # Lines 3 and 4 taken in the wrong order must disagree with the model.
+    if len(traps) < 5:
+        return False
+    first, second = traps[3], traps[4]
+    edited = list(lines)
+    edited[first] = lines[first].replace(causes[3], causes[4])
+    edited[second] = lines[second].replace(causes[4], causes[3])
+    control = os.path.join(args.out, "control_order")
+    copy_run(folder, control, edited)
+    return model_rejects("control-order", args.elf, control, "lines 3 and 4 swapped") and passed
 
 
 def main():
@@ -509,7 +544,8 @@ def main():
     pmp = commands.add_parser("pmp-regions", help="PMP regions 0 to 15 and the memory map edges")
     pmp.add_argument("--refused", type=lambda text: int(text, 0), default=0x2000A040,
                      help="address that region 12 refuses and region 13 would grant")
-    for command in (ecc, wdt, pmp):
+    irq = commands.add_parser("irq-priority", help="every interrupt line pending at once")
+    for command in (ecc, wdt, pmp, irq):
         command.add_argument("--harness", required=True)
         command.add_argument("--elf", required=True)
         command.add_argument("--nm", default="riscv64-unknown-elf-nm")
@@ -519,7 +555,7 @@ def main():
         command.add_argument("--max-cycles", type=int, default=400000)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions}[args.command](args)
+    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority}[args.command](args)
     sys.exit(0 if passed else 1)
 
 

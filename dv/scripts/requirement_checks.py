@@ -533,6 +533,58 @@ def irq_priority(args):
     return model_rejects("control-order", args.elf, control, "lines 3 and 4 swapped") and passed
 
 
+# DIVIDER LATENCY
+
+# A divide occupies X for this many cycles for every operand (execute specification)
+DIVIDE_CYCLES = 34
+
+
+def is_divide(instruction):
+    return instruction & 0x7F == 0x33 and instruction >> 25 == 1 and (instruction >> 12) & 7 >= 4
+
+
+def divide_gaps(lines):
+    """Commit gaps of every divide that directly follows another divide."""
+    gaps, previous = [], None
+    for line in lines:
+        parts = line.split()
+        if len(parts) < 4 or parts[1] != "commit":
+            continue
+        cycle, divide = int(parts[0]), is_divide(int(parts[3].split("=")[1], 16))
+        if divide and previous and previous[1]:
+            gaps.append((cycle, cycle - previous[0]))
+        previous = (cycle, divide)
+    return gaps
+
+
+def divide_problems(lines, expected_count):
+    gaps = divide_gaps(lines)
+    problems = [f"divide at edge {cycle} commits {gap} cycles after the one before it, expected {DIVIDE_CYCLES}"
+                for cycle, gap in gaps if gap != DIVIDE_CYCLES]
+    if len(gaps) != expected_count:
+        problems.append(f"{len(gaps)} divides behind a divide, expected {expected_count}")
+    return problems
+
+
+def div_latency(args):
+    folder = os.path.join(args.out, "div_latency")
+    problems = [] if run_checked(args, args.elf, folder) == 0 else ["run failed"]
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = file.readlines()
+    problems += divide_problems(lines, args.divides - 1)
+    passed = report("div-latency", problems, f"{args.divides} divides, each {DIVIDE_CYCLES} cycles behind the last")
+
+    # PLANTED CONTROL
+    # One divide in the middle of the chain committed a cycle late stands for
+    # an operand-dependent latency.
+    late = divide_gaps(lines)[len(divide_gaps(lines)) // 2][0]
+    edited = [line.replace(f"{late} commit", f"{late + 1} commit", 1) if line.startswith(f"{late} commit") else line
+              for line in lines]
+    found = divide_problems(edited, args.divides - 1)
+    return report("control-late-divide", [] if found else ["a late divide was not noticed"],
+                  f"divide at edge {late} moved one cycle later: {found[0] if found else 'nothing found'}") and passed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of requirements that no other test reaches.")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -545,7 +597,9 @@ def main():
     pmp.add_argument("--refused", type=lambda text: int(text, 0), default=0x2000A040,
                      help="address that region 12 refuses and region 13 would grant")
     irq = commands.add_parser("irq-priority", help="every interrupt line pending at once")
-    for command in (ecc, wdt, pmp, irq):
+    div = commands.add_parser("div-latency", help="divides with corner operands back to back")
+    div.add_argument("--divides", type=int, default=52, help="divide instructions in the program")
+    for command in (ecc, wdt, pmp, irq, div):
         command.add_argument("--harness", required=True)
         command.add_argument("--elf", required=True)
         command.add_argument("--nm", default="riscv64-unknown-elf-nm")
@@ -555,7 +609,7 @@ def main():
         command.add_argument("--max-cycles", type=int, default=400000)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority}[args.command](args)
+    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency}[args.command](args)
     sys.exit(0 if passed else 1)
 
 

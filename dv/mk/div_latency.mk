@@ -1,0 +1,17 @@
+# Divider latency at the top level, with corner operands back to back
+# programs.mk and top.mk are read after this file, so the paths are spelled out here.
+DIV_LATENCY_ELF  = $(BUILD)/programs/div_latency.elf
+DIV_LATENCY_RUNS = $(BUILD)/harness/runs/div_latency
+
+.PHONY: test-top-div-latency
+
+$(DIV_LATENCY_ELF): dv/tests/cases/div_latency/div_latency.S dv/tests/cases/common/crt0.S | programs-toolchain
+	@mkdir -p $(@D)
+	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
+
+.SECONDEXPANSION:
+test-top-div-latency: $$(HARNESS_BIN) $$(MODEL_BIN) $$(DIV_LATENCY_ELF) dv/scripts/requirement_checks.py
+	python3 dv/scripts/requirement_checks.py div-latency --harness $(HARNESS_BIN) --elf $(DIV_LATENCY_ELF) \
+	    --out $(DIV_LATENCY_RUNS) --seed div-latency --latency $(HARNESS_LATENCY)
+
+TOP_TESTS += test-top-div-latency

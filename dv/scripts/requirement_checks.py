@@ -585,6 +585,133 @@ def div_latency(args):
                   f"divide at edge {late} moved one cycle later: {found[0] if found else 'nothing found'}") and passed
 
 
+# UNCORRECTABLE ITCM WORDS
+
+ITCM = "gs_subsystem.u_itcm.g_bank[{}].u_ram.mem[{}]"
+ITCM_BASE = 0x10000000
+UNIT_FRONTEND, UNIT_SCRUBBER = 0, 6
+INSTRUCTION_ACCESS_FAULT = 1
+
+# Every TCM word is read by the walk within this many cycles (requirements, memory scrubbing)
+REVISIT_BOUND = 1 << 19
+
+
+def itcm_path(address):
+    word = (address - ITCM_BASE) // 4
+    return ITCM.format(word >> 11, word & 0x7FF)
+
+
+def itcm_fatal_problems(folder, golden_commits, address, upset, check_mtval):
+    problems = []
+    events = read_events(os.path.join(folder, "events.log"))
+
+    # FIRST FATAL REPORT AND FATAL_O
+    fatal_reports = [(cycle, int(item["unit"]), int(item["addr"], 16)) for cycle, kind, item in events
+                     if kind == "error" and int(item["class"]) == ERR_FATAL]
+    rises = [cycle for cycle, kind, item in events if kind == "fatal" and item["level"] == "1"]
+    if not fatal_reports:
+        return [f"no fatal report after the upset of 0x{address:08x} at edge {upset}"], None
+    cycle, unit, reported = fatal_reports[0]
+    if reported != address or unit not in (UNIT_FRONTEND, UNIT_SCRUBBER) or cycle - upset > REVISIT_BOUND:
+        problems.append(f"first fatal report at edge {cycle}: unit {unit}, address 0x{reported:08x}")
+    if rises != [cycle + 1]:
+        problems.append(f"fatal_o rose at {rises}, expected [{cycle + 1}] after the report at edge {cycle}")
+
+    # NOTHING FROM THE BAD WORD COMMITS
+    # Instructions fetched before the upset still commit after it, so the
+    # rule starts at the report of the first read after the upset. A loop of
+    # fewer than seven cycles would need a finer rule.
+    commits = [line for line in open(os.path.join(folder, "events.log")) if " commit " in line]
+    for line in commits:
+        parts = line.split()
+        pc, instruction = int(parts[2].split("=")[1], 16), int(parts[3].split("=")[1], 16)
+        end = pc + (4 if instruction & 3 == 3 else 2)
+        if int(parts[0]) > cycle and pc < address + 4 and end > address:
+            problems.append(f"instruction at 0x{pc:08x} with a parcel from the bad word commits at edge {parts[0]}")
+    if commits != golden_commits[:len(commits)]:
+        index = next(i for i, (left, right) in enumerate(zip(commits, golden_commits)) if left != right) \
+            if any(left != right for left, right in zip(commits, golden_commits)) else len(golden_commits)
+        problems.append(f"commit {index + 1} differs from the fault-free run: "
+                        f"'{commits[index].strip() if index < len(commits) else 'none'}'")
+
+    # FATAL_CAUSE
+    # The walk also finds the word if the run goes on long enough, and every
+    # unit that reports it sets its own bit.
+    dump = read_dump(os.path.join(folder, "apb_dump.log"))
+    causes = [data for name, _, data, _ in dump if name == "FATAL_CAUSE"]
+    dump_start = int(open(os.path.join(folder, "apb_dump.log")).readline().split("=")[1])
+    expected = 0
+    for at, report_unit, _ in fatal_reports:
+        expected |= 1 << report_unit if at < dump_start else 0
+    if causes != [expected] or not expected & 1 << unit:
+        problems.append(f"FATAL_CAUSE reads {causes}, expected 0x{expected:x} from the fatal reports")
+
+    # TRAP OF THE BAD INSTRUCTION
+    # The writeback specification gives mtval the fetch address.
+    if check_mtval:
+        for at, kind, item in events:
+            if kind == "trap" and at > upset and item["interrupt"] == "0":
+                pc, tval = int(item["epc"], 16), int(item["tval"], 16)
+                if int(item["cause"], 16) != INSTRUCTION_ACCESS_FAULT or tval not in (pc, address):
+                    problems.append(f"trap at edge {at}: cause {item['cause']}, mepc 0x{pc:08x}, mtval 0x{tval:08x}, "
+                                    f"expected cause 1 with the fetch address")
+    return problems, (cycle, unit)
+
+
+def itcm_fatal(args):
+    passed = True
+    fetch_dump, walk_dump = args.upset_at + args.fetch_window, args.spin_upset_at + args.walk_window
+    goldens = {}
+    for elf, dump_at in ((args.elf, fetch_dump), (args.spin, walk_dump)):
+        folder = os.path.join(args.out, "fault_free_" + os.path.basename(elf).split(".")[0])
+        run_harness(args, elf, folder, f"+apb_dump_at={dump_at}")
+        goldens[elf] = [line for line in open(os.path.join(folder, "events.log")) if " commit " in line]
+
+    # WORDS OF THE LOOP
+    # One word holds a whole 32-bit instruction, the other only the second
+    # parcel of one that starts two bytes before it.
+    loop = symbol_address(args.nm, args.elf, "loop")
+    body, seen = [], 0
+    for line in goldens[args.elf]:
+        pc, instruction = (int(field.split("=")[1], 16) for field in line.split()[2:4])
+        seen += pc == loop
+        if seen == 1:
+            body.append((pc, instruction & 3 == 3))
+    fetched = next(pc for pc, wide in body if wide and pc % 4 == 0)
+    crossing = next(pc + 2 for pc, wide in body if wide and pc % 4 == 2)
+    args.fetched = fetched
+    cases = [("fetched_word", args.elf, fetched, args.upset_at, fetch_dump),
+             ("second_parcel", args.elf, crossing, args.upset_at, fetch_dump),
+             ("walked_word", args.spin, args.walked, args.spin_upset_at, walk_dump)]
+    for name, elf, address, upset, dump_at in cases:
+        schedule = os.path.join(args.out, f"{name}.inject")
+        write_upsets(schedule, [(upset, itcm_path(address), 3), (upset, itcm_path(address), 20)])
+        folder = os.path.join(args.out, name)
+        run_harness(args, elf, folder, f"+inject={schedule}", f"+apb_dump_at={dump_at}")
+        problems, first = itcm_fatal_problems(folder, goldens[elf], address, upset, args.mtval)
+        passed = report(name, problems, f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
+                        (f", reported by unit {first[1]} at edge {first[0]}" if first else "")) and passed
+
+    # PLANTED CONTROL
+    # The word is shown as committed again after the upset, as if the bad
+    # instruction had executed.
+    if not args.mtval:
+        source = os.path.join(args.out, "fetched_word")
+        with open(os.path.join(source, "events.log")) as file:
+            lines = file.readlines()
+        good = next(line for line in goldens[args.elf] if f"pc=0x{args.fetched:08x} " in line)
+        last = max(index for index, line in enumerate(lines) if " commit " in line)
+        at = int(lines[last].split()[0]) + 1
+        lines.insert(last + 1, f"{at} commit" + good.split(" commit", 1)[1])
+        control = os.path.join(args.out, "control_bad_commit")
+        copy_run(source, control, lines)
+        found, _ = itcm_fatal_problems(control, goldens[args.elf], args.fetched, args.upset_at, False)
+        passed = report("control-bad-commit", [] if found else ["a committed bad instruction was not noticed"],
+                        f"commit of 0x{args.fetched:08x} added at edge {at}: {found[0] if found else 'nothing found'}") \
+            and passed
+    return passed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of requirements that no other test reaches.")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -599,17 +726,26 @@ def main():
     irq = commands.add_parser("irq-priority", help="every interrupt line pending at once")
     div = commands.add_parser("div-latency", help="divides with corner operands back to back")
     div.add_argument("--divides", type=int, default=52, help="divide instructions in the program")
-    for command in (ecc, wdt, pmp, irq, div):
+    itcm = commands.add_parser("itcm-fatal", help="double-bit errors in ITCM words")
+    itcm.add_argument("--spin", required=True, help="program that never fetches the walked word")
+    itcm.add_argument("--walked", type=lambda text: int(text, 0), default=0x10001000,
+                      help="ITCM word that the spin program never fetches")
+    itcm.add_argument("--upset-at", type=int, default=30000)
+    itcm.add_argument("--spin-upset-at", type=int, default=17000)
+    itcm.add_argument("--fetch-window", type=int, default=2000, help="cycles from the upset to the APB dump")
+    itcm.add_argument("--walk-window", type=int, default=1 << 15, help="the same for the walked word")
+    itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
+    for command in (ecc, wdt, pmp, irq, div, itcm):
         command.add_argument("--harness", required=True)
         command.add_argument("--elf", required=True)
         command.add_argument("--nm", default="riscv64-unknown-elf-nm")
         command.add_argument("--out", required=True)
         command.add_argument("--seed", required=True)
         command.add_argument("--latency", default="0:6")
-        command.add_argument("--max-cycles", type=int, default=400000)
+        command.add_argument("--max-cycles", type=int, default=1000000)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency}[args.command](args)
+    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal}[args.command](args)
     sys.exit(0 if passed else 1)
 
 

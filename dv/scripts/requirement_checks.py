@@ -712,6 +712,97 @@ def itcm_fatal(args):
     return passed
 
 
+# ROLLBACK WITH A DEVICE READ OUTSTANDING AND A FULL STORE BUFFER
+
+STORE_BUFFER_ENTRIES = 16
+AXI_DEVICE_BASE = 0x80000000
+
+
+def rollback_full_problems(folder, golden, device_pc, capacity):
+    problems = []
+    events = read_events(os.path.join(folder, "events.log"))
+    rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
+    if len(rollbacks) != 1:
+        return [f"{len(rollbacks)} rollbacks, expected 1"]
+    rollback, target = rollbacks[0]
+    if target != device_pc + 4:
+        problems.append(f"rollback to 0x{target:08x}, expected the instruction after the device load")
+
+    # STATE AT THE ROLLBACK
+    load = next(cycle for cycle, kind, item in events if kind == "commit" and int(item["pc"], 16) == device_pc)
+    reads = [cycle for cycle, kind, item in events
+             if kind == "axi" and item["ch"] == "ar" and int(item["addr"], 16) >= AXI_DEVICE_BASE]
+    answers = [cycle for cycle, kind, item in events if kind == "axi" and item["ch"] == "r"]
+    if not reads or not reads[0] < rollback or not any(answer > rollback for answer in answers):
+        problems.append(f"no device read outstanding at the rollback at edge {rollback}")
+    held = [int(item["addr"], 16) for cycle, kind, item in events
+            if kind == "commit" and "addr" in item and load < cycle < rollback]
+    issued = {int(item["addr"], 16) for cycle, kind, item in events
+              if kind == "axi" and item["ch"] == "aw" and cycle < rollback}
+    if len(held) != capacity or issued & set(held):
+        problems.append(f"{len(held)} stores committed behind the device load, {len(issued & set(held))} of them "
+                        f"on AXI before the rollback, expected a full buffer of {capacity}")
+
+    # REPLAY AND BUS
+    def after(lines, start):
+        return [line.split(" ", 1)[1] for line in lines if line.split()[1] == "commit" and int(line.split()[0]) > start]
+
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = file.readlines()
+    golden_load = next(int(line.split()[0]) for line in golden if f" commit pc=0x{device_pc:08x} " in line)
+    if after(lines, rollback) != after(golden, golden_load):
+        problems.append("the commits after the rollback differ from the fault-free run after the device load")
+    for channel in ("aw", "w", "ar"):
+        seen = [line.split(" ", 2)[2].split(" prot")[0] for line in lines if f" axi ch={channel} " in line]
+        expected = [line.split(" ", 2)[2].split(" prot")[0] for line in golden if f" axi ch={channel} " in line]
+        if seen != expected:
+            problems.append(f"AXI {channel} transfers differ from the fault-free run ({len(seen)} against "
+                            f"{len(expected)})")
+    return problems
+
+
+def rollback_full(args):
+    golden_folder = os.path.join(args.out, "fault_free")
+    if run_checked(args, args.elf, golden_folder) != 0:
+        return report("rollback-full", ["fault-free run failed"], "no upset run")
+    with open(os.path.join(golden_folder, "events.log")) as file:
+        golden = file.readlines()
+    device_pc = symbol_address(args.nm, args.elf, "device_read")
+    load = next(int(line.split()[0]) for line in golden if f" commit pc=0x{device_pc:08x} " in line)
+
+    # UPSET RUN
+    schedule = os.path.join(args.out, "upsets.inject")
+    write_upsets(schedule, [(load + 2, REGFILE.format(24), 3), (load + 2, REGFILE.format(24), 17)])
+    folder = os.path.join(args.out, "upsets")
+    problems = []
+    if run_harness(args, args.elf, folder, f"+inject={schedule}") != 0:
+        problems.append(f"harness run failed, see {folder}/harness.out")
+    model = subprocess.run([os.environ.get("GS_REF_MODEL", ""), "--quiet", args.elf, "--events",
+                            os.path.join(folder, "events.log")], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                           text=True)
+    if model.returncode != 0:
+        problems.append(f"model: {model.stdout.strip().splitlines()[-1] if model.stdout.strip() else 'no output'}")
+    problems += rollback_full_problems(folder, golden, device_pc, STORE_BUFFER_ENTRIES)
+    passed = report("rollback-full", problems, f"x24 with two bad bits after edge {load + 2}, rollback with the "
+                    f"device read outstanding and {STORE_BUFFER_ENTRIES} stores held")
+
+    # PLANTED CONTROL
+    # A held store written to AXI before the rollback must be caught.
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = file.readlines()
+    at = next(index for index, line in enumerate(lines) if line.split()[1] == "rollback")
+    cycle = lines[at].split()[0]
+    store = next(line for line in lines[:at] if " commit " in line and " addr=0x4" in line)
+    address, data = store.split("addr=")[1].split()[0], store.split("data=")[1].split()[0]
+    lines[at:at] = [f"{cycle} axi ch=aw addr={address} size=2 prot=1\n", f"{cycle} axi ch=w data={data} strb=0xf\n"]
+    control = os.path.join(args.out, "control_discarded_store")
+    copy_run(folder, control, lines)
+    found = rollback_full_problems(control, golden, device_pc, STORE_BUFFER_ENTRIES)
+    return report("control-discarded-store", [] if found else ["a discarded store on AXI was not noticed"],
+                  f"store to {address} written before the rollback: {found[0] if found else 'nothing found'}") \
+        and passed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of requirements that no other test reaches.")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -735,7 +826,8 @@ def main():
     itcm.add_argument("--fetch-window", type=int, default=2000, help="cycles from the upset to the APB dump")
     itcm.add_argument("--walk-window", type=int, default=1 << 15, help="the same for the walked word")
     itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
-    for command in (ecc, wdt, pmp, irq, div, itcm):
+    full = commands.add_parser("rollback-full", help="rollback with a device read outstanding and a full buffer")
+    for command in (ecc, wdt, pmp, irq, div, itcm, full):
         command.add_argument("--harness", required=True)
         command.add_argument("--elf", required=True)
         command.add_argument("--nm", default="riscv64-unknown-elf-nm")
@@ -745,7 +837,7 @@ def main():
         command.add_argument("--max-cycles", type=int, default=1000000)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal}[args.command](args)
+    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal, "rollback-full": rollback_full}[args.command](args)
     sys.exit(0 if passed else 1)
 
 

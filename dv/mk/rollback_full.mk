@@ -1,0 +1,18 @@
+# Rollback with an AXI device read outstanding and the store buffer full
+# programs.mk and top.mk are read after this file, so the paths are spelled out here.
+ROLLBACK_FULL_ELF  = $(BUILD)/programs/rollback_full.elf
+ROLLBACK_FULL_RUNS = $(BUILD)/harness/runs/rollback_full
+
+.PHONY: test-top-rollback-full
+
+$(ROLLBACK_FULL_ELF): dv/tests/cases/rollback_full/rollback_full.S dv/tests/cases/common/crt0.S | programs-toolchain
+	@mkdir -p $(@D)
+	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
+
+# Slow responses keep the device read on the bus while the buffer fills.
+.SECONDEXPANSION:
+test-top-rollback-full: $$(HARNESS_BIN) $$(MODEL_BIN) $$(ROLLBACK_FULL_ELF) dv/scripts/requirement_checks.py
+	python3 dv/scripts/requirement_checks.py rollback-full --harness $(HARNESS_BIN) --elf $(ROLLBACK_FULL_ELF) \
+	    --nm $(RV_PREFIX)nm --out $(ROLLBACK_FULL_RUNS) --seed rollback-full --latency 30:40
+
+TOP_TESTS += test-top-rollback-full

@@ -502,3 +502,237 @@ seeds:
    * - replicas after synthesis
      - Yosys select count of flops per protected bit
      - ``synth``
+
+Requirements traceability
+-------------------------
+
+Each requirement of the customer's requirements document is listed below
+against the top-level targets that check it and the rule that decides the
+check. A unit test alone does not count here. "Spike and the model" means
+that every commit is compared with Spike and the run is replayed on the
+reference model. "Fault-free run" means that an upset run must give the same
+commit, AXI and time-tag traces, cycle for cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - requirement
+     - targets
+     - check
+   * - every flop outside the arrays is voted, and a single upset costs no
+       cycle
+     - ``test-top-upset-slice``, ``campaign-upsets``
+     - fault-free run, and ``gs_tmr_reg_checker`` against its shadow in
+       every run
+   * - two replicas of one bit upset in successive cycles are masked
+     - ``test-top-upset-slice``
+     - fault-free run
+   * - a PC replica upset during a taken branch with an interrupt pending
+     - ``test-top-upset-slice``
+     - fault-free run
+   * - replica disagreement is counted per unit
+     - ``test-top-safety-counts``
+     - APB dump against the counters predicted from the injection record
+   * - three flops for every protected bit after synthesis
+     - ``synth``
+     - Yosys select count of ``syn/tmr_count.py``
+   * - register file words are corrected on read and written back
+     - ``test-top-ecc-single``
+     - fault-free run under repeated upsets of one register with different
+       bits, and exactly one correction report per upset
+   * - single-bit journal and checkpoint bank errors are corrected
+     - ``test-top-ecc-single``
+     - as above, with the report windows of the checkpoint specification
+   * - double-bit errors in the register file, DTCM load data and journal
+       roll back and then match
+     - ``test-top-rollback``, ``campaign-rollback``
+     - Spike on the edited commit stream and the model's replay from the
+       restore point
+   * - a register file double-bit error in the cycle a checkpoint commits
+     - ``test-top-rollback``
+     - as above
+   * - a rollback with an AXI device read outstanding and the store buffer
+       full
+     - ``test-top-rollback-full``
+     - 16 stores held and none on AXI at the rollback, the read still owed,
+       then commits and AXI traffic equal to the fault-free run, and the model
+   * - no store of a discarded interval reaches AXI, every device access
+       appears once
+     - ``test-top-rollback``, ``test-top-rollback-full``,
+       ``campaign-rollback``
+     - AXI trace against the model's accesses or the fault-free run
+   * - every restore takes the same time, at most 128 cycles
+     - ``test-top-rollback``, ``campaign-rollback``
+     - cycles from the rollback to the first commit after it
+   * - a checkpoint bank double-bit error raises ``fatal_o`` within a
+       constant bound
+     - ``test-top-safety-counts``, ``test-top-ckpt-fatal-bound``
+     - 66 cycles from the upset, as the checkpoint specification states
+   * - an uncorrectable instruction word is fatal
+     - ``test-top-itcm-fatal``
+     - ``fatal_o`` one cycle after the first fatal report of the word, no
+       instruction from the word commits, FATAL_CAUSE
+   * - single-bit TCM errors never give an uncorrected read
+     - ``test-top-scrub-slice``, ``campaign-scrub``
+     - fault-free run and a corrected event per error
+   * - the scrubber revisits every TCM word within 2^19 cycles at one port
+       slot in 16
+     - ``test-top-scrub-slice``, ``measure-scrub``,
+       ``test-spec-fetch-scrub``
+     - TCM port trace
+   * - RV32IMC with Zicsr, M and U modes, precise traps
+     - ``test-top-isa``, ``test-top-directed``, ``test-top-workloads``
+     - Spike and the model
+   * - compressed instructions across word boundaries, branch prediction and
+       return stack
+     - ``test-top-isa``, ``test-top-workloads``
+     - Spike and the model
+   * - hazards and forwarding, load forwarding from the store buffer
+     - ``test-top-directed``, ``test-spec-axi-order``
+     - Spike, the model and the ordering rule of the interface specification
+   * - multiplier and divider results
+     - ``test-top-isa``
+     - Spike and the model
+   * - one divider latency for every operand
+     - ``test-top-div-latency``
+     - every divide commits 34 cycles after the divide before it (execute
+       specification)
+   * - the DCT workload matches Spike and a NumPy DCT
+     - ``test-top-workloads``
+     - Spike, the model and a NumPy DCT of the inputs
+   * - AXI4 master with single beats, device regions strongly ordered and
+       accessed once
+     - every top-level run, ``test-top-directed``
+     - harness protocol checks and the model's device accesses
+   * - 16-region PMP
+     - ``test-top-isa``, ``test-top-pmp-regions``
+     - the programs' own checks, Spike and the model
+   * - memory map and access faults
+     - ``test-top-isa``, ``test-top-pmp-regions``
+     - as above
+   * - 32 level-sensitive interrupt lines with fixed priority
+     - ``test-top-irq-priority``, ``test-top-isa``
+     - the model's interrupt cause at every trap
+   * - constant interrupt entry latency
+     - ``test-top-directed``, ``test-spec-irq-wait``, ``test-top-timetag``
+     - ``check_events.py`` and the model's trap edge
+   * - checkpoint stalls under 4% on the DCT
+     - ``measure-ckpt-stalls``
+     - stall edges over active edges
+   * - 64-bit timebase, ``mtime`` and ``mtimecmp``
+     - every top-level run, ``test-top-timetag``
+     - timebase value in every cycle, and the model's timebase replay
+   * - PPS synchronized and phase step on its programmed edge
+     - ``test-top-timetag``, the campaigns
+     - the model's replay and the campaigns' PPS step check
+   * - eight time-tagged outputs with 4-deep queues fire at their
+       programmed value
+     - ``test-top-timetag``, ``test-top-workloads``
+     - every ``tt_o`` edge against the model
+   * - rollback never moves the timebase
+     - ``test-top-timetag-rollback``, every top-level run
+     - time-tag trace and timebase check
+   * - a timebase upset at a PPS step
+     - ``test-top-timetag-corner``
+     - fault-free run
+   * - APB4 register map and transfer rules
+     - ``test-top-apb-regs``
+     - a register-map reference of every transfer
+   * - counters and log equal the injection record, counters saturate
+     - ``test-top-safety-counts``, ``test-top-counter-saturation``
+     - counters and log predicted from the injection record
+   * - windowed watchdog
+     - ``test-top-watchdog``, ``test-top-safety-counts``, ``test-top-reset``
+     - watchdog rules of the safety manager specification on the run's APB
+       transfers, ``fatal_o``, counters, log stamps and restarts
+   * - controlled reset that keeps the log, each reset alone and in traffic,
+       an access right after a reset
+     - ``test-top-reset``, ``test-spec-reset``, ``test-top-apb-regs``
+     - Spike per segment and the reset rules of the interface specification
+   * - TCM load window
+     - ``test-top-apb-load``, ``test-top-window-write``
+     - probe answers, Spike on the loaded program, window write rules
+
+Requirement tests
+~~~~~~~~~~~~~~~~~
+
+The targets below were added for the rows above that had no top-level check.
+``dv/scripts/requirement_checks.py`` holds their rules. Each target also runs
+a planted control on a copy of a log or an input, and fails unless the rule
+catches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - target
+     - what it runs
+     - planted control
+   * - ``test-top-ecc-single``
+     - ``ecc_single``, 134 single-bit upsets one every 300 cycles, in turn
+       in a register that the loop reads, a checkpoint bank word and the
+       next journal entry
+     - a second bit in one register upset, and a correction report deleted
+       from the log
+   * - ``test-top-watchdog``
+     - two APB schedules on ``spin``: kicks at WDT_OPEN and WDT_CLOSE, refused
+       writes, an early kick with action fatal, then an early kick and late
+       faults with action controlled reset
+     - the early kick moved to WDT_OPEN in the log
+   * - ``test-top-pmp-regions``
+     - ``pmp_regions``: every ``pmpaddr`` and ``pmpcfg``, regions 8 to 15 in
+       U mode, lowest match wins, TOR bounds, MPRV, a locked TOR region, and
+       loads at the edges of the memory map
+     - a load that region 12 refuses shown as committed
+   * - ``test-top-irq-priority``
+     - ``irq_priority``: all 32 lines raised with interrupts off, then taken
+     - lines 3 and 4 swapped in the log
+   * - ``test-top-div-latency``
+     - ``div_latency``: 52 divides back to back with zero, overflow and
+       extreme operands
+     - one divide committed a cycle late
+   * - ``test-top-itcm-fatal``
+     - two bad bits in a loop word and in the word of a second parcel of
+       ``ecc_single``, and in a word of ``spin`` found by the walk
+     - a commit from the bad word added after its report
+   * - ``test-top-rollback-full``
+     - ``rollback_full`` at AXI latency 30 to 40: a device read, 16 AXI
+       stores, and a store of an uncorrectable ``x24`` waiting in W
+     - a held store written to AXI before the rollback
+
+``test-top-itcm-fatal-mtval`` runs the ITCM cases again and also checks the
+trap of the bad instruction. The writeback specification gives ``mtval`` the
+fetch address. A whole 32-bit instruction in the bad word gives its corrupted
+bits in ``mtval`` instead (``0x012902bb`` at ``mepc`` ``0x100000c8``), while
+the second-parcel case gives the address. The target is a known issue. The
+core is already stopped by ``fatal_o`` when the trap is taken, so no software
+reads the value.
+
+Gaps
+~~~~
+
+These requirements or corners are not checked at the top level, or only in
+part:
+
+- The interval rule (64 commits, or sooner at a full store buffer, a device
+  access or a PMP write) is not visible at the ports. The model only checks
+  a rollback target against the candidate boundaries, so the rule is checked
+  in ``test-checkpoint`` alone.
+- Branch target buffer size, counters and return stack depth change timing
+  only. The top level checks that predicted code commits correctly, and the
+  sizes are checked in ``test-frontend``.
+- The ``device_read_outstanding`` case of ``test-top-rollback`` holds at most
+  14 stores at its rollback, because its stores follow the device read in
+  ``rollback.S``. Only ``test-top-rollback-full`` fills the buffer. This was
+  found by reading the program, not by a run.
+- The model takes two single-bit upsets of one register as a double-bit
+  upset, because it does not follow the corrected write-back. The upset run
+  of ``test-top-ecc-single`` is therefore compared with the fault-free run,
+  which Spike and the model check, instead of being replayed on the model.
+- In ``test-top-itcm-fatal`` the rule that nothing from the bad word commits
+  starts at the first fatal report, because instructions fetched before the
+  upset still commit. A loop shorter than seven cycles would need a finer
+  rule.
+- Spike takes interrupts where the design took them, so interrupt priority
+  is checked by the model and the programs only.

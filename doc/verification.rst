@@ -642,6 +642,9 @@ commit, AXI and time-tag traces, cycle for cycle.
    * - counters and log equal the injection record, counters saturate
      - ``test-top-safety-counts``, ``test-top-counter-saturation``
      - counters and log predicted from the injection record
+   * - a full log counts every further event in LOG_LOST
+     - ``test-top-log-overflow``
+     - counters, LOG_LOST, entry order and stamps from the upset edges
    * - windowed watchdog
      - ``test-top-watchdog``, ``test-top-safety-counts``, ``test-top-reset``
      - watchdog rules of the safety manager specification on the run's APB
@@ -696,6 +699,10 @@ catches it.
      - two bad bits in a loop word and in the word of a second parcel of
        ``ecc_single``, and in a word of ``spin`` found by the walk
      - a commit from the bad word added after its report
+   * - ``test-top-log-overflow``
+     - ``spin`` with 20 replica upsets, 20 cycles apart, one unit after the
+       other
+     - LOG_LOST lowered by one in the dump
    * - ``test-top-rollback-full``
      - ``rollback_full`` at AXI latency 30 to 40: a device read, 16 AXI
        stores, and a store of an uncorrectable ``x24`` waiting in W

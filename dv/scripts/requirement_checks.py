@@ -803,6 +803,90 @@ def rollback_full(args):
         and passed
 
 
+# LOG OVERFLOW
+
+# One voted register per unit, in unit order (safety manager specification, error intake)
+UNIT_REGISTERS = ["gs_subsystem.u_core.u_frontend.u_btb.g_entry[0].u_entry_q",
+                  "gs_subsystem.u_core.u_decode.u_pkt_q",
+                  "gs_subsystem.u_core.u_execute.u_div.u_count_q",
+                  "gs_subsystem.u_core.u_lsu.u_bus.u_axi_master.u_rd_ptrs_q",
+                  "gs_subsystem.u_core.u_writeback.u_arch_pc_q",
+                  "gs_subsystem.u_core.u_checkpoint.u_dev_rd_q",
+                  "gs_subsystem.u_scrubber.u_dtcm_lane.u_event_q",
+                  "gs_subsystem.u_timebase.g_channel[0].u_channel.g_slot[0].u_entry_q",
+                  "gs_subsystem.u_safety.u_apb.u_answer_q"]
+LOG_DEPTH = 16
+
+
+def log_overflow_problems(folder, upsets):
+    problems = []
+    events = read_events(os.path.join(folder, "events.log"))
+    applied = [(cycle, item["path"]) for cycle, kind, item in events if kind == "inject"]
+    if applied != [(cycle, path) for cycle, path, _ in upsets]:
+        problems.append(f"{len(applied)} upsets applied of {len(upsets)}")
+    dump = read_dump(os.path.join(folder, "apb_dump.log"))
+    values = {(name, entry): data for name, entry, data, _ in dump}
+    units = [UNIT_REGISTERS.index(path) for _, path, _ in upsets]
+
+    # COUNTERS AND LOSS
+    expected = {(f"COUNTER_{unit}_{error_class}", None): units.count(unit) if error_class == ERR_CORRECTED else 0
+                for unit in range(9) for error_class in range(4)}
+    expected[("LOG_LOST", None)] = max(0, len(units) - LOG_DEPTH)
+    for key, value in expected.items():
+        if values.get(key) != value:
+            problems.append(f"{key[0]} reads {values.get(key)}, expected {value}")
+    counts = [data for name, _, data, _ in dump if name == "LOG_COUNT"]
+    if not counts or counts[0] != min(len(units), LOG_DEPTH):
+        problems.append(f"LOG_COUNT reads {counts[:1]}, expected {min(len(units), LOG_DEPTH)}")
+
+    # ENTRIES IN ARRIVAL ORDER
+    # An upset after edge n raises its flag in the cycle that starts at edge
+    # n + 1, and TB is zero in the first cycle with rst_ni high.
+    release = max(cycle for cycle, kind, item in events if kind == "reset" and item["level"] == "1")
+    for entry, (cycle, path, _) in enumerate(upsets[:LOG_DEPTH]):
+        info = values.get(("LOG_INFO", str(entry)))
+        if info != LOG_VALID | ERR_CORRECTED << 8 | UNIT_REGISTERS.index(path):
+            problems.append(f"log entry {entry}: LOG_INFO 0x{info or 0:x}, expected unit {UNIT_REGISTERS.index(path)}")
+        stamp = values.get(("LOG_STAMP_HI", str(entry)), 0) << 32 | values.get(("LOG_STAMP_LO", str(entry)), 0)
+        if stamp != cycle + 1 - release:
+            problems.append(f"log entry {entry}: stamp {stamp}, expected {cycle + 1 - release}")
+    return problems
+
+
+def log_overflow(args):
+    upsets = [(args.start + args.spacing * index, UNIT_REGISTERS[index % len(UNIT_REGISTERS)], index % 3)
+              for index in range(args.upsets)]
+    schedule = os.path.join(args.out, "upsets.inject")
+    with open(schedule, "w") as file:
+        file.writelines(f"{cycle} {path} {'abc'[replica]} 0\n" for cycle, path, replica in upsets)
+    folder = os.path.join(args.out, "log_overflow")
+    dump_at = upsets[-1][0] + 200
+    run_harness(args, args.elf, folder, f"+inject={schedule}", f"+apb_dump_at={dump_at}")
+    problems = []
+    with open(os.path.join(folder, "harness.out")) as file:
+        problems += [line.strip() for line in file if line.startswith("FAIL cycle")]
+    problems += log_overflow_problems(folder, upsets)
+    passed = report("log-overflow", problems, f"{len(upsets)} replica upsets, one unit after the other, "
+                    f"{LOG_DEPTH} logged and {len(upsets) - LOG_DEPTH} lost")
+
+    # PLANTED CONTROL
+    # An event dropped without a count in LOG_LOST must be caught.
+    control = os.path.join(args.out, "control_uncounted_loss")
+    if os.path.isdir(control):
+        shutil.rmtree(control)
+    shutil.copytree(folder, control)
+    with open(os.path.join(folder, "apb_dump.log")) as file:
+        lines = file.readlines()
+    lost = max(args.upsets - LOG_DEPTH, 1)
+    lines = [line.replace(f"data=0x{lost:08x}", f"data=0x{lost - 1:08x}") if "reg=LOG_LOST" in line else line
+             for line in lines]
+    with open(os.path.join(control, "apb_dump.log"), "w") as file:
+        file.writelines(lines)
+    found = log_overflow_problems(control, upsets)
+    return report("control-uncounted-loss", [] if found else ["an uncounted loss was not noticed"],
+                  f"LOG_LOST {lost} edited to {lost - 1}: {found[0] if found else 'nothing found'}") and passed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of requirements that no other test reaches.")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -827,7 +911,11 @@ def main():
     itcm.add_argument("--walk-window", type=int, default=1 << 15, help="the same for the walked word")
     itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
     full = commands.add_parser("rollback-full", help="rollback with a device read outstanding and a full buffer")
-    for command in (ecc, wdt, pmp, irq, div, itcm, full):
+    log = commands.add_parser("log-overflow", help="more events than log entries")
+    log.add_argument("--upsets", type=int, default=20)
+    log.add_argument("--start", type=int, default=17000)
+    log.add_argument("--spacing", type=int, default=20, help="cycles between two upsets")
+    for command in (ecc, wdt, pmp, irq, div, itcm, full, log):
         command.add_argument("--harness", required=True)
         command.add_argument("--elf", required=True)
         command.add_argument("--nm", default="riscv64-unknown-elf-nm")
@@ -837,7 +925,7 @@ def main():
         command.add_argument("--max-cycles", type=int, default=1000000)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal, "rollback-full": rollback_full}[args.command](args)
+    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal, "rollback-full": rollback_full, "log-overflow": log_overflow}[args.command](args)
     sys.exit(0 if passed else 1)
 
 

@@ -617,6 +617,12 @@ commit, AXI and time-tag traces, cycle for cycle.
    * - constant interrupt entry latency
      - ``test-top-directed``, ``test-spec-irq-wait``, ``test-top-timetag``
      - ``check_events.py`` and the model's trap edge
+   * - a checkpoint every 64 commits, or sooner at a device access or a
+       PMP write
+     - ``test-top-intervals``, ``test-top-rollback``,
+       ``test-top-rollback-full``
+     - rollback targets at multiples of 64 commits, at a PMP write and at a
+       device load
    * - checkpoint stalls under 4% on the DCT
      - ``measure-ckpt-stalls``
      - stall edges over active edges
@@ -699,6 +705,10 @@ catches it.
      - two bad bits in a loop word and in the word of a second parcel of
        ``ecc_single``, and in a word of ``spin`` found by the walk
      - a commit from the bad word added after its report
+   * - ``test-top-intervals``
+     - ``interval``: a device load, then 400 instructions that read ``x24``,
+       with two bad bits in ``x24`` at five delays
+     - a rollback target moved one commit past the boundary
    * - ``test-top-log-overflow``
      - ``spin`` with 20 replica upsets, 20 cycles apart, one unit after the
        other
@@ -722,10 +732,10 @@ Gaps
 These requirements or corners are not checked at the top level, or only in
 part:
 
-- The interval rule (64 commits, or sooner at a full store buffer, a device
-  access or a PMP write) is not visible at the ports. The model only checks
-  a rollback target against the candidate boundaries, so the rule is checked
-  in ``test-checkpoint`` alone.
+- Interval boundaries are not visible at the ports, and the model accepts
+  any candidate boundary whose replay matches. ``test-top-intervals`` checks
+  the 64-commit rule through rollback targets. The early close at a full
+  store buffer is checked in ``test-checkpoint`` alone.
 - Branch target buffer size, counters and return stack depth change timing
   only. The top level checks that predicted code commits correctly, and the
   sizes are checked in ``test-frontend``.

@@ -887,6 +887,74 @@ def log_overflow(args):
                   f"LOG_LOST {lost} edited to {lost - 1}: {found[0] if found else 'nothing found'}") and passed
 
 
+# CHECKPOINT INTERVALS
+
+# An interval closes at its 64th commit and is committed one or two cycles
+# later, when its end marker drains (checkpoint specification).
+INTERVAL_COMMITS = 64
+RELEASE_LAG = 3
+
+
+def interval_problems(folder, golden_pcs, device_pc):
+    events = read_events(os.path.join(folder, "events.log"))
+    rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
+    if len(rollbacks) != 1:
+        return [f"{len(rollbacks)} rollbacks, expected 1"], None
+    rollback, target = rollbacks[0]
+    load = next(cycle for cycle, kind, item in events if kind == "commit" and int(item["pc"], 16) == device_pc)
+    done = sum(1 for cycle, kind, _ in events if kind == "commit" and load < cycle < rollback)
+    if target not in golden_pcs:
+        return [f"rollback to 0x{target:08x}, which is not in the block"], None
+    kept = golden_pcs.index(target)
+    problems = []
+    if kept % INTERVAL_COMMITS or not 0 <= done - kept < INTERVAL_COMMITS + RELEASE_LAG:
+        problems.append(f"rollback after {done} commits of the block returns to commit {kept}, expected the last "
+                        f"multiple of {INTERVAL_COMMITS} at least {RELEASE_LAG} commits back")
+    return problems, (done, kept)
+
+
+def intervals(args):
+    golden_folder = os.path.join(args.out, "fault_free")
+    if run_checked(args, args.elf, golden_folder) != 0:
+        return report("intervals", ["fault-free run failed"], "no upset run")
+    device_pc = symbol_address(args.nm, args.elf, "device_read")
+    golden = read_events(os.path.join(golden_folder, "events.log"))
+    load = next(cycle for cycle, kind, item in golden if kind == "commit" and int(item["pc"], 16) == device_pc)
+    golden_pcs = [int(item["pc"], 16) for cycle, kind, item in golden if kind == "commit" and cycle > load]
+    passed = True
+    for delay in args.delays:
+        folder = os.path.join(args.out, f"delay_{delay}")
+        schedule = folder + ".inject"
+        write_upsets(schedule, [(load + delay, REGFILE.format(24), 3), (load + delay, REGFILE.format(24), 17)])
+        problems = []
+        if run_harness(args, args.elf, folder, f"+inject={schedule}") != 0:
+            problems.append(f"harness run failed, see {folder}/harness.out")
+        model = subprocess.run([os.environ.get("GS_REF_MODEL", ""), "--quiet", args.elf, "--events",
+                                os.path.join(folder, "events.log")], stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True)
+        if model.returncode != 0:
+            problems.append(f"model: {model.stdout.strip().splitlines()[-1] if model.stdout.strip() else 'no output'}")
+        found, counts = interval_problems(folder, golden_pcs, device_pc)
+        problems += found
+        passed = report(f"interval-{delay}", problems, f"x24 with two bad bits {delay} cycles after the device load" +
+                        (f", rollback after {counts[0]} commits to commit {counts[1]}" if counts else "")) and passed
+
+    # PLANTED CONTROL
+    # A restore one commit past the interval boundary must be caught.
+    source = os.path.join(args.out, f"delay_{args.delays[-1]}")
+    with open(os.path.join(source, "events.log")) as file:
+        lines = file.readlines()
+    at = next(index for index, line in enumerate(lines) if line.split()[1] == "rollback")
+    target = int(lines[at].split("pc=")[1], 16)
+    moved = golden_pcs[golden_pcs.index(target) + 1]
+    lines[at] = lines[at].replace(f"pc=0x{target:08x}", f"pc=0x{moved:08x}")
+    control = os.path.join(args.out, "control_off_boundary")
+    copy_run(source, control, lines)
+    found, _ = interval_problems(control, golden_pcs, device_pc)
+    return report("control-off-boundary", [] if found else ["a restore off the boundary was not noticed"],
+                  f"rollback target moved to 0x{moved:08x}: {found[0] if found else 'nothing found'}") and passed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of requirements that no other test reaches.")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -915,7 +983,10 @@ def main():
     log.add_argument("--upsets", type=int, default=20)
     log.add_argument("--start", type=int, default=17000)
     log.add_argument("--spacing", type=int, default=20, help="cycles between two upsets")
-    for command in (ecc, wdt, pmp, irq, div, itcm, full, log):
+    interval = commands.add_parser("intervals", help="rollback targets in a block without early closes")
+    interval.add_argument("--delays", type=int, nargs="+", default=[40, 100, 170, 250, 330],
+                          help="cycles from the device load to the upset")
+    for command in (ecc, wdt, pmp, irq, div, itcm, full, log, interval):
         command.add_argument("--harness", required=True)
         command.add_argument("--elf", required=True)
         command.add_argument("--nm", default="riscv64-unknown-elf-nm")
@@ -925,7 +996,7 @@ def main():
         command.add_argument("--max-cycles", type=int, default=1000000)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal, "rollback-full": rollback_full, "log-overflow": log_overflow}[args.command](args)
+    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal, "rollback-full": rollback_full, "log-overflow": log_overflow, "intervals": intervals}[args.command](args)
     sys.exit(0 if passed else 1)
 
 

@@ -8,7 +8,6 @@ import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-RUN_TOP_TEST = os.path.join(HERE, "run_top_test.sh")
 
 # Event kinds that an upset run must repeat exactly
 COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
@@ -16,34 +15,46 @@ COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", 
 REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
 BANK = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
 JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
+ITCM = "gs_subsystem.u_itcm.g_bank[{}].u_ram.mem[{}]"
 REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX = (name.split("[")[0] + "[" for name in (REGFILE, BANK, JOURNAL))
-UNIT_DECODE, UNIT_CHECKPOINT = 1, 5
-ERR_CORRECTED = 0
 
-# Codeword widths of the arrays
+UNIT_FRONTEND, UNIT_DECODE, UNIT_CHECKPOINT, UNIT_SCRUBBER, UNIT_SAFETY = 0, 1, 5, 6, 8
+ERR_CORRECTED, ERR_FATAL = 0, 2
+LOG_VALID = 1 << 31
+ITCM_BASE, AXI_DEVICE_BASE, RESET_PC = 0x10000000, 0x80000000, 0x10000000
 WORD_BITS, JOURNAL_BITS = 39, 45
-
-# Registers that ecc_single.S writes once before its loop and reads in every iteration
-CONSTANT_REGISTERS = list(range(18, 28))
-LOOP_REGISTERS = [5, 6, 7, 11, 12, 13, 14, 28, 29, 30]
-
-# Report windows after the upset edge. A bank word is read by the walker
-# within 64 cycles of its upset and reported one cycle later. A journal entry
-# drains within the 8 entries ahead of it and is reported one cycle later.
-BANK_WINDOW = 1 + 64
-JOURNAL_WINDOW = 1 + 8 + 1
+STORE_BUFFER_ENTRIES, LOG_DEPTH = 16, 16
 
 
-def read_events(path):
+# RUNS AND LOGS
+
+def read_events(folder):
     events = []
+    path = os.path.join(folder, "events.log")
     with open(path) as file:
         for number, line in enumerate(file, 1):
             parts = line.split()
             if len(parts) < 2 or not parts[0].isdigit():
                 raise ValueError(f"{path}:{number}: unparsed line: {line.strip()}")
-            fields = dict(part.split("=", 1) for part in parts[2:] if "=" in part)
-            events.append((int(parts[0]), parts[1], fields))
+            events.append((int(parts[0]), parts[1], dict(part.split("=", 1) for part in parts[2:] if "=" in part)))
     return events
+
+
+def read_lines(folder, name="events.log"):
+    with open(os.path.join(folder, name)) as file:
+        return file.readlines()
+
+
+def read_dump(folder):
+    """Registers read by the APB dump, keyed by name and log entry, and the dump's first edge."""
+    lines = [line.split() for line in read_lines(folder, "apb_dump.log") if line.strip()]
+    if not lines or lines[0][0] != "start" or lines[-1] != ["end"]:
+        raise ValueError(f"{folder}/apb_dump.log: dump incomplete")
+    values = {}
+    for parts in lines[1:-1]:
+        item = dict(part.split("=", 1) for part in parts)
+        values.setdefault((item["reg"], item.get("entry")), int(item["data"], 16))
+    return values, int(lines[0][1].split("=")[1])
 
 
 def run_harness(args, elf, folder, *extra):
@@ -53,49 +64,71 @@ def run_harness(args, elf, folder, *extra):
     command = [args.harness, f"+elf={elf}", f"+out={folder}", f"+seed={args.seed}",
                f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}", *extra]
     with open(os.path.join(folder, "harness.out"), "w") as out:
-        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+        status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+    return [line.strip() for line in read_lines(folder, "harness.out") if line.startswith("FAIL cycle")] + \
+        ([] if status == 0 or "+apb_dump_at" in " ".join(extra) else [f"harness run failed, see {folder}"])
 
 
-def run_checked(args, elf, folder, *extra):
-    """A run checked by the harness, the reference model and Spike."""
-    command = [RUN_TOP_TEST, args.harness, elf, folder, f"+seed={args.seed}", f"+axi_latency={args.latency}",
-               f"+max_cycles={args.max_cycles}", *extra]
+def run_checked(args, elf, folder):
+    """A fault-free run checked by the harness, the reference model and Spike."""
+    command = [os.path.join(HERE, "run_top_test.sh"), args.harness, elf, folder, f"+seed={args.seed}",
+               f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}"]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     print(result.stdout.rstrip())
-    return result.returncode
+    return result.returncode == 0
+
+
+def upset_run(args, elf, folder, upsets, *extra):
+    schedule = folder + ".inject"
+    with open(schedule, "w") as file:
+        file.writelines(f"{cycle} {path} {replica} {bit}\n" for cycle, path, replica, bit in upsets)
+    return run_harness(args, elf, folder, f"+inject={schedule}", *extra)
+
+
+def double(cycle, path, bits=(3, 17)):
+    return [(cycle, path, "-", bit) for bit in bits]
+
+
+def model_problems(elf, folder):
+    result = subprocess.run([os.environ.get("GS_REF_MODEL", ""), "--quiet", elf, "--events",
+                             os.path.join(folder, "events.log")], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
+    lines = result.stdout.strip().splitlines()
+    mismatches = [line for line in lines if line.startswith("MISMATCH")]
+    return [] if result.returncode == 0 else mismatches[:1] or [f"model: {lines[-1] if lines else 'no output'}"]
 
 
 def traces(folder):
-    compared = []
-    with open(os.path.join(folder, "events.log")) as file:
-        for line in file:
-            parts = line.split()
-            if len(parts) >= 2 and parts[1] in COMPARED_KINDS:
-                compared.append(line)
-    with open(os.path.join(folder, "commits.log")) as file:
-        commits = file.readlines()
-    with open(os.path.join(folder, "tt.log")) as file:
-        timetags = file.readlines()
-    return compared, commits, timetags
+    compared = [line for line in read_lines(folder) if line.split()[1] in COMPARED_KINDS]
+    return compared, read_lines(folder, "commits.log"), read_lines(folder, "tt.log")
 
 
 def trace_difference(golden, seen):
     for name, expected, actual in zip(("events.log", "commits.log", "tt.log"), golden, seen):
         for index, (left, right) in enumerate(zip(expected, actual)):
             if left != right:
-                return f"{name} differs at compared line {index + 1}: expected '{left.strip()}', seen '{right.strip()}'"
+                return [f"{name} differs at compared line {index + 1}: expected '{left.strip()}', "
+                        f"seen '{right.strip()}'"]
         if len(expected) != len(actual):
-            return f"{name} has {len(actual)} compared lines, the fault-free run {len(expected)}"
-    return None
+            return [f"{name} has {len(actual)} compared lines, the fault-free run {len(expected)}"]
+    return []
 
 
-def symbol_address(nm, elf, name):
-    output = subprocess.run([nm, elf], stdout=subprocess.PIPE, text=True, check=True).stdout
+def first_commit(events, pc):
+    return next(cycle for cycle, kind, item in events if kind == "commit" and int(item["pc"], 16) == pc)
+
+
+def release_edge(events):
+    return max(cycle for cycle, kind, item in events if kind == "reset" and item["level"] == "1")
+
+
+def symbol_address(args, name):
+    output = subprocess.run([args.nm, args.elf], stdout=subprocess.PIPE, text=True, check=True).stdout
     for line in output.splitlines():
         parts = line.split()
         if len(parts) == 3 and parts[2] == name:
             return int(parts[0], 16)
-    raise ValueError(f"{elf}: no symbol {name}")
+    raise ValueError(f"{args.elf}: no symbol {name}")
 
 
 def report(name, problems, summary):
@@ -105,160 +138,129 @@ def report(name, problems, summary):
     return not problems
 
 
+def control(args, name, source, edit, check, log="events.log"):
+    """A copy of a run with one log edited by the planted fault, which the check must catch."""
+    folder = os.path.join(args.out, "control_" + name.replace("-", "_"))
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    shutil.copytree(source, folder)
+    lines, what = edit(read_lines(source, log))
+    with open(os.path.join(folder, log), "w") as file:
+        file.writelines(lines)
+    found = check(folder)
+    return report(f"control-{name}", [] if found else ["the planted fault was not caught"],
+                  f"{what}: {found[0] if found else 'nothing found'}")
+
+
 # SINGLE-BIT ARRAY ERRORS
 
+# Registers that ecc_single.S writes once before its loop and reads in every iteration
+CONSTANT_REGISTERS = list(range(18, 28))
+LOOP_REGISTERS = [5, 6, 7, 11, 12, 13, 14, 28, 29, 30]
+
+# Report windows after the upset edge. The walker reads a bank word within 64
+# cycles of its upset, a journal entry drains behind at most 8 others, and
+# each report follows one cycle later (checkpoint specification).
+BANK_WINDOW, JOURNAL_WINDOW = 1 + 64, 1 + 8 + 1
+
+
 def draw_array_upsets(rng, first, last, spacing):
-    upsets = []
-    last_bit = {}
-
-    def fresh_bit(path, width):
-        bit = rng.randrange(width)
-        while bit == last_bit.get(path):
-            bit = rng.randrange(width)
-        last_bit[path] = bit
-        return bit
-
-    kinds = ("regfile", "bank", "journal")
+    upsets, last_bit = [], {}
     for index, cycle in enumerate(range(first, last, spacing)):
-        kind = kinds[index % len(kinds)]
-        if kind == "regfile":
-            path = REGFILE.format(rng.choice(CONSTANT_REGISTERS))
-            upsets.append((cycle, path, fresh_bit(path, WORD_BITS)))
-        elif kind == "bank":
-            path = BANK.format(rng.randrange(2), rng.choice(CONSTANT_REGISTERS + LOOP_REGISTERS))
-            upsets.append((cycle, path, fresh_bit(path, WORD_BITS)))
-        else:
-            upsets.append((cycle, JOURNAL, rng.randrange(JOURNAL_BITS)))
+        if index % 3 == 2:
+            upsets.append((cycle, JOURNAL, "-", rng.randrange(JOURNAL_BITS)))
+            continue
+        path = REGFILE.format(rng.choice(CONSTANT_REGISTERS)) if index % 3 == 0 else \
+            BANK.format(rng.randrange(2), rng.choice(CONSTANT_REGISTERS + LOOP_REGISTERS))
+        # A word upset again gets another bit, so a missed write-back leaves two.
+        bit = rng.choice([bit for bit in range(WORD_BITS) if bit != last_bit.get(path)])
+        last_bit[path] = bit
+        upsets.append((cycle, path, "-", bit))
     return upsets
 
 
-def write_upsets(path, upsets):
-    with open(path, "w") as file:
-        file.writelines(f"{cycle} {target} - {bit}\n" for cycle, target, bit in upsets)
-
-
 def expected_report(path, spacing):
-    """Unit, address and window of the one correction report an upset of this word must give."""
+    """Unit, address and window of the one correction report that an upset of this word must give."""
+    index = int(path.rsplit("[", 1)[1].rstrip("]"))
     if path.startswith(REGFILE_PREFIX):
-        return UNIT_DECODE, int(path.rsplit("[", 1)[1].rstrip("]")), spacing - 1
+        return UNIT_DECODE, index, spacing - 1
     if path.startswith(BANK_PREFIX):
-        bank, register = (int(part.rstrip("]")) for part in path[len(BANK_PREFIX):].split("["))
-        return UNIT_CHECKPOINT, bank << 5 | register, BANK_WINDOW
+        return UNIT_CHECKPOINT, int(path[len(BANK_PREFIX)]) << 5 | index, BANK_WINDOW
     if path.startswith(JOURNAL_PREFIX):
-        return UNIT_CHECKPOINT, 0x100 + int(path.rsplit("[", 1)[1].rstrip("]")), JOURNAL_WINDOW
+        return UNIT_CHECKPOINT, 0x100 + index, JOURNAL_WINDOW
     raise ValueError(f"no report rule for {path}")
 
 
-def correction_problems(events, spacing):
-    problems = []
+def correction_problems(folder, spacing):
+    events = read_events(folder)
     upsets = [(cycle, item["path"]) for cycle, kind, item in events if kind == "inject"]
     reports = [(cycle, int(item["unit"]), int(item["class"]), int(item["addr"], 16))
                for cycle, kind, item in events if kind == "error"]
+    problems = [] if upsets else ["no upset was applied"]
     matched = set()
     for cycle, path in upsets:
         unit, address, window = expected_report(path, spacing)
         found = [index for index, (at, report_unit, _, report_address) in enumerate(reports)
-                 if cycle < at <= cycle + window and report_unit == unit and report_address == address]
-        if len(found) != 1:
-            problems.append(f"upset of {path} after edge {cycle}: {len(found)} reports of unit {unit} "
-                            f"address 0x{address:x} within {window} cycles, expected 1")
-        for index in found:
-            if reports[index][2] != ERR_CORRECTED:
-                problems.append(f"upset of {path} after edge {cycle}: reported with class {reports[index][2]}")
+                 if cycle < at <= cycle + window and (report_unit, report_address) == (unit, address)]
+        classes = [reports[index][2] for index in found]
+        if classes != [ERR_CORRECTED]:
+            problems.append(f"upset of {path} after edge {cycle}: reports of class {classes} from unit {unit} at "
+                            f"address 0x{address:x} within {window} cycles, expected one corrected report")
         matched.update(found)
-    for index, (at, unit, error_class, address) in enumerate(reports):
-        if index not in matched:
-            problems.append(f"report at edge {at} (unit {unit}, class {error_class}, address 0x{address:x}) "
-                            f"has no upset")
-    if len(upsets) == 0:
-        problems.append("no upset was applied")
-    return problems
-
-
-def evaluate_upset_run(folder, golden, spacing, expected_upsets):
-    problems = []
-    events = read_events(os.path.join(folder, "events.log"))
-    applied = sum(1 for _, kind, _ in events if kind == "inject")
-    if applied != expected_upsets:
-        problems.append(f"{applied} upsets applied of {expected_upsets}")
-    difference = trace_difference(golden, traces(folder))
-    if difference:
-        problems.append(difference)
-    problems += correction_problems(events, spacing)
+    problems += [f"report at edge {at} (unit {unit}, class {error_class}, address 0x{address:x}) has no upset"
+                 for index, (at, unit, error_class, address) in enumerate(reports) if index not in matched]
     return problems
 
 
 def ecc_single(args):
     golden_folder = os.path.join(args.out, "fault_free")
-    if run_checked(args, args.elf, golden_folder) != 0:
+    if not run_checked(args, args.elf, golden_folder):
         return report("ecc-single", ["fault-free run failed"], "no upset run")
     golden = traces(golden_folder)
-
-    # UPSET WINDOW
-    loop = symbol_address(args.nm, args.elf, "loop")
-    loop_commits = [cycle for cycle, kind, item in read_events(os.path.join(golden_folder, "events.log"))
+    loop = symbol_address(args, "loop")
+    loop_commits = [cycle for cycle, kind, item in read_events(golden_folder)
                     if kind == "commit" and int(item["pc"], 16) == loop]
-    if len(loop_commits) < 2:
-        return report("ecc-single", ["the loop does not run in the fault-free run"], "no upset run")
     first, last = loop_commits[0] + 50, loop_commits[-1] - args.spacing
-    rng = random.Random(args.seed)
-    upsets = draw_array_upsets(rng, first, last, args.spacing)
+    upsets = draw_array_upsets(random.Random(args.seed), first, last, args.spacing)
 
-    # UPSET RUN
-    schedule = os.path.join(args.out, "upsets.inject")
-    write_upsets(schedule, upsets)
+    def problems_of(folder, count):
+        applied = sum(1 for _, kind, _ in read_events(folder) if kind == "inject")
+        return ([] if applied == count else [f"{applied} upsets applied of {count}"]) + \
+            trace_difference(golden, traces(folder)) + correction_problems(folder, args.spacing)
+
     folder = os.path.join(args.out, "upsets")
-    problems = []
-    if run_harness(args, args.elf, folder, f"+inject={schedule}") != 0:
-        problems.append(f"harness run failed, see {folder}/harness.out")
-    problems += evaluate_upset_run(folder, golden, args.spacing, len(upsets))
-    counts = {kind: sum(1 for _, path, _ in upsets if kind in path) for kind in ("regfile", "bank_q", "journal")}
-    passed = report("ecc-single", problems, f"{len(upsets)} single-bit upsets (register file {counts['regfile']}, "
-                    f"checkpoint banks {counts['bank_q']}, journal {counts['journal']}) from edge {first} to {last}, "
-                    f"traces equal to the fault-free run and one correction report each")
+    problems = upset_run(args, args.elf, folder, upsets) + problems_of(folder, len(upsets))
+    counts = [sum(1 for _, path, _, _ in upsets if path.startswith(prefix))
+              for prefix in (REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX)]
+    passed = report("ecc-single", problems, f"{len(upsets)} single-bit upsets (register file {counts[0]}, "
+                    f"checkpoint banks {counts[1]}, journal {counts[2]}) from edge {first} to {last}")
 
     # PLANTED CONTROLS
     # A second bit in the first register file upset leaves an uncorrectable
-    # word, and a deleted report stands for a correction that was never
-    # reported. Both must be caught.
-    caught = []
-    regfile_first = next(index for index, (_, path, _) in enumerate(upsets) if path.startswith(REGFILE_PREFIX))
-    cycle, path, bit = upsets[regfile_first]
-    doubled = upsets + [(cycle, path, (bit + 11) % WORD_BITS)]
-    control_schedule = os.path.join(args.out, "control_double.inject")
-    write_upsets(control_schedule, sorted(doubled))
-    control = os.path.join(args.out, "control_double")
-    run_harness(args, args.elf, control, f"+inject={control_schedule}")
-    found = evaluate_upset_run(control, golden, args.spacing, len(doubled))
-    caught.append(report("control-double-bit", [] if found else ["a double-bit register file word was not noticed"],
-                         f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}: "
-                         f"{found[0] if found else 'nothing found'}"))
+    # word, and a deleted report stands for a correction never reported.
+    cycle, path, _, bit = upsets[0]
+    doubled = sorted(upsets + [(cycle, path, "-", (bit + 11) % WORD_BITS)])
+    folder_doubled = os.path.join(args.out, "control_double_bit")
+    upset_run(args, args.elf, folder_doubled, doubled)
+    found = problems_of(folder_doubled, len(doubled))
+    passed = report("control-double-bit", [] if found else ["the planted fault was not caught"],
+                    f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}: "
+                    f"{found[0] if found else 'nothing found'}") and passed
 
-    control = os.path.join(args.out, "control_unreported")
-    if os.path.isdir(control):
-        shutil.rmtree(control)
-    shutil.copytree(folder, control)
-    with open(os.path.join(folder, "events.log")) as file:
-        lines = file.readlines()
-    dropped = next(index for index, line in enumerate(lines)
-                   if line.split()[1] == "error" and f"unit={UNIT_DECODE} " in line)
-    with open(os.path.join(control, "events.log"), "w") as file:
-        file.writelines(lines[:dropped] + lines[dropped + 1:])
-    found = correction_problems(read_events(os.path.join(control, "events.log")), args.spacing)
-    caught.append(report("control-unreported", [] if found else ["a missing correction report was not noticed"],
-                         f"report '{lines[dropped].strip()}' deleted: {found[0] if found else 'nothing found'}"))
-    return passed and all(caught)
+    def delete_report(lines):
+        index = next(index for index, line in enumerate(lines) if f" error unit={UNIT_DECODE} " in line)
+        return lines[:index] + lines[index + 1:], f"report '{lines[index].strip()}' deleted"
+
+    return control(args, "unreported", folder, delete_report,
+                   lambda folder: correction_problems(folder, args.spacing)) and passed
 
 
 # WINDOWED WATCHDOG
 
 WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK, WDT_COUNT = 0x20, 0x24, 0x28, 0x2C, 0x30
 WDT_KEY = 0x4B1C0DE5
-UNIT_SAFETY, ERR_FATAL = 8, 2
 FATAL_CAUSE_WATCHDOG = 1 << 16
 STATUS_FATAL, STATUS_LOCKED = 1 << 1, 1 << 4
-LOG_VALID = 1 << 31
-RESET_PC = 0x10000000
 
 
 class Watchdog:
@@ -286,136 +288,99 @@ class Watchdog:
         else:
             self.stopped = True
 
-    def count(self, cycle):
-        return 0 if not self.enabled() or self.stopped else cycle - self.zero
-
     def transfer(self, cycle, write, address, data):
         """Expected error response and read data of a transfer that completes at this edge."""
         setup = cycle - 1
         self.advance(setup)
         if not write:
-            values = {WDT_OPEN: self.open, WDT_CLOSE: self.close, WDT_CTRL: self.ctrl, WDT_COUNT: self.count(setup)}
-            return 0, values.get(address)
+            count = 0 if not self.enabled() or self.stopped else setup - self.zero
+            return 0, {WDT_OPEN: self.open, WDT_CLOSE: self.close, WDT_CTRL: self.ctrl, WDT_COUNT: count}.get(address)
         self.advance(cycle)
         if address in (WDT_OPEN, WDT_CLOSE, WDT_CTRL):
             if self.enabled():
                 return 1, None
-            if address == WDT_OPEN:
-                self.open = data
-            elif address == WDT_CLOSE:
-                self.close = data
-            else:
+            if address == WDT_CTRL:
                 self.ctrl = data & 3
-                if self.enabled():
-                    self.zero = cycle + 1
-            return 0, None
-        if address == WDT_KICK:
-            if data != WDT_KEY or not self.enabled():
-                return 1, None
-            if self.stopped:
-                self.kicks.append((cycle, None, "stopped"))
-                return 0, None
-            count = cycle - self.zero
-            if count < self.open:
-                self.kicks.append((cycle, count, "early"))
-                self.fault(cycle, "early")
-            else:
-                self.kicks.append((cycle, count, "good"))
                 self.zero = cycle + 1
+            elif address == WDT_OPEN:
+                self.open = data
+            else:
+                self.close = data
             return 0, None
-        return None, None
+        if address != WDT_KICK:
+            return None, None
+        if data != WDT_KEY or not self.enabled():
+            return 1, None
+        count = None if self.stopped else cycle - self.zero
+        verdict = "stopped" if self.stopped else "early" if count < self.open else "good"
+        self.kicks.append((cycle, count, verdict))
+        if verdict == "early":
+            self.fault(cycle, "early")
+        elif verdict == "good":
+            self.zero = cycle + 1
+        return 0, None
 
 
-def read_dump(path):
-    reads = []
-    with open(path) as file:
-        lines = [line.split() for line in file if line.strip()]
-    if not lines or lines[0][0] != "start" or lines[-1] != ["end"]:
-        raise ValueError(f"{path}: dump incomplete")
-    for parts in lines[1:-1]:
-        item = dict(part.split("=", 1) for part in parts)
-        reads.append((item["reg"], item.get("entry"), int(item["data"], 16), int(item["slverr"])))
-    return reads
-
-
-def watchdog_problems(folder, fatal_action, required, late_required=False):
+def watchdog_problems(folder, fatal_action, required=(), late_required=False):
     problems = []
-    events = read_events(os.path.join(folder, "events.log"))
-    dump_start = int(open(os.path.join(folder, "apb_dump.log")).readline().split("=")[1])
+    events = read_events(folder)
+    values, dump_start = read_dump(folder)
     watchdog = Watchdog()
 
     # SCHEDULED TRANSFERS
     for cycle, kind, item in events:
         if kind != "apb" or cycle > dump_start:
             continue
-        write, address, data, error = (item["write"] == "1", int(item["addr"], 16), int(item["data"], 16),
-                                       int(item["slverr"]))
-        expected_error, expected_data = watchdog.transfer(cycle, write, address, data)
-        if expected_error is None:
+        address, data = int(item["addr"], 16), int(item["data"], 16)
+        error, expected = watchdog.transfer(cycle, item["write"] == "1", address, data)
+        if error is None:
             problems.append(f"transfer to 0x{address:05x} at edge {cycle} is outside this test")
-        elif error != expected_error:
-            problems.append(f"transfer to 0x{address:05x} at edge {cycle}: pslverr {error}, expected {expected_error}")
-        elif expected_data is not None and data != expected_data:
-            problems.append(f"read of 0x{address:05x} at edge {cycle}: 0x{data:x}, expected 0x{expected_data:x}")
+        elif int(item["slverr"]) != error or expected not in (None, data):
+            problems.append(f"transfer to 0x{address:05x} at edge {cycle}: pslverr {item['slverr']} data 0x{data:x}, "
+                            f"expected pslverr {error}" + (f" data 0x{expected:x}" if expected is not None else ""))
     watchdog.advance(dump_start)
-    faults = len(watchdog.faults)
-    dump_end = max(cycle for cycle, kind, _ in events if kind == "apb")
-    watchdog.advance(dump_end)
-    if len(watchdog.faults) != faults:
-        problems.append(f"a fault falls inside the APB dump (edges {dump_start} to {dump_end}), move the dump")
+    faults = list(watchdog.faults)
+    watchdog.advance(max(cycle for cycle, kind, _ in events if kind == "apb"))
+    if watchdog.faults != faults:
+        problems.append(f"a fault falls inside the APB dump from edge {dump_start}, move the dump")
     verdicts = {(verdict, count) for _, count, verdict in watchdog.kicks}
-    for case in required:
-        if case not in verdicts:
-            problems.append(f"case not reached: kick {case[0]} at WDT_COUNT {case[1]}")
-    if late_required and not any(kind == "late" for _, kind in watchdog.faults):
+    problems += [f"case not reached: kick {verdict} at WDT_COUNT {count}" for verdict, count in required
+                 if (verdict, count) not in verdicts]
+    if late_required and not any(kind == "late" for _, kind in faults):
         problems.append("case not reached: late fault")
 
-    # FATAL OUTPUT
+    # FATAL OUTPUT AND RESTARTS
     rises = [cycle for cycle, kind, item in events if kind == "fatal" and item["level"] == "1"]
-    expected_rises = [watchdog.faults[0][0] + 1] if fatal_action and watchdog.faults else []
+    expected_rises = [faults[0][0] + 1] if fatal_action and faults else []
     if rises != expected_rises:
         problems.append(f"fatal_o rose at {rises}, expected {expected_rises}")
-
-    # RESTART AFTER EACH CONTROLLED RESET
-    if not fatal_action:
-        commits = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "commit"]
-        for fault, _ in watchdog.faults:
-            quiet = [cycle for cycle, _ in commits if fault + 1 < cycle <= fault + 6]
-            restart = [cycle for cycle, pc in commits if fault + 6 < cycle <= fault + 64 and pc == RESET_PC]
-            if quiet or not restart:
-                problems.append(f"fault at edge {fault}: commits at {quiet} while quiesced, reset PC commits at "
-                                f"{restart[:1]}")
+    commits = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "commit"]
+    for fault, _ in [] if fatal_action else faults:
+        quiet = [cycle for cycle, _ in commits if fault + 1 < cycle <= fault + 6]
+        restart = [cycle for cycle, pc in commits if fault + 6 < cycle <= fault + 64 and pc == RESET_PC]
+        if quiet or not restart:
+            problems.append(f"fault at edge {fault}: commits at {quiet} while quiesced, reset PC commits at "
+                            f"{restart[:1]}")
 
     # COUNTERS AND LOG
-    dump = read_dump(os.path.join(folder, "apb_dump.log"))
-    values = {(name, entry): data for name, entry, data, _ in dump}
-    faults = len(watchdog.faults)
-    expected = {("FATAL_CAUSE", None): FATAL_CAUSE_WATCHDOG if fatal_action and faults else 0,
-                ("LOG_LOST", None): 0}
-    for unit in range(9):
-        for error_class in range(4):
-            expected[(f"COUNTER_{unit}_{error_class}", None)] = \
-                faults if (unit, error_class) == (UNIT_SAFETY, ERR_FATAL) else 0
-    for key, value in expected.items():
-        if values.get(key) != value:
-            problems.append(f"{key[0]} reads {values.get(key)}, expected {value}")
-    status = values.get(("STATUS", None), 0)
-    if status & (STATUS_FATAL | STATUS_LOCKED) != (STATUS_FATAL if fatal_action and faults else 0) | STATUS_LOCKED:
-        problems.append(f"STATUS reads 0x{status:x}")
-    entries = sorted({int(entry) for name, entry, _, _ in dump if entry is not None})
-    if len(entries) != min(faults, 16):
-        problems.append(f"{len(entries)} log entries, expected {faults}")
     # TB is zero in the first cycle with rst_ni high, and a fault at edge n
     # is taken in the cycle that starts at edge n - 1.
-    release = max(cycle for cycle, kind, item in events if kind == "reset" and item["level"] == "1")
-    for entry, (fault, _) in zip(entries, watchdog.faults):
-        info = values.get(("LOG_INFO", str(entry)))
-        if info != LOG_VALID | ERR_FATAL << 8 | UNIT_SAFETY or values.get(("LOG_ADDR", str(entry))) != 0:
-            problems.append(f"log entry {entry}: LOG_INFO 0x{info or 0:x}, expected a fatal event of the safety unit")
-        stamp = values.get(("LOG_STAMP_HI", str(entry)), 0) << 32 | values.get(("LOG_STAMP_LO", str(entry)), 0)
-        if stamp != fault - 1 - release:
-            problems.append(f"log entry {entry}: stamp {stamp}, expected {fault - 1 - release} for the fault at "
-                            f"edge {fault}")
+    expected = {(f"COUNTER_{unit}_{error_class}", None): len(faults) if (unit, error_class) == (UNIT_SAFETY, ERR_FATAL)
+                else 0 for unit in range(9) for error_class in range(4)}
+    expected[("FATAL_CAUSE", None)] = FATAL_CAUSE_WATCHDOG if fatal_action and faults else 0
+    expected[("LOG_LOST", None)] = 0
+    expected[("LOG_COUNT", None)] = min(len(faults), LOG_DEPTH)
+    release = release_edge(events)
+    for entry, (fault, _) in enumerate(faults[:LOG_DEPTH]):
+        expected[("LOG_INFO", str(entry))] = LOG_VALID | ERR_FATAL << 8 | UNIT_SAFETY
+        expected[("LOG_ADDR", str(entry))] = 0
+        expected[("LOG_STAMP_LO", str(entry))] = fault - 1 - release
+        expected[("LOG_STAMP_HI", str(entry))] = 0
+    problems += [f"{name}{' entry ' + entry if entry else ''} reads {values.get((name, entry))}, expected {value}"
+                 for (name, entry), value in expected.items() if values.get((name, entry)) != value]
+    status = values.get(("STATUS", None), 0) & (STATUS_FATAL | STATUS_LOCKED)
+    if status != (STATUS_FATAL if fatal_action and faults else 0) | STATUS_LOCKED:
+        problems.append(f"STATUS fatal and lock bits read 0x{status:x}")
     return problems, watchdog
 
 
@@ -424,116 +389,67 @@ def watchdog(args):
     cases = (("window_fatal", True, {("good", 200), ("good", 400), ("early", 199), ("stopped", None)}, False),
              ("window_reset", False, {("good", 250), ("early", 150), ("good", 350)}, True))
     for name, fatal_action, required, late_required in cases:
-        schedule = os.path.join(args.cases, f"{name}.apb")
         folder = os.path.join(args.out, name)
-        run_harness(args, args.elf, folder, f"+apb={schedule}", f"+apb_dump_at={args.dump_at}")
-        problems = []
-        with open(os.path.join(folder, "harness.out")) as file:
-            problems += [line.strip() for line in file if line.startswith("FAIL cycle")]
-        events = read_events(os.path.join(folder, "events.log"))
-        if not any(kind == "end" and item.get("status") == "dumped" for _, kind, item in events):
-            problems.append("the run did not end with the APB dump")
-            passed = report(name, problems, "no verdict") and passed
+        problems = run_harness(args, args.elf, folder, f"+apb={os.path.join(args.cases, name + '.apb')}",
+                               f"+apb_dump_at={args.dump_at}")
+        if not any(kind == "end" and item.get("status") == "dumped" for _, kind, item in read_events(folder)):
+            passed = report(name, problems + ["the run did not end with the APB dump"], "no verdict") and passed
             continue
         found, model = watchdog_problems(folder, fatal_action, required, late_required)
-        problems += found
-        passed = report(name, problems, f"{len(model.kicks)} kicks, faults "
+        passed = report(name, problems + found, f"{len(model.kicks)} kicks, faults "
                         f"{', '.join(f'{kind} at {cycle}' for cycle, kind in model.faults)}") and passed
 
     # PLANTED CONTROL
     # The early kick moved to WDT_COUNT equal to WDT_OPEN stands for a
-    # watchdog that takes it as good. The fault the design raised must then
-    # disagree with the prediction.
+    # watchdog that takes it as good.
+    def move_early_kick(lines):
+        early = next(cycle for cycle, _, verdict in watchdog_problems(source, True)[1].kicks if verdict == "early")
+        return [line.replace(f"{early} apb", f"{early + 1} apb", 1) if line.startswith(f"{early} apb ") else line
+                for line in lines], f"early kick at edge {early} moved one cycle later"
+
     source = os.path.join(args.out, "window_fatal")
-    control = os.path.join(args.out, "control_early_as_good")
-    if os.path.isdir(control):
-        shutil.rmtree(control)
-    shutil.copytree(source, control)
-    with open(os.path.join(source, "events.log")) as file:
-        lines = file.readlines()
-    _, model = watchdog_problems(source, True, set())
-    early = next(cycle for cycle, _, verdict in model.kicks if verdict == "early")
-    edited = [line.replace(f"{early} apb", f"{early + 1} apb", 1) if line.startswith(f"{early} apb") else line
-              for line in lines]
-    with open(os.path.join(control, "events.log"), "w") as file:
-        file.writelines(edited)
-    found, _ = watchdog_problems(control, True, set())
-    passed = report("control-early-as-good", [] if found else ["a missed early fault was not noticed"],
-                    f"early kick at edge {early} moved one cycle later: {found[0] if found else 'nothing found'}") \
-        and passed
-    return passed
+    return control(args, "early-as-good", source, move_early_kick,
+                   lambda folder: watchdog_problems(folder, True)[0]) and passed
 
 
-# PMP REGIONS AND MEMORY MAP
+# PMP REGIONS, INTERRUPT PRIORITY AND DIVIDER LATENCY
 
 def pmp_regions(args):
     folder = os.path.join(args.out, "pmp_regions")
-    passed = report("pmp-regions", [] if run_checked(args, args.elf, folder) == 0 else ["run failed"],
+    passed = report("pmp-regions", [] if run_checked(args, args.elf, folder) else ["run failed"],
                     "harness, reference model and Spike")
 
     # PLANTED CONTROL
-    # The load that region 12 must refuse is shown as committed, as if the
-    # higher-numbered region 13 had decided. The model must reject the log.
-    with open(os.path.join(folder, "events.log")) as file:
-        lines = file.readlines()
-    fault = next(index for index, line in enumerate(lines)
-                 if " trap " in line and f"tval=0x{args.refused:08x}" in line and "cause=0x00000005" in line)
-    cycle, _, *fields = lines[fault].split()
-    pc = dict(field.split("=") for field in fields)["epc"]
-    instruction = next(line.split()[3] for line in lines if f" commit pc={pc} " in line)
-    lines[fault] = f"{cycle} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
-    control = os.path.join(args.out, "control_priority")
-    copy_run(folder, control, lines)
-    return model_rejects("control-priority", args.elf, control, f"load of 0x{args.refused:08x} at {pc} shown as "
-                         f"committed") and passed
+    # The load that region 12 refuses is shown as committed, as if the
+    # higher-numbered region 13 had decided.
+    def grant(lines):
+        index = next(index for index, line in enumerate(lines) if " trap " in line and
+                     f"tval=0x{args.refused:08x}" in line and "cause=0x00000005" in line)
+        pc = lines[index].split("epc=")[1].split()[0]
+        instruction = next(line.split()[3] for line in lines if f" commit pc={pc} " in line)
+        lines[index] = f"{lines[index].split()[0]} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
+        return lines, f"load of 0x{args.refused:08x} at {pc} shown as committed"
 
+    return control(args, "priority", folder, grant, lambda folder: model_problems(args.elf, folder)) and passed
 
-def copy_run(source, control, lines):
-    if os.path.isdir(control):
-        shutil.rmtree(control)
-    shutil.copytree(source, control)
-    with open(os.path.join(control, "events.log"), "w") as file:
-        file.writelines(lines)
-
-
-def model_rejects(name, elf, folder, edit):
-    model = os.environ.get("GS_REF_MODEL", "")
-    result = subprocess.run([model, "--quiet", elf, "--events", os.path.join(folder, "events.log")],
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    mismatches = [line for line in result.stdout.splitlines() if line.startswith("MISMATCH")]
-    caught = result.returncode == 1 and mismatches
-    return report(name, [] if caught else [f"model status {result.returncode}, no mismatch"],
-                  f"{edit}: {mismatches[0] if mismatches else 'nothing found'}")
-
-
-# INTERRUPT PRIORITY
 
 def irq_priority(args):
     folder = os.path.join(args.out, "irq_priority")
-    problems = [] if run_checked(args, args.elf, folder) == 0 else ["run failed"]
-    with open(os.path.join(folder, "events.log")) as file:
-        lines = file.readlines()
-    traps = [index for index, line in enumerate(lines) if " trap interrupt=1 " in line]
-    causes = [lines[index].split()[3] for index in traps]
-    expected = [f"cause=0x{0x80000010 + line:08x}" for line in range(32)]
-    if causes != expected:
+    problems = [] if run_checked(args, args.elf, folder) else ["run failed"]
+    causes = [line.split()[3] for line in read_lines(folder) if " trap interrupt=1 " in line]
+    if causes != [f"cause=0x{0x80000010 + line:08x}" for line in range(32)]:
         problems.append(f"interrupt causes {causes[:4]}..., expected lines 0 to 31 in order")
-    passed = report("irq-priority", problems, f"{len(traps)} interrupts with every line pending")
+    passed = report("irq-priority", problems, f"{len(causes)} interrupts with every line pending")
 
     # PLANTED CONTROL
-    # Lines 3 and 4 taken in the wrong order must disagree with the model.
-    if len(traps) < 5:
-        return False
-    first, second = traps[3], traps[4]
-    edited = list(lines)
-    edited[first] = lines[first].replace(causes[3], causes[4])
-    edited[second] = lines[second].replace(causes[4], causes[3])
-    control = os.path.join(args.out, "control_order")
-    copy_run(folder, control, edited)
-    return model_rejects("control-order", args.elf, control, "lines 3 and 4 swapped") and passed
+    def swap(lines):
+        traps = [index for index, line in enumerate(lines) if " trap interrupt=1 " in line]
+        first, second = lines[traps[3]], lines[traps[4]]
+        lines[traps[3]], lines[traps[4]] = first.replace(causes[3], causes[4]), second.replace(causes[4], causes[3])
+        return lines, "lines 3 and 4 taken in the other order"
 
+    return control(args, "order", folder, swap, lambda folder: model_problems(args.elf, folder)) and passed
 
-# DIVIDER LATENCY
 
 # A divide occupies X for this many cycles for every operand (execute specification)
 DIVIDE_CYCLES = 34
@@ -543,77 +459,60 @@ def is_divide(instruction):
     return instruction & 0x7F == 0x33 and instruction >> 25 == 1 and (instruction >> 12) & 7 >= 4
 
 
-def divide_gaps(lines):
-    """Commit gaps of every divide that directly follows another divide."""
-    gaps, previous = [], None
-    for line in lines:
-        parts = line.split()
-        if len(parts) < 4 or parts[1] != "commit":
-            continue
-        cycle, divide = int(parts[0]), is_divide(int(parts[3].split("=")[1], 16))
-        if divide and previous and previous[1]:
-            gaps.append((cycle, cycle - previous[0]))
-        previous = (cycle, divide)
-    return gaps
-
-
-def divide_problems(lines, expected_count):
-    gaps = divide_gaps(lines)
+def divide_problems(folder, count):
+    """Every divide that directly follows another must commit DIVIDE_CYCLES after it."""
+    gaps, previous = [], (None, False)
+    for cycle, kind, item in read_events(folder):
+        if kind == "commit":
+            divide = is_divide(int(item["instr"], 16))
+            if divide and previous[1]:
+                gaps.append((cycle, cycle - previous[0]))
+            previous = (cycle, divide)
     problems = [f"divide at edge {cycle} commits {gap} cycles after the one before it, expected {DIVIDE_CYCLES}"
                 for cycle, gap in gaps if gap != DIVIDE_CYCLES]
-    if len(gaps) != expected_count:
-        problems.append(f"{len(gaps)} divides behind a divide, expected {expected_count}")
-    return problems
+    return problems + ([] if len(gaps) == count else [f"{len(gaps)} divides behind a divide, expected {count}"])
 
 
 def div_latency(args):
     folder = os.path.join(args.out, "div_latency")
-    problems = [] if run_checked(args, args.elf, folder) == 0 else ["run failed"]
-    with open(os.path.join(folder, "events.log")) as file:
-        lines = file.readlines()
-    problems += divide_problems(lines, args.divides - 1)
+    problems = ([] if run_checked(args, args.elf, folder) else ["run failed"]) + \
+        divide_problems(folder, args.divides - 1)
     passed = report("div-latency", problems, f"{args.divides} divides, each {DIVIDE_CYCLES} cycles behind the last")
 
     # PLANTED CONTROL
-    # One divide in the middle of the chain committed a cycle late stands for
-    # an operand-dependent latency.
-    late = divide_gaps(lines)[len(divide_gaps(lines)) // 2][0]
-    edited = [line.replace(f"{late} commit", f"{late + 1} commit", 1) if line.startswith(f"{late} commit") else line
-              for line in lines]
-    found = divide_problems(edited, args.divides - 1)
-    return report("control-late-divide", [] if found else ["a late divide was not noticed"],
-                  f"divide at edge {late} moved one cycle later: {found[0] if found else 'nothing found'}") and passed
+    # A divide in the middle of the chain one cycle late stands for an
+    # operand-dependent latency.
+    def delay(lines):
+        divides = [index for index, line in enumerate(lines)
+                   if " commit " in line and is_divide(int(line.split("instr=")[1].split()[0], 16))]
+        index = divides[len(divides) // 2]
+        cycle = int(lines[index].split()[0])
+        lines[index] = lines[index].replace(f"{cycle} ", f"{cycle + 1} ", 1)
+        return lines, f"divide at edge {cycle} moved one cycle later"
+
+    return control(args, "late-divide", folder, delay, lambda folder: divide_problems(folder, args.divides - 1)) \
+        and passed
 
 
 # UNCORRECTABLE ITCM WORDS
-
-ITCM = "gs_subsystem.u_itcm.g_bank[{}].u_ram.mem[{}]"
-ITCM_BASE = 0x10000000
-UNIT_FRONTEND, UNIT_SCRUBBER = 0, 6
-INSTRUCTION_ACCESS_FAULT = 1
 
 # Every TCM word is read by the walk within this many cycles (requirements, memory scrubbing)
 REVISIT_BOUND = 1 << 19
 
 
-def itcm_path(address):
-    word = (address - ITCM_BASE) // 4
-    return ITCM.format(word >> 11, word & 0x7FF)
-
-
 def itcm_fatal_problems(folder, golden_commits, address, upset, check_mtval):
     problems = []
-    events = read_events(os.path.join(folder, "events.log"))
+    events = read_events(folder)
 
     # FIRST FATAL REPORT AND FATAL_O
-    fatal_reports = [(cycle, int(item["unit"]), int(item["addr"], 16)) for cycle, kind, item in events
-                     if kind == "error" and int(item["class"]) == ERR_FATAL]
-    rises = [cycle for cycle, kind, item in events if kind == "fatal" and item["level"] == "1"]
-    if not fatal_reports:
+    reports = [(cycle, int(item["unit"]), int(item["addr"], 16)) for cycle, kind, item in events
+               if kind == "error" and int(item["class"]) == ERR_FATAL]
+    if not reports:
         return [f"no fatal report after the upset of 0x{address:08x} at edge {upset}"], None
-    cycle, unit, reported = fatal_reports[0]
+    cycle, unit, reported = reports[0]
     if reported != address or unit not in (UNIT_FRONTEND, UNIT_SCRUBBER) or cycle - upset > REVISIT_BOUND:
         problems.append(f"first fatal report at edge {cycle}: unit {unit}, address 0x{reported:08x}")
+    rises = [at for at, kind, item in events if kind == "fatal" and item["level"] == "1"]
     if rises != [cycle + 1]:
         problems.append(f"fatal_o rose at {rises}, expected [{cycle + 1}] after the report at edge {cycle}")
 
@@ -621,140 +520,123 @@ def itcm_fatal_problems(folder, golden_commits, address, upset, check_mtval):
     # Instructions fetched before the upset still commit after it, so the
     # rule starts at the report of the first read after the upset. A loop of
     # fewer than seven cycles would need a finer rule.
-    commits = [line for line in open(os.path.join(folder, "events.log")) if " commit " in line]
-    for line in commits:
-        parts = line.split()
-        pc, instruction = int(parts[2].split("=")[1], 16), int(parts[3].split("=")[1], 16)
-        end = pc + (4 if instruction & 3 == 3 else 2)
-        if int(parts[0]) > cycle and pc < address + 4 and end > address:
-            problems.append(f"instruction at 0x{pc:08x} with a parcel from the bad word commits at edge {parts[0]}")
-    if commits != golden_commits[:len(commits)]:
-        index = next(i for i, (left, right) in enumerate(zip(commits, golden_commits)) if left != right) \
-            if any(left != right for left, right in zip(commits, golden_commits)) else len(golden_commits)
-        problems.append(f"commit {index + 1} differs from the fault-free run: "
-                        f"'{commits[index].strip() if index < len(commits) else 'none'}'")
+    commits = [line for line in read_lines(folder) if " commit " in line]
+    for at, kind, item in events:
+        pc = int(item.get("pc", "0"), 16)
+        size = 4 if int(item.get("instr", "3"), 16) & 3 == 3 else 2
+        if kind == "commit" and at > cycle and pc < address + 4 and pc + size > address:
+            problems.append(f"instruction at 0x{pc:08x} with a parcel from the bad word commits at edge {at}")
+    differ = [index for index, (left, right) in enumerate(zip(commits, golden_commits)) if left != right]
+    if differ or len(commits) > len(golden_commits):
+        index = differ[0] if differ else len(golden_commits)
+        problems.append(f"commit {index + 1} differs from the fault-free run: '{commits[index].strip()}'")
 
     # FATAL_CAUSE
-    # The walk also finds the word if the run goes on long enough, and every
-    # unit that reports it sets its own bit.
-    dump = read_dump(os.path.join(folder, "apb_dump.log"))
-    causes = [data for name, _, data, _ in dump if name == "FATAL_CAUSE"]
-    dump_start = int(open(os.path.join(folder, "apb_dump.log")).readline().split("=")[1])
+    # Every unit that reports the word before the dump sets its own bit.
+    values, dump_start = read_dump(folder)
     expected = 0
-    for at, report_unit, _ in fatal_reports:
+    for at, report_unit, _ in reports:
         expected |= 1 << report_unit if at < dump_start else 0
-    if causes != [expected] or not expected & 1 << unit:
-        problems.append(f"FATAL_CAUSE reads {causes}, expected 0x{expected:x} from the fatal reports")
+    if values.get(("FATAL_CAUSE", None)) != expected:
+        problems.append(f"FATAL_CAUSE reads {values.get(('FATAL_CAUSE', None))}, expected 0x{expected:x}")
 
     # TRAP OF THE BAD INSTRUCTION
     # The writeback specification gives mtval the fetch address.
-    if check_mtval:
-        for at, kind, item in events:
-            if kind == "trap" and at > upset and item["interrupt"] == "0":
-                pc, tval = int(item["epc"], 16), int(item["tval"], 16)
-                if int(item["cause"], 16) != INSTRUCTION_ACCESS_FAULT or tval not in (pc, address):
-                    problems.append(f"trap at edge {at}: cause {item['cause']}, mepc 0x{pc:08x}, mtval 0x{tval:08x}, "
-                                    f"expected cause 1 with the fetch address")
+    for at, kind, item in events if check_mtval else []:
+        if kind == "trap" and at > upset and item["interrupt"] == "0":
+            pc, tval = int(item["epc"], 16), int(item["tval"], 16)
+            if int(item["cause"], 16) != 1 or tval not in (pc, address):
+                problems.append(f"trap at edge {at}: cause {item['cause']}, mepc 0x{pc:08x}, mtval 0x{tval:08x}, "
+                                f"expected cause 1 with the fetch address")
     return problems, (cycle, unit)
 
 
 def itcm_fatal(args):
-    passed = True
     fetch_dump, walk_dump = args.upset_at + args.fetch_window, args.spin_upset_at + args.walk_window
     goldens = {}
     for elf, dump_at in ((args.elf, fetch_dump), (args.spin, walk_dump)):
         folder = os.path.join(args.out, "fault_free_" + os.path.basename(elf).split(".")[0])
         run_harness(args, elf, folder, f"+apb_dump_at={dump_at}")
-        goldens[elf] = [line for line in open(os.path.join(folder, "events.log")) if " commit " in line]
+        goldens[elf] = [line for line in read_lines(folder) if " commit " in line]
 
     # WORDS OF THE LOOP
     # One word holds a whole 32-bit instruction, the other only the second
     # parcel of one that starts two bytes before it.
-    loop = symbol_address(args.nm, args.elf, "loop")
-    body, seen = [], 0
+    loop, body, seen = symbol_address(args, "loop"), [], 0
     for line in goldens[args.elf]:
         pc, instruction = (int(field.split("=")[1], 16) for field in line.split()[2:4])
         seen += pc == loop
-        if seen == 1:
-            body.append((pc, instruction & 3 == 3))
-    fetched = next(pc for pc, wide in body if wide and pc % 4 == 0)
-    crossing = next(pc + 2 for pc, wide in body if wide and pc % 4 == 2)
-    args.fetched = fetched
-    cases = [("fetched_word", args.elf, fetched, args.upset_at, fetch_dump),
-             ("second_parcel", args.elf, crossing, args.upset_at, fetch_dump),
-             ("walked_word", args.spin, args.walked, args.spin_upset_at, walk_dump)]
-    for name, elf, address, upset, dump_at in cases:
-        schedule = os.path.join(args.out, f"{name}.inject")
-        write_upsets(schedule, [(upset, itcm_path(address), 3), (upset, itcm_path(address), 20)])
+        if seen == 1 and instruction & 3 == 3:
+            body.append(pc)
+    fetched = next(pc for pc in body if pc % 4 == 0)
+    crossing = next(pc + 2 for pc in body if pc % 4 == 2)
+
+    passed = True
+    for name, elf, address, upset, dump_at in (("fetched_word", args.elf, fetched, args.upset_at, fetch_dump),
+                                               ("second_parcel", args.elf, crossing, args.upset_at, fetch_dump),
+                                               ("walked_word", args.spin, args.walked, args.spin_upset_at, walk_dump)):
+        word = (address - ITCM_BASE) // 4
         folder = os.path.join(args.out, name)
-        run_harness(args, elf, folder, f"+inject={schedule}", f"+apb_dump_at={dump_at}")
-        problems, first = itcm_fatal_problems(folder, goldens[elf], address, upset, args.mtval)
-        passed = report(name, problems, f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
+        problems = upset_run(args, elf, folder, double(upset, ITCM.format(word >> 11, word & 0x7FF), (3, 20)),
+                             f"+apb_dump_at={dump_at}")
+        found, first = itcm_fatal_problems(folder, goldens[elf], address, upset, args.mtval)
+        passed = report(name, problems + found, f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
                         (f", reported by unit {first[1]} at edge {first[0]}" if first else "")) and passed
+    if args.mtval:
+        return passed
 
     # PLANTED CONTROL
-    # The word is shown as committed again after the upset, as if the bad
-    # instruction had executed.
-    if not args.mtval:
-        source = os.path.join(args.out, "fetched_word")
-        with open(os.path.join(source, "events.log")) as file:
-            lines = file.readlines()
-        good = next(line for line in goldens[args.elf] if f"pc=0x{args.fetched:08x} " in line)
+    # The bad word is shown as committed again, as if it had executed.
+    def commit_bad_word(lines):
+        good = next(line for line in goldens[args.elf] if f"pc=0x{fetched:08x} " in line)
         last = max(index for index, line in enumerate(lines) if " commit " in line)
         at = int(lines[last].split()[0]) + 1
         lines.insert(last + 1, f"{at} commit" + good.split(" commit", 1)[1])
-        control = os.path.join(args.out, "control_bad_commit")
-        copy_run(source, control, lines)
-        found, _ = itcm_fatal_problems(control, goldens[args.elf], args.fetched, args.upset_at, False)
-        passed = report("control-bad-commit", [] if found else ["a committed bad instruction was not noticed"],
-                        f"commit of 0x{args.fetched:08x} added at edge {at}: {found[0] if found else 'nothing found'}") \
-            and passed
-    return passed
+        return lines, f"commit of 0x{fetched:08x} added at edge {at}"
+
+    return control(args, "bad-commit", os.path.join(args.out, "fetched_word"), commit_bad_word,
+                   lambda folder: itcm_fatal_problems(folder, goldens[args.elf], fetched, args.upset_at, False)[0]) \
+        and passed
 
 
-# ROLLBACK WITH A DEVICE READ OUTSTANDING AND A FULL STORE BUFFER
+# ROLLBACKS
 
-STORE_BUFFER_ENTRIES = 16
-AXI_DEVICE_BASE = 0x80000000
-
-
-def rollback_full_problems(folder, golden, device_pc, capacity):
-    problems = []
-    events = read_events(os.path.join(folder, "events.log"))
+def rollback_full_problems(folder, golden, device_pc):
+    events = read_events(folder)
     rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
     if len(rollbacks) != 1:
         return [f"{len(rollbacks)} rollbacks, expected 1"]
     rollback, target = rollbacks[0]
-    if target != device_pc + 4:
-        problems.append(f"rollback to 0x{target:08x}, expected the instruction after the device load")
+    problems = [] if target == device_pc + 4 else [f"rollback to 0x{target:08x}, expected the device load's interval"]
 
     # STATE AT THE ROLLBACK
-    load = next(cycle for cycle, kind, item in events if kind == "commit" and int(item["pc"], 16) == device_pc)
+    # Nothing drains while the device read is on the bus, so every store
+    # committed behind the device load is still held.
+    load = first_commit(events, device_pc)
     reads = [cycle for cycle, kind, item in events
              if kind == "axi" and item["ch"] == "ar" and int(item["addr"], 16) >= AXI_DEVICE_BASE]
     answers = [cycle for cycle, kind, item in events if kind == "axi" and item["ch"] == "r"]
-    if not reads or not reads[0] < rollback or not any(answer > rollback for answer in answers):
+    if not reads or reads[0] >= rollback or not any(answer > rollback for answer in answers):
         problems.append(f"no device read outstanding at the rollback at edge {rollback}")
-    held = [int(item["addr"], 16) for cycle, kind, item in events
-            if kind == "commit" and "addr" in item and load < cycle < rollback]
+    held = {int(item["addr"], 16) for cycle, kind, item in events
+            if kind == "commit" and "addr" in item and load < cycle < rollback}
     issued = {int(item["addr"], 16) for cycle, kind, item in events
               if kind == "axi" and item["ch"] == "aw" and cycle < rollback}
-    if len(held) != capacity or issued & set(held):
-        problems.append(f"{len(held)} stores committed behind the device load, {len(issued & set(held))} of them "
-                        f"on AXI before the rollback, expected a full buffer of {capacity}")
+    if len(held) != STORE_BUFFER_ENTRIES or issued & held:
+        problems.append(f"{len(held)} stores committed behind the device load, {len(issued & held)} of them on AXI "
+                        f"before the rollback, expected a full buffer of {STORE_BUFFER_ENTRIES}")
 
     # REPLAY AND BUS
     def after(lines, start):
-        return [line.split(" ", 1)[1] for line in lines if line.split()[1] == "commit" and int(line.split()[0]) > start]
+        return [line.split(" ", 1)[1] for line in lines if " commit " in line and int(line.split()[0]) > start]
 
-    with open(os.path.join(folder, "events.log")) as file:
-        lines = file.readlines()
+    lines = read_lines(folder)
     golden_load = next(int(line.split()[0]) for line in golden if f" commit pc=0x{device_pc:08x} " in line)
     if after(lines, rollback) != after(golden, golden_load):
         problems.append("the commits after the rollback differ from the fault-free run after the device load")
     for channel in ("aw", "w", "ar"):
-        seen = [line.split(" ", 2)[2].split(" prot")[0] for line in lines if f" axi ch={channel} " in line]
-        expected = [line.split(" ", 2)[2].split(" prot")[0] for line in golden if f" axi ch={channel} " in line]
+        seen, expected = ([line.split(" ", 2)[2] for line in source if f" axi ch={channel} " in line]
+                          for source in (lines, golden))
         if seen != expected:
             problems.append(f"AXI {channel} transfers differ from the fault-free run ({len(seen)} against "
                             f"{len(expected)})")
@@ -763,44 +645,77 @@ def rollback_full_problems(folder, golden, device_pc, capacity):
 
 def rollback_full(args):
     golden_folder = os.path.join(args.out, "fault_free")
-    if run_checked(args, args.elf, golden_folder) != 0:
+    if not run_checked(args, args.elf, golden_folder):
         return report("rollback-full", ["fault-free run failed"], "no upset run")
-    with open(os.path.join(golden_folder, "events.log")) as file:
-        golden = file.readlines()
-    device_pc = symbol_address(args.nm, args.elf, "device_read")
-    load = next(int(line.split()[0]) for line in golden if f" commit pc=0x{device_pc:08x} " in line)
-
-    # UPSET RUN
-    schedule = os.path.join(args.out, "upsets.inject")
-    write_upsets(schedule, [(load + 2, REGFILE.format(24), 3), (load + 2, REGFILE.format(24), 17)])
+    golden = read_lines(golden_folder)
+    device_pc = symbol_address(args, "device_read")
+    upset = first_commit(read_events(golden_folder), device_pc) + 2
     folder = os.path.join(args.out, "upsets")
-    problems = []
-    if run_harness(args, args.elf, folder, f"+inject={schedule}") != 0:
-        problems.append(f"harness run failed, see {folder}/harness.out")
-    model = subprocess.run([os.environ.get("GS_REF_MODEL", ""), "--quiet", args.elf, "--events",
-                            os.path.join(folder, "events.log")], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                           text=True)
-    if model.returncode != 0:
-        problems.append(f"model: {model.stdout.strip().splitlines()[-1] if model.stdout.strip() else 'no output'}")
-    problems += rollback_full_problems(folder, golden, device_pc, STORE_BUFFER_ENTRIES)
-    passed = report("rollback-full", problems, f"x24 with two bad bits after edge {load + 2}, rollback with the "
-                    f"device read outstanding and {STORE_BUFFER_ENTRIES} stores held")
+    problems = upset_run(args, args.elf, folder, double(upset, REGFILE.format(24)))
+    problems += model_problems(args.elf, folder) + rollback_full_problems(folder, golden, device_pc)
+    passed = report("rollback-full", problems, f"x24 with two bad bits after edge {upset}, rollback with the device "
+                    f"read outstanding and {STORE_BUFFER_ENTRIES} stores held")
 
     # PLANTED CONTROL
-    # A held store written to AXI before the rollback must be caught.
-    with open(os.path.join(folder, "events.log")) as file:
-        lines = file.readlines()
-    at = next(index for index, line in enumerate(lines) if line.split()[1] == "rollback")
-    cycle = lines[at].split()[0]
-    store = next(line for line in lines[:at] if " commit " in line and " addr=0x4" in line)
-    address, data = store.split("addr=")[1].split()[0], store.split("data=")[1].split()[0]
-    lines[at:at] = [f"{cycle} axi ch=aw addr={address} size=2 prot=1\n", f"{cycle} axi ch=w data={data} strb=0xf\n"]
-    control = os.path.join(args.out, "control_discarded_store")
-    copy_run(folder, control, lines)
-    found = rollback_full_problems(control, golden, device_pc, STORE_BUFFER_ENTRIES)
-    return report("control-discarded-store", [] if found else ["a discarded store on AXI was not noticed"],
-                  f"store to {address} written before the rollback: {found[0] if found else 'nothing found'}") \
-        and passed
+    def write_held_store(lines):
+        at = next(index for index, line in enumerate(lines) if " rollback " in line)
+        cycle = lines[at].split()[0]
+        store = next(line for line in lines[:at] if " commit " in line and " addr=0x4" in line)
+        address, data = store.split("addr=")[1].split()[0], store.split("data=")[1].split()[0]
+        lines[at:at] = [f"{cycle} axi ch=aw addr={address} size=2 prot=1\n", f"{cycle} axi ch=w data={data} strb=0xf\n"]
+        return lines, f"held store to {address} written before the rollback"
+
+    return control(args, "discarded-store", folder, write_held_store,
+                   lambda folder: rollback_full_problems(folder, golden, device_pc)) and passed
+
+
+# An interval closes at its 64th commit and is committed one or two cycles
+# later, when its end marker drains (checkpoint specification).
+INTERVAL_COMMITS, RELEASE_LAG = 64, 3
+
+
+def interval_problems(folder, golden_pcs, device_pc):
+    events = read_events(folder)
+    rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
+    if len(rollbacks) != 1 or rollbacks[0][1] not in golden_pcs:
+        return [f"rollbacks {rollbacks}, expected one into the block"], None
+    rollback, target = rollbacks[0]
+    load = first_commit(events, device_pc)
+    done = sum(1 for cycle, kind, _ in events if kind == "commit" and load < cycle < rollback)
+    kept = golden_pcs.index(target)
+    if kept % INTERVAL_COMMITS or not 0 <= done - kept < INTERVAL_COMMITS + RELEASE_LAG:
+        return [f"rollback after {done} commits of the block returns to commit {kept}, expected the last multiple "
+                f"of {INTERVAL_COMMITS} at least {RELEASE_LAG} commits back"], (done, kept)
+    return [], (done, kept)
+
+
+def intervals(args):
+    golden_folder = os.path.join(args.out, "fault_free")
+    if not run_checked(args, args.elf, golden_folder):
+        return report("intervals", ["fault-free run failed"], "no upset run")
+    device_pc = symbol_address(args, "device_read")
+    golden = read_events(golden_folder)
+    load = first_commit(golden, device_pc)
+    golden_pcs = [int(item["pc"], 16) for cycle, kind, item in golden if kind == "commit" and cycle > load]
+    passed = True
+    for delay in args.delays:
+        folder = os.path.join(args.out, f"delay_{delay}")
+        problems = upset_run(args, args.elf, folder, double(load + delay, REGFILE.format(24)))
+        found, counts = interval_problems(folder, golden_pcs, device_pc)
+        problems += model_problems(args.elf, folder) + found
+        passed = report(f"interval-{delay}", problems, f"x24 with two bad bits {delay} cycles after the device load" +
+                        (f", rollback after {counts[0]} commits to commit {counts[1]}" if counts else "")) and passed
+
+    # PLANTED CONTROL
+    def move_target(lines):
+        at = next(index for index, line in enumerate(lines) if " rollback " in line)
+        target = int(lines[at].split("pc=")[1], 16)
+        moved = golden_pcs[golden_pcs.index(target) + 1]
+        lines[at] = lines[at].replace(f"pc=0x{target:08x}", f"pc=0x{moved:08x}")
+        return lines, f"rollback target moved to 0x{moved:08x}"
+
+    return control(args, "off-boundary", os.path.join(args.out, f"delay_{args.delays[-1]}"), move_target,
+                   lambda folder: interval_problems(folder, golden_pcs, device_pc)[0]) and passed
 
 
 # LOG OVERFLOW
@@ -815,144 +730,50 @@ UNIT_REGISTERS = ["gs_subsystem.u_core.u_frontend.u_btb.g_entry[0].u_entry_q",
                   "gs_subsystem.u_scrubber.u_dtcm_lane.u_event_q",
                   "gs_subsystem.u_timebase.g_channel[0].u_channel.g_slot[0].u_entry_q",
                   "gs_subsystem.u_safety.u_apb.u_answer_q"]
-LOG_DEPTH = 16
 
 
 def log_overflow_problems(folder, upsets):
-    problems = []
-    events = read_events(os.path.join(folder, "events.log"))
+    events = read_events(folder)
     applied = [(cycle, item["path"]) for cycle, kind, item in events if kind == "inject"]
-    if applied != [(cycle, path) for cycle, path, _ in upsets]:
-        problems.append(f"{len(applied)} upsets applied of {len(upsets)}")
-    dump = read_dump(os.path.join(folder, "apb_dump.log"))
-    values = {(name, entry): data for name, entry, data, _ in dump}
-    units = [UNIT_REGISTERS.index(path) for _, path, _ in upsets]
-
-    # COUNTERS AND LOSS
+    problems = [] if applied == [(cycle, path) for cycle, path, _, _ in upsets] else \
+        [f"{len(applied)} upsets applied of {len(upsets)}"]
+    values, _ = read_dump(folder)
+    units = [UNIT_REGISTERS.index(path) for _, path, _, _ in upsets]
     expected = {(f"COUNTER_{unit}_{error_class}", None): units.count(unit) if error_class == ERR_CORRECTED else 0
                 for unit in range(9) for error_class in range(4)}
     expected[("LOG_LOST", None)] = max(0, len(units) - LOG_DEPTH)
-    for key, value in expected.items():
-        if values.get(key) != value:
-            problems.append(f"{key[0]} reads {values.get(key)}, expected {value}")
-    counts = [data for name, _, data, _ in dump if name == "LOG_COUNT"]
-    if not counts or counts[0] != min(len(units), LOG_DEPTH):
-        problems.append(f"LOG_COUNT reads {counts[:1]}, expected {min(len(units), LOG_DEPTH)}")
+    expected[("LOG_COUNT", None)] = min(len(units), LOG_DEPTH)
 
     # ENTRIES IN ARRIVAL ORDER
     # An upset after edge n raises its flag in the cycle that starts at edge
     # n + 1, and TB is zero in the first cycle with rst_ni high.
-    release = max(cycle for cycle, kind, item in events if kind == "reset" and item["level"] == "1")
-    for entry, (cycle, path, _) in enumerate(upsets[:LOG_DEPTH]):
-        info = values.get(("LOG_INFO", str(entry)))
-        if info != LOG_VALID | ERR_CORRECTED << 8 | UNIT_REGISTERS.index(path):
-            problems.append(f"log entry {entry}: LOG_INFO 0x{info or 0:x}, expected unit {UNIT_REGISTERS.index(path)}")
-        stamp = values.get(("LOG_STAMP_HI", str(entry)), 0) << 32 | values.get(("LOG_STAMP_LO", str(entry)), 0)
-        if stamp != cycle + 1 - release:
-            problems.append(f"log entry {entry}: stamp {stamp}, expected {cycle + 1 - release}")
-    return problems
+    release = release_edge(events)
+    for entry, ((cycle, _, _, _), unit) in enumerate(zip(upsets[:LOG_DEPTH], units)):
+        expected[("LOG_INFO", str(entry))] = LOG_VALID | ERR_CORRECTED << 8 | unit
+        expected[("LOG_STAMP_LO", str(entry))] = cycle + 1 - release
+        expected[("LOG_STAMP_HI", str(entry))] = 0
+    return problems + [f"{name}{' entry ' + entry if entry else ''} reads {values.get((name, entry))}, expected {value}"
+                       for (name, entry), value in expected.items() if values.get((name, entry)) != value]
 
 
 def log_overflow(args):
-    upsets = [(args.start + args.spacing * index, UNIT_REGISTERS[index % len(UNIT_REGISTERS)], index % 3)
+    upsets = [(args.start + args.spacing * index, UNIT_REGISTERS[index % len(UNIT_REGISTERS)], "abc"[index % 3], 0)
               for index in range(args.upsets)]
-    schedule = os.path.join(args.out, "upsets.inject")
-    with open(schedule, "w") as file:
-        file.writelines(f"{cycle} {path} {'abc'[replica]} 0\n" for cycle, path, replica in upsets)
     folder = os.path.join(args.out, "log_overflow")
-    dump_at = upsets[-1][0] + 200
-    run_harness(args, args.elf, folder, f"+inject={schedule}", f"+apb_dump_at={dump_at}")
-    problems = []
-    with open(os.path.join(folder, "harness.out")) as file:
-        problems += [line.strip() for line in file if line.startswith("FAIL cycle")]
-    problems += log_overflow_problems(folder, upsets)
-    passed = report("log-overflow", problems, f"{len(upsets)} replica upsets, one unit after the other, "
-                    f"{LOG_DEPTH} logged and {len(upsets) - LOG_DEPTH} lost")
+    problems = upset_run(args, args.elf, folder, upsets, f"+apb_dump_at={upsets[-1][0] + 200}")
+    passed = report("log-overflow", problems + log_overflow_problems(folder, upsets),
+                    f"{len(upsets)} replica upsets, one unit after the other, {min(len(upsets), LOG_DEPTH)} logged")
 
     # PLANTED CONTROL
-    # An event dropped without a count in LOG_LOST must be caught.
-    control = os.path.join(args.out, "control_uncounted_loss")
-    if os.path.isdir(control):
-        shutil.rmtree(control)
-    shutil.copytree(folder, control)
-    with open(os.path.join(folder, "apb_dump.log")) as file:
-        lines = file.readlines()
-    lost = max(args.upsets - LOG_DEPTH, 1)
-    lines = [line.replace(f"data=0x{lost:08x}", f"data=0x{lost - 1:08x}") if "reg=LOG_LOST" in line else line
-             for line in lines]
-    with open(os.path.join(control, "apb_dump.log"), "w") as file:
-        file.writelines(lines)
-    found = log_overflow_problems(control, upsets)
-    return report("control-uncounted-loss", [] if found else ["an uncounted loss was not noticed"],
-                  f"LOG_LOST {lost} edited to {lost - 1}: {found[0] if found else 'nothing found'}") and passed
+    def lower_loss(lines):
+        for index, line in enumerate(lines):
+            if "reg=LOG_LOST" in line:
+                lost = int(line.split("data=")[1].split()[0], 16)
+                lines[index] = line.replace(f"data=0x{lost:08x}", f"data=0x{max(lost - 1, 0):08x}")
+        return lines, "LOG_LOST lowered by one in the dump"
 
-
-# CHECKPOINT INTERVALS
-
-# An interval closes at its 64th commit and is committed one or two cycles
-# later, when its end marker drains (checkpoint specification).
-INTERVAL_COMMITS = 64
-RELEASE_LAG = 3
-
-
-def interval_problems(folder, golden_pcs, device_pc):
-    events = read_events(os.path.join(folder, "events.log"))
-    rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
-    if len(rollbacks) != 1:
-        return [f"{len(rollbacks)} rollbacks, expected 1"], None
-    rollback, target = rollbacks[0]
-    load = next(cycle for cycle, kind, item in events if kind == "commit" and int(item["pc"], 16) == device_pc)
-    done = sum(1 for cycle, kind, _ in events if kind == "commit" and load < cycle < rollback)
-    if target not in golden_pcs:
-        return [f"rollback to 0x{target:08x}, which is not in the block"], None
-    kept = golden_pcs.index(target)
-    problems = []
-    if kept % INTERVAL_COMMITS or not 0 <= done - kept < INTERVAL_COMMITS + RELEASE_LAG:
-        problems.append(f"rollback after {done} commits of the block returns to commit {kept}, expected the last "
-                        f"multiple of {INTERVAL_COMMITS} at least {RELEASE_LAG} commits back")
-    return problems, (done, kept)
-
-
-def intervals(args):
-    golden_folder = os.path.join(args.out, "fault_free")
-    if run_checked(args, args.elf, golden_folder) != 0:
-        return report("intervals", ["fault-free run failed"], "no upset run")
-    device_pc = symbol_address(args.nm, args.elf, "device_read")
-    golden = read_events(os.path.join(golden_folder, "events.log"))
-    load = next(cycle for cycle, kind, item in golden if kind == "commit" and int(item["pc"], 16) == device_pc)
-    golden_pcs = [int(item["pc"], 16) for cycle, kind, item in golden if kind == "commit" and cycle > load]
-    passed = True
-    for delay in args.delays:
-        folder = os.path.join(args.out, f"delay_{delay}")
-        schedule = folder + ".inject"
-        write_upsets(schedule, [(load + delay, REGFILE.format(24), 3), (load + delay, REGFILE.format(24), 17)])
-        problems = []
-        if run_harness(args, args.elf, folder, f"+inject={schedule}") != 0:
-            problems.append(f"harness run failed, see {folder}/harness.out")
-        model = subprocess.run([os.environ.get("GS_REF_MODEL", ""), "--quiet", args.elf, "--events",
-                                os.path.join(folder, "events.log")], stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True)
-        if model.returncode != 0:
-            problems.append(f"model: {model.stdout.strip().splitlines()[-1] if model.stdout.strip() else 'no output'}")
-        found, counts = interval_problems(folder, golden_pcs, device_pc)
-        problems += found
-        passed = report(f"interval-{delay}", problems, f"x24 with two bad bits {delay} cycles after the device load" +
-                        (f", rollback after {counts[0]} commits to commit {counts[1]}" if counts else "")) and passed
-
-    # PLANTED CONTROL
-    # A restore one commit past the interval boundary must be caught.
-    source = os.path.join(args.out, f"delay_{args.delays[-1]}")
-    with open(os.path.join(source, "events.log")) as file:
-        lines = file.readlines()
-    at = next(index for index, line in enumerate(lines) if line.split()[1] == "rollback")
-    target = int(lines[at].split("pc=")[1], 16)
-    moved = golden_pcs[golden_pcs.index(target) + 1]
-    lines[at] = lines[at].replace(f"pc=0x{target:08x}", f"pc=0x{moved:08x}")
-    control = os.path.join(args.out, "control_off_boundary")
-    copy_run(source, control, lines)
-    found, _ = interval_problems(control, golden_pcs, device_pc)
-    return report("control-off-boundary", [] if found else ["a restore off the boundary was not noticed"],
-                  f"rollback target moved to 0x{moved:08x}: {found[0] if found else 'nothing found'}") and passed
+    return control(args, "uncounted-loss", folder, lower_loss, lambda folder: log_overflow_problems(folder, upsets),
+                   "apb_dump.log") and passed
 
 
 def main():
@@ -971,22 +792,21 @@ def main():
     div.add_argument("--divides", type=int, default=52, help="divide instructions in the program")
     itcm = commands.add_parser("itcm-fatal", help="double-bit errors in ITCM words")
     itcm.add_argument("--spin", required=True, help="program that never fetches the walked word")
-    itcm.add_argument("--walked", type=lambda text: int(text, 0), default=0x10001000,
-                      help="ITCM word that the spin program never fetches")
+    itcm.add_argument("--walked", type=lambda text: int(text, 0), default=0x10001000)
     itcm.add_argument("--upset-at", type=int, default=30000)
     itcm.add_argument("--spin-upset-at", type=int, default=17000)
     itcm.add_argument("--fetch-window", type=int, default=2000, help="cycles from the upset to the APB dump")
     itcm.add_argument("--walk-window", type=int, default=1 << 15, help="the same for the walked word")
     itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
     full = commands.add_parser("rollback-full", help="rollback with a device read outstanding and a full buffer")
+    interval = commands.add_parser("intervals", help="rollback targets in a block without early closes")
+    interval.add_argument("--delays", type=int, nargs="+", default=[40, 100, 170, 250, 330],
+                          help="cycles from the device load to the upset")
     log = commands.add_parser("log-overflow", help="more events than log entries")
     log.add_argument("--upsets", type=int, default=20)
     log.add_argument("--start", type=int, default=17000)
     log.add_argument("--spacing", type=int, default=20, help="cycles between two upsets")
-    interval = commands.add_parser("intervals", help="rollback targets in a block without early closes")
-    interval.add_argument("--delays", type=int, nargs="+", default=[40, 100, 170, 250, 330],
-                          help="cycles from the device load to the upset")
-    for command in (ecc, wdt, pmp, irq, div, itcm, full, log, interval):
+    for command in (ecc, wdt, pmp, irq, div, itcm, full, interval, log):
         command.add_argument("--harness", required=True)
         command.add_argument("--elf", required=True)
         command.add_argument("--nm", default="riscv64-unknown-elf-nm")
@@ -996,8 +816,10 @@ def main():
         command.add_argument("--max-cycles", type=int, default=1000000)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    passed = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions, "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal, "rollback-full": rollback_full, "log-overflow": log_overflow, "intervals": intervals}[args.command](args)
-    sys.exit(0 if passed else 1)
+    checks = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions,
+              "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal,
+              "rollback-full": rollback_full, "intervals": intervals, "log-overflow": log_overflow}
+    sys.exit(0 if checks[args.command](args) else 1)
 
 
 if __name__ == "__main__":

@@ -619,10 +619,9 @@ commit, AXI and time-tag traces, cycle for cycle.
      - ``check_events.py`` and the model's trap edge
    * - a checkpoint every 64 commits, or sooner at a device access or a
        PMP write
-     - ``test-top-intervals``, ``test-top-rollback``,
-       ``test-top-rollback-full``
-     - rollback targets at multiples of 64 commits, at a PMP write and at a
-       device load
+     - ``test-top-intervals``, ``test-top-rollback-full``
+     - every rollback target is the interval start that the closing rules
+       give
    * - checkpoint stalls under 4% on the DCT
      - ``measure-ckpt-stalls``
      - stall edges over active edges
@@ -706,8 +705,9 @@ catches it.
        ``ecc_single``, and in a word of ``spin`` found by the walk
      - a commit from the bad word added after its report
    * - ``test-top-intervals``
-     - ``interval``: a device load, then 400 instructions that read ``x24``,
-       with two bad bits in ``x24`` at five delays
+     - ``interval``: a device load, then 400 instructions that read ``x24``
+       with a PMP write and a second device load among them, and two bad
+       bits in ``x24`` at six delays
      - a rollback target moved one commit past the boundary
    * - ``test-top-log-overflow``
      - ``spin`` with 20 replica upsets, 20 cycles apart, one unit after the
@@ -734,8 +734,8 @@ part:
 
 - Interval boundaries are not visible at the ports, and the model accepts
   any candidate boundary whose replay matches. ``test-top-intervals`` checks
-  the 64-commit rule through rollback targets. The early close at a full
-  store buffer is checked in ``test-checkpoint`` alone.
+  the closing rules through rollback targets, except the close at a full
+  store buffer, which is checked in ``test-checkpoint`` alone.
 - Branch target buffer size, counters and return stack depth change timing
   only. The top level checks that predicted code commits correctly, and the
   sizes are checked in ``test-frontend``.

@@ -669,23 +669,45 @@ def rollback_full(args):
                    lambda folder: rollback_full_problems(folder, golden, device_pc)) and passed
 
 
-# An interval closes at its 64th commit and is committed one or two cycles
-# later, when its end marker drains (checkpoint specification).
+# An interval closes at its 64th commit, at a PMP write and around a device
+# load, and is committed one or two cycles later, when its end marker drains
+# (checkpoint specification).
 INTERVAL_COMMITS, RELEASE_LAG = 64, 3
 
 
-def interval_problems(folder, golden_pcs, device_pc):
+def is_pmp_write(instruction):
+    return instruction & 0x7F == 0x73 and (instruction >> 12) & 3 != 0 and 0x3A0 <= instruction >> 20 <= 0x3BF
+
+
+def interval_starts(block):
+    """Commit numbers of the block at which an interval starts, by the closing rules alone."""
+    starts, count = [0], 0
+    for number, (_, instruction, device) in enumerate(block):
+        if device and count:
+            starts.append(number)
+            count = 0
+        count += 1
+        if count == INTERVAL_COMMITS or device or is_pmp_write(instruction):
+            starts.append(number + 1)
+            count = 0
+    return starts
+
+
+def interval_problems(folder, block, device_pc):
     events = read_events(folder)
+    pcs = [pc for pc, _, _ in block]
     rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
-    if len(rollbacks) != 1 or rollbacks[0][1] not in golden_pcs:
+    if len(rollbacks) != 1 or rollbacks[0][1] not in pcs:
         return [f"rollbacks {rollbacks}, expected one into the block"], None
     rollback, target = rollbacks[0]
     load = first_commit(events, device_pc)
     done = sum(1 for cycle, kind, _ in events if kind == "commit" and load < cycle < rollback)
-    kept = golden_pcs.index(target)
-    if kept % INTERVAL_COMMITS or not 0 <= done - kept < INTERVAL_COMMITS + RELEASE_LAG:
-        return [f"rollback after {done} commits of the block returns to commit {kept}, expected the last multiple "
-                f"of {INTERVAL_COMMITS} at least {RELEASE_LAG} commits back"], (done, kept)
+    kept = pcs.index(target)
+    starts = [start for start in interval_starts(block) if start <= done]
+    allowed = [start for start in starts if start == starts[-1] or done - starts[starts.index(start) + 1] < RELEASE_LAG]
+    if kept not in allowed[-2:]:
+        return [f"rollback after {done} commits of the block returns to commit {kept}, expected the interval start "
+                f"{allowed[-1]}"], (done, kept)
     return [], (done, kept)
 
 
@@ -696,12 +718,13 @@ def intervals(args):
     device_pc = symbol_address(args, "device_read")
     golden = read_events(golden_folder)
     load = first_commit(golden, device_pc)
-    golden_pcs = [int(item["pc"], 16) for cycle, kind, item in golden if kind == "commit" and cycle > load]
+    block = [(int(item["pc"], 16), int(item["instr"], 16), "devload" in item)
+             for cycle, kind, item in golden if kind == "commit" and cycle > load]
     passed = True
     for delay in args.delays:
         folder = os.path.join(args.out, f"delay_{delay}")
         problems = upset_run(args, args.elf, folder, double(load + delay, REGFILE.format(24)))
-        found, counts = interval_problems(folder, golden_pcs, device_pc)
+        found, counts = interval_problems(folder, block, device_pc)
         problems += model_problems(args.elf, folder) + found
         passed = report(f"interval-{delay}", problems, f"x24 with two bad bits {delay} cycles after the device load" +
                         (f", rollback after {counts[0]} commits to commit {counts[1]}" if counts else "")) and passed
@@ -710,12 +733,12 @@ def intervals(args):
     def move_target(lines):
         at = next(index for index, line in enumerate(lines) if " rollback " in line)
         target = int(lines[at].split("pc=")[1], 16)
-        moved = golden_pcs[golden_pcs.index(target) + 1]
+        moved = block[[pc for pc, _, _ in block].index(target) + 1][0]
         lines[at] = lines[at].replace(f"pc=0x{target:08x}", f"pc=0x{moved:08x}")
         return lines, f"rollback target moved to 0x{moved:08x}"
 
     return control(args, "off-boundary", os.path.join(args.out, f"delay_{args.delays[-1]}"), move_target,
-                   lambda folder: interval_problems(folder, golden_pcs, device_pc)[0]) and passed
+                   lambda folder: interval_problems(folder, block, device_pc)[0]) and passed
 
 
 # LOG OVERFLOW
@@ -800,7 +823,7 @@ def main():
     itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
     full = commands.add_parser("rollback-full", help="rollback with a device read outstanding and a full buffer")
     interval = commands.add_parser("intervals", help="rollback targets in a block without early closes")
-    interval.add_argument("--delays", type=int, nargs="+", default=[40, 100, 170, 250, 330],
+    interval.add_argument("--delays", type=int, nargs="+", default=[40, 90, 130, 200, 280, 360],
                           help="cycles from the device load to the upset")
     log = commands.add_parser("log-overflow", help="more events than log entries")
     log.add_argument("--upsets", type=int, default=20)

@@ -1,6 +1,8 @@
 #include "gs_test.h"
 
-#define READERS 400
+#define BEFORE_PMP    100
+#define BEFORE_DEVICE 199
+#define AFTER_DEVICE  100
 
     .text
     .global main
@@ -16,15 +18,24 @@ main:
 device_read:
     lw      a2, 0x10(s7)
 
-    # Every instruction of the block reads s8 and writes t0, with no store,
-    # device access or side-effecting CSR write to close an interval early.
+    # Every instruction of the block reads s8 and writes t0. Only the PMP
+    # write and the second device load close an interval before its 64th
+    # commit.
     .global block
 block:
-    .rept   READERS
+    .rept   BEFORE_PMP
+    add     t0, t0, s8
+    .endr
+    csrw    pmpaddr3, s8
+    .rept   BEFORE_DEVICE
+    add     t0, t0, s8
+    .endr
+    lw      a3, 0x10(s7)
+    .rept   AFTER_DEVICE
     add     t0, t0, s8
     .endr
 
-    li      t1, (READERS * 0x01234567) & 0xFFFFFFFF
+    li      t1, ((BEFORE_PMP + BEFORE_DEVICE + AFTER_DEVICE) * 0x01234567) & 0xFFFFFFFF
     bne     t0, t1, 1f
     li      a0, 0
     ret

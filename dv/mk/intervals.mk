@@ -1,4 +1,4 @@
-# Checkpoint intervals of 64 commits, seen through rollback targets at the top level
+# Checkpoint interval closes seen through rollback targets at the top level
 # programs.mk and top.mk are read after this file, so the paths are spelled out here.
 INTERVALS_ELF  = $(BUILD)/programs/interval.elf
 INTERVALS_RUNS = $(BUILD)/harness/runs/intervals

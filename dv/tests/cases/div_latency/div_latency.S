@@ -22,37 +22,35 @@
     .text
     .global main
 main:
-    addi    sp, sp, -4
-    sw      ra, 0(sp)
-    la      ra, operands
+    la      tp, operands
 
     # OPERAND PAIRS
-    lw      t0, 0(ra)
-    lw      t1, 4(ra)
-    lw      t2, 8(ra)
-    lw      s0, 12(ra)
-    lw      s1, 16(ra)
-    lw      a0, 20(ra)
-    lw      a1, 24(ra)
-    lw      a2, 28(ra)
-    lw      a3, 32(ra)
-    lw      a4, 36(ra)
-    lw      a5, 40(ra)
-    lw      a6, 44(ra)
-    lw      a7, 48(ra)
-    lw      s2, 52(ra)
-    lw      s3, 56(ra)
-    lw      s4, 60(ra)
-    lw      s5, 64(ra)
-    lw      s6, 68(ra)
-    lw      s7, 72(ra)
-    lw      s8, 76(ra)
-    lw      s9, 80(ra)
-    lw      s10, 84(ra)
-    lw      s11, 88(ra)
-    lw      t3, 92(ra)
-    lw      t4, 96(ra)
-    lw      t5, 100(ra)
+    lw      t0, 0(tp)
+    lw      t1, 4(tp)
+    lw      t2, 8(tp)
+    lw      s0, 12(tp)
+    lw      s1, 16(tp)
+    lw      a0, 20(tp)
+    lw      a1, 24(tp)
+    lw      a2, 28(tp)
+    lw      a3, 32(tp)
+    lw      a4, 36(tp)
+    lw      a5, 40(tp)
+    lw      a6, 44(tp)
+    lw      a7, 48(tp)
+    lw      s2, 52(tp)
+    lw      s3, 56(tp)
+    lw      s4, 60(tp)
+    lw      s5, 64(tp)
+    lw      s6, 68(tp)
+    lw      s7, 72(tp)
+    lw      s8, 76(tp)
+    lw      s9, 80(tp)
+    lw      s10, 84(tp)
+    lw      s11, 88(tp)
+    lw      t3, 92(tp)
+    lw      t4, 96(tp)
+    lw      t5, 100(tp)
 
     # FOUR CHAINS
     DIVIDE_CHAIN div
@@ -60,8 +58,6 @@ main:
     DIVIDE_CHAIN rem
     DIVIDE_CHAIN remu
 
-    lw      ra, 0(sp)
-    addi    sp, sp, 4
     li      a0, 0
     ret
 

@@ -665,7 +665,7 @@ commit, AXI and time-tag traces, cycle for cycle.
 Requirement tests
 ~~~~~~~~~~~~~~~~~
 
-The targets below were added for the rows above that had no top-level check.
+The targets below check the rows that no other top-level test reaches.
 ``dv/scripts/requirement_checks.py`` holds their rules. Each target also runs
 a planted control on a copy of a log or an input, and fails unless the rule
 catches it.
@@ -739,10 +739,10 @@ part:
 - Branch target buffer size, counters and return stack depth change timing
   only. The top level checks that predicted code commits correctly, and the
   sizes are checked in ``test-frontend``.
-- The ``device_read_outstanding`` case of ``test-top-rollback`` holds at most
-  14 stores at its rollback, because its stores follow the device read in
-  ``rollback.S``. Only ``test-top-rollback-full`` fills the buffer. This was
-  found by reading the program, not by a run.
+- The ``device_read_outstanding`` case of ``test-top-rollback`` has 14
+  stores behind its device read in ``rollback.S``, so at most 14 of the 16
+  entries are held at its rollback. Only ``test-top-rollback-full`` fills
+  the buffer. This was found by reading the program, not by a run.
 - The model takes two single-bit upsets of one register as a double-bit
   upset, because it does not follow the corrected write-back. The upset run
   of ``test-top-ecc-single`` is therefore compared with the fault-free run,

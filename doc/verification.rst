@@ -740,9 +740,9 @@ part:
   only. The top level checks that predicted code commits correctly, and the
   sizes are checked in ``test-frontend``.
 - The ``device_read_outstanding`` case of ``test-top-rollback`` has 14
-  stores behind its device read in ``rollback.S``, so at most 14 of the 16
-  entries are held at its rollback. Only ``test-top-rollback-full`` fills
-  the buffer. This was found by reading the program, not by a run.
+  stores behind its device read in ``rollback.S``, and its run commits
+  exactly those 14 between the device load and the rollback, so 2 of the 16
+  entries are free. Only ``test-top-rollback-full`` fills the buffer.
 - The model takes two single-bit upsets of one register as a double-bit
   upset, because it does not follow the corrected write-back. The upset run
   of ``test-top-ecc-single`` is therefore compared with the fault-free run,

@@ -496,7 +496,7 @@ def div_latency(args):
 
 # UNCORRECTABLE ITCM WORDS
 
-# Every TCM word is read by the walk within this many cycles (requirements, memory scrubbing)
+# Every TCM word is read by the walk within this many cycles (requirements, use case 4)
 REVISIT_BOUND = 1 << 19
 
 

@@ -617,6 +617,11 @@ commit, AXI and time-tag traces, cycle for cycle.
    * - constant interrupt entry latency
      - ``test-top-directed``, ``test-spec-irq-wait``, ``test-top-timetag``
      - ``check_events.py`` and the model's trap edge
+   * - a checkpoint every 64 commits, or sooner at a device access or a
+       PMP write
+     - ``test-top-intervals``, ``test-top-rollback-full``
+     - every rollback target is the interval start that the closing rules
+       give
    * - checkpoint stalls under 4% on the DCT
      - ``measure-ckpt-stalls``
      - stall edges over active edges
@@ -660,7 +665,7 @@ commit, AXI and time-tag traces, cycle for cycle.
 Requirement tests
 ~~~~~~~~~~~~~~~~~
 
-The targets below were added for the rows above that had no top-level check.
+The targets below check the rows that no other top-level test reaches.
 ``dv/scripts/requirement_checks.py`` holds their rules. Each target also runs
 a planted control on a copy of a log or an input, and fails unless the rule
 catches it.
@@ -699,6 +704,11 @@ catches it.
      - two bad bits in a loop word and in the word of a second parcel of
        ``ecc_single``, and in a word of ``spin`` found by the walk
      - a commit from the bad word added after its report
+   * - ``test-top-intervals``
+     - ``interval``: a device load, then 400 instructions that read ``x24``
+       with a PMP write and a second device load among them, and two bad
+       bits in ``x24`` at six delays
+     - a rollback target moved one commit past the boundary
    * - ``test-top-log-overflow``
      - ``spin`` with 20 replica upsets, 20 cycles apart, one unit after the
        other
@@ -722,17 +732,17 @@ Gaps
 These requirements or corners are not checked at the top level, or only in
 part:
 
-- The interval rule (64 commits, or sooner at a full store buffer, a device
-  access or a PMP write) is not visible at the ports. The model only checks
-  a rollback target against the candidate boundaries, so the rule is checked
-  in ``test-checkpoint`` alone.
+- Interval boundaries are not visible at the ports, and the model accepts
+  any candidate boundary whose replay matches. ``test-top-intervals`` checks
+  the closing rules through rollback targets, except the close at a full
+  store buffer, which is checked in ``test-checkpoint`` alone.
 - Branch target buffer size, counters and return stack depth change timing
   only. The top level checks that predicted code commits correctly, and the
   sizes are checked in ``test-frontend``.
-- The ``device_read_outstanding`` case of ``test-top-rollback`` holds at most
-  14 stores at its rollback, because its stores follow the device read in
-  ``rollback.S``. Only ``test-top-rollback-full`` fills the buffer. This was
-  found by reading the program, not by a run.
+- The ``device_read_outstanding`` case of ``test-top-rollback`` has 14
+  stores behind its device read in ``rollback.S``, and its run commits
+  exactly those 14 between the device load and the rollback, so 2 of the 16
+  entries are free. Only ``test-top-rollback-full`` fills the buffer.
 - The model takes two single-bit upsets of one register as a double-bit
   upset, because it does not follow the corrected write-back. The upset run
   of ``test-top-ecc-single`` is therefore compared with the fault-free run,

@@ -719,12 +719,11 @@ catches it.
      - a held store written to AXI before the rollback
 
 ``test-top-itcm-fatal-mtval`` runs the ITCM cases again and also checks the
-trap of the bad instruction. The writeback specification gives ``mtval`` the
-fetch address. A whole 32-bit instruction in the bad word gives its corrupted
-bits in ``mtval`` instead (``0x012902bb`` at ``mepc`` ``0x100000c8``), while
-the second-parcel case gives the address. The target is a known issue. The
-core is already stopped by ``fatal_o`` when the trap is taken, so no software
-reads the value.
+trap of the bad instruction, which must carry the fetch address in ``mtval``
+(writeback specification, traps). It found decode raising an illegal
+instruction on the corrupted bits of a whole 32-bit instruction, so ``mtval``
+held those bits (``0x012902bb`` at ``mepc`` ``0x100000c8``). Decode now passes
+a packet with ``itcm_fatal`` on without its own exception.
 
 Gaps
 ~~~~

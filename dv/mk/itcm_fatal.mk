@@ -15,10 +15,8 @@ test-top-itcm-fatal:
 	$(ITCM_FATAL) --out $(ITCM_FATAL_RUNS)
 
 # The trap of an instruction from a bad word must carry the fetch address in
-# mtval (writeback specification, traps). A whole 32-bit instruction in the
-# word gives its corrupted bits instead.
+# mtval (writeback specification, traps).
 test-top-itcm-fatal-mtval:
 	$(ITCM_FATAL) --mtval --out $(ITCM_FATAL_RUNS)_mtval
 
 TOP_TESTS += test-top-itcm-fatal test-top-itcm-fatal-mtval
-KNOWN_ISSUE_TESTS += test-top-itcm-fatal-mtval

@@ -67,7 +67,9 @@ module gs_decode_checker (
   assert property (issue.valid && issue.pkt.rf_uncorr
                    |-> issue.pkt.ctrl.rs1_used || issue.pkt.ctrl.rs2_used);
   illegal_trapped :
-  assert property (issue.valid && issue.pkt.ctrl.illegal |-> issue.pkt.exc.valid);
+  assert property (issue.valid && issue.pkt.ctrl.illegal && !issue.pkt.itcm_fatal |-> issue.pkt.exc.valid);
+  fatal_word_not_illegal :
+  assert property (issue.valid && issue.pkt.itcm_fatal && issue.pkt.exc.valid |-> issue.pkt.exc.cause != EXC_ILLEGAL);
 
   // HAZARDS
   restore_holds_d :

@@ -50,3 +50,13 @@ if {[current_design] eq "gs_regfile"} {
   set_output_delay -clock clk -max [expr {$decode_data_required + $neighbour_margin}] \
       [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
 }
+
+# FRONT END FETCH PACKET
+# The register file budget above counts on the fetch packet reaching gs_decode
+# at the block input budget, because gs_decode turns it into the read addresses
+# without a flop in between. gs_frontend must therefore deliver the packet by
+# that time, not by 60% of the cycle. The packet leaves a voted register
+# (d_pkt_q), so this costs it little.
+if {[current_design] eq "gs_frontend"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $fabric_share}] [get_ports {fetch.pkt*}]
+}

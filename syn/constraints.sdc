@@ -60,3 +60,27 @@ if {[current_design] eq "gs_regfile"} {
 if {[current_design] eq "gs_frontend"} {
   set_output_delay -clock clk -max [expr {$clock_period - $fabric_share}] [get_ports {fetch.pkt*}]
 }
+
+# EXECUTE STAGE
+# The D-to-X register sits in gs_decode, so the whole X stage of gs_execute
+# hangs between its issue inputs and its outputs. The issue packet takes
+# gs_decode's routed arrival (359.3 ps, make pnr-ports UNIT=gs_decode) plus
+# the 50 ps neighbour margin used for the register file. The forwarded X value
+# (fwd.x bits 31 to 0) goes straight into the operand select in front of the
+# D-to-X register, and takes gs_decode's figure for that input (375.2 ps before
+# the edge) plus the same margin. The valid, rd and ready bits of fwd.x feed
+# the stall logic and keep the block budget.
+if {[current_design] eq "gs_execute"} {
+  set decode_issue_arrival 359.3
+  set decode_forward_required 375.2
+  set neighbour_margin 50
+
+  set_input_delay -clock clk -max [expr {$decode_issue_arrival + $neighbour_margin}] \
+      [get_ports {issue.valid issue.pkt*}]
+
+  set forward_value {}
+  for {set bit 0} {$bit < 32} {incr bit} {
+    lappend forward_value [get_ports "fwd.x\[$bit\]"]
+  }
+  set_output_delay -clock clk -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
+}

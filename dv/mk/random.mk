@@ -44,9 +44,8 @@ endef
 RANDOM_PASSING := $(filter-out $(RANDOM_KNOWN),$(RANDOM_SEEDS))
 RANDOM_CONTROL := $(RANDOM_RUNS)/control
 
-# CONTROL
-# One register value of the first seed's Spike log is changed in a copy, and
-# the comparison must reject the copy, or the target fails.
+# After the runs, one register value of the first seed's Spike log is changed
+# in a copy, and the target fails unless the comparison rejects the copy.
 test-top-random: $(BUILD)/harness/obj/gs_harness $(MODEL_BIN) $(RANDOM_PASSING:%=$(RANDOM_BUILD)/%.elf)
 	$(call random_runs,$(RANDOM_PASSING))
 	@rm -rf $(RANDOM_CONTROL) && mkdir -p $(RANDOM_CONTROL)

@@ -256,7 +256,7 @@ class Generator:
             if csr in MASKED_CSRS:
                 self.emit(f"xor x{rd}, x{rd}, x{rd}")
         elif kind == 3:
-            # MIE stays clear so that the timer never interrupts, MPRV too
+            # MIE and MPRV are never set, so the timer cannot interrupt and data accesses stay in M mode
             register = self.destination()
             self.emit(f"li x{register}, {rng.choice([0, MSTATUS_MPIE, MSTATUS_MPP, MSTATUS_MPP | MSTATUS_MPIE])}",
                       f"{rng.choice(['csrw', 'csrs', 'csrc'])} mstatus, x{register}")
@@ -269,7 +269,7 @@ class Generator:
         else:
             rd, source = self.destination(), self.source()
             # PMP regions stay unlocked, so M mode is never denied
-            self.emit(f"li x{rd}, {hex32(self.rng.getrandbits(32) & 0x1F1F1F1F)}",
+            self.emit(f"li x{rd}, {hex32(rng.getrandbits(32) & 0x1F1F1F1F)}",
                       f"csrrw x{rd}, pmpcfg{rng.randrange(2)}, x{rd}",
                       f"csrrw x0, pmpaddr{rng.randrange(8)}, x{source}")
 

@@ -6,8 +6,8 @@ RANDOM_RUNS       := $(BUILD)/harness/runs/random
 RANDOM_MAX_CYCLES := 100000
 
 # Seeds that fail today, run by test-top-random-known and listed in the README.
-# Each one stops the reference model at a read-zero counter or mconfigptr
-# that it traps, or at a set or clear of mcycle before its offset is known.
+# Each one stops the reference model at an access to mconfigptr, mhpmcounter3,
+# mhpmcounter3h or mhpmevent3, which the model traps as illegal.
 RANDOM_KNOWN      := $(addprefix random-,1 2 3 4 5 6 7 8 9 10 12 13 14 15 16 17 19 20 21 22 24 25 26 27 28 \
                      29 30 31 32 33 34 35 37 38 40 42 43 44 45 46 47 48 49)
 

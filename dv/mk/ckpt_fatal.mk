@@ -11,7 +11,7 @@ $(CKPT_FATAL_ELF): dv/tests/cases/ckpt_fatal/ckpt_fatal.S
 	    -Ttext=0x10000000 -o $@ $<
 
 test-top-ckpt-fatal-bound: $(CKPT_FATAL_HARNESS) $(CKPT_FATAL_ELF)
-	python3 dv/scripts/ckpt_fatal_bound.py --harness $(CKPT_FATAL_HARNESS) --elf $(CKPT_FATAL_ELF) \
+	python3 dv/scripts/top_tests.py ckpt-fatal-bound --harness $(CKPT_FATAL_HARNESS) --elf $(CKPT_FATAL_ELF) \
 	    --out $(BUILD)/harness/runs/ckpt_fatal_bound --seed ckpt-fatal-bound
 
 TOP_TESTS += test-top-ckpt-fatal-bound

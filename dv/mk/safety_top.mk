@@ -38,7 +38,7 @@ $(PROG_BUILD)/scrub_load_%.elf: $(SAFETY_CASES)/scrub_load.c $(wildcard dv/tests
 test-top-reset: $(RESET_TRAFFIC_ELF)
 
 test-top-apb-load: $(SAFETY_HARNESS) $(APB_LOAD_ELF) $(SAFETY_PROGS)/smoke.elf
-	python3 dv/scripts/scrub_apb_load.py --harness $(SAFETY_HARNESS) --elf $(APB_LOAD_ELF) \
+	python3 dv/scripts/top_tests.py apb-load --harness $(SAFETY_HARNESS) --elf $(APB_LOAD_ELF) \
 	    --smoke $(BUILD)/harness/programs/smoke.elf --out $(SAFETY_RUNS)/apb_load
 
 test-top-scrub-slice: $(SAFETY_HARNESS) programs
@@ -52,7 +52,7 @@ test-top-scrub-slice: $(SAFETY_HARNESS) programs
 	    --cycles 2000000 --max-cycles 200000 --ahead
 
 test-top-safety-counts: $(SAFETY_HARNESS) $(SAFETY_PROGS)/smoke.elf
-	python3 dv/scripts/scrub_counts.py --harness $(SAFETY_HARNESS) --elf $(SAFETY_PROGS)/smoke.elf \
+	python3 dv/scripts/top_tests.py safety-counts --harness $(SAFETY_HARNESS) --elf $(SAFETY_PROGS)/smoke.elf \
 	    --out $(SAFETY_RUNS)/safety_counts --seed safety-counts
 
 # Outside TOP_TESTS: the acceptance runs for scrubbing

@@ -69,7 +69,7 @@ test-top-isa: $(HARNESS_BIN) programs
 	[ $$failed -eq 0 ]
 
 test-top-reset: $(HARNESS_BIN) $(SMOKE_ELF)
-	python3 dv/scripts/reset_test.py --harness $(HARNESS_BIN) --elf $(SMOKE_ELF) \
+	python3 dv/scripts/top_tests.py reset --harness $(HARNESS_BIN) --elf $(SMOKE_ELF) \
 	    --out $(HARNESS_RUNS)/reset --latency $(HARNESS_LATENCY)
 
 test-top-upset-slice: $(HARNESS_BIN) $(SMOKE_ELF) programs

@@ -10,6 +10,6 @@ $(WINDOW_WRITE_ELF): dv/tests/cases/window_write/window_write.S
 	    -Ttext=0x10000000 -o $@ $<
 
 test-top-window-write: $(HARNESS_BIN) $(WINDOW_WRITE_ELF)
-	python3 dv/scripts/window_write_test.py --harness $(HARNESS_BIN) --elf $(WINDOW_WRITE_ELF) \
+	python3 dv/scripts/top_tests.py window-write --harness $(HARNESS_BIN) --elf $(WINDOW_WRITE_ELF) \
 	    --out $(WINDOW_WRITE_RUNS) --jobs $(JOBS)
 TOP_TESTS += test-top-window-write

@@ -3,7 +3,13 @@
 import argparse
 import os
 import re
+import shutil
+import subprocess
 import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+import compare_commits  # noqa: E402
 
 UNITS = ("frontend", "decode", "execute", "lsu", "csr", "checkpoint", "scrubber", "timebase", "safety")
 CLASSES = ("corrected", "rolled_back", "fatal", "bus")
@@ -17,19 +23,28 @@ INTAKE_EDGES = 1  # a report sampled at edge n reaches the counters at edge n + 
 FLAG_EDGES = 2  # an upset after edge n is a registered unit flag sampled at edge n + 2
 SETUP_EDGES = 1  # a read answers with the register as it was in its setup cycle
 REVISIT_BOUND = 1 << 19
+INIT_CYCLES = 16384
+RESET_PC = 0x10000000
 ITCM_BASE, DTCM_BASE = 0x10000000, 0x20000000
-AXI_DEVICE_BASE = 0x80000000
+AXI_MEMORY_BASE, AXI_DEVICE_BASE = 0x40000000, 0x80000000
 REPORT_QUEUE_EDGES = 8  # four queued bus errors leave within this many edges
 
 # SAFETY MANAGER REGISTERS
-WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK = 0x20, 0x24, 0x28, 0x2C
+ID, STATUS, COMMAND, FATAL_CAUSE, DRAIN_LIMIT = 0x00, 0x04, 0x08, 0x0C, 0x10
+WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK, WDT_COUNT = 0x20, 0x24, 0x28, 0x2C, 0x30
+LOG_COUNT, LOG_LOST, LOG_POP = 0x40, 0x44, 0x48
+LOG_INFO, LOG_ADDR, LOG_STAMP_LO, LOG_STAMP_HI = 0x50, 0x54, 0x58, 0x5C
+COUNTERS = 0x100
+ITCM_WINDOW, DTCM_WINDOW = 0x40000, 0x50000
+ID_VALUE = 0x47530100
 WDT_KEY = 0x4B1C0DE5
-COMMAND, COMMAND_RESET, DRAIN_LIMIT = 0x08, 0xA5C30002, 0x10
+COMMAND_RESET = 0xA5C30002
 DRAIN_LIMIT_RESET = 4096
+STATUS_RUN, STATUS_FATAL, STATUS_INIT, STATUS_RESETTING, STATUS_LOCK = 1, 2, 4, 8, 16
 FATAL_WATCHDOG, FATAL_DRAIN = 1 << 16, 1 << 17
-FATAL_CAUSE, LOG_POP, COUNTERS, STROBE_WORD = 0x0C, 0x48, 0x100, 0xF
-LOG_REGISTERS = {0x40: "LOG_COUNT", 0x44: "LOG_LOST", 0x50: "LOG_INFO", 0x54: "LOG_ADDR", 0x58: "LOG_STAMP_LO",
-                 0x5C: "LOG_STAMP_HI"}
+STROBE_WORD = 0xF
+LOG_REGISTERS = {LOG_COUNT: "LOG_COUNT", LOG_LOST: "LOG_LOST", LOG_INFO: "LOG_INFO", LOG_ADDR: "LOG_ADDR",
+                 LOG_STAMP_LO: "LOG_STAMP_LO", LOG_STAMP_HI: "LOG_STAMP_HI"}
 
 # Unit flag of a voted register, by instance path. The writeback stage owns
 # the CSRs, so its registers report under the CSR unit. The three flag
@@ -54,6 +69,8 @@ UNIT_OF_PATH = (
 TCM_WORD = re.compile(r"^gs_subsystem\.u_([id])tcm\.g_bank\[(\d+)\]\.u_ram\.mem\[(\d+)\]$")
 REGFILE_WORD = re.compile(r"^gs_subsystem\.u_core\.u_regfile\.word_q\[(\d+)\]$")
 CKPT_WORD = re.compile(r"^gs_subsystem\.u_core\.u_checkpoint\.(bank_q|journal_q)\[")
+TCM_PATH = "gs_subsystem.u_{}tcm.g_bank[{}].u_ram.mem[{}]"
+BANK_PATH = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
 
 
 def unit_of(path):
@@ -66,6 +83,8 @@ def unit_of(path):
 def fields(parts):
     return dict(part.split("=", 1) for part in parts if "=" in part)
 
+
+# RUN FOLDERS
 
 def read_events(path):
     events = []
@@ -93,9 +112,138 @@ def read_dump(path):
     return reads
 
 
-class Expectation:
-    """Events the safety manager must take, from the reports, the upsets and the watchdog writes."""
+def read_tcm(folder):
+    with open(os.path.join(folder, "tcm.log")) as file:
+        return [line.split() for line in file]
 
+
+def tcm_control(lines):
+    return [(int(parts[0]), parts[2], int(parts[3])) for parts in lines if parts[1] == "c"]
+
+
+def tcm_fetches(lines):
+    return [(int(parts[0]), int(parts[4])) for parts in lines if parts[1:4] == ["i", "core", "r"]]
+
+
+class Run:
+    def __init__(self, folder, status, text):
+        self.folder = folder
+        self.status = status
+        self.text = text
+        self.events = read_events(os.path.join(folder, "events.log"))
+
+    def kind(self, name):
+        return [(cycle, item) for cycle, kind, item in self.events if kind == name]
+
+    def failures(self):
+        return [line for line in self.text if line.startswith("FAIL cycle")]
+
+    def releases(self):
+        return [cycle for cycle, item in self.kind("reset") if item["level"] == "1"]
+
+    def rises(self):
+        return [cycle for cycle, item in self.kind("fatal") if item["level"] == "1"]
+
+
+def fresh(folder):
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+
+
+def run_harness(harness, folder, elf, *options):
+    fresh(folder)
+    with open(os.path.join(folder, "harness.out"), "w") as out:
+        status = subprocess.run([harness, f"+elf={elf}", f"+out={folder}", *options], stdout=out,
+                                stderr=subprocess.STDOUT).returncode
+    with open(os.path.join(folder, "harness.out")) as out:
+        return Run(folder, status, out.read().strip().splitlines())
+
+
+def write_schedule(path, transfers):
+    with open(path, "w") as file:
+        for edge, write, address, data in transfers:
+            file.write(f"{edge} write 0x{address:05x} 0x{data:08x}\n" if write else f"{edge} read 0x{address:05x}\n")
+    return path
+
+
+def write_upsets(folder, upsets):
+    path = folder + ".inject"
+    with open(path, "w") as file:
+        file.writelines(f"{cycle} {target} {replica} {bit}\n" for cycle, target, replica, bit in upsets)
+    return path
+
+
+def seed_number(name):
+    value = 0xCBF29CE484222325
+    for byte in name.encode():
+        value ^= byte
+        value = (value * 0x100000001B3) & 0xFFFFFFFFFFFFFFFF
+    return value
+
+
+# SPIKE
+
+def spike_log(elf, folder):
+    if subprocess.run([os.path.join(HERE, "..", "spike", "run_spike.sh"), elf, folder],
+                      capture_output=True).returncode != 0:
+        return None
+    commits = compare_commits.parse(os.path.join(folder, "spike_commits.log"))
+    start = next((index for index, commit in enumerate(commits) if commit["pc"] == RESET_PC), None)
+    return None if start is None else commits[start:]
+
+
+def compare_from(commits, spike, marker_pcs=(), marker=None):
+    # The marker lines carry the run count instead of the Spike value
+    for index, commit in enumerate(commits):
+        if any(address == AXI_DEVICE_BASE for address, _ in commit["stores"]):
+            return None
+        if index >= len(spike):
+            return f"commit {index} beyond the end of the Spike log"
+        expected = spike[index]
+        if commit["pc"] != expected["pc"] or commit["instr"] != expected["instr"]:
+            return f"commit {index}: pc 0x{commit['pc']:08x}, Spike 0x{expected['pc']:08x}"
+        if marker is not None and commit["pc"] in marker_pcs:
+            value = marker + (0 if commit["pc"] == marker_pcs[0] else 1)
+            seen = list(commit["registers"].values()) + [int(v, 16) for _, v in commit["stores"]]
+            if seen != [value]:
+                return f"run marker at 0x{commit['pc']:08x} is {seen}, expected {value}"
+            continue
+        if commit["registers"] != expected["registers"] or commit["stores"] != expected["stores"]:
+            return (f"commit {index} at 0x{commit['pc']:08x}: {compare_commits.describe(commit)}, "
+                    f"Spike {compare_commits.describe(expected)}")
+    return None
+
+
+# RESULTS
+
+class Tally:
+    def __init__(self, target):
+        self.target = target
+        self.passed = self.failed = 0
+
+    def __call__(self, name, problems, detail="", limit=8):
+        self.passed += not problems
+        self.failed += bool(problems)
+        print(f"{'FAIL' if problems else 'PASS'} {name}{': ' + detail if detail else ''}")
+        for problem in problems[:limit]:
+            print(f"  {problem}")
+
+    def finish(self):
+        print(f"{self.target}: {self.passed} passed, {self.failed} failed")
+        return 1 if self.failed or not self.passed else 0
+
+
+def count_problems(folder):
+    try:
+        return check(folder, quiet=True)[0]
+    except (OSError, ValueError, KeyError) as error:
+        return [f"count check: {error}"]
+
+
+# PREDICTION
+
+class Expectation:
     def __init__(self, events, intake, flag_delay):
         self.problems = []
         self.notes = []
@@ -104,7 +252,7 @@ class Expectation:
         self.end = max(cycle for cycle, _, _ in events)
         live = [(cycle, kind, item) for cycle, kind, item in events if cycle > self.start]
         # (cycle taken, rank in the cycle, unit, class, addr, source, cycle of arrival). The rank
-        # follows the log order of one cycle: watchdog fault, drain time-out, reports, TMR flags.
+        # follows the log order of one cycle (watchdog fault, drain time-out, reports, TMR flags).
         self.arrivals = []
 
         # DESIGN REPORTS
@@ -114,7 +262,8 @@ class Expectation:
                 self.arrivals.append((cycle + intake, (2, unit, line), unit, error_class, int(item["addr"], 16),
                                       "report", cycle))
 
-        # REPLICA UPSETS: one flag cycle per unit and upset cycle
+        # REPLICA UPSETS
+        # One flag cycle per unit and upset cycle
         flagged = set()
         for cycle, kind, item in live:
             if kind != "inject" or item.get("replica") not in ("a", "b", "c"):
@@ -144,8 +293,9 @@ class Expectation:
     drain_timeout = None
 
     def drain_timeouts(self, live):
-        """A controlled reset times out when an AXI write response is owed in every drain cycle up to
-        DRAIN_LIMIT. Other causes of a late drain cannot be seen at the ports and are not predicted."""
+        # A controlled reset times out when an AXI write response is owed in
+        # every drain cycle up to DRAIN_LIMIT. Other causes of a late drain
+        # cannot be seen at the ports and are not predicted.
         limit, timeouts = DRAIN_LIMIT_RESET, []
         for cycle, kind, item in live:
             if kind != "apb" or item.get("write") != "1" or item.get("slverr") != "0":
@@ -163,7 +313,6 @@ class Expectation:
         return timeouts
 
     def watchdog_faults(self, live):
-        """Watchdog faults from the register writes that completed without an error response."""
         writes = [(cycle, int(item["addr"], 16), int(item["data"], 16)) for cycle, kind, item in live
                   if kind == "apb" and item.get("write") == "1" and item.get("slverr") == "0"
                   and "aborted" not in item]
@@ -202,7 +351,7 @@ class Expectation:
         return faults
 
     def check_reports(self, live):
-        """Every report must have a cause in the injection record or on AXI."""
+        # Every report needs a cause in the injection record or on AXI
         injected = {}
         for cycle, kind, item in live:
             if kind == "inject" and item.get("replica") == "-":
@@ -214,8 +363,9 @@ class Expectation:
                 side, bank, index = match.groups()
                 address = (ITCM_BASE if side == "i" else DTCM_BASE) + 4 * (int(bank) * 2048 + int(index))
                 tcm_words[address] = cycles
-        # Bus errors: AXI error responses to stores and device reads, and local
-        # device errors. A memory read error is a precise fault, not a report.
+
+        # Bus errors are AXI error responses to stores and device reads, and
+        # local device errors. A memory read error is a precise fault, not a report.
         bus_errors = []
         reads = []
         for cycle, kind, item in live:
@@ -248,13 +398,14 @@ class Expectation:
                 continue
             self.problems.append(f"report at {cycle} (unit {UNITS[unit]}, class {CLASSES[error_class]}, "
                                  f"addr 0x{address:08x}) has no upset or AXI error behind it")
+
         # A response in the last cycles of the trace can still wait in the report queue
         settled = sum(1 for cycle in bus_errors if cycle <= self.end - REPORT_QUEUE_EDGES)
         if not settled <= bus_reports <= len(bus_errors):
             self.problems.append(f"{bus_reports} bus error reports for {len(bus_errors)} error responses to "
                                  f"stores and device reads")
 
-        # TCM words that must have been reported
+        # TCM WORDS THAT MUST BE REPORTED
         stores = [(cycle, int(item["addr"], 16) & ~3) for cycle, kind, item in live
                   if kind == "commit" and "addr" in item]
         reported = {int(item["addr"], 16) for _, kind, item in live if kind == "error"}
@@ -275,7 +426,7 @@ class Expectation:
         return {key: min(value, COUNTER_MAX) for key, value in counts.items()}
 
     def fatal_cause_at(self, cycle):
-        """FATAL_CAUSE follows a fatal event in the next cycle, without the intake stage."""
+        # FATAL_CAUSE follows a fatal event in the next cycle, without the intake stage
         cause = 0
         for _, _, unit, error_class, _, source, arrival in self.arrivals:
             if arrival < cycle and error_class == FATAL and source == "report":
@@ -288,7 +439,6 @@ class Expectation:
 
 
 def register_name(address):
-    """Dump name of a register the count check compares, None for the others."""
     if address == FATAL_CAUSE:
         return "FATAL_CAUSE"
     unit, offset = divmod(address - COUNTERS, 16)
@@ -298,8 +448,8 @@ def register_name(address):
 
 
 def bus_transfers(events, start, dump_cycles):
-    """Reads of the counters and the log on the bus after the last reset, outside the dump, in the form of
-    the dump, and the edges of the LOG_POP writes that completed without an error."""
+    # Counter and log reads outside the dump, in the form of the dump, and the
+    # LOG_POP writes that completed without an error
     reads, pops, problems = [], [], []
     for cycle, kind, item in events:
         if kind != "apb" or cycle <= start:
@@ -320,7 +470,7 @@ def bus_transfers(events, start, dump_cycles):
 
 
 def check_saturation(expectation, reads, unit, error_class, step_over):
-    """The counter must pass 0xFFFF, be read below it and twice at it with events taken in between."""
+    # The counter must pass 0xFFFF, be read below it and twice at it with events taken in between
     problems = []
     taken = sorted(arrival[0] for arrival in expectation.arrivals if arrival[2:4] == (unit, error_class))
     name = f"COUNTER({UNITS[unit]}, {CLASSES[error_class]})"
@@ -344,8 +494,8 @@ def check_saturation(expectation, reads, unit, error_class, step_over):
 
 
 def log_model(arrivals, pops):
-    """Log contents and lost count over time. The first two events of a cycle are offered, a pop
-    taking effect at the same edge is applied first, and every other event is lost."""
+    # The first two events of a cycle are offered, a pop at the same edge is
+    # applied first, and every other event is lost.
     timeline = sorted([(cycle, (0,), None) for cycle in pops] +
                       [(arrival[0], (1,) + arrival[1], arrival) for arrival in arrivals],
                       key=lambda item: (item[0], item[1]))
@@ -468,8 +618,7 @@ def main():
     parser.add_argument("--expect-events", type=int, default=None,
                         help="fail unless the run takes exactly this many events")
     parser.add_argument("--bus", action="store_true",
-                        help="also check the reads of the counters and the log in events.log, and take the pops "
-                             "from there")
+                        help="also check the counter and log reads in events.log, and take the pops from there")
     parser.add_argument("--saturated", metavar="UNIT,CLASS",
                         help="fail unless this counter saturates and is read before and twice after")
     parser.add_argument("--step-over", action="store_true",

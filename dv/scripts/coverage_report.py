@@ -10,31 +10,32 @@ TARGET = 90.0
 CODE_TYPES = ("line", "branch")
 RECORD = re.compile(r"C '(.*)' (\d+)")
 SUMMARY_ROW = re.compile(r"\s*(\w+)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)")
+WAIVER_KEYS = ("file", "match", "then", "lines", "kinds", "reason")
 
 
 class ParseError(Exception):
     pass
 
 
+# TOOL OUTPUT
+
 def read_points(path):
     points = []
-    with open(path, encoding="utf-8") as data:
-        for number, text in enumerate(data, 1):
-            text = text.rstrip("\n")
-            if not text or text.startswith("#"):
-                continue
-            match = RECORD.fullmatch(text)
-            if not match:
-                raise ParseError(f"{path}:{number}: not a coverage record")
-            fields = {}
-            for item in match.group(1).split("\x01")[1:]:
-                name, separator, value = item.partition("\x02")
-                if not separator:
-                    raise ParseError(f"{path}:{number}: field without a value")
-                fields[name] = value
-            if not {"f", "l", "t"} <= fields.keys():
-                raise ParseError(f"{path}:{number}: record without file, line or type")
-            points.append((fields, int(match.group(2))))
+    for number, text in enumerate(pathlib.Path(path).read_text(encoding="utf-8").split("\n"), 1):
+        if not text or text.startswith("#"):
+            continue
+        match = RECORD.fullmatch(text)
+        if not match:
+            raise ParseError(f"{path}:{number}: not a coverage record")
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            name, separator, value = item.partition("\x02")
+            if not separator:
+                raise ParseError(f"{path}:{number}: field without a value")
+            fields[name] = value
+        if not {"f", "l", "t"} <= fields.keys():
+            raise ParseError(f"{path}:{number}: record without file, line or type")
+        points.append((fields, int(match.group(2))))
     if not points:
         raise ParseError(f"{path}: no coverage records")
     return points
@@ -51,40 +52,55 @@ def span(fields):
     return lines
 
 
-def read_summary(path):
+def check_against_tool(points, summary_path, info_path):
+    # Point totals must equal the tool's summary, and the highest count on each
+    # source line must equal its lcov line record.
     totals = {}
-    for text in pathlib.Path(path).read_text().splitlines():
+    for text in pathlib.Path(summary_path).read_text().splitlines():
         match = SUMMARY_ROW.fullmatch(text)
         if match:
             totals[match.group(1)] = (int(match.group(2)), int(match.group(3)))
-    for kind in CODE_TYPES:
-        if kind not in totals:
-            raise ParseError(f"{path}: no {kind} row in the verilator_coverage summary")
-    return totals
-
-
-def read_info(path):
-    lines = {}
-    source = None
-    for text in pathlib.Path(path).read_text().splitlines():
+    info, source = {}, None
+    for text in pathlib.Path(info_path).read_text().splitlines():
         if text.startswith("SF:"):
             source = text[3:]
         elif text.startswith("DA:"):
             line, count = text[3:].split(",")[:2]
-            lines[(source, int(line))] = int(count)
-    if not lines:
-        raise ParseError(f"{path}: no line records")
-    return lines
+            info[(source, int(line))] = int(count)
+    if not info:
+        raise ParseError(f"{info_path}: no line records")
+    for kind in CODE_TYPES:
+        if kind not in totals:
+            raise ParseError(f"{summary_path}: no {kind} row in the verilator_coverage summary")
+        hit = sum(1 for fields, count in points if fields["t"] == kind and count > 0)
+        total = sum(1 for fields, _ in points if fields["t"] == kind)
+        if (hit, total) != totals[kind]:
+            raise ParseError(f"{kind}: {hit}/{total} points read, the summary gives {'/'.join(map(str, totals[kind]))}")
+
+    # The lcov output counts a point on its own line and on its block
+    highest = {}
+    for fields, count in points:
+        for line in span(fields):
+            highest[(fields["f"], line)] = max(highest.get((fields["f"], line), 0), count)
+    if highest != info:
+        raise ParseError(f"line counts differ from the lcov output, for example "
+                         f"{sorted(set(highest.items()) ^ set(info.items()))[:3]}")
 
 
-def relative(name, root):
-    path = pathlib.Path(name)
-    if path.is_absolute():
-        try:
-            return str(path.resolve().relative_to(root))
-        except ValueError:
-            return str(path)
-    return str(path)
+def merge_hierarchies(points, root):
+    # Unit benches and the harness reach one source line through different
+    # hierarchies, so a point is keyed by its place in the source.
+    merged = collections.defaultdict(int)
+    for fields, count in points:
+        name = pathlib.Path(fields["f"])
+        if name.is_absolute():
+            try:
+                name = name.resolve().relative_to(root)
+            except ValueError:
+                pass
+        merged[(str(name), int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""),
+                fields.get("S", fields["l"]))] += count
+    return merged
 
 
 def is_rtl(name):
@@ -96,8 +112,10 @@ def is_design(name):
     return is_rtl(name) and not name.endswith("_checker.sv")
 
 
+# WAIVERS
+
 class Waiver:
-    def __init__(self, fields, where):
+    def __init__(self, fields, where, root):
         missing = {"file", "match", "lines", "reason"} - fields.keys()
         if missing:
             raise ParseError(f"{where}: waiver without {', '.join(sorted(missing))}")
@@ -105,33 +123,25 @@ class Waiver:
             raise ParseError(f"{where}: lines must be a positive count")
         if not fields["reason"]:
             raise ParseError(f"{where}: waiver without a reason")
-        self.name = fields["file"]
-        self.match = fields["match"]
-        self.then = fields.get("then")
         self.kinds = set(fields.get("kinds", "line branch user").split())
         if not self.kinds or not self.kinds <= {"line", "branch", "user"}:
             raise ParseError(f"{where}: kinds must be line, branch or user")
-        self.count = int(fields["lines"])
-        self.reason = fields["reason"]
-        self.where = where
-        self.first = None
+        self.name, self.count, self.reason, self.where = fields["file"], int(fields["lines"]), fields["reason"], where
 
-    def place(self, root):
-        # The waiver follows its line by text, because the RTL moves under it
+        # The waiver follows its line by text, because the RTL moves under it.
+        # A line that is not unique is found as the next one after a unique line.
         path = root / self.name
         if not path.exists():
-            raise ParseError(f"{self.where}: {self.name} does not exist")
+            raise ParseError(f"{where}: {self.name} does not exist")
         source = [text.strip() for text in path.read_text().splitlines()]
-        numbers = [number for number, text in enumerate(source, 1) if text == self.match]
+        numbers = [number for number, text in enumerate(source, 1) if text == fields["match"]]
         if len(numbers) != 1:
-            raise ParseError(f"{self.where}: {len(numbers)} lines of {self.name} read {self.match!r}, one expected")
+            raise ParseError(f"{where}: {len(numbers)} lines of {self.name} read {fields['match']!r}, one expected")
         self.first = numbers[0]
-
-        # A line that is not unique is found as the next one after a unique line
-        if self.then is not None:
-            later = [number for number, text in enumerate(source, 1) if number > self.first and text == self.then]
+        if "then" in fields:
+            later = [number for number, text in enumerate(source, 1) if number > self.first and text == fields["then"]]
             if not later:
-                raise ParseError(f"{self.where}: no line reads {self.then!r} after {self.name}:{self.first}")
+                raise ParseError(f"{where}: no line reads {fields['then']!r} after {self.name}:{self.first}")
             self.first = later[0]
 
     def covers(self, name, line, kind):
@@ -139,87 +149,51 @@ class Waiver:
 
 
 def read_waivers(path, root):
-    waivers = []
-    fields = {}
-    start = None
-    lines = pathlib.Path(path).read_text().splitlines() + [""]
-    for number, text in enumerate(lines, 1):
+    waivers, fields, start = [], {}, None
+    for number, text in enumerate(pathlib.Path(path).read_text().splitlines() + [""], 1):
         if text.startswith("#"):
             continue
         if not text.strip():
             if fields:
-                waivers.append(Waiver(fields, f"{path}:{start}"))
+                waivers.append(Waiver(fields, f"{path}:{start}", root))
                 fields = {}
             continue
         key, separator, value = text.partition(":")
-        if not separator or key not in ("file", "match", "then", "lines", "kinds", "reason") or key in fields:
+        if not separator or key not in WAIVER_KEYS or key in fields:
             raise ParseError(f"{path}:{number}: not a waiver field")
         fields[key] = value.strip()
         start = start if len(fields) > 1 else number
-    for waiver in waivers:
-        waiver.place(root)
     return waivers
 
 
 def apply_waivers(merged, waivers):
     # Every waiver must take out at least one point, and none that was reached
-    kept = {}
-    taken = collections.defaultdict(list)
+    kept, taken, problems = {}, collections.defaultdict(list), []
     for key, count in merged.items():
         waiver = next((waiver for waiver in waivers if waiver.covers(key[0], key[1], key[3])), None)
         if waiver is None:
             kept[key] = count
         else:
             taken[waiver].append((key, count))
-    problems = []
     for waiver in waivers:
         points = taken.get(waiver, [])
         if not points:
             problems.append(f"{waiver.where}: no coverage point on {waiver.name}:{waiver.first}")
         reached = [key for key, count in points if count > 0]
         if reached:
-            problems.append(f"{waiver.where}: {len(reached)} waived points on {waiver.name}:{waiver.first} were reached")
+            problems.append(f"{waiver.where}: {len(reached)} waived points on {waiver.name}:{waiver.first} reached")
     return kept, taken, problems
 
 
-def check_against_tool(points, summary, info):
-    # Point totals must equal the tool's summary, and the highest count on each
-    # source line must equal its lcov line record.
-    for kind in CODE_TYPES:
-        hit = sum(1 for fields, count in points if fields["t"] == kind and count > 0)
-        total = sum(1 for fields, _ in points if fields["t"] == kind)
-        if (hit, total) != summary[kind]:
-            raise ParseError(f"{kind}: {hit}/{total} points read, the summary gives {summary[kind][0]}/{summary[kind][1]}")
-    highest = {}
-    for fields, count in points:
-        # The lcov output counts a point on its own line and on its block
-        for line in span(fields):
-            key = (fields["f"], line)
-            highest[key] = max(highest.get(key, 0), count)
-    if highest != info:
-        differing = sorted(set(highest.items()) ^ set(info.items()))[:3]
-        raise ParseError(f"line counts differ from the lcov output, for example {differing}")
-
-
-def merge_hierarchies(points, root):
-    # Unit benches and the harness reach one source line through different
-    # hierarchies, so a point is keyed by its place in the source.
-    merged = collections.defaultdict(int)
-    for fields, count in points:
-        key = (relative(fields["f"], root), int(fields["l"]), fields.get("n", ""), fields["t"],
-               fields.get("o", ""), fields.get("S", fields["l"]))
-        merged[key] += count
-    return merged
-
+# REPORT
 
 def cell(row, kind):
     hit, total = row[kind + "_hit"], row[kind + "_total"]
-    share = f"{100.0 * hit / total:.1f}%" if total else "-"
-    return f"{hit:>8}/{total:<6}{share:>8}"
+    return f"{hit:>8}/{total:<6}{f'{100.0 * hit / total:.1f}%' if total else '-':>8}"
 
 
 def print_table(merged, rtl_files):
-    tally = collections.defaultdict(lambda: collections.Counter())
+    tally = collections.defaultdict(collections.Counter)
     for (name, _, _, kind, _, _), count in merged.items():
         if is_design(name) and kind in CODE_TYPES:
             tally[name][kind + "_total"] += 1
@@ -227,15 +201,12 @@ def print_table(merged, rtl_files):
     if not tally:
         raise ParseError("no line or branch point in a design file")
     width = max(len(name) for name in tally) + 2
-    print(f"{'file':<{width}}{'line points':>23}{'branch points':>23}")
-    print("-" * (width + 46))
+    print(f"{'file':<{width}}{'line points':>23}{'branch points':>23}\n{'-' * (width + 46)}")
     total = collections.Counter()
     for name in sorted(tally):
-        row = tally[name]
-        total.update(row)
-        print(f"{name:<{width}}{cell(row, 'line')}{cell(row, 'branch')}")
-    print("-" * (width + 46))
-    print(f"{'total':<{width}}{cell(total, 'line')}{cell(total, 'branch')}")
+        total.update(tally[name])
+        print(f"{name:<{width}}{cell(tally[name], 'line')}{cell(tally[name], 'branch')}")
+    print(f"{'-' * (width + 46)}\n{'total':<{width}}{cell(total, 'line')}{cell(total, 'branch')}")
     without = sorted(set(rtl_files) - set(tally))
     if without:
         print(f"\ndesign files without line or branch points ({len(without)}):")
@@ -262,21 +233,19 @@ def print_waivers(waivers, taken):
         kinds = collections.Counter(key[3] for key, _ in taken.get(waiver, []))
         points = ", ".join(f"{number} {kind}" for kind, number in sorted(kinds.items())) or "no points"
         last = waiver.first + waiver.count - 1
-        span_text = f"{waiver.first}" if last == waiver.first else f"{waiver.first}-{last}"
-        print(f"  {waiver.name}:{span_text}  {points}")
+        print(f"  {waiver.name}:{waiver.first}{'' if last == waiver.first else f'-{last}'}  {points}")
         print(textwrap.fill(waiver.reason, width=100, initial_indent="    ", subsequent_indent="    "))
 
 
-def uncovered_groups(merged, root):
+def print_groups(merged, count, root):
     lines = collections.defaultdict(set)
-    for (name, line, _, kind, _, lines_text), count in merged.items():
-        if is_design(name) and kind in CODE_TYPES and count == 0:
+    for (name, line, _, kind, _, lines_text), hits in merged.items():
+        if is_design(name) and kind in CODE_TYPES and hits == 0:
             lines[name].update(span({"f": name, "l": lines_text.split("-")[0].split(",")[0], "S": lines_text}))
     groups = []
     for name, numbers in lines.items():
         numbers = sorted(numbers)
-        start = previous = numbers[0]
-        members = [start]
+        members, previous = [numbers[0]], numbers[0]
         for number in numbers[1:]:
             # A blank line or an end between two uncovered lines keeps the group
             if number - previous > 2:
@@ -286,10 +255,6 @@ def uncovered_groups(merged, root):
             previous = number
         groups.append((name, members))
     groups.sort(key=lambda group: (-len(group[1]), group[0], group[1][0]))
-    return groups
-
-
-def print_groups(groups, count, root):
     print(f"\nlargest groups of uncovered lines ({min(count, len(groups))} of {len(groups)} groups):")
     for name, members in groups[:count]:
         source = (root / name).read_text().splitlines() if (root / name).exists() else []
@@ -308,27 +273,21 @@ def main():
     parser.add_argument("--waivers", required=True, help="exclusions with their reasons")
     args = parser.parse_args()
     root = pathlib.Path(args.root).resolve()
-
-    try:
-        points = read_points(args.data)
-        check_against_tool(points, read_summary(args.summary), read_info(args.info))
-    except (OSError, ValueError, ParseError) as error:
-        print(f"FAIL coverage report: {error}")
-        return 1
-
-    merged = merge_hierarchies(points, root)
     rtl_files = [str(path.relative_to(root)) for path in sorted((root / "rtl").rglob("*.sv"))
                  if is_design(str(path.relative_to(root)))]
     try:
+        points = read_points(args.data)
+        check_against_tool(points, args.summary, args.info)
+        merged = merge_hierarchies(points, root)
         waivers = read_waivers(args.waivers, root)
         kept, taken, problems = apply_waivers(merged, waivers)
         total = print_table(kept, rtl_files)
         missed = print_cover_properties(merged, taken)
-    except (OSError, ParseError) as error:
+    except (OSError, ValueError, ParseError) as error:
         print(f"FAIL coverage report: {error}")
         return 1
     print_waivers(waivers, taken)
-    print_groups(uncovered_groups(kept, root), args.groups, root)
+    print_groups(kept, args.groups, root)
 
     failures = [f"waiver {problem}" for problem in problems]
     waived = {key for points in taken.values() for key, _ in points}

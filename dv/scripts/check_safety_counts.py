@@ -112,6 +112,14 @@ def read_dump(path):
     return reads
 
 
+def dump_start(path):
+    with open(path) as file:
+        parts = file.readline().split()
+    if len(parts) != 2 or parts[0] != "start" or not parts[1].startswith("cycle="):
+        raise ValueError(f"{path}: no start line")
+    return int(parts[1].split("=", 1)[1])
+
+
 def read_tcm(folder):
     with open(os.path.join(folder, "tcm.log")) as file:
         return [line.split() for line in file]

@@ -7,66 +7,54 @@ import shutil
 import subprocess
 import sys
 
+from check_safety_counts import (AXI_DEVICE_BASE, BANK_PATH, CLASSES, CORRECTED, FATAL, FATAL_WATCHDOG, ITCM_BASE,
+                                 LOG_DEPTH, RESET_PC, REVISIT_BOUND, STATUS_FATAL, STATUS_LOCK, TCM_PATH,
+                                 UNIT_CHECKPOINT, UNIT_SAFETY, UNITS, WDT_CLOSE, WDT_COUNT, WDT_CTRL, WDT_KEY, WDT_KICK,
+                                 WDT_OPEN, Tally, dump_start, fresh, read_dump, read_events, run_harness, write_upsets)
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 
 # Event kinds that an upset run must repeat exactly
 COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
 
 REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
-BANK = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
 JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
-ITCM = "gs_subsystem.u_itcm.g_bank[{}].u_ram.mem[{}]"
-REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX = (name.split("[")[0] + "[" for name in (REGFILE, BANK, JOURNAL))
+REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX = (name.split("[")[0] + "[" for name in (REGFILE, BANK_PATH, JOURNAL))
 
-UNIT_FRONTEND, UNIT_DECODE, UNIT_CHECKPOINT, UNIT_SCRUBBER, UNIT_SAFETY = 0, 1, 5, 6, 8
-ERR_CORRECTED, ERR_FATAL = 0, 2
+UNIT_FRONTEND, UNIT_DECODE, UNIT_SCRUBBER = 0, 1, 6
 LOG_VALID = 1 << 31
-ITCM_BASE, AXI_DEVICE_BASE, RESET_PC = 0x10000000, 0x80000000, 0x10000000
 WORD_BITS, JOURNAL_BITS = 39, 45
-STORE_BUFFER_ENTRIES, LOG_DEPTH = 16, 16
+STORE_BUFFER_ENTRIES = 16
 
 
 # RUNS AND LOGS
-
-def read_events(folder):
-    events = []
-    path = os.path.join(folder, "events.log")
-    with open(path) as file:
-        for number, line in enumerate(file, 1):
-            parts = line.split()
-            if len(parts) < 2 or not parts[0].isdigit():
-                raise ValueError(f"{path}:{number}: unparsed line: {line.strip()}")
-            events.append((int(parts[0]), parts[1], dict(part.split("=", 1) for part in parts[2:] if "=" in part)))
-    return events
-
 
 def read_lines(folder, name="events.log"):
     with open(os.path.join(folder, name)) as file:
         return file.readlines()
 
 
-def read_dump(folder):
+def folder_events(folder):
+    return read_events(os.path.join(folder, "events.log"))
+
+
+def dump_values(folder):
     """Registers read by the APB dump, keyed by name and log entry, and the dump's first edge."""
-    lines = [line.split() for line in read_lines(folder, "apb_dump.log") if line.strip()]
-    if not lines or lines[0][0] != "start" or lines[-1] != ["end"]:
-        raise ValueError(f"{folder}/apb_dump.log: dump incomplete")
+    path = os.path.join(folder, "apb_dump.log")
     values = {}
-    for parts in lines[1:-1]:
-        item = dict(part.split("=", 1) for part in parts)
-        values.setdefault((item["reg"], item.get("entry")), int(item["data"], 16))
-    return values, int(lines[0][1].split("=")[1])
+    for read in read_dump(path):
+        values.setdefault((read["reg"], read["entry"]), read["data"])
+    return values, dump_start(path)
 
 
-def run_harness(args, elf, folder, *extra):
-    if os.path.isdir(folder):
-        shutil.rmtree(folder)
-    os.makedirs(folder)
-    command = [args.harness, f"+elf={elf}", f"+out={folder}", f"+seed={args.seed}",
-               f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}", *extra]
-    with open(os.path.join(folder, "harness.out"), "w") as out:
-        status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
-    return [line.strip() for line in read_lines(folder, "harness.out") if line.startswith("FAIL cycle")] + \
-        ([] if status == 0 or "+apb_dump_at" in " ".join(extra) else [f"harness run failed, see {folder}"])
+def harness_run(args, elf, folder, *extra):
+    run = run_harness(args.harness, folder, elf, f"+seed={args.seed}", f"+axi_latency={args.latency}",
+                      f"+max_cycles={args.max_cycles}", *extra)
+
+    # The harness exits with status 1 when a run ends at its APB dump. Only the
+    # FAIL lines of such a run count.
+    dumped = any(option.startswith("+apb_dump_at=") for option in extra)
+    return run.failures() + ([] if run.status == 0 or dumped else [f"harness run failed, see {folder}"])
 
 
 def run_checked(args, elf, folder):
@@ -79,10 +67,7 @@ def run_checked(args, elf, folder):
 
 
 def upset_run(args, elf, folder, upsets, *extra):
-    schedule = folder + ".inject"
-    with open(schedule, "w") as file:
-        file.writelines(f"{cycle} {path} {replica} {bit}\n" for cycle, path, replica, bit in upsets)
-    return run_harness(args, elf, folder, f"+inject={schedule}", *extra)
+    return harness_run(args, elf, folder, f"+inject={write_upsets(folder, upsets)}", *extra)
 
 
 def double(cycle, path, bits=(3, 17)):
@@ -131,25 +116,17 @@ def symbol_address(args, name):
     raise ValueError(f"{args.elf}: no symbol {name}")
 
 
-def report(name, problems, summary):
-    for problem in problems[:10]:
-        print(f"  {name}: {problem}")
-    print(f"{'FAIL' if problems else 'PASS'} {name}: {summary}")
-    return not problems
-
-
-def control(args, name, source, edit, check, log="events.log"):
+def control(args, tally, name, source, edit, check, log="events.log"):
     """A copy of a run with one log edited by the planted fault, which the check must catch."""
     folder = os.path.join(args.out, "control_" + name.replace("-", "_"))
-    if os.path.isdir(folder):
-        shutil.rmtree(folder)
-    shutil.copytree(source, folder)
+    fresh(folder)
+    shutil.copytree(source, folder, dirs_exist_ok=True)
     lines, what = edit(read_lines(source, log))
     with open(os.path.join(folder, log), "w") as file:
         file.writelines(lines)
     found = check(folder)
-    return report(f"control-{name}", [] if found else ["the planted fault was not caught"],
-                  f"{what}: {found[0] if found else 'nothing found'}")
+    tally(f"control-{name}", [] if found else ["the planted fault was not caught"],
+          f"{what}: {found[0] if found else 'nothing found'}")
 
 
 # SINGLE-BIT ARRAY ERRORS
@@ -171,7 +148,7 @@ def draw_array_upsets(rng, first, last, spacing):
             upsets.append((cycle, JOURNAL, "-", rng.randrange(JOURNAL_BITS)))
             continue
         path = REGFILE.format(rng.choice(CONSTANT_REGISTERS)) if index % 3 == 0 else \
-            BANK.format(rng.randrange(2), rng.choice(CONSTANT_REGISTERS + LOOP_REGISTERS))
+            BANK_PATH.format(rng.randrange(2), rng.choice(CONSTANT_REGISTERS + LOOP_REGISTERS))
         # A word upset again gets another bit, so a missed write-back leaves two.
         bit = rng.choice([bit for bit in range(WORD_BITS) if bit != last_bit.get(path)])
         last_bit[path] = bit
@@ -192,7 +169,7 @@ def expected_report(path, spacing):
 
 
 def correction_problems(folder, spacing):
-    events = read_events(folder)
+    events = folder_events(folder)
     upsets = [(cycle, item["path"]) for cycle, kind, item in events if kind == "inject"]
     reports = [(cycle, int(item["unit"]), int(item["class"]), int(item["addr"], 16))
                for cycle, kind, item in events if kind == "error"]
@@ -203,7 +180,7 @@ def correction_problems(folder, spacing):
         found = [index for index, (at, report_unit, _, report_address) in enumerate(reports)
                  if cycle < at <= cycle + window and (report_unit, report_address) == (unit, address)]
         classes = [reports[index][2] for index in found]
-        if classes != [ERR_CORRECTED]:
+        if classes != [CORRECTED]:
             problems.append(f"upset of {path} after edge {cycle}: reports of class {classes} from unit {unit} at "
                             f"address 0x{address:x} within {window} cycles, expected one corrected report")
         matched.update(found)
@@ -212,19 +189,19 @@ def correction_problems(folder, spacing):
     return problems
 
 
-def ecc_single(args):
+def ecc_single(args, tally):
     golden_folder = os.path.join(args.out, "fault_free")
     if not run_checked(args, args.elf, golden_folder):
-        return report("ecc-single", ["fault-free run failed"], "no upset run")
+        return tally("ecc-single", ["fault-free run failed"], "no upset run")
     golden = traces(golden_folder)
     loop = symbol_address(args, "loop")
-    loop_commits = [cycle for cycle, kind, item in read_events(golden_folder)
+    loop_commits = [cycle for cycle, kind, item in folder_events(golden_folder)
                     if kind == "commit" and int(item["pc"], 16) == loop]
     first, last = loop_commits[0] + 50, loop_commits[-1] - args.spacing
     upsets = draw_array_upsets(random.Random(args.seed), first, last, args.spacing)
 
     def problems_of(folder, count):
-        applied = sum(1 for _, kind, _ in read_events(folder) if kind == "inject")
+        applied = sum(1 for _, kind, _ in folder_events(folder) if kind == "inject")
         return ([] if applied == count else [f"{applied} upsets applied of {count}"]) + \
             trace_difference(golden, traces(folder)) + correction_problems(folder, args.spacing)
 
@@ -232,8 +209,8 @@ def ecc_single(args):
     problems = upset_run(args, args.elf, folder, upsets) + problems_of(folder, len(upsets))
     counts = [sum(1 for _, path, _, _ in upsets if path.startswith(prefix))
               for prefix in (REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX)]
-    passed = report("ecc-single", problems, f"{len(upsets)} single-bit upsets (register file {counts[0]}, "
-                    f"checkpoint banks {counts[1]}, journal {counts[2]}) from edge {first} to {last}")
+    tally("ecc-single", problems, f"{len(upsets)} single-bit upsets (register file {counts[0]}, "
+          f"checkpoint banks {counts[1]}, journal {counts[2]}) from edge {first} to {last}")
 
     # PLANTED CONTROLS
     # A second bit in the first register file upset leaves an uncorrectable
@@ -243,25 +220,18 @@ def ecc_single(args):
     folder_doubled = os.path.join(args.out, "control_double_bit")
     upset_run(args, args.elf, folder_doubled, doubled)
     found = problems_of(folder_doubled, len(doubled))
-    passed = report("control-double-bit", [] if found else ["the planted fault was not caught"],
-                    f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}: "
-                    f"{found[0] if found else 'nothing found'}") and passed
+    tally("control-double-bit", [] if found else ["the planted fault was not caught"],
+          f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}: "
+          f"{found[0] if found else 'nothing found'}")
 
     def delete_report(lines):
         index = next(index for index, line in enumerate(lines) if f" error unit={UNIT_DECODE} " in line)
         return lines[:index] + lines[index + 1:], f"report '{lines[index].strip()}' deleted"
 
-    return control(args, "unreported", folder, delete_report,
-                   lambda folder: correction_problems(folder, args.spacing)) and passed
+    control(args, tally, "unreported", folder, delete_report, lambda folder: correction_problems(folder, args.spacing))
 
 
 # WINDOWED WATCHDOG
-
-WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK, WDT_COUNT = 0x20, 0x24, 0x28, 0x2C, 0x30
-WDT_KEY = 0x4B1C0DE5
-FATAL_CAUSE_WATCHDOG = 1 << 16
-STATUS_FATAL, STATUS_LOCKED = 1 << 1, 1 << 4
-
 
 class Watchdog:
     """The watchdog of the safety manager specification, stepped on the APB completions of a run."""
@@ -323,13 +293,13 @@ class Watchdog:
 
 def watchdog_problems(folder, fatal_action, required=(), late_required=False):
     problems = []
-    events = read_events(folder)
-    values, dump_start = read_dump(folder)
+    events = folder_events(folder)
+    values, dump_edge = dump_values(folder)
     watchdog = Watchdog()
 
     # SCHEDULED TRANSFERS
     for cycle, kind, item in events:
-        if kind != "apb" or cycle > dump_start:
+        if kind != "apb" or cycle > dump_edge:
             continue
         address, data = int(item["addr"], 16), int(item["data"], 16)
         error, expected = watchdog.transfer(cycle, item["write"] == "1", address, data)
@@ -338,11 +308,11 @@ def watchdog_problems(folder, fatal_action, required=(), late_required=False):
         elif int(item["slverr"]) != error or expected not in (None, data):
             problems.append(f"transfer to 0x{address:05x} at edge {cycle}: pslverr {item['slverr']} data 0x{data:x}, "
                             f"expected pslverr {error}" + (f" data 0x{expected:x}" if expected is not None else ""))
-    watchdog.advance(dump_start)
+    watchdog.advance(dump_edge)
     faults = list(watchdog.faults)
     watchdog.advance(max(cycle for cycle, kind, _ in events if kind == "apb"))
     if watchdog.faults != faults:
-        problems.append(f"a fault falls inside the APB dump from edge {dump_start}, move the dump")
+        problems.append(f"a fault falls inside the APB dump from edge {dump_edge}, move the dump")
     verdicts = {(verdict, count) for _, count, verdict in watchdog.kicks}
     problems += [f"case not reached: kick {verdict} at WDT_COUNT {count}" for verdict, count in required
                  if (verdict, count) not in verdicts]
@@ -365,39 +335,38 @@ def watchdog_problems(folder, fatal_action, required=(), late_required=False):
     # COUNTERS AND LOG
     # TB is zero in the first cycle with rst_ni high, and a fault at edge n
     # is taken in the cycle that starts at edge n - 1.
-    expected = {(f"COUNTER_{unit}_{error_class}", None): len(faults) if (unit, error_class) == (UNIT_SAFETY, ERR_FATAL)
-                else 0 for unit in range(9) for error_class in range(4)}
-    expected[("FATAL_CAUSE", None)] = FATAL_CAUSE_WATCHDOG if fatal_action and faults else 0
+    expected = {(f"COUNTER_{unit}_{error_class}", None): len(faults) if (unit, error_class) == (UNIT_SAFETY, FATAL)
+                else 0 for unit in range(len(UNITS)) for error_class in range(len(CLASSES))}
+    expected[("FATAL_CAUSE", None)] = FATAL_WATCHDOG if fatal_action and faults else 0
     expected[("LOG_LOST", None)] = 0
     expected[("LOG_COUNT", None)] = min(len(faults), LOG_DEPTH)
     release = release_edge(events)
     for entry, (fault, _) in enumerate(faults[:LOG_DEPTH]):
-        expected[("LOG_INFO", str(entry))] = LOG_VALID | ERR_FATAL << 8 | UNIT_SAFETY
+        expected[("LOG_INFO", str(entry))] = LOG_VALID | FATAL << 8 | UNIT_SAFETY
         expected[("LOG_ADDR", str(entry))] = 0
         expected[("LOG_STAMP_LO", str(entry))] = fault - 1 - release
         expected[("LOG_STAMP_HI", str(entry))] = 0
     problems += [f"{name}{' entry ' + entry if entry else ''} reads {values.get((name, entry))}, expected {value}"
                  for (name, entry), value in expected.items() if values.get((name, entry)) != value]
-    status = values.get(("STATUS", None), 0) & (STATUS_FATAL | STATUS_LOCKED)
-    if status != (STATUS_FATAL if fatal_action and faults else 0) | STATUS_LOCKED:
+    status = values.get(("STATUS", None), 0) & (STATUS_FATAL | STATUS_LOCK)
+    if status != (STATUS_FATAL if fatal_action and faults else 0) | STATUS_LOCK:
         problems.append(f"STATUS fatal and lock bits read 0x{status:x}")
     return problems, watchdog
 
 
-def watchdog(args):
-    passed = True
+def watchdog(args, tally):
     cases = (("window_fatal", True, {("good", 200), ("good", 400), ("early", 199), ("stopped", None)}, False),
              ("window_reset", False, {("good", 250), ("early", 150), ("good", 350)}, True))
     for name, fatal_action, required, late_required in cases:
         folder = os.path.join(args.out, name)
-        problems = run_harness(args, args.elf, folder, f"+apb={os.path.join(args.cases, name + '.apb')}",
+        problems = harness_run(args, args.elf, folder, f"+apb={os.path.join(args.cases, name + '.apb')}",
                                f"+apb_dump_at={args.dump_at}")
-        if not any(kind == "end" and item.get("status") == "dumped" for _, kind, item in read_events(folder)):
-            passed = report(name, problems + ["the run did not end with the APB dump"], "no verdict") and passed
+        if not any(kind == "end" and item.get("status") == "dumped" for _, kind, item in folder_events(folder)):
+            tally(name, problems + ["the run did not end with the APB dump"], "no verdict")
             continue
         found, model = watchdog_problems(folder, fatal_action, required, late_required)
-        passed = report(name, problems + found, f"{len(model.kicks)} kicks, faults "
-                        f"{', '.join(f'{kind} at {cycle}' for cycle, kind in model.faults)}") and passed
+        tally(name, problems + found, f"{len(model.kicks)} kicks, faults "
+              f"{', '.join(f'{kind} at {cycle}' for cycle, kind in model.faults)}")
 
     # PLANTED CONTROL
     # The early kick moved to WDT_COUNT equal to WDT_OPEN stands for a
@@ -408,16 +377,15 @@ def watchdog(args):
                 for line in lines], f"early kick at edge {early} moved one cycle later"
 
     source = os.path.join(args.out, "window_fatal")
-    return control(args, "early-as-good", source, move_early_kick,
-                   lambda folder: watchdog_problems(folder, True)[0]) and passed
+    control(args, tally, "early-as-good", source, move_early_kick, lambda folder: watchdog_problems(folder, True)[0])
 
 
 # PMP REGIONS, INTERRUPT PRIORITY AND DIVIDER LATENCY
 
-def pmp_regions(args):
+def pmp_regions(args, tally):
     folder = os.path.join(args.out, "pmp_regions")
-    passed = report("pmp-regions", [] if run_checked(args, args.elf, folder) else ["run failed"],
-                    "harness, reference model and Spike")
+    tally("pmp-regions", [] if run_checked(args, args.elf, folder) else ["run failed"],
+          "harness, reference model and Spike")
 
     # PLANTED CONTROL
     # The load that region 12 refuses is shown as committed, as if the
@@ -430,16 +398,16 @@ def pmp_regions(args):
         lines[index] = f"{lines[index].split()[0]} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
         return lines, f"load of 0x{args.refused:08x} at {pc} shown as committed"
 
-    return control(args, "priority", folder, grant, lambda folder: model_problems(args.elf, folder)) and passed
+    control(args, tally, "priority", folder, grant, lambda folder: model_problems(args.elf, folder))
 
 
-def irq_priority(args):
+def irq_priority(args, tally):
     folder = os.path.join(args.out, "irq_priority")
     problems = [] if run_checked(args, args.elf, folder) else ["run failed"]
     causes = [line.split()[3] for line in read_lines(folder) if " trap interrupt=1 " in line]
     if causes != [f"cause=0x{0x80000010 + line:08x}" for line in range(32)]:
         problems.append(f"interrupt causes {causes[:4]}..., expected lines 0 to 31 in order")
-    passed = report("irq-priority", problems, f"{len(causes)} interrupts with every line pending")
+    tally("irq-priority", problems, f"{len(causes)} interrupts with every line pending")
 
     # PLANTED CONTROL
     def swap(lines):
@@ -448,7 +416,7 @@ def irq_priority(args):
         lines[traps[3]], lines[traps[4]] = first.replace(causes[3], causes[4]), second.replace(causes[4], causes[3])
         return lines, "lines 3 and 4 taken in the other order"
 
-    return control(args, "order", folder, swap, lambda folder: model_problems(args.elf, folder)) and passed
+    control(args, tally, "order", folder, swap, lambda folder: model_problems(args.elf, folder))
 
 
 # A divide occupies X for this many cycles for every operand (execute specification)
@@ -462,7 +430,7 @@ def is_divide(instruction):
 def divide_problems(folder, count):
     """Every divide that directly follows another must commit DIVIDE_CYCLES after it."""
     gaps, previous = [], (None, False)
-    for cycle, kind, item in read_events(folder):
+    for cycle, kind, item in folder_events(folder):
         if kind == "commit":
             divide = is_divide(int(item["instr"], 16))
             if divide and previous[1]:
@@ -473,11 +441,11 @@ def divide_problems(folder, count):
     return problems + ([] if len(gaps) == count else [f"{len(gaps)} divides behind a divide, expected {count}"])
 
 
-def div_latency(args):
+def div_latency(args, tally):
     folder = os.path.join(args.out, "div_latency")
     problems = ([] if run_checked(args, args.elf, folder) else ["run failed"]) + \
         divide_problems(folder, args.divides - 1)
-    passed = report("div-latency", problems, f"{args.divides} divides, each {DIVIDE_CYCLES} cycles behind the last")
+    tally("div-latency", problems, f"{args.divides} divides, each {DIVIDE_CYCLES} cycles behind the last")
 
     # PLANTED CONTROL
     # A divide in the middle of the chain one cycle late stands for an
@@ -490,23 +458,18 @@ def div_latency(args):
         lines[index] = lines[index].replace(f"{cycle} ", f"{cycle + 1} ", 1)
         return lines, f"divide at edge {cycle} moved one cycle later"
 
-    return control(args, "late-divide", folder, delay, lambda folder: divide_problems(folder, args.divides - 1)) \
-        and passed
+    control(args, tally, "late-divide", folder, delay, lambda folder: divide_problems(folder, args.divides - 1))
 
 
 # UNCORRECTABLE ITCM WORDS
 
-# Every TCM word is read by the walk within this many cycles (requirements, use case 4)
-REVISIT_BOUND = 1 << 19
-
-
 def itcm_fatal_problems(folder, golden_commits, address, upset, check_mtval):
     problems = []
-    events = read_events(folder)
+    events = folder_events(folder)
 
     # FIRST FATAL REPORT AND FATAL_O
     reports = [(cycle, int(item["unit"]), int(item["addr"], 16)) for cycle, kind, item in events
-               if kind == "error" and int(item["class"]) == ERR_FATAL]
+               if kind == "error" and int(item["class"]) == FATAL]
     if not reports:
         return [f"no fatal report after the upset of 0x{address:08x} at edge {upset}"], None
     cycle, unit, reported = reports[0]
@@ -533,10 +496,10 @@ def itcm_fatal_problems(folder, golden_commits, address, upset, check_mtval):
 
     # FATAL_CAUSE
     # Every unit that reports the word before the dump sets its own bit.
-    values, dump_start = read_dump(folder)
+    values, dump_edge = dump_values(folder)
     expected = 0
     for at, report_unit, _ in reports:
-        expected |= 1 << report_unit if at < dump_start else 0
+        expected |= 1 << report_unit if at < dump_edge else 0
     if values.get(("FATAL_CAUSE", None)) != expected:
         problems.append(f"FATAL_CAUSE reads {values.get(('FATAL_CAUSE', None))}, expected 0x{expected:x}")
 
@@ -551,12 +514,12 @@ def itcm_fatal_problems(folder, golden_commits, address, upset, check_mtval):
     return problems, (cycle, unit)
 
 
-def itcm_fatal(args):
+def itcm_fatal(args, tally):
     fetch_dump, walk_dump = args.upset_at + args.fetch_window, args.spin_upset_at + args.walk_window
     goldens = {}
     for elf, dump_at in ((args.elf, fetch_dump), (args.spin, walk_dump)):
         folder = os.path.join(args.out, "fault_free_" + os.path.basename(elf).split(".")[0])
-        run_harness(args, elf, folder, f"+apb_dump_at={dump_at}")
+        harness_run(args, elf, folder, f"+apb_dump_at={dump_at}")
         goldens[elf] = [line for line in read_lines(folder) if " commit " in line]
 
     # WORDS OF THE LOOP
@@ -571,19 +534,18 @@ def itcm_fatal(args):
     fetched = next(pc for pc in body if pc % 4 == 0)
     crossing = next(pc + 2 for pc in body if pc % 4 == 2)
 
-    passed = True
     for name, elf, address, upset, dump_at in (("fetched_word", args.elf, fetched, args.upset_at, fetch_dump),
                                                ("second_parcel", args.elf, crossing, args.upset_at, fetch_dump),
                                                ("walked_word", args.spin, args.walked, args.spin_upset_at, walk_dump)):
         word = (address - ITCM_BASE) // 4
         folder = os.path.join(args.out, name)
-        problems = upset_run(args, elf, folder, double(upset, ITCM.format(word >> 11, word & 0x7FF), (3, 20)),
+        problems = upset_run(args, elf, folder, double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF), (3, 20)),
                              f"+apb_dump_at={dump_at}")
         found, first = itcm_fatal_problems(folder, goldens[elf], address, upset, args.mtval)
-        passed = report(name, problems + found, f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
-                        (f", reported by unit {first[1]} at edge {first[0]}" if first else "")) and passed
+        tally(name, problems + found, f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
+              (f", reported by unit {first[1]} at edge {first[0]}" if first else ""))
     if args.mtval:
-        return passed
+        return
 
     # PLANTED CONTROL
     # The bad word is shown as committed again, as if it had executed.
@@ -594,15 +556,14 @@ def itcm_fatal(args):
         lines.insert(last + 1, f"{at} commit" + good.split(" commit", 1)[1])
         return lines, f"commit of 0x{fetched:08x} added at edge {at}"
 
-    return control(args, "bad-commit", os.path.join(args.out, "fetched_word"), commit_bad_word,
-                   lambda folder: itcm_fatal_problems(folder, goldens[args.elf], fetched, args.upset_at, False)[0]) \
-        and passed
+    control(args, tally, "bad-commit", os.path.join(args.out, "fetched_word"), commit_bad_word,
+            lambda folder: itcm_fatal_problems(folder, goldens[args.elf], fetched, args.upset_at, False)[0])
 
 
 # ROLLBACKS
 
 def rollback_full_problems(folder, golden, device_pc):
-    events = read_events(folder)
+    events = folder_events(folder)
     rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
     if len(rollbacks) != 1:
         return [f"{len(rollbacks)} rollbacks, expected 1"]
@@ -643,18 +604,18 @@ def rollback_full_problems(folder, golden, device_pc):
     return problems
 
 
-def rollback_full(args):
+def rollback_full(args, tally):
     golden_folder = os.path.join(args.out, "fault_free")
     if not run_checked(args, args.elf, golden_folder):
-        return report("rollback-full", ["fault-free run failed"], "no upset run")
+        return tally("rollback-full", ["fault-free run failed"], "no upset run")
     golden = read_lines(golden_folder)
     device_pc = symbol_address(args, "device_read")
-    upset = first_commit(read_events(golden_folder), device_pc) + 2
+    upset = first_commit(folder_events(golden_folder), device_pc) + 2
     folder = os.path.join(args.out, "upsets")
     problems = upset_run(args, args.elf, folder, double(upset, REGFILE.format(24)))
     problems += model_problems(args.elf, folder) + rollback_full_problems(folder, golden, device_pc)
-    passed = report("rollback-full", problems, f"x24 with two bad bits after edge {upset}, rollback with the device "
-                    f"read outstanding and {STORE_BUFFER_ENTRIES} stores held")
+    tally("rollback-full", problems, f"x24 with two bad bits after edge {upset}, rollback with the device "
+          f"read outstanding and {STORE_BUFFER_ENTRIES} stores held")
 
     # PLANTED CONTROL
     def write_held_store(lines):
@@ -665,8 +626,8 @@ def rollback_full(args):
         lines[at:at] = [f"{cycle} axi ch=aw addr={address} size=2 prot=1\n", f"{cycle} axi ch=w data={data} strb=0xf\n"]
         return lines, f"held store to {address} written before the rollback"
 
-    return control(args, "discarded-store", folder, write_held_store,
-                   lambda folder: rollback_full_problems(folder, golden, device_pc)) and passed
+    control(args, tally, "discarded-store", folder, write_held_store,
+            lambda folder: rollback_full_problems(folder, golden, device_pc))
 
 
 # An interval closes at its 64th commit, at a PMP write and around a device
@@ -694,7 +655,7 @@ def interval_starts(block):
 
 
 def interval_problems(folder, block, device_pc):
-    events = read_events(folder)
+    events = folder_events(folder)
     pcs = [pc for pc, _, _ in block]
     rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
     if len(rollbacks) != 1 or rollbacks[0][1] not in pcs:
@@ -711,23 +672,22 @@ def interval_problems(folder, block, device_pc):
     return [], (done, kept)
 
 
-def intervals(args):
+def intervals(args, tally):
     golden_folder = os.path.join(args.out, "fault_free")
     if not run_checked(args, args.elf, golden_folder):
-        return report("intervals", ["fault-free run failed"], "no upset run")
+        return tally("intervals", ["fault-free run failed"], "no upset run")
     device_pc = symbol_address(args, "device_read")
-    golden = read_events(golden_folder)
+    golden = folder_events(golden_folder)
     load = first_commit(golden, device_pc)
     block = [(int(item["pc"], 16), int(item["instr"], 16), "devload" in item)
              for cycle, kind, item in golden if kind == "commit" and cycle > load]
-    passed = True
     for delay in args.delays:
         folder = os.path.join(args.out, f"delay_{delay}")
         problems = upset_run(args, args.elf, folder, double(load + delay, REGFILE.format(24)))
         found, counts = interval_problems(folder, block, device_pc)
         problems += model_problems(args.elf, folder) + found
-        passed = report(f"interval-{delay}", problems, f"x24 with two bad bits {delay} cycles after the device load" +
-                        (f", rollback after {counts[0]} commits to commit {counts[1]}" if counts else "")) and passed
+        tally(f"interval-{delay}", problems, f"x24 with two bad bits {delay} cycles after the device load" +
+              (f", rollback after {counts[0]} commits to commit {counts[1]}" if counts else ""))
 
     # PLANTED CONTROL
     def move_target(lines):
@@ -737,8 +697,8 @@ def intervals(args):
         lines[at] = lines[at].replace(f"pc=0x{target:08x}", f"pc=0x{moved:08x}")
         return lines, f"rollback target moved to 0x{moved:08x}"
 
-    return control(args, "off-boundary", os.path.join(args.out, f"delay_{args.delays[-1]}"), move_target,
-                   lambda folder: interval_problems(folder, block, device_pc)[0]) and passed
+    control(args, tally, "off-boundary", os.path.join(args.out, f"delay_{args.delays[-1]}"), move_target,
+            lambda folder: interval_problems(folder, block, device_pc)[0])
 
 
 # LOG OVERFLOW
@@ -756,14 +716,14 @@ UNIT_REGISTERS = ["gs_subsystem.u_core.u_frontend.u_btb.g_entry[0].u_entry_q",
 
 
 def log_overflow_problems(folder, upsets):
-    events = read_events(folder)
+    events = folder_events(folder)
     applied = [(cycle, item["path"]) for cycle, kind, item in events if kind == "inject"]
     problems = [] if applied == [(cycle, path) for cycle, path, _, _ in upsets] else \
         [f"{len(applied)} upsets applied of {len(upsets)}"]
-    values, _ = read_dump(folder)
+    values, _ = dump_values(folder)
     units = [UNIT_REGISTERS.index(path) for _, path, _, _ in upsets]
-    expected = {(f"COUNTER_{unit}_{error_class}", None): units.count(unit) if error_class == ERR_CORRECTED else 0
-                for unit in range(9) for error_class in range(4)}
+    expected = {(f"COUNTER_{unit}_{error_class}", None): units.count(unit) if error_class == CORRECTED else 0
+                for unit in range(len(UNITS)) for error_class in range(len(CLASSES))}
     expected[("LOG_LOST", None)] = max(0, len(units) - LOG_DEPTH)
     expected[("LOG_COUNT", None)] = min(len(units), LOG_DEPTH)
 
@@ -772,20 +732,20 @@ def log_overflow_problems(folder, upsets):
     # n + 1, and TB is zero in the first cycle with rst_ni high.
     release = release_edge(events)
     for entry, ((cycle, _, _, _), unit) in enumerate(zip(upsets[:LOG_DEPTH], units)):
-        expected[("LOG_INFO", str(entry))] = LOG_VALID | ERR_CORRECTED << 8 | unit
+        expected[("LOG_INFO", str(entry))] = LOG_VALID | CORRECTED << 8 | unit
         expected[("LOG_STAMP_LO", str(entry))] = cycle + 1 - release
         expected[("LOG_STAMP_HI", str(entry))] = 0
     return problems + [f"{name}{' entry ' + entry if entry else ''} reads {values.get((name, entry))}, expected {value}"
                        for (name, entry), value in expected.items() if values.get((name, entry)) != value]
 
 
-def log_overflow(args):
+def log_overflow(args, tally):
     upsets = [(args.start + args.spacing * index, UNIT_REGISTERS[index % len(UNIT_REGISTERS)], "abc"[index % 3], 0)
               for index in range(args.upsets)]
     folder = os.path.join(args.out, "log_overflow")
     problems = upset_run(args, args.elf, folder, upsets, f"+apb_dump_at={upsets[-1][0] + 200}")
-    passed = report("log-overflow", problems + log_overflow_problems(folder, upsets),
-                    f"{len(upsets)} replica upsets, one unit after the other, {min(len(upsets), LOG_DEPTH)} logged")
+    tally("log-overflow", problems + log_overflow_problems(folder, upsets),
+          f"{len(upsets)} replica upsets, one unit after the other, {min(len(upsets), LOG_DEPTH)} logged")
 
     # PLANTED CONTROL
     def lower_loss(lines):
@@ -795,25 +755,38 @@ def log_overflow(args):
                 lines[index] = line.replace(f"data=0x{lost:08x}", f"data=0x{max(lost - 1, 0):08x}")
         return lines, "LOG_LOST lowered by one in the dump"
 
-    return control(args, "uncounted-loss", folder, lower_loss, lambda folder: log_overflow_problems(folder, upsets),
-                   "apb_dump.log") and passed
+    control(args, tally, "uncounted-loss", folder, lower_loss, lambda folder: log_overflow_problems(folder, upsets),
+            "apb_dump.log")
 
 
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of requirements that no other test reaches.")
     commands = parser.add_subparsers(dest="command", required=True)
-    ecc = commands.add_parser("ecc-single", help="single-bit errors in the register file, journal and banks")
+
+    def command(name, function, summary):
+        sub = commands.add_parser(name, help=summary)
+        sub.set_defaults(function=function)
+        sub.add_argument("--harness", required=True)
+        sub.add_argument("--elf", required=True)
+        sub.add_argument("--nm", default="riscv64-unknown-elf-nm")
+        sub.add_argument("--out", required=True)
+        sub.add_argument("--seed", required=True)
+        sub.add_argument("--latency", default="0:6")
+        sub.add_argument("--max-cycles", type=int, default=1000000)
+        return sub
+
+    ecc = command("ecc-single", ecc_single, "single-bit errors in the register file, journal and banks")
     ecc.add_argument("--spacing", type=int, default=300, help="cycles between two upsets")
-    wdt = commands.add_parser("watchdog", help="windowed watchdog schedules on a running core")
+    wdt = command("watchdog", watchdog, "windowed watchdog schedules on a running core")
     wdt.add_argument("--cases", required=True, help="folder of the APB schedules")
     wdt.add_argument("--dump-at", type=int, default=19000, help="edge of the APB dump that ends each run")
-    pmp = commands.add_parser("pmp-regions", help="PMP regions 0 to 15 and the memory map edges")
+    pmp = command("pmp-regions", pmp_regions, "PMP regions 0 to 15 and the memory map edges")
     pmp.add_argument("--refused", type=lambda text: int(text, 0), default=0x2000A040,
                      help="address that region 12 refuses and region 13 would grant")
-    irq = commands.add_parser("irq-priority", help="every interrupt line pending at once")
-    div = commands.add_parser("div-latency", help="divides with corner operands back to back")
+    command("irq-priority", irq_priority, "every interrupt line pending at once")
+    div = command("div-latency", div_latency, "divides with corner operands back to back")
     div.add_argument("--divides", type=int, default=52, help="divide instructions in the program")
-    itcm = commands.add_parser("itcm-fatal", help="double-bit errors in ITCM words")
+    itcm = command("itcm-fatal", itcm_fatal, "double-bit errors in ITCM words")
     itcm.add_argument("--spin", required=True, help="program that never fetches the walked word")
     itcm.add_argument("--walked", type=lambda text: int(text, 0), default=0x10001000)
     itcm.add_argument("--upset-at", type=int, default=30000)
@@ -821,29 +794,21 @@ def main():
     itcm.add_argument("--fetch-window", type=int, default=2000, help="cycles from the upset to the APB dump")
     itcm.add_argument("--walk-window", type=int, default=1 << 15, help="the same for the walked word")
     itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
-    full = commands.add_parser("rollback-full", help="rollback with a device read outstanding and a full buffer")
-    interval = commands.add_parser("intervals", help="rollback targets in a block without early closes")
+    command("rollback-full", rollback_full, "rollback with a device read outstanding and a full buffer")
+    interval = command("intervals", intervals, "rollback targets in a block without early closes")
     interval.add_argument("--delays", type=int, nargs="+", default=[40, 90, 130, 200, 280, 360],
                           help="cycles from the device load to the upset")
-    log = commands.add_parser("log-overflow", help="more events than log entries")
+    log = command("log-overflow", log_overflow, "more events than log entries")
     log.add_argument("--upsets", type=int, default=20)
     log.add_argument("--start", type=int, default=17000)
     log.add_argument("--spacing", type=int, default=20, help="cycles between two upsets")
-    for command in (ecc, wdt, pmp, irq, div, itcm, full, interval, log):
-        command.add_argument("--harness", required=True)
-        command.add_argument("--elf", required=True)
-        command.add_argument("--nm", default="riscv64-unknown-elf-nm")
-        command.add_argument("--out", required=True)
-        command.add_argument("--seed", required=True)
-        command.add_argument("--latency", default="0:6")
-        command.add_argument("--max-cycles", type=int, default=1000000)
     args = parser.parse_args()
+
     os.makedirs(args.out, exist_ok=True)
-    checks = {"ecc-single": ecc_single, "watchdog": watchdog, "pmp-regions": pmp_regions,
-              "irq-priority": irq_priority, "div-latency": div_latency, "itcm-fatal": itcm_fatal,
-              "rollback-full": rollback_full, "intervals": intervals, "log-overflow": log_overflow}
-    sys.exit(0 if checks[args.command](args) else 1)
+    tally = Tally(f"test-top-{args.command}" + ("-mtval" if getattr(args, "mtval", False) else ""))
+    args.function(args, tally)
+    return tally.finish()
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

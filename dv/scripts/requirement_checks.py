@@ -516,10 +516,11 @@ def itcm_fatal_problems(folder, golden_commits, address, upset, check_mtval):
 
 def itcm_fatal(args, tally):
     fetch_dump, walk_dump = args.upset_at + args.fetch_window, args.spin_upset_at + args.walk_window
-    goldens = {}
+    goldens, golden_problems = {}, {}
     for elf, dump_at in ((args.elf, fetch_dump), (args.spin, walk_dump)):
         folder = os.path.join(args.out, "fault_free_" + os.path.basename(elf).split(".")[0])
-        harness_run(args, elf, folder, f"+apb_dump_at={dump_at}")
+        golden_problems[elf] = [f"fault-free run: {problem}"
+                                for problem in harness_run(args, elf, folder, f"+apb_dump_at={dump_at}")]
         goldens[elf] = [line for line in read_lines(folder) if " commit " in line]
 
     # WORDS OF THE LOOP
@@ -542,7 +543,8 @@ def itcm_fatal(args, tally):
         problems = upset_run(args, elf, folder, double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF), (3, 20)),
                              f"+apb_dump_at={dump_at}")
         found, first = itcm_fatal_problems(folder, goldens[elf], address, upset, args.mtval)
-        tally(name, problems + found, f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
+        tally(name, golden_problems[elf] + problems + found,
+              f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
               (f", reported by unit {first[1]} at edge {first[0]}" if first else ""))
     if args.mtval:
         return

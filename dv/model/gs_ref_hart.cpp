@@ -28,18 +28,26 @@ enum : uint32_t {
     CSR_MBUSERR = 0x7C1,
     CSR_MCYCLE = 0xB00,
     CSR_MINSTRET = 0xB02,
+    CSR_MHPMCOUNTER3 = 0xB03,
+    CSR_MHPMCOUNTER31 = 0xB1F,
     CSR_MCYCLEH = 0xB80,
     CSR_MINSTRETH = 0xB82,
+    CSR_MHPMCOUNTER3H = 0xB83,
+    CSR_MHPMCOUNTER31H = 0xB9F,
+    CSR_MHPMEVENT3 = 0x323,
+    CSR_MHPMEVENT31 = 0x33F,
     CSR_CYCLE = 0xC00,
     CSR_TIME = 0xC01,
     CSR_INSTRET = 0xC02,
     CSR_CYCLEH = 0xC80,
     CSR_TIMEH = 0xC81,
     CSR_INSTRETH = 0xC82,
+    CSR_HPMCOUNTER31H = 0xC9F,
     CSR_MVENDORID = 0xF11,
     CSR_MARCHID = 0xF12,
     CSR_MIMPID = 0xF13,
     CSR_MHARTID = 0xF14,
+    CSR_MCONFIGPTR = 0xF15,
     CSR_MXIP = 0xFC0,
     CSR_MBUSERRADDR = 0xFC1,
 };
@@ -54,6 +62,15 @@ constexpr uint32_t MIE_MEIE = 1u << 11;
 constexpr uint32_t MISA_VALUE = 0x40101104u;  // RV32 I M C U
 
 uint32_t bits(uint32_t value, int high, int low) { return (value >> low) & ((1u << (high - low + 1)) - 1u); }
+
+bool in_range(uint32_t number, uint32_t first, uint32_t last) { return number >= first && number <= last; }
+
+// mhpmcounter3 to 31, their high halves and mhpmevent3 to 31
+bool is_machine_hpm(uint32_t number)
+{
+    return in_range(number, CSR_MHPMCOUNTER3, CSR_MHPMCOUNTER31) ||
+           in_range(number, CSR_MHPMCOUNTER3H, CSR_MHPMCOUNTER31H) || in_range(number, CSR_MHPMEVENT3, CSR_MHPMEVENT31);
+}
 
 }  // namespace
 
@@ -304,12 +321,15 @@ std::optional<uint32_t> Hart::csr_read(uint32_t number, bool &illegal, bool &non
     }
     if (number >= CSR_PMPADDR0 && number < CSR_PMPADDR0 + 16) return c.pmpaddr[number - CSR_PMPADDR0];
 
-    // User counters follow mcounteren
-    if ((number >= CSR_CYCLE && number <= CSR_INSTRET) || (number >= CSR_CYCLEH && number <= CSR_INSTRETH)) {
+    if (is_machine_hpm(number)) return 0;
+
+    // User counters follow mcounteren, whose bits above IR read zero
+    if (in_range(number, CSR_CYCLE, CSR_HPMCOUNTER31H) && (number & 0x60) == 0) {
         if (state.priv < 3 && !((c.mcounteren >> (number & 31)) & 1u)) {
             illegal = true;
             return std::nullopt;
         }
+        if ((number & 31) > 2) return 0;
         if ((number & 0x7F) == 2) return static_cast<uint32_t>(c.minstret >> ((number & 0x80) ? 32 : 0));
         if ((number & 0x7F) == 0) {
             bool high = number & 0x80;
@@ -359,6 +379,7 @@ std::optional<uint32_t> Hart::csr_read(uint32_t number, bool &illegal, bool &non
     case CSR_MVENDORID:
     case CSR_MARCHID:
     case CSR_MIMPID:
+    case CSR_MCONFIGPTR:
         return 0;
     case CSR_MHARTID:
         nondeterministic = true;
@@ -393,6 +414,8 @@ void Hart::csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector
         }
         logged = c.pmpcfg[base] | c.pmpcfg[base + 1] << 8 | c.pmpcfg[base + 2] << 16 |
                  static_cast<uint32_t>(c.pmpcfg[base + 3]) << 24;
+    } else if (is_machine_hpm(number)) {
+        logged = 0;
     } else if (number >= CSR_PMPADDR0 && number < CSR_PMPADDR0 + 16) {
         int i = number - CSR_PMPADDR0;
         bool locked = c.pmpcfg[i] & 0x80;

@@ -417,15 +417,22 @@ bool Hart::execute(uint32_t insn, int length, StepResult &result)
             if (illegal) return trap(CAUSE_ILLEGAL, raw);
             old = *value;
         }
+        bool old_known = !nondeterministic;
         if (nondeterministic && reads) {
             take_oracle(old);
-            if (oracle && rd != 0 && oracle->next_rd_value()) learn_mcycle(number, old);
+            if (oracle && rd != 0 && oracle->next_rd_value()) {
+                old_known = true;
+                commit.counter_check = learn_mcycle(number, old);
+            }
         }
         if (writes) {
             uint32_t value = operand;
             if ((funct3 & 3) == 2) value = old | operand;
             if ((funct3 & 3) == 3) value = old & ~operand;
-            csr_write(number, value, illegal, commit.csr_writes);
+
+            // A set or clear of an unknown value is known only in the operand bits
+            uint32_t known = (old_known || (funct3 & 3) == 1) ? ~0u : operand;
+            csr_write(number, value, known, illegal, commit.csr_writes);
             if (illegal) {
                 state.csr = saved;
                 return trap(CAUSE_ILLEGAL, raw);

@@ -395,7 +395,8 @@ std::optional<uint32_t> Hart::csr_read(uint32_t number, bool &illegal, bool &non
     }
 }
 
-void Hart::csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector<std::pair<uint32_t, uint32_t>> &log)
+void Hart::csr_write(uint32_t number, uint32_t value, uint32_t known, bool &illegal,
+                     std::vector<std::pair<uint32_t, uint32_t>> &log)
 {
     illegal = false;
     if (bits(number, 11, 10) == 3 || state.priv < static_cast<int>(bits(number, 9, 8))) {
@@ -469,7 +470,7 @@ void Hart::csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector
             break;
         case CSR_MCYCLE:
         case CSR_MCYCLEH:
-            write_mcycle(number == CSR_MCYCLEH, value);
+            write_mcycle(number == CSR_MCYCLEH, value, known);
             break;
         case CSR_MINSTRET:
             c.minstret = (c.minstret & ~0xFFFFFFFFull) | value;
@@ -490,23 +491,27 @@ void Hart::csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector
 // CYCLE COUNTER
 // A write replaces the increment of its own cycle, so the instruction after
 // it reads the written value. The other half keeps the value it has in the
-// writing cycle.
-void Hart::write_mcycle(bool high, uint32_t value)
+// writing cycle. A set or clear of a half the model does not know makes only
+// the bits of its operand known, and those are kept for a check once the
+// half is learned.
+void Hart::write_mcycle(bool high, uint32_t value, uint32_t known)
 {
     uint64_t current = now + mcycle.offset;
     uint64_t next = high ? (static_cast<uint64_t>(value) << 32 | (current & 0xFFFFFFFFull))
                          : ((current & ~0xFFFFFFFFull) | value);
     mcycle.offset = next - (now + 1);
-    if (high)
-        mcycle.high_known = mcycle.low_known;
-    else
-        mcycle.low_known = true;
+    mcycle.written.reset();
+    bool &half_known = high ? mcycle.high_known : mcycle.low_known;
+
+    // A carry out of an unknown low half can reach the high half
+    half_known = known == ~0u && (!high || mcycle.low_known);
+    if (!half_known && known != 0) mcycle.written = CycleCounter::Written{high, known, value & known, now};
 }
 
-void Hart::learn_mcycle(uint32_t number, uint32_t seen)
+std::optional<CounterCheck> Hart::learn_mcycle(uint32_t number, uint32_t seen)
 {
     bool high = number == CSR_MCYCLEH || number == CSR_CYCLEH;
-    if (!high && number != CSR_MCYCLE && number != CSR_CYCLE) return;
+    if (!high && number != CSR_MCYCLE && number != CSR_CYCLE) return std::nullopt;
     uint64_t current = now + mcycle.offset;
     if (!high && !mcycle.low_known) {
         mcycle.offset = ((current & ~0xFFFFFFFFull) | seen) - now;
@@ -514,7 +519,16 @@ void Hart::learn_mcycle(uint32_t number, uint32_t seen)
     } else if (high && !mcycle.high_known && mcycle.low_known) {
         mcycle.offset = (static_cast<uint64_t>(seen) << 32 | (current & 0xFFFFFFFFull)) - now;
         mcycle.high_known = true;
+    } else {
+        return std::nullopt;
     }
+
+    // The cycle after the write read the written value
+    if (!mcycle.written || mcycle.written->high != high) return std::nullopt;
+    CycleCounter::Written written = *mcycle.written;
+    mcycle.written.reset();
+    uint64_t after_write = written.cycle + 1 + mcycle.offset;
+    return CounterCheck{written.mask, written.bits, static_cast<uint32_t>(after_write >> (high ? 32 : 0))};
 }
 
 // TRAPS

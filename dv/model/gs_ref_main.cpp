@@ -281,6 +281,10 @@ void Checker::check_commit(const Event &event, const Commit &commit, const std::
     if (event.has("priv") && static_cast<int>(event.number("priv")) != commit.priv)
         mismatch(cycle, "commit priv at " + hex(commit.pc), std::to_string(commit.priv), event.text("priv"));
 
+    if (const auto &check = commit.counter_check; check && ((check->seen ^ check->expected) & check->mask))
+        mismatch(cycle, "mcycle bits set or cleared before the read at " + hex(commit.pc),
+                 hex(check->expected) + " under mask " + hex(check->mask), hex(check->seen));
+
     if (commit.has_mem && commit.mem_write) {
         uint32_t lane = commit.mem_address & 3;
         uint32_t strobe = ((1u << commit.mem_size) - 1) << lane;
@@ -541,7 +545,9 @@ int Checker::run(const std::vector<Event> &events)
     hart_.devices.drive_irq = false;
     hart_.oracle = &oracle_;
     hart_.step_timebase = false;
-    hart_.mcycle = Hart::CycleCounter{0, false, false};
+    hart_.mcycle = Hart::CycleCounter{};
+    hart_.mcycle.low_known = false;
+    hart_.mcycle.high_known = false;
     timebase_.run(events, trace_path_);
     hart_.port_reads = &timebase_.port_reads;
 

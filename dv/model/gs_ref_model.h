@@ -66,6 +66,14 @@ struct DeviceAccess {
     uint32_t strobe = 0;
 };
 
+// Bits of a counter half made known by a set or clear, against the value
+// learned later for the cycle after that write
+struct CounterCheck {
+    uint32_t mask = 0;
+    uint32_t expected = 0;
+    uint32_t seen = 0;
+};
+
 struct Commit {
     uint64_t index = 0;
     uint32_t pc = 0;
@@ -83,6 +91,7 @@ struct Commit {
     bool nondeterministic = false;  // rd holds a value that only the hardware knows
     bool device_access = false;
     bool closes_interval = false;
+    std::optional<CounterCheck> counter_check;
 };
 
 struct Trap {
@@ -189,9 +198,16 @@ class Hart {
     // learns each half from the first read of it that the model cannot
     // predict, and from then on every read is checked.
     struct CycleCounter {
+        struct Written {
+            bool high;
+            uint32_t mask;  // known bits of the written value
+            uint32_t bits;
+            uint64_t cycle;
+        };
         uint64_t offset = 0;  // value read at cycle now is now + offset
         bool low_known = true;
         bool high_known = true;
+        std::optional<Written> written;  // last write that left its half unknown
     } mcycle;
     bool instret_written = false;  // this instruction wrote minstret or minstreth
 
@@ -216,9 +232,10 @@ class Hart {
     uint32_t fetch16(uint32_t address, bool &fault);
     bool pmp_allows(uint32_t address, int size, int access, int priv) const;  // access: 0 read, 1 write, 2 exec
     std::optional<uint32_t> csr_read(uint32_t number, bool &illegal, bool &nondeterministic);
-    void learn_mcycle(uint32_t number, uint32_t seen);
-    void write_mcycle(bool high, uint32_t value);
-    void csr_write(uint32_t number, uint32_t value, bool &illegal, std::vector<std::pair<uint32_t, uint32_t>> &log);
+    std::optional<CounterCheck> learn_mcycle(uint32_t number, uint32_t seen);
+    void write_mcycle(bool high, uint32_t value, uint32_t known);
+    void csr_write(uint32_t number, uint32_t value, uint32_t known, bool &illegal,
+                   std::vector<std::pair<uint32_t, uint32_t>> &log);
     Trap enter_trap(uint32_t cause, uint32_t tval, uint32_t epc);
     uint32_t expand_compressed(uint16_t parcel, bool &illegal) const;
     bool execute(uint32_t insn, int length, StepResult &result);

@@ -5,13 +5,7 @@ RANDOM_BUILD      := $(BUILD)/programs/random
 RANDOM_RUNS       := $(BUILD)/harness/runs/random
 RANDOM_MAX_CYCLES := 100000
 
-# Seeds that fail today, run by test-top-random-known and listed in the README.
-# Each one stops the reference model at an access to mconfigptr, mhpmcounter3,
-# mhpmcounter3h or mhpmevent3, which the model traps as illegal.
-RANDOM_KNOWN      := $(addprefix random-,1 2 3 4 5 6 7 8 9 10 12 13 14 15 16 17 19 20 21 22 24 25 26 27 28 \
-                     29 30 31 32 33 34 35 37 38 40 42 43 44 45 46 47 48 49)
-
-.PHONY: test-top-random test-top-random-known random-programs
+.PHONY: test-top-random random-programs
 .PRECIOUS: $(RANDOM_BUILD)/%.S
 
 random-programs: $(RANDOM_SEEDS:%=$(RANDOM_BUILD)/%.elf)
@@ -41,15 +35,14 @@ echo "$@: $$passed passed, $$failed failed"; \
 [ $$failed -eq 0 ]
 endef
 
-RANDOM_PASSING := $(filter-out $(RANDOM_KNOWN),$(RANDOM_SEEDS))
 RANDOM_CONTROL := $(RANDOM_RUNS)/control
 
 # After the runs, one register value of the first seed's Spike log is changed
 # in a copy, and the target fails unless the comparison rejects the copy.
-test-top-random: $(BUILD)/harness/obj/gs_harness $(MODEL_BIN) $(RANDOM_PASSING:%=$(RANDOM_BUILD)/%.elf)
-	$(call random_runs,$(RANDOM_PASSING))
+test-top-random: $(BUILD)/harness/obj/gs_harness $(MODEL_BIN) $(RANDOM_SEEDS:%=$(RANDOM_BUILD)/%.elf)
+	$(call random_runs,$(RANDOM_SEEDS))
 	@rm -rf $(RANDOM_CONTROL) && mkdir -p $(RANDOM_CONTROL)
-	@run=$(RANDOM_RUNS)/$(firstword $(RANDOM_PASSING)); \
+	@run=$(RANDOM_RUNS)/$(firstword $(RANDOM_SEEDS)); \
 	awk '!done && / x[0-9]+ +0x[0-9a-f]+/ && ++writes == 500 { \
 	       match($$0, / x[0-9]+ +0x[0-9a-f]+/); digit = substr($$0, RSTART + RLENGTH - 1, 1); \
 	       $$0 = substr($$0, 1, RSTART + RLENGTH - 2) (digit == "0" ? "1" : "0") substr($$0, RSTART + RLENGTH); done = 1 } \
@@ -61,10 +54,4 @@ test-top-random: $(BUILD)/harness/obj/gs_harness $(MODEL_BIN) $(RANDOM_PASSING:%
 	fi; \
 	echo "control: edited Spike log rejected, $$(head -n 1 $(RANDOM_CONTROL)/compare.out)"
 
-test-top-random-known: $(BUILD)/harness/obj/gs_harness $(MODEL_BIN) $(RANDOM_KNOWN:%=$(RANDOM_BUILD)/%.elf)
-	$(call random_runs,$(RANDOM_KNOWN))
-
 TOP_TESTS += test-top-random
-ifneq ($(RANDOM_KNOWN),)
-KNOWN_ISSUE_TESTS += test-top-random-known
-endif

@@ -144,8 +144,21 @@ the whole 64-bit counter, whichever half is written:
   cycle, without the increment.
 - The instruction that writes ``minstret`` or ``minstreth`` is not counted.
 
-A write of ``mcycleh`` while the low half is still unknown leaves both halves
-unknown, because a carry out of the unknown low half cannot be ruled out.
+A ``csrrw`` gives the model the whole written value. A ``csrrs`` or
+``csrrc`` with ``rd`` zero of a half that the model does not know yet gives
+only the bits of its operand, set or cleared, so that half stays unknown. A
+write of ``mcycleh`` while the low half is unknown leaves the high half
+unknown too, because a carry out of the low half cannot be ruled out. In
+these cases the model keeps the known bits of the write. When it later
+learns that half from a read, it works back to the value of the cycle after
+the write and reports a mismatch if a kept bit differs. A later write of
+either half drops the kept bits. ``minstret`` is always known, so a set or
+clear of it or of ``minstreth`` is predicted in full.
+
+The performance counters, their events and ``mconfigptr`` read zero as the
+CSR map gives them. A U-mode read of ``hpmcounter3`` to ``hpmcounter31`` or
+of their high halves traps, because their ``mcounteren`` bits are always
+zero.
 
 What is not modelled
 --------------------
@@ -229,7 +242,7 @@ Assumptions still open in the specification
 -------------------------------------------
 
 The model and the ISA programs assume these points, which the specification
-does not state yet:
+does not state yet or does not settle:
 
 - ``mtval`` holds the instruction bits for an illegal instruction (16 bits
   for a compressed one), the PC for a breakpoint, the address for a fetch,
@@ -238,9 +251,9 @@ does not state yet:
 - The bus-error interrupt is gated by ``mie.MEIE`` like the lines,
   ``mip.MEIP`` is set while an enabled line or the bus error is pending, and
   an unsupported ``mstatus.MPP`` value is written as U.
-- A write to a read-only CSR is an illegal instruction.
-- A write of ``minstreth`` or ``mcycleh`` replaces the increment of the whole
-  64-bit counter, as a write of the low half does.
+- A write of ``mconfigptr`` is an illegal instruction, as for every address
+  whose bits 11:10 are ``11``. The Traps section of the writeback
+  specification also lists it among the CSRs whose writes are ignored.
 
 Top-level flow
 --------------
@@ -431,11 +444,12 @@ These are the results of the runs made with the targets above.
    * - ``test-top-workloads``
      - 5 of 5 runs pass and match the model and Spike
    * - ``test-top-counter-csr``
-     - known issue: the program passes on the harness, and the model and
-       Spike agree with each other but read one less than the design at the
-       three ``minstret`` and ``instret`` reads after a ``minstreth`` write.
-       Every other read matches, and all six planted counter faults are
+     - passes, model and Spike match, and all six planted counter faults are
        caught
+   * - ``test-top-random``
+     - 50 of 50 seeds pass and match the model and Spike, and the edited
+       Spike log is rejected. A draw of 400 seeds (``RANDOM_COUNT=400``)
+       passes 400 of 400
    * - interrupt entry latency (``test-top-directed``, ``irq_latency`` on
        three seeds)
      - 720 of 720 traps two edges after the line was driven, one edge after

@@ -444,9 +444,9 @@ These are the results of the runs made with the targets above.
 DCT check
 ---------
 
-``dv/scripts/dct_check.py`` takes the coefficients of the DCT program from
-the stores in a commit log, from the model by default or from a harness or
-Spike run with ``--commits``. The reference is the orthonormal 2-D DCT-II in
-NumPy, rounded half away from zero and clipped to 12 bits, and every program
-output must be within one unit of it. The input blocks are drawn by
-``dv/scripts/gen_dct_inputs.py`` from named seeds, each hashed with SHA-256.
+``dv/scripts/dct.py check`` takes the coefficients of the DCT program from
+the stores in a commit log of the harness, the model or Spike. The reference
+is the orthonormal 2-D DCT-II in NumPy, rounded half away from zero and
+clipped to 12 bits, and every program output must be within one unit of it.
+The input blocks are drawn by ``dv/scripts/dct.py inputs`` from named seeds,
+each hashed with SHA-256.

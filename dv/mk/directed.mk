@@ -31,7 +31,7 @@ test-top-workloads: $(BUILD)/harness/obj/gs_harness $(BUILD)/model-ref/gs_ref_mo
 	      $(BUILD)/harness/runs/workloads/$$seed +seed=$$seed +axi_latency=$$low:$$high +max_cycles=2000000; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
-	if python3 dv/scripts/dct_check.py --elf $(BUILD)/programs/dct.elf \
+	if python3 dv/scripts/dct.py check --elf $(BUILD)/programs/dct.elf \
 	    --commits $(BUILD)/harness/runs/workloads/dct-short/commits.log; \
 	then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	echo "test-top-workloads: $$passed passed, $$failed failed"; \

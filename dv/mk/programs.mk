@@ -43,8 +43,8 @@ $(PROG_BUILD)/timetag_%.elf: $(PROG_DIR)/timetag/%.c $(PROG_COMMON) $(PROG_HEADE
 	@mkdir -p $(@D)
 	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
 
-$(DCT_INPUTS): dv/scripts/gen_dct_inputs.py
-	python3 dv/scripts/gen_dct_inputs.py -o $@
+$(DCT_INPUTS): dv/scripts/dct.py
+	python3 dv/scripts/dct.py inputs -o $@
 
 $(PROG_BUILD)/dct.elf: $(wildcard $(PROG_DIR)/dct/*.c) $(DCT_INPUTS)
 $(PROG_BUILD)/ctrl_loop.elf: $(wildcard $(PROG_DIR)/ctrl_loop/*.[cS] $(PROG_DIR)/ctrl_loop/*.h)

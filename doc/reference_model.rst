@@ -273,7 +273,7 @@ The values read from ``mcounteren`` are therefore checked by the model only.
 Rollback runs
 -------------
 
-A run with rollbacks is checked by ``dv/scripts/rollback_check.py`` against
+A run with rollbacks is checked by ``dv/scripts/compare_commits.py`` against
 both references:
 
 - Spike follows an edited copy of ``events.log`` (``events.spike.log``)

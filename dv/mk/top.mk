@@ -72,28 +72,28 @@ test-top-reset: $(HARNESS_BIN) $(SMOKE_ELF)
 	python3 dv/scripts/reset_test.py --harness $(HARNESS_BIN) --elf $(SMOKE_ELF) \
 	    --out $(HARNESS_RUNS)/reset --latency $(HARNESS_LATENCY)
 
-test-top-upset-slice: $(HARNESS_BIN) $(SMOKE_ELF) programs
-	python3 dv/scripts/upset_campaign.py --harness $(HARNESS_BIN) --out $(HARNESS_RUNS)/upset_slice \
-	    --seed upset-slice --runs 60 --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
+test-top-upset-slice: $(HARNESS_BIN) $(MODEL_BIN) $(SMOKE_ELF) programs
+	python3 dv/scripts/campaign.py upsets --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
+	    --out $(HARNESS_RUNS)/upset_slice --seed upset-slice --runs 60 --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
 	    --program smoke=$(SMOKE_ELF) --program isa_irq=$(BUILD)/programs/isa_irq.elf \
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf
 
 # Outside TOP_TESTS: the acceptance run for single-replica upsets
-campaign-upsets: $(HARNESS_BIN) programs
-	python3 dv/scripts/upset_campaign.py --harness $(HARNESS_BIN) --out $(HARNESS_RUNS)/campaign \
-	    --seed upset-campaign --runs $(UPSET_CAMPAIGN_RUNS) --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
+campaign-upsets: $(HARNESS_BIN) $(MODEL_BIN) programs
+	python3 dv/scripts/campaign.py upsets --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
+	    --out $(HARNESS_RUNS)/campaign --seed upset-campaign --runs $(UPSET_CAMPAIGN_RUNS) --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
 	    --target 0.999 --apb-dump --pps $(CAMPAIGN_PPS) \
 	    --program dct=$(BUILD)/programs/dct.elf \
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf \
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
 
 test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_ELF)
-	python3 dv/scripts/rollback_test.py --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
+	python3 dv/scripts/campaign.py rollback-test --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
 	    --irq-elf $(ROLLBACK_IRQ_ELF) --model $(MODEL_BIN) --out $(HARNESS_RUNS)/rollback
 
 # Outside TOP_TESTS: the acceptance run for double-bit errors
 campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs
-	python3 dv/scripts/rollback_campaign.py --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
+	python3 dv/scripts/campaign.py rollback --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
 	    --out $(HARNESS_RUNS)/campaign_rollback --seed rollback-reads --runs $(ROLLBACK_CAMPAIGN_RUNS) --jobs 4 --target 0.995 --apb-dump \
 	    --pps $(CAMPAIGN_PPS) \
 	    --program dct=$(BUILD)/programs/dct.elf \
@@ -101,7 +101,7 @@ campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
 
 measure-ckpt-stalls: $(HARNESS_BIN) programs
-	python3 dv/scripts/rollback_stalls.py --harness $(HARNESS_BIN) --elf $(BUILD)/programs/dct.elf \
-	    --out $(HARNESS_RUNS)/ckpt_stalls --target 0.04
+	python3 dv/scripts/campaign.py stalls --harness $(HARNESS_BIN) --elf $(BUILD)/programs/dct.elf \
+	    --out $(HARNESS_RUNS)/ckpt_stalls --seed ckpt-stalls --target 0.04
 
 TOP_TESTS += test-top-smoke test-top-isa test-top-reset test-top-upset-slice test-top-rollback

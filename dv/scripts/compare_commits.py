@@ -1,17 +1,34 @@
 #!/usr/bin/env python3
 
 import argparse
+import os
 import re
+import shutil
+import subprocess
 import sys
 
 LINE = re.compile(r"core\s+\d+: (\d) 0x([0-9a-f]+) \(0x([0-9a-f]+)\)(.*)$")
+TIMEBASE_SUMMARY = re.compile(r"timebase: (\d+) reads, .* \((\d+) late\), (\d+) tt edges match, (\d+) PPS edges, "
+                              r"(\d+) steps")
+RUN_SPIKE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "spike", "run_spike.sh")
+
 RESET_PC = 0x10000000
 TOHOST = 0x80000000
+AXI_MEMORY = 0x40000000
+AXI_DEVICE = 0x80000000
+LOCAL_DEVICE, LOCAL_SIZE = 0x03000000, 0x10000
+RESTORE_WINDOW = 128
+UNIT_DECODE = 1
+MRET = 0x30200073
+SPIKE_RETRIES = 6
 
 # mcycle, mcycleh, cycle, cycleh, time, timeh
 MASKED_CSRS = {0xB00, 0xB80, 0xC00, 0xC80, 0xC01, 0xC81}
+# the same and the retire counters, which a rollback moves apart from Spike
+ROLLBACK_CSRS = MASKED_CSRS | {0xB02, 0xB82, 0xC02, 0xC82}
 
 
+# COMMIT LOGS
 def parse(path):
     commits = []
     with open(path) as file:
@@ -30,7 +47,7 @@ def parse(path):
                         registers[int(token[1:])] = int(tokens[i + 1], 16)
                     i += 2
                 elif token == "mem":
-                    # a store has an address and a value, a load only an address
+                    # A store has an address and a value, a load only an address
                     if i + 2 < len(tokens) and tokens[i + 2].startswith("0x"):
                         stores.append((int(tokens[i + 1], 16), tokens[i + 2]))
                         i += 3
@@ -41,18 +58,17 @@ def parse(path):
                     i += 1
                 else:
                     i += 2  # CSR write, which the trace does not carry
-            commits.append({
-                "line": number, "priv": int(priv), "pc": int(pc, 16), "instr": instr,
-                "registers": registers, "stores": stores, "pending": pending,
-            })
+            commits.append({"line": number, "priv": int(priv), "pc": int(pc, 16), "instr": instr,
+                            "registers": registers, "stores": stores, "pending": pending})
     return commits
 
 
+def reads_csr(instr, csrs):
+    return instr & 3 == 3 and instr & 0x7F == 0x73 and (instr >> 12) & 7 != 0 and (instr >> 20) in csrs
+
+
 def masked(commit):
-    instr = int(commit["instr"], 16)
-    if len(commit["instr"]) != 8 or instr & 0x7F != 0x73 or (instr >> 12) & 7 == 0:
-        return False
-    return (instr >> 20) in MASKED_CSRS
+    return len(commit["instr"]) == 8 and reads_csr(int(commit["instr"], 16), MASKED_CSRS)
 
 
 def describe(commit):
@@ -63,27 +79,18 @@ def describe(commit):
     return f"priv {commit['priv']} pc 0x{commit['pc']:08x} (0x{commit['instr']}) {regs} {stores}".rstrip()
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Compare a harness commits.log with a Spike --log-commits log.")
-    parser.add_argument("harness", help="commits.log from the harness")
-    parser.add_argument("spike", help="commit log from Spike")
-    parser.add_argument("--max-report", type=int, default=10)
-    args = parser.parse_args()
+def compare(harness_log, spike_log, max_report=10):
+    dut, ref = parse(harness_log), parse(spike_log)
 
-    dut = parse(args.harness)
-    ref = parse(args.spike)
-
-    # Spike's boot ROM runs first.
+    # Spike's boot ROM runs first, and Spike stops before it logs the TOHOST store
     start = next((i for i, c in enumerate(ref) if c["pc"] == RESET_PC), None)
     if start is None:
-        print(f"FAIL {args.spike}: no commit at the reset PC")
+        print(f"FAIL {spike_log}: no commit at the reset PC")
         return 1
     ref = ref[start:]
-
-    # The harness log ends at the TOHOST store; Spike stops before logging it.
     end = next((i for i, c in enumerate(dut) if any(a == TOHOST for a, _ in c["stores"])), None)
     if end is None:
-        print(f"FAIL {args.harness}: no committed store to TOHOST")
+        print(f"FAIL {harness_log}: no committed store to TOHOST")
         return 1
     tohost = dut[end]
     dut = dut[:end]
@@ -96,9 +103,7 @@ def main():
         if mine is None or theirs is None:
             problems.append("missing commit")
         else:
-            for field in ("priv", "pc", "instr"):
-                if mine[field] != theirs[field]:
-                    problems.append(field)
+            problems += [field for field in ("priv", "pc", "instr") if mine[field] != theirs[field]]
             if mine["pending"]:
                 problems.append("device load value never returned")
             if not masked(theirs) and mine["registers"] != theirs["registers"]:
@@ -110,19 +115,460 @@ def main():
                 problems.append("store")
         if problems:
             errors.append((index, problems, mine, theirs))
-            if len(errors) >= args.max_report or mine is None or theirs is None:
+            if len(errors) >= max_report or mine is None or theirs is None:
                 break
-
+    for index, problems, mine, theirs in errors:
+        where = f"harness line {mine['line']}" if mine else "harness end"
+        print(f"FAIL commit {index} ({where}): {', '.join(problems)}")
+        print(f"  expected {describe(theirs)}")
+        print(f"  seen     {describe(mine)}")
     if errors:
-        for index, problems, mine, theirs in errors:
-            where = f"harness line {mine['line']}" if mine else "harness end"
-            print(f"FAIL commit {index} ({where}): {', '.join(problems)}")
-            print(f"  expected {describe(theirs)}")
-            print(f"  seen     {describe(mine)}")
         return 1
-
     print(f"PASS {len(dut)} commits match, TOHOST store at harness line {tohost['line']}")
     return 0
+
+
+def spike_stream(path):
+    """Spike commits from the reset PC, in the form of the rollback check"""
+    commits = parse(path) if os.path.exists(path) else []
+    start = next((i for i, c in enumerate(commits) if c["pc"] == RESET_PC), len(commits))
+    return [{"pc": c["pc"], "instr": int(c["instr"], 16), "priv": c["priv"],
+             "rd": next(iter(c["registers"].items()), None),
+             "store": next(((a, int(v, 16), (len(v) - 2) // 2) for a, v in c["stores"]), None)}
+            for c in commits[start:]]
+
+
+# EVENTS
+def read_events(path):
+    events = []
+    with open(path) as file:
+        for line in file:
+            tokens = line.split()
+            if len(tokens) < 2 or not tokens[0].isdigit():
+                continue
+            event = dict(token.split("=", 1) for token in tokens[2:] if "=" in token)
+            event.update(cycle=int(tokens[0]), kind=tokens[1], text=line.rstrip("\n"))
+            events.append(event)
+
+    # A trap in the cycle of a rollback is applied on top of the restored state
+    for index in range(len(events) - 1):
+        first, second = events[index], events[index + 1]
+        if first["kind"] == "trap" and second["kind"] == "rollback" and first["cycle"] == second["cycle"]:
+            events[index], events[index + 1] = second, first
+    return events
+
+
+def instruction_class(instr):
+    if instr & 3 != 3:
+        quadrant, funct3 = instr & 3, (instr >> 13) & 7
+        if (quadrant, funct3) in ((0, 2), (2, 2)):
+            return "load"
+        if (quadrant, funct3) in ((0, 6), (2, 6)):
+            return "store"
+        if quadrant == 2 and funct3 == 4 and (instr >> 2) & 31 == 0 and (instr >> 12) & 1:
+            return "system"
+        return "plain"
+    opcode = instr & 0x7F
+    if opcode == 0x33 and instr >> 25 == 1 and (instr >> 12) & 7 >= 4:
+        return "divide"
+    return {0x03: "load", 0x23: "store", 0x73: "system", 0x0F: "system"}.get(opcode, "plain")
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) & 1 else value
+
+
+def successor(commit, registers):
+    """PC after a committed instruction, None after mret"""
+    pc, instr = commit["pc"], commit["instr"]
+    bit = lambda n: (instr >> n) & 1  # noqa: E731
+    value = lambda r: registers[r] & 0xFFFFFFFF  # noqa: E731
+    if instr & 3 != 3:
+        quadrant, funct3 = instr & 3, (instr >> 13) & 7
+        if quadrant == 1 and funct3 in (1, 5):  # c.jal, c.j
+            offset = bit(12) << 11 | bit(11) << 4 | ((instr >> 9) & 3) << 8 | bit(8) << 10 | bit(7) << 6 | \
+                bit(6) << 7 | ((instr >> 3) & 7) << 1 | bit(2) << 5
+            return (pc + signed(offset, 12)) & 0xFFFFFFFF
+        if quadrant == 1 and funct3 in (6, 7):  # c.beqz, c.bnez
+            offset = bit(12) << 8 | ((instr >> 10) & 3) << 3 | ((instr >> 5) & 3) << 6 | \
+                ((instr >> 3) & 3) << 1 | bit(2) << 5
+            taken = (value(((instr >> 7) & 7) + 8) == 0) == (funct3 == 6)
+            return (pc + signed(offset, 9)) & 0xFFFFFFFF if taken else pc + 2
+        if quadrant == 2 and funct3 == 4 and (instr >> 2) & 31 == 0 and (instr >> 7) & 31:  # c.jr, c.jalr
+            return value((instr >> 7) & 31) & ~1
+        return pc + 2
+    opcode = instr & 0x7F
+    first, second = value((instr >> 15) & 31), value((instr >> 20) & 31)
+    if opcode == 0x6F:
+        offset = bit(31) << 20 | ((instr >> 12) & 0xFF) << 12 | bit(20) << 11 | ((instr >> 21) & 0x3FF) << 1
+        return (pc + signed(offset, 21)) & 0xFFFFFFFF
+    if opcode == 0x67:
+        return (first + signed(instr >> 20, 12)) & 0xFFFFFFFE
+    if opcode == 0x63:
+        offset = bit(31) << 12 | bit(7) << 11 | ((instr >> 25) & 0x3F) << 5 | ((instr >> 8) & 0xF) << 1
+        taken = {0: first == second, 1: first != second, 4: signed(first, 32) < signed(second, 32),
+                 5: signed(first, 32) >= signed(second, 32), 6: first < second, 7: first >= second}
+        return (pc + signed(offset, 13)) & 0xFFFFFFFF if taken[(instr >> 12) & 7] else pc + 4
+    return None if instr == MRET else pc + 4
+
+
+def commit_key(commit, values=True):
+    key = [commit["pc"], commit["instr"], commit["priv"], commit.get("store")]
+    if values and not reads_csr(commit["instr"], ROLLBACK_CSRS):
+        key.append(commit.get("rd"))
+    return tuple(key)
+
+
+# ROLLBACK STREAM
+class Run:
+    """Commit stream of a run with every rollback applied, each restore point chosen among the boundaries whose
+    dropped commits the replay repeats (choices gives another rank for a rollback number)"""
+
+    def __init__(self, events, choices=None):
+        self.events = events
+        self.choices = choices or {}
+        self.kept = []  # commits and traps of the edited stream
+        self.discarded = []
+        self.dropped = set()  # event indices of the dropped commits and traps
+        self.rollbacks = []
+        self.problems = []
+        self.restore_samples = []  # (cycles to the first commit, its instruction class)
+        self.build()
+
+    def build(self):
+        pending_devload = []
+        rollback = None
+        for at, event in enumerate(self.events):
+            kind = event["kind"]
+            if kind == "commit":
+                commit = self.commit_from(event, at)
+                if commit["devload"]:
+                    pending_devload.append(commit)
+                self.kept.append(commit)
+                if rollback is not None:
+                    rollback["after"].append(commit)
+                    if "first_commit" not in rollback:
+                        rollback["first_commit"] = event["cycle"]
+                        if not rollback["trap_between"]:
+                            self.restore_samples.append((event["cycle"] - rollback["cycle"],
+                                                         instruction_class(commit["instr"])))
+                            self.refetch(rollback, commit["pc"], "the first commit")
+            elif kind == "devret" and pending_devload:
+                commit = pending_devload.pop(0)
+                if int(event["rd"]):
+                    commit["rd"] = (int(event["rd"]), int(event["data"], 0))
+            elif kind == "trap":
+                epc = int(event["epc"], 0)
+                self.kept.append({"trap": True, "cycle": event["cycle"], "epc": epc,
+                                  "interrupt": event["interrupt"] == "1", "event": at})
+                if rollback is not None and "first_commit" not in rollback:
+                    if not rollback["trap_between"]:
+                        self.refetch(rollback, epc, "mepc of the first trap")
+                    rollback.update(trap_between=True, trap_cycle=event["cycle"], trap_epc=epc)
+            elif kind == "rollback":
+                if rollback is not None:
+                    self.settle(rollback)
+                rollback = {"cycle": event["cycle"], "pc": int(event["pc"], 0), "after": [], "trap_between": False,
+                            "start": len(self.kept), "w_pc": None, "number": len(self.rollbacks)}
+                self.rollbacks.append(rollback)
+            elif kind == "error" and event["class"] == "1" and int(event["unit"]) == UNIT_DECODE and \
+                    rollback is not None and event["cycle"] == rollback["cycle"]:
+                # A register file rollback reports the PC in W, a DTCM rollback the load address
+                rollback["w_pc"] = int(event["addr"], 0)
+            elif kind == "reset" and event.get("level") == "0" and self.kept:
+                self.problems.append("a system reset in mid-run is outside the rollback check")
+        if rollback is not None:
+            self.settle(rollback)
+
+    @staticmethod
+    def commit_from(event, at):
+        commit = {"pc": int(event["pc"], 0), "instr": int(event["instr"], 0), "priv": int(event["priv"]),
+                  "rd": None, "store": None, "cycle": event["cycle"], "devload": event.get("devload") == "1",
+                  "event": at}
+        if "rd" in event and int(event["rd"]):
+            commit["rd"] = (int(event["rd"]), int(event["data"], 0))
+        if "addr" in event:
+            strobe = int(event["strb"], 0)
+            lane = next(bit for bit in range(4) if strobe >> bit & 1)
+            size = bin(strobe).count("1")
+            commit["store"] = ((int(event["addr"], 0) & ~3) | lane, int(event["data"], 0) & ((1 << 8 * size) - 1),
+                               size)
+        return commit
+
+    def refetch(self, rollback, pc, what):
+        if pc != rollback["pc"]:
+            self.problems.append(f"rollback at cycle {rollback['cycle']} to 0x{rollback['pc']:08x}: {what} after "
+                                 f"it is at 0x{pc:08x}")
+
+    @staticmethod
+    def latest_next_pc(before):
+        if not before:
+            return RESET_PC
+        if "trap" in before[-1]:
+            return None
+        registers = [0] * 32
+        for item in before[:-1]:
+            if "trap" not in item and item["rd"]:
+                registers[item["rd"][0]] = item["rd"][1]
+        return successor(before[-1], registers)
+
+    def settle(self, rollback):
+        start = rollback["start"]
+        before, after = self.kept[:start], self.kept[start:]
+        commits_before = [i for i, item in enumerate(before) if "trap" not in item]
+        last_device = max((i for i, item in enumerate(before) if item.get("devload")), default=-1)
+        replay = []
+        for item in after:
+            if "trap" in item:
+                break
+            replay.append(item)
+
+        # Boundaries from the latest back, never before an issued device load
+        candidates = []
+        for back in range(0, min(RESTORE_WINDOW, len(commits_before)) + 1):
+            boundary = commits_before[-back] if back else len(before)
+            if boundary <= last_device:
+                break
+            following = before[boundary:]
+            if following:
+                next_pc = following[0]["epc"] if "trap" in following[0] else following[0]["pc"]
+            else:
+                next_pc = rollback["w_pc"] if rollback["w_pc"] is not None else self.latest_next_pc(before)
+            # An unknown next PC (after mret or a trap) leaves the candidate to Spike
+            if next_pc is not None and next_pc != rollback["pc"]:
+                continue
+            dropped = [item for item in following if "trap" not in item]
+            overlap = min(len(dropped), len(replay))
+            consistent = all(commit_key(dropped[i], not dropped[i]["devload"]) ==
+                             commit_key(replay[i], not replay[i]["devload"]) for i in range(overlap))
+            candidates.append((boundary, len(dropped), overlap, consistent))
+
+        # The longest repeat ranks first, because a short one can be chance (one
+        # commit at the rollback PC that writes the same value). Ties keep the
+        # latest boundary, and Spike settles the rest by a rerun with another rank.
+        ranked = sorted((c for c in candidates if c[3]), key=lambda c: -c[2])
+        rollback["alternatives"] = len(ranked)
+        if ranked:
+            best = ranked[min(self.choices.get(rollback["number"], 0), len(ranked) - 1)]
+        elif candidates:
+            best = candidates[0]
+        else:
+            self.problems.append(f"rollback at cycle {rollback['cycle']} to 0x{rollback['pc']:08x}: no commit "
+                                 f"boundary with that next PC within {RESTORE_WINDOW} commits")
+            return
+        boundary, rollback["discarded"] = best[:2]
+        self.discarded.extend(item for item in before[boundary:] if "trap" not in item)
+        self.dropped.update(item["event"] for item in before[boundary:])
+        self.kept = before[:boundary] + after
+
+    def commits(self):
+        return [item for item in self.kept if "trap" not in item]
+
+    def design_trace(self, path):
+        """events.log without the dropped commits and traps, for Spike to follow. A restore point never lies
+        before a device load, so every device read at the ports keeps its place."""
+        with open(path, "w") as out:
+            for at, event in enumerate(self.events):
+                if at not in self.dropped and event["kind"] != "rollback":
+                    out.write(event["text"] + "\n")
+
+
+def compare_spike(commits, spike, until_tohost=True):
+    end = next((i for i, c in enumerate(commits) if c["store"] and c["store"][0] == TOHOST), None)
+    if end is None and until_tohost:
+        return "no committed store to TOHOST"
+    for index, mine in enumerate(commits[:end]):
+        theirs = spike[index] if index < len(spike) else None
+        if theirs is None:
+            return f"commit {index} at 0x{mine['pc']:08x}: Spike ended"
+        if commit_key(mine) != commit_key(theirs):
+            return (f"commit {index} (cycle {mine['cycle']}): expected pc 0x{theirs['pc']:08x} "
+                    f"instr 0x{theirs['instr']:x} rd {theirs['rd']} store {theirs['store']}, seen pc "
+                    f"0x{mine['pc']:08x} instr 0x{mine['instr']:x} rd {mine['rd']} store {mine['store']}")
+    return None
+
+
+def spike_difference(run, folder, elf, limit=None):
+    """First difference between the edited stream and Spike following it, None when they match"""
+    trace = os.path.join(folder, "events.spike.log")
+    run.design_trace(trace)
+    out = os.path.join(folder, "spike")
+    command = [RUN_SPIKE, elf, out] + ([str(limit)] if limit else [])
+    status = subprocess.run(command, env={**os.environ, "GS_SPIKE_EVENTS": trace}, capture_output=True, text=True)
+    notes = []
+    if os.path.exists(os.path.join(out, "spike.out")):
+        with open(os.path.join(out, "spike.out")) as file:
+            notes = [line.strip() for line in file if any(word in line for word in ("FAIL", "TOHOST", "error"))]
+    spike = spike_stream(os.path.join(out, "spike_commits.log"))
+    if limit:
+        # A run that stops without TOHOST is compared up to its last commit
+        failed = next((note for note in notes if "GS_SPIKE FAIL" in note), None)
+        commits = run.commits()
+        if failed or len(spike) < len(commits):
+            return failed or f"Spike made {len(spike)} commits, the run {len(commits)}"
+        return compare_spike(commits, spike, until_tohost=False)
+    difference = compare_spike(run.commits(), spike)
+    if status.returncode == 0:
+        # A campaign keeps thousands of run folders, so only a mismatch keeps the Spike files
+        if difference is None:
+            shutil.rmtree(out)
+            os.remove(trace)
+        return difference
+    reason = notes[0] if notes else (status.stderr.strip().splitlines() or [f"status {status.returncode}"])[-1]
+    return f"Spike run failed ({reason})" + (f", then {difference}" if difference else "")
+
+
+def follow_spike(events, folder, elf):
+    """Edited stream that Spike follows, trying the next ranks one rollback at a time, or the first difference"""
+    run = Run(events)
+    first = spike_difference(run, folder, elf)
+    if first is None:
+        return run, None
+    retries = [{r["number"]: rank} for r in run.rollbacks for rank in range(1, r.get("alternatives", 0))]
+    for choices in retries[:SPIKE_RETRIES]:
+        other = Run(events, choices)
+        if spike_difference(other, folder, elf) is None:
+            return other, None
+    if retries:
+        spike_difference(run, folder, elf)
+    return run, first
+
+
+# PORTS
+def store_lanes(store):
+    address, value, size = store
+    return {address + i: (value >> (8 * i)) & 0xFF for i in range(size)}
+
+
+def check_axi(run):
+    """Every AXI write is a store of the edited stream, once and in order"""
+    expected = [c for c in run.commits() if c["store"] and c["store"][0] >= AXI_MEMORY]
+    discarded = [store_lanes(c["store"]) for c in run.discarded if c["store"] and c["store"][0] >= AXI_MEMORY]
+    addresses = [(e["cycle"], int(e["addr"], 0)) for e in run.events if e["kind"] == "axi" and e["ch"] == "aw"]
+    beats = [(int(e["data"], 0), int(e["strb"], 0)) for e in run.events if e["kind"] == "axi" and e["ch"] == "w"]
+    seen = [(cycle, address, {(address & ~3) + lane: (data >> (8 * lane)) & 0xFF for lane in range(4)
+                              if strobe >> lane & 1}) for (cycle, address), (data, strobe) in zip(addresses, beats)]
+    leaked, problems, following = 0, [], 0
+    for cycle, address, lanes in seen:
+        if following < len(expected) and store_lanes(expected[following]["store"]) == lanes:
+            following += 1
+        elif lanes in discarded:
+            leaked += 1
+            problems.append(f"AXI write at cycle {cycle} to 0x{address:08x} is a store of a discarded interval")
+        else:
+            want = expected[following]["store"] if following < len(expected) else None
+            problems.append(f"AXI write at cycle {cycle} to 0x{address:08x} {lanes} does not match the next "
+                            f"store of the edited stream {want}")
+    missing = [c for c in expected[following:] if c["store"][0] != TOHOST]
+    if missing and any(lanes and min(lanes) == TOHOST for _, _, lanes in seen):
+        problems.append(f"{len(missing)} stores of the edited stream never reached AXI, first at "
+                        f"0x{missing[0]['pc']:08x}")
+    return leaked, problems
+
+
+def check_devices(run):
+    """Device reads and writes at the AXI and local ports equal those of the edited stream"""
+    def device(event, channel):
+        return event["kind"] == "axi" and event["ch"] == channel and int(event["addr"], 0) >= AXI_DEVICE
+
+    local = [e for e in run.events if e["kind"] == "ldev"]
+    reads = sum(device(e, "ar") for e in run.events) + sum(e["write"] == "0" for e in local)
+    writes = sum(device(e, "aw") for e in run.events) + sum(e["write"] == "1" for e in local)
+    commits = run.commits()
+    expected_reads = sum(c["devload"] for c in commits)
+    expected_writes = sum(1 for c in commits if c["store"] and (
+        c["store"][0] >= AXI_DEVICE or LOCAL_DEVICE <= c["store"][0] < LOCAL_DEVICE + LOCAL_SIZE))
+    problems = []
+    if reads != expected_reads:
+        problems.append(f"{reads} device reads on AXI and the local port, {expected_reads} device loads in the "
+                        f"edited stream")
+    if writes != expected_writes:
+        problems.append(f"{writes} device writes on AXI and the local port, {expected_writes} device stores in the "
+                        f"edited stream")
+    return max(0, reads - expected_reads) + max(0, writes - expected_writes), problems
+
+
+# REFERENCE MODEL AND PPS TRAIN
+def run_model(model, elf, events, late_allowed=False):
+    """Problems the reference model finds in an events file and the tt.log beside it, and its timebase figures"""
+    status = subprocess.run([model, elf, "--events", events, "--quiet"], capture_output=True, text=True)
+    lines = status.stdout.strip().splitlines()
+    match = TIMEBASE_SUMMARY.search(status.stdout)
+    figures = dict(zip(("reads", "late", "edges", "pulses", "steps"), map(int, match.groups()))) if match else {}
+    problems = [] if status.returncode == 0 else ["reference model: " + " | ".join(lines[:1] + lines[-1:])]
+    if not match:
+        problems.append("reference model printed no timebase summary")
+    elif figures["late"] and not late_allowed:
+        problems.append(f"reference model: {figures['late']} time-tag entries fire after their time")
+    return figures, problems
+
+
+def masked_events(source, target):
+    """Copy of events.log with the AXI write data outside the strobes cleared, which AXI leaves free"""
+    with open(source) as text, open(target, "w") as out:
+        for line in text:
+            tokens = line.split()
+            if len(tokens) > 4 and tokens[1] == "axi" and tokens[2] == "ch=w":
+                data, strobe = int(tokens[3][5:], 16), int(tokens[4][5:], 16)
+                keep = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+                tokens[3] = f"data=0x{data & keep:08x}"
+                line = " ".join(tokens) + "\n"
+            out.write(line)
+
+
+def train_problem(events, train):
+    """The pulses seen at pps_i against the +pps option <period>:<phase>, None when they agree"""
+    period, phase = (int(field) for field in train.split(":")[:2])
+    end = max((e["cycle"] for e in events if e["kind"] == "end"), default=None)
+    if end is None:
+        return "events.log has no end line"
+    seen = [e["cycle"] for e in events if e["kind"] == "pps" and e["level"] == "1"]
+    wanted = list(range(phase, end, period)) if period else []
+    if seen == wanted[:len(seen)] and len(wanted) - len(seen) <= 1:
+        return None
+    where = next((f"expected a pulse after edge {w}, seen {s}" for w, s in zip(wanted, seen) if w != s),
+                 f"{len(seen)} pulses, {len(wanted)} programmed")
+    return f"PPS train differs from +pps={train}: {where}"
+
+
+def check(folder, elf, spike=False, model=None, train=None):
+    """Rollbacks, restore times, Spike, the model, the PPS train, AXI writes and device accesses of one run"""
+    events = read_events(os.path.join(folder, "events.log"))
+    run, difference = follow_spike(events, folder, elf) if spike else (Run(events), None)
+    end = next((e for e in events if e["kind"] == "end"), None)
+    result = {"rollbacks": len(run.rollbacks), "problems": list(run.problems), "end": end["status"] if end else "none",
+              "restore": sorted({offset for offset, kind in run.restore_samples if kind == "plain"}),
+              "discarded": [r.get("discarded") for r in run.rollbacks],
+              "fatal": [(e["cycle"], e["addr"]) for e in events if e["kind"] == "error" and e["class"] == "2"],
+              "rollback_list": [(r["cycle"], f"0x{r['pc']:08x}") for r in run.rollbacks], "spike": difference is None}
+    if result["end"] != "pass":
+        result["problems"].append(f"run ended with {result['end']}")
+    if difference:
+        result["problems"].append("Spike: " + difference)
+    if model:
+        masked_copy = os.path.join(folder, "events.masked.log")
+        masked_events(os.path.join(folder, "events.log"), masked_copy)
+        result["timebase"], problems = run_model(model, elf, masked_copy)
+        result["problems"] += problems
+    if train:
+        result["problems"] += [problem for problem in [train_problem(events, train)] if problem]
+    result["leaked_stores"], problems = check_axi(run)
+    result["problems"] += problems
+    result["duplicated_device"], problems = check_devices(run)
+    result["problems"] += problems
+    if len(result["restore"]) > 1:
+        result["problems"].append(f"restore times differ within the run: {result['restore']}")
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Compare a harness commits.log with a Spike --log-commits log.")
+    parser.add_argument("harness", help="commits.log from the harness")
+    parser.add_argument("spike", help="commit log from Spike")
+    parser.add_argument("--max-report", type=int, default=10)
+    args = parser.parse_args()
+    return compare(args.harness, args.spike, args.max_report)
 
 
 if __name__ == "__main__":

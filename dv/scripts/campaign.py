@@ -1,0 +1,1542 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import hashlib
+import json
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+import compare_commits as checks  # noqa: E402
+
+SAFETY_CHECK = os.path.join(HERE, "check_safety_counts.py")
+TOHOST = 0x80000000
+RESET_PC = 0x10000000
+DTCM_BASE = 0x20000000
+TCM_WORDS = 16384
+INIT_CYCLES = 16384
+CODEWORD_BITS = 39
+JOURNAL_BITS = 45
+
+REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
+JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
+BANK = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
+TCM = "gs_subsystem.u_{}tcm.g_bank[{}].u_ram.mem[{}]"
+
+# Local port offsets of the timebase
+STEP_LO, STEP_HI, STEP_CTRL = 0x008, 0x00C, 0x010
+TT_TIME_LO, TT_TIME_HI, TT_PUSH, TT_OUTPUTS = 0x040, 0x044, 0x060, 8
+
+# Event kinds that must repeat cycle for cycle
+COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
+TIMEBASE_KINDS = {"reset", "pps", "ldev", "ldevrsp", "end"}
+
+# Safety manager
+UNITS = ("frontend", "decode", "execute", "lsu", "csr", "checkpoint", "scrubber", "timebase", "safety")
+CLASSES = ("corrected", "rolled_back", "fatal", "bus")
+SM_COMMAND, COMMAND_RESET = 0x00008, 0xA5C30002
+
+
+# HARNESS RUNS
+def fnv_seed(name):
+    """64-bit FNV-1a, the hash the harness uses for its seeds"""
+    value = 0xCBF29CE484222325
+    for byte in name.encode():
+        value = ((value ^ byte) * 0x100000001B3) & 0xFFFFFFFFFFFFFFFF
+    return value
+
+
+def sha_seed(name):
+    return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
+
+
+def harness(binary, folder, elf, seed, latency, max_cycles, *options):
+    os.makedirs(folder, exist_ok=True)
+    command = [binary, f"+elf={elf}", f"+out={folder}", f"+seed={seed}", f"+axi_latency={latency}",
+               f"+max_cycles={max_cycles}", *options]
+    with open(os.path.join(folder, "harness.out"), "w") as out:
+        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+
+
+def injection(folder, upsets):
+    """Writes an upset file of (cycle, path, replica, bit) and gives its harness option"""
+    path = os.path.join(folder, "upsets.txt")
+    with open(path, "w") as file:
+        file.writelines(f"{cycle} {where} {replica} {bit}\n" for cycle, where, replica, bit in upsets)
+    return f"+inject={path}"
+
+
+def fork_line(folder, upsets):
+    return folder + " " + " ".join(f"{cycle} {where} {replica} {bit}" for cycle, where, replica, bit in upsets)
+
+
+def events_of(folder):
+    return checks.read_events(os.path.join(folder, "events.log"))
+
+
+def text_of(folder, name):
+    with open(os.path.join(folder, name)) as file:
+        return file.read()
+
+
+def safety_counts(folder):
+    """Problem text when the APB counters and log of a run differ from its injection record, else empty"""
+    result = subprocess.run([sys.executable, SAFETY_CHECK, folder], capture_output=True, text=True)
+    if result.returncode == 0:
+        return ""
+    lines = result.stdout.splitlines()
+    problems = [line.strip() for line in lines if line.startswith("  ")] or [line.strip() for line in lines[-1:]]
+    return "APB counters: " + (problems[0] if problems else f"check exited with {result.returncode}")
+
+
+def first_difference(golden, seen):
+    for a, b in zip(golden, seen):
+        if a != b:
+            return f"expected '{a}', seen '{b}'"
+    if len(golden) == len(seen):
+        return "no difference"
+    index = min(len(golden), len(seen))
+    return f"missing '{golden[index]}'" if len(golden) > len(seen) else f"extra '{seen[index]}'"
+
+
+# PPS AND TIME TAGS
+def timebase_problems(folder, elf, model, train):
+    """Model check of the timebase reads, steps and time-tag edges of a run, and its pulses against the train"""
+    copy = os.path.join(folder, "events.masked.log")
+    try:
+        checks.masked_events(os.path.join(folder, "events.log"), copy)
+        figures, problems = checks.run_model(model, elf, copy)
+        problems += [problem for problem in [checks.train_problem(events_of(folder), train)] if problem]
+    except (OSError, ValueError, IndexError, KeyError) as error:
+        figures, problems = {}, [f"run folder cannot be read: {error}"]
+    return figures, problems
+
+
+def pps_controls(name, golden, elf, model, train, rerun):
+    """Problem text when the fault-free run fails the timebase check, has no phase step under a train, or when the
+    check passes a copy with one tt.log edge a cycle late or a run whose train is one cycle late"""
+    figures, problems = timebase_problems(golden, elf, model, train)
+    if problems:
+        return f"{name}: fault-free run, {problems[0]}"
+    print(f"{name}: PPS {train}, {figures['pulses']} pulses, {figures['steps']} steps, {figures['reads']} local "
+          f"reads, {figures['edges']} time-tag edges checked by the model", flush=True)
+    period, phase = (int(field) for field in train.split(":")[:2])
+    if period and not figures["steps"]:
+        return f"{name}: no phase step in the fault-free run"
+
+    controls = []
+    tt = text_of(golden, "tt.log").splitlines()
+    if tt:
+        moved = os.path.join(os.path.dirname(golden), "pps_control_moved_edge")
+        os.makedirs(moved, exist_ok=True)
+        shutil.copy(os.path.join(golden, "events.log"), moved)
+        words = tt[len(tt) // 2].split()
+        tt[len(tt) // 2] = " ".join([str(int(words[0]) + 1)] + words[1:])
+        with open(os.path.join(moved, "tt.log"), "w") as file:
+            file.write("\n".join(tt) + "\n")
+        controls.append(("one tt.log edge a cycle late", moved))
+    if period:
+        shifted = os.path.join(os.path.dirname(golden), "pps_control_shifted")
+        rerun(shifted, f"{period}:{phase + 1}")
+        controls.append(("PPS train one cycle late", shifted))
+    for control, folder in controls:
+        caught = timebase_problems(folder, elf, model, train)[1]
+        print(f"{name}: PPS control, {control}: " + (f"caught, {caught[0]}" if caught else "NOT caught"), flush=True)
+        if not caught:
+            return f"{name}: the timebase check passes a run with {control}"
+    return None
+
+
+def step_edges(events, train):
+    """Edge cycles of the phase steps, each on the first PPS edge at or after its arming write"""
+    period, phase = (int(field) for field in train.split(":")[:2])
+    if not period:
+        return []
+    end = max(e["cycle"] for e in events)
+    actions = [(start + 3, 0, start + 2) for start in range(phase, end + 1, period)]
+    actions += [(e["cycle"], 1, int(e["data"], 16) & 1) for e in events if e["kind"] == "ldev" and e["write"] == "1"
+                and int(e["strb"], 16) == 0xF and int(e["offset"], 16) == STEP_CTRL]
+    actions += [(e["cycle"], -1, 0) for e in events if e["kind"] == "reset"]
+    armed, steps = 0, []
+    for _, order, value in sorted(actions, key=lambda action: action[:2]):
+        if order == 0 and armed:
+            steps.append(value)
+        armed = value if order == 1 else 0 if order <= 0 else armed
+    return steps
+
+
+# SINGLE-REPLICA UPSETS
+def unit_name(path):
+    parts = path.split(".")
+    part = parts[2] if len(parts) > 2 and parts[1] == "u_core" else parts[1]
+    return part[2:] if part.startswith("u_") else part
+
+
+class Program:
+    def __init__(self, name, elf, out):
+        self.name, self.elf, self.seed = name, os.path.abspath(elf), f"upset/{name}"
+        self.folder = os.path.join(out, name)
+        self.golden = os.path.join(self.folder, "golden")
+        self.release = self.end = 0
+        self.dump_start = self.timebase_view = None
+
+
+def traces(folder, apb_dump):
+    """Compared events, commits.log and tt.log of a run. The APB dump after TOHOST takes longer when the log holds
+    more entries, so with it every trace ends at the TOHOST write of a passing run."""
+    if not all(os.path.isfile(os.path.join(folder, name)) for name in ("events.log", "commits.log", "tt.log")):
+        return None, None, None
+    with open(os.path.join(folder, "events.log")) as file:
+        events = [line.rstrip("\n") for line in file if line.split(maxsplit=2)[1:2] and
+                  line.split(maxsplit=2)[1] in COMPARED_KINDS]
+    commits, tt = text_of(folder, "commits.log"), text_of(folder, "tt.log")
+    cut = next((i for i, line in enumerate(events) if f" ch=aw addr=0x{TOHOST:08x} " in line), None)
+    if not apb_dump or cut is None or not any(line.split()[1] == "end" and "status=pass" in line for line in events):
+        return events, commits, tt
+    last = int(events[cut].split()[0])
+    lines = commits.splitlines(keepends=True)
+    stop = next((i for i, line in enumerate(lines) if f" mem 0x{TOHOST:08x} " in line), len(lines) - 1)
+    tt = "".join(line for line in tt.splitlines(keepends=True) if int(line.split()[0]) <= last)
+    return events[:cut + 1], "".join(lines[:stop + 1]), tt
+
+
+def timebase_view(folder):
+    with open(os.path.join(folder, "events.log")) as file:
+        lines = [line for line in file if line.split(maxsplit=2)[1:2] and line.split(maxsplit=2)[1] in TIMEBASE_KINDS]
+    return lines, text_of(folder, "tt.log")
+
+
+def prepare(program, args):
+    def rerun(folder, train):
+        return harness(args.harness, folder, program.elf, program.seed, args.latency, args.max_cycles,
+                       f"+pps={train}", *(["+apb_dump"] if args.apb_dump else []))
+
+    if not os.path.isfile(program.elf):
+        return f"{program.elf} not built"
+    if rerun(program.golden, args.pps) != 0:
+        return f"fault-free run does not pass, see {program.golden}/harness.out"
+    program.events, program.commits, program.tt = traces(program.golden, args.apb_dump)
+    if program.events is None:
+        return f"fault-free run left no trace files in {program.golden}"
+    problem = safety_counts(program.golden) if args.apb_dump else ""
+    if problem:
+        return f"fault-free run, {problem}"
+    events = events_of(program.golden)
+    program.release = max(e["cycle"] for e in events if e["kind"] == "reset" and e.get("level") == "1")
+    program.end = max(e["cycle"] for e in events if e["kind"] == "end")
+    program.apb_reads = [e["cycle"] for e in events if e["kind"] == "apb" and e.get("write") == "0"
+                         and e["cycle"] > program.release]
+    program.steps = step_edges(events, args.pps)
+    reads = ""
+    if args.apb_dump:
+        dump = text_of(program.golden, "apb_dump.log").splitlines()
+        program.dump_start = int(dump[0].split("=", 1)[1])
+        reads = f", {len(dump) - 2} APB reads checked"
+    print(f"{program.name}: fault-free run of {program.end} cycles, "
+          f"{sum(' commit ' in line for line in program.events)} commits, "
+          f"{sum(' axi ' in line for line in program.events)} AXI events, {len(program.tt.splitlines())} time-tag "
+          f"edges compared{reads}", flush=True)
+    problem = pps_controls(program.name, program.golden, program.elf, args.model, args.pps, rerun)
+    program.timebase_view = timebase_view(program.golden)
+    return problem
+
+
+def list_registers(binary):
+    out = subprocess.run([binary, "+list_tmr"], capture_output=True, text=True, check=True).stdout
+    return [(path, int(width)) for path, width in (line.split() for line in out.splitlines())]
+
+
+def pick(rng, registers, weighted=True):
+    path, width = rng.choices(registers, weights=[w for _, w in registers])[0] if weighted else rng.choice(registers)
+    return path, width
+
+
+def two_replicas(rng, program, registers, label):
+    path, width = pick(rng, registers)
+    cycle = rng.randint(program.release + 1, program.end - 2)
+    first, second = rng.sample("abc", 2)
+    bit = rng.randrange(width)
+    return [(cycle, path, first, bit), (cycle + 1, path, second, bit)], label
+
+
+def corner_cases(rng, program, registers):
+    jobs = []
+
+    # PC replica upset while a taken branch commits with an interrupt pending
+    pc_registers = [r for r in registers if re.search(r"pc", r[0].rsplit(".", 1)[-1], re.I)]
+    levels, previous, branches = {}, None, []
+    for event in events_of(program.golden):
+        if event["kind"] == "irq":
+            levels[event["line"]] = event["level"] == "1"
+        if event["kind"] != "commit":
+            continue
+        pc, instr = int(event["pc"], 16), int(event["instr"], 16)
+        if previous is not None:
+            last_pc, last_instr, last_cycle, pending = previous
+            compressed = last_instr & 3 != 3
+            if (compressed or last_instr & 0x7F in (0x63, 0x6F, 0x67)) and pending and \
+                    pc != last_pc + (2 if compressed else 4):
+                branches.append(last_cycle)
+        previous = (pc, instr, event["cycle"], any(levels.values()))
+    if not pc_registers:
+        return None, "no gs_tmr_reg with pc in its name"
+    if not branches:
+        return None, f"{program.name} has no taken branch with an interrupt pending"
+    for cycle in rng.sample(branches, min(4, len(branches))):
+        for offset in range(7):
+            path, width = rng.choice(pc_registers)
+            jobs.append(([(cycle - offset, path, rng.choice("abc"), rng.randrange(width))], "pc-branch-irq"))
+
+    # Two replicas of one bit upset in successive cycles, anywhere and per unit
+    jobs += [two_replicas(rng, program, registers, "two-replicas-successive") for _ in range(8)]
+    for unit in ("timebase", "scrubber", "safety"):
+        mine = [r for r in registers if unit_name(r[0]) == unit]
+        if not mine:
+            return None, f"no gs_tmr_reg in the {unit} unit"
+        jobs += [two_replicas(rng, program, mine, f"two-replicas-successive-{unit}") for _ in range(4)]
+
+    # Timebase and the firing channel in the cycles before a time-tag edge
+    edges = [(int(words[0]), int(words[1])) for words in map(str.split, text_of(program.golden, "tt.log").splitlines())
+             if words]
+    if not edges:
+        return None, f"{program.name} has no time-tag edge"
+    for cycle, channel in rng.sample(edges, min(4, len(edges))):
+        mine = [r for r in registers if re.search(rf"u_timebase\.(u_tb_q|u_tb_inc_q|g_channel\[{channel}\]\.)", r[0])]
+        if not mine:
+            return None, f"no timebase or channel {channel} register"
+        for offset in range(4):
+            path, width = rng.choice(mine)
+            jobs.append(([(cycle - offset, path, rng.choice("abc"), rng.randrange(width))], "timebase-tt-edge"))
+
+    # Safety manager while the counters and log are read over APB
+    safety = [r for r in registers if unit_name(r[0]) == "safety"]
+    for cycle in rng.sample(program.apb_reads, min(12, len(program.apb_reads))):
+        path, width = pick(rng, safety)
+        jobs.append(([(cycle - rng.randrange(3), path, rng.choice("abc"), rng.randrange(width))], "safety-apb-read"))
+
+    # Scrubber lanes in every cycle of one 16-cycle port window
+    lanes = [r for r in registers if re.search(r"u_scrubber\.u_[id]tcm_lane\.", r[0])]
+    if not lanes:
+        return None, "no scrubber lane register"
+    for _ in range(2):
+        start = rng.randint(program.release + 1, program.end - 18)
+        for offset in range(16):
+            path, width = pick(rng, lanes)
+            jobs.append(([(start + offset, path, rng.choice("abc"), rng.randrange(width))], "scrubber-window"))
+
+    # Controls: two replicas of one PC bit in the same cycle defeat the vote,
+    # so some of these runs must differ or the upsets never reach the design.
+    for _ in range(4):
+        path, width = rng.choice(pc_registers)
+        cycle = rng.randint(program.release + 20, program.end - 2)
+        bit = rng.randrange(2, min(width, 12))
+        jobs.append(([(cycle, path, "a", bit), (cycle, path, "b", bit)], "control"))
+    return jobs, ""
+
+
+STEP_REGISTERS = re.compile(r"u_timebase\.(u_tb_q|u_tb_inc_q|u_pps_prev_q|u_regs\.(u_step_q|u_step_inc_q|u_armed_q))$")
+
+
+def step_cases(rng, program, registers):
+    """Timebase and step registers in the edge cycle, the step cycle and the cycle after, at up to four steps"""
+    mine = [r for r in registers if STEP_REGISTERS.search(r[0])]
+    edges = [edge for edge in program.steps if edge + 2 < program.end]
+    jobs = []
+    for edge in rng.sample(edges, min(4, len(edges))) if mine else []:
+        for cycle in (edge, edge + 1, edge + 2):
+            for _ in range(2):
+                path, width = pick(rng, mine)
+                jobs.append([(cycle, path, rng.choice("abc"), rng.randrange(width))])
+    return jobs
+
+
+def job_folder(program, index):
+    return os.path.join(program.folder, f"u{index:05d}")
+
+
+def evaluate(job, args):
+    program, index, upsets, label = job
+    folder = job_folder(program, index)
+    events, commits, tt = traces(folder, args.apb_dump)
+    if events is None:
+        return program.name, index, upsets, label, False, "run left no trace files", False
+    log = text_of(folder, "events.log")
+    fired = f" checker path={upsets[0][1]} fired=1" in log
+    identical = (events, commits, tt) == (program.events, program.commits, program.tt) and \
+        log.count(" inject ") == len(upsets)
+    detail = ""
+    if not identical:
+        detail = first_difference(program.events, events) if events != program.events else \
+            "commits.log differs" if commits != program.commits else \
+            "tt.log differs" if tt != program.tt else "upset not applied"
+    elif args.apb_dump and label != "control":
+        detail = safety_counts(folder)
+        identical = not detail
+    if label != "control" and timebase_view(folder) != program.timebase_view:
+        problems = timebase_problems(folder, program.elf, args.model, args.pps)[1]
+        if problems:
+            detail = detail or "timebase check: " + problems[0]
+            identical = False
+    if identical and not args.keep:
+        shutil.rmtree(folder)
+    return program.name, index, upsets, label, identical, detail, fired
+
+
+def forked_runs(program, jobs, args):
+    """One fault-free run that forks every upset run of the program at its first upset. Runs are checked, and
+    identical ones removed, while the parent still forks, because the folders of one program can fill the disk."""
+    fork_list = os.path.join(program.folder, "fork_list.txt")
+    with open(fork_list, "w") as file:
+        file.writelines(fork_line(job_folder(program, index), upsets) + "\n" for _, index, upsets, _ in jobs)
+    parent = os.path.join(program.folder, "parent")
+    os.makedirs(parent, exist_ok=True)
+    command = [args.harness, f"+elf={program.elf}", f"+out={parent}", f"+seed={program.seed}", f"+pps={args.pps}",
+               f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}", f"+fork_list={fork_list}",
+               f"+fork_jobs={args.jobs}"] + (["+apb_dump"] if args.apb_dump else [])
+
+    def ended(index):
+        try:
+            return "checks_failed=" in text_of(job_folder(program, index), "harness.out")
+        except OSError:
+            return False
+
+    waiting = {job[1]: job for job in jobs}
+    futures = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        with open(os.path.join(parent, "harness.out"), "w") as out:
+            process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT)
+            while process.poll() is None:
+                time.sleep(5)
+                for index in [i for i in waiting if ended(i)]:
+                    futures[index] = pool.submit(evaluate, waiting.pop(index), args)
+        for index in list(waiting):
+            futures[index] = pool.submit(evaluate, waiting.pop(index), args)
+        results = [futures[job[1]].result() for job in jobs]
+    if traces(parent, args.apb_dump)[0] != program.events:
+        print(f"FAIL {program.name}: the forking fault-free run differs from the plain one")
+        return None
+    return results
+
+
+def separate_run(job, args):
+    program, index, upsets, _ = job
+    folder = job_folder(program, index)
+    os.makedirs(folder, exist_ok=True)
+    harness(args.harness, folder, program.elf, program.seed, args.latency, args.max_cycles, f"+pps={args.pps}",
+            injection(folder, upsets), *(["+apb_dump"] if args.apb_dump else []))
+    return evaluate(job, args)
+
+
+def upsets(args):
+    programs = [Program(*item.split("=", 1), args.out) for item in args.program]
+    failed = []
+    for program in programs:
+        problem = prepare(program, args)
+        if problem:
+            print(f"FAIL {program.name}: {problem}")
+            failed.append(program)
+    if failed:
+        print(f"FAIL upset campaign: no fault-free run for {', '.join(p.name for p in failed)}, going on without them")
+    programs = [p for p in programs if p not in failed]
+    registers = list_registers(args.harness)
+    if not programs or not registers:
+        print("FAIL upset campaign: no program ran" if not programs else "FAIL upset campaign: no public gs_tmr_reg")
+        return 1
+    total_bits = sum(width for _, width in registers)
+    print(f"{len(registers)} gs_tmr_reg instances, {total_bits} bits, {3 * total_bits} replica bits")
+
+    # DRAW
+    rng = random.Random(fnv_seed(args.seed))
+    jobs = []
+    for number, program in enumerate(programs):
+        share = args.runs // len(programs) + (number < args.runs % len(programs))
+        for _ in range(share):
+            path, width = pick(rng, registers)
+            cycle = rng.randint(program.release + 1, program.end - 1)
+            jobs.append((program, len(jobs), [(cycle, path, rng.choice("abc"), rng.randrange(width))], "random"))
+    corner_problem = ""
+    if args.corner_cases:
+        name = args.corner_program or args.program[0].split("=")[0]
+        corner = next((p for p in programs if p.name == name), None)
+        corner_jobs, corner_problem = corner_cases(rng, corner, registers) if corner else \
+            (None, f"program {name} did not run")
+        for upset_list, label in corner_jobs or []:
+            jobs.append((corner, len(jobs), upset_list, label))
+        if corner_problem:
+            print(f"FAIL corner cases could not run: {corner_problem}")
+
+    # Drawn on a stream of their own, so the draws above do not move
+    step_rng = random.Random(fnv_seed(args.seed + "/pps"))
+    for program in programs:
+        jobs += [(program, len(jobs), upset_list, "timebase-pps-step")
+                 for upset_list in step_cases(step_rng, program, registers)]
+
+    # RUN
+    # A run forked after the APB dump has started would lose the reads made
+    # before the fork, so those runs start from reset instead.
+    results = []
+    for program in programs:
+        mine = [job for job in jobs if job[0] is program]
+        start = program.dump_start if program.dump_start is not None else program.end + 1
+        early = [job for job in mine if min(upset[0] for upset in job[2]) < start]
+        late = [job for job in mine if min(upset[0] for upset in job[2]) >= start]
+        forked = forked_runs(program, early, args) if early else []
+        if forked is None:
+            return 1
+        results += forked
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            results += pool.map(lambda job: separate_run(job, args), late)
+        done = results[-len(mine):]
+        print(f"{program.name}: {len(mine)} runs done, {sum(r[4] for r in done)} identical, "
+              f"{sum(r[3] == 'random' and r[4] for r in done)} of {sum(r[3] == 'random' for r in done)} random",
+              flush=True)
+
+    # REPORT
+    results.sort(key=lambda result: (result[0], result[1]))
+    for name, index, upset_list, label, identical, detail, _ in results:
+        if not identical and label != "control":
+            where = "; ".join(f"cycle {c} {p} replica {r} bit {b}" for c, p, r, b in upset_list)
+            print(f"MISS {name} u{index:05d} {label}: {where}: {detail}")
+    random_results = [r for r in results if r[3] == "random"]
+    bits, runs, same = {}, {}, {}
+    for path, width in registers:
+        bits[unit_name(path)] = bits.get(unit_name(path), 0) + width
+    for r in random_results:
+        unit = unit_name(r[2][0][1])
+        runs[unit], same[unit] = runs.get(unit, 0) + 1, same.get(unit, 0) + r[4]
+    print(f"{'unit':<14}{'bits':>7}{'share':>8}{'runs':>7}{'share':>8}{'identical':>11}")
+    for unit in sorted(bits, key=lambda u: -bits[u]):
+        print(f"{unit:<14}{bits[unit]:>7}{100 * bits[unit] / total_bits:>7.2f}%{runs.get(unit, 0):>7}"
+              f"{100 * runs.get(unit, 0) / max(len(random_results), 1):>7.2f}%{same.get(unit, 0):>11}")
+    for label in sorted({r[3] for r in results} - {"random"}):
+        mine = [r for r in results if r[3] == label]
+        print(f"{label}: {sum(r[4] for r in mine)} of {len(mine)} identical")
+
+    controls = [r for r in results if r[3] == "control"]
+    control_failed = bool(controls) and all(r[4] for r in controls)
+    if control_failed:
+        print("FAIL controls: no double upset changed the run, the upsets do not reach the design")
+    for name, index, upset_list, _, _, _, fired in controls:
+        if not fired:
+            print(f"FAIL control {name} u{index:05d}: the voted register checker of {upset_list[0][1]} did not fire")
+            control_failed = True
+    corner_results = [r for r in results if r[3] not in ("random", "control")]
+    corner_misses = sum(not r[4] for r in corner_results)
+    identical = sum(r[4] for r in random_results)
+    share = identical / len(random_results) if random_results else 0.0
+    print(f"random single upsets: {identical} of {len(random_results)} identical ({100 * share:.3f}%), "
+          f"target {100 * args.target:.3f}%")
+    if args.corner_cases:
+        print(f"corner cases: {len(corner_results) - corner_misses} of {len(corner_results)} identical")
+    passed = random_results and share >= args.target and not corner_misses and not corner_problem and \
+        not control_failed and not failed
+    print(f"{'PASS' if passed else 'FAIL'} upset campaign {args.seed}")
+    return 0 if passed else 1
+
+
+# DOUBLE-BIT ERRORS
+def sources(instr):
+    """Integer registers an instruction reads, for 32-bit and the common compressed forms"""
+    if instr & 3 == 3:
+        opcode, rs1, rs2 = instr & 0x7F, (instr >> 15) & 31, (instr >> 20) & 31
+        if opcode in (0x33, 0x23, 0x63):
+            return {rs1, rs2}
+        return {rs1} if opcode in (0x13, 0x03, 0x67) or opcode == 0x73 and (instr >> 12) & 7 in (1, 2, 3) else set()
+    quadrant, funct3 = instr & 3, (instr >> 13) & 7
+    low7, low2, high7, high2 = ((instr >> 7) & 7) + 8, ((instr >> 2) & 7) + 8, (instr >> 7) & 31, (instr >> 2) & 31
+    if quadrant == 0:
+        return {2} if funct3 == 0 else {low7} | ({low2} if funct3 == 6 else set())
+    if quadrant == 1:
+        if funct3 == 0:
+            return {high7}
+        if funct3 == 3 and high7 == 2:
+            return {2}
+        if funct3 == 4:
+            return {low7} | ({low2} if (instr >> 10) & 3 == 3 else set())
+        return {low7} if funct3 in (6, 7) else set()
+    if funct3 == 4:
+        if (instr >> 12) & 1:
+            return {high7, high2} if high2 else {high7}
+        return {high2} if high2 else {high7}
+    return {0: {high7}, 2: {2}, 6: {2, high2}}.get(funct3, set())
+
+
+def load_address(instr, registers):
+    if instr & 3 == 0 and (instr >> 13) & 7 == 2:
+        offset = ((instr >> 10) & 7) << 3 | ((instr >> 6) & 1) << 2 | ((instr >> 5) & 1) << 6
+        return registers[((instr >> 7) & 7) + 8] + offset
+    if instr & 3 == 2 and (instr >> 13) & 7 == 2:
+        return registers[2] + (((instr >> 12) & 1) << 5 | ((instr >> 4) & 7) << 2 | ((instr >> 2) & 3) << 6)
+    if instr & 0x7F == 0x03:
+        return registers[(instr >> 15) & 31] + checks.signed(instr >> 20, 12)
+    return None
+
+
+def targets(events):
+    """Register reads, DTCM loads of words not stored near them, and journal writes of a fault-free run, each with
+    the cycles in which an upset reaches it"""
+    commits = [e for e in events if e["kind"] == "commit"]
+    registers = [0] * 32
+    writes = {register: [] for register in range(32)}  # commit and device load return cycles
+    devret_cycles = {e["cycle"] for e in events if e["kind"] == "devret"}
+    end = next((e["cycle"] for e in commits if e.get("addr") and int(e["addr"], 16) & ~3 == TOHOST),
+               commits[-1]["cycle"] if commits else 0)
+    stores, reads, loads, journal = {}, [], [], []
+    index = -1
+    for event in events:
+        if event["kind"] == "devret" and int(event["rd"]):
+            writes[int(event["rd"])].append(event["cycle"])
+            registers[int(event["rd"])] = int(event["data"], 16)
+        if event["kind"] != "commit":
+            continue
+        index += 1
+        cycle, instr = event["cycle"], int(event["instr"], 16)
+
+        # An instruction reaches D only after the fourth older commit and X
+        # after the third, which bounds its register and DTCM reads from below.
+        if index >= 4:
+            decode = commits[index - 4]["cycle"]
+            for register in sources(instr) - {0}:
+                last = max((w for w in writes[register] if w < cycle), default=0)
+                if last <= decode - 4:
+                    reads.append((last + 2, decode - 2, register))
+        address = load_address(instr, registers)
+        if index >= 3 and address is not None and DTCM_BASE <= address & 0xFFFFFFFF < DTCM_BASE + 0x10000:
+            loads.append((commits[index - 3]["cycle"] - 2, cycle, ((address & 0xFFFFFFFF) - DTCM_BASE) >> 2))
+        if "addr" in event:
+            stores.setdefault(int(event["addr"], 16) & ~3, []).append(cycle)
+
+        # A journal entry is written at the edge of its commit. A device load
+        # only reserves its slot, which the return writes again, so it is left out.
+        if "rd" in event and int(event["rd"]):
+            registers[int(event["rd"])] = int(event["data"], 16) & 0xFFFFFFFF
+            writes[int(event["rd"])].append(cycle)
+            if event.get("devload") != "1" and cycle < end and cycle not in devret_cycles:
+                journal.append(cycle)
+    quiet = [(first, cycle, word) for first, cycle, word in loads
+             if all(not first - 300 <= store <= cycle + 60 for store in stores.get(DTCM_BASE + 4 * word, []))]
+    return reads, quiet, journal
+
+
+def dtcm_path(word):
+    return TCM.format("d", (word >> 11) & 7, word & 0x7FF)
+
+
+def draw_error(kind, rng, reads, loads, journal):
+    bits = rng.sample(range(JOURNAL_BITS if kind == "journal" else CODEWORD_BITS), 2)
+    if kind == "regfile":
+        first, last, register = rng.choice(reads)
+        cycle = rng.randint(first, last)
+        return [(cycle, REGFILE.format(register), "-", bit) for bit in bits]
+    if kind == "dtcm":
+        # The word is upset while the load reads it and restored after, as an
+        # upset of the read data would be, so the replayed load reads it clean.
+        first, cycle, word = rng.choice(loads)
+        return [(first, dtcm_path(word), "-", bit) for bit in bits] + \
+            [(cycle + 1, dtcm_path(word), "-", bit) for bit in bits]
+    cycle = rng.choice(journal)
+    return [(cycle - 1, JOURNAL, "-", bit) for bit in bits]
+
+
+def local_writes(events):
+    return [(int(e["offset"], 16), int(e["data"], 16)) for e in events if e["kind"] == "ldev" and e["write"] == "1"]
+
+
+def tt_pushes(writes):
+    time, pushes = [0, 0], []
+    for offset, data in writes:
+        if offset in (TT_TIME_LO, TT_TIME_HI):
+            time[offset == TT_TIME_HI] = data
+        elif TT_PUSH <= offset < TT_PUSH + 4 * TT_OUTPUTS:
+            pushes.append(((offset - TT_PUSH) // 4, data & 1, time[1] << 32 | time[0]))
+    return pushes
+
+
+def tt_difference(folder, plain):
+    """Problem text when an output does not fire as in the fault-free run, None when it does"""
+    expected, seen = text_of(plain, "tt.log").splitlines(), text_of(folder, "tt.log").splitlines()
+    writes, plain_writes = local_writes(events_of(folder)), local_writes(events_of(plain))
+    steps = [w for w in writes if w[0] in (STEP_LO, STEP_HI, STEP_CTRL)]
+    plain_steps = [w for w in plain_writes if w[0] in (STEP_LO, STEP_HI, STEP_CTRL)]
+
+    # A program that reads the timebase pushes later times or arms other steps
+    # after a rollback, so then each edge is held only to the entries the run
+    # itself pushed. The model times every edge in either case.
+    if tt_pushes(writes) == tt_pushes(plain_writes) and steps == plain_steps:
+        return None if seen == expected else f"tt.log {first_difference(expected, seen)}"
+    pushed = set(tt_pushes(writes))
+    for line in seen:
+        _, output, level, time = line.split()
+        if (int(output), int(level), int(time, 16)) not in pushed:
+            return f"tt.log '{line}' fires at no time pushed for that output and level"
+    return None if len(seen) == len(expected) else f"tt.log has {len(seen)} edges, the fault-free run {len(expected)}"
+
+
+def check_double(job):
+    folder, model, elf, kind, plain, apb_dump, train = job
+    try:
+        result = checks.check(folder, elf, spike=True, model=model, train=train)
+        result["problems"] += [p for p in (tt_difference(folder, plain), safety_counts(folder) if apb_dump else "") if p]
+    except Exception as error:  # a run folder that cannot be read is a failure
+        result = {"rollbacks": 0, "problems": [f"check failed: {error}"], "restore": [], "leaked_stores": 0,
+                  "duplicated_device": 0, "fatal": []}
+    result.update(folder=folder, kind=kind)
+    return result
+
+
+def rollback(args):
+    binary = args.harness
+    rng = random.Random(sha_seed(args.seed))
+    programs = [item.split("=", 1) for item in args.program]
+    kinds = ("regfile", "dtcm", "journal")
+    jobs, failures = [], []
+
+    for index, (name, elf) in enumerate(programs):
+        base = os.path.join(args.out, name)
+        options = ["+apb_dump"] if args.apb_dump else []
+
+        def rerun(folder, train):
+            return harness(binary, folder, elf, name, args.latency, 2000000, *options, f"+pps={train}")
+
+        plain = os.path.join(base, "fault_free")
+        if rerun(plain, args.pps) != 0:
+            failures.append(f"{name}: fault-free run fails")
+            continue
+        problems = checks.check(plain, elf, spike=True, model=args.model, train=args.pps)["problems"]
+        problem = problems[0] if problems else safety_counts(plain) if args.apb_dump else ""
+        if problem:
+            failures.append(f"{name}: fault-free run, {problem}")
+            continue
+        problem = pps_controls(name, plain, elf, args.model, args.pps, rerun)
+        if problem:
+            failures.append(problem)
+            continue
+        reads, loads, journal = targets(events_of(plain))
+        count = args.runs // len(programs) + (index < args.runs % len(programs))
+        lines = []
+        for number in range(count):
+            kind = kinds[number % 3]
+            if kind == "dtcm" and not loads:
+                kind = "regfile"
+            folder = os.path.join(base, f"run{number:04d}_{kind}")
+            lines.append(fork_line(folder, draw_error(kind, rng, reads, loads, journal)))
+            jobs.append((folder, args.model, elf, kind, plain, args.apb_dump, args.pps))
+        with open(os.path.join(base, "fork_list.txt"), "w") as file:
+            file.write("\n".join(lines) + "\n")
+        harness(binary, os.path.join(base, "fork_parent"), elf, name, args.latency, 2000000, *options,
+                f"+pps={args.pps}", f"+fork_list={os.path.join(base, 'fork_list.txt')}", f"+fork_jobs={args.jobs}")
+        print(f"{name}: {count} runs done", flush=True)
+    with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(check_double, jobs, chunksize=4))
+    return rollback_summary(results, failures, args)
+
+
+def rollback_summary(results, failures, args):
+    summary = {kind: {"runs": 0, "rolled_back_clean": 0, "masked": 0, "failed": 0}
+               for kind in ("regfile", "dtcm", "journal")}
+    restore, leaked, duplicated, fatal = set(), 0, 0, 0
+    for result in results:
+        row = summary[result["kind"]]
+        row["runs"] += 1
+        leaked += result["leaked_stores"]
+        duplicated += result["duplicated_device"]
+        fatal += bool(result["fatal"])
+        restore |= set(result["restore"])
+        if result["problems"]:
+            row["failed"] += 1
+            print(f"MISS {result['folder']}: {result['problems'][0]}")
+        else:
+            row["rolled_back_clean" if result["rollbacks"] else "masked"] += 1
+    total = sum(row["runs"] for row in summary.values())
+    clean = sum(row["rolled_back_clean"] for row in summary.values())
+    share = clean / total if total else 0.0
+    for kind, row in summary.items():
+        print(f"{kind:8s} runs {row['runs']:5d}  rolled back and matched {row['rolled_back_clean']:5d}  "
+              f"no rollback, matched {row['masked']:5d}  failed {row['failed']:5d}")
+    print(f"rolled back and matched: {clean} of {total} ({100 * share:.2f}%), target {100 * args.target:.1f}%")
+    print(f"stores of discarded intervals on AXI: {leaked}")
+    print(f"duplicated device accesses: {duplicated}")
+    print(f"runs with a fatal report: {fatal}")
+    print(f"rollback to first commit, cycles: {sorted(restore)}")
+    with open(os.path.join(args.out, "summary.json"), "w") as file:
+        json.dump({"summary": summary, "share": share, "leaked": leaked, "duplicated": duplicated,
+                   "restore": sorted(restore), "failures": failures}, file, indent=1)
+    for failure in failures:
+        print(f"FAIL {failure}")
+    passed = not failures and total >= args.runs and share >= args.target and not leaked and not duplicated \
+        and len(restore) == 1 and max(restore) <= 128
+    print("PASS campaign-rollback" if passed else "FAIL campaign-rollback")
+    return 0 if passed else 1
+
+
+
+# DIRECTED DOUBLE-BIT ERRORS
+T1, S2, S4, S5, S6, S8, S9 = 6, 18, 20, 21, 22, 24, 25  # registers of the rollback program
+DEVICE_MASK = 0x30  # address bits 4 and 5, which keep a corrupted base in the device region
+UNIT_CHECKPOINT, ERR_FATAL, FATAL_BOUND = 5, 2, 64
+LOAD_FAULT = 5
+IRQ_SET = 0x80000008
+FIRST_DELAY, SECTIONS = 8, 48  # the interrupt program requests its line with delay FIRST_DELAY + section
+UPSET_AFTER_REQUEST = 12
+ENTRY_EDGES = 2  # a line driven after edge e is high in cycle e + 1, trap in cycle e + 2
+IRQ_OFFSETS = (0, 1, 2, 3, 8, 16, 24, 31, 32, 33, 34, 35)
+
+
+def symbols(elf):
+    output = subprocess.run([os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm", elf],
+                            capture_output=True, text=True, check=True).stdout
+    return {parts[2]: int(parts[0], 16) for parts in map(str.split, output.splitlines()) if len(parts) == 3}
+
+
+def double(cycle, path, bits=(3, 17)):
+    return [(cycle, path, "-", bit) for bit in bits]
+
+
+def rollback_at(lines):
+    return next(i for i, line in enumerate(lines) if " rollback " in line)
+
+
+def retarget(lines, at, pc):
+    target = lines[at].split("pc=")[1].split()[0]
+    lines[at] = lines[at].replace(f"pc={target}", pc)
+    return target
+
+
+def edit_replay_data(lines):
+    """register value of the first commit after the rollback"""
+    at = next(i for i in range(rollback_at(lines), len(lines)) if " commit " in lines[i] and " rd=" in lines[i])
+    data = lines[at].split(" data=")[1].split()[0]
+    lines[at] = lines[at].replace(f" data={data}", f" data=0x{int(data, 16) ^ 0x100:08x}")
+
+
+def edit_rollback_pc(lines):
+    """rollback PC moved to the commit before the true target"""
+    at = rollback_at(lines)
+    target = lines[at].split("pc=")[1].split()[0]
+    commits = [line for line in lines[:at] if " commit " in line]
+    index = max(i for i, line in enumerate(commits) if f" pc={target} " in line)
+    retarget(lines, at, "pc=" + commits[index - 1].split("pc=")[1].split()[0])
+
+
+def edit_interrupt_late(lines):
+    """first interrupt trap after the rollback moved behind the commit that follows it"""
+    trap = next(i for i in range(rollback_at(lines), len(lines)) if " trap " in lines[i] and "interrupt=1" in lines[i])
+    lines.insert(next(i for i in range(trap, len(lines)) if " commit " in lines[i]), lines.pop(trap))
+
+
+def edit_rollback_dropped(lines):
+    """rollback removed, so the discarded interval stays in the stream"""
+    del lines[rollback_at(lines)]
+
+
+def edit_refetch_pc(lines):
+    """rollback PC set to the last commit before it, while the replay starts at the true target"""
+    at = rollback_at(lines)
+    retarget(lines, at, "pc=" + next(line for line in reversed(lines[:at]) if " commit " in line).split("pc=")[1].split()[0])
+
+
+def latest_boundary(load_pc):
+    """DTCM rollback moved to the boundary just before its load, as when the interval had just opened"""
+    def edit(lines):
+        at = rollback_at(lines)
+        retarget(lines, at, f"pc=0x{load_pc:08x}")
+        load = next(i for i in range(at, len(lines)) if f" commit pc=0x{load_pc:08x} " in lines[i])
+        lines[at + 1:load] = [line for line in lines[at + 1:load] if " commit " not in line]
+    edit.__name__ = "latest_boundary"
+    return edit
+
+
+def load_fault_in_replay(load_pc, address):
+    """first replayed commit of a load turned into a load access fault"""
+    def edit(lines):
+        load = next(i for i in range(rollback_at(lines), len(lines)) if f" commit pc=0x{load_pc:08x} " in lines[i])
+        lines[load] = f"{lines[load].split()[0]} trap interrupt=0 cause=0x{LOAD_FAULT:08x} epc=0x{load_pc:08x} " \
+            f"tval=0x{address:08x}"
+    edit.__name__ = "load_fault_on_clean_word"
+    return edit
+
+
+def edit_fault_address(lines):
+    """mtval of the first load access fault moved to the next word"""
+    at = next(i for i, line in enumerate(lines) if " trap " in line and " cause=0x00000005 " in line)
+    tval = lines[at].split("tval=")[1].split()[0]
+    lines[at] = lines[at].replace(f"tval={tval}", f"tval=0x{int(tval, 16) + 4:08x}")
+
+
+def device_read_lines(lines):
+    """line numbers of the AR and R handshakes of the last device read"""
+    requests, pairs = [], []
+    for i, line in enumerate(lines):
+        if " axi ch=ar " in line:
+            requests.append(i)
+        elif " axi ch=r " in line and requests:
+            request = requests.pop(0)
+            if int(lines[request].split("addr=")[1].split()[0], 16) >= TOHOST:
+                pairs.append((request, i))
+    return pairs[-1]
+
+
+def edit_device_value(lines):
+    """one bit of the last device read beat flipped"""
+    at = device_read_lines(lines)[1]
+    data = lines[at].split(" data=")[1].split()[0]
+    lines[at] = lines[at].replace(f" data={data}", f" data=0x{int(data, 16) ^ 0x100:08x}")
+
+
+def edit_device_read_twice(lines):
+    """last device read made a second time on AXI"""
+    request, response = device_read_lines(lines)
+    lines.insert(response + 1, lines[response])
+    lines.insert(request + 1, lines[request])
+
+
+def upset_before_reader(events, reader_pc, register, offset):
+    """double-bit error of a register at the third older commit of its reader plus offset"""
+    commits = [e for e in events if e["kind"] == "commit"]
+    reader = next(i for i, e in enumerate(commits) if int(e["pc"], 16) == reader_pc)
+    cycle = commits[reader - 3]["cycle"] + offset
+
+    def edit(lines):
+        at = next(i for i, line in enumerate(lines) if line.split()[0].isdigit() and int(line.split()[0]) > cycle)
+        for bit in (3, 17):
+            lines.insert(at, f"{cycle} inject path={REGFILE.format(register)} replica=- bit={bit}")
+    edit.__name__ = f"upset_x{register}_{'minus' if offset < 0 else 'plus'}{abs(offset)}"
+    return edit, cycle
+
+
+def successor_misses(events):
+    """Commit pairs without a trap between whose second PC is not the successor of the first"""
+    registers, before, previous, misses, count = [0] * 32, None, None, [], 0
+    for event in events:
+        if event["kind"] == "trap":
+            previous = None
+        if event["kind"] == "devret" and int(event["rd"]):
+            registers[int(event["rd"])] = int(event["data"], 16)
+        if event["kind"] != "commit":
+            continue
+        commit = {"pc": int(event["pc"], 16), "instr": int(event["instr"], 16)}
+        if previous is not None:
+            expected = checks.successor(previous, before)
+            count += expected is not None
+            if expected is not None and expected != commit["pc"]:
+                misses.append(f"0x{previous['instr']:x} at 0x{previous['pc']:08x} gives 0x{expected:08x}, "
+                              f"next commit at 0x{commit['pc']:08x}")
+        before = list(registers)
+        if "rd" in event and int(event["rd"]) and event.get("devload") != "1":
+            registers[int(event["rd"])] = int(event["data"], 16)
+        previous = commit
+    return count, misses
+
+
+def rollback_test(args):
+    label = symbols(args.elf)
+    spike_folder = os.path.join(args.out, "spike")
+    if subprocess.run([checks.RUN_SPIKE, args.elf, spike_folder], capture_output=True).returncode != 0:
+        print("FAIL rollback: Spike run failed")
+        return 1
+    spike = checks.spike_stream(os.path.join(spike_folder, "spike_commits.log"))
+    failures, restore = 0, set()
+
+    def run(folder, seed, latency, upsets=(), elf=None, max_cycles=100000):
+        if os.path.isdir(folder):
+            shutil.rmtree(folder)
+        os.makedirs(folder)
+        harness(args.harness, folder, elf or args.elf, seed, latency, max_cycles,
+                *([injection(folder, upsets)] if upsets else []))
+        return events_of(folder)
+
+    def report(name, problems, detail):
+        nonlocal failures
+        failures += bool(problems)
+        print(f"{'FAIL' if problems else 'PASS'} {name}: {detail}")
+        for problem in problems[:4]:
+            print(f"  {problem}")
+
+    def model_problems(elf, events_path):
+        return checks.run_model(args.model, elf, events_path)[1]
+
+    def plain(seed, latency):
+        events = run(os.path.join(args.out, seed, "fault_free"), seed, latency)
+        if not any(e["kind"] == "end" and e["status"] == "pass" for e in events):
+            raise RuntimeError(f"fault-free run of seed {seed} does not pass")
+        return events
+
+    def commit_cycle(events, pc):
+        return next(e["cycle"] for e in events if e["kind"] == "commit" and int(e["pc"], 16) == pc)
+
+    def case(name, seed, latency, upsets, extra=None):
+        folder = os.path.join(args.out, seed, name)
+        events = run(folder, seed, latency, upsets)
+        result = checks.check(folder, args.elf, spike=True, model=args.model)
+        problems = result["problems"] + ([] if result["rollbacks"] else ["no rollback"]) + \
+            (extra(events, result) if extra else [])
+        restore.update(result["restore"])
+        where = ", ".join(f"cycle {c} to {pc}" for c, pc in result["rollback_list"]) or "no rollback"
+        report(name, problems, f"(seed {seed}) {where}")
+
+    def never_on_axi(address):
+        def check(events, result):
+            bad = [e for e in events if e["kind"] == "axi" and e["ch"] in ("ar", "aw") and int(e["addr"], 16) == address]
+            return [f"corrupted address 0x{address:08x} on AXI at cycle {bad[0]['cycle']}"] if bad else []
+        return check
+
+    def planted_copy(source, edit):
+        folder = os.path.join(args.out, "planted", edit.__name__)
+        os.makedirs(folder, exist_ok=True)
+        lines = text_of(source, "events.log").splitlines()
+        edit(lines)
+        with open(os.path.join(folder, "events.log"), "w") as file:
+            file.write("\n".join(lines) + "\n")
+        return folder
+
+    # REGISTER FILE OPERAND
+    seed = "rollback-operand"
+    events = plain(seed, "0:6")
+    case("regfile_operand", seed, "0:6", double(commit_cycle(events, label["operand_use"]) - 4, REGFILE.format(S2)))
+
+    # BEFORE THE FIRST CHECKPOINT COMMITS
+    seed = "rollback-first-interval"
+    events = plain(seed, "0:6")
+    case("before_first_checkpoint", seed, "0:6", double(commit_cycle(events, label["early_use"]) - 4, REGFILE.format(T1)),
+         lambda ev, res: [] if res["rollback_list"] and res["rollback_list"][0][1] == f"0x{RESET_PC:08x}"
+         else ["rollback target is not the reset PC"])
+
+    # DTCM LOAD DATA
+    # The word is upset while the load reads it and restored after, so the
+    # replayed load reads it clean, as after an upset of the read data.
+    seed = "rollback-dtcm"
+    events = plain(seed, "0:6")
+    load = commit_cycle(events, label["dtcm_load"])
+    dtcm_word = DTCM_BASE + 0x200
+    path = dtcm_path(0x200 // 4)
+    case("dtcm_load_data", seed, "0:6", double(load - 5, path) + double(load + 1, path))
+
+    # PERSISTENT DTCM ERROR
+    # The word stays bad, so the replayed load takes the load access fault.
+    # The program has no trap handler, and the run ends in a fetch fault loop.
+    persistent = os.path.join(args.out, seed, "dtcm_persistent")
+    events = run(persistent, seed, "0:6", double(load - 5, path), max_cycles=load + 2000)
+    at = next((i for i, e in enumerate(events) if e["kind"] == "rollback"), None)
+    after = None if at is None else next((e for e in events[at:] if e["kind"] == "trap" or e["kind"] == "commit"
+                                          and int(e["pc"], 16) == label["dtcm_load"]), None)
+    problems = [] if after and after["kind"] == "trap" and int(after["cause"], 16) == LOAD_FAULT and \
+        int(after["epc"], 16) == label["dtcm_load"] and int(after["tval"], 16) == dtcm_word else \
+        [f"replayed load: expected a load access fault at 0x{label['dtcm_load']:08x} with mtval 0x{dtcm_word:08x}, "
+         f"seen {after['text'] if after else 'nothing'}"]
+    problems += model_problems(args.elf, os.path.join(persistent, "events.log"))
+    run_events = checks.Run(events)
+    problems += [p for p in [checks.spike_difference(run_events, persistent, args.elf,
+                                                     len(run_events.commits()) + 200)] if p]
+    report("dtcm_persistent", problems, f"(seed {seed}) load access fault after the rollback")
+
+    # JOURNAL ENTRY
+    seed = "rollback-journal"
+    events = plain(seed, "0:6")
+    case("journal_entry", seed, "0:6", double(commit_cycle(events, label["journal_zone"]) + 4, JOURNAL, (5, 40)))
+
+    # CYCLE OF A CHECKPOINT COMMIT
+    # The interval of the AXI store commits shortly before the store leaves on
+    # AXI, so the upset is swept over the cycles before its write handshake.
+    seed = "rollback-checkpoint-commit"
+    events = plain(seed, "0:0")
+    store = commit_cycle(events, label["ckpt_zone"] - 4)
+    handshake = next(e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "aw" and e["cycle"] > store)
+    for offset in range(8):
+        case(f"checkpoint_commit_minus{offset}", seed, "0:0", double(handshake - offset, REGFILE.format(S4)))
+
+    # BASE REGISTER OF A DEVICE LOAD AND STORE
+    # A device load reads its base long before it issues from W, so the upset goes in early.
+    seed = "rollback-device-base"
+    events = plain(seed, "0:6")
+    corrupted = never_on_axi((TOHOST ^ DEVICE_MASK) + 0x14)
+    case("device_load_base", seed, "0:6",
+         double(commit_cycle(events, label["dev_load_use"]) - 12, REGFILE.format(S5), (4, 5)), corrupted)
+    case("device_store_base", seed, "0:6",
+         double(commit_cycle(events, label["dev_store_use"]) - 4, REGFILE.format(S6), (4, 5)), corrupted)
+
+    # DEVICE READ OUTSTANDING, STORE BUFFER FULL
+    def outstanding(events, result):
+        if not result["rollback_list"]:
+            return []
+        at = result["rollback_list"][0][0]
+        reads = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "ar" and int(e["addr"], 16) >= TOHOST]
+        answers = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "r"]
+        if any(r < at and (all(not r <= a < at for a in answers) or any(a > at for a in answers)) for r in reads):
+            return []
+        return [f"no AXI device read outstanding at the rollback in cycle {at}"]
+
+    seed = "rollback-device-outstanding"
+    events = plain(seed, "30:40")
+    case("device_read_outstanding", seed, "30:40", double(commit_cycle(events, label["dev_read"]) + 2,
+                                                          REGFILE.format(S8)), outstanding)
+
+    # PMP WRITE, THEN A ROLLBACK
+    seed = "rollback-pmp"
+    events = plain(seed, "0:6")
+    pmp = commit_cycle(events, label["pmp_write"])
+    case("pmp_then_regfile", seed, "0:6", double(pmp - 1, REGFILE.format(S9)))
+    case("pmp_own_journal_entry", seed, "0:6", double(pmp - 1, JOURNAL, (7, 33)))
+
+    # CHECKPOINT BANK, FATAL STOP
+    # The safety manager stops the core once fatal_o rises, so the run ends in
+    # the cycle watchdog. It passes when the report and fatal_o come within the
+    # bound and every commit before the stop is one of Spike's.
+    seed = "rollback-bank"
+    events = plain(seed, "0:6")
+    first = min(e["cycle"] for e in events if e["kind"] == "commit")
+    latencies = []
+    for bank, register, offset in ((0, 8, 10), (1, 9, 40), (0, 31, 70), (1, 0, 100), (1, 20, 130), (0, 18, 160)):
+        cycle = first + offset
+        events = run(os.path.join(args.out, seed, f"bank_{bank}_{register}"), seed, "0:6",
+                     double(cycle, BANK.format(bank, register)), max_cycles=cycle + 2000)
+        reports = [e["cycle"] - cycle for e in events if e["kind"] == "error" and int(e["unit"]) == UNIT_CHECKPOINT
+                   and int(e["class"]) == ERR_FATAL and int(e["addr"], 16) == bank << 5 | register and e["cycle"] > cycle]
+        rises = [e["cycle"] - cycle for e in events if e["kind"] == "fatal" and e["level"] == "1"]
+        end = next((e["status"] for e in events if e["kind"] == "end"), "none")
+        problems = [] if reports and reports[0] <= FATAL_BOUND else \
+            [f"fatal report {reports[0]} cycles after the upset, bound {FATAL_BOUND}" if reports else
+             f"no fatal report for bank {bank} register {register}"]
+        latencies += reports[:1] if not problems else []
+        if not rises or rises[0] > FATAL_BOUND:
+            problems.append(f"fatal_o {'never rose' if not rises else f'rose {rises[0]} cycles after the upset'}, "
+                            f"bound {FATAL_BOUND}")
+        if end != "timeout":
+            problems.append(f"run ended with {end}, expected the stop after fatal_o")
+        commits = [c for c in checks.Run(events).commits() if not (c["store"] and c["store"][0] == TOHOST)]
+        wrong = next((i for i, c in enumerate(commits)
+                      if i >= len(spike) or checks.commit_key(c) != checks.commit_key(spike[i])), None)
+        if wrong is not None:
+            problems.append(f"commit {wrong} at 0x{commits[wrong]['pc']:08x} is not Spike's")
+        report(f"bank_{bank}_{register}", problems, f"(seed {seed}) upset at cycle {cycle}, {len(commits)} commits "
+               f"before the stop")
+    if latencies:
+        print(f"checkpoint bank fatal report latency: {min(latencies)} to {max(latencies)} cycles, bound {FATAL_BOUND}")
+
+    # INTERRUPT DURING A ROLLBACK
+    # The upset goes in at a fixed distance from the request of each section,
+    # so the request delay alone moves the rise across the restore window.
+    seed = "rollback-interrupt"
+    irq_elf = args.irq_elf
+    irq_plain = os.path.join(args.out, seed, "fault_free")
+    events = run(irq_plain, seed, "0:0", elf=irq_elf)
+    problems = model_problems(irq_elf, os.path.join(irq_plain, "events.log"))
+    requests = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "aw" and int(e["addr"], 16) == IRQ_SET]
+    if not any(e["kind"] == "end" and e["status"] == "pass" for e in events) or problems or len(requests) != SECTIONS:
+        report("interrupt fault-free run", problems or ["run does not pass"], f"(seed {seed}) {len(requests)} requests")
+        requests = []
+
+    def irq_case(section):
+        upset = requests[section] + UPSET_AFTER_REQUEST
+        folder = os.path.join(args.out, seed, f"interrupt_section{section}")
+        events = run(folder, seed, "0:0", double(upset, REGFILE.format(S2)), elf=irq_elf)
+        result = checks.check(folder, irq_elf, spike=True, model=args.model)
+        problems = list(result["problems"])
+        rollbacks = [e for e in events if e["kind"] == "rollback"]
+        if len(rollbacks) != 1:
+            return folder, None, problems + [f"{len(rollbacks)} rollbacks, expected one"]
+        at, target = rollbacks[0]["cycle"], int(rollbacks[0]["pc"], 16)
+        rise = next((e["cycle"] for e in events if e["kind"] == "irq" and e["level"] == "1"
+                     and e["cycle"] > requests[section]), None)
+        trap = next((e for e in events if e["kind"] == "trap" and e["interrupt"] == "1" and rise is not None
+                     and e["cycle"] >= rise), None)
+        if trap is None:
+            return folder, None, problems + ["no interrupt trap after the line rose"]
+        first_commit = next((e["cycle"] for e in events if e["kind"] == "commit" and e["cycle"] > at), 0)
+        if trap["cycle"] != rise + ENTRY_EDGES:
+            problems.append(f"trap at cycle {trap['cycle']}, line driven after edge {rise}, expected "
+                            f"{rise + ENTRY_EDGES}")
+        if not at <= trap["cycle"] < first_commit:
+            problems.append(f"trap at cycle {trap['cycle']} outside the restore window {at} to {first_commit}")
+        if int(trap["epc"], 16) != target:
+            problems.append(f"mepc {trap['epc']}, expected the rollback target 0x{target:08x}")
+        return folder, trap["cycle"] - at, problems
+
+    offsets, folder = [], None
+    if requests:
+        # The longest delay puts the rise after the replay, which gives the upset-to-rollback time
+        probe = run(os.path.join(args.out, seed, "probe"), seed, "0:0",
+                    double(requests[-1] + UPSET_AFTER_REQUEST, REGFILE.format(S2)), elf=irq_elf)
+        rolled = next((e["cycle"] for e in probe if e["kind"] == "rollback"), None)
+        if rolled is None:
+            report("interrupt cases", ["the probe upset gives no rollback"], "")
+        for wanted in IRQ_OFFSETS if rolled is not None else []:
+            section = wanted + UPSET_AFTER_REQUEST + rolled - requests[-1] - UPSET_AFTER_REQUEST - ENTRY_EDGES - \
+                FIRST_DELAY
+            if not 0 <= section < SECTIONS:
+                report(f"interrupt_offset{wanted}", [f"no section with delay {FIRST_DELAY + section}"], "")
+                continue
+            folder, offset, problems = irq_case(section)
+            offsets.append(offset)
+            report(f"interrupt_offset{wanted}", problems, f"(seed {seed}, delay {FIRST_DELAY + section}) trap "
+                   f"{offset} cycles after the rollback" + ("" if offset == wanted else f", planned {wanted}"))
+
+        # The model must reject a replay that no restore point explains
+        for edit in (edit_replay_data, edit_rollback_pc) if folder else []:
+            edited = planted_copy(folder, edit)
+            found = model_problems(irq_elf, os.path.join(edited, "events.log"))
+            report(f"model rejects {edit.__name__}", [] if any("rollback target" in p for p in found) else
+                   ["the model does not report the rollback target"], (found or ["no problem found"])[0][:160])
+    print(f"interrupt trap offsets from the rollback, cycles: {sorted(o for o in offsets if o is not None)}")
+
+    # PLANTED FAULTS
+    # Each edit of a copy of a passing run must fail the check it aims at.
+    outstanding_run = os.path.join(args.out, "rollback-device-outstanding", "device_read_outstanding")
+    spike_cases = [(edit, folder, irq_elf) for edit in (edit_replay_data, edit_interrupt_late, edit_rollback_dropped)
+                   if offsets] + [(edit, outstanding_run, args.elf) for edit in (edit_device_value, edit_device_read_twice)]
+    for edit, source, elf in spike_cases:
+        result = checks.check(planted_copy(source, edit), elf, spike=True)
+        problem = next((p for p in result["problems"] if p.startswith("Spike")), "no Spike difference")
+        report(f"Spike on the edited stream rejects {edit.__name__}", [] if not result["spike"] else [problem],
+               problem[:160])
+
+    # A DTCM rollback reports the load address, not a PC, so the latest
+    # restore point is found from the last commit and its successor.
+    dtcm_run = os.path.join(args.out, "rollback-dtcm", "dtcm_load_data")
+    edit = latest_boundary(label["dtcm_load"])
+    result = checks.check(planted_copy(dtcm_run, edit), args.elf, spike=True)
+    report("DTCM rollback to the boundary just before its load is accepted",
+           result["problems"] or ([] if result["discarded"] == [0] else [f"discarded {result['discarded']}"]),
+           (result["problems"] or [f"discarded {result['discarded']}"])[0][:160])
+    for fault in (edit_refetch_pc, edit_replay_data):
+        def both(lines, fault=fault):
+            edit(lines)
+            fault(lines)
+        both.__name__ = f"latest_boundary_{fault.__name__}"
+        result = checks.check(planted_copy(dtcm_run, both), args.elf, spike=True)
+        report(f"check rejects {both.__name__}", [] if result["problems"] else ["no problem found"],
+               (result["problems"] or ["no problem found"])[0][:160])
+
+    # The load access fault is right only while the word is still bad
+    for source, fault in ((dtcm_run, load_fault_in_replay(label["dtcm_load"], dtcm_word)),
+                          (persistent, edit_fault_address)):
+        copy = planted_copy(source, fault)
+        found = model_problems(args.elf, os.path.join(copy, "events.log"))
+        report(f"model rejects {fault.__name__}", [] if found else ["model passes"], (found or ["passes"])[0][:160])
+    run_events = checks.Run(events_of(copy))
+    problem = checks.spike_difference(run_events, copy, args.elf, len(run_events.commits()) + 200)
+    report("Spike refuses a load access fault at another address", [] if problem and "GS_SPIKE FAIL" in problem
+           else ["Spike follows it"], problem or "no Spike difference")
+
+    for source in (os.path.join(args.out, "rollback-dtcm", "fault_free"), irq_plain):
+        count, misses = successor_misses(events_of(source))
+        report(f"successor PC of {count} commits in {source}", misses[:1] if count else ["no commit"],
+               misses[0] if misses else f"{count} commits")
+
+    raw = os.path.join(args.out, "planted", "raw_trace")
+    status = subprocess.run([checks.RUN_SPIKE, args.elf, raw], capture_output=True, text=True,
+                            env={**os.environ, "GS_SPIKE_EVENTS": os.path.join(outstanding_run, "events.log")})
+    refusal = next((line.strip() for line in text_of(raw, "spike.out").splitlines() if "has a rollback" in line), "")
+    report("Spike refuses a trace with a rollback", [] if status.returncode and refusal else ["Spike follows it"],
+           refusal)
+
+    # A reader must roll back when its third older commit follows the upset,
+    # and may commit when it does not. The later compressed reader of s2 then
+    # holds the error.
+    source = os.path.join(args.out, "rollback-operand", "fault_free")
+    for offset in (-1, 0):
+        edit, cycle = upset_before_reader(events_of(source), label["operand_use"], S2, offset)
+        folder = planted_copy(source, edit)
+        result = subprocess.run([args.model, args.elf, "--events", os.path.join(folder, "events.log"), "--quiet"],
+                                capture_output=True, text=True)
+        missed = [line for line in result.stdout.splitlines() if "rollback before" in line]
+        at_reader = any(f"before 0x{label['operand_use']:08x} reads x{S2}," in line for line in missed)
+        caught = result.returncode != 0 and (at_reader if offset < 0 else not at_reader and bool(missed))
+        report(f"model with x{S2} upset after edge {cycle} ({edit.__name__})", [] if caught else ["not caught"],
+               missed[0] if missed else "no missed rollback reported")
+
+    print(f"rollback to first commit, cycles: {sorted(restore)}")
+    if len(restore) != 1:
+        report("restore time", ["restore time is not one value"], "")
+    print(f"test-top-rollback: {failures} failed")
+    return 0 if failures == 0 else 1
+
+# CHECKPOINT STALLS
+def stalls(args):
+    status = harness(args.harness, args.out, args.elf, args.seed, args.latency, 2000000)
+    stats = next((e for e in events_of(args.out) if e["kind"] == "stats"), None)
+    if status != 0 or stats is None or int(stats["cycles"]) == 0:
+        print(f"FAIL measure-ckpt-stalls: the run of {args.elf} did not pass or recorded no cycles")
+        return 1
+    cycles, stalled = int(stats["cycles"]), int(stats["ckpt_stall"])
+    passed = stalled / cycles < args.target
+    print(f"{'PASS' if passed else 'FAIL'} checkpoint stalls: {stalled} of {cycles} cycles "
+          f"({100 * stalled / cycles:.2f}%), target under {100 * args.target:.1f}%")
+    return 0 if passed else 1
+
+
+# SINGLE-BIT TCM ERRORS
+def scrub(args):
+    def scrub_run(folder, *options):
+        status = harness(args.harness, folder, args.elf, args.seed, args.latency, args.max_cycles, "+apb_dump", *options)
+        return status, text_of(folder, "harness.out").strip().splitlines()
+
+    plain = os.path.join(args.out, "plain")
+    status, text = scrub_run(plain)
+    if status != 0:
+        print("FAIL scrub campaign: fault-free run failed\n  " + "\n  ".join(text[-6:]))
+        return 1
+    events = events_of(plain)
+    release = max(e["cycle"] for e in events if e["kind"] == "reset" and e.get("level") == "1")
+    tohost = min(e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "aw" and e["addr"] == "0x80000000")
+
+    # ERROR SCHEDULE
+    # Every error goes to a word that took none before, so each one stays correctable.
+    rng = random.Random(fnv_seed(args.seed))
+    first = release + 1 + INIT_CYCLES + args.every
+    cycles = list(range(first, min(first + args.cycles - args.every, tohost - 16) + 1, args.every))
+    if args.ahead:
+        # A few words ahead of the walk, so the walk meets every error before the program ends
+        walk = release + 1 + INIT_CYCLES
+        reach = (tohost - walk) // 16 - 2
+        words, used = [], set()
+        for cycle in cycles:
+            choices = [side * TCM_WORDS + word for side in (0, 1) for word in range((cycle - walk) // 16 + 2, reach)
+                       if side * TCM_WORDS + word not in used]
+            if not choices:
+                break
+            words.append(rng.choice(choices))
+            used.add(words[-1])
+        cycles = cycles[:len(words)]
+    else:
+        words = rng.sample(range(2 * TCM_WORDS), len(cycles))
+    if not cycles:
+        print(f"FAIL scrub campaign: the run ends at {tohost}, before the first error at {first}")
+        return 1
+    if not args.ahead and len(cycles) < args.cycles // args.every:
+        print(f"FAIL scrub campaign: the run reaches TOHOST at {tohost}, so only {len(cycles)} of "
+              f"{args.cycles // args.every} errors fit")
+        return 1
+    schedule = []
+    for cycle, word in zip(cycles, words):
+        side, address = ("i", word) if word < TCM_WORDS else ("d", word - TCM_WORDS)
+        schedule.append((cycle, TCM.format(side, address >> 11, address & 0x7FF), "-", rng.randrange(CODEWORD_BITS)))
+
+    # RUN WITH ERRORS
+    errors = os.path.join(args.out, "errors")
+    status, text = scrub_run(errors, injection(args.out, schedule))
+    problems = [] if status == 0 else ["harness run failed: " + " | ".join(text[-3:])]
+    compared = [[e["text"] for e in events_of(folder) if e["kind"] in COMPARED_KINDS - {"check"} and
+                 e["cycle"] <= tohost] for folder in (plain, errors)]
+    if compared[0] != compared[1]:
+        problems.append(f"first difference from the fault-free run: {first_difference(*compared)}")
+
+    # Corrected reports only, no rollback and no fatal error
+    reports, applied = {}, 0
+    for event in events_of(errors):
+        if event["kind"] == "inject":
+            applied += 1
+        elif event["kind"] == "error":
+            key = (UNITS[int(event["unit"])], CLASSES[int(event["class"])])
+            reports[key] = reports.get(key, 0) + 1
+            if key[1] != "corrected":
+                problems.append(f"{key[1]} report from {key[0]} at {event['cycle']} (addr {event['addr']})")
+        elif event["kind"] in ("rollback", "fatal"):
+            problems.append(f"{event['kind']} at {event['cycle']}")
+    if applied != len(cycles):
+        problems.append(f"{applied} errors applied of {len(cycles)} scheduled")
+    problem = safety_counts(errors)
+    if problem:
+        problems.append(problem)
+
+    summary = ", ".join(f"{unit}/{kind} {count}" for (unit, kind), count in sorted(reports.items()))
+    print(f"{len(cycles)} single-bit TCM errors every {args.every} cycles from cycle {first} to {cycles[-1]}, "
+          f"run of {tohost} cycles to TOHOST, {sum(reports.values())} reports ({summary or 'none'})")
+    for problem in problems[:20]:
+        print(f"  {problem}")
+    print(f"{'PASS' if not problems else 'FAIL'} scrub campaign {args.seed}: {len(problems)} problems")
+    return 0 if not problems else 1
+
+
+# SCRUB WALK
+def walk_figures(slots, walk_start, end, window):
+    """Walk order, slots per scrub window and revisit intervals of the scrubber on one TCM"""
+    problems = []
+    scrub_slots = [slot for slot in slots if slot[1] == "scrub"]
+    reads = [(cycle, address) for cycle, _, kind, address in scrub_slots if kind == "r"]
+    wrong = next(((cycle, address, index % TCM_WORDS) for index, (cycle, address) in enumerate(reads)
+                  if address != index % TCM_WORDS), None)
+    if wrong:
+        problems.append(f"walk read word {wrong[1]} at {wrong[0]}, expected word {wrong[2]}")
+
+    # The windows are the scrubber's own, 16 cycles from the end of the
+    # initialization. Any 16 cycles can hold two grants, one late in a window
+    # and one early in the next, so that count is printed but not checked.
+    cycles = [slot[0] for slot in scrub_slots]
+    per_window = {}
+    for cycle in cycles:
+        per_window[(cycle - walk_start) // window] = per_window.get((cycle - walk_start) // window, 0) + 1
+    sliding, first = 0, 0
+    for last in range(len(cycles)):
+        while cycles[last] - cycles[first] >= window:
+            first += 1
+        sliding = max(sliding, last - first + 1)
+    windows = (end - walk_start) // window
+    if windows > 2 and len(per_window) < windows - 1:
+        problems.append(f"{windows - len(per_window)} of {windows} scrub windows without a granted slot")
+
+    seen, longest, longest_word = {}, 0, None
+    for cycle, address in reads:
+        if cycle - seen.get(address, walk_start) > longest:
+            longest, longest_word = cycle - seen.get(address, walk_start), address
+        seen[address] = cycle
+    gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+    return {"problems": problems, "slots": len(scrub_slots), "reads": len(reads),
+            "writes": len(scrub_slots) - len(reads), "largest": max(per_window.values(), default=0),
+            "sliding": sliding, "share": len(scrub_slots) / max(end - walk_start, 1), "longest": longest,
+            "longest_word": longest_word, "open": max(end - seen.get(word, walk_start) for word in range(TCM_WORDS)),
+            "mean_gap": sum(gaps) / len(gaps) if gaps else 0.0, "max_gap": max(gaps, default=0)}
+
+
+def scrub_walk(args):
+    options = ["+tcm_trace"]
+    if args.controlled_resets:
+        # The release is at edge 8 in every run without a system reset
+        schedule = os.path.join(args.out, "resets.apb")
+        with open(schedule, "w") as file:
+            for number in range(1, args.controlled_resets + 1):
+                file.write(f"{9 + INIT_CYCLES + number * args.reset_every + 7 * number} write "
+                           f"0x{SM_COMMAND:05x} 0x{COMMAND_RESET:08x}\n")
+        options.append(f"+apb={schedule}")
+    status = harness(args.harness, args.out, args.elf, args.seed, args.latency, args.max_cycles, *options)
+    text = text_of(args.out, "harness.out").strip().splitlines()
+    if status != 0:
+        print("FAIL scrub measure: harness run failed\n  " + "\n  ".join(text[-6:]))
+        return 1
+    if not os.path.isfile(os.path.join(args.out, "tcm.log")):
+        print("FAIL scrub measure: no tcm.log, the scrubber monitor is not in the harness build")
+        return 1
+    events = events_of(args.out)
+    release = max(e["cycle"] for e in events if e["kind"] == "reset" and e.get("level") == "1")
+    if args.controlled_resets:
+        commands = sum(e["kind"] == "apb" and e.get("addr") == "0x00008" and e.get("slverr") == "0" for e in events)
+        restarts = sum(e["kind"] == "commit" and e["pc"] == f"0x{RESET_PC:08x}" for e in events)
+        if commands != args.controlled_resets or restarts != args.controlled_resets + 1:
+            print(f"FAIL scrub measure: {commands} controlled resets accepted and {restarts} starts at the reset PC, "
+                  f"expected {args.controlled_resets} and {args.controlled_resets + 1}")
+            return 1
+        print(f"{commands} controlled resets, every {args.reset_every} cycles from the end of the initialization")
+    end = int(text[-1].split("cycles=")[1].split()[0])
+    walk_start = release + 1 + INIT_CYCLES
+    slots = {"i": [], "d": []}
+    with open(os.path.join(args.out, "tcm.log")) as file:
+        for number, line in enumerate(file, 1):
+            parts = line.split()
+            if len(parts) == 5 and parts[1] == "c":
+                continue
+            if len(parts) != 5 or parts[1] not in slots or parts[3] not in ("r", "w"):
+                print(f"FAIL scrub measure: tcm.log:{number}: unparsed line: {line.strip()}")
+                return 1
+            slots[parts[1]].append((int(parts[0]), parts[2], parts[3], int(parts[4])))
+
+    failures = 0
+    for side, name in (("i", "ITCM"), ("d", "DTCM")):
+        result = walk_figures(slots[side], walk_start, end, args.window)
+        problems = list(result["problems"])
+        if result["reads"] == 0:
+            problems.append("no walk read in the run")
+        if result["largest"] > 1:
+            problems.append(f"{result['largest']} scrubber slots in one scrub window of {args.window} cycles")
+        started = (end - walk_start) // args.window + 1
+        if result["slots"] > started:
+            problems.append(f"{result['slots']} scrubber slots in {started} scrub windows")
+        # A pass at the measured read rate, plus a whole window of grant offset
+        projected = round(TCM_WORDS * (end - walk_start) / max(result["reads"], 1)) + args.window
+        if args.full:
+            if result["reads"] < 2 * TCM_WORDS:
+                problems.append(f"only {result['reads']} walk reads, two passes need {2 * TCM_WORDS}")
+            if max(result["longest"], result["open"]) >= args.bound:
+                problems.append(f"word {result['longest_word']} revisited after {result['longest']} cycles, "
+                                f"longest open interval {result['open']}, bound {args.bound}")
+        elif projected >= args.bound:
+            problems.append(f"the read rate projects a revisit interval of {projected} cycles, bound {args.bound}")
+        failures += bool(problems)
+        revisit = f"longest revisit {result['longest']} cycles (word {result['longest_word']}), longest open " \
+            f"{result['open']} cycles" if args.full else f"projected revisit {projected} cycles"
+        print(f"{'PASS' if not problems else 'FAIL'} {name}: {result['reads']} walk reads, {result['writes']} "
+              f"write-backs, at most {result['largest']} slot(s) per scrub window ({result['sliding']} in any "
+              f"{args.window} cycles), share {result['share']:.5f}, slot gap mean {result['mean_gap']:.2f} max "
+              f"{result['max_gap']} cycles, {revisit}, bound {args.bound}")
+        for problem in problems[:5]:
+            print(f"  {problem}")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Upset, double-bit error and scrub campaigns on the harness.")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    def command(name, function, help_text, latency="0:6", max_cycles=2000000):
+        sub = commands.add_parser(name, help=help_text)
+        sub.set_defaults(function=function)
+        sub.add_argument("--harness", required=True)
+        sub.add_argument("--out", required=True)
+        if name != "rollback-test":
+            sub.add_argument("--seed", required=True)
+        sub.add_argument("--latency", default=latency)
+        sub.add_argument("--max-cycles", type=int, default=max_cycles)
+        return sub
+
+    sub = command("upsets", upsets, "single-replica upsets compared cycle for cycle with the fault-free run", "0:3")
+    sub.add_argument("--model", required=True)
+    sub.add_argument("--runs", type=int, required=True, help="random single upsets in all")
+    sub.add_argument("--program", action="append", required=True, help="name=elf")
+    sub.add_argument("--corner-cases", action="store_true")
+    sub.add_argument("--corner-program", help="program for the corner cases, default the first")
+    sub.add_argument("--jobs", type=int, default=os.cpu_count())
+    sub.add_argument("--target", type=float, default=1.0, help="share of identical runs required")
+    sub.add_argument("--keep", action="store_true", help="keep the folders of identical runs")
+    sub.add_argument("--apb-dump", action="store_true", help="check the APB counters and log after TOHOST")
+    sub.add_argument("--pps", default="0:0", help="PPS train of every run, <period>:<phase>")
+
+    sub = command("rollback", rollback, "double-bit errors in the register file, DTCM load data and journal")
+    sub.add_argument("--model", required=True)
+    sub.add_argument("--runs", type=int, default=2000)
+    sub.add_argument("--program", action="append", required=True, help="name=elf")
+    sub.add_argument("--jobs", type=int, default=4)
+    sub.add_argument("--target", type=float, default=0.995)
+    sub.add_argument("--apb-dump", action="store_true", help="check the APB counters and log after TOHOST")
+    sub.add_argument("--pps", default="0:0", help="PPS train of every run, <period>:<phase>")
+
+    sub = command("rollback-test", rollback_test, "directed double-bit errors that must roll back and match Spike")
+    sub.add_argument("--elf", required=True)
+    sub.add_argument("--irq-elf", required=True, help="program for the interrupt during a restore")
+    sub.add_argument("--model", required=True)
+
+    sub = command("stalls", stalls, "share of cycles in which W waits only for the checkpoint unit")
+    sub.add_argument("--elf", required=True)
+    sub.add_argument("--target", type=float, default=0.04)
+
+    sub = command("scrub", scrub, "single-bit TCM errors at a fixed rate against the fault-free run",
+                  max_cycles=3000000)
+    sub.add_argument("--elf", required=True)
+    sub.add_argument("--every", type=int, default=1000, help="cycles between two errors")
+    sub.add_argument("--cycles", type=int, default=2000000, help="cycles of the run that take errors")
+    sub.add_argument("--ahead", action="store_true", help="place every error where the walk reads it in the run")
+
+    sub = command("scrub-walk", scrub_walk, "scrubber revisit interval and port share from the TCM port trace")
+    sub.add_argument("--elf", required=True)
+    sub.add_argument("--bound", type=int, default=1 << 19, help="longest revisit interval allowed")
+    sub.add_argument("--window", type=int, default=16, help="cycles per scrubber slot")
+    sub.add_argument("--full", action="store_true", help="measure two whole passes instead of projecting one")
+    sub.add_argument("--controlled-resets", type=int, default=0, help="COMMAND resets the walk must carry on across")
+    sub.add_argument("--reset-every", type=int, default=5000)
+
+    args = parser.parse_args()
+    if os.path.isdir(args.out):
+        shutil.rmtree(args.out)
+    os.makedirs(args.out)
+    if args.command in ("upsets", "rollback"):
+        # Every run of a campaign uses one build, whatever is rebuilt meanwhile
+        args.harness = shutil.copy2(args.harness, os.path.join(args.out, "gs_harness"))
+    return args.function(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

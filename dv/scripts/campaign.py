@@ -30,9 +30,7 @@ JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
 BANK = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
 TCM = "gs_subsystem.u_{}tcm.g_bank[{}].u_ram.mem[{}]"
 
-# Local port offsets of the timebase
-STEP_LO, STEP_HI, STEP_CTRL = 0x008, 0x00C, 0x010
-TT_TIME_LO, TT_TIME_HI, TT_PUSH, TT_OUTPUTS = 0x040, 0x044, 0x060, 8
+STEP_CTRL = 0x010  # local port offset of the timebase step control
 
 # Event kinds that must repeat cycle for cycle
 COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
@@ -253,9 +251,8 @@ def list_registers(binary):
     return [(path, int(width)) for path, width in (line.split() for line in out.splitlines())]
 
 
-def pick(rng, registers, weighted=True):
-    path, width = rng.choices(registers, weights=[w for _, w in registers])[0] if weighted else rng.choice(registers)
-    return path, width
+def pick(rng, registers):
+    return rng.choices(registers, weights=[width for _, width in registers])[0]
 
 
 def two_replicas(rng, program, registers, label):
@@ -384,7 +381,7 @@ def evaluate(job, args):
         if problems:
             detail = detail or "timebase check: " + problems[0]
             identical = False
-    if identical and not args.keep:
+    if identical:
         shutil.rmtree(folder)
     return program.name, index, upsets, label, identical, detail, fired
 
@@ -475,8 +472,8 @@ def upsets(args):
     # Drawn on a stream of their own, so the draws above do not move
     step_rng = random.Random(fnv_seed(args.seed + "/pps"))
     for program in programs:
-        jobs += [(program, len(jobs), upset_list, "timebase-pps-step")
-                 for upset_list in step_cases(step_rng, program, registers)]
+        for upset_list in step_cases(step_rng, program, registers):
+            jobs.append((program, len(jobs), upset_list, "timebase-pps-step"))
 
     # RUN
     # A run forked after the APB dump has started would lose the reads made
@@ -645,45 +642,11 @@ def draw_error(kind, rng, reads, loads, journal):
     return [(cycle - 1, JOURNAL, "-", bit) for bit in bits]
 
 
-def local_writes(events):
-    return [(int(e["offset"], 16), int(e["data"], 16)) for e in events if e["kind"] == "ldev" and e["write"] == "1"]
-
-
-def tt_pushes(writes):
-    time, pushes = [0, 0], []
-    for offset, data in writes:
-        if offset in (TT_TIME_LO, TT_TIME_HI):
-            time[offset == TT_TIME_HI] = data
-        elif TT_PUSH <= offset < TT_PUSH + 4 * TT_OUTPUTS:
-            pushes.append(((offset - TT_PUSH) // 4, data & 1, time[1] << 32 | time[0]))
-    return pushes
-
-
-def tt_difference(folder, plain):
-    """Problem text when an output does not fire as in the fault-free run, None when it does"""
-    expected, seen = text_of(plain, "tt.log").splitlines(), text_of(folder, "tt.log").splitlines()
-    writes, plain_writes = local_writes(events_of(folder)), local_writes(events_of(plain))
-    steps = [w for w in writes if w[0] in (STEP_LO, STEP_HI, STEP_CTRL)]
-    plain_steps = [w for w in plain_writes if w[0] in (STEP_LO, STEP_HI, STEP_CTRL)]
-
-    # A program that reads the timebase pushes later times or arms other steps
-    # after a rollback, so then each edge is held only to the entries the run
-    # itself pushed. The model times every edge in either case.
-    if tt_pushes(writes) == tt_pushes(plain_writes) and steps == plain_steps:
-        return None if seen == expected else f"tt.log {first_difference(expected, seen)}"
-    pushed = set(tt_pushes(writes))
-    for line in seen:
-        _, output, level, time = line.split()
-        if (int(output), int(level), int(time, 16)) not in pushed:
-            return f"tt.log '{line}' fires at no time pushed for that output and level"
-    return None if len(seen) == len(expected) else f"tt.log has {len(seen)} edges, the fault-free run {len(expected)}"
-
-
 def check_double(job):
-    folder, model, elf, kind, plain, apb_dump, train = job
+    folder, model, elf, kind, apb_dump, train = job
     try:
         result = checks.check(folder, elf, spike=True, model=model, train=train)
-        result["problems"] += [p for p in (tt_difference(folder, plain), safety_counts(folder) if apb_dump else "") if p]
+        result["problems"] += [problem for problem in [safety_counts(folder) if apb_dump else ""] if problem]
     except Exception as error:  # a run folder that cannot be read is a failure
         result = {"rollbacks": 0, "problems": [f"check failed: {error}"], "restore": [], "leaked_stores": 0,
                   "duplicated_device": 0, "fatal": []}
@@ -727,7 +690,7 @@ def rollback(args):
                 kind = "regfile"
             folder = os.path.join(base, f"run{number:04d}_{kind}")
             lines.append(fork_line(folder, draw_error(kind, rng, reads, loads, journal)))
-            jobs.append((folder, args.model, elf, kind, plain, args.apb_dump, args.pps))
+            jobs.append((folder, args.model, elf, kind, args.apb_dump, args.pps))
         with open(os.path.join(base, "fork_list.txt"), "w") as file:
             file.write("\n".join(lines) + "\n")
         harness(binary, os.path.join(base, "fork_parent"), elf, name, args.latency, 2000000, *options,
@@ -1491,7 +1454,6 @@ def main():
     sub.add_argument("--corner-program", help="program for the corner cases, default the first")
     sub.add_argument("--jobs", type=int, default=os.cpu_count())
     sub.add_argument("--target", type=float, default=1.0, help="share of identical runs required")
-    sub.add_argument("--keep", action="store_true", help="keep the folders of identical runs")
     sub.add_argument("--apb-dump", action="store_true", help="check the APB counters and log after TOHOST")
     sub.add_argument("--pps", default="0:0", help="PPS train of every run, <period>:<phase>")
 

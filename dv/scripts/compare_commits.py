@@ -158,20 +158,15 @@ def read_events(path):
     return events
 
 
-def instruction_class(instr):
+def plain(instr):
+    """Neither a load, a store, a system instruction nor a divide, which can reach W later after a restore"""
     if instr & 3 != 3:
         quadrant, funct3 = instr & 3, (instr >> 13) & 7
-        if (quadrant, funct3) in ((0, 2), (2, 2)):
-            return "load"
-        if (quadrant, funct3) in ((0, 6), (2, 6)):
-            return "store"
-        if quadrant == 2 and funct3 == 4 and (instr >> 2) & 31 == 0 and (instr >> 12) & 1:
-            return "system"
-        return "plain"
+        jalr = quadrant == 2 and funct3 == 4 and (instr >> 2) & 31 == 0 and (instr >> 12) & 1
+        return (quadrant, funct3) not in ((0, 2), (2, 2), (0, 6), (2, 6)) and not jalr
     opcode = instr & 0x7F
-    if opcode == 0x33 and instr >> 25 == 1 and (instr >> 12) & 7 >= 4:
-        return "divide"
-    return {0x03: "load", 0x23: "store", 0x73: "system", 0x0F: "system"}.get(opcode, "plain")
+    divide = opcode == 0x33 and instr >> 25 == 1 and (instr >> 12) & 7 >= 4
+    return opcode not in (0x03, 0x23, 0x73, 0x0F) and not divide
 
 
 def signed(value, bits):
@@ -233,7 +228,7 @@ class Run:
         self.dropped = set()  # event indices of the dropped commits and traps
         self.rollbacks = []
         self.problems = []
-        self.restore_samples = []  # (cycles to the first commit, its instruction class)
+        self.restore_samples = []  # (cycles to the first commit, whether that commit is plain)
         self.build()
 
     def build(self):
@@ -252,7 +247,7 @@ class Run:
                         rollback["first_commit"] = event["cycle"]
                         if not rollback["trap_between"]:
                             self.restore_samples.append((event["cycle"] - rollback["cycle"],
-                                                         instruction_class(commit["instr"])))
+                                                         plain(commit["instr"])))
                             self.refetch(rollback, commit["pc"], "the first commit")
             elif kind == "devret" and pending_devload:
                 commit = pending_devload.pop(0)
@@ -538,7 +533,7 @@ def check(folder, elf, spike=False, model=None, train=None):
     run, difference = follow_spike(events, folder, elf) if spike else (Run(events), None)
     end = next((e for e in events if e["kind"] == "end"), None)
     result = {"rollbacks": len(run.rollbacks), "problems": list(run.problems), "end": end["status"] if end else "none",
-              "restore": sorted({offset for offset, kind in run.restore_samples if kind == "plain"}),
+              "restore": sorted({offset for offset, simple in run.restore_samples if simple}),
               "discarded": [r.get("discarded") for r in run.rollbacks],
               "fatal": [(e["cycle"], e["addr"]) for e in events if e["kind"] == "error" and e["class"] == "2"],
               "rollback_list": [(r["cycle"], f"0x{r['pc']:08x}") for r in run.rollbacks], "spike": difference is None}

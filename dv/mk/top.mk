@@ -88,7 +88,7 @@ campaign-upsets: $(HARNESS_BIN) $(MODEL_BIN) programs
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
 
 test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_ELF)
-	python3 dv/scripts/campaign.py rollback-test --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
+	python3 dv/scripts/rollback_test.py --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
 	    --irq-elf $(ROLLBACK_IRQ_ELF) --model $(MODEL_BIN) --out $(HARNESS_RUNS)/rollback
 
 # Outside TOP_TESTS: the acceptance run for double-bit errors

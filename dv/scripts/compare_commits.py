@@ -24,7 +24,7 @@ SPIKE_RETRIES = 6
 
 # mcycle, mcycleh, cycle, cycleh, time, timeh
 MASKED_CSRS = {0xB00, 0xB80, 0xC00, 0xC80, 0xC01, 0xC81}
-# the same and the retire counters, which a rollback moves apart from Spike
+# The same and the retire counters, which a rollback moves apart from Spike
 ROLLBACK_CSRS = MASKED_CSRS | {0xB02, 0xB82, 0xC02, 0xC82}
 
 

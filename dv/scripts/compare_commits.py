@@ -142,10 +142,12 @@ def spike_stream(path):
 def read_events(path):
     events = []
     with open(path) as file:
-        for line in file:
+        for number, line in enumerate(file, 1):
             tokens = line.split()
-            if len(tokens) < 2 or not tokens[0].isdigit():
+            if not tokens:
                 continue
+            if len(tokens) < 2 or not tokens[0].isdigit():
+                raise ValueError(f"{path}:{number}: unparsed line: {line.strip()}")
             event = dict(token.split("=", 1) for token in tokens[2:] if "=" in token)
             event.update(cycle=int(tokens[0]), kind=tokens[1], text=line.rstrip("\n"))
             events.append(event)

@@ -294,11 +294,11 @@ A campaign compares each upset run with its fault-free run. Runs are forked
 from the fault-free run at their first upset, which gives the same files as
 a run from reset. A miss is printed with program, register, replica, bit
 and cycle. The reference model checks the timebase reads, phase steps and
-time-tag edges of every run whose local port traffic or ``tt.log`` differs
-from the fault-free run, and the pulses seen at ``pps_i`` must follow the
-programmed train. Each campaign first shows that these checks fail on a copy
-of the fault-free run with one ``tt.log`` edge a cycle late and on a run whose
-train starts a cycle late.
+time-tag edges of every double-bit error run, and of every upset run whose
+local port traffic or ``tt.log`` differs from the fault-free run. The pulses
+seen at ``pps_i`` must follow the programmed train. Each campaign first shows
+that these checks fail on a copy of the fault-free run with one ``tt.log``
+edge a cycle late and on a run whose train starts a cycle late.
 
 Formal proofs
 -------------

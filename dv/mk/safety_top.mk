@@ -56,14 +56,16 @@ test-top-safety-counts: $(SAFETY_HARNESS) $(SAFETY_PROGS)/smoke.elf
 	    --out $(SAFETY_RUNS)/safety_counts --seed safety-counts
 
 # Outside TOP_TESTS: the acceptance runs for scrubbing
+# The DCT in scrub_load arms phase steps and times entries after them, so the
+# runs need the campaigns' PPS train or its queues never drain.
 measure-scrub: $(SAFETY_HARNESS) $(SCRUB_MEASURE_ELF)
 	python3 dv/scripts/campaign.py scrub-walk --harness $(SAFETY_HARNESS) --elf $(SCRUB_MEASURE_ELF) \
 	    --out $(SAFETY_RUNS)/scrub_measure --seed scrub-measure --max-cycles 2500000 --full \
-	    --controlled-resets 8 --reset-every 50000
+	    --controlled-resets 8 --reset-every 50000 --pps $(CAMPAIGN_PPS)
 
 campaign-scrub: $(SAFETY_HARNESS) $(SCRUB_CAMPAIGN_ELF)
 	python3 dv/scripts/campaign.py scrub --harness $(SAFETY_HARNESS) --elf $(SCRUB_CAMPAIGN_ELF) \
 	    --out $(SAFETY_RUNS)/scrub_campaign --seed scrub-campaign --every 1000 --cycles 2000000 \
-	    --max-cycles 3000000
+	    --max-cycles 3000000 --pps $(CAMPAIGN_PPS)
 
 TOP_TESTS += test-top-apb-load test-top-scrub-slice test-top-safety-counts

@@ -756,7 +756,8 @@ def stalls(args):
 # SINGLE-BIT TCM ERRORS
 def scrub(args):
     def scrub_run(folder, *options):
-        status = harness(args.harness, folder, args.elf, args.seed, args.latency, args.max_cycles, "+apb_dump", *options)
+        status = harness(args.harness, folder, args.elf, args.seed, args.latency, args.max_cycles, "+apb_dump",
+                         f"+pps={args.pps}", *options)
         return status, text_of(folder, "harness.out").strip().splitlines()
 
     plain = os.path.join(args.out, "plain")
@@ -877,7 +878,7 @@ def walk_figures(slots, walk_start, end, window):
 
 
 def scrub_walk(args):
-    options = ["+tcm_trace"]
+    options = ["+tcm_trace", f"+pps={args.pps}"]
     if args.controlled_resets:
         # The release is at edge 8 in every run without a system reset
         schedule = os.path.join(args.out, "resets.apb")
@@ -994,6 +995,7 @@ def main():
     sub.add_argument("--every", type=int, default=1000, help="cycles between two errors")
     sub.add_argument("--cycles", type=int, default=2000000, help="cycles of the run that take errors")
     sub.add_argument("--ahead", action="store_true", help="place every error where the walk reads it in the run")
+    sub.add_argument("--pps", default="0:0", help="PPS train of both runs, <period>:<phase>")
 
     sub = command("scrub-walk", scrub_walk, "scrubber revisit interval and port share from the TCM port trace")
     sub.add_argument("--elf", required=True)
@@ -1002,6 +1004,7 @@ def main():
     sub.add_argument("--full", action="store_true", help="measure two whole passes instead of projecting one")
     sub.add_argument("--controlled-resets", type=int, default=0, help="COMMAND resets the walk must carry on across")
     sub.add_argument("--reset-every", type=int, default=5000)
+    sub.add_argument("--pps", default="0:0", help="PPS train of the run, <period>:<phase>")
 
     args = parser.parse_args()
     if os.path.isdir(args.out):

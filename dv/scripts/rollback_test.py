@@ -14,7 +14,8 @@ from campaign import dtcm_path, events_of, harness, injection, text_of  # noqa: 
 BANK = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
 T1, S2, S4, S5, S6, S8, S9 = 6, 18, 20, 21, 22, 24, 25  # registers of the rollback program
 DEVICE_MASK = 0x30  # address bits 4 and 5, which keep a corrupted base in the device region
-UNIT_CHECKPOINT, ERR_FATAL, FATAL_BOUND = 5, 2, 64
+UNIT_CHECKPOINT, ERR_FATAL = 5, 2
+FATAL_BOUND = 1 + 64 + 1  # the checkpoint specification's bound from the upset to fatal_o
 LOAD_FAULT = 5
 IRQ_SET = 0x80000008
 FIRST_DELAY, SECTIONS = 8, 48  # the interrupt program requests its line with delay FIRST_DELAY + section

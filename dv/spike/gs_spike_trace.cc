@@ -88,7 +88,7 @@ void DesignTrace::load(const std::string &path) {
     } else if (kind == "rollback") {
       // Commit numbers would count the discarded intervals
       std::fprintf(stderr, "error: the design trace %s has a rollback, Spike follows only the edited trace of "
-                   "rollback_check.py\n", path.c_str());
+                   "compare_commits.py\n", path.c_str());
       std::exit(2);
     } else if (kind == "reset" && values.count("level") && values.at("level") == "0" && commits) {
       std::fprintf(stderr, "error: the design trace %s has a reset after its first commit\n", path.c_str());

@@ -252,8 +252,7 @@ does not state yet or does not settle:
   ``mip.MEIP`` is set while an enabled line or the bus error is pending, and
   an unsupported ``mstatus.MPP`` value is written as U.
 - A write of ``mconfigptr`` is an illegal instruction, as for every address
-  whose bits 11:10 are ``11``. The Traps section of the writeback
-  specification also lists it among the CSRs whose writes are ignored.
+  whose bits 11:10 are ``11``.
 
 Top-level flow
 --------------

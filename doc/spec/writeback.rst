@@ -105,8 +105,9 @@ A CSR access is illegal when the address is not in the table below, when U
 mode accesses an address whose bits 9:8 are not zero, when U mode reads a
 counter that ``mcounteren`` does not enable, or when the instruction writes an
 address whose bits 11:10 are ``11``. ``csrrs`` and ``csrrc`` with ``rs1`` (or
-the immediate) zero do not write. A write to ``misa``, ``mstatush``,
-``mconfigptr`` or an unimplemented performance counter is ignored.
+the immediate) zero do not write. A write to ``misa``, ``mstatush`` or an
+unimplemented performance counter is ignored, and a write to ``mconfigptr``
+is illegal like any write to a read-only address.
 
 On trap entry ``mepc`` takes the next PC to commit, ``mcause`` the cause (bit
 31 set for an interrupt), ``mtval`` the value above (zero for an interrupt),

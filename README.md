@@ -8,6 +8,8 @@ register file carry SEC-DED codes. An uncorrectable error in the register file,
 the DTCM load data or the journal rolls the core back to its last committed
 checkpoint in a constant number of cycles.
 
+This is release 1.0 of the block.
+
 ```
                 +--------------------------------------------------------------+
  irq_i[31:0] -->|  F1 --> F2 --> F3 --> D --> X --> M --> W      gs_core       |
@@ -182,10 +184,14 @@ with ideal clocks.
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
 | checkpoint stalls on the DCT program | 0 of 46,019 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
+| divider latency for every operand | 34 cycles between back-to-back divides in 52 of 52, with zero, overflow and extreme operands | one latency | `test-top-div-latency` |
+| single-bit errors in the register file, journal and checkpoint banks | 134 of 134 upsets with traces identical to the fault-free run and one correction report each | corrected, no cycle lost | `test-top-ecc-single` |
+| uncorrectable ITCM word | `fatal_o` one cycle after the first fatal report, nothing from the word commits, `FATAL_CAUSE` from the reports, and the trap carries the fetch address in `mtval`, for a fetched word, a second parcel and a word found by the walk | | `test-top-itcm-fatal`, `test-top-itcm-fatal-mtval` |
+| random RV32IMC programs | 50 of 50 seeds (`random-0` to `random-49`) match Spike commit for commit and pass the reference model; a draw of 400 seeds (`RANDOM_COUNT=400`) 400 of 400 | | `test-top-random` |
 | external interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 and the ITCM request for the handler in cycle t+2 | one constant | `test-top-directed`, `test-writeback` |
 | timer interrupt entry latency | 3 cycles from the cycle in which `mtime` equals `mtimecmp` to the handler fetch request (`timer_irq` at +1, trap at +2), in 43 of 43 entries and in 25 of 25 runs with a rollback around the match | one constant | `test-top-timetag`, `test-top-timetag-rollback` |
 | time-tagged edges | every edge at exactly its programmed timebase value: 122 edges and 29 phase steps in the directed programs, 16 edges in each workload, and identical traces across a rollback with entries pending and a step armed | exact | `test-top-timetag`, `test-top-workloads`, `test-top-timetag-rollback` |
-| scrub revisit interval and port share | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets | under 2^19 cycles, one slot in 16 | `measure-scrub` |
+| scrub revisit interval and port share | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets, with the PPS train 2500:1000 | under 2^19 cycles, one slot in 16 | `measure-scrub` |
 | single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected, commit, AXI, trap and time-tag traces identical to the fault-free run, 1,999 corrected events (13 DTCM stack words were stored to before any read), counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
@@ -238,7 +244,9 @@ with ideal clocks.
   length of the repeated commits, and `minstret` is not compared there. The
   time-tag programs do not run on Spike. The reference model does not follow
   a reset after the first commit, so such runs are compared with Spike one
-  segment at a time from the reset PC.
+  segment at a time from the reset PC. Spike has no Zihpm and traps
+  `hpmcounter3` to `hpmcounter31`, so the random programs do not read them,
+  and the design's zero reads there are not checked at the top level.
 - The handler fetch request is not visible in the top-level traces, so the top
   level measures the trap cycle, and the fetch one cycle later is measured in
   the writeback and front-end unit tests.
@@ -252,8 +260,6 @@ with ideal clocks.
   the scrubber before its write-back is reported by both. The unit
   specifications state these rules, and `check_safety_counts.py` predicts
   them.
-- The LOG_LOST limit is reached only in the safety manager's unit test, not at
-  the top level.
 - Verilator's line coverage counts statement blocks and branch arms, not
   continuous assignments, so the line figure says nothing of `assign`
   statements.

@@ -84,3 +84,20 @@ if {[current_design] eq "gs_execute"} {
   }
   set_output_delay -clock clk -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
 }
+
+# REDIRECT PC
+# gs_execute and gs_writeback compute the redirect PC in the cycle it is
+# taken, and gs_frontend loads it straight into its PC registers behind a
+# select in gs_core. The ITCM address comes from those registers, not from the
+# redirect PC. The front end needs the PC 125.5 ps before the edge in its
+# synthesized netlist at the slow corner (make pnr-synth UNIT=gs_frontend,
+# before placement), and gets 100 ps more for its placement and the select.
+# Both sides of the port use the same split, so the front end layout checks
+# the share given to it.
+set redirect_pc_share [expr {125.5 + 100}]
+if {[current_design] eq "gs_execute" || [current_design] eq "gs_writeback"} {
+  set_output_delay -clock clk -max $redirect_pc_share [get_ports {redirect_pc_o*}]
+}
+if {[current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
+}

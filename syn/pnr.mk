@@ -40,13 +40,16 @@ pnr-all:
 pnr-table:
 	python3 syn/pnr_figures.py $(wildcard $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)))
 
-# Port arrivals and input windows of a routed unit, for the budgets of its neighbours
-PNR_RESULTS = $(PNR_DIR)/results/asap7/$(UNIT)/base
+# Port arrivals and input windows of a unit, for the budgets of its neighbours,
+# from its routed netlist or with PNR_STAGE=synth from make pnr-synth
+PNR_STAGE   ?= final
+PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(UNIT)/base
+PNR_NETLIST  = $(PNR_RESULTS)/$(if $(filter synth,$(PNR_STAGE)),1_2_yosys.v,6_final.spef)
 
 pnr-ports: pnr-check-unit
-	@test -f $(PNR_RESULTS)/6_final.spef || { echo "FAIL no routed $(UNIT) in $(PNR_DIR)"; exit 1; }
-	UNIT=$(UNIT) RESULTS_DIR=$(PNR_RESULTS) sta -no_init -exit syn/pnr_ports.tcl 2>&1 | grep -v '^Warning'; \
-	    test $${PIPESTATUS[0]} -eq 0
+	@test -f $(PNR_NETLIST) || { echo "FAIL no $(PNR_NETLIST)"; exit 1; }
+	UNIT=$(UNIT) PNR_STAGE=$(PNR_STAGE) RESULTS_DIR=$(PNR_RESULTS) sta -no_init -exit syn/pnr_ports.tcl 2>&1 | \
+	    grep -v '^Warning'; test $${PIPESTATUS[0]} -eq 0
 
 # Gate-level run of the full-block netlist from make synth in Icarus
 RV_PREFIX   ?= riscv64-unknown-elf-

@@ -1,5 +1,5 @@
-# Port timing of a routed unit at the slow corner, read from its final netlist
-# and parasitics, for the budget of the unit on the other side of each port.
+# Port timing of a unit at the slow corner, for the budget of the unit on the
+# other side of each port.
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set unit $::env(UNIT)
 set results $::env(RESULTS_DIR)
@@ -9,10 +9,18 @@ foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_
   read_liberty $lib_dir/asap7sc7p5t_$group
 }
 read_liberty $lib_dir/fakeram7_2048x39.lib
-read_verilog $results/6_final.v
-link_design $unit
-read_sdc $results/6_final.sdc
-read_spef $results/6_final.spef
+# The synthesized netlist has ideal clocks and no wires, so its figures are
+# only an estimate for a unit that has no layout yet
+if {$::env(PNR_STAGE) eq "synth"} {
+  read_verilog $results/1_2_yosys.v
+  link_design $unit
+  read_sdc $results/1_synth.sdc
+} else {
+  read_verilog $results/6_final.v
+  link_design $unit
+  read_sdc $results/6_final.sdc
+  read_spef $results/6_final.spef
+}
 
 set period [get_property [get_clocks clk] period]
 

@@ -90,8 +90,9 @@ if {[current_design] eq "gs_execute"} {
 # taken, and gs_frontend loads it straight into its PC registers behind a
 # select in gs_core. The ITCM address comes from those registers, not from the
 # redirect PC. The front end needs the PC 125.5 ps before the edge in its
-# synthesized netlist at the slow corner (make pnr-synth UNIT=gs_frontend,
-# before placement), and gets 100 ps more for its placement and the select.
+# synthesized netlist at the slow corner (make pnr-ports UNIT=gs_frontend
+# PNR_STAGE=synth, before placement), and gets 100 ps more for its placement
+# and the select.
 # Both sides of the port use the same split, so the front end layout checks
 # the share given to it.
 set redirect_pc_share [expr {125.5 + 100}]

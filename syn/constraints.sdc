@@ -34,15 +34,15 @@ if {[llength $pps_first_flops] > 0} {
 # block budget on both sides left only 470 ps for the array read and the
 # SEC-DED correction. These ports take gs_decode's own figures instead, from
 # its routed netlist and parasitics at the slow corner (make pnr-ports
-# UNIT=gs_decode): the read addresses arrive at 1102.7 ps, and the read data
-# and the error flags must arrive 98.9 ps before the capturing edge. Each side
+# UNIT=gs_decode): the read addresses arrive at 1110.7 ps, and the read data
+# and the error flags must arrive 112.4 ps before the capturing edge. Each side
 # gets 50 ps more for the wire between the two units and the skew between
 # their clock trees, which neither layout sees. The address figure holds only
 # while the fetch packet reaches gs_decode at the block budget. corr_a and
 # corr_b have no load in gs_decode and are held to the read data figure.
 if {[current_design] eq "gs_regfile"} {
-  set decode_address_arrival 1102.7
-  set decode_data_required 98.9
+  set decode_address_arrival 1110.7
+  set decode_data_required 112.4
   set neighbour_margin 50
 
   set_input_delay -clock clk -max [expr {$decode_address_arrival + $neighbour_margin}] \
@@ -64,15 +64,15 @@ if {[current_design] eq "gs_frontend"} {
 # EXECUTE STAGE
 # The D-to-X register sits in gs_decode, so the whole X stage of gs_execute
 # hangs between its issue inputs and its outputs. The issue packet takes
-# gs_decode's routed arrival (359.3 ps, make pnr-ports UNIT=gs_decode) plus
+# gs_decode's routed arrival (358.5 ps, make pnr-ports UNIT=gs_decode) plus
 # the 50 ps neighbour margin used for the register file. The forwarded X value
 # (fwd.x bits 31 to 0) goes straight into the operand select in front of the
-# D-to-X register, and takes gs_decode's figure for that input (375.2 ps before
+# D-to-X register, and takes gs_decode's figure for that input (418.8 ps before
 # the edge) plus the same margin. The valid, rd and ready bits of fwd.x feed
 # the stall logic and keep the block budget.
 if {[current_design] eq "gs_execute"} {
-  set decode_issue_arrival 359.3
-  set decode_forward_required 375.2
+  set decode_issue_arrival 358.5
+  set decode_forward_required 418.8
   set neighbour_margin 50
 
   set_input_delay -clock clk -max [expr {$decode_issue_arrival + $neighbour_margin}] \

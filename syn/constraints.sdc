@@ -102,3 +102,11 @@ if {[current_design] eq "gs_execute" || [current_design] eq "gs_writeback"} {
 if {[current_design] eq "gs_frontend"} {
   set_input_delay -clock clk -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
 }
+
+# COMMIT TRACE
+# The trace port of gs_writeback is read only by the commit monitor that the
+# testbench binds into the core. Nothing in gs_core loads it, so in the block
+# no flop captures these outputs, and they are not timed in the unit layout.
+if {[current_design] eq "gs_writeback"} {
+  set_false_path -to [get_ports {trace.*}] -comment "trace port has no load in gs_core, testbench monitor only"
+}

@@ -110,3 +110,41 @@ if {[current_design] eq "gs_frontend"} {
 if {[current_design] eq "gs_writeback"} {
   set_false_path -to [get_ports {trace.*}] -comment "trace port has no load in gs_core, testbench monitor only"
 }
+
+# WRITEBACK RESULTS
+# gs_writeback forms the committed result from the M-to-W packet within the
+# cycle and hands it to gs_decode, gs_regfile and gs_checkpoint, which all
+# capture it in flops. Each port is split between the two units, and both
+# sides use the same split.
+# - The forwarded W value (fwd.w bits 31 to 0) takes gs_decode's routed figure
+#   of 416.6 ps before the edge (make pnr-ports UNIT=gs_decode) plus the 50 ps
+#   neighbour margin.
+# - The register file write port takes 670.0 ps, the worst of rf.wen, rf.waddr
+#   and rf.wdata in the first routed gs_regfile (8ae739e), plus 50 ps.
+# - The commit ports of gs_checkpoint take 582.0 ps, the worst of them in its
+#   synthesized netlist (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth),
+#   plus 100 ps for its placement.
+set writeback_forward_share [expr {416.6 + 50}]
+set writeback_regfile_share [expr {670.0 + 50}]
+set writeback_commit_share [expr {582.0 + 100}]
+set writeback_commit_ports {ckpt.commit ckpt.commit_close ckpt.commit_dev_load ckpt.commit_dev_rd
+                            ckpt.commit_rd* ckpt.commit_rd_data* ckpt.commit_rd_we}
+
+if {[current_design] eq "gs_writeback"} {
+  set forward_value {}
+  for {set bit 0} {$bit < 32} {incr bit} {
+    lappend forward_value [get_ports "fwd.w\[$bit\]"]
+  }
+  set_output_delay -clock clk -max $writeback_forward_share $forward_value
+  set_output_delay -clock clk -max $writeback_regfile_share [get_ports {rf.wen rf.waddr* rf.wdata*}]
+  set_output_delay -clock clk -max $writeback_commit_share [get_ports $writeback_commit_ports]
+}
+if {[current_design] eq "gs_regfile"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $writeback_regfile_share}] \
+      [get_ports {rf.wen rf.waddr* rf.wdata*}]
+}
+if {[current_design] eq "gs_checkpoint"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $writeback_commit_share}] \
+      [get_ports $writeback_commit_ports]
+}
+

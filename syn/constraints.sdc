@@ -148,3 +148,17 @@ if {[current_design] eq "gs_checkpoint"} {
       [get_ports $writeback_commit_ports]
 }
 
+# REGISTER FILE RESTORE PORT
+# A rollback copies the committed bank of gs_checkpoint into gs_regfile, one
+# register a cycle, straight from the bank read. The port takes 611.6 ps, the
+# worst of rf.restore_en, rf.restore_addr and rf.restore_data in the first
+# routed gs_regfile (8ae739e), plus the 50 ps neighbour margin, and both sides
+# use the same split.
+set restore_share [expr {611.6 + 50}]
+if {[current_design] eq "gs_checkpoint"} {
+  set_output_delay -clock clk -max $restore_share [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
+}
+if {[current_design] eq "gs_regfile"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $restore_share}] \
+      [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
+}

@@ -34,15 +34,15 @@ if {[llength $pps_first_flops] > 0} {
 # block budget on both sides left only 470 ps for the array read and the
 # SEC-DED correction. These ports take gs_decode's own figures instead, from
 # its routed netlist and parasitics at the slow corner (make pnr-ports
-# UNIT=gs_decode): the read addresses arrive at 1102.7 ps, and the read data
-# and the error flags must arrive 98.9 ps before the capturing edge. Each side
+# UNIT=gs_decode): the read addresses arrive at 1110.7 ps, and the read data
+# and the error flags must arrive 112.4 ps before the capturing edge. Each side
 # gets 50 ps more for the wire between the two units and the skew between
 # their clock trees, which neither layout sees. The address figure holds only
 # while the fetch packet reaches gs_decode at the block budget. corr_a and
 # corr_b have no load in gs_decode and are held to the read data figure.
 if {[current_design] eq "gs_regfile"} {
-  set decode_address_arrival 1102.7
-  set decode_data_required 98.9
+  set decode_address_arrival 1110.7
+  set decode_data_required 112.4
   set neighbour_margin 50
 
   set_input_delay -clock clk -max [expr {$decode_address_arrival + $neighbour_margin}] \
@@ -64,15 +64,15 @@ if {[current_design] eq "gs_frontend"} {
 # EXECUTE STAGE
 # The D-to-X register sits in gs_decode, so the whole X stage of gs_execute
 # hangs between its issue inputs and its outputs. The issue packet takes
-# gs_decode's routed arrival (359.3 ps, make pnr-ports UNIT=gs_decode) plus
+# gs_decode's routed arrival (358.5 ps, make pnr-ports UNIT=gs_decode) plus
 # the 50 ps neighbour margin used for the register file. The forwarded X value
 # (fwd.x bits 31 to 0) goes straight into the operand select in front of the
-# D-to-X register, and takes gs_decode's figure for that input (375.2 ps before
+# D-to-X register, and takes gs_decode's figure for that input (418.8 ps before
 # the edge) plus the same margin. The valid, rd and ready bits of fwd.x feed
 # the stall logic and keep the block budget.
 if {[current_design] eq "gs_execute"} {
-  set decode_issue_arrival 359.3
-  set decode_forward_required 375.2
+  set decode_issue_arrival 358.5
+  set decode_forward_required 418.8
   set neighbour_margin 50
 
   set_input_delay -clock clk -max [expr {$decode_issue_arrival + $neighbour_margin}] \
@@ -83,4 +83,82 @@ if {[current_design] eq "gs_execute"} {
     lappend forward_value [get_ports "fwd.x\[$bit\]"]
   }
   set_output_delay -clock clk -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
+}
+
+# REDIRECT PC
+# gs_execute and gs_writeback compute the redirect PC in the cycle it is
+# taken, and gs_frontend loads it straight into its PC registers behind a
+# select in gs_core. The ITCM address comes from those registers, not from the
+# redirect PC. The front end needs the PC 125.5 ps before the edge in its
+# synthesized netlist at the slow corner (make pnr-ports UNIT=gs_frontend
+# PNR_STAGE=synth, before placement), and gets 100 ps more for its placement
+# and the select.
+# Both sides of the port use the same split, so the front end layout checks
+# the share given to it.
+set redirect_pc_share [expr {125.5 + 100}]
+if {[current_design] eq "gs_execute" || [current_design] eq "gs_writeback"} {
+  set_output_delay -clock clk -max $redirect_pc_share [get_ports {redirect_pc_o*}]
+}
+if {[current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
+}
+
+# COMMIT TRACE
+# The trace port of gs_writeback is read only by the commit monitor that the
+# testbench binds into the core. Nothing in gs_core loads it, so in the block
+# no flop captures these outputs, and they are not timed in the unit layout.
+if {[current_design] eq "gs_writeback"} {
+  set_false_path -to [get_ports {trace.*}] -comment "trace port has no load in gs_core, testbench monitor only"
+}
+
+# WRITEBACK RESULTS
+# gs_writeback forms the committed result from the M-to-W packet within the
+# cycle and hands it to gs_decode, gs_regfile and gs_checkpoint, which all
+# capture it in flops. Each port is split between the two units, and both
+# sides use the same split.
+# - The forwarded W value (fwd.w bits 31 to 0) takes gs_decode's routed figure
+#   of 416.6 ps before the edge (make pnr-ports UNIT=gs_decode) plus the 50 ps
+#   neighbour margin.
+# - The register file write port takes 670.0 ps, the worst of rf.wen, rf.waddr
+#   and rf.wdata in the first routed gs_regfile (8ae739e), plus 50 ps.
+# - The commit ports of gs_checkpoint take 582.0 ps, the worst of them in its
+#   synthesized netlist (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth),
+#   plus 100 ps for its placement.
+set writeback_forward_share [expr {416.6 + 50}]
+set writeback_regfile_share [expr {670.0 + 50}]
+set writeback_commit_share [expr {582.0 + 100}]
+set writeback_commit_ports {ckpt.commit ckpt.commit_close ckpt.commit_dev_load ckpt.commit_dev_rd
+                            ckpt.commit_rd* ckpt.commit_rd_data* ckpt.commit_rd_we}
+
+if {[current_design] eq "gs_writeback"} {
+  set forward_value {}
+  for {set bit 0} {$bit < 32} {incr bit} {
+    lappend forward_value [get_ports "fwd.w\[$bit\]"]
+  }
+  set_output_delay -clock clk -max $writeback_forward_share $forward_value
+  set_output_delay -clock clk -max $writeback_regfile_share [get_ports {rf.wen rf.waddr* rf.wdata*}]
+  set_output_delay -clock clk -max $writeback_commit_share [get_ports $writeback_commit_ports]
+}
+if {[current_design] eq "gs_regfile"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $writeback_regfile_share}] \
+      [get_ports {rf.wen rf.waddr* rf.wdata*}]
+}
+if {[current_design] eq "gs_checkpoint"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $writeback_commit_share}] \
+      [get_ports $writeback_commit_ports]
+}
+
+# REGISTER FILE RESTORE PORT
+# A rollback copies the committed bank of gs_checkpoint into gs_regfile, one
+# register a cycle, straight from the bank read. The port takes 611.6 ps, the
+# worst of rf.restore_en, rf.restore_addr and rf.restore_data in the first
+# routed gs_regfile (8ae739e), plus the 50 ps neighbour margin, and both sides
+# use the same split.
+set restore_share [expr {611.6 + 50}]
+if {[current_design] eq "gs_checkpoint"} {
+  set_output_delay -clock clk -max $restore_share [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
+}
+if {[current_design] eq "gs_regfile"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $restore_share}] \
+      [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }

@@ -8,7 +8,8 @@ register file carry SEC-DED codes. An uncorrectable error in the register file,
 the DTCM load data or the journal rolls the core back to its last committed
 checkpoint in a constant number of cycles.
 
-This is release 1.0 of the block.
+This version is not yet a release. Every feature is built and tested, but
+`make pnr` has not yet passed on every unit (see the known issues).
 
 ```
                 +--------------------------------------------------------------+

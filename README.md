@@ -132,6 +132,7 @@ the ports, so every program is checked by Spike.
 | `make campaign-scrub` | single-bit TCM errors every 1,000 cycles for two million cycles (outside CI) |
 | `make ckpt-split-equiv` | equivalence of the split checkpoint unit with the unit as one module in the commit before the split (outside CI, needs the git history) |
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
+| `make pnr-ports UNIT=<module>` | port arrival times and required times of a laid-out unit at the slow corner, or of its synthesized netlist with `PNR_STAGE=synth`, for the budgets of its neighbours (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit through the OpenROAD flow, its figures and its replica count on the routed netlist (outside CI); `make pnr-all` lays out every unit one after another, `make pnr-table` prints the figures |
 | `make gls` | Icarus run of the `make synth` netlist with the ASAP7 cell models from unknown state through reset, an APB program load and the smoke program (outside CI) |
 
@@ -139,35 +140,54 @@ the ports, so every program is checked by Spike.
 
 The block synthesizes to about 254,000 cells, and a layout of 60,000 cells
 on ASAP7 takes about 18 GB, so `make pnr` lays the block out one unit at a
-time from one configuration (`syn/config.mk`, the unit's module as
-`UNIT`, which `make synth` uses for the whole block) and the SDC that `make synth` uses, with the same maximum and minimum
-delays on every port. A unit top keeps its interface ports, which become flat
-ports of its netlist. The register file is a run of its own because it sits
-beside `gs_decode` in `gs_core`. The TCM wrapper with its eight RAM macros is
-one run and serves both TCMs. The glue logic of `gs_core` and
-`gs_subsystem` is not laid out. Each unit's ports get the block's port budget
-of 40% of the cycle, so a path between two units inside the core is timed in
-these runs only as two halves, and as a whole only by `make synth`.
+time from one configuration (`syn/config.mk`, the unit's module as `UNIT`,
+which `make synth` uses for the whole block) and one SDC
+(`syn/constraints.sdc`). A unit top keeps its interface ports, which become
+flat ports of its netlist. The register file is a run of its own because it
+sits beside `gs_decode` in `gs_core`. The TCM wrapper with its eight RAM
+macros is one run and serves both TCMs. The glue logic of `gs_core` and
+`gs_subsystem` is not laid out.
+
+Every port has a maximum and a minimum delay. By default a unit port gets the
+block's budget of 40% of the cycle for the logic on its other side. A port on
+a combinational path that runs on through the neighbouring unit in the same
+cycle takes the neighbour's own figure instead, measured on its layout or its
+synthesized netlist by `make pnr-ports`, plus a margin, and both units use the
+same split. Each such budget and its reason are in the SDC (register file read
+and write ports, restore port, execute issue and forwarding ports, redirect
+PC, writeback results, fetch packet).
 
 | unit | cells after synthesis (`make pnr-synth`) |
 | --- | --- |
-| `gs_checkpoint` | 43,602 |
+| `gs_safety` | 47,096 |
+| `gs_checkpoint` | 44,597 |
 | `gs_frontend` | 41,876 |
-| `gs_lsu` | 38,268 |
+| `gs_lsu` | 38,364 |
 | `gs_timebase` | 37,190 |
 | `gs_execute` | 21,084 |
-| `gs_writeback` | 16,246 |
+| `gs_writeback` | 16,661 |
 | `gs_regfile` | 12,643 |
 | `gs_scrubber` | 6,611 |
 | `gs_decode` | 3,883 |
 | `gs_tcm` | 598 and eight `fakeram7_2048x39` macros |
-| `gs_safety` | not measured |
 
-| unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | make target |
+The sizes of `gs_scrubber`, `gs_decode` and `gs_tcm` were taken before their
+layouts, the others at 4124aa7, whose RTL differs from the current one only in
+one line of `gs_decode`.
+
+| unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gs_decode` | bcd192b | 5,020 | 744 | 53.2% | +23.7 | +9.1 | +265.7 | +12.1 | 0 | 0 | 314 bits, three flops each | `pnr UNIT=gs_decode` |
-| `gs_scrubber` | 8ae739e | 7,378 | 1,200 | 50.0% | +62.1 | +31.2 | +271.6 | +17.6 | 0 | 0 | 571 bits, three flops each | `pnr UNIT=gs_scrubber` |
-| `gs_tcm` | 8ae739e | 1,760 and eight RAM macros | 27,632 | 49.4% | +439.1 | +120.2 | +924.3 | +43.1 | 0 | 0 | 3 bits, three flops each | `pnr UNIT=gs_tcm` |
+| `gs_decode` | a036b0d | 5,163 | 754 | 53.4% | +8.2 | +1.8 | +257.5 | +9.3 | 0 | 0 | 314 bits, three flops each | met |
+| `gs_scrubber` | 8ae739e | 7,378 | 1,200 | 50.0% | +62.1 | +31.2 | +271.6 | +17.6 | 0 | 0 | 571 bits, three flops each | met |
+| `gs_tcm` | 8ae739e | 1,760 and eight RAM macros | 27,632 | 49.4% | +439.1 | +120.2 | +924.3 | +43.1 | 0 | 0 | 3 bits, three flops each | met |
+| `gs_regfile` | 8ae739e | 12,994 | 1,749 | 49.0% | -624.4 | +44.4 | -59.3 | +22.4 | 0 | 0 | 32 bits, three flops each | missed after two attempts |
+
+Each row is the output of `make pnr UNIT=<unit>` (figures by
+`syn/pnr_figures.py`). The RTL of `gs_scrubber` and `gs_tcm` has not changed
+since 8ae739e. The `gs_regfile` row is its first attempt, with the block
+budgets on its read ports; its second attempt, with the read port budgets, was
+stopped during clock tree synthesis at -837.3 ps on `event_o`, a path the
+budgets cannot cover (see the known issues).
 
 ## Measured results
 
@@ -212,19 +232,27 @@ with ideal clocks.
 
 ## Known issues
 
-- Three units have been laid out, `gs_decode`, `gs_scrubber` and `gs_tcm`,
-  and each met every criterion at 425 MHz. The RTL they use has not changed
-  since. The layout of `gs_regfile` was still in its first attempt when
-  these figures were taken, at -613.2 ps worst setup slack after clock tree
-  synthesis (-628 ps after placement) on the path from `rf.raddr_b` to
-  `rf.uncorr_b`: the read port is
-  combinational from address to data, and the block's 40% input and 40%
-  output budgets leave 470 ps for it, so a through path of a unit needs its
-  own budget. The other seven units have no layout yet. The TCM wrapper needed
-  12 um channels between its RAM macros: with 4 um channels the detailed
-  router still had 195 violations in its second pass, and that run was
-  stopped. Timing of the whole block is known only from the synthesized
-  netlist before placement, with ideal clocks.
+- `make pnr` has not passed on every unit, so the block is not yet released.
+  `gs_decode`, `gs_scrubber` and `gs_tcm` meet every criterion at 425 MHz.
+  `gs_regfile` missed after two attempts, best -624.4 ps worst setup slack at
+  the slow corner: its corrected-error report `event_o` is combinational from
+  the read address through the array read and the SEC-DED decoder (about
+  1,095 ps routed) and goes straight into the safety manager's intake, which
+  needs about 1,060 ps of its own, so the report must come from a voted
+  register (one cycle later in the log) before the unit can close. The first
+  attempt of `gs_execute` was stopped during placement at -896.1 ps on
+  `redirect_o`, before its issue ports had their budgets; the budgets leave
+  about -357 ps there (estimated on a copy of that run), so the X stage needs
+  the branch target and the sequential PC computed in D and the BTB trained
+  from the X-to-M register. `gs_writeback` needs its stall worked out from
+  the packet entering W (about -140 ps on `stall_o` before placement).
+  `gs_checkpoint`, `gs_frontend`, `gs_lsu`, `gs_timebase` and `gs_safety` have
+  no layout yet, and the combinational paths between the load-store unit, the
+  TCMs, the execute stage, the writeback stage, the PMP and the checkpoint
+  unit have no budgets of their own yet. The TCM wrapper needed 12 um
+  channels between its RAM macros: with 4 um channels the detailed router
+  still had 195 violations in its second pass. Timing of the whole block is
+  known only from the synthesized netlist before placement, with ideal clocks.
 - The 20,000-run upset campaign has not been repeated on the final RTL with
   the PPS train. It takes about two hours on eight cores, and only a
   1,000-run draw was run on the final RTL.

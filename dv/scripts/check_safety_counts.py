@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import bisect
 import os
 import re
 import shutil
@@ -533,6 +534,26 @@ def state_before(states, cycle):
     return entries, lost
 
 
+TB_STEP_LO, TB_STEP_HI, TB_STEP_CTRL = 0x008, 0x00C, 0x010
+STEP_SETTLE = 8  # cycles from a PPS edge until a step is seen, at most
+
+
+def phase_steps(events):
+    """(PPS edge, step value minus that edge) of every armed step, in cycle order"""
+    value, armed, steps = [0, 0], None, []
+    for cycle, kind, item in events:
+        if kind == "ldev" and item.get("write") == "1" and item.get("strb") == "0xf":
+            offset, data = int(item["offset"], 16), int(item["data"], 16)
+            if offset in (TB_STEP_LO, TB_STEP_HI):
+                value[offset == TB_STEP_HI] = data
+            elif offset == TB_STEP_CTRL and data & 1:
+                armed = value[1] << 32 | value[0]
+        elif kind == "pps" and item.get("level") == "1" and armed is not None:
+            steps.append((cycle, armed - cycle))
+            armed = None
+    return steps
+
+
 def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False, bus=False, saturated=None,
           step_over=False):
     problems = []
@@ -592,13 +613,30 @@ def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False, bus=F
             if head and read["entry"] is not None:
                 entry_fields.setdefault(read["entry"], {"cycle": head[6]})[name] = read["data"]
 
-    # Stamps follow the timebase, which counts cycles when no step is made
-    offsets = set()
-    for entry in entry_fields.values():
-        if "LOG_STAMP_LO" in entry and "LOG_STAMP_HI" in entry:
-            offsets.add((entry["LOG_STAMP_HI"] << 32 | entry["LOG_STAMP_LO"]) - entry["cycle"])
-    if len(offsets) > 1:
-        problems.append(f"log stamps do not follow the event cycles (offsets {sorted(offsets)[:4]})")
+    # Stamps follow the timebase, which counts cycles between phase steps. A
+    # step loads its value at the first PPS edge after it is armed, plus the
+    # synchronizer's fixed delay, so within one run every stamp taken after a
+    # step sits at one distance from (step value - edge cycle), and every stamp
+    # before the first step at one offset from its cycle.
+    stamped = [(entry["cycle"], (entry["LOG_STAMP_HI"] << 32 | entry["LOG_STAMP_LO"]) - entry["cycle"])
+               for entry in entry_fields.values() if "LOG_STAMP_LO" in entry and "LOG_STAMP_HI" in entry]
+    steps = phase_steps(events)
+    before, after = set(), None
+    for cycle, offset in stamped:
+        index = bisect.bisect_right(steps, (cycle, float("inf")))
+        if index == 0:
+            before.add(offset)
+            continue
+        if cycle - steps[index - 1][0] < STEP_SETTLE and index == 1:
+            continue
+        segments = [steps[index - 1][1]]
+        if cycle - steps[index - 1][0] < STEP_SETTLE:
+            segments.append(steps[index - 2][1])
+        choices = {offset - start for start in segments}
+        after = choices if after is None else after & choices
+    if len(before) > 1 or after is not None and not after:
+        problems.append(f"log stamps do not follow the timebase at the event cycles "
+                        f"(offsets {sorted(offset for _, offset in stamped)[:4]})")
 
     if saturated:
         saturation_problems, detail = check_saturation(expectation, reads, *saturated, step_over)

@@ -192,7 +192,8 @@ budgets cannot cover (see the known issues).
 ## Measured results
 
 All figures come from runs of the full block on the default named seeds with
-the make target given. The synthesis figures are from the OpenROAD flow's
+the make target given. Unless a row names another commit, they were measured
+on the current RTL, which has not changed since a036b0d. The synthesis figures are from the OpenROAD flow's
 Yosys synthesis and OpenSTA on the synthesized netlist, before placement,
 with ideal clocks.
 
@@ -200,11 +201,11 @@ with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser), corner cases 108 of 108, and the four double-upset controls caught by the voted-register checker, measured before the flag-register count rule, the window rule, the checkpoint report change and the PPS train. On the final RTL (f65d45c) with the PPS train and phase steps: 1,000 runs on the same seed (`UPSET_CAMPAIGN_RUNS=1000`) 1,000 of 1,000, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), controls 4 of 4 caught | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference | 1,999 of 2,001 (99.90%), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run. The other 2 runs are DTCM double-bit errors that matched without a rollback, and no run failed. Measured at 095e353 | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference | 1,999 of 2,001 (99.90%), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run. The other 2 runs are DTCM double-bit errors that matched without a rollback, and no run failed. Measured at 095e353, whose RTL differs from the current one in a comment, in the bound checkers and in decode's exception for a packet with `itcm_fatal`, which no run of this campaign has | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
-| checkpoint stalls on the DCT program | 0 of 46,019 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
+| checkpoint stalls on the DCT program | 0 of 46,195 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
 | divider latency for every operand | 34 cycles between back-to-back divides in 52 of 52, with zero, overflow and extreme operands | one latency | `test-top-div-latency` |
 | single-bit errors in the register file, journal and checkpoint banks | 134 of 134 upsets with traces identical to the fault-free run and one correction report each | corrected, no cycle lost | `test-top-ecc-single` |
 | uncorrectable ITCM word | `fatal_o` one cycle after the first fatal report, nothing from the word commits, `FATAL_CAUSE` from the reports, and the trap carries the fetch address in `mtval`, for a fetched word, a second parcel and a word found by the walk | | `test-top-itcm-fatal`, `test-top-itcm-fatal-mtval` |
@@ -217,9 +218,9 @@ with ideal clocks.
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 of 180 runs: a window write is refused while released stores drain, every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data | performed or refused, never lost | `test-top-window-write` |
-| replicas after synthesis | 14,150 of 14,447 protected bits survive, each as three flops; the other 297 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake whose bits are constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
-| cells, flops, area | 253,699 cells, 46,517 flops, 90,754 um2 with the sixteen RAM macros | | `synth` |
-| worst setup slack at 425 MHz, slow corner | +153.3 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (the third synthesis of the full block gave +234.4 ps before the restore copy wrote corrected bank words back; the first gave -121.4 ps and the second -59.9 ps, both fixed in the RTL) | 0 | `synth` |
+| replicas after synthesis | 14,144 of 14,447 protected bits survive, each as three flops; the other 303 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake whose bits are constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
+| cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
+| worst setup slack at 425 MHz, slow corner | +125.7 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
 | coverage of the design files from the runs of `make test` | 506 of 506 line points and 572 of 572 branch points after 16 excluded line points (96.9% of lines without them), 49 of the 52 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (f65d45c) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 367 s for the whole table on a shared machine | every row killed or proved equivalent, at most two waived | `mutants` |

@@ -114,7 +114,7 @@ with `--isa=rv32imc --log-commits`, the block's memory map, a device plugin
 built from the same C++ device model as the harness, and an extension that
 takes each interrupt at the instruction where the design took it (from the
 run's `events.log`) and returns the device and local-port read values seen at
-the ports, so every program is checked by Spike.
+the ports, so every program except the time-tag programs is checked by Spike.
 
 | target | what it runs |
 | --- | --- |
@@ -261,7 +261,8 @@ with ideal clocks.
   passed against the RTL only. Its AXI slave takes one transaction at a time
   with a fixed latency and no error response, and the unknown-value check
   starts when reset ends.
-- Spike checks every program, but not the interrupt cycle and latency, values
+- Spike checks every program except the time-tag programs, but not the
+  interrupt cycle and latency, values
   read from `mip`, `mxip`, `mcounteren`, `mbuserr` and `mbuserraddr` (it
   takes the design's value), or device and timebase values (it takes the
   values seen at the port). Those values are checked against the reference
@@ -272,7 +273,8 @@ with ideal clocks.
   with a rollback are checked by Spike on the edited commit stream, in which
   the restore point is chosen among at most six candidates ranked by the
   length of the repeated commits, and `minstret` is not compared there. The
-  time-tag programs do not run on Spike. The reference model does not follow
+  time-tag programs are checked by the reference model only. The reference
+  model does not follow
   a reset after the first commit, so such runs are compared with Spike one
   segment at a time from the reset PC. Spike has no Zihpm and traps
   `hpmcounter3` to `hpmcounter31`, so the random programs do not read them,

@@ -61,7 +61,7 @@ dev_load_use:
 dev_store_use:
   sw    s3, 0x14(s6)
 
-  # device read outstanding behind a full store buffer
+  # device read outstanding with 14 stores queued behind it
   .rept 8
   addi  t0, t0, 1
   .endr

@@ -233,6 +233,10 @@ with ideal clocks.
 
 ## Known issues
 
+- The neighbour budgets of the unit layouts come from one layout or
+  synthesized netlist of the neighbour and go stale when it changes, and
+  nothing flags a stale figure. The redirect PC and checkpoint commit budgets
+  come from netlists before placement with 100 ps added.
 - `make pnr` has not passed on every unit, so the block is not yet released.
   `gs_decode`, `gs_scrubber` and `gs_tcm` meet every criterion at 425 MHz.
   `gs_regfile` missed after two attempts, best -624.4 ps worst setup slack at
@@ -315,3 +319,12 @@ with ideal clocks.
   Only `rst_ni` opens it then.
 - Single-replica upsets of the three flag registers are counted as corrected
   events of the safety manager's unit, not of the unit whose flags they hold.
+- The window-write test sends its schedule lines in file order, so when the
+  early watchdog kick falls after the first window write, the write waits for
+  it and several nominal start offsets of the sweep fall together. Every run
+  is still checked, but the sweep reaches fewer distinct offsets than it
+  lists.
+- The reference model keeps the bits made known by a set or clear of an
+  unknown `mcycle` half only until the next write of either half, so such a
+  write before a read leaves them unchecked, and no test plants a fault
+  against this rule.

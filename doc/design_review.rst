@@ -242,3 +242,12 @@ was found in the built design.
        increment of the whole 64-bit counter, and the writeback specification
        says so
      - ``test-top-counter-csr``
+   * - 32
+     - a whole 32-bit instruction in an ITCM word with an uncorrectable error
+       decodes as illegal, so decode records an illegal-instruction exception
+       and the instruction access fault taken in W carries the corrupted bits
+       in ``mtval`` instead of the fetch address
+     - low
+     - decode raises no exception of its own for a packet with ``itcm_fatal``,
+       and the decode checker asserts it
+     - ``test-top-itcm-fatal-mtval``

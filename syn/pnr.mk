@@ -47,15 +47,39 @@ GLS_NETLIST := $(BUILD)/synth/results/asap7/gs_subsystem/base/1_2_yosys.v
 GLS_CELLS   := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
                AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
                SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+GLS_RTL     := $(GLS_DIR)/rtl/gls_rtl
+GLS_SMOKE   := dv/tests/cases/smoke/smoke.S
 
-.PHONY: gls
+# Planted programs, each a one-line edit of the smoke program: it fails its
+# own check, passes with a wrong bus result, or never writes tohost
+GLS_CONTROLS := fail wrong hang
+gls_control_edit_fail  := s/^  bne   s6, s4, fail/  beq   s6, s4, fail/
+gls_control_edit_wrong := s/^  li    s1, 0x12345678/  li    s1, 0x12345679/
+gls_control_edit_hang  := s/^  sw    a0, 0(s5)$$/  nop/
+gls_control_fail_fail  := FAIL tohost = 3
+gls_control_fail_wrong := FAIL device access 0:
+gls_control_fail_hang  := FAIL time-out
 
-$(GLS_DIR)/smoke.hex: dv/tests/cases/smoke/smoke.S
-	@mkdir -p $(@D)
+.PHONY: gls gls-rtl gls-controls
+
+define gls_image
 	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
-	    -Ttext=0x10000000 -o $(GLS_DIR)/smoke.elf $<
-	$(RV_PREFIX)objcopy -O binary $(GLS_DIR)/smoke.elf $(GLS_DIR)/smoke.bin
-	od -An -v -tx4 -w4 $(GLS_DIR)/smoke.bin > $@
+	    -Ttext=0x10000000 -o $(basename $@).elf $<
+	$(RV_PREFIX)objcopy -O binary $(basename $@).elf $(basename $@).bin
+	od -An -v -tx4 -w4 $(basename $@).bin > $@
+endef
+
+$(GLS_DIR)/smoke.hex: $(GLS_SMOKE)
+	@mkdir -p $(@D)
+	$(gls_image)
+
+$(GLS_DIR)/controls/%.S: $(GLS_SMOKE)
+	@mkdir -p $(@D)
+	sed -e '$(gls_control_edit_$*)' $< > $@
+	! cmp -s $< $@
+
+$(GLS_DIR)/controls/%.hex: $(GLS_DIR)/controls/%.S
+	$(gls_image)
 
 gls: $(GLS_DIR)/smoke.hex
 	@test -f $(GLS_NETLIST) || { echo "FAIL no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
@@ -63,3 +87,26 @@ gls: $(GLS_DIR)/smoke.hex
 	    $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_DIR)/build.log 2>&1 || { tail -20 $(GLS_DIR)/build.log; exit 1; }
 	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" vvp -n gls.vvp +image=smoke.hex 2>&1 | tee gls.log
 	grep -q '^PASS' $(GLS_DIR)/gls.log
+
+# The same testbench on the RTL in Verilator, two-state, so it checks the
+# program and the bus traffic but cannot see an unknown value
+$(GLS_RTL): dv/gls/gs_gls_tb.sv $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
+	@mkdir -p $(GLS_DIR)/rtl
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --top-module gs_gls_tb \
+	    -Mdir $(GLS_DIR)/rtl/obj -o $(CURDIR)/$@ dv/gls/gs_gls_tb.sv -f $(SIM_F) > $(GLS_DIR)/rtl/build.log 2>&1 \
+	    || { tail -20 $(GLS_DIR)/rtl/build.log; exit 1; }
+
+gls-rtl: $(GLS_RTL) $(GLS_DIR)/smoke.hex
+	cd $(GLS_DIR) && $(CURDIR)/$(GLS_RTL) +image=smoke.hex > rtl/gls.log 2>&1; grep -E '^(PASS|FAIL)' rtl/gls.log
+	grep -q '^PASS' $(GLS_DIR)/rtl/gls.log
+
+# Every planted program must end in its own failure and never in a pass
+gls-controls: $(GLS_RTL) $(addprefix $(GLS_DIR)/controls/,$(addsuffix .hex,$(GLS_CONTROLS)))
+	status=0; \
+	$(foreach control,$(GLS_CONTROLS), \
+	    (cd $(GLS_DIR)/controls && $(CURDIR)/$(GLS_RTL) +image=$(control).hex > $(control).log 2>&1); \
+	    if grep -q '^$(gls_control_fail_$(control))' $(GLS_DIR)/controls/$(control).log && \
+	       ! grep -q '^PASS' $(GLS_DIR)/controls/$(control).log; then \
+	      echo "control $(control) caught: $(gls_control_fail_$(control))"; \
+	    else echo "FAIL control $(control) not caught"; status=1; fi;) \
+	exit $$status

@@ -4,10 +4,12 @@
 module gs_gls_tb;
 
   localparam int unsigned ResetCycles = 16;
-  localparam int unsigned MaxCycles = 40000;
-  localparam int unsigned InitTimeout = 20000;
-  localparam int unsigned ProgramWords = 1024;
+  localparam int unsigned ResetSettleCycles = 4;  // edges of rst_ni low before the reset check
+  localparam int unsigned InitTimeout = 17000;
+  localparam int unsigned MaxCycles = 20000;
+  localparam int unsigned ProgramWords = 16384;
   localparam int unsigned MemoryWords = 1024;
+  localparam int unsigned TraceDepth = 64;
 
   localparam logic [19:0] SmStatus = 20'h00004;
   localparam logic [19:0] SmCommand = 20'h00008;
@@ -137,25 +139,47 @@ module gs_gls_tb;
   int unsigned cycle = 0;
   logic        released = 1'b0;
   int unsigned failures = 0;
+  int unsigned first_unknown_cycle = 0;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle % 4096 == 4095) $display("cycle %0d", cycle + 1);
+  end
 
   // CONTROL OUTPUTS KNOWN
   // Sampled at the falling edge, when the outputs have settled after the
-  // rising edge and the inputs driven after it.
+  // rising edge and the inputs driven after it. While rst_ni is low the AXI
+  // valids and pready must also be low.
   logic [7:0] control;
   assign control = {awvalid, wvalid, bready, arvalid, rready, pready, pslverr, fatal};
 
   always @(negedge clk) begin
-    if (released && ($isunknown(control) || $isunknown(tt))) begin
-      if (failures < 4)
+    if (released || cycle >= ResetSettleCycles) begin
+      if ($isunknown(control) || $isunknown(tt)) begin
+        if (failures == 0) first_unknown_cycle = cycle;
+        if (failures < 4)
+          $display(
+              "FAIL cycle %0d: control output unknown (awvalid wvalid bready arvalid rready pready pslverr fatal = %b, tt_o = %b)",
+              cycle,
+              control,
+              tt
+          );
+        failures++;
+      end else if (!released && (awvalid || wvalid || arvalid || pready)) begin
+        if (failures == 0) first_unknown_cycle = cycle;
         $display(
-            "FAIL cycle %0d: control output unknown (awvalid wvalid bready arvalid rready pready pslverr fatal = %b, tt_o = %b)",
-            cycle,
-            control,
-            tt
-        );
-      failures++;
+            "FAIL cycle %0d: valid or pready high in reset (awvalid wvalid arvalid pready = %b%b%b%b)",
+            cycle, awvalid, wvalid, arvalid, pready);
+        failures++;
+      end
+    end
+  end
+
+  // TIME-OUT
+  always @(posedge clk) begin
+    if (cycle == MaxCycles) begin
+      $display("FAIL time-out at cycle %0d", cycle);
+      $finish;
     end
   end
 
@@ -163,17 +187,25 @@ module gs_gls_tb;
   // One transaction at a time per channel. Handshakes are decided at the
   // falling edge from settled values and the responses change just after
   // the rising edge, so no value races the flops of the netlist.
-  logic [31:0] memory                [MemoryWords];
+  logic [31:0] memory[MemoryWords];
   logic [31:0] scratch = '0;
   logic [31:0] tohost = '0;
-  logic        tohost_written = 1'b0;
+  logic tohost_written = 1'b0;
+  logic [68:0] device_trace[TraceDepth];  // {write, address, written bytes, strobe}
+  int unsigned device_count = 0;
+  int unsigned bus_failures = 0;
 
   logic [31:0] write_address;
-  logic [ 3:0] write_id;
-  logic        write_open = 1'b0;
+  logic [3:0] write_id;
+  logic write_open = 1'b0;
   logic [31:0] read_address;
-  logic [ 3:0] read_id;
-  logic [ 8:0] read_beats = '0;
+  logic [3:0] read_id;
+  logic [8:0] read_beats = '0;
+
+  function automatic void record_device_access(input logic [68:0] access);
+    if (device_count < TraceDepth) device_trace[device_count] = access;
+    device_count++;
+  endfunction
 
   function automatic logic [31:0] read_word(input logic [31:0] address);
     if (address >= MemoryBase && address < MemoryBase + 4 * MemoryWords)
@@ -186,6 +218,7 @@ module gs_gls_tb;
                             input logic [3:0] strobe);
     logic [31:0] mask;
     mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+    if (address >= DeviceBase) record_device_access({1'b1, address, data & mask, strobe});
     if (address >= MemoryBase && address < MemoryBase + 4 * MemoryWords)
       memory[(address-MemoryBase)>>2] = (memory[(address-MemoryBase)>>2] & ~mask) | (data & mask);
     else if ((address & ~32'd3) == Scratch) scratch = (scratch & ~mask) | (data & mask);
@@ -199,18 +232,26 @@ module gs_gls_tb;
     for (int word = 0; word < MemoryWords; word++) memory[word] = '0;
     forever begin
       logic aw_fire, w_fire, b_fire, ar_fire, r_fire;
+      logic unknown_request;
       logic [31:0] w_data;
       logic [3:0] w_strobe;
       logic w_last;
       @(negedge clk);
-      aw_fire  = awvalid === 1'b1 && awready;
-      w_fire   = wvalid === 1'b1 && wready;
-      b_fire   = bvalid && bready === 1'b1;
-      ar_fire  = arvalid === 1'b1 && arready;
-      r_fire   = rvalid && rready === 1'b1;
-      w_data   = wdata;
+      aw_fire = awvalid === 1'b1 && awready;
+      w_fire = wvalid === 1'b1 && wready;
+      b_fire = bvalid && bready === 1'b1;
+      ar_fire = arvalid === 1'b1 && arready;
+      r_fire = rvalid && rready === 1'b1;
+      w_data = wdata;
       w_strobe = wstrb;
-      w_last   = wlast;
+      w_last = wlast;
+      unknown_request = aw_fire && $isunknown(awaddr);
+      unknown_request |= ar_fire && $isunknown(araddr);
+      unknown_request |= w_fire && $isunknown({wstrb, wlast});
+      if (unknown_request) begin
+        $display("FAIL cycle %0d: unknown AXI address or strobe in a handshake", cycle);
+        bus_failures++;
+      end
       if (aw_fire) begin
         write_address = awaddr;
         write_id = awid;
@@ -218,6 +259,7 @@ module gs_gls_tb;
       if (ar_fire) begin
         read_address = araddr;
         read_id = arid;
+        if (araddr >= DeviceBase) record_device_access({1'b0, araddr, 32'd0, 4'd0});
       end
       @(posedge clk);
       #0.1;
@@ -301,13 +343,33 @@ module gs_gls_tb;
     logic [31:0] status;
     logic error;
     int unsigned loaded;
+    int image;
+    int scanned;
+    int unsigned image_words;
+    logic [31:0] image_word;
 
     if (!$value$plusargs("image=%s", image_file)) begin
       $display("FAIL no program image (+image=<file>)");
       $finish;
     end
     for (int word = 0; word < ProgramWords; word++) program_image[word] = '0;
-    $readmemh(image_file, program_image);
+    image = $fopen(image_file, "r");
+    if (image == 0) begin
+      $display("FAIL cannot open %s", image_file);
+      $finish;
+    end
+    image_words = 0;
+    forever begin
+      scanned = $fscanf(image, "%h", image_word);
+      if (scanned != 1) break;
+      if (image_words == ProgramWords) begin
+        $display("FAIL %s is larger than the ITCM", image_file);
+        $finish;
+      end
+      program_image[image_words] = image_word;
+      image_words++;
+    end
+    $fclose(image);
 
     // RESET FROM X
     repeat (ResetCycles) @(posedge clk);
@@ -352,16 +414,78 @@ module gs_gls_tb;
     $display("%0d words loaded, RUN at cycle %0d", loaded, cycle);
 
     // RUN TO THE PROGRAM RESULT
-    while (!tohost_written && cycle < MaxCycles) @(posedge clk);
+    while (!tohost_written) @(posedge clk);
     repeat (4) @(posedge clk);
-    if (!tohost_written) $display("FAIL no tohost write in %0d cycles", MaxCycles);
-    else if (tohost != 32'd1) $display("FAIL tohost = %0d at cycle %0d", tohost, cycle);
-    else if (failures != 0) $display("FAIL %0d cycles with an unknown control output", failures);
-    else
-      $display(
-          "PASS program passed at cycle %0d, control outputs known from the reset release", cycle
-      );
+    check_results();
     $finish;
   end
+
+  // RESULTS
+  // Device accesses and AXI memory of the smoke program, worked out by hand
+  // from its source
+  localparam int unsigned ExpectedCount = 9;
+  logic [68:0] expected_trace [ExpectedCount];
+  logic [31:0] expected_memory[  MemoryWords];
+
+  task automatic check_results;
+    int unsigned errors;
+
+    expected_trace[0] = {1'b1, Scratch, 32'h1234_5685, 4'hF};
+    expected_trace[1] = {1'b0, Scratch, 32'd0, 4'd0};
+    expected_trace[2] = {1'b0, DeviceBase + 32'h10, 32'd0, 4'd0};
+    expected_trace[3] = {1'b0, DeviceBase + 32'h10, 32'd0, 4'd0};
+    expected_trace[4] = {1'b0, DeviceBase + 32'h18, 32'd0, 4'd0};
+    expected_trace[5] = {1'b1, DeviceBase + 32'h4, 32'h0000_006F, 4'h1};
+    expected_trace[6] = {1'b1, DeviceBase + 32'h4, 32'h0000_006B, 4'h1};
+    expected_trace[7] = {1'b1, DeviceBase + 32'h4, 32'h0000_000A, 4'h1};
+    expected_trace[8] = {1'b1, Tohost, 32'd1, 4'hF};
+    for (int word = 0; word < MemoryWords; word++) expected_memory[word] = '0;
+    expected_memory['h10] = 32'h1234_5678;
+    expected_memory['h11] = 32'd13;
+
+    errors = 0;
+    if (tohost != 32'd1) begin
+      $display("FAIL tohost = %0d at cycle %0d", tohost, cycle);
+      errors++;
+    end
+
+    if (device_count != ExpectedCount) begin
+      $display("FAIL %0d device accesses, expected %0d", device_count, ExpectedCount);
+      errors++;
+    end
+    for (int index = 0; index < device_count && index < ExpectedCount; index++) begin
+      if (device_trace[index] !== expected_trace[index]) begin
+        $display(
+            "FAIL device access %0d: write %b address %h data %h strobe %h, expected %b %h %h %h",
+            index, device_trace[index][68], device_trace[index][67:36], device_trace[index][35:4],
+            device_trace[index][3:0], expected_trace[index][68], expected_trace[index][67:36],
+            expected_trace[index][35:4], expected_trace[index][3:0]);
+        errors++;
+      end
+    end
+
+    for (int word = 0; word < MemoryWords; word++) begin
+      if (memory[word] !== expected_memory[word]) begin
+        $display("FAIL AXI memory at %h holds %h, expected %h", MemoryBase + 4 * word,
+                 memory[word], expected_memory[word]);
+        errors++;
+      end
+    end
+
+    if (bus_failures != 0) errors++;
+    if (failures != 0) begin
+      $display(
+          "FAIL %0d cycles with a control output unknown or active in reset, the first at cycle %0d",
+          failures, first_unknown_cycle);
+      errors++;
+    end
+
+    if (errors == 0)
+      $display(
+          "PASS program passed at cycle %0d with its expected bus traffic, control outputs known from cycle %0d",
+          cycle,
+          ResetSettleCycles
+      );
+  endtask
 
 endmodule

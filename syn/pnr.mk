@@ -49,6 +49,7 @@ GLS_CELLS   := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7
                SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
 GLS_RTL     := $(GLS_DIR)/rtl/gls_rtl
 GLS_SMOKE   := dv/tests/cases/smoke/smoke.S
+GLS_ARGS    ?=  # plusargs of the run, such as +dump_from=<cycle> +dump_to=<cycle>
 
 # Planted programs, each a one-line edit of the smoke program: it fails its
 # own check, passes with a wrong bus result, or never writes tohost
@@ -60,7 +61,7 @@ gls_control_fail_fail  := FAIL tohost = 3
 gls_control_fail_wrong := FAIL device access 0:
 gls_control_fail_hang  := FAIL time-out
 
-.PHONY: gls gls-rtl gls-controls
+.PHONY: gls gls-check-netlist gls-rtl gls-controls gls-xcontrol
 
 define gls_image
 	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
@@ -81,12 +82,30 @@ $(GLS_DIR)/controls/%.S: $(GLS_SMOKE)
 $(GLS_DIR)/controls/%.hex: $(GLS_DIR)/controls/%.S
 	$(gls_image)
 
-gls: $(GLS_DIR)/smoke.hex
+# Icarus build of the testbench on a netlist: $(1) netlist, $(2) folder
+define gls_compile
+	iverilog -g2012 -o $(2)/gls.vvp -s gs_gls_tb dv/gls/gs_gls_tb.sv rtl/sim/fakeram7_2048x39.sv \
+	    $(1) $(GLS_CELLS) > $(2)/build.log 2>&1 || { tail -20 $(2)/build.log; exit 1; }
+endef
+
+gls-check-netlist:
 	@test -f $(GLS_NETLIST) || { echo "FAIL no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
-	iverilog -g2012 -o $(GLS_DIR)/gls.vvp -s gs_gls_tb dv/gls/gs_gls_tb.sv rtl/sim/fakeram7_2048x39.sv \
-	    $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_DIR)/build.log 2>&1 || { tail -20 $(GLS_DIR)/build.log; exit 1; }
-	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" vvp -n gls.vvp +image=smoke.hex 2>&1 | tee gls.log
+
+gls: gls-check-netlist $(GLS_DIR)/smoke.hex
+	$(call gls_compile,$(GLS_NETLIST),$(GLS_DIR))
+	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" vvp -n gls.vvp +image=smoke.hex $(GLS_ARGS) 2>&1 | tee gls.log
 	grep -q '^PASS' $(GLS_DIR)/gls.log
+
+# A copy of the netlist in which no cell sees rst_ni must fail the
+# unknown-value check in reset and never pass
+gls-xcontrol: gls-check-netlist $(GLS_DIR)/smoke.hex
+	mkdir -p $(GLS_DIR)/xcontrol
+	sed -e "s/\.\([A-Z0-9]*\)(rst_ni)/.\1(1'b1)/g" $(GLS_NETLIST) > $(GLS_DIR)/xcontrol/netlist.v
+	! cmp -s $(GLS_NETLIST) $(GLS_DIR)/xcontrol/netlist.v
+	$(call gls_compile,$(GLS_DIR)/xcontrol/netlist.v,$(GLS_DIR)/xcontrol)
+	cd $(GLS_DIR)/xcontrol && vvp -n gls.vvp +image=../smoke.hex > gls.log 2>&1; grep '^FAIL' gls.log | head -3
+	grep -q '^FAIL cycle [0-9]*: control output unknown' $(GLS_DIR)/xcontrol/gls.log
+	! grep -q '^PASS' $(GLS_DIR)/xcontrol/gls.log
 
 # The same testbench on the RTL in Verilator, two-state, so it checks the
 # program and the bus traffic but cannot see an unknown value

@@ -183,6 +183,22 @@ module gs_gls_tb;
     end
   end
 
+  // WAVEFORM WINDOW
+  // Only the nets of the flat netlist are dumped, not those inside the cells
+  int unsigned dump_from;
+  int unsigned dump_to;
+
+  initial begin
+    if ($value$plusargs("dump_from=%d", dump_from)) begin
+      if (!$value$plusargs("dump_to=%d", dump_to)) dump_to = dump_from + 8;
+      wait (cycle == dump_from);
+      $dumpfile("gls.vcd");
+      $dumpvars(1, dut);
+      wait (cycle == dump_to);
+      $dumpoff;
+    end
+  end
+
   // AXI SLAVE
   // One transaction at a time per channel. Handshakes are decided at the
   // falling edge from settled values and the responses change just after
@@ -322,7 +338,11 @@ module gs_gls_tb;
     penable = 1'b1;
     forever begin
       @(negedge clk);
-      if (pready === 1'b1) break;
+      if ($isunknown(pready)) begin
+        $display("FAIL cycle %0d: pready unknown in an APB access", cycle);
+        $finish;
+      end
+      if (pready) break;
     end
     read_data = prdata;
     error = pslverr;

@@ -93,19 +93,29 @@ gls-check-netlist:
 
 gls: gls-check-netlist $(GLS_DIR)/smoke.hex
 	$(call gls_compile,$(GLS_NETLIST),$(GLS_DIR))
-	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" vvp -n gls.vvp +image=smoke.hex $(GLS_ARGS) 2>&1 | tee gls.log
+	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" stdbuf -oL vvp -n gls.vvp +image=smoke.hex $(GLS_ARGS) 2>&1 | tee gls.log
 	grep -q '^PASS' $(GLS_DIR)/gls.log
 
-# A copy of the netlist in which no cell sees rst_ni must fail the
-# unknown-value check in reset and never pass
+# Planted netlist copies for the unknown-value check. In noreset no cell
+# sees rst_ni, and in fatal the three replicas of the fatal register hold
+# their own value instead of taking the reset. Each must report an unknown
+# control output within 64 cycles and never pass.
+GLS_XCONTROLS := noreset fatal
+gls_xcontrol_edit_noreset := sed -e "s/\.\([A-Z0-9]*\)(rst_ni)/.\1(1'b1)/g"
+gls_xcontrol_edit_fatal   := perl -0pe 's/(\\u_safety\.u_fatal_q\.rep_([abc])_q\$$_DFF_P_\s*\(\s*\.CLK\(clk_i\),\s*\.D\()[^)]*\)/$$1\\u_safety.u_fatal_q.rep_$$2_q )/g'
+
 gls-xcontrol: gls-check-netlist $(GLS_DIR)/smoke.hex
-	mkdir -p $(GLS_DIR)/xcontrol
-	sed -e "s/\.\([A-Z0-9]*\)(rst_ni)/.\1(1'b1)/g" $(GLS_NETLIST) > $(GLS_DIR)/xcontrol/netlist.v
-	! cmp -s $(GLS_NETLIST) $(GLS_DIR)/xcontrol/netlist.v
-	$(call gls_compile,$(GLS_DIR)/xcontrol/netlist.v,$(GLS_DIR)/xcontrol)
-	cd $(GLS_DIR)/xcontrol && vvp -n gls.vvp +image=../smoke.hex > gls.log 2>&1; grep '^FAIL' gls.log | head -3
-	grep -q '^FAIL cycle [0-9]*: control output unknown' $(GLS_DIR)/xcontrol/gls.log
-	! grep -q '^PASS' $(GLS_DIR)/xcontrol/gls.log
+	status=0; \
+	$(foreach control,$(GLS_XCONTROLS), \
+	    folder=$(GLS_DIR)/xcontrol/$(control); mkdir -p $$folder; \
+	    $(gls_xcontrol_edit_$(control)) $(GLS_NETLIST) > $$folder/netlist.v; \
+	    if cmp -s $(GLS_NETLIST) $$folder/netlist.v; then echo "FAIL control $(control) changed nothing"; exit 1; fi; \
+	    $(call gls_compile,$$folder/netlist.v,$$folder); \
+	    (cd $$folder && vvp -n gls.vvp +image=$(CURDIR)/$(GLS_DIR)/smoke.hex +max_cycles=64 > gls.log 2>&1); \
+	    if grep -q '^FAIL cycle [0-9]*: control output unknown' $$folder/gls.log && ! grep -q '^PASS' $$folder/gls.log; then \
+	      echo "control $(control) caught: $$(grep -m1 '^FAIL' $$folder/gls.log)"; \
+	    else echo "FAIL control $(control) not caught"; status=1; fi;) \
+	exit $$status
 
 # The same testbench on the RTL in Verilator, two-state, so it checks the
 # program and the bus traffic but cannot see an unknown value

@@ -176,8 +176,12 @@ module gs_gls_tb;
   end
 
   // TIME-OUT
+  int unsigned max_cycles = MaxCycles;
+
+  initial void'($value$plusargs("max_cycles=%d", max_cycles));
+
   always @(posedge clk) begin
-    if (cycle == MaxCycles) begin
+    if (cycle == max_cycles) begin
       $display("FAIL time-out at cycle %0d", cycle);
       $finish;
     end

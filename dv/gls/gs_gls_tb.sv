@@ -139,7 +139,7 @@ module gs_gls_tb;
   int unsigned cycle = 0;
   logic        released = 1'b0;
   int unsigned failures = 0;
-  int unsigned first_unknown_cycle = 0;
+  int unsigned first_failure_cycle = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -156,7 +156,7 @@ module gs_gls_tb;
   always @(negedge clk) begin
     if (released || cycle >= ResetSettleCycles) begin
       if ($isunknown(control) || $isunknown(tt)) begin
-        if (failures == 0) first_unknown_cycle = cycle;
+        if (failures == 0) first_failure_cycle = cycle;
         if (failures < 4)
           $display(
               "FAIL cycle %0d: control output unknown (awvalid wvalid bready arvalid rready pready pslverr fatal = %b, tt_o = %b)",
@@ -166,7 +166,7 @@ module gs_gls_tb;
           );
         failures++;
       end else if (!released && (awvalid || wvalid || arvalid || pready)) begin
-        if (failures == 0) first_unknown_cycle = cycle;
+        if (failures == 0) first_failure_cycle = cycle;
         $display(
             "FAIL cycle %0d: valid or pready high in reset (awvalid wvalid arvalid pready = %b%b%b%b)",
             cycle, awvalid, wvalid, arvalid, pready);
@@ -500,7 +500,7 @@ module gs_gls_tb;
     if (failures != 0) begin
       $display(
           "FAIL %0d cycles with a control output unknown or active in reset, the first at cycle %0d",
-          failures, first_unknown_cycle);
+          failures, first_failure_cycle);
       errors++;
     end
 

@@ -58,19 +58,95 @@ GLS_NETLIST := $(BUILD)/synth/results/asap7/gs_subsystem/base/1_2_yosys.v
 GLS_CELLS   := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
                AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
                SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+GLS_RTL     := $(GLS_DIR)/rtl/gls_rtl
+GLS_SMOKE   := dv/tests/cases/smoke/smoke.S
+GLS_ARGS    ?=  # plusargs of the run, such as +dump_from=<cycle> +dump_to=<cycle>
 
-.PHONY: gls
+# Planted programs, each a one-line edit of the smoke program: it fails its
+# own check, passes with a wrong bus result, or never writes tohost
+GLS_CONTROLS := fail wrong hang
+gls_control_edit_fail  := s/^  bne   s6, s4, fail/  beq   s6, s4, fail/
+gls_control_edit_wrong := s/^  li    s1, 0x12345678/  li    s1, 0x12345679/
+gls_control_edit_hang  := s/^  sw    a0, 0(s5)$$/  nop/
+gls_control_fail_fail  := FAIL tohost = 3
+gls_control_fail_wrong := FAIL device access 0:
+gls_control_fail_hang  := FAIL time-out
 
-$(GLS_DIR)/smoke.hex: dv/tests/cases/smoke/smoke.S
-	@mkdir -p $(@D)
+.PHONY: gls gls-check-netlist gls-rtl gls-controls gls-xcontrol
+
+define gls_image
 	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
-	    -Ttext=0x10000000 -o $(GLS_DIR)/smoke.elf $<
-	$(RV_PREFIX)objcopy -O binary $(GLS_DIR)/smoke.elf $(GLS_DIR)/smoke.bin
-	od -An -v -tx4 -w4 $(GLS_DIR)/smoke.bin > $@
+	    -Ttext=0x10000000 -o $(basename $@).elf $<
+	$(RV_PREFIX)objcopy -O binary $(basename $@).elf $(basename $@).bin
+	od -An -v -tx4 -w4 $(basename $@).bin > $@
+endef
 
-gls: $(GLS_DIR)/smoke.hex
+$(GLS_DIR)/smoke.hex: $(GLS_SMOKE)
+	@mkdir -p $(@D)
+	$(gls_image)
+
+$(GLS_DIR)/controls/%.S: $(GLS_SMOKE)
+	@mkdir -p $(@D)
+	sed -e '$(gls_control_edit_$*)' $< > $@
+	! cmp -s $< $@
+
+$(GLS_DIR)/controls/%.hex: $(GLS_DIR)/controls/%.S
+	$(gls_image)
+
+# Icarus build of the testbench on a netlist: $(1) netlist, $(2) folder
+define gls_compile
+	iverilog -g2012 -o $(2)/gls.vvp -s gs_gls_tb dv/gls/gs_gls_tb.sv rtl/sim/fakeram7_2048x39.sv \
+	    $(1) $(GLS_CELLS) > $(2)/build.log 2>&1 || { tail -20 $(2)/build.log; exit 1; }
+endef
+
+gls-check-netlist:
 	@test -f $(GLS_NETLIST) || { echo "FAIL no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
-	iverilog -g2012 -o $(GLS_DIR)/gls.vvp -s gs_gls_tb dv/gls/gs_gls_tb.sv rtl/sim/fakeram7_2048x39.sv \
-	    $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_DIR)/build.log 2>&1 || { tail -20 $(GLS_DIR)/build.log; exit 1; }
-	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" vvp -n gls.vvp +image=smoke.hex 2>&1 | tee gls.log
+
+gls: gls-check-netlist $(GLS_DIR)/smoke.hex
+	$(call gls_compile,$(GLS_NETLIST),$(GLS_DIR))
+	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" stdbuf -oL vvp -n gls.vvp +image=smoke.hex $(GLS_ARGS) 2>&1 | tee gls.log
 	grep -q '^PASS' $(GLS_DIR)/gls.log
+
+# Planted netlist copies for the unknown-value check. In noreset no cell
+# sees rst_ni, and in fatal the three replicas of the fatal register hold
+# their own value instead of taking the reset. Each must report an unknown
+# control output within 64 cycles and never pass.
+GLS_XCONTROLS := noreset fatal
+gls_xcontrol_edit_noreset := sed -e "s/\.\([A-Z0-9]*\)(rst_ni)/.\1(1'b1)/g"
+gls_xcontrol_edit_fatal   := perl -0pe 's/(\\u_safety\.u_fatal_q\.rep_([abc])_q\$$_DFF_P_\s*\(\s*\.CLK\(clk_i\),\s*\.D\()[^)]*\)/$$1\\u_safety.u_fatal_q.rep_$$2_q )/g'
+
+gls-xcontrol: gls-check-netlist $(GLS_DIR)/smoke.hex
+	status=0; \
+	$(foreach control,$(GLS_XCONTROLS), \
+	    folder=$(GLS_DIR)/xcontrol/$(control); mkdir -p $$folder; \
+	    $(gls_xcontrol_edit_$(control)) $(GLS_NETLIST) > $$folder/netlist.v; \
+	    if cmp -s $(GLS_NETLIST) $$folder/netlist.v; then echo "FAIL control $(control) changed nothing"; exit 1; fi; \
+	    $(call gls_compile,$$folder/netlist.v,$$folder); \
+	    (cd $$folder && vvp -n gls.vvp +image=$(CURDIR)/$(GLS_DIR)/smoke.hex +max_cycles=64 > gls.log 2>&1); \
+	    if grep -q '^FAIL cycle [0-9]*: control output unknown' $$folder/gls.log && ! grep -q '^PASS' $$folder/gls.log; then \
+	      echo "control $(control) caught: $$(grep -m1 '^FAIL' $$folder/gls.log)"; \
+	    else echo "FAIL control $(control) not caught"; status=1; fi;) \
+	exit $$status
+
+# The same testbench on the RTL in Verilator, two-state, so it checks the
+# program and the bus traffic but cannot see an unknown value
+$(GLS_RTL): dv/gls/gs_gls_tb.sv $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
+	@mkdir -p $(GLS_DIR)/rtl
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --top-module gs_gls_tb \
+	    -Mdir $(GLS_DIR)/rtl/obj -o $(CURDIR)/$@ dv/gls/gs_gls_tb.sv -f $(SIM_F) > $(GLS_DIR)/rtl/build.log 2>&1 \
+	    || { tail -20 $(GLS_DIR)/rtl/build.log; exit 1; }
+
+gls-rtl: $(GLS_RTL) $(GLS_DIR)/smoke.hex
+	cd $(GLS_DIR) && $(CURDIR)/$(GLS_RTL) +image=smoke.hex > rtl/gls.log 2>&1; grep -E '^(PASS|FAIL)' rtl/gls.log
+	grep -q '^PASS' $(GLS_DIR)/rtl/gls.log
+
+# Every planted program must end in its own failure and never in a pass
+gls-controls: $(GLS_RTL) $(addprefix $(GLS_DIR)/controls/,$(addsuffix .hex,$(GLS_CONTROLS)))
+	status=0; \
+	$(foreach control,$(GLS_CONTROLS), \
+	    (cd $(GLS_DIR)/controls && $(CURDIR)/$(GLS_RTL) +image=$(control).hex > $(control).log 2>&1); \
+	    if grep -q '^$(gls_control_fail_$(control))' $(GLS_DIR)/controls/$(control).log && \
+	       ! grep -q '^PASS' $(GLS_DIR)/controls/$(control).log; then \
+	      echo "control $(control) caught: $(gls_control_fail_$(control))"; \
+	    else echo "FAIL control $(control) not caught"; status=1; fi;) \
+	exit $$status

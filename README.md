@@ -134,11 +134,11 @@ the ports, so every program except the time-tag programs is checked by Spike.
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
 | `make pnr-ports UNIT=<module>` | port arrival times and required times of a laid-out unit at the slow corner, or of its synthesized netlist with `PNR_STAGE=synth`, for the budgets of its neighbours (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit through the OpenROAD flow, its figures and its replica count on the routed netlist (outside CI); `make pnr-all` lays out every unit one after another, `make pnr-table` prints the figures |
-| `make gls` | Icarus run of the `make synth` netlist with the ASAP7 cell models from unknown state through reset, an APB program load and the smoke program (outside CI) |
+| `make gls` | Icarus run of the `make synth` netlist with the ASAP7 cell models from unknown state through reset, an APB program load and the smoke program (outside CI); `gls-rtl` runs the same testbench on the RTL, `gls-controls` its planted programs and `gls-xcontrol` planted netlist copies |
 
 ## Layout
 
-The block synthesizes to about 254,000 cells, and a layout of 60,000 cells
+The block synthesizes to about 262,000 cells, and a layout of 60,000 cells
 on ASAP7 takes about 18 GB, so `make pnr` lays the block out one unit at a
 time from one configuration (`syn/config.mk`, the unit's module as `UNIT`,
 which `make synth` uses for the whole block) and one SDC
@@ -261,10 +261,19 @@ with ideal clocks.
 - The 20,000-run upset campaign has not been repeated on the final RTL with
   the PPS train. It takes about two hours on eight cores, and only a
   1,000-run draw was run on the final RTL.
-- `make gls` has not yet run on the netlist of the final RTL. Its testbench
-  passed against the RTL only. Its AXI slave takes one transaction at a time
-  with a fixed latency and no error response, and the unknown-value check
-  starts when reset ends.
+- `make gls` runs the netlist in zero-delay Icarus with the typical-corner
+  cell models and no timing checks, so it shows reset, unknown values and
+  function, not timing. Its AXI slave takes one transaction at a time with a
+  fixed latency and no error response. The smoke program shows only its bus
+  traffic, so its multiply, divide, DTCM and loop results are not checked at
+  gate level, and the data outputs are checked for unknown values only through
+  the handshakes and the traces. The RAM macros are our own simulation model,
+  unknown until the scrubber writes them.
+- Every voted register has one voter and one next-state net feeding its three
+  flops, so a single flop upset is masked but a transient in that shared
+  logic reaches all three replicas.
+- `syn/sta.tcl` reports only the worst path of the whole block, so the worst
+  register-to-register slack is not reported when a port path is worse.
 - Spike checks every program except the time-tag programs, but not the
   interrupt cycle and latency, values
   read from `mip`, `mxip`, `mcounteren`, `mbuserr` and `mbuserraddr` (it

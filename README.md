@@ -199,7 +199,7 @@ with ideal clocks.
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser), corner cases 108 of 108, and the four double-upset controls caught by the voted-register checker, measured before the flag-register count rule, the window rule, the checkpoint report change and the PPS train. On the final RTL (f65d45c) with the PPS train and phase steps: 1,000 runs on the same seed (`UPSET_CAMPAIGN_RUNS=1000`) 1,000 of 1,000, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), controls 4 of 4 caught | at least 99.9% of at least 20,000 | `campaign-upsets` |
+| single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), and the four double-upset controls changed their runs and were caught by the voted-register checker. Measured at a036b0d, before the campaign scripts were merged into `campaign.py` | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
 | double-bit errors that roll back and then match the reference | 1,999 of 2,001 (99.90%), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run. The other 2 runs are DTCM double-bit errors that matched without a rollback, and no run failed. Measured at 095e353, whose RTL differs from the current one in a comment, in the bound checkers and in decode's exception for a packet with `itcm_fatal`, which no run of this campaign has | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
@@ -258,9 +258,6 @@ with ideal clocks.
   channels between its RAM macros: with 4 um channels the detailed router
   still had 195 violations in its second pass. Timing of the whole block is
   known only from the synthesized netlist before placement, with ideal clocks.
-- The 20,000-run upset campaign has not been repeated on the final RTL with
-  the PPS train. It takes about two hours on eight cores, and only a
-  1,000-run draw was run on the final RTL.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a

@@ -193,8 +193,8 @@ budgets cannot cover (see the known issues).
 
 All figures come from runs of the full block on the default named seeds with
 the make target given. Unless a row names another commit, they were measured
-on the current RTL, which has not changed since a036b0d. The synthesis figures are from the OpenROAD flow's
-Yosys synthesis and OpenSTA on the synthesized netlist, before placement,
+on the current RTL, which has not changed since a036b0d. The synthesis
+figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on the synthesized netlist, before placement,
 with ideal clocks.
 
 | figure | result | target | make target |
@@ -218,7 +218,7 @@ with ideal clocks.
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 of 180 runs: a window write is refused while released stores drain, every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data | performed or refused, never lost | `test-top-window-write` |
-| replicas after synthesis | 14,144 of 14,447 protected bits survive, each as three flops; the other 303 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake whose bits are constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
+| replicas after synthesis | 14,144 of 14,447 protected bits survive, each as three flops; the other 303 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and six flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner | +125.7 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |

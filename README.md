@@ -202,7 +202,7 @@ with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), and the four double-upset controls changed their runs and were caught by the voted-register checker. Measured at a036b0d, before the campaign scripts were merged into `campaign.py` | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference | 1,999 of 2,001 (99.90%), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run. The other 2 runs are DTCM double-bit errors that matched without a rollback, and no run failed. Measured at 095e353, whose RTL differs from the current one in a comment, in the bound checkers and in decode's exception for a packet with `itcm_fatal`, which no run of this campaign has | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference | 1,999 of 2,001 (99.90%), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run. The other 2 runs are DTCM double-bit errors that matched without a rollback, and no run failed. | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
@@ -219,6 +219,7 @@ with ideal clocks.
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 of 180 runs: a window write is refused while released stores drain, every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data | performed or refused, never lost | `test-top-window-write` |
+| gate-level run of the synthesized netlist | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known, and the AXI valids and `pready` are low, from the fourth reset cycle to the end; initialization seen at cycle 16,431, 46-word APB load, smoke program passed at cycle 17,156 with its expected device accesses and AXI memory, the same cycle as the RTL run (`gls-rtl`); 17,156 cycles in 1,731 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies without reset or with a fatal register without its reset (`gls-xcontrol`) all fail | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis | 14,144 of 14,447 protected bits survive, each as three flops; the other 303 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and six flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner | +125.7 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |

@@ -235,10 +235,6 @@ with ideal clocks.
 
 ## Known issues
 
-- The neighbour budgets of the unit layouts come from one layout or
-  synthesized netlist of the neighbour and go stale when it changes, and
-  nothing flags a stale figure. The redirect PC and checkpoint commit budgets
-  come from netlists before placement with 100 ps added.
 - `make pnr` has not passed on every unit, so the block is not yet released.
   `gs_decode`, `gs_scrubber` and `gs_tcm` meet every criterion at 425 MHz.
   `gs_regfile` missed after two attempts, best -624.4 ps worst setup slack at
@@ -260,6 +256,10 @@ with ideal clocks.
   channels between its RAM macros: with 4 um channels the detailed router
   still had 195 violations in its second pass. Timing of the whole block is
   known only from the synthesized netlist before placement, with ideal clocks.
+- The neighbour budgets of the unit layouts come from one layout or
+  synthesized netlist of the neighbour and go stale when it changes, and
+  nothing flags a stale figure. The redirect PC and checkpoint commit budgets
+  come from netlists before placement with 100 ps added.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a

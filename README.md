@@ -189,6 +189,10 @@ since 8ae739e. The `gs_regfile` row is its first attempt, with the block
 budgets on its read ports; its second attempt, with the read port budgets, was
 stopped during clock tree synthesis at -837.3 ps on `event_o`, a path the
 budgets cannot cover (see the known issues).
+`gs_timebase`, which has no path through it between two units, was in
+detailed routing of its first attempt (8c3cda1) when these figures were
+taken: +20.8 ps worst setup slack and +47.3 ps hold slack at the slow corner
+after global routing, and 12,691 router violations after the first pass.
 
 ## Measured results
 
@@ -249,8 +253,9 @@ with ideal clocks.
   the branch target and the sequential PC computed in D and the BTB trained
   from the X-to-M register. `gs_writeback` needs its stall worked out from
   the packet entering W (about -140 ps on `stall_o` before placement).
-  `gs_checkpoint`, `gs_frontend`, `gs_lsu`, `gs_timebase` and `gs_safety` have
-  no layout yet, and the combinational paths between the load-store unit, the
+  The first layout of `gs_timebase` had not finished detailed routing.
+  `gs_checkpoint`, `gs_frontend`, `gs_lsu` and `gs_safety` have no layout
+  yet, and the combinational paths between the load-store unit, the
   TCMs, the execute stage, the writeback stage, the PMP and the checkpoint
   unit have no budgets of their own yet. The TCM wrapper needed 12 um
   channels between its RAM macros: with 4 um channels the detailed router

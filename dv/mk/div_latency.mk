@@ -5,10 +5,6 @@ DIV_LATENCY_RUNS = $(BUILD)/harness/runs/div_latency
 
 .PHONY: test-top-div-latency
 
-$(DIV_LATENCY_ELF): dv/tests/cases/div_latency/div_latency.S dv/tests/cases/common/crt0.S | programs-toolchain
-	@mkdir -p $(@D)
-	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
-
 .SECONDEXPANSION:
 test-top-div-latency: $$(HARNESS_BIN) $$(MODEL_BIN) $$(DIV_LATENCY_ELF) dv/scripts/requirement_checks.py
 	python3 dv/scripts/requirement_checks.py div-latency --harness $(HARNESS_BIN) --elf $(DIV_LATENCY_ELF) \

@@ -5,10 +5,6 @@ ECC_SINGLE_RUNS = $(BUILD)/harness/runs/ecc_single
 
 .PHONY: test-top-ecc-single
 
-$(ECC_SINGLE_ELF): dv/tests/cases/ecc_single/ecc_single.S dv/tests/cases/common/crt0.S | programs-toolchain
-	@mkdir -p $(@D)
-	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
-
 # The fault-free run is checked by Spike and the model. The upset run must
 # repeat it cycle for cycle with one correction report per upset, and both
 # planted controls must be caught.

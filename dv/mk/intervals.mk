@@ -5,10 +5,6 @@ INTERVALS_RUNS = $(BUILD)/harness/runs/intervals
 
 .PHONY: test-top-intervals
 
-$(INTERVALS_ELF): dv/tests/cases/interval/interval.S dv/tests/cases/common/crt0.S | programs-toolchain
-	@mkdir -p $(@D)
-	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
-
 .SECONDEXPANSION:
 test-top-intervals: $$(HARNESS_BIN) $$(MODEL_BIN) $$(INTERVALS_ELF) dv/scripts/requirement_checks.py
 	python3 dv/scripts/requirement_checks.py intervals --harness $(HARNESS_BIN) --elf $(INTERVALS_ELF) \

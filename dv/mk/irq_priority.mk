@@ -5,10 +5,6 @@ IRQ_PRIORITY_RUNS = $(BUILD)/harness/runs/irq_priority
 
 .PHONY: test-top-irq-priority
 
-$(IRQ_PRIORITY_ELF): dv/tests/cases/irq_priority/irq_priority.S dv/tests/cases/common/crt0.S | programs-toolchain
-	@mkdir -p $(@D)
-	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
-
 .SECONDEXPANSION:
 test-top-irq-priority: $$(HARNESS_BIN) $$(MODEL_BIN) $$(IRQ_PRIORITY_ELF) dv/scripts/requirement_checks.py
 	python3 dv/scripts/requirement_checks.py irq-priority --harness $(HARNESS_BIN) --elf $(IRQ_PRIORITY_ELF) \

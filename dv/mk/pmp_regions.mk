@@ -5,11 +5,6 @@ PMP_REGIONS_RUNS = $(BUILD)/harness/runs/pmp_regions
 
 .PHONY: test-top-pmp-regions
 
-$(PMP_REGIONS_ELF): dv/tests/cases/pmp_regions/pmp_regions.S dv/tests/cases/common/crt0.S \
-    dv/tests/cases/common/gs_trap.h | programs-toolchain
-	@mkdir -p $(@D)
-	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
-
 .SECONDEXPANSION:
 test-top-pmp-regions: $$(HARNESS_BIN) $$(MODEL_BIN) $$(PMP_REGIONS_ELF) dv/scripts/requirement_checks.py
 	python3 dv/scripts/requirement_checks.py pmp-regions --harness $(HARNESS_BIN) --elf $(PMP_REGIONS_ELF) \

@@ -19,6 +19,9 @@ WORK_PROGRAMS := dct ctrl_loop dev_exerciser
 PROGRAMS      := $(ISA_PROGRAMS) $(DIRECTED_PROGRAMS) $(TIMETAG_PROGRAMS) $(WORK_PROGRAMS)
 PROGRAM_ELFS  := $(addprefix $(PROG_BUILD)/,$(addsuffix .elf,$(PROGRAMS)))
 
+# One program per requirement test folder, from the source named after it
+CASE_PROGRAMS := div_latency ecc_single interval irq_priority pmp_regions rollback_full
+
 DCT_INPUTS    := $(PROG_DIR)/dct/dct_inputs.h
 
 .PHONY: programs programs-toolchain
@@ -54,6 +57,13 @@ $(addprefix $(PROG_BUILD)/,$(addsuffix .elf,$(WORK_PROGRAMS))): $(PROG_BUILD)/%.
 	@mkdir -p $(@D)
 	$(RV_CC) $(PROG_CFLAGS) -I$(PROG_DIR)/$* $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) \
 	    $(wildcard $(PROG_DIR)/$*/*.c $(PROG_DIR)/$*/*.S)
+
+# The folder and the source share the stem, which only a second expansion can repeat
+.SECONDEXPANSION:
+$(addprefix $(PROG_BUILD)/,$(addsuffix .elf,$(CASE_PROGRAMS))): $(PROG_BUILD)/%.elf: $(PROG_DIR)/%/$$*.S \
+    $(PROG_COMMON) $(PROG_HEADERS) | programs-toolchain
+	@mkdir -p $(@D)
+	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
 
 $(PROG_BUILD)/%.dis: $(PROG_BUILD)/%.elf
 	$(RV_OBJDUMP) -d -S $< > $@

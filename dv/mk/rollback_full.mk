@@ -5,10 +5,6 @@ ROLLBACK_FULL_RUNS = $(BUILD)/harness/runs/rollback_full
 
 .PHONY: test-top-rollback-full
 
-$(ROLLBACK_FULL_ELF): dv/tests/cases/rollback_full/rollback_full.S dv/tests/cases/common/crt0.S | programs-toolchain
-	@mkdir -p $(@D)
-	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
-
 # Slow responses keep the device read on the bus while the buffer fills.
 .SECONDEXPANSION:
 test-top-rollback-full: $$(HARNESS_BIN) $$(MODEL_BIN) $$(ROLLBACK_FULL_ELF) dv/scripts/requirement_checks.py

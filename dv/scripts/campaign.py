@@ -29,7 +29,6 @@ REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
 JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
 TCM = "gs_subsystem.u_{}tcm.g_bank[{}].u_ram.mem[{}]"
 
-STEP_CTRL = 0x010  # local port offset of the timebase step control
 
 # Event kinds that must repeat cycle for cycle
 COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
@@ -157,16 +156,10 @@ def step_edges(events, train):
     if not period:
         return []
     end = max(e["cycle"] for e in events)
-    actions = [(start + 3, 0, start + 2) for start in range(phase, end + 1, period)]
-    actions += [(e["cycle"], 1, int(e["data"], 16) & 1) for e in events if e["kind"] == "ldev" and e["write"] == "1"
-                and int(e["strb"], 16) == 0xF and int(e["offset"], 16) == STEP_CTRL]
-    actions += [(e["cycle"], -1, 0) for e in events if e["kind"] == "reset"]
-    armed, steps = 0, []
-    for _, order, value in sorted(actions, key=lambda action: action[:2]):
-        if order == 0 and armed:
-            steps.append(value)
-        armed = value if order == 1 else 0 if order <= 0 else armed
-    return steps
+    writes = [(e["cycle"], int(e["offset"], 16), int(e["data"], 16)) for e in events
+              if e["kind"] == "ldev" and e["write"] == "1" and int(e["strb"], 16) == 0xF]
+    resets = [e["cycle"] for e in events if e["kind"] == "reset"]
+    return [edge for edge, _ in checks.phase_steps(range(phase, end + 1, period), writes, resets)]
 
 
 # SINGLE-REPLICA UPSETS

@@ -534,24 +534,7 @@ def state_before(states, cycle):
     return entries, lost
 
 
-TB_STEP_LO, TB_STEP_HI, TB_STEP_CTRL = 0x008, 0x00C, 0x010
-STEP_SETTLE = 8  # cycles from a PPS edge until a step is seen, at most
-
-
-def phase_steps(events):
-    """(PPS edge, step value minus that edge) of every armed step, in cycle order"""
-    value, armed, steps = [0, 0], None, []
-    for cycle, kind, item in events:
-        if kind == "ldev" and item.get("write") == "1" and item.get("strb") == "0xf":
-            offset, data = int(item["offset"], 16), int(item["data"], 16)
-            if offset in (TB_STEP_LO, TB_STEP_HI):
-                value[offset == TB_STEP_HI] = data
-            elif offset == TB_STEP_CTRL and data & 1:
-                armed = value[1] << 32 | value[0]
-        elif kind == "pps" and item.get("level") == "1" and armed is not None:
-            steps.append((cycle, armed - cycle))
-            armed = None
-    return steps
+STEP_SETTLE = 8  # cycles after a step lands in which a stamp may still show the old offset
 
 
 def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False, bus=False, saturated=None,
@@ -613,14 +596,17 @@ def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False, bus=F
             if head and read["entry"] is not None:
                 entry_fields.setdefault(read["entry"], {"cycle": head[6]})[name] = read["data"]
 
-    # Stamps follow the timebase, which counts cycles between phase steps. A
-    # step loads its value at the first PPS edge after it is armed, plus the
-    # synchronizer's fixed delay, so within one run every stamp taken after a
-    # step sits at one distance from (step value - edge cycle), and every stamp
-    # before the first step at one offset from its cycle.
+    # Stamps follow the timebase, which counts cycles between phase steps, so
+    # within one run every stamp taken after a step sits at one distance from
+    # (step value - landing edge), and every stamp before the first step at one
+    # offset from its cycle.
     stamped = [(entry["cycle"], (entry["LOG_STAMP_HI"] << 32 | entry["LOG_STAMP_LO"]) - entry["cycle"])
                for entry in entry_fields.values() if "LOG_STAMP_LO" in entry and "LOG_STAMP_HI" in entry]
-    steps = phase_steps(events)
+    pulses = [cycle for cycle, kind, item in events if kind == "pps" and item.get("level") == "1"]
+    writes = [(cycle, int(item["offset"], 16), int(item["data"], 16)) for cycle, kind, item in events
+              if kind == "ldev" and item.get("write") == "1" and int(item.get("strb", "0"), 16) == STROBE_WORD]
+    resets = [cycle for cycle, kind, _ in events if kind == "reset"]
+    steps = [(edge, value - edge) for edge, value in compare_commits.phase_steps(pulses, writes, resets)]
     before, after = set(), None
     for cycle, offset in stamped:
         index = bisect.bisect_right(steps, (cycle, float("inf")))

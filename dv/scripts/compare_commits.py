@@ -13,6 +13,7 @@ TIMEBASE_SUMMARY = re.compile(r"timebase: (\d+) reads, .* \((\d+) late\), (\d+) 
 RUN_SPIKE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "spike", "run_spike.sh")
 
 RESET_PC = 0x10000000
+STEP_LO, STEP_HI, STEP_CTRL = 0x008, 0x00C, 0x010  # local port offsets of the timebase step registers
 TOHOST = 0x80000000
 AXI_MEMORY = 0x40000000
 AXI_DEVICE = 0x80000000
@@ -512,6 +513,23 @@ def masked_events(source, target):
                 tokens[3] = f"data=0x{data & keep:08x}"
                 line = " ".join(tokens) + "\n"
             out.write(line)
+
+
+def phase_steps(pulses, writes, resets):
+    """(edge, value) of every phase step from the PPS pulse cycles, the full-word local port writes
+    (cycle, offset, data) and the reset edges. A step armed up to two cycles after a pulse still takes
+    it, because the pulse is synchronized first, and it lands two edges after the pulse."""
+    actions = [(pulse + 3, 0, pulse + 2, 0) for pulse in pulses]
+    actions += [(cycle, 1, offset, data) for cycle, offset, data in writes]
+    actions += [(cycle, -1, 0, 0) for cycle in resets]
+    value, armed, steps = [0, 0], 0, []
+    for _, order, first, second in sorted(actions, key=lambda action: action[:2]):
+        if order == 0 and armed:
+            steps.append((first, value[1] << 32 | value[0]))
+        if order == 1 and first in (STEP_LO, STEP_HI):
+            value[first == STEP_HI] = second
+        armed = (second & 1 if first == STEP_CTRL else armed) if order == 1 else 0
+    return steps
 
 
 def train_problem(events, train):

@@ -162,3 +162,56 @@ if {[current_design] eq "gs_regfile"} {
   set_input_delay -clock clk -max [expr {$clock_period - $restore_share}] \
       [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }
+
+# TCM READ DATA
+# The read data of both TCMs leaves the RAM macros and the bank select of
+# gs_tcm and goes on through the SEC-DED checks of gs_lsu and gs_frontend
+# within the cycle. Both readers take gs_tcm's routed arrival (972.7 ps, make
+# pnr-ports UNIT=gs_tcm) plus the 50 ps neighbour margin, and gs_tcm is held to
+# the same split.
+set tcm_read_share [expr {972.7 + 50}]
+if {[current_design] eq "gs_tcm"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $tcm_read_share}] [get_ports {port.rdata*}]
+}
+if {[current_design] eq "gs_lsu"} {
+  set_input_delay -clock clk -max $tcm_read_share [get_ports {dtcm.rdata*}]
+}
+if {[current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk -max $tcm_read_share [get_ports {itcm.rdata*}]
+}
+
+# PMP CONFIGURATION
+# The PMP entries and the privilege levels come straight from CSR registers in
+# gs_writeback, and gs_lsu and gs_frontend check every access against them
+# within the cycle. The latest of these outputs is pmp.data_priv at 263.3 ps
+# in the synthesized gs_writeback (make pnr-ports UNIT=gs_writeback
+# PNR_STAGE=synth), and the split adds 100 ps for its placement.
+set pmp_share [expr {263.3 + 100}]
+if {[current_design] eq "gs_writeback"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $pmp_share}] [get_ports {pmp.*}]
+}
+if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk -max $pmp_share [get_ports {pmp.*}]
+}
+
+# M STAGE RESULTS INTO EXECUTE
+# gs_execute captures the exception, region and uncorrectable flags of the
+# load in M in its M-to-W register without further logic. Each takes
+# gs_execute's own figure in its synthesized netlist (make pnr-ports
+# UNIT=gs_execute PNR_STAGE=synth) plus 100 ps: m_exc 295.1 ps, m_dtcm_uncorr
+# 134.2 ps and m_region 115.7 ps before the edge. The load data and
+# m_data_ready are left at the block budget, because they run on into the
+# forwarding path of gs_decode.
+set m_exc_share [expr {295.1 + 100}]
+set m_uncorr_share [expr {134.2 + 100}]
+set m_region_share [expr {115.7 + 100}]
+if {[current_design] eq "gs_lsu"} {
+  set_output_delay -clock clk -max $m_exc_share [get_ports {lsu.m_exc*}]
+  set_output_delay -clock clk -max $m_uncorr_share [get_ports {lsu.m_dtcm_uncorr}]
+  set_output_delay -clock clk -max $m_region_share [get_ports {lsu.m_region*}]
+}
+if {[current_design] eq "gs_execute"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $m_exc_share}] [get_ports {lsu.m_exc*}]
+  set_input_delay -clock clk -max [expr {$clock_period - $m_uncorr_share}] [get_ports {lsu.m_dtcm_uncorr}]
+  set_input_delay -clock clk -max [expr {$clock_period - $m_region_share}] [get_ports {lsu.m_region*}]
+}

@@ -215,3 +215,48 @@ if {[current_design] eq "gs_execute"} {
   set_input_delay -clock clk -max [expr {$clock_period - $m_uncorr_share}] [get_ports {lsu.m_dtcm_uncorr}]
   set_input_delay -clock clk -max [expr {$clock_period - $m_region_share}] [get_ports {lsu.m_region*}]
 }
+
+# W STAGE INPUTS
+# gs_writeback works out its stall, redirect and commit from the packet
+# entering W and from status that other units hold in registers, all within
+# the cycle. Each of these ports takes the latest arrival of its group in the
+# driving unit's synthesized netlist (make pnr-ports UNIT=<unit>
+# PNR_STAGE=synth) plus 100 ps for its placement, and the driver is held to
+# the same split.
+# - The M-to-W register of gs_execute (wb.pkt, wb.valid): 330.5 ps.
+# - The W results of gs_lsu (lsu.w_*, device return, bus error, stores_idle):
+#   542.6 ps.
+# - The journal and interval status of gs_checkpoint (journal_full,
+#   quiesced): 299.9 ps.
+# - The quiesce request of gs_safety (330.6 ps), which gs_core passes on
+#   without logic. gs_lsu and gs_checkpoint take the same split.
+# ckpt.rollback and ckpt.target keep the block budget, because gs_checkpoint
+# forms them from the decoded journal head within the cycle.
+set wb_packet_share [expr {330.5 + 100}]
+set lsu_w_share [expr {542.6 + 100}]
+set ckpt_status_share [expr {299.9 + 100}]
+set quiesce_share [expr {330.6 + 100}]
+set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
+                 lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
+
+if {[current_design] eq "gs_writeback"} {
+  set_input_delay -clock clk -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
+  set_input_delay -clock clk -max $lsu_w_share [get_ports $lsu_w_ports]
+  set_input_delay -clock clk -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
+}
+if {[current_design] in {gs_writeback gs_lsu gs_checkpoint}} {
+  set_input_delay -clock clk -max $quiesce_share [get_ports quiesce_i]
+}
+if {[current_design] eq "gs_execute"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
+}
+if {[current_design] eq "gs_lsu"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
+}
+if {[current_design] eq "gs_checkpoint"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $ckpt_status_share}] \
+      [get_ports {ckpt.journal_full ckpt.quiesced}]
+}
+if {[current_design] eq "gs_safety"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
+}

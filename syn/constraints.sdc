@@ -260,3 +260,32 @@ if {[current_design] eq "gs_checkpoint"} {
 if {[current_design] eq "gs_safety"} {
   set_output_delay -clock clk -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
 }
+
+# W STALL AND REDIRECT
+# stall_o and redirect_o of gs_writeback reach every stage unit in the same
+# cycle as pipe.hold_w, pipe.hold_m and pipe.flush, through wires and
+# gs_pipe_ctrl in gs_core, which is not laid out and gets 100 ps for its gates
+# and wire. The tightest receiver is gs_execute, where pipe.flush runs on to
+# fe.update_valid (58.1 ps in its synthesized netlist), which gs_frontend needs
+# 677.2 ps before the edge (make pnr-ports UNIT=gs_frontend PNR_STAGE=synth)
+# and gets 100 ps more for its placement. gs_writeback must deliver both
+# outputs by 1200 ps and the receivers take them at 1300 ps, which leaves each
+# side about 100 ps before placement. pipe.hold_x, pipe.hold_d, pipe.bubble_x,
+# pipe.bubble_m and pipe.redirect_x_taken keep the block budget, because they
+# also carry lsu.x_stall and the X redirect.
+set wb_stall_arrival 1200
+set pipe_glue 100
+set update_valid_share [expr {677.2 + 100}]
+if {[current_design] eq "gs_writeback"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
+}
+if {[current_design] in {gs_decode gs_execute gs_lsu}} {
+  set_input_delay -clock clk -max [expr {$wb_stall_arrival + $pipe_glue}] \
+      [get_ports {pipe.hold_w pipe.hold_m pipe.flush}]
+}
+if {[current_design] eq "gs_execute"} {
+  set_output_delay -clock clk -max $update_valid_share [get_ports {fe.update_valid}]
+}
+if {[current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
+}

@@ -289,3 +289,22 @@ if {[current_design] eq "gs_execute"} {
 if {[current_design] eq "gs_frontend"} {
   set_input_delay -clock clk -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
 }
+
+# SCRUBBER INIT DONE
+# init_done leaves a voted register of gs_scrubber and steers the TCM port
+# owners in gs_frontend and gs_lsu and the APB answers of gs_safety within the
+# cycle. Every reader takes the scrubber's routed arrival (407.8 ps, make
+# pnr-ports UNIT=gs_scrubber) plus the 50 ps neighbour margin, and the
+# scrubber is held to the same split.
+set init_done_share [expr {407.8 + 50}]
+if {[current_design] eq "gs_scrubber"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $init_done_share}] \
+      [get_ports {itcm_scrub.init_done dtcm_scrub.init_done itcm_window.init_done dtcm_window.init_done}]
+}
+if {[current_design] eq "gs_frontend" || [current_design] eq "gs_lsu"} {
+  set_input_delay -clock clk -max $init_done_share [get_ports {scrub.init_done}]
+}
+if {[current_design] eq "gs_safety"} {
+  set_input_delay -clock clk -max $init_done_share \
+      [get_ports {safety.init_done itcm_window.init_done dtcm_window.init_done}]
+}

@@ -162,3 +162,149 @@ if {[current_design] eq "gs_regfile"} {
   set_input_delay -clock clk -max [expr {$clock_period - $restore_share}] \
       [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }
+
+# TCM READ DATA
+# The read data of both TCMs leaves the RAM macros and the bank select of
+# gs_tcm and goes on through the SEC-DED checks of gs_lsu and gs_frontend
+# within the cycle. Both readers take gs_tcm's routed arrival (972.7 ps, make
+# pnr-ports UNIT=gs_tcm) plus the 50 ps neighbour margin, and gs_tcm is held to
+# the same split.
+set tcm_read_share [expr {972.7 + 50}]
+if {[current_design] eq "gs_tcm"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $tcm_read_share}] [get_ports {port.rdata*}]
+}
+if {[current_design] eq "gs_lsu"} {
+  set_input_delay -clock clk -max $tcm_read_share [get_ports {dtcm.rdata*}]
+}
+if {[current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk -max $tcm_read_share [get_ports {itcm.rdata*}]
+}
+
+# PMP CONFIGURATION
+# The PMP entries and the privilege levels come straight from CSR registers in
+# gs_writeback, and gs_lsu and gs_frontend check every access against them
+# within the cycle. The latest of these outputs is pmp.data_priv at 263.3 ps
+# in the synthesized gs_writeback (make pnr-ports UNIT=gs_writeback
+# PNR_STAGE=synth), and the split adds 100 ps for its placement.
+set pmp_share [expr {263.3 + 100}]
+if {[current_design] eq "gs_writeback"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $pmp_share}] [get_ports {pmp.*}]
+}
+if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk -max $pmp_share [get_ports {pmp.*}]
+}
+
+# M STAGE RESULTS INTO EXECUTE
+# gs_execute captures the exception, region and uncorrectable flags of the
+# load in M in its M-to-W register without further logic. Each takes
+# gs_execute's own figure in its synthesized netlist (make pnr-ports
+# UNIT=gs_execute PNR_STAGE=synth) plus 100 ps: m_exc 295.1 ps, m_dtcm_uncorr
+# 134.2 ps and m_region 115.7 ps before the edge. The load data and
+# m_data_ready are left at the block budget, because they run on into the
+# forwarding path of gs_decode.
+set m_exc_share [expr {295.1 + 100}]
+set m_uncorr_share [expr {134.2 + 100}]
+set m_region_share [expr {115.7 + 100}]
+if {[current_design] eq "gs_lsu"} {
+  set_output_delay -clock clk -max $m_exc_share [get_ports {lsu.m_exc*}]
+  set_output_delay -clock clk -max $m_uncorr_share [get_ports {lsu.m_dtcm_uncorr}]
+  set_output_delay -clock clk -max $m_region_share [get_ports {lsu.m_region*}]
+}
+if {[current_design] eq "gs_execute"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $m_exc_share}] [get_ports {lsu.m_exc*}]
+  set_input_delay -clock clk -max [expr {$clock_period - $m_uncorr_share}] [get_ports {lsu.m_dtcm_uncorr}]
+  set_input_delay -clock clk -max [expr {$clock_period - $m_region_share}] [get_ports {lsu.m_region*}]
+}
+
+# W STAGE INPUTS
+# gs_writeback works out its stall, redirect and commit from the packet
+# entering W and from status that other units hold in registers, all within
+# the cycle. Each of these ports takes the latest arrival of its group in the
+# driving unit's synthesized netlist (make pnr-ports UNIT=<unit>
+# PNR_STAGE=synth) plus 100 ps for its placement, and the driver is held to
+# the same split.
+# - The M-to-W register of gs_execute (wb.pkt, wb.valid): 330.5 ps.
+# - The W results of gs_lsu (lsu.w_*, device return, bus error, stores_idle):
+#   542.6 ps.
+# - The journal and interval status of gs_checkpoint (journal_full,
+#   quiesced): 299.9 ps.
+# - The quiesce request of gs_safety (330.6 ps), which gs_core passes on
+#   without logic. gs_lsu and gs_checkpoint take the same split.
+# ckpt.rollback and ckpt.target keep the block budget, because gs_checkpoint
+# forms them from the decoded journal head within the cycle.
+set wb_packet_share [expr {330.5 + 100}]
+set lsu_w_share [expr {542.6 + 100}]
+set ckpt_status_share [expr {299.9 + 100}]
+set quiesce_share [expr {330.6 + 100}]
+set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
+                 lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
+
+if {[current_design] eq "gs_writeback"} {
+  set_input_delay -clock clk -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
+  set_input_delay -clock clk -max $lsu_w_share [get_ports $lsu_w_ports]
+  set_input_delay -clock clk -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
+}
+if {[current_design] in {gs_writeback gs_lsu gs_checkpoint}} {
+  set_input_delay -clock clk -max $quiesce_share [get_ports quiesce_i]
+}
+if {[current_design] eq "gs_execute"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
+}
+if {[current_design] eq "gs_lsu"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
+}
+if {[current_design] eq "gs_checkpoint"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $ckpt_status_share}] \
+      [get_ports {ckpt.journal_full ckpt.quiesced}]
+}
+if {[current_design] eq "gs_safety"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
+}
+
+# W STALL AND REDIRECT
+# stall_o and redirect_o of gs_writeback reach every stage unit in the same
+# cycle as pipe.hold_w, pipe.hold_m and pipe.flush, through wires and
+# gs_pipe_ctrl in gs_core, which is not laid out and gets 100 ps for its gates
+# and wire. The tightest receiver is gs_execute, where pipe.flush runs on to
+# fe.update_valid (58.1 ps in its synthesized netlist), which gs_frontend needs
+# 677.2 ps before the edge (make pnr-ports UNIT=gs_frontend PNR_STAGE=synth)
+# and gets 100 ps more for its placement. gs_writeback must deliver both
+# outputs by 1200 ps and the receivers take them at 1300 ps, which leaves each
+# side about 100 ps before placement. pipe.hold_x, pipe.hold_d, pipe.bubble_x,
+# pipe.bubble_m and pipe.redirect_x_taken keep the block budget, because they
+# also carry lsu.x_stall and the X redirect.
+set wb_stall_arrival 1200
+set pipe_glue 100
+set update_valid_share [expr {677.2 + 100}]
+if {[current_design] eq "gs_writeback"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
+}
+if {[current_design] in {gs_decode gs_execute gs_lsu}} {
+  set_input_delay -clock clk -max [expr {$wb_stall_arrival + $pipe_glue}] \
+      [get_ports {pipe.hold_w pipe.hold_m pipe.flush}]
+}
+if {[current_design] eq "gs_execute"} {
+  set_output_delay -clock clk -max $update_valid_share [get_ports {fe.update_valid}]
+}
+if {[current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
+}
+
+# SCRUBBER INIT DONE
+# init_done leaves a voted register of gs_scrubber and steers the TCM port
+# owners in gs_frontend and gs_lsu and the APB answers of gs_safety within the
+# cycle. Every reader takes the scrubber's routed arrival (407.8 ps, make
+# pnr-ports UNIT=gs_scrubber) plus the 50 ps neighbour margin, and the
+# scrubber is held to the same split.
+set init_done_share [expr {407.8 + 50}]
+if {[current_design] eq "gs_scrubber"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $init_done_share}] \
+      [get_ports {itcm_scrub.init_done dtcm_scrub.init_done itcm_window.init_done dtcm_window.init_done}]
+}
+if {[current_design] eq "gs_frontend" || [current_design] eq "gs_lsu"} {
+  set_input_delay -clock clk -max $init_done_share [get_ports {scrub.init_done}]
+}
+if {[current_design] eq "gs_safety"} {
+  set_input_delay -clock clk -max $init_done_share \
+      [get_ports {safety.init_done itcm_window.init_done dtcm_window.init_done}]
+}

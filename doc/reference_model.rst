@@ -149,11 +149,23 @@ A ``csrrw`` gives the model the whole written value. A ``csrrs`` or
 only the bits of its operand, set or cleared, so that half stays unknown. A
 write of ``mcycleh`` while the low half is unknown leaves the high half
 unknown too, because a carry out of the low half cannot be ruled out. In
-these cases the model keeps the known bits of the write. When it later
-learns that half from a read, it works back to the value of the cycle after
-the write and reports a mismatch if a kept bit differs. A later write of
-either half drops the kept bits. ``minstret`` is always known, so a set or
-clear of it or of ``minstreth`` is predicted in full.
+these cases the model keeps the known bits of the write for that half. When
+it later learns the half from a read, it works back to the value of the
+cycle after the write and reports a mismatch if a kept bit differs.
+
+Each half keeps its own bits until the half is learned or written again.
+A write of the other half keeps them as follows:
+
+- A write of ``mcycleh`` keeps the kept low bits, because it only takes one
+  increment from the low half and carries run upwards only.
+- A write of ``mcycle`` keeps the kept high bits when the low half is known,
+  because the carry out of the low half up to the write is then known too.
+- A write of ``mcycle`` while the low half is unknown drops the kept high
+  bits, unless it comes in the first cycle after the ``mcycleh`` write, when
+  no cycle has been counted in between.
+
+``minstret`` is always known, so a set or clear of it or of ``minstreth`` is
+predicted in full.
 
 The performance counters, their events and ``mconfigptr`` read zero as the
 CSR map gives them. A U-mode read of ``hpmcounter3`` to ``hpmcounter31`` or
@@ -409,13 +421,20 @@ one moved past a device write.
 ``make test-top-workloads`` runs the DCT, the control loop and the device
 exerciser whole in the same way.
 
-``make test-top-counter-csr`` runs the counter program and then edits copies
-of its run. Each edit must be reported at the PC it changed, so a run that
-already fails elsewhere cannot hide a missed edit. The model must report a
-``minstret`` read, an ``instret`` read, an ``mcycle`` read and the ``mcycleh``
-read after the carry each made one more, and an ``mcounteren`` read with bit 0
-flipped. The Spike comparison must report a ``minstret`` read made one more
-in ``commits.log``.
+``make test-top-counter-csr`` runs the counter program and the counter
+halves program and then edits copies of their runs. Each edit must be
+reported at the PC it changed, so a run that already fails elsewhere cannot
+hide a missed edit. The model must report a ``minstret`` read, an ``instret``
+read, an ``mcycle`` read and the ``mcycleh`` read after the carry each made
+one more, and an ``mcounteren`` read with bit 0 flipped. The Spike comparison
+must report a ``minstret`` read made one more in ``commits.log``.
+
+The counter halves program clears five bits of the unknown low half and
+writes the high half twice before the first read of the low half. It then
+sets one bit of the unknown high half and lets a carry and a write of the
+low half pass before the first read of the high half. In each of these
+reads the edit flips the lowest bit that the set or clear made known, and
+the model must report it as a kept bit.
 
 Results
 -------
@@ -443,8 +462,8 @@ These are the results of the runs made with the targets above.
    * - ``test-top-workloads``
      - 5 of 5 runs pass and match the model and Spike
    * - ``test-top-counter-csr``
-     - passes, model and Spike match, and all six planted counter faults are
-       caught
+     - both programs pass, model and Spike match, and all eight planted
+       counter faults are caught
    * - ``test-top-random``
      - 50 of 50 seeds pass and match the model and Spike, and the edited
        Spike log is rejected. A draw of 400 seeds (``RANDOM_COUNT=400``)

@@ -183,8 +183,11 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - ``dv/tests/cases/counter_csr``: ``mcounteren`` read back, low and high
        word writes of ``minstret`` and ``mcycle`` with the carry between them,
        ``instret`` in M mode, and the user counters in U mode with and
-       without their enable bit
-     - the run passes
+       without their enable bit, then ``dv/tests/cases/counter_halves``: a
+       set or clear of an unknown ``mcycle`` half followed by a write of the
+       other half before the first read, with a carry in between
+     - both runs pass, and the model reports each of the eight planted
+       counter faults at its PC
    * - ``test-top-reset``
      - six system resets of the smoke program, and system, command and
        watchdog resets of the traffic program at quiet points, AXI

@@ -207,6 +207,46 @@ def edit_mcounteren_read(lines):
     return bump_counter_read(lines, 0x306, flip=True)
 
 
+# A set or clear of an unknown mcycle half, a write of the other half, then
+# the first read of the half. Flipping a bit of that read that the set or
+# clear made known must be reported, because the model works back from the
+# read to the cycle after the set or clear.
+def csr_fields(line):
+    instr = int(field(line, "instr"), 0)
+    return instr >> 20, (instr >> 12) & 7, (instr >> 15) & 31, (instr >> 7) & 31
+
+
+def flip_kept_bit(lines, number, other):
+    registers = {}
+    set_clear = None
+    for at, line in enumerate(lines):
+        if " commit " not in line:
+            continue
+        csr, funct3, source, rd = csr_fields(line)
+        is_csr = int(field(line, "instr"), 0) & 0x7F == 0x73 and funct3 & 3 != 0
+        if set_clear is None and is_csr and csr == number and funct3 & 3 in (2, 3) and rd == 0 and source != 0:
+            set_clear = source if funct3 & 4 else registers.get(source, 0)
+            written = False
+        elif set_clear and is_csr and csr == other and (funct3 & 3 == 1 or source != 0):
+            written = True
+        elif set_clear and written and csr_read_at(line, number):
+            bit = set_clear & -set_clear
+            value = int(field(line, "data"), 0)
+            lines[at] = set_field(line, "data", f"0x{value ^ bit:08x}")
+            return field(line, "pc")
+        if field(line, "rd") is not None:
+            registers[int(field(line, "rd"))] = int(field(line, "data"), 0)
+    raise ValueError(f"no read of CSR {number:#x} after a set or clear and a write of CSR {other:#x}")
+
+
+def edit_mcycle_kept_low(lines):
+    return flip_kept_bit(lines, 0xB00, 0xB80)
+
+
+def edit_mcycleh_kept_high(lines):
+    return flip_kept_bit(lines, 0xB80, 0xB00)
+
+
 # Spike's commit log line of a minstret read, one more than Spike's value
 def edit_spike_minstret(lines):
     at = first(lines, lambda l: re.search(r"\(0xb02[0-9a-f]{3}[7f]3\) x[1-9]", l))
@@ -226,6 +266,7 @@ MODEL_EDITS = {
     "timer": [edit_timer_trap_late],
     "counter-csr": [edit_minstret_read, edit_instret_read, edit_mcycle_read, edit_mcycleh_carry,
                     edit_mcounteren_read],
+    "counter-halves": [edit_mcycle_kept_low, edit_mcycleh_kept_high],
 }
 SPIKE_EDITS = {
     "counter-csr": [edit_spike_minstret],
@@ -242,7 +283,7 @@ def main():
     parser.add_argument("--model", required=True)
     parser.add_argument("--run", action="append", default=[], metavar="KIND:ELF:FOLDER",
                         help="a clean run: store-load, device, irq-latency, wfi-order, fence-order, timetag, "
-                             "pps, timer or counter-csr")
+                             "pps, timer, counter-csr or counter-halves")
     options = parser.parse_args()
 
     failures = 0

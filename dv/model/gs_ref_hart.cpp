@@ -493,19 +493,36 @@ void Hart::csr_write(uint32_t number, uint32_t value, uint32_t known, bool &ille
 // it reads the written value. The other half keeps the value it has in the
 // writing cycle. A set or clear of a half the model does not know makes only
 // the bits of its operand known, and those are kept for a check once the
-// half is learned.
+// half is learned. Each half keeps its bits as anchor + offset, so a write
+// moves the anchor of the other half by the change of the offset.
 void Hart::write_mcycle(bool high, uint32_t value, uint32_t known)
 {
     uint64_t current = now + mcycle.offset;
     uint64_t next = high ? (static_cast<uint64_t>(value) << 32 | (current & 0xFFFFFFFFull))
                          : ((current & ~0xFFFFFFFFull) | value);
-    mcycle.offset = next - (now + 1);
-    mcycle.written.reset();
-    bool &half_known = high ? mcycle.high_known : mcycle.low_known;
+    uint64_t offset = next - (now + 1);
+
+    // Kept bits of the other half. A high write only takes one increment
+    // from the low half. Across a low write the high bits stay exact only
+    // when the low half is known or no cycle has counted since the high
+    // write, because a carry out of an unknown low half cannot be ruled out.
+    auto &other = mcycle.kept[high ? 0 : 1];
+    if (other) {
+        if (high || (mcycle.low_known && known == ~0u))
+            other->anchor += mcycle.offset - offset;
+        else if (other->anchor == now)
+            other->anchor = now + 1;
+        else
+            other.reset();
+    }
+    mcycle.offset = offset;
 
     // A carry out of an unknown low half can reach the high half
+    bool &half_known = high ? mcycle.high_known : mcycle.low_known;
     half_known = known == ~0u && (!high || mcycle.low_known);
-    if (!half_known && known != 0) mcycle.written = CycleCounter::Written{high, known, value & known, now};
+    auto &own = mcycle.kept[high ? 1 : 0];
+    own.reset();
+    if (!half_known && known != 0) own = CycleCounter::Kept{known, value & known, now + 1};
 }
 
 std::optional<CounterCheck> Hart::learn_mcycle(uint32_t number, uint32_t seen)
@@ -523,12 +540,13 @@ std::optional<CounterCheck> Hart::learn_mcycle(uint32_t number, uint32_t seen)
         return std::nullopt;
     }
 
-    // The cycle after the write read the written value
-    if (!mcycle.written || mcycle.written->high != high) return std::nullopt;
-    CycleCounter::Written written = *mcycle.written;
-    mcycle.written.reset();
-    uint64_t after_write = written.cycle + 1 + mcycle.offset;
-    return CounterCheck{written.mask, written.bits, static_cast<uint32_t>(after_write >> (high ? 32 : 0))};
+    // Work back to the cycle after the write
+    auto &own = mcycle.kept[high ? 1 : 0];
+    if (!own) return std::nullopt;
+    CycleCounter::Kept kept = *own;
+    own.reset();
+    uint64_t written = kept.anchor + mcycle.offset;
+    return CounterCheck{kept.mask, kept.bits, static_cast<uint32_t>(written >> (high ? 32 : 0))};
 }
 
 // TRAPS

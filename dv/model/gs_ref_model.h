@@ -198,16 +198,15 @@ class Hart {
     // learns each half from the first read of it that the model cannot
     // predict, and from then on every read is checked.
     struct CycleCounter {
-        struct Written {
-            bool high;
+        struct Kept {
             uint32_t mask;  // known bits of the written value
             uint32_t bits;
-            uint64_t cycle;
+            uint64_t anchor;  // the written value is anchor + offset
         };
         uint64_t offset = 0;  // value read at cycle now is now + offset
         bool low_known = true;
         bool high_known = true;
-        std::optional<Written> written;  // last write that left its half unknown
+        std::optional<Kept> kept[2];  // per half, low first, from the last write that left it unknown
     } mcycle;
     bool instret_written = false;  // this instruction wrote minstret or minstreth
 

@@ -303,6 +303,31 @@ seen at ``pps_i`` must follow the programmed train. Each campaign first shows
 that these checks fail on a copy of the fault-free run with one ``tt.log``
 edge a cycle late and on a run whose train starts a cycle late.
 
+Gate-level run
+--------------
+
+``make gls`` runs ``dv/gls/gs_gls_tb.sv`` in Icarus on the netlist of ``make
+synth`` with the ASAP7 cell models, and ``make gls-rtl`` runs the same
+testbench on the RTL in Verilator. The testbench starts the block from
+unknown state, waits for the scrubber initialization, loads the gate-level
+program (``dv/tests/cases/gate_level``) over the ITCM window and releases the
+core with RUN. From the fourth reset cycle on, every control output must be
+known, and the AXI valids and ``pready`` must be low while ``rst_ni`` is low.
+
+The program repeats the smoke program's arithmetic, DTCM, AXI, device and
+loop steps, then stores thirteen result words to AXI memory from
+``0x40000080``: the multiply, divide and remainder results, the four DTCM
+loads, the loop sum, and ``mulh``, ``mulhu``, ``div``, ``rem`` and ``divu``
+of a negative operand. Once tohost is written, the testbench compares the
+device accesses, the rest of the AXI memory and each result word with values
+computed from the program source, not from a run.
+
+``make gls-controls`` runs four planted copies of the program on the RTL, and
+each must end in its own failure: a reversed final check (tohost 3), a wrong
+bus value (device access 0), a wrong multiply that only the result words show
+(result word 0) and a missing tohost store (time-out). ``make gls-xcontrol``
+runs two planted netlist copies that must report an unknown control output.
+
 Formal proofs
 -------------
 

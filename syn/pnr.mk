@@ -59,17 +59,20 @@ GLS_CELLS   := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7
                AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
                SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
 GLS_RTL     := $(GLS_DIR)/rtl/gls_rtl
-GLS_SMOKE   := dv/tests/cases/smoke/smoke.S
+GLS_PROGRAM := dv/tests/cases/gate_level/gate_level.S
 GLS_ARGS    ?=  # plusargs of the run, such as +dump_from=<cycle> +dump_to=<cycle>
 
-# Planted programs, each a one-line edit of the smoke program: it fails its
-# own check, passes with a wrong bus result, or never writes tohost
-GLS_CONTROLS := fail wrong hang
+# Planted programs, each a one-line edit of the gate-level program: it fails
+# its own check, passes with a wrong bus result, passes with a wrong product
+# that reaches no bus access, or never writes tohost
+GLS_CONTROLS := fail wrong mul hang
 gls_control_edit_fail  := s/^  bne   s6, s4, fail/  beq   s6, s4, fail/
 gls_control_edit_wrong := s/^  li    s1, 0x12345678/  li    s1, 0x12345679/
+gls_control_edit_mul   := s/^  mul   a3, a0, a1$$/  mul   a3, a0, a0/
 gls_control_edit_hang  := s/^  sw    a0, 0(s5)$$/  nop/
 gls_control_fail_fail  := FAIL tohost = 3
 gls_control_fail_wrong := FAIL device access 0:
+gls_control_fail_mul   := FAIL result word 0 at
 gls_control_fail_hang  := FAIL time-out
 
 .PHONY: gls gls-check-netlist gls-rtl gls-controls gls-xcontrol
@@ -81,11 +84,11 @@ define gls_image
 	od -An -v -tx4 -w4 $(basename $@).bin > $@
 endef
 
-$(GLS_DIR)/smoke.hex: $(GLS_SMOKE)
+$(GLS_DIR)/gate_level.hex: $(GLS_PROGRAM)
 	@mkdir -p $(@D)
 	$(gls_image)
 
-$(GLS_DIR)/controls/%.S: $(GLS_SMOKE)
+$(GLS_DIR)/controls/%.S: $(GLS_PROGRAM)
 	@mkdir -p $(@D)
 	sed -e '$(gls_control_edit_$*)' $< > $@
 	! cmp -s $< $@
@@ -102,9 +105,9 @@ endef
 gls-check-netlist:
 	@test -f $(GLS_NETLIST) || { echo "FAIL no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
 
-gls: gls-check-netlist $(GLS_DIR)/smoke.hex
+gls: gls-check-netlist $(GLS_DIR)/gate_level.hex
 	$(call gls_compile,$(GLS_NETLIST),$(GLS_DIR))
-	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" stdbuf -oL vvp -n gls.vvp +image=smoke.hex $(GLS_ARGS) 2>&1 | tee gls.log
+	set -o pipefail; cd $(GLS_DIR) && /usr/bin/time -f "wall time %e s" stdbuf -oL vvp -n gls.vvp +image=gate_level.hex $(GLS_ARGS) 2>&1 | tee gls.log
 	grep -q '^PASS' $(GLS_DIR)/gls.log
 
 # Planted netlist copies for the unknown-value check. In noreset no cell
@@ -115,14 +118,14 @@ GLS_XCONTROLS := noreset fatal
 gls_xcontrol_edit_noreset := sed -e "s/\.\([A-Z0-9]*\)(rst_ni)/.\1(1'b1)/g"
 gls_xcontrol_edit_fatal   := perl -0pe 's/(\\u_safety\.u_fatal_q\.rep_([abc])_q\$$_DFF_P_\s*\(\s*\.CLK\(clk_i\),\s*\.D\()[^)]*\)/$$1\\u_safety.u_fatal_q.rep_$$2_q )/g'
 
-gls-xcontrol: gls-check-netlist $(GLS_DIR)/smoke.hex
+gls-xcontrol: gls-check-netlist $(GLS_DIR)/gate_level.hex
 	status=0; \
 	$(foreach control,$(GLS_XCONTROLS), \
 	    folder=$(GLS_DIR)/xcontrol/$(control); mkdir -p $$folder; \
 	    $(gls_xcontrol_edit_$(control)) $(GLS_NETLIST) > $$folder/netlist.v; \
 	    if cmp -s $(GLS_NETLIST) $$folder/netlist.v; then echo "FAIL control $(control) changed nothing"; exit 1; fi; \
 	    $(call gls_compile,$$folder/netlist.v,$$folder); \
-	    (cd $$folder && vvp -n gls.vvp +image=$(CURDIR)/$(GLS_DIR)/smoke.hex +max_cycles=64 > gls.log 2>&1); \
+	    (cd $$folder && vvp -n gls.vvp +image=$(CURDIR)/$(GLS_DIR)/gate_level.hex +max_cycles=64 > gls.log 2>&1); \
 	    if grep -q '^FAIL cycle [0-9]*: control output unknown' $$folder/gls.log && ! grep -q '^PASS' $$folder/gls.log; then \
 	      echo "control $(control) caught: $$(grep -m1 '^FAIL' $$folder/gls.log)"; \
 	    else echo "FAIL control $(control) not caught"; status=1; fi;) \
@@ -136,8 +139,8 @@ $(GLS_RTL): dv/gls/gs_gls_tb.sv $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
 	    -Mdir $(GLS_DIR)/rtl/obj -o $(CURDIR)/$@ dv/gls/gs_gls_tb.sv -f $(SIM_F) > $(GLS_DIR)/rtl/build.log 2>&1 \
 	    || { tail -20 $(GLS_DIR)/rtl/build.log; exit 1; }
 
-gls-rtl: $(GLS_RTL) $(GLS_DIR)/smoke.hex
-	cd $(GLS_DIR) && $(CURDIR)/$(GLS_RTL) +image=smoke.hex > rtl/gls.log 2>&1; grep -E '^(PASS|FAIL)' rtl/gls.log
+gls-rtl: $(GLS_RTL) $(GLS_DIR)/gate_level.hex
+	cd $(GLS_DIR) && $(CURDIR)/$(GLS_RTL) +image=gate_level.hex > rtl/gls.log 2>&1; grep -E '^(PASS|FAIL)' rtl/gls.log
 	grep -q '^PASS' $(GLS_DIR)/rtl/gls.log
 
 # Every planted program must end in its own failure and never in a pass

@@ -445,11 +445,14 @@ module gs_gls_tb;
   end
 
   // RESULTS
-  // Device accesses and AXI memory of the smoke program, worked out by hand
-  // from its source
+  // Device accesses, AXI memory and result words of the gate-level program,
+  // computed from its source, not from a run
   localparam int unsigned ExpectedCount = 9;
+  localparam int unsigned ResultFirst = 'h20;  // word of 0x4000_0080
+  localparam int unsigned ResultWords = 13;
   logic [68:0] expected_trace [ExpectedCount];
   logic [31:0] expected_memory[  MemoryWords];
+  logic [31:0] expected_result[  ResultWords];
 
   task automatic check_results;
     int unsigned errors;
@@ -466,6 +469,23 @@ module gs_gls_tb;
     for (int word = 0; word < MemoryWords; word++) expected_memory[word] = '0;
     expected_memory['h10] = 32'h1234_5678;
     expected_memory['h11] = 32'd13;
+
+    // mul, div and remu of 5 and 7, the DTCM readback, the loop sum
+    expected_result[0] = 32'd35;
+    expected_result[1] = 32'd1;
+    expected_result[2] = 32'd2;
+    expected_result[3] = 32'd13;
+    expected_result[4] = 32'h0001_2300;
+    expected_result[5] = 32'h0000_0023;
+    expected_result[6] = 32'd1;
+    expected_result[7] = 32'h0000_0120;
+
+    // mulh and mulhu of -300000 and 70000, div, rem and divu of -300000 by 7
+    expected_result[8] = 32'hFFFF_FFFB;
+    expected_result[9] = 32'h0001_116B;
+    expected_result[10] = 32'hFFFF_5897;
+    expected_result[11] = 32'hFFFF_FFFF;
+    expected_result[12] = 32'h2491_A1BB;
 
     errors = 0;
     if (tohost != 32'd1) begin
@@ -488,7 +508,17 @@ module gs_gls_tb;
       end
     end
 
+    for (int index = 0; index < ResultWords; index++) begin
+      if (memory[ResultFirst+index] !== expected_result[index]) begin
+        $display("FAIL result word %0d at %h holds %h, expected %h", index,
+                 MemoryBase + 4 * (ResultFirst + index), memory[ResultFirst+index],
+                 expected_result[index]);
+        errors++;
+      end
+    end
+
     for (int word = 0; word < MemoryWords; word++) begin
+      if (word >= ResultFirst && word < ResultFirst + ResultWords) continue;
       if (memory[word] !== expected_memory[word]) begin
         $display("FAIL AXI memory at %h holds %h, expected %h", MemoryBase + 4 * word,
                  memory[word], expected_memory[word]);
@@ -506,7 +536,7 @@ module gs_gls_tb;
 
     if (errors == 0)
       $display(
-          "PASS program passed at cycle %0d with its expected bus traffic, control outputs known from cycle %0d",
+          "PASS program passed at cycle %0d with its expected bus traffic and results, control outputs known from cycle %0d",
           cycle,
           ResetSettleCycles
       );

@@ -232,6 +232,19 @@ no mismatch and the commits match Spike, unless the row says otherwise.
    * - ``test-top-apb-load``
      - programs loaded over the APB window with error probes
      - every probe answered as specified and the program matches Spike
+   * - ``test-top-window-write``
+     - a fatal error from an early watchdog kick, then two window writes and
+       a window read of one DTCM word, on the first two words that a probe
+       run shows drained right after a scrub read. The first write is listed
+       from four edges before the scrub read to ten after, and the kick from
+       two to twelve edges before the earliest write, so it has completed by
+       every listed start
+     - a write is refused while released stores drain, or it reaches the
+       DTCM at its grant and no store drains to the word after it, the read
+       returns the second write, at least one run drains to the word between
+       the scrub read and the end of the first write, and every first write
+       starts at its own listed edge. A planted kick one edge after a listed
+       start makes two writes start at one edge, which must be reported
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)

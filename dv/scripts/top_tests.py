@@ -679,6 +679,8 @@ WINDOW_VALUE = 0xC0FFEE00
 SECOND_WRITE_DELAY = 100  # a second write once the released stores have drained
 READ_DELAY = 200
 WATCHDOG_SETUP = [(100, True, WDT_OPEN, 0x100000), (110, True, WDT_CLOSE, 0x200000), (120, True, WDT_CTRL, 1)]
+WRITE_OFFSETS = range(-4, 11)  # first window write from the scrub read
+KICK_LEADS = range(2, 14, 2)  # kick before the earliest window write of the sweep
 
 
 def window_run(args, folder, schedule, max_cycles):
@@ -702,12 +704,21 @@ def window_case(args, word, kick, start):
     run, accesses = window_run(args, folder, schedule, start + READ_DELAY + 100)
     accesses = [(cycle, port, kind) for cycle, port, kind, number in accesses if number == word]
     problems = [] if run.rises() else ["no fatal error"]
+
+    # The harness sends its schedule in file order and starts a transfer in
+    # the edge the one before it completes, so a kick that has not completed
+    # by the listed edge holds the window write back to its own completion.
+    kicks = [cycle for cycle, item in run.kind("apb") if int(item["addr"], 16) == WDT_KICK]
+    started = max(start, kicks[0]) if kicks else None
+    if not kicks:
+        problems.append("no watchdog kick completed")
+
     window = [(cycle, item) for cycle, item in run.kind("apb") if int(item["addr"], 16) == address]
     writes = [(cycle, item) for cycle, item in window if item["write"] == "1"]
     reads = [(cycle, item) for cycle, item in window if item["write"] == "0"]
     if len(writes) != 2 or len(reads) != 1:
         problems.append(f"{len(writes)} window writes and {len(reads)} window reads completed, expected two and one")
-        return (word, kick, start), None, problems, None
+        return (word, kick, start), None, problems, None, started
     write_done, refused = writes[0][0], writes[0][1]["slverr"] == "1"
     second_done, second_write = writes[1]
     if second_write["slverr"] == "1":
@@ -739,7 +750,24 @@ def window_case(args, word, kick, start):
         if late:
             problems.append(f"a drain to the word at edge {late[0]}, after the window write granted at {done - 1}")
     timing = (run.rises()[0] if run.rises() else None, write_done, refused)
-    return (word, kick, start), timing, problems, meeting
+    return (word, kick, start), timing, problems, meeting, started
+
+
+def repeated_starts(results):
+    # Runs of one word and kick must start their first window write at
+    # distinct edges, each at the edge it lists
+    first = {}
+    problems = []
+    for (word, kick, start), _, _, _, started in results:
+        if started is None:
+            continue
+        if started != start:
+            problems.append(f"word {word} kick {kick}: window write listed at edge {start} started at {started}")
+        if (word, kick, started) in first:
+            problems.append(f"word {word} kick {kick}: window writes listed at edges {first[word, kick, started]} "
+                            f"and {start} both started at {started}")
+        first.setdefault((word, kick, started), start)
+    return problems
 
 
 def test_window_write(args):
@@ -765,15 +793,16 @@ def test_window_write(args):
           ", ".join(f"word {word} at edge {cycle}" for cycle, word in candidates))
 
     # SWEEP
-    # The kick moves from twelve edges before the scrub read to the read, and
-    # the window write starts from four edges before it to ten after, so the
-    # grant falls before, between and after the drains.
-    cases = [(word, read - before, read + offset) for read, word in candidates
-             for before in range(12, 0, -2) for offset in range(-4, 11)]
+    # The window write starts from four edges before the scrub read to ten
+    # after, so the grant falls before, between and after the drains. The
+    # kick moves from two to twelve edges before the earliest write, so it
+    # has completed by every listed start.
+    cases = [(word, read + WRITE_OFFSETS[0] - lead, read + offset) for read, word in candidates
+             for lead in KICK_LEADS for offset in WRITE_OFFSETS]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda case: window_case(args, *case), cases))
     landed = refused = 0
-    for (word, kick, start), timing, problems, meeting in results:
+    for (word, kick, start), timing, problems, meeting, _ in results:
         landed += meeting is not None
         refused += bool(timing and timing[2])
         where = f"fatal at edge {timing[0]}, write done at edge {timing[1]}" if timing else ""
@@ -783,10 +812,24 @@ def test_window_write(args):
             tally(f"word {word} kick {kick} write {start}", [f"{'; '.join(problems)} ({where})"])
         else:
             tally.passed += 1
-    print(f"{len(results)} runs, {landed} with a drain between the scrub read and the end of the window write, "
-          f"{refused} writes refused")
+    starts = {(word, kick, started) for (word, kick, _), _, _, _, started in results if started is not None}
+    print(f"{len(results)} runs, {len(starts)} distinct window write starts, {landed} with a drain between the "
+          f"scrub read and the end of the window write, {refused} writes refused")
     if not landed:
         tally("sweep", ["no run put a drain between the scrub read of the word and the first window write"])
+    tally("sweep starts", repeated_starts(results), f"{len(starts)} of {len(results)} listed starts reached")
+
+    # CONTROL
+    # A kick one edge after the first listed start holds that write back to
+    # the start listed three edges later, which the start check must report.
+    read, word = candidates[0]
+    start = read + WRITE_OFFSETS[0]
+    control = [(word, start + 1, start), (word, start + 1, start + 3)]
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        planted = list(pool.map(lambda case: window_case(args, *case), control))
+    caught = [line for line in repeated_starts(planted) if "both started" in line]
+    tally("control late kick", [] if caught else ["the start check did not report two writes started at one edge"],
+          caught[0] if caught else "")
     return tally.finish()
 
 

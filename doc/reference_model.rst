@@ -161,7 +161,7 @@ A write of the other half keeps them as follows:
 - A write of ``mcycle`` keeps the kept high bits when the low half is known,
   because the carry out of the low half up to the write is then known too.
 - A write of ``mcycle`` while the low half is unknown drops the kept high
-  bits, unless it comes in the first cycle after the ``mcycleh`` write, when
+  bits, unless it comes in the cycle right after the ``mcycleh`` write, when
   no cycle has been counted in between.
 
 ``minstret`` is always known, so a set or clear of it or of ``minstreth`` is
@@ -431,10 +431,12 @@ must report a ``minstret`` read made one more in ``commits.log``.
 
 The counter halves program clears five bits of the unknown low half and
 writes the high half twice before the first read of the low half. It then
-sets one bit of the unknown high half and lets a carry and a write of the
-low half pass before the first read of the high half. In each of these
-reads the edit flips the lowest bit that the set or clear made known, and
-the model must report it as a kept bit.
+sets bits 0 and 20 of the unknown high half, and a carry out of the low half
+and a write of the low half pass before the first read of the high half. The
+carry clears bit 0, so the clean run already fails a model that does not
+work back across it, or across the increments taken by the two high writes.
+In each of the two reads the edit flips the lowest bit that the set or clear
+made known, and the model must report it as a kept bit.
 
 Results
 -------

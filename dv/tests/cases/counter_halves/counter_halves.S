@@ -19,12 +19,13 @@ main:
     andi    a1, a1, 0x1F
     CHECK_RANGE(a1, 1, 0x10)
 
-    # HIGH BIT SET, CARRY, THEN A LOW WRITE
+    # HIGH BITS SET, CARRY, THEN A LOW WRITE
     # The low half is known from here on, but the high half is not read until
-    # a carry and a low write have passed.
+    # a carry and a low write have passed. The carry clears bit 0, which the
+    # set made known.
     li      t1, 0xFFFFFFE0
     csrw    mcycle, t1
-    li      t0, 0x00100000
+    li      t0, 0x00100001
     csrs    mcycleh, t0
     .rept   48
     nop
@@ -32,7 +33,7 @@ main:
     li      t1, 0x200
     csrw    mcycle, t1
     csrr    a2, mcycleh
-    CHECK(a2, 0x00100057)
+    CHECK(a2, 0x00100058)
     csrr    a1, mcycle
     CHECK_RANGE(a1, 0x200, 0x240)
 

@@ -183,8 +183,11 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - ``dv/tests/cases/counter_csr``: ``mcounteren`` read back, low and high
        word writes of ``minstret`` and ``mcycle`` with the carry between them,
        ``instret`` in M mode, and the user counters in U mode with and
-       without their enable bit
-     - the run passes
+       without their enable bit, then ``dv/tests/cases/counter_halves``: a
+       set or clear of an unknown ``mcycle`` half followed by a write of the
+       other half before the first read, with a carry in between
+     - both runs pass, and the model reports each of the eight planted
+       counter faults at its PC
    * - ``test-top-reset``
      - six system resets of the smoke program, and system, command and
        watchdog resets of the traffic program at quiet points, AXI
@@ -229,6 +232,19 @@ no mismatch and the commits match Spike, unless the row says otherwise.
    * - ``test-top-apb-load``
      - programs loaded over the APB window with error probes
      - every probe answered as specified and the program matches Spike
+   * - ``test-top-window-write``
+     - a fatal error from an early watchdog kick, then two window writes and
+       a window read of one DTCM word, on the first two words that a probe
+       run shows drained right after a scrub read. The first write is listed
+       from four edges before the scrub read to ten after, and the kick from
+       two to twelve edges before the earliest write, so it has completed by
+       every listed start
+     - a write is refused while released stores drain, or it reaches the
+       DTCM at its grant and no store drains to the word after it, the read
+       returns the second write, at least one run drains to the word between
+       the scrub read and the end of the first write, and every first write
+       starts at its own listed edge. A planted kick one edge after a listed
+       start makes two writes start at one edge, which must be reported
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)
@@ -299,6 +315,31 @@ local port traffic or ``tt.log`` differs from the fault-free run. The pulses
 seen at ``pps_i`` must follow the programmed train. Each campaign first shows
 that these checks fail on a copy of the fault-free run with one ``tt.log``
 edge a cycle late and on a run whose train starts a cycle late.
+
+Gate-level run
+--------------
+
+``make gls`` runs ``dv/gls/gs_gls_tb.sv`` in Icarus on the netlist of ``make
+synth`` with the ASAP7 cell models, and ``make gls-rtl`` runs the same
+testbench on the RTL in Verilator. The testbench starts the block from
+unknown state, waits for the scrubber initialization, loads the gate-level
+program (``dv/tests/cases/gate_level``) over the ITCM window and releases the
+core with RUN. From the fourth reset cycle on, every control output must be
+known, and the AXI valids and ``pready`` must be low while ``rst_ni`` is low.
+
+The program repeats the smoke program's arithmetic, DTCM, AXI, device and
+loop steps, then stores thirteen result words to AXI memory from
+``0x40000080``: the multiply, divide and remainder results, the four DTCM
+loads, the loop sum, and ``mulh``, ``mulhu``, ``div``, ``rem`` and ``divu``
+of a negative operand. Once tohost is written, the testbench compares the
+device accesses, the rest of the AXI memory and each result word with values
+computed from the program source, not from a run.
+
+``make gls-controls`` runs four planted copies of the program on the RTL, and
+each must end in its own failure: a reversed final check (tohost 3), a wrong
+bus value (device access 0), a wrong multiply that only the result words show
+(result word 0) and a missing tohost store (time-out). ``make gls-xcontrol``
+runs two planted netlist copies that must report an unknown control output.
 
 Formal proofs
 -------------

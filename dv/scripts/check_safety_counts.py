@@ -29,6 +29,7 @@ RESET_PC = 0x10000000
 ITCM_BASE, DTCM_BASE = 0x10000000, 0x20000000
 AXI_MEMORY_BASE, AXI_DEVICE_BASE = 0x40000000, 0x80000000
 REPORT_QUEUE_EDGES = 8  # four queued bus errors leave within this many edges
+REGFILE_REPORT_EDGES = 2  # a register file word upset after edge n is reported at edge n + 2 at the earliest
 
 # SAFETY MANAGER REGISTERS
 ID, STATUS, COMMAND, FATAL_CAUSE, DRAIN_LIMIT = 0x00, 0x04, 0x08, 0x0C, 0x10
@@ -398,8 +399,13 @@ class Expectation:
                 if min(tcm_words[address]) > cycle:
                     self.problems.append(f"report at {cycle} for TCM word 0x{address:08x} before its upset")
                 continue
-            if unit == 1 and any(REGFILE_WORD.match(path) and int(REGFILE_WORD.match(path).group(1)) == address
-                                 for path in injected):
+            # The word is read at edge n + 1 and its report leaves the report register one edge later
+            upsets = [min(cycles) for path, cycles in injected.items()
+                      if REGFILE_WORD.match(path) and int(REGFILE_WORD.match(path).group(1)) == address]
+            if unit == 1 and upsets:
+                if upsets[0] + REGFILE_REPORT_EDGES > cycle:
+                    self.problems.append(f"report at {cycle} for register x{address} sooner than "
+                                         f"{REGFILE_REPORT_EDGES} edges after its upset at {upsets[0]}")
                 continue
             if unit == UNIT_CHECKPOINT and any(CKPT_WORD.match(path) for path in injected):
                 continue

@@ -148,6 +148,7 @@ module gs_regfile (
   logic [NUM_REGS-1:0] written;
   logic                report_a;
   logic                report_b;
+  logic                reported_err;
 
   assign report_a = single_a && !reported_q[rf.raddr_a];
   assign report_b = single_b && (rf.raddr_b != rf.raddr_a) && !reported_q[rf.raddr_b];
@@ -169,24 +170,53 @@ module gs_regfile (
       .en_i  (1'b1),
       .d_i   (reported_d),
       .q_o   (reported_q),
-      .err_o (tmr_err_o)
+      .err_o (reported_err)
   );
 
-  // Reads during reset see the old contents, so nothing is reported then
+  // REPORT REGISTER
+  // The report is registered, because the read path leaves no time for the
+  // safety manager's intake. Its output is not masked with rst_ni, so a
+  // correction found in the last cycle before a reset still leaves in the
+  // first reset cycle.
+  localparam int unsigned REPORT_PORTS = 2;
+
+  typedef struct packed {
+    logic      valid;
+    reg_addr_t addr;
+  } report_t;
+
+  report_t [REPORT_PORTS-1:0] report_d;
+  report_t [REPORT_PORTS-1:0] report_q;
+  logic                       report_err;
+
+  assign report_d[0].valid = report_a;
+  assign report_d[0].addr  = rf.raddr_a;
+  assign report_d[1].valid = report_b;
+  assign report_d[1].addr  = rf.raddr_b;
+
+  gs_tmr_reg #(
+      .WIDTH($bits(report_d))
+  ) u_report_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (report_d),
+      .q_o   (report_q),
+      .err_o (report_err)
+  );
+
   always_comb begin
     event_o = '0;
-    if (report_a && rst_ni) begin
-      event_o[0].valid     = 1'b1;
-      event_o[0].err_class = ERR_CORRECTED;
-      event_o[0].unit      = UNIT_DECODE;
-      event_o[0].addr      = word_t'(rf.raddr_a);
-    end
-    if (report_b && rst_ni) begin
-      event_o[1].valid     = 1'b1;
-      event_o[1].err_class = ERR_CORRECTED;
-      event_o[1].unit      = UNIT_DECODE;
-      event_o[1].addr      = word_t'(rf.raddr_b);
+    for (int unsigned port = 0; port < REPORT_PORTS; port++) begin
+      if (report_q[port].valid) begin
+        event_o[port].valid     = 1'b1;
+        event_o[port].err_class = ERR_CORRECTED;
+        event_o[port].unit      = UNIT_DECODE;
+        event_o[port].addr      = word_t'(report_q[port].addr);
+      end
     end
   end
+
+  assign tmr_err_o = reported_err || report_err;
 
 endmodule

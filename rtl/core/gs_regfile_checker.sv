@@ -118,23 +118,37 @@ module gs_regfile_checker (
   assert property (fix_port_b && rf.uncorr_b |-> fix_code == stored_b);
 
   // ERROR REPORT
-  report_only_correction_a :
-  assert property (event_o[0].valid |-> rf.corr_a);
-  report_only_correction_b :
-  assert property (event_o[1].valid |-> rf.corr_b && rf.raddr_b != rf.raddr_a);
+  // The first four are checked through reset, because a correction read in
+  // the last cycle before a reset is reported in the first reset cycle.
+  logic      report_due_a;
+  logic      report_due_b;
+  reg_addr_t read_addr_a_q;
+  reg_addr_t read_addr_b_q;
+
+  always_ff @(posedge clk_i) begin
+    read_addr_a_q <= rf.raddr_a;
+    read_addr_b_q <= rf.raddr_b;
+  end
+
+  assign report_due_a = rst_ni && rf.corr_a && !reported_q[rf.raddr_a];
+  assign report_due_b = rst_ni && rf.corr_b && rf.raddr_b != rf.raddr_a && !reported_q[rf.raddr_b];
+
   report_port_a :
-  assert property (rf.corr_a && !reported_q[rf.raddr_a] |-> event_o[0].valid);
+  assert property (disable iff (1'b0) report_due_a
+                   |=> event_o[0].valid && event_o[0].addr == word_t'(read_addr_a_q));
   report_port_b :
-  assert property (rf.corr_b && !reported_q[rf.raddr_b] && rf.raddr_b != rf.raddr_a
-                   |-> event_o[1].valid);
-  report_register_a :
+  assert property (disable iff (1'b0) report_due_b
+                   |=> event_o[1].valid && event_o[1].addr == word_t'(read_addr_b_q));
+  report_only_correction_a :
+  assert property (disable iff (1'b0) !report_due_a |=> !event_o[0].valid);
+  report_only_correction_b :
+  assert property (disable iff (1'b0) !report_due_b |=> !event_o[1].valid);
+  report_class_a :
   assert property (event_o[0].valid
-                   |-> event_o[0].err_class == ERR_CORRECTED && event_o[0].unit == UNIT_DECODE
-                       && event_o[0].addr == word_t'(rf.raddr_a));
-  report_register_b :
+                   |-> event_o[0].err_class == ERR_CORRECTED && event_o[0].unit == UNIT_DECODE);
+  report_class_b :
   assert property (event_o[1].valid
-                   |-> event_o[1].err_class == ERR_CORRECTED && event_o[1].unit == UNIT_DECODE
-                       && event_o[1].addr == word_t'(rf.raddr_b));
+                   |-> event_o[1].err_class == ERR_CORRECTED && event_o[1].unit == UNIT_DECODE);
   third_slot_unused :
   assert property (!event_o[2].valid);
   reported_only_without_write_back :

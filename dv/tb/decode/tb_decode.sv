@@ -290,6 +290,10 @@ module tb_decode;
       reg_addr_t restore_addr;
       word_t     restore_value;
       logic      restore_enable;
+      logic      read_corr_a;
+      logic      read_corr_b;
+      reg_addr_t read_addr_a;
+      reg_addr_t read_addr_b;
 
       // Stimulus for this cycle
       drive_fetch();
@@ -408,15 +412,11 @@ module tb_decode;
         if (d_valid && expect_pkt.rf_uncorr) uncorr_seen++;
       end
 
-      if (rf_event[0].valid) begin
-        reports++;
-        check(rf.corr_a, "port A reports only corrections");
-      end
-      if (rf_event[1].valid) begin
-        reports++;
-        check(rf.corr_b && rf.raddr_b != rf.raddr_a, "port B reports only its own corrections");
-      end
-      check(!rf_event[2].valid, "third report slot unused");
+      // Register file reports leave one cycle after the read
+      read_corr_a = rf.corr_a;
+      read_corr_b = rf.corr_b && rf.raddr_b != rf.raddr_a;
+      read_addr_a = rf.raddr_a;
+      read_addr_b = rf.raddr_b;
 
       // Edge
       @(posedge clk);
@@ -431,6 +431,18 @@ module tb_decode;
         touched[write_addr] = 1'b0;
       end
       #1;
+
+      if (rf_event[0].valid) begin
+        reports++;
+        check(read_corr_a && rf_event[0].addr == word_t'(read_addr_a),
+              "port A reports only its corrections, one cycle after the read");
+      end
+      if (rf_event[1].valid) begin
+        reports++;
+        check(read_corr_b && rf_event[1].addr == word_t'(read_addr_b),
+              "port B reports only its own corrections, one cycle after the read");
+      end
+      check(!rf_event[2].valid, "third report slot unused");
 
       check(issue.valid == expect_valid, $sformatf(
             "issue.valid %0b expected %0b", issue.valid, expect_valid));

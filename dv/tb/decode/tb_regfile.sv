@@ -24,6 +24,11 @@ module tb_regfile;
     return event_out[0].valid || event_out[1].valid || event_out[2].valid;
   endfunction
 
+  function automatic logic event_is(input int unsigned slot, input reg_addr_t addr);
+    return event_out[slot].valid && event_out[slot].err_class == ERR_CORRECTED
+        && event_out[slot].unit == UNIT_DECODE && event_out[slot].addr == word_t'(addr);
+  endfunction
+
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = !clk;
 
@@ -247,14 +252,14 @@ module tb_regfile;
         check(port_data(port_b) == value, $sformatf(
               "x%0d bit %0d corrected on read", addr, bit_index));
         check(port_corr(port_b) && !port_uncorr(port_b), "single error flagged as corrected");
-        check(
-            event_out[port_b].valid && event_out[port_b].err_class == ERR_CORRECTED
-              && event_out[port_b].unit == UNIT_DECODE && event_out[port_b].addr == word_t'(addr)
-              && !event_out[!port_b].valid && !event_out[2].valid,
-            "single error reported with the register in its port slot");
+        check(!event_any(), "no report in the cycle of the read");
         tick();
+        check(event_is(32'(port_b), reg_addr_t'(addr)), "single error reported in the next cycle");
+        check(!event_out[!port_b].valid && !event_out[2].valid, "report in its own port slot only");
         check(dut.word_q[addr] == clean, $sformatf("x%0d bit %0d written back", addr, bit_index));
-        check(!port_corr(port_b) && !event_any(), "word clean after write-back");
+        check(!port_corr(port_b), "word clean after write-back");
+        tick();
+        check(!event_any(), "one report for one error");
         idle_inputs();
       end
     end
@@ -309,9 +314,8 @@ module tb_regfile;
       endcase
       #1;
       check(rf.rdata_a == value && rf.corr_a, "corrected read beside a write");
-      check(event_out[0].valid && event_out[0].addr == word_t'(addr),
-            "correction reported beside a write");
       tick();
+      check(event_is(0, addr) && !event_out[1].valid, "correction reported beside a write");
       unique case (mode)
         0: check(dut.word_q[addr] == ref_encode(arch_value), "write-back cancelled by a write");
         1:
@@ -348,19 +352,21 @@ module tb_regfile;
       #1;
       check(rf.rdata_a == value_a && rf.rdata_b == value_b, "both ports corrected in line");
       check(rf.corr_a && rf.corr_b, "both ports flag a correction");
-      check(event_out[0].valid && event_out[0].addr == word_t'(addr_a)
-            && event_out[1].valid && event_out[1].addr == word_t'(addr_b) && !event_out[2].valid,
-            "both corrections reported in one cycle");
       tick();
+      check(event_is(0, addr_a) && event_is(1, addr_b) && !event_out[2].valid,
+            "both corrections reported in the next cycle");
       check(dut.word_q[addr_a] == ref_encode(value_a), "port A word written back");
       check(dut.word_q[addr_b] == broken_b, "port B word waits for its next read");
       rf.raddr_a = '0;
       #1;
-      check(rf.corr_b && !event_any(), "port B word not reported a second time");
+      check(rf.corr_b, "port B word still corrected on read");
       tick();
+      check(!event_any(), "port B word not reported a second time");
       check(dut.word_q[addr_b] == ref_encode(value_b), "port B word written back");
       #1;
-      check(!rf.corr_b && !event_any(), "port B word clean");
+      check(!rf.corr_b, "port B word clean");
+      tick();
+      check(!event_any(), "no report after the late write-back");
       idle_inputs();
 
       // Both ports on one word give one report
@@ -369,9 +375,9 @@ module tb_regfile;
       rf.raddr_a = addr_a;
       rf.raddr_b = addr_a;
       #1;
-      check(rf.corr_a && rf.corr_b && event_out[0].valid && !event_out[1].valid,
-            "one report for one word on both ports");
+      check(rf.corr_a && rf.corr_b, "both ports flag the shared word");
       tick();
+      check(event_is(0, addr_a) && !event_out[1].valid, "one report for one word on both ports");
       check(dut.word_q[addr_a] == ref_encode(value_a), "shared word written back");
       idle_inputs();
 
@@ -382,17 +388,14 @@ module tb_regfile;
       flip(addr_b, $urandom_range(BITS - 1, 0));
       rf.raddr_a = addr_a;
       rf.raddr_b = addr_b;
-      #1;
-      check(event_out[0].valid && event_out[1].valid, "both reported before the overwrite");
       tick();
       idle_inputs();
+      check(event_is(0, addr_a) && event_is(1, addr_b), "both reported before the overwrite");
       write_reg(addr_b, value_b);
       flip(addr_b, $urandom_range(BITS - 1, 0));
       rf.raddr_b = addr_b;
-      #1;
-      check(event_out[1].valid && event_out[1].addr == word_t'(addr_b),
-            "new upset after a write is reported");
       tick();
+      check(event_is(1, addr_b), "new upset after a write is reported");
       idle_inputs();
     end
   endtask
@@ -416,8 +419,8 @@ module tb_regfile;
         read_port(port_b, addr);
         check(port_uncorr(port_b) && !port_corr(port_b), $sformatf(
               "bits %0d and %0d flagged uncorrectable", first, second));
-        check(!event_any(), "double error is not reported as corrected");
         tick();
+        check(!event_any(), "double error is not reported as corrected");
         check(dut.word_q[addr] == broken, "double error is never written back");
         pairs++;
         idle_inputs();
@@ -460,12 +463,88 @@ module tb_regfile;
         broken = dut.word_q[addr];
         read_port(tried[0], addr);
         check(port_uncorr(tried[0]) && !port_corr(tried[0]), "triple error flagged uncorrectable");
-        check(!event_any(), "triple error not reported as corrected");
         tick();
+        check(!event_any(), "triple error not reported as corrected");
         check(dut.word_q[addr] == broken, "triple error left as stored");
         idle_inputs();
         tried++;
       end
+    end
+  endtask
+
+  // A correction found in the last cycle before a reset leaves in the first
+  // reset cycle, and a read while the reset is held is never reported
+  task automatic test_report_across_reset();
+    for (int round = 0; round < 8; round++) begin
+      reg_addr_t addr;
+      logic      port_b;
+      addr   = random_reg();
+      port_b = 1'(round % 2);
+      write_reg(addr, $urandom());
+      flip(addr, $urandom_range(BITS - 1, 0));
+      read_port(port_b, addr);
+      check(port_corr(port_b) && !event_any(), "correction read in the last cycle before reset");
+      tick();
+
+      rst_n = 1'b0;
+      check(event_is(32'(port_b), addr) && !event_out[!port_b].valid && !event_out[2].valid,
+            "report leaves in the first reset cycle");
+      flip(addr, 5);
+      #1;
+      check(port_corr(port_b), "upset read in the first reset cycle");
+      tick();
+      check(!event_any(), "no report from a read in the first reset cycle");
+      flip(addr, 9);
+      #1;
+      check(port_corr(port_b), "upset read in the last reset cycle");
+      tick();
+
+      rst_n = 1'b1;
+      check(!event_any(), "no report from a read in the last reset cycle");
+      check(!port_corr(port_b), "word cleared by the reset");
+      tick();
+      check(!event_any(), "no late report after reset");
+      idle_inputs();
+    end
+  endtask
+
+  // A restore that lands on a word while its report is in flight neither
+  // drops nor repeats the report, and clears the mark of a lost write-back
+  task automatic test_report_beside_restore();
+    for (int round = 0; round < 16; round++) begin
+      reg_addr_t addr_a;
+      reg_addr_t addr_b;
+      word_t     restored;
+      addr_a   = random_reg();
+      addr_b   = reg_addr_t'((int'(addr_a) % (NUM_REGS - 1)) + 1);
+      restored = $urandom();
+      write_reg(addr_a, $urandom());
+      write_reg(addr_b, $urandom());
+      flip(addr_a, $urandom_range(BITS - 1, 0));
+      flip(addr_b, $urandom_range(BITS - 1, 0));
+      rf.raddr_a = addr_a;
+      rf.raddr_b = addr_b;
+      tick();
+
+      rf.raddr_a      = '0;
+      rf.restore_en   = 1'b1;
+      rf.restore_addr = addr_b;
+      rf.restore_data = restored;
+      #1;
+      check(event_is(0, addr_a) && event_is(1, addr_b), "both reports leave beside the restore");
+      check(rf.corr_b, "marked word still corrected on read");
+      tick();
+      check(!event_any(), "marked word not reported again in the restore cycle");
+      check(dut.word_q[addr_b] == ref_encode(restored), "restore lands on the marked word");
+
+      rf.restore_en = 1'b0;
+      flip(addr_b, $urandom_range(BITS - 1, 0));
+      #1;
+      check(rf.corr_b, "new upset after the restore read");
+      tick();
+      check(event_is(1, addr_b), "restore clears the mark, so the new upset is reported");
+      idle_inputs();
+      tick();
     end
   endtask
 
@@ -511,6 +590,8 @@ module tb_regfile;
     test_both_ports();
     test_double_bit();
     test_triple_bit();
+    test_report_across_reset();
+    test_report_beside_restore();
     test_reset_in_traffic();
 
     $display("tb_regfile: %0d checks, %0d failures", checks, failures);

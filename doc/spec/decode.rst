@@ -269,8 +269,14 @@ Error behaviour
 
 ``event_o`` has a slot per read port, slot 0 for port A and slot 1 for port B.
 A report has class ``ERR_CORRECTED``, unit ``UNIT_DECODE`` and ``addr`` the
-register number, and it is combinational in the cycle of the read. Slot 2 is
-never used. Nothing is reported while ``rst_ni`` is low.
+register number. Slot 2 is never used.
+
+The report leaves from a voted register (``u_report_q``) that holds the valid
+bit and the register number of each port. A correction read in cycle *t* is
+reported in cycle *t+1*, and the safety manager takes it at the edge that ends
+that cycle. We register the report because the read addresses arrive late in
+the cycle, and the array read and the decoder leave no time for the safety
+manager's intake. The read data and the error flags stay combinational.
 
 One single-bit error in a word is one event:
 
@@ -284,8 +290,24 @@ One single-bit error in a word is one event:
 
 An uncorrectable word is not reported here. The instruction that uses it
 reaches W with ``rf_uncorr``, and writeback reports the rollback under
-``UNIT_DECODE`` with the PC of that instruction. ``reported_q`` flags its
-replica disagreement on ``STAGE_D``.
+``UNIT_DECODE`` with the PC of that instruction. ``reported_q`` and
+``u_report_q`` flag their replica disagreement on ``STAGE_D``.
+
+A correction is reported exactly once across a reset or a rollback:
+
+- A read while ``rst_ni`` is low is never reported, because the reset clears
+  the report register at the end of that cycle.
+- A correction read in the last cycle before a reset is reported in the first
+  reset cycle. ``event_o`` is not masked with ``rst_ni`` for this reason. A
+  controlled reset leaves the safety manager running, so it counts and logs
+  the report as usual. Under a system reset the safety manager drops it, as
+  it drops every event while its own reset is low, and its counts and log are
+  cleared anyway.
+- The reset writes the zero codeword into every word, so the corrected word
+  is not read or reported again.
+- A rollback does not touch the report register, so a report in flight
+  leaves as usual. A restore of a marked word clears its mark, as any write
+  does, and a later upset of that word is reported again.
 
 A register written at edge *t* is read with its new value from cycle *t+1*.
 Correction costs no cycle: the corrected value is used in the cycle of the read.

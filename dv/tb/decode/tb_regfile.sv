@@ -357,14 +357,20 @@ module tb_regfile;
             "both corrections reported in the next cycle");
       check(dut.word_q[addr_a] == ref_encode(value_a), "port A word written back");
       check(dut.word_q[addr_b] == broken_b, "port B word waits for its next read");
-      rf.raddr_a = '0;
+      // The marked word is read again on port B or on port A
+      if (round % 2 == 0) begin
+        rf.raddr_a = '0;
+      end else begin
+        rf.raddr_a = addr_b;
+        rf.raddr_b = '0;
+      end
       #1;
-      check(rf.corr_b, "port B word still corrected on read");
+      check(rf.corr_a || rf.corr_b, "port B word still corrected on read");
       tick();
       check(!event_any(), "port B word not reported a second time");
       check(dut.word_q[addr_b] == ref_encode(value_b), "port B word written back");
       #1;
-      check(!rf.corr_b, "port B word clean");
+      check(!rf.corr_a && !rf.corr_b, "port B word clean");
       tick();
       check(!event_any(), "no report after the late write-back");
       idle_inputs();

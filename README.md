@@ -135,7 +135,7 @@ the ports, so every program except the time-tag programs is checked by Spike.
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
 | `make pnr-ports UNIT=<module>` | port arrival times and required times of a laid-out unit at the slow corner, or of its synthesized netlist with `PNR_STAGE=synth`, for the budgets of its neighbours (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit through the OpenROAD flow, its figures and its replica count on the routed netlist (outside CI); `make pnr-all` lays out every unit one after another, `make pnr-table` prints the figures |
-| `make gls` | Icarus run of the `make synth` netlist with the ASAP7 cell models from unknown state through reset, an APB program load and the smoke program (outside CI); `gls-rtl` runs the same testbench on the RTL, `gls-controls` its planted programs and `gls-xcontrol` planted netlist copies |
+| `make gls` | Icarus run of the `make synth` netlist with the ASAP7 cell models from unknown state through reset, an APB program load and the gate-level program, which runs the smoke program's steps and stores thirteen result words that the testbench checks (outside CI); `gls-rtl` runs the same testbench on the RTL, `gls-controls` its planted programs and `gls-xcontrol` planted netlist copies |
 
 ## Layout
 
@@ -222,8 +222,8 @@ with ideal clocks.
 | single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected into the DCT and control loop program of 56 rounds with the PPS train 2500:1000; commit, AXI, trap, interrupt and time-tag traces identical to the fault-free run up to TOHOST, 1,998 corrected reports (scrubber 1,925, front end 39, load-store unit 34, some words reported by both a read and the scrubber), 14 errors without a report, all in DTCM stack words between 0x2000fc88 and 0x2000ff5c (a store rewrites a word with new check bits; the stores were not traced), no rollback or fatal error, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
-| APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 of 180 runs: a window write is refused while released stores drain, every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data | performed or refused, never lost | `test-top-window-write` |
-| gate-level run of the synthesized netlist | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known, and the AXI valids and `pready` are low, from the fourth reset cycle to the end; initialization seen at cycle 16,431, 46-word APB load, smoke program passed at cycle 17,156 with its expected device accesses and AXI memory, the same cycle as the RTL run (`gls-rtl`); 17,156 cycles in 1,731 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies without reset or with a fatal register without its reset (`gls-xcontrol`) all fail | every control output known after reset, one top-level program | `gls` |
+| APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 60 first writes accepted and 120 refused while released stores drain, 32 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
+| gate-level run of the synthesized netlist (a036b0d, with the smoke program, before the gate-level program replaced it; the gate-level program has passed on the RTL only, `gls-rtl` at cycle 17,489) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known, and the AXI valids and `pready` are low, from the fourth reset cycle to the end; initialization seen at cycle 16,431, 46-word APB load, smoke program passed at cycle 17,156 with its expected device accesses and AXI memory, the same cycle as the RTL run (`gls-rtl`); 17,156 cycles in 1,731 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies without reset or with a fatal register without its reset (`gls-xcontrol`) all fail | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis | 14,144 of 14,447 protected bits survive, each as three flops; the other 303 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and six flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner | +125.7 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
@@ -268,10 +268,8 @@ with ideal clocks.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a
-  fixed latency and no error response. The smoke program shows only its bus
-  traffic, so its multiply, divide, DTCM and loop results are not checked at
-  gate level, and the data outputs are checked for unknown values only through
-  the handshakes and the traces. The RAM macros are our own simulation model,
+  fixed latency and no error response. The data outputs are checked for
+  unknown values only through the handshakes and the traces. The RAM macros are our own simulation model,
   unknown until the scrubber writes them.
 - Every voted register has one voter and one next-state net feeding its three
   flops, so a single flop upset is masked but a transient in that shared
@@ -332,12 +330,7 @@ with ideal clocks.
   Only `rst_ni` opens it then.
 - Single-replica upsets of the three flag registers are counted as corrected
   events of the safety manager's unit, not of the unit whose flags they hold.
-- The window-write test sends its schedule lines in file order, so when the
-  early watchdog kick falls after the first window write, the write waits for
-  it and several nominal start offsets of the sweep fall together. Every run
-  is still checked, but the sweep reaches fewer distinct offsets than it
-  lists.
-- The reference model keeps the bits made known by a set or clear of an
-  unknown `mcycle` half only until the next write of either half, so such a
-  write before a read leaves them unchecked, and no test plants a fault
-  against this rule.
+- The reference model drops the bits made known by a set or clear of an
+  unknown `mcycleh` when `mcycle` is written while its low half is still
+  unknown (except in the very next cycle), because a carry out of the low
+  half cannot be ruled out, so those bits go unchecked.

@@ -10,7 +10,7 @@ PNR_LIB   := $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_2
 PNR_FLOW   = cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) REPO=$(CURDIR) NUM_CORES=$(JOBS)
 
-.PHONY: pnr pnr-check-unit pnr-synth pnr-all pnr-table pnr-ports
+.PHONY: pnr pnr-check-unit pnr-synth pnr-all pnr-table pnr-ports pnr-sta
 
 pnr-check-unit:
 	@test -n "$(UNIT)" || { echo "name the unit: make pnr UNIT=<module>, one of $(PNR_UNITS)"; exit 1; }
@@ -49,6 +49,15 @@ PNR_NETLIST  = $(PNR_RESULTS)/$(if $(filter synth,$(PNR_STAGE)),1_2_yosys.v,6_fi
 pnr-ports: pnr-check-unit
 	@test -f $(PNR_NETLIST) || { echo "FAIL no $(PNR_NETLIST)"; exit 1; }
 	UNIT=$(UNIT) PNR_STAGE=$(PNR_STAGE) RESULTS_DIR=$(PNR_RESULTS) sta -no_init -exit syn/pnr_ports.tcl 2>&1 | \
+	    grep -v '^Warning'; test $${PIPESTATUS[0]} -eq 0
+
+# Setup timing of a unit after make pnr-synth, before placement, with the
+# budgets of the current SDC, register and port paths listed apart
+PNR_SDC ?= syn/constraints.sdc
+
+pnr-sta: pnr-check-unit
+	@test -f $(PNR_RESULTS)/1_2_yosys.v || { echo "FAIL no $(PNR_RESULTS)/1_2_yosys.v"; exit 1; }
+	UNIT=$(UNIT) RESULTS_DIR=$(PNR_RESULTS) PNR_SDC=$(PNR_SDC) sta -no_init -exit syn/pnr_sta.tcl 2>&1 | \
 	    grep -v '^Warning'; test $${PIPESTATUS[0]} -eq 0
 
 # Gate-level run of the full-block netlist from make synth in Icarus

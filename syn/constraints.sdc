@@ -228,14 +228,20 @@ if {[current_design] eq "gs_execute"} {
 #   542.6 ps.
 # - The journal and interval status of gs_checkpoint (journal_full,
 #   quiesced): 299.9 ps.
+# - The restore target of gs_checkpoint (ckpt.target): 409.8 ps from its
+#   capture register. Part of it is ckpt.arch_state from the CSR registers of
+#   gs_writeback passed straight through, so that port takes gs_writeback's
+#   200.2 ps plus 100 ps in the other direction.
 # - The quiesce request of gs_safety (330.6 ps), which gs_core passes on
 #   without logic. gs_lsu and gs_checkpoint take the same split.
-# ckpt.rollback and ckpt.target keep the block budget, because gs_checkpoint
-# forms them from the decoded journal head within the cycle.
+# ckpt.rollback keeps the block budget, because gs_checkpoint forms it from
+# the decoded journal head within the cycle.
 set wb_packet_share [expr {330.5 + 100}]
 set lsu_w_share [expr {542.6 + 100}]
 set ckpt_status_share [expr {299.9 + 100}]
 set quiesce_share [expr {330.6 + 100}]
+set ckpt_target_share [expr {409.8 + 100}]
+set arch_state_share [expr {200.2 + 100}]
 set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
                  lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
 
@@ -243,6 +249,8 @@ if {[current_design] eq "gs_writeback"} {
   set_input_delay -clock clk -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
   set_input_delay -clock clk -max $lsu_w_share [get_ports $lsu_w_ports]
   set_input_delay -clock clk -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
+  set_input_delay -clock clk -max $ckpt_target_share [get_ports {ckpt.target*}]
+  set_output_delay -clock clk -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
 }
 if {[current_design] in {gs_writeback gs_lsu gs_checkpoint}} {
   set_input_delay -clock clk -max $quiesce_share [get_ports quiesce_i]
@@ -256,6 +264,8 @@ if {[current_design] eq "gs_lsu"} {
 if {[current_design] eq "gs_checkpoint"} {
   set_output_delay -clock clk -max [expr {$clock_period - $ckpt_status_share}] \
       [get_ports {ckpt.journal_full ckpt.quiesced}]
+  set_output_delay -clock clk -max [expr {$clock_period - $ckpt_target_share}] [get_ports {ckpt.target*}]
+  set_input_delay -clock clk -max $arch_state_share [get_ports {ckpt.arch_state*}]
 }
 if {[current_design] eq "gs_safety"} {
   set_output_delay -clock clk -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]

@@ -279,8 +279,9 @@ if {[current_design] eq "gs_safety"} {
 # fe.update_valid (58.1 ps in its synthesized netlist), which gs_frontend needs
 # 677.2 ps before the edge (make pnr-ports UNIT=gs_frontend PNR_STAGE=synth)
 # and gets 100 ps more for its placement. gs_writeback must deliver both
-# outputs by 1200 ps and the receivers take them at 1300 ps, which leaves each
-# side about 100 ps before placement. pipe.hold_x, pipe.hold_d, pipe.bubble_x,
+# outputs by 1200 ps and the receivers take them at 1300 ps. Before placement
+# this leaves gs_writeback 86 ps on its paths from the W-stage inputs above
+# and gs_execute 217 ps (make pnr-sta). pipe.hold_x, pipe.hold_d, pipe.bubble_x,
 # pipe.bubble_m and pipe.redirect_x_taken keep the block budget, because they
 # also carry lsu.x_stall and the X redirect.
 set wb_stall_arrival 1200

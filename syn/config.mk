@@ -31,16 +31,22 @@ export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 
 # FLOORPLAN
-# The TCM wrapper is eight 20 x 167 um macros in a row with little logic, so
-# it gets a fixed die. Every other unit is sized from its cell area.
-# The macros keep 12 um apart because the pins of two neighbours face each
-# other, 184 pins in one channel. With 4 um channels the detailed router
-# still had 195 violations partway through its second pass.
+# The TCM wrapper is eight 20 x 167 um macros with little logic, so it gets a
+# fixed die and a fixed macro placement. The macros stand in two rows of four
+# around a 30 um logic channel, which holds the read mux and the bank select
+# and keeps the address and clock fan-out short, and the ports are kept to
+# the ends of that channel. Two macros whose pins face each other keep 12 um
+# apart, because with 4 um channels the detailed router still had 195
+# violations partway through its second pass. Every other unit is sized from
+# its cell area.
 ifeq ($(UNIT),gs_tcm)
-export DIE_AREA           = 0 0 290 210
-export CORE_AREA          = 5 5 285 205
-export MACRO_PLACE_HALO   = 6 2
-export PLACE_DENSITY      = 0.40
+export DIE_AREA            = 0 0 140 378
+export CORE_AREA           = 5 5 135 373
+export MACRO_PLACE_HALO    = 6 2
+export MACRO_PLACEMENT_TCL = $(REPO)/syn/gs_tcm_macros.tcl
+export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:* -exclude left:0-176 -exclude left:202-378 \
+                             -exclude right:0-176 -exclude right:202-378
+export PLACE_DENSITY       = 0.40
 else
 export CORE_UTILIZATION   = 45
 export CORE_ASPECT_RATIO  = 1

@@ -187,6 +187,32 @@ Writeback then redirects to ``ckpt.target.pc`` and loads the CSRs from
 ``ckpt.target``, the store buffer drops every entry not yet released, and
 decode holds while ``ckpt.restore_busy`` is high.
 
+TCM wrapper
+-----------
+
+``gs_tcm`` holds one TCM and is used for both. It contains eight
+``fakeram7_2048x39`` macros of 2,048 codewords each, and word address bits 13
+to 11 pick the macro. A request enables the addressed macro only, and every
+macro sees the same address, write enable and write data.
+
+The read data comes out of the macros in the cycle after the request and is
+selected by a voted one-hot bank select (``u_read_bank_q``), which every
+request loads and reset points at bank 0. The register holds three 8-bit
+copies of the select, one for each slice of 13 data bits, so each voted select
+bit drives 13 inputs of the AND-OR read mux and nothing is decoded after the
+flops. A
+binary select fanned out to all 312 mux inputs took more than half of the
+read path to ``rdata``.
+
+The layout places the macros in two rows of four around a 30 um channel that
+holds the select and the mux, with the ports at the two ends of the channel.
+Each macro has its pins on one long side, so the macros are paired with their
+pin sides facing, and the top row is mirrored to bring the clock, address and
+control pins of both rows to the channel. This keeps the clock tree and the
+address fan-out short, and with them the hold buffering on the inputs. The
+read data pins are then at the far ends of the rows, so the read data crosses
+up to 167 um of wire on its way to the mux.
+
 Disagreement flags and error reports
 ------------------------------------
 

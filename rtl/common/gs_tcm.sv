@@ -10,9 +10,8 @@ module gs_tcm (
   localparam int unsigned BANK_SEL_W = TCM_ADDR_W - TCM_BANK_ADDR_W;
 
   // The read select is kept one-hot and once per slice of the data bits, so
-  // each voted select bit drives only its own slice of the AND-OR mux. A
-  // binary select had to be decoded and buffered out to every mux input,
-  // which made it the longest path to port.rdata.
+  // each voted select bit drives only its own slice of the AND-OR mux and
+  // nothing is decoded between the flops and port.rdata.
   localparam int unsigned READ_SLICES = 3;
   localparam int unsigned SLICE_W = (CODE_W + READ_SLICES - 1) / READ_SLICES;
   localparam int unsigned READ_SEL_W = READ_SLICES * TCM_BANKS;

@@ -134,6 +134,7 @@ the ports, so every program except the time-tag programs is checked by Spike.
 | `make ckpt-split-equiv` | equivalence of the split checkpoint unit with the unit as one module in the commit before the split (outside CI, needs the git history) |
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
 | `make pnr-ports UNIT=<module>` | port arrival times and required times of a laid-out unit at the slow corner, or of its synthesized netlist with `PNR_STAGE=synth`, for the budgets of its neighbours (outside CI) |
+| `make pnr-sta UNIT=<module>` | setup timing of a unit's synthesized netlist (`make pnr-synth`) before placement with the current SDC, register and port paths listed apart (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit through the OpenROAD flow, its figures and its replica count on the routed netlist (outside CI); `make pnr-all` lays out every unit one after another, `make pnr-table` prints the figures |
 | `make gls` | Icarus run of the `make synth` netlist with the ASAP7 cell models from unknown state through reset, an APB program load and the gate-level program, which runs the smoke program's steps and stores thirteen result words that the testbench checks (outside CI); `gls-rtl` runs the same testbench on the RTL, `gls-controls` its planted programs and `gls-xcontrol` planted netlist copies |
 
@@ -156,7 +157,12 @@ cycle takes the neighbour's own figure instead, measured on its layout or its
 synthesized netlist by `make pnr-ports`, plus a margin, and both units use the
 same split. Each such budget and its reason are in the SDC (register file read
 and write ports, restore port, execute issue and forwarding ports, redirect
-PC, writeback results, fetch packet).
+PC, writeback results, fetch packet, TCM read data, PMP configuration, the
+M-stage flags into `gs_execute`, the W-stage inputs of `gs_writeback`, the W
+stall and redirect, the restore target, the scrubber's `init_done`).
+`make pnr-sta UNIT=<module>` times a unit's synthesized netlist with the
+current SDC before placement, which is how a unit is checked before it is
+queued for a layout.
 
 | unit | cells after synthesis (`make pnr-synth`) |
 | --- | --- |
@@ -182,6 +188,7 @@ one line of `gs_decode`.
 | `gs_scrubber` | 8ae739e | 7,378 | 1,200 | 50.0% | +62.1 | +31.2 | +271.6 | +17.6 | 0 | 0 | 571 bits, three flops each | met |
 | `gs_tcm` | 8ae739e | 1,760 and eight RAM macros | 27,632 | 49.4% | +439.1 | +120.2 | +924.3 | +43.1 | 0 | 0 | 3 bits, three flops each | met |
 | `gs_regfile` | 8ae739e | 12,994 | 1,749 | 49.0% | -624.4 | +44.4 | -59.3 | +22.4 | 0 | 0 | 32 bits, three flops each | missed after two attempts |
+| `gs_timebase` | 8c3cda1 | 36,678 | 6,058 | 46.9% | +31.7 | +100.0 | +765.0 | +49.4 | 0 | 0 | 2,709 bits, three flops each | met |
 
 Each row is the output of `make pnr UNIT=<unit>` (figures by
 `syn/pnr_figures.py`). The RTL of `gs_scrubber` and `gs_tcm` has not changed
@@ -189,10 +196,9 @@ since 8ae739e. The `gs_regfile` row is its first attempt, with the block
 budgets on its read ports; its second attempt, with the read port budgets, was
 stopped during clock tree synthesis at -837.3 ps on `event_o`, a path the
 budgets cannot cover (see the known issues).
-`gs_timebase`, which has no path through it between two units, was in
-detailed routing of its first attempt (8c3cda1) when these figures were
-taken: +20.8 ps worst setup slack and +47.3 ps hold slack at the slow corner
-after global routing, and 12,691 router violations after the first pass.
+The RTL of `gs_timebase` has not changed since 8c3cda1; its detailed routing
+was resumed from the global routing of that run and converged in eight
+passes.
 
 ## Measured results
 

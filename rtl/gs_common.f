@@ -19,6 +19,7 @@ rtl/if/gs_safety_if.sv
 rtl/if/gs_window_if.sv
 rtl/if/gs_trace_if.sv
 rtl/common/gs_tmr_reg.sv
+rtl/common/gs_prefix_adder.sv
 rtl/common/gs_tmr_flags.sv
 rtl/common/gs_secded_enc.sv
 rtl/common/gs_secded_dec.sv

@@ -1,7 +1,7 @@
 # Unit tests of the decode stage: decoder table, register file and the stage with forwarding.
 DECODE_BUILD   := $(BUILD)/decode
 DECODE_BENCHES := decoder regfile decode
-DECODE_RTL     := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/common/gs_secded_enc.sv \
+DECODE_RTL     := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/common/gs_prefix_adder.sv rtl/common/gs_secded_enc.sv \
                   rtl/common/gs_secded_dec.sv rtl/core/gs_pipe_ctrl.sv $(shell cat rtl/core/decode.f)
 
 # Every register and array word starts from random values before reset

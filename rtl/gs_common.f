@@ -20,6 +20,8 @@ rtl/if/gs_window_if.sv
 rtl/if/gs_trace_if.sv
 rtl/common/gs_tmr_reg.sv
 rtl/common/gs_prefix_adder.sv
+rtl/common/gs_branch_select.sv
+rtl/common/gs_target_equal.sv
 rtl/common/gs_tmr_flags.sv
 rtl/common/gs_secded_enc.sv
 rtl/common/gs_secded_dec.sv

@@ -3,11 +3,11 @@ Decode and register file
 
 Decode (``gs_decode``) holds stage D. It decodes the instruction that the front
 end presents in D, reads both source registers from the register file
-(``gs_regfile``), forwards values in flight from X, M and W, decides the hazard
-stall and loads the D-to-X register. The D-to-X register is built from
-``gs_tmr_reg`` and reports on the ``STAGE_D`` flag. The register file is an
-array of 32 words of 39 bits (``word_q``) with in-line correction on both read
-ports.
+(``gs_regfile``), forwards values in flight from X, M and W, forms the
+PC-relative branch targets, decides the hazard stall and loads the D-to-X
+register. The D-to-X register is built from ``gs_tmr_reg`` and reports on the
+``STAGE_D`` flag. The register file is an array of 32 words of 39 bits
+(``word_q``) with in-line correction on both read ports.
 
 Decoding
 ~~~~~~~~
@@ -151,6 +151,39 @@ cycle.
 uses came from the register file with an uncorrectable error. A source served
 by forwarding never sets it. The flag travels with the instruction to W, which
 requests a rollback instead of committing.
+
+Branch targets
+~~~~~~~~~~~~~~
+
+X has no time for an adder in front of its target compares, so decode forms
+every sum and compare that needs no register operand and places it in the
+D-to-X packet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``sequential_pc``
+     - ``pc + 2`` for a compressed instruction, ``pc + 4`` otherwise
+   * - ``pc_target``
+     - ``pc`` plus the J-type immediate if opcode bit 3 is set, else plus the
+       B-type immediate, which is ``pc + imm`` for a branch or ``jal``
+   * - ``pc_target_predicted``
+     - ``pc_target == pred_target``
+   * - ``pc_target_sequential``
+     - ``pc_target == sequential_pc``, that is ``imm`` equal to the
+       instruction length
+   * - ``prediction_sequential``
+     - ``pred_target == sequential_pc``
+
+The sums wrap at 2^32, as the PC does. Both adders are ``gs_prefix_adder``
+instances, and the compares with ``pred_target`` follow them within the cycle.
+The offset is taken from the instruction bits beside the decoder rather than
+from ``imm``, because more load on the decoder's immediate select slows the
+hazard stall. The fields are formed for every instruction. X reads
+``pc_target`` and its compares only for a branch or ``jal``, and ignores all of
+them for an instruction that traps.
 
 Hazard stall
 ~~~~~~~~~~~~

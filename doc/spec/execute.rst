@@ -109,9 +109,11 @@ Branches and redirects
 ~~~~~~~~~~~~~~~~~~~~~~
 
 X computes the architectural next PC (``npc``). A taken branch and ``jal`` go to
-``pc + imm``, ``jalr`` goes to ``rs1 + imm`` with bit 0 cleared, and every other
-instruction goes to ``pc + 2`` or ``pc + 4``. The predicted next PC is
-``pred_target`` if ``pred_taken`` is set and the sequential PC otherwise. When
+``pc_target``, ``jalr`` goes to ``rs1 + imm`` with bit 0 cleared, and every
+other instruction goes to ``sequential_pc``. Decode forms ``pc_target``
+(``pc + imm`` for a branch or ``jal``), ``sequential_pc`` (``pc + 2`` or
+``pc + 4``) and their compares with ``pred_target``, as the decode
+specification tables them. The predicted next PC is ``pred_target`` if ``pred_taken`` is set and the sequential PC otherwise. When
 the two differ, X raises ``redirect_o`` with ``redirect_pc_o = npc`` and the
 instruction's ``bp_meta``. The request may stay high while X is held, and the
 pipeline control accepts it only in the cycle the instruction leaves X
@@ -121,6 +123,38 @@ as the redirect timing in the microarchitecture note works out.
 An instruction with an exception, ``rf_uncorr`` or ``itcm_fatal`` set never
 redirects, trains the predictor or sends a load-store request, because W
 traps or rolls back on it and its operands cannot be trusted.
+
+Redirect timing
+~~~~~~~~~~~~~~~
+
+The D-to-X register sits in decode, so the whole X stage lies between the unit
+inputs and ``redirect_o``, ``lsu.x_addr`` and the training port, which their
+receivers need early in the cycle. We keep every carry chain off these paths:
+
+- For a branch or ``jal`` no sum is formed in X. The branch outcome selects
+  among the compares that decode placed in the packet.
+- The ``jalr`` target is compared with ``pred_target`` and ``sequential_pc``
+  without an adder (``gs_target_equal``). For ``a + b == c`` the carry into
+  bit *i* must be ``a[i] ^ b[i] ^ c[i]``, and if the sum bit below matches,
+  bit *i-1* sends ``a & b | (a | b) & ~c``. The sum equals ``c`` when the two
+  agree at every bit. Bit 0 of the target is cleared, so bit 1 receives the
+  plain carry of bit 0 and ``c`` must have bit 0 clear.
+- The branch condition (``gs_branch_select``) uses the carry out of
+  ``rs1 + ~rs2 + 1``, which is set when ``rs1 >= rs2`` as unsigned numbers.
+  Operands of different sign are ordered by the sign of ``rs1``. The
+  condition settles last, so the redirect is formed for both outcomes and the
+  condition only selects between them, together with ``update_taken``.
+- ``rs1 + imm`` (the ``jalr`` target, ``update_target`` and ``lsu.x_addr``) and
+  the ALU adder are Kogge-Stone adders (``gs_prefix_adder``). The carry of the
+  branch condition comes from the same kind of tree.
+
+The three modules keep their own hierarchy through synthesis. The mapper
+cannot see that the operands arrive late at the unit ports, so inside the
+unit it trades a prefix tree back for a ripple carry, and a wide AND for a
+chain, wherever the unit holds a longer path from a flop.
+
+None of this changes a cycle of the behaviour above. The predictor is still
+trained in X.
 
 Predictor training
 ~~~~~~~~~~~~~~~~~~
@@ -219,10 +253,15 @@ reference arithmetic written in the testbench from the RISC-V specification.
 - ``tb_gs_execute`` runs 30,000 cycles of a random instruction stream through
   X, M and W with random decode, W and load-store stalls and W redirects. It
   checks redirects, training, load-store requests, forwarding, the divide
-  stall count and every packet in W. In the second half it flips one replica
-  bit of a random execute register in 30% of the cycles (about 4,500 upsets),
-  and checks that the stage flag is raised and that nothing else changes.
+  stall count and every packet in W. The testbench forms the fields that
+  decode adds to the packet with plain arithmetic, and it steers some ``jalr``
+  targets and branch offsets onto the sequential PC so that every target
+  compare sees hits as well as misses. In the second half it flips one
+  replica bit of a random execute register in 30% of the cycles (about 4,500
+  upsets), and checks that the stage flag is raised and that nothing else
+  changes.
 
 The bound checker (``gs_execute_checker``) asserts the stage register rules,
-the fixed divide stall and that redirects and training come only from a live
-instruction leaving X.
+the fixed divide stall, that redirects and training come only from a live
+instruction leaving X, and that the sums and compares that decode places in
+the packet match their definitions.

@@ -1,7 +1,8 @@
 # Unit tests of the execute stages: ALU, multiplier, divider and the stage as a whole.
 EXECUTE_BUILD   := $(BUILD)/execute
 EXECUTE_BENCHES := alu mul div execute
-EXECUTE_RTL     := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/common/gs_prefix_adder.sv rtl/core/gs_pipe_ctrl.sv \
+EXECUTE_RTL     := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/common/gs_prefix_adder.sv \
+                   rtl/common/gs_branch_select.sv rtl/common/gs_target_equal.sv rtl/core/gs_pipe_ctrl.sv \
                    $(shell cat rtl/core/execute.f)
 EXECUTE_TB_PKG  := dv/tb/execute/upset.vlt dv/tb/execute/tb_execute_pkg.sv
 

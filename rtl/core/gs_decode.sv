@@ -98,25 +98,87 @@ module gs_decode (
   assign fetch.ready = !pipe.hold_d;
 
   // ---------------------------------------------------------------------------
+  // PC-RELATIVE TARGETS
+  // ---------------------------------------------------------------------------
+  // X has no time for an adder in front of its target compares, so the sums
+  // and compares that need no register operand are formed here.
+  localparam word_t LENGTH_FULL = word_t'(4);
+  localparam word_t LENGTH_COMPRESSED = word_t'(2);
+
+  word_t length;
+  word_t jump_offset;
+  word_t branch_offset;
+  word_t offset;
+  word_t sequential_pc;
+  word_t pc_target;
+  // Both sums wrap around the address space, as the PC does
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  sequential_carry;
+  logic  pc_target_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign length = fetch.pkt.compressed ? LENGTH_COMPRESSED : LENGTH_FULL;
+
+  // The offset is cut from the instruction beside the decoder, not taken from
+  // ctrl.imm, because more load on the decoder's immediate select slows the
+  // hazard stall. Bit 3 of the opcode is set for JAL and clear for BRANCH.
+  assign jump_offset = {
+    {12{fetch.pkt.instr[31]}},
+    fetch.pkt.instr[19:12],
+    fetch.pkt.instr[20],
+    fetch.pkt.instr[30:21],
+    1'b0
+  };
+  assign branch_offset = {
+    {20{fetch.pkt.instr[31]}},
+    fetch.pkt.instr[7],
+    fetch.pkt.instr[30:25],
+    fetch.pkt.instr[11:8],
+    1'b0
+  };
+  assign offset = fetch.pkt.instr[3] ? jump_offset : branch_offset;
+
+  gs_prefix_adder u_sequential_adder (
+      .a_i    (fetch.pkt.pc),
+      .b_i    (length),
+      .carry_i(1'b0),
+      .sum_o  (sequential_pc),
+      .carry_o(sequential_carry)
+  );
+
+  gs_prefix_adder u_target_adder (
+      .a_i    (fetch.pkt.pc),
+      .b_i    (offset),
+      .carry_i(1'b0),
+      .sum_o  (pc_target),
+      .carry_o(pc_target_carry)
+  );
+
+  // ---------------------------------------------------------------------------
   // ISSUE PACKET
   // ---------------------------------------------------------------------------
   issue_pkt_t next_pkt;
 
   always_comb begin
-    next_pkt             = '0;
-    next_pkt.pc          = fetch.pkt.pc;
-    next_pkt.instr       = fetch.pkt.instr;
-    next_pkt.compressed  = fetch.pkt.compressed;
-    next_pkt.parcel      = fetch.pkt.parcel;
-    next_pkt.ctrl        = ctrl;
-    next_pkt.rs1_val     = ctrl.csr_imm ? word_t'(ctrl.rs1) : rs1.value;
-    next_pkt.rs2_val     = rs2.value;
-    next_pkt.pred_taken  = fetch.pkt.pred_taken;
-    next_pkt.pred_target = fetch.pkt.pred_target;
-    next_pkt.bp_meta     = fetch.pkt.bp_meta;
-    next_pkt.itcm_fatal  = fetch.pkt.itcm_fatal;
-    next_pkt.rf_uncorr   = (ctrl.rs1_used && rs1.uncorr) || (ctrl.rs2_used && rs2.uncorr);
-    next_pkt.exc         = fetch.pkt.exc;
+    next_pkt                       = '0;
+    next_pkt.pc                    = fetch.pkt.pc;
+    next_pkt.instr                 = fetch.pkt.instr;
+    next_pkt.compressed            = fetch.pkt.compressed;
+    next_pkt.parcel                = fetch.pkt.parcel;
+    next_pkt.ctrl                  = ctrl;
+    next_pkt.rs1_val               = ctrl.csr_imm ? word_t'(ctrl.rs1) : rs1.value;
+    next_pkt.rs2_val               = rs2.value;
+    next_pkt.pred_taken            = fetch.pkt.pred_taken;
+    next_pkt.pred_target           = fetch.pkt.pred_target;
+    next_pkt.bp_meta               = fetch.pkt.bp_meta;
+    next_pkt.itcm_fatal            = fetch.pkt.itcm_fatal;
+    next_pkt.rf_uncorr             = (ctrl.rs1_used && rs1.uncorr) || (ctrl.rs2_used && rs2.uncorr);
+    next_pkt.exc                   = fetch.pkt.exc;
+    next_pkt.sequential_pc         = sequential_pc;
+    next_pkt.pc_target             = pc_target;
+    next_pkt.pc_target_predicted   = pc_target == fetch.pkt.pred_target;
+    next_pkt.pc_target_sequential  = pc_target == sequential_pc;
+    next_pkt.prediction_sequential = sequential_pc == fetch.pkt.pred_target;
     if (!fetch_fault && ctrl.illegal) begin
       next_pkt.exc.valid = 1'b1;
       next_pkt.exc.cause = EXC_ILLEGAL;

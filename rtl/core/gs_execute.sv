@@ -16,9 +16,6 @@ module gs_execute (
 );
   import gs_pkg::*;
 
-  localparam word_t LENGTH_FULL = word_t'(4);
-  localparam word_t LENGTH_COMPRESSED = word_t'(2);
-
   // ---------------------------------------------------------------------------
   // PIPELINE DECISIONS
   // ---------------------------------------------------------------------------
@@ -76,69 +73,82 @@ module gs_execute (
   );
 
   // ---------------------------------------------------------------------------
-  // X: BRANCH RESOLUTION
+  // X: TARGETS
   // ---------------------------------------------------------------------------
-  word_t x_sequential_pc;
-  word_t x_pc_target;
+  word_t x_register_sum;
   word_t x_register_target;
   word_t x_target;
-  word_t x_npc;
-  logic  x_control;
-  logic  x_condition;
-  logic  x_taken;
-  logic  operands_equal;
-  logic  operands_less;
-  logic  operands_less_unsigned;
+  // The address wraps like the PC
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  x_register_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign x_sequential_pc = x_pkt.pc + (x_pkt.compressed ? LENGTH_COMPRESSED : LENGTH_FULL);
-  assign x_pc_target = x_pkt.pc + x_ctrl.imm;
-  assign x_register_target = (x_pkt.rs1_val + x_ctrl.imm) & ~word_t'(1);
-  assign x_target = x_ctrl.jalr ? x_register_target : x_pc_target;
+  // Also the load-store address
+  gs_prefix_adder u_register_adder (
+      .a_i    (x_pkt.rs1_val),
+      .b_i    (x_ctrl.imm),
+      .carry_i(1'b0),
+      .sum_o  (x_register_sum),
+      .carry_o(x_register_carry)
+  );
 
-  assign operands_equal = x_pkt.rs1_val == x_pkt.rs2_val;
-  assign operands_less = $signed(x_pkt.rs1_val) < $signed(x_pkt.rs2_val);
-  assign operands_less_unsigned = x_pkt.rs1_val < x_pkt.rs2_val;
+  assign x_register_target = {x_register_sum[XLEN-1:1], 1'b0};
+  assign x_target = x_ctrl.jalr ? x_register_target : x_pkt.pc_target;
 
-  always_comb begin
-    case (x_ctrl.branch)
-      BR_EQ:   x_condition = operands_equal;
-      BR_NE:   x_condition = !operands_equal;
-      BR_LT:   x_condition = operands_less;
-      BR_GE:   x_condition = !operands_less;
-      BR_LTU:  x_condition = operands_less_unsigned;
-      BR_GEU:  x_condition = !operands_less_unsigned;
-      default: x_condition = 1'b0;
-    endcase
-  end
+  // JALR target compares
+  logic register_target_predicted;
+  logic register_target_sequential;
 
-  assign x_control = x_ctrl.jal || x_ctrl.jalr || (x_ctrl.branch != BR_NONE);
-  assign x_taken   = x_ctrl.jal || x_ctrl.jalr || x_condition;
-  assign x_npc     = x_taken ? x_target : x_sequential_pc;
+  gs_target_equal u_predicted_equal (
+      .a_i    (x_pkt.rs1_val),
+      .b_i    (x_ctrl.imm),
+      .c_i    (x_pkt.pred_target),
+      .equal_o(register_target_predicted)
+  );
 
-  // The three address compares run beside the branch compare, and the late
-  // outcome only selects among them. This is npc != predicted next PC.
+  gs_target_equal u_sequential_equal (
+      .a_i    (x_pkt.rs1_val),
+      .b_i    (x_ctrl.imm),
+      .c_i    (x_pkt.sequential_pc),
+      .equal_o(register_target_sequential)
+  );
+
+  // Mispredict for either outcome, npc != predicted next PC
   logic target_missed;
   logic target_unpredicted;
-  logic prediction_wrong;
-  logic x_mispredict;
+  logic miss_if_taken;
+  logic miss_if_not_taken;
 
-  assign target_missed      = x_target != x_pkt.pred_target;
-  assign target_unpredicted = x_target != x_sequential_pc;
-  assign prediction_wrong   = x_pkt.pred_target != x_sequential_pc;
+  assign target_missed = x_ctrl.jalr ? !register_target_predicted : !x_pkt.pc_target_predicted;
+  assign target_unpredicted = x_ctrl.jalr ? !register_target_sequential : !x_pkt.pc_target_sequential;
+  assign miss_if_taken = x_pkt.pred_taken ? target_missed : target_unpredicted;
+  assign miss_if_not_taken = x_pkt.pred_taken && !x_pkt.prediction_sequential;
 
-  always_comb begin
-    case ({
-      x_taken, x_pkt.pred_taken
-    })
-      2'b11:   x_mispredict = target_missed;
-      2'b10:   x_mispredict = target_unpredicted;
-      2'b01:   x_mispredict = prediction_wrong;
-      default: x_mispredict = 1'b0;
-    endcase
-  end
+  // ---------------------------------------------------------------------------
+  // X: BRANCH OUTCOME
+  // ---------------------------------------------------------------------------
+  logic x_jump;
+  logic x_control;
+  logic x_taken;
 
-  assign redirect_o         = x_live && x_mispredict;
-  assign redirect_pc_o      = x_npc;
+  assign x_jump    = x_ctrl.jal || x_ctrl.jalr;
+  assign x_control = x_jump || (x_ctrl.branch != BR_NONE);
+
+  gs_branch_select u_branch_select (
+      .branch_i      (x_ctrl.branch),
+      .jump_i        (x_jump),
+      .a_i           (x_pkt.rs1_val),
+      .b_i           (x_pkt.rs2_val),
+      .if_taken_i    ({1'b1, x_live && miss_if_taken}),
+      .if_not_taken_i({1'b0, x_live && miss_if_not_taken}),
+      .select_o      ({x_taken, redirect_o})
+  );
+
+  word_t x_npc;
+
+  assign x_npc = x_taken ? x_target : x_pkt.sequential_pc;
+
+  assign redirect_pc_o = x_npc;
   assign redirect_bp_meta_o = x_pkt.bp_meta;
 
   // ---------------------------------------------------------------------------
@@ -161,7 +171,7 @@ module gs_execute (
 
   assign fe.update_valid      = x_live && x_leave && (x_control || x_pkt.pred_taken);
   assign fe.update_pc         = x_pkt.pc;
-  assign fe.update_target     = x_control ? x_target : x_sequential_pc;
+  assign fe.update_target     = x_control ? x_target : x_pkt.sequential_pc;
   assign fe.update_taken      = x_taken;
   assign fe.update_compressed = x_pkt.compressed;
   assign fe.update_bp_meta    = x_pkt.bp_meta;
@@ -171,7 +181,7 @@ module gs_execute (
   // ---------------------------------------------------------------------------
   word_t x_mem_addr;
 
-  assign x_mem_addr = x_pkt.rs1_val + x_ctrl.imm;
+  assign x_mem_addr = x_register_sum;
 
   assign lsu.x_valid = x_valid && !x_pkt.exc.valid && !x_pkt.itcm_fatal
       && (x_ctrl.load || x_ctrl.store);
@@ -216,7 +226,7 @@ module gs_execute (
 
   always_comb begin
     case (x_ctrl.result_src)
-      RES_LINK: x_result = x_sequential_pc;
+      RES_LINK: x_result = x_pkt.sequential_pc;
       RES_DIV:  x_result = div_result;
       default:  x_result = alu_result;
     endcase

@@ -1,29 +1,32 @@
 // Assertions on the execute stages, bound into gs_execute.
 `ifndef SYNTHESIS
 module gs_execute_checker (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              flush,
-    input logic              hold_m,
-    input logic              hold_w,
-    input logic              bubble_m,
-    input logic              redirect_taken,
-    input logic              x_valid,
-    input gs_pkg::word_t     x_pc,
-    input logic              x_live,
-    input logic              x_leave,
-    input logic              x_memory,
-    input logic              div_live,
-    input logic              div_setup,
-    input logic              div_done,
-    input logic              stall_o,
-    input logic              redirect_o,
-    input logic              update_valid,
-    input logic              lsu_x_valid,
-    input logic              xm_valid_q,
-    input gs_pkg::exec_pkt_t xm_pkt_q,
-    input logic              mw_valid_q,
-    input gs_pkg::exec_pkt_t mw_pkt_q
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               flush,
+    input logic               hold_m,
+    input logic               hold_w,
+    input logic               bubble_m,
+    input logic               redirect_taken,
+    input logic               x_valid,
+    input gs_pkg::word_t      x_pc,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gs_pkg::issue_pkt_t x_pkt,           // only the fields that decode forms for X
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic               x_live,
+    input logic               x_leave,
+    input logic               x_memory,
+    input logic               div_live,
+    input logic               div_setup,
+    input logic               div_done,
+    input logic               stall_o,
+    input logic               redirect_o,
+    input logic               update_valid,
+    input logic               lsu_x_valid,
+    input logic               xm_valid_q,
+    input gs_pkg::exec_pkt_t  xm_pkt_q,
+    input logic               mw_valid_q,
+    input gs_pkg::exec_pkt_t  mw_pkt_q
 );
   import gs_pkg::*;
 
@@ -48,6 +51,19 @@ module gs_execute_checker (
 
   memory_request_needs_memory_op :
   assert property (lsu_x_valid |-> x_valid && x_memory);
+
+  // Decode forms these for X, which trusts them without a second adder
+  decode_sequential_pc_formed :
+  assert property (x_valid |-> x_pkt.sequential_pc == x_pkt.pc + (x_pkt.compressed ? 2 : 4));
+
+  decode_pc_target_formed :
+  assert property (x_valid && !x_pkt.exc.valid && (x_pkt.ctrl.jal || x_pkt.ctrl.branch != BR_NONE)
+                   |-> x_pkt.pc_target == x_pkt.pc + x_pkt.ctrl.imm);
+
+  decode_compares_formed :
+  assert property (x_valid |-> x_pkt.pc_target_predicted == (x_pkt.pc_target == x_pkt.pred_target)
+      && x_pkt.pc_target_sequential == (x_pkt.pc_target == x_pkt.sequential_pc)
+      && x_pkt.prediction_sequential == (x_pkt.pred_target == x_pkt.sequential_pc));
 
   stall_only_for_divide :
   assert property (stall_o |-> div_live && !div_done);
@@ -109,6 +125,7 @@ bind gs_execute gs_execute_checker u_execute_checker (
     .redirect_taken(redirect_taken),
     .x_valid       (x_valid),
     .x_pc          (x_pkt.pc),
+    .x_pkt         (x_pkt),
     .x_live        (x_live),
     .x_leave       (x_leave),
     .x_memory      (x_ctrl.load || x_ctrl.store),

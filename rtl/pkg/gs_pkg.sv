@@ -285,6 +285,11 @@ package gs_pkg;
     logic                 itcm_fatal;
     logic                 rf_uncorr;    // an operand read had an uncorrectable error
     logic [15:0]          parcel;       // original parcel of a compressed instruction, for the trace
+    word_t                sequential_pc;          // pc + 2 or pc + 4
+    word_t                pc_target;              // pc + imm of a branch or jal
+    logic                 pc_target_predicted;    // pc_target == pred_target
+    logic                 pc_target_sequential;   // pc_target == sequential_pc
+    logic                 prediction_sequential;  // pred_target == sequential_pc
   } issue_pkt_t;
 
   // X to M and M to W

@@ -85,6 +85,8 @@ module tb_decode;
     logic [15:0] parcel;
     logic        fault;
     logic        fatal;
+    word_t       imm;
+    logic        pc_relative;  // branch or jal, whose target decode forms
   } instr_t;
 
   function automatic reg_addr_t pick_reg();
@@ -101,12 +103,20 @@ module tb_decode;
     reg_addr_t rd;
     reg_addr_t rs1;
     reg_addr_t rs2;
-    item = '{default: '0};
-    rd   = pick_reg();
-    rs1  = pick_reg();
-    rs2  = pick_reg();
+    logic [11:0] short_imm;
+    logic [19:0] upper_imm;
+    logic [12:0] branch_imm;
+    logic [20:0] jump_imm;
+    item       = '{default: '0};
+    rd         = pick_reg();
+    rs1        = pick_reg();
+    rs2        = pick_reg();
+    short_imm  = 12'($urandom());
+    upper_imm  = 20'($urandom());
+    branch_imm = {12'($urandom()), 1'b0};
+    jump_imm   = {20'($urandom()), 1'b0};
     unique case ($urandom_range(
-        8, 0
+        9, 0
     ))
       0: begin
         item.word      = {7'h00, rs2, rs1, 3'b000, rd, 7'h33};  // add
@@ -115,33 +125,50 @@ module tb_decode;
         item.rd_writes = 1'b1;
       end
       1: begin
-        item.word      = {12'($urandom()), rs1, 3'b000, rd, 7'h13};  // addi
+        item.word      = {short_imm, rs1, 3'b000, rd, 7'h13};  // addi
         item.rs1_used  = 1'b1;
         item.rd_writes = 1'b1;
+        item.imm       = word_t'($signed(short_imm));
       end
       2: begin
         item.word     = {7'h00, rs2, rs1, 3'b010, 5'd4, 7'h23};  // sw
         item.rs1_used = 1'b1;
         item.rs2_used = 1'b1;
+        item.imm      = 32'd4;
       end
       3: begin
-        item.word      = {12'($urandom()), rs1, 3'b010, rd, 7'h03};  // lw
+        item.word      = {short_imm, rs1, 3'b010, rd, 7'h03};  // lw
         item.rs1_used  = 1'b1;
         item.rd_writes = 1'b1;
+        item.imm       = word_t'($signed(short_imm));
       end
       4: begin
         item.word      = {12'h340, rs1, 3'b101, rd, 7'h73};  // csrrwi
         item.zimm      = 1'b1;
         item.rd_writes = 1'b1;
+        item.imm       = 32'h340;
       end
       5: begin
-        item.word      = {20'($urandom()), rd, 7'h37};  // lui
+        item.word      = {upper_imm, rd, 7'h37};  // lui
         item.rd_writes = 1'b1;
+        item.imm       = {upper_imm, 12'b0};
       end
       6: begin
-        item.word     = {7'h00, rs2, rs1, 3'b001, 5'h08, 7'h63};  // bne
+        item.word = {
+          branch_imm[12], branch_imm[10:5], rs2, rs1, 3'b001, branch_imm[4:1], branch_imm[11], 7'h63
+        };  // bne
         item.rs1_used = 1'b1;
         item.rs2_used = 1'b1;
+        item.imm = word_t'($signed(branch_imm));
+        item.pc_relative = 1'b1;
+      end
+      8: begin
+        item.word = {
+          jump_imm[20], jump_imm[10:1], jump_imm[11], jump_imm[19:12], rd, 7'h6F
+        };  // jal
+        item.rd_writes = 1'b1;
+        item.imm = word_t'($signed(jump_imm));
+        item.pc_relative = 1'b1;
       end
       7: begin
         item.word = ($urandom_range(1, 0) == 0) ?
@@ -171,12 +198,13 @@ module tb_decode;
   // ---------------------------------------------------------------------------
   // REFERENCE STATE
   // ---------------------------------------------------------------------------
-  word_t  arch    [NUM_REGS];  // values written through the write port
-  logic   broken  [NUM_REGS];  // double-bit error injected and not yet rewritten
-  logic   touched [NUM_REGS];  // any injection since the last write
+  word_t  arch          [NUM_REGS];  // values written through the write port
+  logic   broken        [NUM_REGS];  // double-bit error injected and not yet rewritten
+  logic   touched       [NUM_REGS];  // any injection since the last write
   instr_t in_d;
   logic   d_valid;
   word_t  d_pc;
+  word_t  d_pred_target;
 
   typedef struct {
     word_t value;
@@ -228,6 +256,15 @@ module tb_decode;
     d_valid = ($urandom_range(4, 0) != 0);
     in_d    = random_instr();
     d_pc    = $urandom() & ~32'h1;
+
+    // The target compares in the packet need hits as well as misses
+    case ($urandom_range(
+        3, 0
+    ))
+      0:       d_pred_target = d_pc + in_d.imm;
+      1:       d_pred_target = d_pc + (in_d.compressed ? 32'd2 : 32'd4);
+      default: d_pred_target = ~d_pc;
+    endcase
   endtask
 
   task automatic drive_fetch();
@@ -238,7 +275,7 @@ module tb_decode;
     fetch.pkt.compressed  = in_d.compressed;
     fetch.pkt.parcel      = in_d.parcel;
     fetch.pkt.pred_taken  = d_pc[2];
-    fetch.pkt.pred_target = ~d_pc;
+    fetch.pkt.pred_target = d_pred_target;
     fetch.pkt.bp_meta     = d_pc[10:3];
     fetch.pkt.exc.valid   = in_d.fault;
     fetch.pkt.exc.cause   = EXC_INSTR_ACCESS;
@@ -253,21 +290,23 @@ module tb_decode;
     logic        expect_valid;
     issue_pkt_t  expect_pkt;
     logic        expect_zimm;
+    logic        expect_relative;
     int unsigned stalls;
     int unsigned forwards;
     int unsigned uncorr_seen;
     int unsigned issued;
     int unsigned reports;
     int unsigned upsets;
-    reports      = 0;
-    upsets       = 0;
-    stalls       = 0;
-    forwards     = 0;
-    uncorr_seen  = 0;
-    issued       = 0;
-    expect_valid = 1'b0;
-    expect_zimm  = 1'b0;
-    expect_pkt   = '0;
+    reports         = 0;
+    upsets          = 0;
+    stalls          = 0;
+    forwards        = 0;
+    uncorr_seen     = 0;
+    issued          = 0;
+    expect_valid    = 1'b0;
+    expect_zimm     = 1'b0;
+    expect_relative = 1'b0;
+    expect_pkt      = '0;
     new_instr();
 
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
@@ -371,24 +410,30 @@ module tb_decode;
       end else if (bubble_x) begin
         expect_valid = 1'b0;
       end else begin
-        expect_valid             = d_valid;
-        expect_zimm              = in_d.zimm;
-        expect_pkt               = '0;
-        expect_pkt.pc            = d_pc;
-        expect_pkt.instr         = in_d.word;
-        expect_pkt.compressed    = in_d.compressed;
-        expect_pkt.parcel        = in_d.parcel;
-        expect_pkt.pred_taken    = d_pc[2];
-        expect_pkt.pred_target   = ~d_pc;
-        expect_pkt.bp_meta       = d_pc[10:3];
-        expect_pkt.rs1_val       = in_d.zimm ? word_t'(rs1_addr) : rs1.value;
-        expect_pkt.rs2_val       = rs2.value;
-        expect_pkt.rf_uncorr     = (in_d.rs1_used && rs1.uncorr) || (in_d.rs2_used && rs2.uncorr);
+        expect_valid = d_valid;
+        expect_zimm = in_d.zimm;
+        expect_relative = in_d.pc_relative;
+        expect_pkt = '0;
+        expect_pkt.pc = d_pc;
+        expect_pkt.instr = in_d.word;
+        expect_pkt.compressed = in_d.compressed;
+        expect_pkt.parcel = in_d.parcel;
+        expect_pkt.pred_taken = d_pc[2];
+        expect_pkt.pred_target = d_pred_target;
+        expect_pkt.sequential_pc = d_pc + (in_d.compressed ? 32'd2 : 32'd4);
+        expect_pkt.pc_target = d_pc + in_d.imm;
+        expect_pkt.pc_target_predicted = expect_pkt.pc_target == d_pred_target;
+        expect_pkt.pc_target_sequential = expect_pkt.pc_target == expect_pkt.sequential_pc;
+        expect_pkt.prediction_sequential = d_pred_target == expect_pkt.sequential_pc;
+        expect_pkt.bp_meta = d_pc[10:3];
+        expect_pkt.rs1_val = in_d.zimm ? word_t'(rs1_addr) : rs1.value;
+        expect_pkt.rs2_val = rs2.value;
+        expect_pkt.rf_uncorr = (in_d.rs1_used && rs1.uncorr) || (in_d.rs2_used && rs2.uncorr);
         expect_pkt.ctrl.rs1_used = in_d.rs1_used;
         expect_pkt.ctrl.rs2_used = in_d.rs2_used;
-        expect_pkt.ctrl.rd_we    = in_d.rd_writes && rd_addr != 0;
-        expect_pkt.ctrl.illegal  = in_d.illegal;
-        expect_pkt.itcm_fatal    = in_d.fatal;
+        expect_pkt.ctrl.rd_we = in_d.rd_writes && rd_addr != 0;
+        expect_pkt.ctrl.illegal = in_d.illegal;
+        expect_pkt.itcm_fatal = in_d.fatal;
         if (in_d.fault) begin
           expect_pkt.exc.valid = 1'b1;
           expect_pkt.exc.cause = EXC_INSTR_ACCESS;
@@ -443,6 +488,18 @@ module tb_decode;
               && issue.pkt.pred_target == expect_pkt.pred_target
               && issue.pkt.bp_meta == expect_pkt.bp_meta,
             "packet carries the fetch fields");
+        check(
+            issue.pkt.sequential_pc == expect_pkt.sequential_pc
+                && issue.pkt.prediction_sequential == expect_pkt.prediction_sequential,
+            $sformatf(
+            "sequential PC %08h expected %08h", issue.pkt.sequential_pc, expect_pkt.sequential_pc));
+        if (!expect_pkt.exc.valid && expect_relative) begin
+          check(
+              issue.pkt.pc_target == expect_pkt.pc_target
+                  && issue.pkt.pc_target_predicted == expect_pkt.pc_target_predicted
+                  && issue.pkt.pc_target_sequential == expect_pkt.pc_target_sequential,
+              $sformatf("PC target %08h expected %08h", issue.pkt.pc_target, expect_pkt.pc_target));
+        end
         check(issue.pkt.exc.valid == expect_pkt.exc.valid, "exception flag");
         if (expect_pkt.exc.valid) begin
           check(

@@ -165,10 +165,12 @@ module tb_gs_execute;
         ctrl.imm    = ctrl.imm & ~word_t'(1);
         ctrl.opb_sel = OPB_RS2;
         if (rng.chance(30)) item.pkt.rs2_val = item.pkt.rs1_val;
+        if (rng.chance(10)) ctrl.imm = item.pkt.compressed ? 32'd2 : 32'd4;
       end
       KIND_JAL: begin
-        ctrl.jal        = 1'b1;
-        ctrl.imm        = ctrl.imm & ~word_t'(1);
+        ctrl.jal = 1'b1;
+        ctrl.imm = ctrl.imm & ~word_t'(1);
+        if (rng.chance(10)) ctrl.imm = item.pkt.compressed ? 32'd2 : 32'd4;
         ctrl.result_src = RES_LINK;
         ctrl.rd_we      = rng.chance(80);
         if (rng.chance(40)) ctrl.rd = rng.chance(50) ? 5'd1 : 5'd5;
@@ -179,6 +181,12 @@ module tb_gs_execute;
         ctrl.rd_we      = rng.chance(60);
         if (rng.chance(40)) ctrl.rd = rng.chance(50) ? 5'd1 : 5'd5;
         if (rng.chance(40)) ctrl.rs1 = rng.chance(50) ? 5'd1 : 5'd5;
+
+        // Target on the sequential PC, with either value of bit 0
+        if (rng.chance(15)) begin
+          item.pkt.rs1_val = item.pkt.pc + (item.pkt.compressed ? 32'd2 : 32'd4) - ctrl.imm
+              + word_t'(rng.below(2));
+        end
       end
       KIND_LOAD: begin
         ctrl.load         = 1'b1;
@@ -236,10 +244,14 @@ module tb_gs_execute;
       BR_GEU:  condition = a >= b;
       default: condition = 1'b0;
     endcase
-    target       = ctrl.jalr ? ((a + ctrl.imm) & ~word_t'(1)) : item.pkt.pc + ctrl.imm;
-    item.control = ctrl.jal || ctrl.jalr || ctrl.branch != BR_NONE;
-    item.taken   = ctrl.jal || ctrl.jalr || condition;
-    item.npc     = item.taken ? target : sequential;
+    target                 = ctrl.jalr ? ((a + ctrl.imm) & ~word_t'(1)) : item.pkt.pc + ctrl.imm;
+    item.control           = ctrl.jal || ctrl.jalr || ctrl.branch != BR_NONE;
+    item.taken             = ctrl.jal || ctrl.jalr || condition;
+    item.npc               = item.taken ? target : sequential;
+
+    // Sums and compares that decode forms ahead of X
+    item.pkt.sequential_pc = sequential;
+    item.pkt.pc_target     = item.pkt.pc + ctrl.imm;
 
     // Prediction: mostly right for control transfers, sometimes stale
     case (rng.below(
@@ -255,15 +267,18 @@ module tb_gs_execute;
       end
       2: begin
         item.pkt.pred_taken  = rng.chance(50);
-        item.pkt.pred_target = rng.word() & ~word_t'(1);
+        item.pkt.pred_target = rng.chance(30) ? sequential : rng.word() & ~word_t'(1);
       end
       default: begin
         item.pkt.pred_taken  = item.control ? item.taken : rng.chance(10);
         item.pkt.pred_target = item.control ? target : sequential;
       end
     endcase
-    predicted       = item.pkt.pred_taken ? item.pkt.pred_target : sequential;
-    item.mispredict = item.npc != predicted;
+    item.pkt.pc_target_predicted   = item.pkt.pc_target == item.pkt.pred_target;
+    item.pkt.pc_target_sequential  = item.pkt.pc_target == sequential;
+    item.pkt.prediction_sequential = item.pkt.pred_target == sequential;
+    predicted                      = item.pkt.pred_taken ? item.pkt.pred_target : sequential;
+    item.mispredict                = item.npc != predicted;
 
     if ((ctrl.jal || ctrl.jalr) && ctrl.rd_we && is_link(ctrl.rd)) item.bp_kind = BP_CALL;
     else if (ctrl.jalr && is_link(ctrl.rs1)) item.bp_kind = BP_RETURN;

@@ -32,33 +32,54 @@ if {[llength $pps_first_flops] > 0} {
 # The read ports of gs_regfile are combinational from address to data, and
 # gs_decode drives the address and takes the data within one cycle, so the
 # block budget on both sides left only 470 ps for the array read and the
-# SEC-DED correction. These ports take gs_decode's own figures instead, from
-# its routed netlist and parasitics at the slow corner (make pnr-ports
-# UNIT=gs_decode): the read addresses arrive at 1110.7 ps, and the read data
-# and the error flags must arrive 112.4 ps before the capturing edge. Each side
-# gets 50 ps more for the wire between the two units and the skew between
-# their clock trees, which neither layout sees. The address figure holds only
-# while the fetch packet reaches gs_decode at the block budget. corr_a and
-# corr_b have no load in gs_decode and are held to the read data figure.
+# SEC-DED correction. gs_decode forms the addresses from the fetch packet
+# (262.2 ps in its synthesized netlist after the X-stage rework, make pnr-sta
+# UNIT=gs_decode) and needs the data and error flags about 190 ps before the
+# edge for its operand select. Both sides split the cycle so: the addresses
+# arrive by 500 ps and the data must arrive 350 ps before the edge, which
+# leaves the register file 1,503 ps for the array read and the correction.
+# corr_a and corr_b have no load in gs_decode and are held to the data figure.
+set regfile_address_arrival 500
+set regfile_data_required 350
 if {[current_design] eq "gs_regfile"} {
-  set decode_address_arrival 1110.7
-  set decode_data_required 112.4
-  set neighbour_margin 50
-
-  set_input_delay -clock clk -max [expr {$decode_address_arrival + $neighbour_margin}] \
-      [get_ports {rf.raddr_a* rf.raddr_b*}]
-  set_output_delay -clock clk -max [expr {$decode_data_required + $neighbour_margin}] \
+  set_input_delay -clock clk -max $regfile_address_arrival [get_ports {rf.raddr_a* rf.raddr_b*}]
+  set_output_delay -clock clk -max $regfile_data_required \
       [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
 }
 
 # FRONT END FETCH PACKET
-# The register file budget above counts on the fetch packet reaching gs_decode
-# at the block input budget, because gs_decode turns it into the read addresses
-# without a flop in between. gs_frontend must therefore deliver the packet by
-# that time, not by 60% of the cycle. The packet leaves a voted register
-# (d_pkt_q), so this costs it little.
+# The fetch packet and its valid bit leave voted registers of gs_frontend
+# (d_pkt_q, d_valid_q) at 140.8 ps in its synthesized netlist (make pnr-ports
+# UNIT=gs_frontend PNR_STAGE=synth), and gs_decode turns the packet into the
+# register file read addresses and its stall within the cycle. Both sides
+# take that figure plus 100 ps for the front end's placement.
+set fetch_packet_share [expr {140.8 + 100}]
 if {[current_design] eq "gs_frontend"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $fabric_share}] [get_ports {fetch.pkt*}]
+  set_output_delay -clock clk -max [expr {$clock_period - $fetch_packet_share}] [get_ports {fetch.pkt* fetch.valid}]
+}
+if {[current_design] eq "gs_decode"} {
+  set_input_delay -clock clk -max $fetch_packet_share [get_ports {fetch.pkt* fetch.valid}]
+}
+
+# DECODE SIDE OF ITS NEIGHBOUR BUDGETS
+# gs_decode is held to the register file split above, and to the figures of
+# its routed netlist at a036b0d that the execute and writeback budgets below
+# take: the issue packet out by 408.5 ps, the forwarded X and W values in
+# 468.8 ps and 466.6 ps before the edge.
+if {[current_design] eq "gs_decode"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $regfile_address_arrival}] \
+      [get_ports {rf.raddr_a* rf.raddr_b*}]
+  set_input_delay -clock clk -max [expr {$clock_period - $regfile_data_required}] \
+      [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
+  set_output_delay -clock clk -max [expr {$clock_period - (358.5 + 50)}] [get_ports {issue.valid issue.pkt*}]
+  set decode_forward_x {}
+  set decode_forward_w {}
+  for {set bit 0} {$bit < 32} {incr bit} {
+    lappend decode_forward_x [get_ports "fwd.x\[$bit\]"]
+    lappend decode_forward_w [get_ports "fwd.w\[$bit\]"]
+  }
+  set_input_delay -clock clk -max [expr {$clock_period - (418.8 + 50)}] $decode_forward_x
+  set_input_delay -clock clk -max [expr {$clock_period - (416.6 + 50)}] $decode_forward_w
 }
 
 # EXECUTE STAGE

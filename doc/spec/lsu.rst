@@ -252,7 +252,11 @@ that takes the fault, by a clean read of the word, or by a rollback on another
 word. A load whose operand was uncorrectable (``x_uncorr``) never sets
 ``m_dtcm_uncorr``, because its address cannot be trusted.
 
-``event_o`` has three report slots, each counted on its own. We report:
+``event_o`` has three report slots, each counted on its own. The slots are
+filled in the cycle that finds the reports and leave through a voted
+register on ``rst_ni``, so every report reaches the safety manager exactly
+one cycle after that cycle, and a report found just before or during a
+controlled reset still goes out. We report:
 
 .. list-table::
    :header-rows: 1
@@ -262,13 +266,14 @@ word. A load whose operand was uncorrectable (``x_uncorr``) never sets
      - ``addr``
    * - 0
      - read-modify-write that found a single-bit (``ERR_CORRECTED``) or an
-       uncorrectable (``ERR_ROLLED_BACK``) word, in its write cycle
+       uncorrectable (``ERR_ROLLED_BACK``) word, found in its write cycle
      - DTCM word address
    * - 1
-     - single-bit error on a load, in its first M cycle
+     - single-bit error on a load, found in its first M cycle
      - DTCM word address
    * - any slot left free
-     - bus errors (``ERR_BUS``) from the queue, oldest first
+     - bus errors (``ERR_BUS``) from the queue, oldest first, found in the
+       cycle they leave the queue
      - address of the failed access
 
 One upset is one event. A load held in M reports only in its first cycle,
@@ -307,6 +312,11 @@ behind a held R channel wait with the errors.
 
 The queue sits on ``rst_ni``, so reports queued before a controlled reset
 still go out.
+
+The output register costs a cycle only in the log, never in the pipeline.
+It is needed because the load report is decoded from ``dtcm.rdata`` late in
+the cycle, and the safety manager's intake needs most of the next cycle of
+its own.
 
 A rollback of DTCM load data is reported by writeback under ``UNIT_LSU`` with
 the load address, not here.
@@ -419,11 +429,14 @@ after its interval commits and drops a discarded interval, so any store that
 leaves the buffer early or after a discard shows up as an unexpected transfer.
 The concurrent assertions are in ``gs_lsu_checker``, ``gs_store_buffer_checker``
 and ``gs_lsu_bus_checker`` and, for the DTCM port, in ``gs_lsu_dtcm_checker``.
+``gs_lsu_checker`` also checks that ``event_o`` equals the slots found in the
+cycle before, in every cycle out of system reset.
 
 A second testbench (``tb_gs_lsu_report``, also run by ``make test-lsu``)
 drives the report block alone for 20,000 cycles and compares every slot, every
-cycle, with a reference queue. ``report-mix`` mixes DTCM reports, bus errors
-on both channels, device port errors and controlled resets.
+cycle, with the slots that a reference queue predicted for the cycle before.
+``report-mix`` mixes DTCM reports, bus errors on both channels, device port
+errors and controlled resets.
 ``report-flood`` raises both channels in most cycles beside two DTCM reports,
 which fills the queue. The bench plays the AXI slave. It keeps an error
 response on its channel until a cycle without ``bus_hold``, and it adds device

@@ -77,6 +77,7 @@ module gs_lsu_checker (
     input logic                        bus_hold,
     input logic                        axi_run,
     input gs_pkg::unit_events_t        event_o,
+    input gs_pkg::unit_events_t        found,             // reports of this cycle, on event_o next
     input logic                 [ 2:0] wr_count,
     input logic                 [ 2:0] rd_count,
     input logic                        dev_rsp_valid,
@@ -289,13 +290,18 @@ module gs_lsu_checker (
   // ---------------------------------------------------------------------------
   // DTCM REPORTS
   // ---------------------------------------------------------------------------
+  // Every report leaves exactly one cycle after the cycle that finds it,
+  // through a controlled reset as well
+  reports_leave_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> event_o == $past(found));
+
   // One upset is one report. A correction still pending was reported by the
   // load that queued it, and a stale copy of the X buffer is not reported.
   logic rmw_corrected;
   logic load_corrected;
 
-  assign rmw_corrected  = event_o[0].valid && (event_o[0].err_class == gs_pkg::ERR_CORRECTED);
-  assign load_corrected = event_o[1].valid && (event_o[1].err_class == gs_pkg::ERR_CORRECTED);
+  assign rmw_corrected  = found[0].valid && (found[0].err_class == gs_pkg::ERR_CORRECTED);
+  assign load_corrected = found[1].valid && (found[1].err_class == gs_pkg::ERR_CORRECTED);
 
   rmw_report_not_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -303,7 +309,7 @@ module gs_lsu_checker (
 
   one_corrected_report_per_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(rmw_corrected && load_corrected && event_o[0].addr == event_o[1].addr));
+      !(rmw_corrected && load_corrected && found[0].addr == found[1].addr));
 
   load_report_from_current_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -419,6 +425,7 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .bus_hold        (u_bus.bus_hold),
     .axi_run         (u_bus.u_axi_master.run_q),
     .event_o         (event_o),
+    .found           (u_bus.u_report.found),
     .wr_count        (u_bus.u_axi_master.wr_ptrs_q.count),
     .rd_count        (u_bus.u_axi_master.rd_ptrs_q.count),
     .dev_rsp_valid   (dev.rsp_valid),

@@ -41,6 +41,8 @@ module gs_lsu_report (
 
   bus_irq_t                       irq_q;
   bus_irq_t                       irq_d;
+  unit_events_t                   found;
+  unit_events_t                   reported_q;
   queue_ptrs_t                    ptrs_q;
   queue_ptrs_t                    ptrs_d;
   word_t        [QUEUE_DEPTH-1:0] queue_q;
@@ -52,32 +54,32 @@ module gs_lsu_report (
   // ---------------------------------------------------------------------------
   // DTCM reports take their own slots in the cycle they happen. Bus errors
   // wait in the queue for a cycle and then fill the free slots in order,
-  // oldest first.
+  // oldest first. The slots leave through a register, one cycle later.
   always_comb begin
-    event_o = '0;
-    popped  = '0;
+    found  = '0;
+    popped = '0;
 
     if (rmw_uncorr_i || rmw_corrected_i) begin
-      event_o[SLOT_RMW].valid     = 1'b1;
-      event_o[SLOT_RMW].err_class = rmw_uncorr_i ? ERR_ROLLED_BACK : ERR_CORRECTED;
-      event_o[SLOT_RMW].unit      = UNIT_LSU;
-      event_o[SLOT_RMW].addr      = DTCM_BASE | word_t'({rmw_addr_i, 2'b00});
+      found[SLOT_RMW].valid     = 1'b1;
+      found[SLOT_RMW].err_class = rmw_uncorr_i ? ERR_ROLLED_BACK : ERR_CORRECTED;
+      found[SLOT_RMW].unit      = UNIT_LSU;
+      found[SLOT_RMW].addr      = DTCM_BASE | word_t'({rmw_addr_i, 2'b00});
     end
 
     if (load_corrected_i) begin
-      event_o[SLOT_LOAD].valid     = 1'b1;
-      event_o[SLOT_LOAD].err_class = ERR_CORRECTED;
-      event_o[SLOT_LOAD].unit      = UNIT_LSU;
-      event_o[SLOT_LOAD].addr      = DTCM_BASE | word_t'({load_addr_i, 2'b00});
+      found[SLOT_LOAD].valid     = 1'b1;
+      found[SLOT_LOAD].err_class = ERR_CORRECTED;
+      found[SLOT_LOAD].unit      = UNIT_LSU;
+      found[SLOT_LOAD].addr      = DTCM_BASE | word_t'({load_addr_i, 2'b00});
     end
 
     for (int slot = 0; slot < EVENT_SLOTS; slot++) begin
-      if (!event_o[slot].valid && (popped < ptrs_q.count)) begin
-        event_o[slot].valid     = 1'b1;
-        event_o[slot].err_class = ERR_BUS;
-        event_o[slot].unit      = UNIT_LSU;
-        event_o[slot].addr      = queue_q[ptrs_q.head+queue_ptr_t'(popped)];
-        popped                  = popped + 1'b1;
+      if (!found[slot].valid && (popped < ptrs_q.count)) begin
+        found[slot].valid     = 1'b1;
+        found[slot].err_class = ERR_BUS;
+        found[slot].unit      = UNIT_LSU;
+        found[slot].addr      = queue_q[ptrs_q.head+queue_ptr_t'(popped)];
+        popped                = popped + 1'b1;
       end
     end
   end
@@ -120,14 +122,16 @@ module gs_lsu_report (
     end
   end
 
-  assign bus_error_irq_o  = irq_q.irq;
+  assign event_o = reported_q;
+
+  assign bus_error_irq_o = irq_q.irq;
   assign bus_error_addr_o = irq_q.irq_addr;
 
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  // Queued reports survive a controlled reset, the interrupt does not
-  logic [2:0] err;
+  // Queued and found reports survive a controlled reset, the interrupt does not
+  logic [3:0] err;
 
   gs_tmr_reg #(
       .WIDTH($bits(bus_irq_t))
@@ -160,6 +164,17 @@ module gs_lsu_report (
       .d_i   (queue_d),
       .q_o   (queue_q),
       .err_o (err[2])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(unit_events_t))
+  ) u_reported_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (found),
+      .q_o   (reported_q),
+      .err_o (err[3])
   );
 
   assign tmr_err_o = |err;

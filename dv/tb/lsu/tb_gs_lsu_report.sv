@@ -85,6 +85,8 @@ module tb_gs_lsu_report;
   int    longest_hold_run;
   int    longest_wait;  // cycles an AXI error response waited for ready
 
+  unit_events_t ref_slots;  // reports found in the last cycle, on event_o now
+
   function automatic void fail(string message);
     errors++;
     if (errors <= 10) $display("ERROR: %s", message);
@@ -110,8 +112,8 @@ module tb_gs_lsu_report;
     end
   endfunction
 
-  // Inputs are on the ports. Checks the slots, then moves the reference past
-  // the edge.
+  // Inputs are on the ports. Checks the slots found a cycle ago, then moves
+  // the reference past the edge.
   function automatic void reference_cycle();
     unit_events_t expected;
     int           popped;
@@ -132,7 +134,8 @@ module tb_gs_lsu_report;
         popped++;
       end
     end
-    if (event_o !== expected) fail($sformatf("slots %p, expected %p", event_o, expected));
+    if (event_o !== ref_slots) fail($sformatf("slots %p, expected %p", event_o, ref_slots));
+    ref_slots = expected;
     if (bus_error_irq !== ref_irq || (ref_irq && bus_error_addr !== ref_irq_addr))
       fail("bus error interrupt");
     if (bus_hold !== (ref_queue.size() == QUEUE_DEPTH))
@@ -290,6 +293,7 @@ module tb_gs_lsu_report;
     rst_n      = 1'b1;
     core_rst_n = 1'b1;
     ref_irq    = 1'b0;
+    ref_slots  = '0;
 
     for (int cycle = 0; cycle < RUN_CYCLES + 16; cycle++) begin
       // Drain what is left at the end
@@ -313,6 +317,7 @@ module tb_gs_lsu_report;
       #1;
       settle_axi();
     end
+    if (event_o !== ref_slots) fail($sformatf("last slots %p, expected %p", event_o, ref_slots));
 
     $display(
         "seed %s: %0d bus errors, %0d reported, %0d dropped, %0d DTCM reports, %0d cycles with three reports, %0d controlled resets",

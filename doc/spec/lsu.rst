@@ -80,7 +80,8 @@ Timing
      - drains from the cycle after ``release_valid``, an AXI write raises
        ``awvalid`` and ``wvalid`` one cycle later
    * - DTCM sub-word store
-     - read and write in two consecutive port cycles
+     - read in one port cycle, merged in the next, written in the cycle
+       after that
    * - buffer entry
      - freed the cycle after it completes, oldest first, one per cycle
 
@@ -92,15 +93,26 @@ DTCM port arbitration
 The port serves one request per cycle, in this order:
 
 1. The scrubber, while ``scrub.init_done`` is low. Nothing else gets the port.
-2. The write half of a sub-word store, in the cycle right after its read half.
+2. The write half of a sub-word store, two cycles after its read half.
 3. The scrubber, once its request has waited three cycles.
 4. A load in X.
 5. The scrubber.
-6. A store drain (a full-word write or the read half of a sub-word store).
+6. A store drain (a full-word write or the read half of a sub-word store),
+   except in the merge cycle of a sub-word store.
 7. The correction write-back.
 
 A load in X that is refused raises ``lsu.x_stall``, which only happens behind
-a read-modify-write or a scrubber slot that has waited three cycles. A load
+the write half of a read-modify-write or a scrubber slot that has waited three
+cycles. After initialization a load is never refused in two cycles in a row.
+
+A sub-word store reads its word, and in the next cycle (the merge cycle) the
+word is corrected, the store bytes are merged in and the result is encoded
+into a voted register. The write half takes the port one cycle later, from
+that register. The merge cycle is open to loads, the scrubber and the
+correction write-back, but not to another drain, because the entry stays at
+the head of the buffer until its write. A load of the word in the merge cycle
+reads the old word and takes the store bytes from the buffer, like any load
+ahead of a drain. A load
 held in X keeps the word it read in a one-word buffer and does not request the
 port again while it is held. We need this to avoid a deadlock, because a held
 load would otherwise take every port cycle while W waits for a store buffer
@@ -138,6 +150,10 @@ and ``scrub.window`` low after initialization) is ever dropped.
    * - a sub-word store that finds a single-bit error
      - the merged word is written corrected, ``ERR_CORRECTED`` is reported
        unless a load has reported the same upset (see Errors)
+   * - a window write in the merge cycle of a sub-word store to the same
+       word
+     - cannot meet, because window writes are refused while released stores
+       drain (``stores_idle``). The write half would restore the older data
    * - a sub-word store that finds an uncorrectable word
      - the merged data is written with check bits 5 and 6 inverted, so the
        word stays uncorrectable, and ``ERR_ROLLED_BACK`` is reported with the
@@ -285,7 +301,9 @@ its next read, because it was not repaired.
 
 A sub-word store can read an upset that a load has found. Its
 read-modify-write does not report the word while the load's correction still
-waits for the port, or when a load reports the word in the same cycle. A load
+waits for the port, or when a load reports the word in the merge cycle or in
+the write cycle. Both cycles are checked, because the correction write-back
+can take the port in the merge cycle. A load
 whose copy in the held-load buffer is older than a store drain to the word
 reports nothing, because the drain has replaced the upset, and a
 read-modify-write has reported it.
@@ -404,8 +422,8 @@ seed hashed from its name:
      - single-bit DTCM error read by a load, reported once and written back,
        also when a reread of the word is interrupted in its read cycle, and
        when a byte store to the word drains right after the load or while the
-       load is held in X, leaving X in the read or the write cycle of the
-       read-modify-write
+       load is held in X, leaving X in the read, the merge or the write
+       cycle of the read-modify-write
    * - ``window_write``
      - the scrubber reads a word, a full-word store drains to it, the stale
        write-back of the word is dropped, a window write to the word is then
@@ -468,10 +486,13 @@ that is for every reachable state:
 - at most one walk slot is granted in each 16-cycle scrub window, and the
   walk slot of every window is granted within it,
 - a window write granted on the scrub port is written to the array with its
-  address and codeword.
+  address and codeword,
+- a load is never refused in two cycles in a row once initialization has
+  ended.
 
 The same rules are concurrent assertions in ``gs_lsu_dtcm_checker`` (port use,
-grant bound, window writes) and ``gs_scrubber_checker`` (one slot per window,
+grant bound, window writes, load refusals, and the read, merge and write
+cycles of every sub-word store) and ``gs_scrubber_checker`` (one slot per window,
 with the real owners in the top-level tests). Note that any 16 consecutive
 cycles can still hold two walk grants, one late in a window and one early in
 the next.

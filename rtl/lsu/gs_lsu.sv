@@ -463,7 +463,7 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   logic      load_corrected;
   logic      load_report;
-  logic      rmw_report;
+  logic      rmw_known;
   logic      fix_valid;
   logic      fix_pending;
   tcm_addr_t fix_pending_addr;
@@ -479,9 +479,10 @@ module gs_lsu (
   assign load_report = fix_valid && !(fix_pending && (fix_pending_addr == m_word));
 
   // A read-modify-write can read an upset that a load has reported and whose
-  // correction is not yet written, or that a load reports in the same cycle.
-  assign rmw_report     = rmw_corrected && !(fix_pending && (fix_pending_addr == rmw_addr))
-      && !(load_report && (m_word == rmw_addr));
+  // correction is not yet written, or that a load reports in its merge or
+  // write cycle. The owner checks both cycles.
+  assign rmw_known = (fix_pending && (fix_pending_addr == rmw_addr))
+      || (load_report && (m_word == rmw_addr));
 
   gs_lsu_dtcm u_dtcm (
       .clk_i             (clk_i),
@@ -498,6 +499,7 @@ module gs_lsu (
       .fix_valid_i       (fix_valid),
       .fix_addr_i        (m_word),
       .fix_code_i        (m_fixed_code),
+      .rmw_known_i       (rmw_known),
       .store_write_o     (dtcm_write),
       .write_addr_o      (dtcm_write_addr),
       .rmw_corrected_o   (rmw_corrected),
@@ -569,7 +571,7 @@ module gs_lsu (
       .dev_ret_data_o    (dev_ret_raw),
       .load_corrected_i  (load_report),
       .load_addr_i       (m_word),
-      .rmw_corrected_i   (rmw_report),
+      .rmw_corrected_i   (rmw_corrected),
       .rmw_uncorr_i      (rmw_uncorr),
       .rmw_addr_i        (rmw_addr),
       .bus_error_ack_i   (lsu.bus_error_ack),

@@ -413,7 +413,7 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .rd_device_busy  (rd_device_busy),
     .sb_device_busy  (sb_device_busy),
     .stores_idle     (lsu.stores_idle),
-    .rmw_pending     (u_dtcm.rmw_q),
+    .rmw_pending     (u_dtcm.rmw_q.valid),
     .quiesce_i       (quiesce_i),
     .stores_idle_o   (stores_idle_o),
     .release_valid   (ckpt.release_valid),

@@ -14,6 +14,7 @@ module gs_lsu_dtcm (
     input  logic                     fix_valid_i,
     input  gs_pkg::tcm_addr_t        fix_addr_i,
     input  gs_pkg::code_t            fix_code_i,
+    input  logic                     rmw_known_i,         // a load has reported the drained word
     output logic                     store_write_o,       // new data, from a store drain
     output gs_pkg::tcm_addr_t        write_addr_o,
     output logic                     rmw_corrected_o,
@@ -41,13 +42,23 @@ module gs_lsu_dtcm (
   } fix_t;
 
   typedef struct packed {
+    logic valid;  // merged word waits for its write cycle
+    logic corrected;
+    logic uncorr;
+    logic known;  // the upset was reported by a load
+    code_t code;
+  } rmw_t;
+
+  typedef struct packed {
     logic      valid;  // the scrubber read this word
     logic      dirty;  // and it was written since
     tcm_addr_t addr;
   } scrub_seen_t;
 
-  logic                           rmw_q;
-  logic                           rmw_d;
+  logic                           rmw_read_q;
+  logic                           rmw_read_d;
+  rmw_t                           rmw_q;
+  rmw_t                           rmw_d;
   fix_t                           fix_q;
   fix_t                           fix_d;
   scrub_seen_t                    seen_q;
@@ -74,11 +85,11 @@ module gs_lsu_dtcm (
 
   always_comb begin
     if (!scrub.init_done) grant = scrub.req ? GRANT_SCRUB : GRANT_NONE;
-    else if (rmw_q) grant = GRANT_RMW_WRITE;
+    else if (rmw_q.valid) grant = GRANT_RMW_WRITE;
     else if (scrub.req && (wait_q == SCRUB_URGENT)) grant = GRANT_SCRUB;
     else if (load_req_i) grant = GRANT_LOAD;
     else if (scrub.req) grant = GRANT_SCRUB;
-    else if (drain_valid_i) grant = GRANT_DRAIN;
+    else if (drain_valid_i && !rmw_read_q) grant = GRANT_DRAIN;
     else if (fix_q.valid) grant = GRANT_FIX;
     else grant = GRANT_NONE;
   end
@@ -89,6 +100,9 @@ module gs_lsu_dtcm (
   // ---------------------------------------------------------------------------
   // READ-MODIFY-WRITE
   // ---------------------------------------------------------------------------
+  // The read word is decoded, merged and encoded in the cycle after the read
+  // and written from a register one cycle later. The port serves other
+  // requests in between, but not the drain, whose entry stays at the head.
   word_t rmw_data;
   // The merge re-encodes the word, so the corrected codeword is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,8 +136,17 @@ module gs_lsu_dtcm (
       .code_o(rmw_clean)
   );
 
-  assign rmw_corrected_o = rmw_q && rmw_single;
-  assign rmw_uncorr_o    = rmw_q && rmw_double;
+  always_comb begin
+    rmw_d           = '0;
+    rmw_d.valid     = rmw_read_q;
+    rmw_d.corrected = rmw_single;
+    rmw_d.uncorr    = rmw_double;
+    rmw_d.known     = rmw_known_i;
+    rmw_d.code      = rmw_double ? (rmw_clean ^ POISON) : rmw_clean;
+  end
+
+  assign rmw_corrected_o = rmw_q.valid && rmw_q.corrected && !rmw_q.known && !rmw_known_i;
+  assign rmw_uncorr_o    = rmw_q.valid && rmw_q.uncorr;
   assign rmw_addr_o      = drain_addr_i;
 
   // ---------------------------------------------------------------------------
@@ -156,7 +179,7 @@ module gs_lsu_dtcm (
         dtcm.req   = 1'b1;
         dtcm.we    = 1'b1;
         dtcm.addr  = drain_addr_i;
-        dtcm.wdata = rmw_double ? (rmw_clean ^ POISON) : rmw_clean;
+        dtcm.wdata = rmw_q.code;
       end
       GRANT_SCRUB: begin
         dtcm.req   = !scrub_blocked;
@@ -193,7 +216,7 @@ module gs_lsu_dtcm (
   // ---------------------------------------------------------------------------
   // NEXT STATE
   // ---------------------------------------------------------------------------
-  assign rmw_d         = (grant == GRANT_DRAIN) && drain_sub_word;
+  assign rmw_read_d    = (grant == GRANT_DRAIN) && drain_sub_word;
 
   // The pending correction is dropped once any write reaches its word
   always_comb begin
@@ -231,17 +254,28 @@ module gs_lsu_dtcm (
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  logic [3:0] err;
+  logic [4:0] err;
 
   gs_tmr_reg #(
       .WIDTH(1)
+  ) u_rmw_read_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rmw_read_d),
+      .q_o   (rmw_read_q),
+      .err_o (err[0])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(rmw_t))
   ) u_rmw_q (
       .clk_i (clk_i),
       .rst_ni(core_rst_ni),
       .en_i  (1'b1),
       .d_i   (rmw_d),
       .q_o   (rmw_q),
-      .err_o (err[0])
+      .err_o (err[4])
   );
 
   gs_tmr_reg #(

@@ -5,11 +5,14 @@ module gs_lsu_dtcm_checker
 (
     input logic      clk_i,
     input logic      rst_ni,
+    input logic      load_req,
     input logic      load_gnt,
     input logic      scrub_gnt,
     input logic      drain_gnt,
     input logic      fix_gnt,
     input logic      rmw_write,
+    input logic      rmw_read,      // read half of a sub-word drain granted
+    input logic      rmw_merge,     // its word is on the port, merged this cycle
     input logic      scrub_req,
     input logic      scrub_we,
     input logic      scrub_window,
@@ -52,6 +55,23 @@ module gs_lsu_dtcm_checker
   assert property (init_done && scrub_req && (waited_q >= SCRUB_WAIT_LIMIT) |-> scrub_gnt);
 
   // ---------------------------------------------------------------------------
+  // SUB-WORD DRAINS
+  // ---------------------------------------------------------------------------
+  rmw_read_then_merge :
+  assert property (rmw_read |=> rmw_merge && !drain_gnt);
+
+  rmw_merge_then_write :
+  assert property (rmw_merge |=> rmw_write);
+
+  rmw_write_after_merge :
+  assert property (rmw_write |-> $past(rmw_merge));
+
+  // A load is refused by a read-modify-write write or by a scrubber slot that
+  // has waited its limit, and never in two cycles in a row
+  load_refused_one_cycle :
+  assert property (init_done && load_req && !load_gnt |=> !(load_req && !load_gnt));
+
+  // ---------------------------------------------------------------------------
   // SCRUB WRITES
   // ---------------------------------------------------------------------------
   window_write_performed :
@@ -70,6 +90,12 @@ module gs_lsu_dtcm_checker
   cover_window_write_after_store :
   cover property (scrub_gnt && scrub_we && scrub_window && seen_dirty);
 
+  cover_load_refused_by_rmw :
+  cover property (rmw_write && load_req);
+
+  cover_load_in_merge_cycle :
+  cover property (rmw_merge && load_gnt);
+
   cover_scrub_waited_longest :
   cover property (init_done && scrub_gnt && (waited_q == SCRUB_WAIT_LIMIT));
 
@@ -78,11 +104,14 @@ endmodule
 bind gs_lsu_dtcm gs_lsu_dtcm_checker u_dtcm_checker (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .load_req    (load_req_i),
     .load_gnt    (load_gnt_o),
     .scrub_gnt   (scrub.gnt),
     .drain_gnt   (grant == GRANT_DRAIN),
     .fix_gnt     (grant == GRANT_FIX),
     .rmw_write   (grant == GRANT_RMW_WRITE),
+    .rmw_read    (rmw_read_d),
+    .rmw_merge   (rmw_read_q),
     .scrub_req   (scrub.req),
     .scrub_we    (scrub.we),
     .scrub_window(scrub.window),

@@ -14,6 +14,7 @@ module gs_tcm_dtcm_fv
     input logic            fix_valid,
     input tcm_addr_t       fix_addr,
     input code_t           fix_code,
+    input logic            rmw_known,
     input code_t           dtcm_rdata,
     input logic            window_req,
     input logic            window_we,
@@ -57,6 +58,8 @@ module gs_tcm_dtcm_fv
   // UNITS
   // ---------------------------------------------------------------------------
   gs_scrub_if lane_port ();
+  logic load_gnt;
+
   gs_scrub_if owner_port ();
   gs_window_if window ();
   gs_tcm_if dtcm ();
@@ -104,7 +107,7 @@ module gs_tcm_dtcm_fv
       .core_rst_ni       (core_rst_ni),
       .load_req_i        (load_req),
       .load_addr_i       (load_addr),
-      .load_gnt_o        (),
+      .load_gnt_o        (load_gnt),
       .drain_valid_i     (drain_valid),
       .drain_addr_i      (drain_addr),
       .drain_strb_i      (drain_strb),
@@ -113,6 +116,7 @@ module gs_tcm_dtcm_fv
       .fix_valid_i       (fix_valid),
       .fix_addr_i        (fix_addr),
       .fix_code_i        (fix_code),
+      .rmw_known_i       (rmw_known),
       .store_write_o     (),
       .write_addr_o      (),
       .rmw_corrected_o   (),
@@ -160,15 +164,18 @@ module gs_tcm_dtcm_fv
   logic [       1:0] walk_grants_q;  // in the current scrub window
   logic              window_seen_q;  // a full scrub window has started
   logic [WAIT_W-1:0] waited_q;  // refused cycles of the pending scrub request
+  logic              load_refused_q;  // a load was refused after initialization
 
   assign walk_gnt = lane_port.req && lane_port.gnt && !lane_port.window && init_done_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      walk_grants_q <= '0;
-      window_seen_q <= 1'b0;
-      waited_q      <= '0;
+      walk_grants_q  <= '0;
+      window_seen_q  <= 1'b0;
+      waited_q       <= '0;
+      load_refused_q <= 1'b0;
     end else begin
+      load_refused_q <= owner_port.init_done && load_req && !load_gnt;
       if (slot_start) begin
         walk_grants_q <= '0;
         window_seen_q <= 1'b1;
@@ -192,6 +199,9 @@ module gs_tcm_dtcm_fv
       // At most one walk slot in each scrub window, and every window's slot in it
       assert (!(walk_gnt && (walk_grants_q != '0)));
       assert (!(slot_start && window_seen_q) || ((walk_grants_q + 2'(walk_gnt)) == 2'd1));
+
+      // A load is never refused in two cycles in a row
+      assert (!(load_refused_q && load_req && !load_gnt));
 
       // A window write granted by the owner reaches the array
       assert (!(lane_port.gnt && lane_port.we && lane_port.window) || (dtcm.req && dtcm.we

@@ -1470,8 +1470,8 @@ module tb_gs_lsu;
   endtask
 
   // The load of the word is held in X, with its copy in the X buffer, while
-  // the byte store drains. It leaves X in the read cycle of the
-  // read-modify-write in even rounds and in its write cycle in odd rounds.
+  // the byte store drains. It leaves X in the read, merge or write cycle of
+  // the read-modify-write, one after the other from round to round.
   task automatic wait_port_read(input tcm_addr_t word);
     for (int i = 0; i < 2000 && !(dtcm.req && !dtcm.we && dtcm.addr == word); i++) @(negedge clk);
     if (!(dtcm.req && !dtcm.we && dtcm.addr == word)) fail("DTCM read of the word never seen");
@@ -1508,7 +1508,7 @@ module tb_gs_lsu;
     @(negedge clk);
     hold_close = 0;
     wait_port_read(word);
-    if (round % 2 != 0) @(negedge clk);
+    repeat (round % 3) @(negedge clk);
     force_w_stall = 0;
     wait_pipe_empty();
     repeat (16) @(negedge clk);
@@ -1518,7 +1518,7 @@ module tb_gs_lsu;
       fail($sformatf(
            "%0d corrected reports for one upset, held load leaving X %0d cycles after the read",
            fix_reports,
-           round % 2
+           round % 3
            ));
     end
   endtask
@@ -1705,7 +1705,7 @@ module tb_gs_lsu;
   // THIRD REPORT SLOT
   // ---------------------------------------------------------------------------
   // A byte store drains onto an upset word while a load of another upset word,
-  // held in X with its copy, leaves for M in the read cycle of the
+  // held in X with its copy, leaves for M in the merge cycle of the
   // read-modify-write. Both DTCM slots then report in the write cycle. An AXI
   // store error held back on B is let go at a swept offset after the release,
   // so that in one round it is queued just ahead of that cycle and must leave
@@ -1762,20 +1762,23 @@ module tb_gs_lsu;
       released_img[slot_load_word+word_t'(b)]  = load_data[b*8+:8];
     end
     dtcm_mem[store_index] = encode(store_data) ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
-    dtcm_mem[load_index]  = encode(load_data) ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
+    dtcm_mem[load_index] = encode(load_data) ^ (code_t'(1) << $urandom_range(0, CODE_W - 1));
 
     // Error store released and written, its response held
     hold_b = 1;
     program_q.push_back(make_instr(OP_STORE, AXIMEM_ERR_WORD, MEM_WORD, 0, $urandom()));
-    for (int i = 0; i < 2000 && (pending.size() != 0 || program_q.size() != 0 || b_queue.size() == 0);
-         i++)
-    @(negedge clk);
+    for (
+        int i = 0;
+        i < 2000 && (pending.size() != 0 || program_q.size() != 0 || b_queue.size() == 0);
+        i++
+    )
+      @(negedge clk);
     if (b_queue.size() != 1) fail("error store not written ahead of the round");
 
     // Byte store held in the open interval, load held in X
     hold_close = 1;
-    program_q.push_back(make_instr(OP_STORE, slot_store_word + word_t'(round % 4), MEM_BYTE, 0,
-                                   $urandom()));
+    program_q.push_back(make_instr(
+                        OP_STORE, slot_store_word + word_t'(round % 4), MEM_BYTE, 0, $urandom()));
     add_gap(3);
     program_q.push_back(make_instr(OP_LOAD, LOAD_STREAM_BASE, MEM_WORD, 0, 0));
     add_gap(1);
@@ -1797,12 +1800,10 @@ module tb_gs_lsu;
     hold_close = 0;
     for (int i = 0; i < 2000 && !release_now; i++) @(negedge clk);
     read_seen = 0;
-    for (int i = 0; i < 64 && (hold_b || !read_seen); i++) begin
+    for (int i = 0; i < 64 && (hold_b || !read_seen || force_w_stall); i++) begin
       if (i == offset) hold_b = 0;
-      if (!read_seen && dtcm.req && !dtcm.we && dtcm.addr == store_index) begin
-        read_seen     = 1;
-        force_w_stall = 0;
-      end
+      if (read_seen) force_w_stall = 0;
+      if (!read_seen && dtcm.req && !dtcm.we && dtcm.addr == store_index) read_seen = 1;
       @(negedge clk);
     end
     hold_b        = 0;
@@ -1837,8 +1838,8 @@ module tb_gs_lsu;
   endtask
 
   task automatic check_slot_report();
-    $display("slot_report: %0d cycles with both DTCM slots, %0d bus errors in slot 2", triple_cycles,
-             slot_bus_reports);
+    $display("slot_report: %0d cycles with both DTCM slots, %0d bus errors in slot 2",
+             triple_cycles, slot_bus_reports);
     if (triple_cycles == 0) fail("no cycle with both DTCM report slots");
     if (slot_bus_reports == 0) fail("no bus error left in slot 2");
   endtask

@@ -47,10 +47,15 @@ Access rules
 A misaligned access (a halfword at an odd address, a word not on a 4-byte
 boundary) raises an address-misaligned exception, which takes priority over an
 access fault. A PMA fault or a PMP denial raises an access fault. In both
-cases ``tval`` holds the address. PMP is checked in M against
-``pmp.data_priv`` of the cycle in which the access enters M, so a write to
-``mstatus.MPRV`` or to a PMP register must not be followed by a data access in
-M that depends on it before the write has taken effect.
+cases ``tval`` holds the address.
+
+The region, the alignment, the PMP check and the lane selection of the load
+value are decided in X, from ``lsu.x_addr`` and from the PMP registers and
+``pmp.data_priv`` of the cycle in which the access moves to M, and travel
+with the access. M then drives its outputs from registers and the DTCM word.
+These are the values M would see, because a change of the data privilege and
+a PMP write that takes effect both redirect W, which flushes every younger
+access.
 
 Loads are sign or zero extended from their lanes. Store data is placed on the
 byte lanes of its address and carries a strobe per lane.
@@ -378,6 +383,32 @@ keep running:
 - Every response owed at the reset, write or read, is marked stale and
   absorbed when it arrives. A new access may be issued in the first cycle
   after the reset and its response is told apart by order.
+
+Port timing
+~~~~~~~~~~~
+
+The unit is laid out on its own against the port budgets of
+``syn/constraints.sdc``, so we keep its port paths short:
+
+- ``event_o`` and the write half of a sub-word store start from voted
+  registers (see Errors and DTCM port arbitration).
+- The region, misalignment, PMP result, data privilege and lane selection of
+  an access are decided in X and registered with it, so ``lsu.m_exc``,
+  ``lsu.m_data_ready`` and ``lsu.m_region`` need no address logic in M.
+- The load request only picks between the load and a grant decided without
+  it, and the write data of the port never depends on it.
+- The DTCM region compare and the X-buffer compare are built from kept wires
+  of four address bits each, and the PMP comparators take a kept copy of
+  ``lsu.x_addr``. Synthesis does not know that ``lsu.x_addr`` arrives late,
+  and without the kept wires it chains these compares behind the buffer tree
+  of the PMP.
+
+The SEC-DED correction of a load stays in line, because a single upset must
+not cost a cycle. ``lsu.m_load_data``, ``lsu.m_exc`` (the persistent word
+fault) and ``lsu.m_dtcm_uncorr`` therefore depend on ``dtcm.rdata`` through
+the decoder, and all three end in the M-to-W register of ``gs_execute`` and,
+for the load data, in its forwarding path. They need more than the default
+share of the cycle on the LSU side.
 
 Verification
 ~~~~~~~~~~~~

@@ -19,6 +19,12 @@ module gs_lsu (
 );
   import gs_pkg::*;
 
+  typedef struct packed {
+    logic [3:0][3:0] select;     // one-hot lane of each result byte
+    logic [2:0]      extend;     // result bytes 3 to 1 take the sign
+    logic [3:0]      sign_lane;  // one-hot lane of the sign bit
+  } align_t;
+
   // ---------------------------------------------------------------------------
   // ACCESS HELPERS
   // ---------------------------------------------------------------------------
@@ -47,6 +53,45 @@ module gs_lsu (
       MEM_HALF: return zero_extend ? {16'b0, shifted[15:0]} : {{16{shifted[15]}}, shifted[15:0]};
       default:  return shifted;
     endcase
+  endfunction
+
+  // Byte k of the loaded value comes from the lane of select[k] or, where
+  // extend[k] is set, from the sign bit of the lane in sign_lane
+  function automatic align_t align_controls(input logic [1:0] offset, input mem_size_e size,
+                                            input logic zero_extend);
+    align_t controls;
+    controls = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (int'(offset) + k < 4) controls.select[k] = 4'b0001 << (int'(offset) + k);
+    end
+    case (size)
+      MEM_BYTE: begin
+        controls.select[3:1] = '0;
+        controls.extend      = zero_extend ? 3'b000 : 3'b111;
+        controls.sign_lane   = zero_extend ? 4'b0000 : controls.select[0];
+      end
+      MEM_HALF: begin
+        controls.select[3:2] = '0;
+        controls.extend      = zero_extend ? 3'b000 : 3'b110;
+        controls.sign_lane   = zero_extend ? 4'b0000 : controls.select[1];
+      end
+      default: ;
+    endcase
+    return controls;
+  endfunction
+
+  function automatic word_t align_load(input word_t word, input align_t controls);
+    word_t aligned;
+    logic  sign;
+    sign = |(controls.sign_lane &{word[31], word[23], word[15], word[7]});
+    for (int k = 0; k < 4; k++) begin
+      aligned[k*8+:8] = '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        aligned[k*8+:8] |= {8{controls.select[k][lane]}} & word[lane*8+:8];
+      end
+      if (k > 0) aligned[k*8+:8] |= {8{controls.extend[k-1] && sign}};
+    end
+    return aligned;
   endfunction
 
   function automatic word_t merge_lanes(input logic [3:0] mask, input word_t primary,
@@ -79,6 +124,11 @@ module gs_lsu (
     logic      uncorr;
     logic      first;        // first cycle in M
     logic      port;         // DTCM word is on the port, else in the X buffer
+    region_e   region;
+    logic      misaligned;
+    logic      fault;        // misaligned, PMA fault or PMP denial
+    priv_e     priv;
+    align_t    align;
   } m_op_t;
 
   typedef struct packed {
@@ -194,20 +244,59 @@ module gs_lsu (
   // X: DTCM REQUEST
   // ---------------------------------------------------------------------------
   region_e         x_region;
+  logic            x_misaligned;
+  logic            x_in_dtcm;
+  logic            x_pmp_allow;
+  logic            x_fault;
   logic            x_dtcm_load;
   tcm_addr_t       x_word;
   logic            x_hit;
   logic            load_req;
 
   assign x_region = addr_region(lsu.x_addr);
-  assign x_dtcm_load = lsu.x_valid && lsu.x_load && (x_region == REGION_DTCM) && !misaligned(
-      lsu.x_addr[1:0], lsu.x_size
+  assign x_misaligned = misaligned(lsu.x_addr[1:0], lsu.x_size);
+  // Synthesis does not see that lsu.x_addr arrives late and builds these
+  // compares as long chains. Kept wires of four address bits each keep them
+  // two gates deep.
+  (* keep *)logic [3:0] x_region_match;
+  (* keep *)logic [3:0] x_word_match;
+
+  for (genvar group = 0; group < 4; group++) begin : g_match
+    localparam int unsigned LOW = 4 * group;
+    localparam int unsigned HIGH = (LOW + 3 < TCM_ADDR_W) ? LOW + 3 : TCM_ADDR_W - 1;
+
+    assign x_region_match[group] = lsu.x_addr[16+LOW+:4] == DTCM_BASE[16+LOW+:4];
+    assign x_word_match[group]   = xbuf_q.addr[HIGH:LOW] == x_word[HIGH:LOW];
+  end
+
+  assign x_in_dtcm   = &x_region_match;
+  assign x_dtcm_load = lsu.x_valid && lsu.x_load && x_in_dtcm && !x_misaligned;
+
+  // The PMP configuration and the data privilege change only with a redirect
+  // that flushes every younger access, so X checks with the values M would see.
+  // The kept copy of the address gives the comparators a buffer tree of their
+  // own, off the DTCM request path.
+  (* keep *) word_t x_pmp_addr;
+
+  assign x_pmp_addr = lsu.x_addr;
+
+  gs_pmp u_pmp (
+      .pmp    (pmp),
+      .addr_i (x_pmp_addr),
+      .priv_i (pmp.data_priv),
+      .read_i (lsu.x_load),
+      .write_i(lsu.x_store),
+      .exec_i (1'b0),
+      .allow_o(x_pmp_allow)
   );
+
+  assign x_fault = x_misaligned || (x_region == REGION_NONE) || (x_region == REGION_ITCM)
+      || !x_pmp_allow;
   assign x_word = lsu.x_addr[TCM_ADDR_W+1:2];
 
   // A load held in X keeps the word it read in a buffer, so it does not take
   // the port every cycle and starve the store drain that W may be waiting on.
-  assign x_hit = (xbuf_q.valid || xbuf_q.capture) && (xbuf_q.addr == x_word);
+  assign x_hit = (xbuf_q.valid || xbuf_q.capture) && (&x_word_match);
   assign load_req = x_dtcm_load && !x_hit;
 
   assign lsu.x_stall = load_req && !load_gnt;
@@ -235,28 +324,15 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   region_e         m_region;
   logic            m_misaligned;
-  logic            m_pma_fault;
-  logic            m_pmp_allow;
   tcm_addr_t       m_word;
   logic      [3:0] m_lanes;
   logic            m_dtcm_load;
 
-  assign m_region     = addr_region(m_op_q.addr);
-  assign m_misaligned = misaligned(m_op_q.addr[1:0], m_op_q.size);
-  assign m_pma_fault  = (m_region == REGION_NONE) || (m_region == REGION_ITCM);
+  assign m_region     = m_op_q.region;
+  assign m_misaligned = m_op_q.misaligned;
   assign m_word       = m_op_q.addr[TCM_ADDR_W+1:2];
   assign m_lanes      = lane_mask(m_op_q.addr[1:0], m_op_q.size);
   assign m_dtcm_load  = m_op_q.load && (m_region == REGION_DTCM) && !m_misaligned;
-
-  gs_pmp u_pmp (
-      .pmp    (pmp),
-      .addr_i (m_op_q.addr),
-      .priv_i (pmp.data_priv),
-      .read_i (m_op_q.load),
-      .write_i(m_op_q.store),
-      .exec_i (1'b0),
-      .allow_o(m_pmp_allow)
-  );
 
   // ---------------------------------------------------------------------------
   // M: DATA AND FORWARDING
@@ -299,7 +375,7 @@ module gs_lsu (
     m_fresh.dtcm_single = m_dtcm_load && m_single;
     m_fresh.dtcm_double = m_dtcm_load && m_double && ((m_lanes & ~fwd_mask) != 4'b0000);
     m_fresh.persist = m_fresh.dtcm_double && persist_q.valid && (persist_q.addr == m_word);
-    m_fresh.priv = pmp.data_priv;
+    m_fresh.priv = m_op_q.priv;
   end
 
   // Results are taken in the first cycle and held while M is held, because
@@ -312,9 +388,19 @@ module gs_lsu (
   logic m_persist;
   logic m_exc_valid;
   logic m_axi_need;
+  logic m_uncovered;
+  logic m_fresh_uncorr;
+  logic m_uncorr_word;
 
-  assign m_persist   = m_cur.persist;
-  assign m_exc_valid = m_op_q.valid && (m_misaligned || m_pma_fault || !m_pmp_allow || m_persist);
+  assign m_persist = m_cur.persist;
+  assign m_exc_valid = m_op_q.valid && (m_op_q.fault || m_persist);
+
+  // A persistent word is a DTCM word, so an AXI memory load needs only the
+  // fault decided in X
+  assign m_uncovered = (m_lanes & ~m_cur.fwd_mask) != 4'b0000;
+  assign m_fresh_uncorr = m_double && m_dtcm_load && ((m_lanes & ~fwd_mask) != 4'b0000)
+      && !(persist_q.valid && (persist_q.addr == m_word));
+  assign m_uncorr_word = m_op_q.first ? m_fresh_uncorr : (m_res_q.dtcm_double && !m_res_q.persist);
 
   always_comb begin
     lsu.m_exc       = '0;
@@ -324,16 +410,14 @@ module gs_lsu (
     else lsu.m_exc.cause = m_op_q.store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
   end
 
-  assign m_axi_need = m_op_q.valid && m_op_q.load && (m_region == REGION_AXIMEM) && !m_exc_valid
-      && !m_op_q.uncorr && ((m_lanes & ~m_cur.fwd_mask) != 4'b0000);
+  assign m_axi_need = m_op_q.valid && m_op_q.load && (m_region == REGION_AXIMEM) && !m_op_q.fault
+      && !m_op_q.uncorr && m_uncovered;
 
   assign lsu.m_region = m_region;
-  assign lsu.m_dtcm_uncorr = m_op_q.valid && m_cur.dtcm_double && !m_exc_valid && !m_op_q.uncorr;
+  assign lsu.m_dtcm_uncorr = m_op_q.valid && !m_op_q.fault && !m_op_q.uncorr && m_uncorr_word;
   assign lsu.m_data_ready = m_op_q.valid && m_op_q.load
       && ((m_region == REGION_DTCM) || ((m_region == REGION_AXIMEM) && !m_axi_need));
-  assign lsu.m_load_data = load_value(
-      m_cur.word, m_op_q.addr[1:0], m_op_q.size, m_op_q.zero_extend
-  );
+  assign lsu.m_load_data = align_load(m_cur.word, m_op_q.align);
 
   // ---------------------------------------------------------------------------
   // AXI MEMORY LOADS
@@ -399,6 +483,11 @@ module gs_lsu (
       m_op_d.uncorr      = lsu.x_uncorr;
       m_op_d.first       = 1'b1;
       m_op_d.port        = load_gnt;
+      m_op_d.region      = x_region;
+      m_op_d.misaligned  = x_misaligned;
+      m_op_d.fault       = x_fault;
+      m_op_d.priv        = pmp.data_priv;
+      m_op_d.align       = align_controls(lsu.x_addr[1:0], lsu.x_size, lsu.x_unsigned);
     end
   end
 

@@ -79,23 +79,30 @@ module gs_lsu_dtcm (
   } grant_e;
 
   grant_e grant;
+  grant_e other_grant;  // the grant if no load asks
+  logic   load_first;  // a load would beat every other request
+  logic   load_win;
   logic   drain_sub_word;
 
   assign drain_sub_word = (drain_strb_i != 4'hF);
 
+  // The load request comes late from the X address, so it only picks between
+  // the load and a grant decided without it
   always_comb begin
-    if (!scrub.init_done) grant = scrub.req ? GRANT_SCRUB : GRANT_NONE;
-    else if (rmw_q.valid) grant = GRANT_RMW_WRITE;
-    else if (scrub.req && (wait_q == SCRUB_URGENT)) grant = GRANT_SCRUB;
-    else if (load_req_i) grant = GRANT_LOAD;
-    else if (scrub.req) grant = GRANT_SCRUB;
-    else if (drain_valid_i && !rmw_read_q) grant = GRANT_DRAIN;
-    else if (fix_q.valid) grant = GRANT_FIX;
-    else grant = GRANT_NONE;
+    if (!scrub.init_done) other_grant = scrub.req ? GRANT_SCRUB : GRANT_NONE;
+    else if (rmw_q.valid) other_grant = GRANT_RMW_WRITE;
+    else if (scrub.req) other_grant = GRANT_SCRUB;
+    else if (drain_valid_i && !rmw_read_q) other_grant = GRANT_DRAIN;
+    else if (fix_q.valid) other_grant = GRANT_FIX;
+    else other_grant = GRANT_NONE;
   end
 
-  assign load_gnt_o = (grant == GRANT_LOAD);
-  assign scrub.gnt  = (grant == GRANT_SCRUB);
+  assign load_first = scrub.init_done && !rmw_q.valid && !(scrub.req && (wait_q == SCRUB_URGENT));
+  assign load_win   = load_first && load_req_i;
+  assign grant      = load_win ? GRANT_LOAD : other_grant;
+
+  assign load_gnt_o = load_win;
+  assign scrub.gnt  = (other_grant == GRANT_SCRUB) && !load_win;
 
   // ---------------------------------------------------------------------------
   // READ-MODIFY-WRITE
@@ -169,49 +176,53 @@ module gs_lsu_dtcm (
   assign scrub_blocked = scrub.we && !scrub.window && seen_q.valid && seen_q.dirty
       && (seen_q.addr == scrub.addr);
 
+  logic      other_req;
+  logic      other_we;
+  tcm_addr_t other_addr;
+  code_t     other_wdata;
+
   always_comb begin
-    dtcm.req   = 1'b0;
-    dtcm.we    = 1'b0;
-    dtcm.addr  = load_addr_i;
-    dtcm.wdata = drain_code;
-    case (grant)
+    other_req   = 1'b0;
+    other_we    = 1'b0;
+    other_addr  = drain_addr_i;
+    other_wdata = drain_code;
+    case (other_grant)
       GRANT_RMW_WRITE: begin
-        dtcm.req   = 1'b1;
-        dtcm.we    = 1'b1;
-        dtcm.addr  = drain_addr_i;
-        dtcm.wdata = rmw_q.code;
+        other_req   = 1'b1;
+        other_we    = 1'b1;
+        other_wdata = rmw_q.code;
       end
       GRANT_SCRUB: begin
-        dtcm.req   = !scrub_blocked;
-        dtcm.we    = scrub.we;
-        dtcm.addr  = scrub.addr;
-        dtcm.wdata = scrub.wdata;
-      end
-      GRANT_LOAD: begin
-        dtcm.req  = 1'b1;
-        dtcm.addr = load_addr_i;
+        other_req   = !scrub_blocked;
+        other_we    = scrub.we;
+        other_addr  = scrub.addr;
+        other_wdata = scrub.wdata;
       end
       GRANT_DRAIN: begin
-        dtcm.req   = 1'b1;
-        dtcm.we    = !drain_sub_word;
-        dtcm.addr  = drain_addr_i;
-        dtcm.wdata = drain_code;
+        other_req = 1'b1;
+        other_we  = !drain_sub_word;
       end
       GRANT_FIX: begin
-        dtcm.req   = 1'b1;
-        dtcm.we    = 1'b1;
-        dtcm.addr  = fix_q.addr;
-        dtcm.wdata = fix_q.code;
+        other_req   = 1'b1;
+        other_we    = 1'b1;
+        other_addr  = fix_q.addr;
+        other_wdata = fix_q.code;
       end
       default: ;
     endcase
   end
 
+  // A load never writes, so the write data ignores it
+  assign dtcm.req      = load_win || other_req;
+  assign dtcm.we       = !load_win && other_we;
+  assign dtcm.addr     = load_win ? load_addr_i : other_addr;
+  assign dtcm.wdata    = other_wdata;
+
   assign scrub.rdata   = dtcm.rdata;
   assign drain_issue_o = (grant == GRANT_RMW_WRITE) || ((grant == GRANT_DRAIN) && !drain_sub_word);
   assign write         = dtcm.req && dtcm.we;
   assign store_write_o = (grant == GRANT_RMW_WRITE) || ((grant == GRANT_DRAIN) && dtcm.we);
-  assign write_addr_o  = dtcm.addr;
+  assign write_addr_o  = other_addr;
 
   // ---------------------------------------------------------------------------
   // NEXT STATE

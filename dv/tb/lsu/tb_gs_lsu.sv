@@ -643,7 +643,7 @@ module tb_gs_lsu;
   assign lsu.x_store_data   = x_i.data;
   assign lsu.x_uncorr       = x_i.uncorr;
   assign lsu.w_commit       = w_commit;
-  assign pmp.data_priv      = m_i.valid ? m_i.priv : PRIV_M;
+  assign pmp.data_priv      = x_i.valid ? x_i.priv : PRIV_M;
   assign pmp.fetch_priv     = PRIV_M;
   assign pmp.cfg            = '0;
   assign pmp.addr           = '0;

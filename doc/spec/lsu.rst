@@ -402,6 +402,9 @@ The unit is laid out on its own against the port budgets of
   ``lsu.x_addr``. Synthesis does not know that ``lsu.x_addr`` arrives late,
   and without the kept wires it chains these compares behind the buffer tree
   of the PMP.
+- The sign of a sub-word load is picked from the port word and from the
+  other lanes separately, with the early half in kept wires, so that its
+  fan-out to the upper bytes starts right after the decoder.
 
 The SEC-DED correction of a load stays in line, because a single upset must
 not cost a cycle. ``lsu.m_load_data``, ``lsu.m_exc`` (the persistent word

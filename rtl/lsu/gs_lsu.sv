@@ -80,16 +80,15 @@ module gs_lsu (
     return controls;
   endfunction
 
-  function automatic word_t align_load(input word_t word, input align_t controls);
+  function automatic word_t align_load(input word_t word, input logic sign,
+                                       input logic [3:0][3:0] select, input logic [2:0] extend);
     word_t aligned;
-    logic  sign;
-    sign = |(controls.sign_lane &{word[31], word[23], word[15], word[7]});
     for (int k = 0; k < 4; k++) begin
       aligned[k*8+:8] = '0;
       for (int lane = 0; lane < 4; lane++) begin
-        aligned[k*8+:8] |= {8{controls.select[k][lane]}} & word[lane*8+:8];
+        aligned[k*8+:8] |= {8{select[k][lane]}} & word[lane*8+:8];
       end
-      if (k > 0) aligned[k*8+:8] |= {8{controls.extend[k-1] && sign}};
+      if (k > 0) aligned[k*8+:8] |= {8{extend[k-1] && sign}};
     end
     return aligned;
   endfunction
@@ -382,6 +381,31 @@ module gs_lsu (
   // buffered stores may drain and leave in the meantime.
   assign m_cur = m_op_q.first ? m_fresh : m_res_q;
 
+  // The sign of a sub-word load fans out to up to 24 bits. Its lane is picked
+  // apart for the port word and for the other lanes, and the kept wires hold
+  // the early halves, so that the fan-out starts right after the decoder.
+  (* keep *)logic [3:0] m_sign_port;  // sign lane, taken from the port word
+  (* keep *)logic       m_sign_other;  // sign from a forwarded or held lane
+  logic       m_sign;
+  logic [3:0] m_port_lanes;
+  logic [3:0] m_port_signs;
+  logic [3:0] m_other_signs;
+
+  assign m_port_lanes = (m_op_q.first && (m_region == REGION_DTCM)) ? ~fwd_mask : 4'b0000;
+  assign m_port_signs = {m_dtcm_data[31], m_dtcm_data[23], m_dtcm_data[15], m_dtcm_data[7]};
+
+  always_comb begin
+    if (m_op_q.first) begin
+      m_other_signs = fwd_mask & {fwd_data[31], fwd_data[23], fwd_data[15], fwd_data[7]};
+    end else begin
+      m_other_signs = {m_res_q.word[31], m_res_q.word[23], m_res_q.word[15], m_res_q.word[7]};
+    end
+  end
+
+  assign m_sign_port = m_op_q.align.sign_lane & m_port_lanes;
+  assign m_sign_other = |(m_op_q.align.sign_lane & ~m_port_lanes & m_other_signs);
+  assign m_sign = m_sign_other || |(m_sign_port & m_port_signs);
+
   // ---------------------------------------------------------------------------
   // M: RESULT
   // ---------------------------------------------------------------------------
@@ -417,7 +441,7 @@ module gs_lsu (
   assign lsu.m_dtcm_uncorr = m_op_q.valid && !m_op_q.fault && !m_op_q.uncorr && m_uncorr_word;
   assign lsu.m_data_ready = m_op_q.valid && m_op_q.load
       && ((m_region == REGION_DTCM) || ((m_region == REGION_AXIMEM) && !m_axi_need));
-  assign lsu.m_load_data = align_load(m_cur.word, m_op_q.align);
+  assign lsu.m_load_data = align_load(m_cur.word, m_sign, m_op_q.align.select, m_op_q.align.extend);
 
   // ---------------------------------------------------------------------------
   // AXI MEMORY LOADS

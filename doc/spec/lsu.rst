@@ -47,10 +47,15 @@ Access rules
 A misaligned access (a halfword at an odd address, a word not on a 4-byte
 boundary) raises an address-misaligned exception, which takes priority over an
 access fault. A PMA fault or a PMP denial raises an access fault. In both
-cases ``tval`` holds the address. PMP is checked in M against
-``pmp.data_priv`` of the cycle in which the access enters M, so a write to
-``mstatus.MPRV`` or to a PMP register must not be followed by a data access in
-M that depends on it before the write has taken effect.
+cases ``tval`` holds the address.
+
+The region, the alignment, the PMP check and the lane selection of the load
+value are decided in X, from ``lsu.x_addr`` and from the PMP registers and
+``pmp.data_priv`` of the cycle in which the access moves to M, and travel
+with the access. M then drives its outputs from registers and the DTCM word.
+These are the values M would see, because a change of the data privilege and
+a PMP write that takes effect both redirect W, which flushes every younger
+access.
 
 Loads are sign or zero extended from their lanes. Store data is placed on the
 byte lanes of its address and carries a strobe per lane.
@@ -80,7 +85,8 @@ Timing
      - drains from the cycle after ``release_valid``, an AXI write raises
        ``awvalid`` and ``wvalid`` one cycle later
    * - DTCM sub-word store
-     - read and write in two consecutive port cycles
+     - read in one port cycle, merged in the next, written in the cycle
+       after that
    * - buffer entry
      - freed the cycle after it completes, oldest first, one per cycle
 
@@ -92,15 +98,26 @@ DTCM port arbitration
 The port serves one request per cycle, in this order:
 
 1. The scrubber, while ``scrub.init_done`` is low. Nothing else gets the port.
-2. The write half of a sub-word store, in the cycle right after its read half.
+2. The write half of a sub-word store, two cycles after its read half.
 3. The scrubber, once its request has waited three cycles.
 4. A load in X.
 5. The scrubber.
-6. A store drain (a full-word write or the read half of a sub-word store).
+6. A store drain (a full-word write or the read half of a sub-word store),
+   except in the merge cycle of a sub-word store.
 7. The correction write-back.
 
 A load in X that is refused raises ``lsu.x_stall``, which only happens behind
-a read-modify-write or a scrubber slot that has waited three cycles. A load
+the write half of a read-modify-write or a scrubber slot that has waited three
+cycles. After initialization a load is never refused in two cycles in a row.
+
+A sub-word store reads its word, and in the next cycle (the merge cycle) the
+word is corrected, the store bytes are merged in and the result is encoded
+into a voted register. The write half takes the port one cycle later, from
+that register. The merge cycle is open to loads, the scrubber and the
+correction write-back, but not to another drain, because the entry stays at
+the head of the buffer until its write. A load of the word in the merge cycle
+reads the old word and takes the store bytes from the buffer, like any load
+ahead of a drain. A load
 held in X keeps the word it read in a one-word buffer and does not request the
 port again while it is held. We need this to avoid a deadlock, because a held
 load would otherwise take every port cycle while W waits for a store buffer
@@ -138,6 +155,10 @@ and ``scrub.window`` low after initialization) is ever dropped.
    * - a sub-word store that finds a single-bit error
      - the merged word is written corrected, ``ERR_CORRECTED`` is reported
        unless a load has reported the same upset (see Errors)
+   * - a window write in the merge cycle of a sub-word store to the same
+       word
+     - cannot meet, because window writes are refused while released stores
+       drain (``stores_idle``). The write half would restore the older data
    * - a sub-word store that finds an uncorrectable word
      - the merged data is written with check bits 5 and 6 inverted, so the
        word stays uncorrectable, and ``ERR_ROLLED_BACK`` is reported with the
@@ -252,7 +273,11 @@ that takes the fault, by a clean read of the word, or by a rollback on another
 word. A load whose operand was uncorrectable (``x_uncorr``) never sets
 ``m_dtcm_uncorr``, because its address cannot be trusted.
 
-``event_o`` has three report slots, each counted on its own. We report:
+``event_o`` has three report slots, each counted on its own. The slots are
+filled in the cycle that finds the reports and leave through a voted
+register on ``rst_ni``, so every report reaches the safety manager exactly
+one cycle after that cycle, and a report found just before or during a
+controlled reset still goes out. We report:
 
 .. list-table::
    :header-rows: 1
@@ -262,13 +287,14 @@ word. A load whose operand was uncorrectable (``x_uncorr``) never sets
      - ``addr``
    * - 0
      - read-modify-write that found a single-bit (``ERR_CORRECTED``) or an
-       uncorrectable (``ERR_ROLLED_BACK``) word, in its write cycle
+       uncorrectable (``ERR_ROLLED_BACK``) word, found in its write cycle
      - DTCM word address
    * - 1
-     - single-bit error on a load, in its first M cycle
+     - single-bit error on a load, found in its first M cycle
      - DTCM word address
    * - any slot left free
-     - bus errors (``ERR_BUS``) from the queue, oldest first
+     - bus errors (``ERR_BUS``) from the queue, oldest first, found in the
+       cycle they leave the queue
      - address of the failed access
 
 One upset is one event. A load held in M reports only in its first cycle,
@@ -280,7 +306,9 @@ its next read, because it was not repaired.
 
 A sub-word store can read an upset that a load has found. Its
 read-modify-write does not report the word while the load's correction still
-waits for the port, or when a load reports the word in the same cycle. A load
+waits for the port, or when a load reports the word in the merge cycle or in
+the write cycle. Both cycles are checked, because the correction write-back
+can take the port in the merge cycle. A load
 whose copy in the held-load buffer is older than a store drain to the word
 reports nothing, because the drain has replaced the upset, and a
 read-modify-write has reported it.
@@ -307,6 +335,11 @@ behind a held R channel wait with the errors.
 
 The queue sits on ``rst_ni``, so reports queued before a controlled reset
 still go out.
+
+The output register costs a cycle only in the log, never in the pipeline.
+It is needed because the load report is decoded from ``dtcm.rdata`` late in
+the cycle, and the safety manager's intake needs most of the next cycle of
+its own.
 
 A rollback of DTCM load data is reported by writeback under ``UNIT_LSU`` with
 the load address, not here.
@@ -351,6 +384,35 @@ keep running:
   absorbed when it arrives. A new access may be issued in the first cycle
   after the reset and its response is told apart by order.
 
+Port timing
+~~~~~~~~~~~
+
+The unit is laid out on its own against the port budgets of
+``syn/constraints.sdc``, so we keep its port paths short:
+
+- ``event_o`` and the write half of a sub-word store start from voted
+  registers (see Errors and DTCM port arbitration).
+- The region, misalignment, PMP result, data privilege and lane selection of
+  an access are decided in X and registered with it, so ``lsu.m_exc``,
+  ``lsu.m_data_ready`` and ``lsu.m_region`` need no address logic in M.
+- The load request only picks between the load and a grant decided without
+  it, and the write data of the port never depends on it.
+- The DTCM region compare and the X-buffer compare are built from kept wires
+  of four address bits each, and the PMP comparators take a kept copy of
+  ``lsu.x_addr``. Synthesis does not know that ``lsu.x_addr`` arrives late,
+  and without the kept wires it chains these compares behind the buffer tree
+  of the PMP.
+- The sign of a sub-word load is picked from the port word and from the
+  other lanes separately, with the early half in kept wires, so that its
+  fan-out to the upper bytes starts right after the decoder.
+
+The SEC-DED correction of a load stays in line, because a single upset must
+not cost a cycle. ``lsu.m_load_data``, ``lsu.m_exc`` (the persistent word
+fault) and ``lsu.m_dtcm_uncorr`` therefore depend on ``dtcm.rdata`` through
+the decoder, and all three end in the M-to-W register of ``gs_execute`` and,
+for the load data, in its forwarding path. They need more than the default
+share of the cycle on the LSU side.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -394,8 +456,8 @@ seed hashed from its name:
      - single-bit DTCM error read by a load, reported once and written back,
        also when a reread of the word is interrupted in its read cycle, and
        when a byte store to the word drains right after the load or while the
-       load is held in X, leaving X in the read or the write cycle of the
-       read-modify-write
+       load is held in X, leaving X in the read, the merge or the write
+       cycle of the read-modify-write
    * - ``window_write``
      - the scrubber reads a word, a full-word store drains to it, the stale
        write-back of the word is dropped, a window write to the word is then
@@ -419,11 +481,14 @@ after its interval commits and drops a discarded interval, so any store that
 leaves the buffer early or after a discard shows up as an unexpected transfer.
 The concurrent assertions are in ``gs_lsu_checker``, ``gs_store_buffer_checker``
 and ``gs_lsu_bus_checker`` and, for the DTCM port, in ``gs_lsu_dtcm_checker``.
+``gs_lsu_checker`` also checks that ``event_o`` equals the slots found in the
+cycle before, in every cycle out of system reset.
 
 A second testbench (``tb_gs_lsu_report``, also run by ``make test-lsu``)
 drives the report block alone for 20,000 cycles and compares every slot, every
-cycle, with a reference queue. ``report-mix`` mixes DTCM reports, bus errors
-on both channels, device port errors and controlled resets.
+cycle, with the slots that a reference queue predicted for the cycle before.
+``report-mix`` mixes DTCM reports, bus errors on both channels, device port
+errors and controlled resets.
 ``report-flood`` raises both channels in most cycles beside two DTCM reports,
 which fills the queue. The bench plays the AXI slave. It keeps an error
 response on its channel until a cycle without ``bus_hold``, and it adds device
@@ -455,10 +520,13 @@ that is for every reachable state:
 - at most one walk slot is granted in each 16-cycle scrub window, and the
   walk slot of every window is granted within it,
 - a window write granted on the scrub port is written to the array with its
-  address and codeword.
+  address and codeword,
+- a load is never refused in two cycles in a row once initialization has
+  ended.
 
 The same rules are concurrent assertions in ``gs_lsu_dtcm_checker`` (port use,
-grant bound, window writes) and ``gs_scrubber_checker`` (one slot per window,
+grant bound, window writes, load refusals, and the read, merge and write
+cycles of every sub-word store) and ``gs_scrubber_checker`` (one slot per window,
 with the real owners in the top-level tests). Note that any 16 consecutive
 cycles can still hold two walk grants, one late in a window and one early in
 the next.

@@ -23,10 +23,11 @@ Units and files
      - ``gs_frontend``
      - F1, F2, F3 and the instruction held in D
    * - Decode
-     - ``gs_decode``, ``gs_regfile``
+     - ``gs_decode`` (``gs_prefix_adder``), ``gs_regfile``
      - D, the D-to-X register
    * - Execute
-     - ``gs_execute`` (``gs_alu``, ``gs_mul``, ``gs_div``)
+     - ``gs_execute`` (``gs_alu``, ``gs_mul``, ``gs_div``,
+       ``gs_prefix_adder``, ``gs_target_equal``, ``gs_branch_select``)
      - X, M, the X-to-M and M-to-W registers
    * - Load-store
      - ``gs_lsu`` (``gs_lsu_dtcm``, ``gs_lsu_bus`` with ``gs_store_buffer``, ``gs_axi_master``, ``gs_dev_master`` and ``gs_lsu_report``)
@@ -156,6 +157,80 @@ stalls while the youngest match is not ready. The device-load scoreboard
 (``fwd.dev_pending``) holds any instruction that reads or writes that
 register, until the load's journal entry has reached the checkpoint bank.
 
+Branch targets and resolution
+-----------------------------
+
+The D-to-X register sits in ``gs_decode``, so the issue packet reaches
+``gs_execute`` well into the cycle, and the redirect and its PC must still
+reach the front end in that cycle. X therefore does as little as it can after
+the operands arrive. Everything that depends only on the PC and the
+instruction is formed in D and travels in the issue packet:
+
+- ``sequential_pc``, the PC plus 2 or 4
+- ``pc_target``, the PC plus the B or J offset, which is cut from the
+  instruction word beside the decoder (opcode bit 3 picks the J offset)
+- ``pc_target_predicted``, ``pc_target_sequential`` and
+  ``prediction_sequential``, the three compares among ``pc_target``,
+  ``sequential_pc`` and the predicted target
+
+Both sums wrap around the address space and their carry out is dropped. The
+execute checker asserts these fields against their definitions.
+
+X then mostly selects. A ``jalr`` target is ``rs1 + imm`` with bit 0 cleared,
+and its compares against the predicted target and ``sequential_pc`` are made
+straight from ``rs1`` and ``imm`` rather than from the sum. For each outcome
+of the branch condition X forms whether the next PC differs from the
+predicted one:
+
+- taken: against the predicted target if the front end predicted taken,
+  otherwise against ``sequential_pc``
+- not taken: only when the front end predicted taken to a target other than
+  ``sequential_pc``
+
+The branch condition then picks ``x_taken`` and ``redirect_o`` from these
+two pairs, and the redirect PC is ``pc_target``, the ``jalr`` target or
+``sequential_pc``.
+
+Three small modules do this work, and each carries ``keep_hierarchy``.
+Flattened into a unit, a prefix tree is traded back for a ripple carry
+wherever the unit has a longer path from a flop, because the mapper does not
+see that the operands reach the unit late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instances
+     - function
+   * - ``gs_prefix_adder``
+     - ``u_sequential_adder`` and ``u_target_adder`` in ``gs_decode``,
+       ``u_register_adder`` in ``gs_execute``, ``u_adder`` in ``gs_alu``
+     - 32-bit Kogge-Stone adder with carry in and carry out
+   * - ``gs_target_equal``
+     - ``u_predicted_equal`` and ``u_sequential_equal`` in ``gs_execute``
+     - whether ``(a + b)`` with bit 0 cleared equals ``c``, with no carry
+       chain
+   * - ``gs_branch_select``
+     - ``u_branch_select`` in ``gs_execute``
+     - evaluates the ``branch_e`` condition, and picks ``if_taken_i`` when
+       it holds or ``jump_i`` is set, otherwise ``if_not_taken_i``
+
+``u_register_adder`` also forms the load-store address. ``gs_alu`` uses its
+adder for add, subtract and the two set-less-than operations, with the
+second operand inverted and a carry in of one for the last three.
+
+``gs_target_equal`` relies on the fact that if the sum matches ``c`` in every
+bit below bit *i*, the carry into bit *i* is known from ``a``, ``b`` and
+``c`` of bit *i-1* alone. It is ``a & b | (a | b) & ~c`` of that bit, and
+the carry out of bit 0 is simply ``a[0] & b[0]``. The sum then matches when
+``c[0]`` is clear and every bit from 1 upwards receives the carry that
+``a ^ b ^ c`` of that bit calls for. The compare is a bitwise test followed by
+one AND tree, with no carry chain.
+
+``gs_branch_select`` forms the unsigned compare from the carry out of
+``a - b`` with its own prefix tree, and the signed compare from it and the
+two sign bits, as the ALU does. The select is the last gate on the path.
+
 Commit and traps
 ----------------
 
@@ -200,18 +275,18 @@ selected by a voted one-hot bank select (``u_read_bank_q``), which every
 request loads and reset points at bank 0. The register holds three 8-bit
 copies of the select, one for each slice of 13 data bits, so each voted select
 bit drives 13 inputs of the AND-OR read mux and nothing is decoded after the
-flops. A
-binary select fanned out to all 312 mux inputs took more than half of the
-read path to ``rdata``.
+flops. A binary select would instead drive all 312 mux inputs from three
+voted bits through a decoder, on the path that goes on into the SEC-DED
+checks of the reader.
 
 The layout places the macros in two rows of four around a 30 um channel that
 holds the select and the mux, with the ports at the two ends of the channel.
 Each macro has its pins on one long side, so the macros are paired with their
 pin sides facing, and the top row is mirrored to bring the clock, address and
 control pins of both rows to the channel. This keeps the clock tree and the
-address fan-out short, and with them the hold buffering on the inputs. The
-read data pins are then at the far ends of the rows, so the read data crosses
-up to 167 um of wire on its way to the mux.
+address fan-out short. The read data pins are then at the far ends of the
+macros, so the read data crosses about 100 to 170 um of wire on its way to
+the mux.
 
 Disagreement flags and error reports
 ------------------------------------

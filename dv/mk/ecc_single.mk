@@ -9,8 +9,8 @@ ECC_SINGLE_RUNS = $(BUILD)/harness/runs/ecc_single
 # repeat it cycle for cycle with one correction report per upset, and both
 # planted controls must be caught.
 .SECONDEXPANSION:
-test-top-ecc-single: $$(HARNESS_BIN) $$(MODEL_BIN) $$(ECC_SINGLE_ELF) dv/scripts/requirement_checks.py
-	python3 dv/scripts/requirement_checks.py ecc-single --harness $(HARNESS_BIN) --elf $(ECC_SINGLE_ELF) \
+test-top-ecc-single: $$(HARNESS_BIN) $$(MODEL_BIN) $$(ECC_SINGLE_ELF) dv/scripts/top_tests.py
+	python3 dv/scripts/top_tests.py ecc-single --harness $(HARNESS_BIN) --elf $(ECC_SINGLE_ELF) \
 	    --nm $(RV_PREFIX)nm --out $(ECC_SINGLE_RUNS) --seed ecc-single --latency $(HARNESS_LATENCY)
 
 TOP_TESTS += test-top-ecc-single

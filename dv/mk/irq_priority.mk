@@ -6,8 +6,8 @@ IRQ_PRIORITY_RUNS = $(BUILD)/harness/runs/irq_priority
 .PHONY: test-top-irq-priority
 
 .SECONDEXPANSION:
-test-top-irq-priority: $$(HARNESS_BIN) $$(MODEL_BIN) $$(IRQ_PRIORITY_ELF) dv/scripts/requirement_checks.py
-	python3 dv/scripts/requirement_checks.py irq-priority --harness $(HARNESS_BIN) --elf $(IRQ_PRIORITY_ELF) \
+test-top-irq-priority: $$(HARNESS_BIN) $$(MODEL_BIN) $$(IRQ_PRIORITY_ELF) dv/scripts/top_tests.py
+	python3 dv/scripts/top_tests.py irq-priority --harness $(HARNESS_BIN) --elf $(IRQ_PRIORITY_ELF) \
 	    --out $(IRQ_PRIORITY_RUNS) --seed irq-priority --latency $(HARNESS_LATENCY)
 
 TOP_TESTS += test-top-irq-priority

@@ -6,8 +6,8 @@ PMP_REGIONS_RUNS = $(BUILD)/harness/runs/pmp_regions
 .PHONY: test-top-pmp-regions
 
 .SECONDEXPANSION:
-test-top-pmp-regions: $$(HARNESS_BIN) $$(MODEL_BIN) $$(PMP_REGIONS_ELF) dv/scripts/requirement_checks.py
-	python3 dv/scripts/requirement_checks.py pmp-regions --harness $(HARNESS_BIN) --elf $(PMP_REGIONS_ELF) \
+test-top-pmp-regions: $$(HARNESS_BIN) $$(MODEL_BIN) $$(PMP_REGIONS_ELF) dv/scripts/top_tests.py
+	python3 dv/scripts/top_tests.py pmp-regions --harness $(HARNESS_BIN) --elf $(PMP_REGIONS_ELF) \
 	    --out $(PMP_REGIONS_RUNS) --seed pmp-regions --latency $(HARNESS_LATENCY)
 
 TOP_TESTS += test-top-pmp-regions

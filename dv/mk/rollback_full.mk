@@ -7,8 +7,8 @@ ROLLBACK_FULL_RUNS = $(BUILD)/harness/runs/rollback_full
 
 # Slow responses keep the device read on the bus while the buffer fills.
 .SECONDEXPANSION:
-test-top-rollback-full: $$(HARNESS_BIN) $$(MODEL_BIN) $$(ROLLBACK_FULL_ELF) dv/scripts/requirement_checks.py
-	python3 dv/scripts/requirement_checks.py rollback-full --harness $(HARNESS_BIN) --elf $(ROLLBACK_FULL_ELF) \
+test-top-rollback-full: $$(HARNESS_BIN) $$(MODEL_BIN) $$(ROLLBACK_FULL_ELF) dv/scripts/top_tests.py
+	python3 dv/scripts/top_tests.py rollback-full --harness $(HARNESS_BIN) --elf $(ROLLBACK_FULL_ELF) \
 	    --nm $(RV_PREFIX)nm --out $(ROLLBACK_FULL_RUNS) --seed rollback-full --latency 30:40
 
 TOP_TESTS += test-top-rollback-full

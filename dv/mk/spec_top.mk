@@ -41,14 +41,14 @@ test-spec-reset: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_SMOKE) $(RESET_TRAFFIC_ELF
 	    --traffic $(RESET_TRAFFIC_ELF) --timebase $(SPEC_TIMEBASE_ELF) \
 	    --first-interval $(SPEC_INTERVAL_ELF) --out $(SPEC_RUNS)/reset
 
-test-spec-axi-order: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_ORDER_ELF) programs dv/scripts/log_checks.py
+test-spec-axi-order: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_ORDER_ELF) programs dv/scripts/top_tests.py
 	@passed=0; failed=0; \
 	for case in $(SPEC_ORDER_CASES); do \
 	  IFS=: read -r program seed low high <<< "$$case"; \
 	  run=$(SPEC_RUNS)/axi_order/$$seed; \
 	  if dv/scripts/run_top_test.sh $(SPEC_HARNESS) $(PROG_BUILD)/$$program.elf $$run \
 	      +seed=$$seed +axi_latency=$$low:$$high +max_cycles=300000 && \
-	    python3 dv/scripts/log_checks.py axi-order --min-met 24 $$run/events.log; \
+	    python3 dv/scripts/top_tests.py axi-order --min-met 24 $$run/events.log; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
 	done; \
 	echo "test-spec-axi-order: $$passed passed, $$failed failed"; \
@@ -58,19 +58,19 @@ test-spec-axi-order: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_ORDER_ELF) programs dv
 # fetches after a redirect. Each run must see at least 10 such meetings.
 SPEC_FETCH_CASES := isa_branch ctrl_loop
 
-test-spec-fetch-scrub: $(SPEC_HARNESS) $(SPEC_MODEL) programs dv/scripts/log_checks.py
+test-spec-fetch-scrub: $(SPEC_HARNESS) $(SPEC_MODEL) programs dv/scripts/top_tests.py
 	@passed=0; failed=0; \
 	for program in $(SPEC_FETCH_CASES); do \
 	  run=$(SPEC_RUNS)/fetch_scrub/$$program; \
 	  if dv/scripts/run_top_test.sh $(SPEC_HARNESS) $(PROG_BUILD)/$$program.elf $$run \
 	      +seed=spec-fetch-scrub +axi_latency=0:6 +max_cycles=2000000 +tcm_trace && \
-	    python3 dv/scripts/log_checks.py fetch-scrub --run $$run --min-moved 10; \
+	    python3 dv/scripts/top_tests.py fetch-scrub --run $$run --min-moved 10; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$program"; fi; \
 	done; \
 	echo "test-spec-fetch-scrub: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-test-spec-irq-wait: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_IRQ_ELF) dv/scripts/log_checks.py
+test-spec-irq-wait: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_IRQ_ELF) dv/scripts/top_tests.py
 	@passed=0; failed=0; \
 	for case in $(SPEC_IRQ_CASES); do \
 	  IFS=: read -r seed low high <<< "$$case"; \
@@ -78,7 +78,7 @@ test-spec-irq-wait: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_IRQ_ELF) dv/scripts/log
 	  if dv/scripts/run_top_test.sh $(SPEC_HARNESS) $(SPEC_IRQ_ELF) $$run \
 	      +seed=$$seed +axi_latency=$$low:$$high +max_cycles=500000 && \
 	    python3 dv/model/check_events.py irq-latency $$run/events.log --min-count 144 && \
-	    python3 dv/scripts/log_checks.py irq-wait $$run/events.log --min-store 10 --min-pmp 4; \
+	    python3 dv/scripts/top_tests.py irq-wait $$run/events.log --min-store 10 --min-pmp 4; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
 	done; \
 	echo "test-spec-irq-wait: $$passed passed, $$failed failed"; \

@@ -88,8 +88,8 @@ campaign-upsets: $(HARNESS_BIN) $(MODEL_BIN) programs
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
 
 test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_ELF)
-	python3 dv/scripts/rollback_test.py --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
-	    --irq-elf $(ROLLBACK_IRQ_ELF) --model $(MODEL_BIN) --out $(HARNESS_RUNS)/rollback
+	python3 dv/scripts/top_tests.py rollback --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
+	    --irq-elf $(ROLLBACK_IRQ_ELF) --model $(MODEL_BIN) --nm $(RV_PREFIX)nm --out $(HARNESS_RUNS)/rollback
 
 # Outside TOP_TESTS: the acceptance run for double-bit errors
 campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs

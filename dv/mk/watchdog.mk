@@ -7,8 +7,8 @@ WATCHDOG_RUNS   = $(BUILD)/harness/runs/watchdog
 .PHONY: test-top-watchdog
 
 .SECONDEXPANSION:
-test-top-watchdog: $$(HARNESS_BIN) $$(COUNTER_SPIN) $(wildcard $(WATCHDOG_CASES)/*.apb) dv/scripts/requirement_checks.py
-	python3 dv/scripts/requirement_checks.py watchdog --harness $(HARNESS_BIN) --elf $(COUNTER_SPIN) \
+test-top-watchdog: $$(HARNESS_BIN) $$(COUNTER_SPIN) $(wildcard $(WATCHDOG_CASES)/*.apb) dv/scripts/top_tests.py
+	python3 dv/scripts/top_tests.py watchdog --harness $(HARNESS_BIN) --elf $(COUNTER_SPIN) \
 	    --cases $(WATCHDOG_CASES) --out $(WATCHDOG_RUNS) --seed watchdog-window --latency $(HARNESS_LATENCY)
 
 TOP_TESTS += test-top-watchdog

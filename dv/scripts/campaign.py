@@ -12,94 +12,42 @@ import subprocess
 import sys
 import time
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import compare_commits as checks  # noqa: E402
+from compare_commits import *  # noqa: E402,F401,F403
 
-SAFETY_CHECK = os.path.join(HERE, "check_safety_counts.py")
-TOHOST = 0x80000000
-RESET_PC = 0x10000000
-DTCM_BASE = 0x20000000
-TCM_WORDS = 16384
-INIT_CYCLES = 16384
-CODEWORD_BITS = 39
-JOURNAL_BITS = 45
-
-REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
-JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
-TCM = "gs_subsystem.u_{}tcm.g_bank[{}].u_ram.mem[{}]"
-
-
-# Event kinds that must repeat cycle for cycle
-COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
 TIMEBASE_KINDS = {"reset", "pps", "ldev", "ldevrsp", "end"}
-
-# Safety manager
-UNITS = ("frontend", "decode", "execute", "lsu", "csr", "checkpoint", "scrubber", "timebase", "safety")
-CLASSES = ("corrected", "rolled_back", "fatal", "bus")
-SM_COMMAND, COMMAND_RESET = 0x00008, 0xA5C30002
 
 
 # HARNESS RUNS
-def fnv_seed(name):
-    """64-bit FNV-1a, the hash the harness uses for its seeds"""
-    value = 0xCBF29CE484222325
-    for byte in name.encode():
-        value = ((value ^ byte) * 0x100000001B3) & 0xFFFFFFFFFFFFFFFF
-    return value
-
-
 def sha_seed(name):
     return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
 
 
 def harness(binary, folder, elf, seed, latency, max_cycles, *options):
-    os.makedirs(folder, exist_ok=True)
-    command = [binary, f"+elf={elf}", f"+out={folder}", f"+seed={seed}", f"+axi_latency={latency}",
-               f"+max_cycles={max_cycles}", *options]
-    with open(os.path.join(folder, "harness.out"), "w") as out:
-        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+    return run_harness(binary, folder, elf, f"+seed={seed}", f"+axi_latency={latency}", f"+max_cycles={max_cycles}",
+                       *options, clean=False).status
 
 
 def injection(folder, upsets):
-    """Writes an upset file of (cycle, path, replica, bit) and gives its harness option"""
-    path = os.path.join(folder, "upsets.txt")
-    with open(path, "w") as file:
-        file.writelines(f"{cycle} {where} {replica} {bit}\n" for cycle, where, replica, bit in upsets)
-    return f"+inject={path}"
+    return f"+inject={write_upsets(os.path.join(folder, 'upsets'), upsets)}"
 
 
 def fork_line(folder, upsets):
     return folder + " " + " ".join(f"{cycle} {where} {replica} {bit}" for cycle, where, replica, bit in upsets)
 
 
-def events_of(folder):
-    return checks.read_events(os.path.join(folder, "events.log"))
-
-
-def text_of(folder, name):
-    with open(os.path.join(folder, name)) as file:
-        return file.read()
-
-
+# The upset campaign checks its runs in threads, so the count check runs in a
+# process of its own to keep the runs checked side by side.
 def safety_counts(folder):
     """Problem text when the APB counters and log of a run differ from its injection record, else empty"""
-    result = subprocess.run([sys.executable, SAFETY_CHECK, folder], capture_output=True, text=True)
+    result = subprocess.run([sys.executable, os.path.join(HERE, "check_safety_counts.py"), folder],
+                            capture_output=True, text=True)
     if result.returncode == 0:
         return ""
     lines = result.stdout.splitlines()
     problems = [line.strip() for line in lines if line.startswith("  ")] or [line.strip() for line in lines[-1:]]
     return "APB counters: " + (problems[0] if problems else f"check exited with {result.returncode}")
-
-
-def first_difference(golden, seen):
-    for a, b in zip(golden, seen):
-        if a != b:
-            return f"expected '{a}', seen '{b}'"
-    if len(golden) == len(seen):
-        return "no difference"
-    index = min(len(golden), len(seen))
-    return f"missing '{golden[index]}'" if len(golden) > len(seen) else f"extra '{seen[index]}'"
 
 
 # PPS AND TIME TAGS
@@ -178,25 +126,6 @@ class Program:
         self.dump_start = self.timebase_view = None
 
 
-def traces(folder, apb_dump):
-    """Compared events, commits.log and tt.log of a run. The APB dump after TOHOST takes longer when the log holds
-    more entries, so with it every trace ends at the TOHOST write of a passing run."""
-    if not all(os.path.isfile(os.path.join(folder, name)) for name in ("events.log", "commits.log", "tt.log")):
-        return None, None, None
-    with open(os.path.join(folder, "events.log")) as file:
-        events = [line.rstrip("\n") for line in file if line.split(maxsplit=2)[1:2] and
-                  line.split(maxsplit=2)[1] in COMPARED_KINDS]
-    commits, tt = text_of(folder, "commits.log"), text_of(folder, "tt.log")
-    cut = next((i for i, line in enumerate(events) if f" ch=aw addr=0x{TOHOST:08x} " in line), None)
-    if not apb_dump or cut is None or not any(line.split()[1] == "end" and "status=pass" in line for line in events):
-        return events, commits, tt
-    last = int(events[cut].split()[0])
-    lines = commits.splitlines(keepends=True)
-    stop = next((i for i, line in enumerate(lines) if f" mem 0x{TOHOST:08x} " in line), len(lines) - 1)
-    tt = "".join(line for line in tt.splitlines(keepends=True) if int(line.split()[0]) <= last)
-    return events[:cut + 1], "".join(lines[:stop + 1]), tt
-
-
 def timebase_view(folder):
     with open(os.path.join(folder, "events.log")) as file:
         lines = [line for line in file if line.split(maxsplit=2)[1:2] and line.split(maxsplit=2)[1] in TIMEBASE_KINDS]
@@ -212,9 +141,10 @@ def prepare(program, args):
         return f"{program.elf} not built"
     if rerun(program.golden, args.pps) != 0:
         return f"fault-free run does not pass, see {program.golden}/harness.out"
-    program.events, program.commits, program.tt = traces(program.golden, args.apb_dump)
-    if program.events is None:
+    golden = traces(program.golden, args.apb_dump)
+    if golden is None:
         return f"fault-free run left no trace files in {program.golden}"
+    program.events, program.commits, program.tt = golden
     problem = safety_counts(program.golden) if args.apb_dump else ""
     if problem:
         return f"fault-free run, {problem}"
@@ -231,16 +161,11 @@ def prepare(program, args):
         reads = f", {len(dump) - 2} APB reads checked"
     print(f"{program.name}: fault-free run of {program.end} cycles, "
           f"{sum(' commit ' in line for line in program.events)} commits, "
-          f"{sum(' axi ' in line for line in program.events)} AXI events, {len(program.tt.splitlines())} time-tag "
+          f"{sum(' axi ' in line for line in program.events)} AXI events, {len(program.tt)} time-tag "
           f"edges compared{reads}", flush=True)
     problem = pps_controls(program.name, program.golden, program.elf, args.model, args.pps, rerun)
     program.timebase_view = timebase_view(program.golden)
     return problem
-
-
-def list_registers(binary):
-    out = subprocess.run([binary, "+list_tmr"], capture_output=True, text=True, check=True).stdout
-    return [(path, int(width)) for path, width in (line.split() for line in out.splitlines())]
 
 
 def pick(rng, registers):
@@ -353,9 +278,10 @@ def job_folder(program, index):
 def evaluate(job, args):
     program, index, upsets, label = job
     folder = job_folder(program, index)
-    events, commits, tt = traces(folder, args.apb_dump)
-    if events is None:
+    seen = traces(folder, args.apb_dump)
+    if seen is None:
         return program.name, index, upsets, label, False, "run left no trace files", False
+    events, commits, tt = seen
     log = text_of(folder, "events.log")
     fired = f" checker path={upsets[0][1]} fired=1" in log
     identical = (events, commits, tt) == (program.events, program.commits, program.tt) and \
@@ -408,7 +334,7 @@ def forked_runs(program, jobs, args):
         for index in list(waiting):
             futures[index] = pool.submit(evaluate, waiting.pop(index), args)
         results = [futures[job[1]].result() for job in jobs]
-    if traces(parent, args.apb_dump)[0] != program.events:
+    if (traces(parent, args.apb_dump) or [None])[0] != program.events:
         print(f"FAIL {program.name}: the forking fault-free run differs from the plain one")
         return None
     return results
@@ -442,7 +368,7 @@ def upsets(args):
     print(f"{len(registers)} gs_tmr_reg instances, {total_bits} bits, {3 * total_bits} replica bits")
 
     # DRAW
-    rng = random.Random(fnv_seed(args.seed))
+    rng = random.Random(seed_number(args.seed))
     jobs = []
     for number, program in enumerate(programs):
         share = args.runs // len(programs) + (number < args.runs % len(programs))
@@ -462,7 +388,7 @@ def upsets(args):
             print(f"FAIL corner cases could not run: {corner_problem}")
 
     # Drawn on a stream of their own, so the draws above do not move
-    step_rng = random.Random(fnv_seed(args.seed + "/pps"))
+    step_rng = random.Random(seed_number(args.seed + "/pps"))
     for program in programs:
         for upset_list in step_cases(step_rng, program, registers):
             jobs.append((program, len(jobs), upset_list, "timebase-pps-step"))
@@ -614,12 +540,8 @@ def targets(events):
     return reads, quiet, journal
 
 
-def dtcm_path(word):
-    return TCM.format("d", (word >> 11) & 7, word & 0x7FF)
-
-
 def draw_error(kind, rng, reads, loads, journal):
-    bits = rng.sample(range(JOURNAL_BITS if kind == "journal" else CODEWORD_BITS), 2)
+    bits = rng.sample(range(JOURNAL_BITS if kind == "journal" else WORD_BITS), 2)
     if kind == "regfile":
         first, last, register = rng.choice(reads)
         cycle = rng.randint(first, last)
@@ -764,7 +686,7 @@ def scrub(args):
 
     # ERROR SCHEDULE
     # Every error goes to a word that took none before, so each one stays correctable.
-    rng = random.Random(fnv_seed(args.seed))
+    rng = random.Random(seed_number(args.seed))
     first = release + 1 + INIT_CYCLES + args.every
     cycles = list(range(first, min(first + args.cycles - args.every, tohost - 16) + 1, args.every))
     if args.ahead:
@@ -792,7 +714,7 @@ def scrub(args):
     schedule = []
     for cycle, word in zip(cycles, words):
         side, address = ("i", word) if word < TCM_WORDS else ("d", word - TCM_WORDS)
-        schedule.append((cycle, TCM.format(side, address >> 11, address & 0x7FF), "-", rng.randrange(CODEWORD_BITS)))
+        schedule.append((cycle, TCM_PATH.format(side, address >> 11, address & 0x7FF), "-", rng.randrange(WORD_BITS)))
 
     # RUN WITH ERRORS
     errors = os.path.join(args.out, "errors")
@@ -878,7 +800,7 @@ def scrub_walk(args):
         with open(schedule, "w") as file:
             for number in range(1, args.controlled_resets + 1):
                 file.write(f"{9 + INIT_CYCLES + number * args.reset_every + 7 * number} write "
-                           f"0x{SM_COMMAND:05x} 0x{COMMAND_RESET:08x}\n")
+                           f"0x{COMMAND:05x} 0x{COMMAND_RESET:08x}\n")
         options.append(f"+apb={schedule}")
     status = harness(args.harness, args.out, args.elf, args.seed, args.latency, args.max_cycles, *options)
     text = text_of(args.out, "harness.out").strip().splitlines()

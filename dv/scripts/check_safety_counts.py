@@ -4,18 +4,11 @@ import argparse
 import bisect
 import os
 import re
-import shutil
-import subprocess
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, HERE)
-import compare_commits  # noqa: E402
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from compare_commits import *  # noqa: E402,F401,F403
 
-UNITS = ("frontend", "decode", "execute", "lsu", "csr", "checkpoint", "scrubber", "timebase", "safety")
-CLASSES = ("corrected", "rolled_back", "fatal", "bus")
-UNIT_CHECKPOINT, UNIT_SAFETY = 5, 8
-CORRECTED, ROLLED_BACK, FATAL, BUS = 0, 1, 2, 3
 COUNTER_MAX = (1 << 16) - 1
 LOST_MAX = (1 << 32) - 1
 LOG_DEPTH = 16
@@ -24,29 +17,8 @@ INTAKE_EDGES = 1  # a report sampled at edge n reaches the counters at edge n + 
 FLAG_EDGES = 2  # an upset after edge n is a registered unit flag sampled at edge n + 2
 SETUP_EDGES = 1  # a read answers with the register as it was in its setup cycle
 REVISIT_BOUND = 1 << 19
-INIT_CYCLES = 16384
-RESET_PC = 0x10000000
-ITCM_BASE, DTCM_BASE = 0x10000000, 0x20000000
-AXI_MEMORY_BASE, AXI_DEVICE_BASE = 0x40000000, 0x80000000
 REPORT_QUEUE_EDGES = 8  # four queued bus errors leave within this many edges
 REGFILE_REPORT_EDGES = 2  # a register file word upset after edge n is reported at edge n + 2 at the earliest
-
-# SAFETY MANAGER REGISTERS
-ID, STATUS, COMMAND, FATAL_CAUSE, DRAIN_LIMIT = 0x00, 0x04, 0x08, 0x0C, 0x10
-WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK, WDT_COUNT = 0x20, 0x24, 0x28, 0x2C, 0x30
-LOG_COUNT, LOG_LOST, LOG_POP = 0x40, 0x44, 0x48
-LOG_INFO, LOG_ADDR, LOG_STAMP_LO, LOG_STAMP_HI = 0x50, 0x54, 0x58, 0x5C
-COUNTERS = 0x100
-ITCM_WINDOW, DTCM_WINDOW = 0x40000, 0x50000
-ID_VALUE = 0x47530100
-WDT_KEY = 0x4B1C0DE5
-COMMAND_RESET = 0xA5C30002
-DRAIN_LIMIT_RESET = 4096
-STATUS_RUN, STATUS_FATAL, STATUS_INIT, STATUS_RESETTING, STATUS_LOCK = 1, 2, 4, 8, 16
-FATAL_WATCHDOG, FATAL_DRAIN = 1 << 16, 1 << 17
-STROBE_WORD = 0xF
-LOG_REGISTERS = {LOG_COUNT: "LOG_COUNT", LOG_LOST: "LOG_LOST", LOG_INFO: "LOG_INFO", LOG_ADDR: "LOG_ADDR",
-                 LOG_STAMP_LO: "LOG_STAMP_LO", LOG_STAMP_HI: "LOG_STAMP_HI"}
 
 # Unit flag of a voted register, by instance path. The writeback stage owns
 # the CSRs, so its registers report under the CSR unit. The three flag
@@ -71,8 +43,6 @@ UNIT_OF_PATH = (
 TCM_WORD = re.compile(r"^gs_subsystem\.u_([id])tcm\.g_bank\[(\d+)\]\.u_ram\.mem\[(\d+)\]$")
 REGFILE_WORD = re.compile(r"^gs_subsystem\.u_core\.u_regfile\.word_q\[(\d+)\]$")
 CKPT_WORD = re.compile(r"^gs_subsystem\.u_core\.u_checkpoint\.(bank_q|journal_q)\[")
-TCM_PATH = "gs_subsystem.u_{}tcm.g_bank[{}].u_ram.mem[{}]"
-BANK_PATH = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
 
 
 def unit_of(path):
@@ -80,168 +50,6 @@ def unit_of(path):
         if re.match(pattern, path):
             return unit
     return None
-
-
-def fields(parts):
-    return dict(part.split("=", 1) for part in parts if "=" in part)
-
-
-# RUN FOLDERS
-
-def read_events(path):
-    events = []
-    with open(path) as file:
-        for number, line in enumerate(file, 1):
-            parts = line.split()
-            if len(parts) < 2 or not parts[0].isdigit():
-                raise ValueError(f"{path}:{number}: unparsed line: {line.strip()}")
-            events.append((int(parts[0]), parts[1], fields(parts[2:])))
-    return events
-
-
-def read_dump(path):
-    reads = []
-    with open(path) as file:
-        lines = [line.split() for line in file if line.strip()]
-    if not lines or lines[0][0] != "start" or lines[-1] != ["end"]:
-        raise ValueError(f"{path}: dump incomplete (no start or end line)")
-    for parts in lines[1:-1]:
-        item = fields(parts)
-        if not {"cycle", "reg", "data", "slverr"} <= item.keys():
-            raise ValueError(f"{path}: unparsed line: {' '.join(parts)}")
-        reads.append({"cycle": int(item["cycle"]), "reg": item["reg"], "entry": item.get("entry"),
-                      "data": int(item["data"], 16), "slverr": int(item["slverr"])})
-    return reads
-
-
-def dump_start(path):
-    with open(path) as file:
-        parts = file.readline().split()
-    if len(parts) != 2 or parts[0] != "start" or not parts[1].startswith("cycle="):
-        raise ValueError(f"{path}: no start line")
-    return int(parts[1].split("=", 1)[1])
-
-
-def read_tcm(folder):
-    with open(os.path.join(folder, "tcm.log")) as file:
-        return [line.split() for line in file]
-
-
-def tcm_control(lines):
-    return [(int(parts[0]), parts[2], int(parts[3])) for parts in lines if parts[1] == "c"]
-
-
-def tcm_fetches(lines):
-    return [(int(parts[0]), int(parts[4])) for parts in lines if parts[1:4] == ["i", "core", "r"]]
-
-
-class Run:
-    def __init__(self, folder, status, text):
-        self.folder = folder
-        self.status = status
-        self.text = text
-        self.events = read_events(os.path.join(folder, "events.log"))
-
-    def kind(self, name):
-        return [(cycle, item) for cycle, kind, item in self.events if kind == name]
-
-    def failures(self):
-        return [line for line in self.text if line.startswith("FAIL cycle")]
-
-    def releases(self):
-        return [cycle for cycle, item in self.kind("reset") if item["level"] == "1"]
-
-    def rises(self):
-        return [cycle for cycle, item in self.kind("fatal") if item["level"] == "1"]
-
-
-def fresh(folder):
-    if os.path.isdir(folder):
-        shutil.rmtree(folder)
-    os.makedirs(folder)
-
-
-def run_harness(harness, folder, elf, *options):
-    fresh(folder)
-    with open(os.path.join(folder, "harness.out"), "w") as out:
-        status = subprocess.run([harness, f"+elf={elf}", f"+out={folder}", *options], stdout=out,
-                                stderr=subprocess.STDOUT).returncode
-    with open(os.path.join(folder, "harness.out")) as out:
-        return Run(folder, status, out.read().strip().splitlines())
-
-
-def write_schedule(path, transfers):
-    with open(path, "w") as file:
-        for edge, write, address, data in transfers:
-            file.write(f"{edge} write 0x{address:05x} 0x{data:08x}\n" if write else f"{edge} read 0x{address:05x}\n")
-    return path
-
-
-def write_upsets(folder, upsets):
-    path = folder + ".inject"
-    with open(path, "w") as file:
-        file.writelines(f"{cycle} {target} {replica} {bit}\n" for cycle, target, replica, bit in upsets)
-    return path
-
-
-def seed_number(name):
-    value = 0xCBF29CE484222325
-    for byte in name.encode():
-        value ^= byte
-        value = (value * 0x100000001B3) & 0xFFFFFFFFFFFFFFFF
-    return value
-
-
-# SPIKE
-
-def spike_log(elf, folder):
-    if subprocess.run([os.path.join(HERE, "..", "spike", "run_spike.sh"), elf, folder],
-                      capture_output=True).returncode != 0:
-        return None
-    commits = compare_commits.parse(os.path.join(folder, "spike_commits.log"))
-    start = next((index for index, commit in enumerate(commits) if commit["pc"] == RESET_PC), None)
-    return None if start is None else commits[start:]
-
-
-def compare_from(commits, spike, marker_pcs=(), marker=None):
-    # The marker lines carry the run count instead of the Spike value
-    for index, commit in enumerate(commits):
-        if any(address == AXI_DEVICE_BASE for address, _ in commit["stores"]):
-            return None
-        if index >= len(spike):
-            return f"commit {index} beyond the end of the Spike log"
-        expected = spike[index]
-        if commit["pc"] != expected["pc"] or commit["instr"] != expected["instr"]:
-            return f"commit {index}: pc 0x{commit['pc']:08x}, Spike 0x{expected['pc']:08x}"
-        if marker is not None and commit["pc"] in marker_pcs:
-            value = marker + (0 if commit["pc"] == marker_pcs[0] else 1)
-            seen = list(commit["registers"].values()) + [int(v, 16) for _, v in commit["stores"]]
-            if seen != [value]:
-                return f"run marker at 0x{commit['pc']:08x} is {seen}, expected {value}"
-            continue
-        if commit["registers"] != expected["registers"] or commit["stores"] != expected["stores"]:
-            return (f"commit {index} at 0x{commit['pc']:08x}: {compare_commits.describe(commit)}, "
-                    f"Spike {compare_commits.describe(expected)}")
-    return None
-
-
-# RESULTS
-
-class Tally:
-    def __init__(self, target):
-        self.target = target
-        self.passed = self.failed = 0
-
-    def __call__(self, name, problems, detail="", limit=8):
-        self.passed += not problems
-        self.failed += bool(problems)
-        print(f"{'FAIL' if problems else 'PASS'} {name}{': ' + detail if detail else ''}")
-        for problem in problems[:limit]:
-            print(f"  {problem}")
-
-    def finish(self):
-        print(f"{self.target}: {self.passed} passed, {self.failed} failed")
-        return 1 if self.failed or not self.passed else 0
 
 
 def count_problems(folder):
@@ -546,7 +354,7 @@ STEP_SETTLE = 8  # cycles after a step lands in which a stamp may still show the
 def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False, bus=False, saturated=None,
           step_over=False):
     problems = []
-    events = read_events(os.path.join(folder, "events.log"))
+    events = folder_events(folder)
     dump = read_dump(os.path.join(folder, "apb_dump.log"))
     expectation = Expectation(events, intake, flag_delay)
     problems += expectation.problems
@@ -612,7 +420,7 @@ def check(folder, intake=INTAKE_EDGES, flag_delay=FLAG_EDGES, quiet=False, bus=F
     writes = [(cycle, int(item["offset"], 16), int(item["data"], 16)) for cycle, kind, item in events
               if kind == "ldev" and item.get("write") == "1" and int(item.get("strb", "0"), 16) == STROBE_WORD]
     resets = [cycle for cycle, kind, _ in events if kind == "reset"]
-    steps = [(edge, value - edge) for edge, value in compare_commits.phase_steps(pulses, writes, resets)]
+    steps = [(edge, value - edge) for edge, value in phase_steps(pulses, writes, resets)]
     before, after = set(), None
     for cycle, offset in stamped:
         index = bisect.bisect_right(steps, (cycle, float("inf")))

@@ -7,19 +7,25 @@ import shutil
 import subprocess
 import sys
 
+HERE = os.path.dirname(os.path.abspath(__file__))
+RUN_SPIKE = os.path.join(HERE, "..", "spike", "run_spike.sh")
+RUN_TOP_TEST = os.path.join(HERE, "run_top_test.sh")
+
 LINE = re.compile(r"core\s+\d+: (\d) 0x([0-9a-f]+) \(0x([0-9a-f]+)\)(.*)$")
 TIMEBASE_SUMMARY = re.compile(r"timebase: (\d+) reads, .* \((\d+) late\), (\d+) tt edges match, (\d+) PPS edges, "
                               r"(\d+) steps")
-RUN_SPIKE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "spike", "run_spike.sh")
 
+# MEMORY MAP
 RESET_PC = 0x10000000
-STEP_LO, STEP_HI, STEP_CTRL = 0x008, 0x00C, 0x010  # local port offsets of the timebase step registers
-TOHOST = 0x80000000
-AXI_MEMORY = 0x40000000
-AXI_DEVICE = 0x80000000
+ITCM_BASE, DTCM_BASE = 0x10000000, 0x20000000
+AXI_MEMORY_BASE, AXI_DEVICE_BASE = 0x40000000, 0x80000000
+TOHOST = AXI_DEVICE_BASE
 LOCAL_DEVICE, LOCAL_SIZE = 0x03000000, 0x10000
+STEP_LO, STEP_HI, STEP_CTRL = 0x008, 0x00C, 0x010  # local port offsets of the timebase step registers
+TCM_WORDS = 16384
+INIT_CYCLES = 16384
+WORD_BITS, JOURNAL_BITS = 39, 45
 RESTORE_WINDOW = 128
-UNIT_DECODE = 1
 MRET = 0x30200073
 SPIKE_RETRIES = 6
 
@@ -27,6 +33,282 @@ SPIKE_RETRIES = 6
 MASKED_CSRS = {0xB00, 0xB80, 0xC00, 0xC80, 0xC01, 0xC81}
 # The same and the retire counters, which a rollback moves apart from Spike
 ROLLBACK_CSRS = MASKED_CSRS | {0xB02, 0xB82, 0xC02, 0xC82}
+
+# UPSET TARGETS
+REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
+JOURNAL = "gs_subsystem.u_core.u_checkpoint.journal_q[*]"
+TCM_PATH = "gs_subsystem.u_{}tcm.g_bank[{}].u_ram.mem[{}]"
+BANK_PATH = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
+
+# SAFETY MANAGER
+UNITS = ("frontend", "decode", "execute", "lsu", "csr", "checkpoint", "scrubber", "timebase", "safety")
+CLASSES = ("corrected", "rolled_back", "fatal", "bus")
+UNIT_FRONTEND, UNIT_DECODE, UNIT_CHECKPOINT, UNIT_SCRUBBER, UNIT_SAFETY = 0, 1, 5, 6, 8
+CORRECTED, ROLLED_BACK, FATAL, BUS = 0, 1, 2, 3
+ID, STATUS, COMMAND, FATAL_CAUSE, DRAIN_LIMIT = 0x00, 0x04, 0x08, 0x0C, 0x10
+WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK, WDT_COUNT = 0x20, 0x24, 0x28, 0x2C, 0x30
+LOG_COUNT, LOG_LOST, LOG_POP = 0x40, 0x44, 0x48
+LOG_INFO, LOG_ADDR, LOG_STAMP_LO, LOG_STAMP_HI = 0x50, 0x54, 0x58, 0x5C
+COUNTERS = 0x100
+ITCM_WINDOW, DTCM_WINDOW = 0x40000, 0x50000
+ID_VALUE = 0x47530100
+WDT_KEY = 0x4B1C0DE5
+COMMAND_RESET = 0xA5C30002
+DRAIN_LIMIT_RESET = 4096
+STATUS_RUN, STATUS_FATAL, STATUS_INIT, STATUS_RESETTING, STATUS_LOCK = 1, 2, 4, 8, 16
+FATAL_WATCHDOG, FATAL_DRAIN = 1 << 16, 1 << 17
+STROBE_WORD = 0xF
+LOG_REGISTERS = {LOG_COUNT: "LOG_COUNT", LOG_LOST: "LOG_LOST", LOG_INFO: "LOG_INFO", LOG_ADDR: "LOG_ADDR",
+                 LOG_STAMP_LO: "LOG_STAMP_LO", LOG_STAMP_HI: "LOG_STAMP_HI"}
+
+# Event kinds that an upset run must repeat cycle for cycle
+COMPARED_KINDS = {"commit", "devret", "trap", "rollback", "axi", "tt", "fatal", "irq", "end", "check"}
+
+
+# RUN FOLDERS
+def fresh(folder):
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+
+
+def read_lines(folder, name="events.log"):
+    with open(os.path.join(folder, name)) as file:
+        return file.readlines()
+
+
+def text_of(folder, name):
+    with open(os.path.join(folder, name)) as file:
+        return file.read()
+
+
+def fields(parts):
+    return dict(part.split("=", 1) for part in parts if "=" in part)
+
+
+def read_events(path, rollback_first=True):
+    events = []
+    with open(path) as file:
+        for number, line in enumerate(file, 1):
+            tokens = line.split()
+            if not tokens:
+                continue
+            if len(tokens) < 2 or not tokens[0].isdigit():
+                raise ValueError(f"{path}:{number}: unparsed line: {line.strip()}")
+            event = fields(tokens[2:])
+            event.update(cycle=int(tokens[0]), kind=tokens[1], text=line.rstrip("\n"))
+            events.append(event)
+
+    # A trap in the cycle of a rollback is applied on top of the restored state
+    for index in range(len(events) - 1 if rollback_first else 0):
+        first, second = events[index], events[index + 1]
+        if first["kind"] == "trap" and second["kind"] == "rollback" and first["cycle"] == second["cycle"]:
+            events[index], events[index + 1] = second, first
+    return events
+
+
+def events_of(folder):
+    return read_events(os.path.join(folder, "events.log"))
+
+
+def event_tuples(path):
+    return [(event["cycle"], event["kind"], event) for event in read_events(path, rollback_first=False)]
+
+
+def folder_events(folder):
+    return event_tuples(os.path.join(folder, "events.log"))
+
+
+def read_dump(path):
+    reads = []
+    with open(path) as file:
+        lines = [line.split() for line in file if line.strip()]
+    if not lines or lines[0][0] != "start" or lines[-1] != ["end"]:
+        raise ValueError(f"{path}: dump incomplete (no start or end line)")
+    for parts in lines[1:-1]:
+        item = fields(parts)
+        if not {"cycle", "reg", "data", "slverr"} <= item.keys():
+            raise ValueError(f"{path}: unparsed line: {' '.join(parts)}")
+        reads.append({"cycle": int(item["cycle"]), "reg": item["reg"], "entry": item.get("entry"),
+                      "data": int(item["data"], 16), "slverr": int(item["slverr"])})
+    return reads
+
+
+def dump_start(path):
+    with open(path) as file:
+        parts = file.readline().split()
+    if len(parts) != 2 or parts[0] != "start" or not parts[1].startswith("cycle="):
+        raise ValueError(f"{path}: no start line")
+    return int(parts[1].split("=", 1)[1])
+
+
+def read_tcm(folder):
+    with open(os.path.join(folder, "tcm.log")) as file:
+        return [line.split() for line in file]
+
+
+def tcm_control(lines):
+    return [(int(parts[0]), parts[2], int(parts[3])) for parts in lines if parts[1] == "c"]
+
+
+def tcm_fetches(lines):
+    return [(int(parts[0]), int(parts[4])) for parts in lines if parts[1:4] == ["i", "core", "r"]]
+
+
+def write_schedule(path, transfers):
+    with open(path, "w") as file:
+        for edge, write, address, data in transfers:
+            file.write(f"{edge} write 0x{address:05x} 0x{data:08x}\n" if write else f"{edge} read 0x{address:05x}\n")
+    return path
+
+
+def write_upsets(folder, upsets):
+    path = folder + ".inject"
+    with open(path, "w") as file:
+        file.writelines(f"{cycle} {target} {replica} {bit}\n" for cycle, target, replica, bit in upsets)
+    return path
+
+
+def double(cycle, path, bits=(3, 17)):
+    return [(cycle, path, "-", bit) for bit in bits]
+
+
+def dtcm_path(word):
+    return TCM_PATH.format("d", (word >> 11) & 7, word & 0x7FF)
+
+
+def seed_number(name):
+    """64-bit FNV-1a, the hash the harness uses for its seeds"""
+    value = 0xCBF29CE484222325
+    for byte in name.encode():
+        value = ((value ^ byte) * 0x100000001B3) & 0xFFFFFFFFFFFFFFFF
+    return value
+
+
+def symbols(nm, elf):
+    output = subprocess.run([nm, elf], capture_output=True, text=True, check=True).stdout
+    return {parts[2]: int(parts[0], 16) for parts in map(str.split, output.splitlines()) if len(parts) == 3}
+
+
+# HARNESS
+class HarnessRun:
+    def __init__(self, folder, status, text):
+        self.folder = folder
+        self.status = status
+        self.text = text
+        self._events = None
+
+    @property
+    def events(self):
+        if self._events is None:
+            self._events = folder_events(self.folder)
+        return self._events
+
+    def kind(self, name):
+        return [(cycle, item) for cycle, kind, item in self.events if kind == name]
+
+    def failures(self):
+        return [line for line in self.text if line.startswith("FAIL cycle")]
+
+    def releases(self):
+        return [cycle for cycle, item in self.kind("reset") if item["level"] == "1"]
+
+    def rises(self):
+        return [cycle for cycle, item in self.kind("fatal") if item["level"] == "1"]
+
+
+def run_harness(harness, folder, elf, *options, clean=True):
+    if clean:
+        fresh(folder)
+    else:
+        os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "harness.out"), "w") as out:
+        status = subprocess.run([harness, f"+elf={elf}", f"+out={folder}", *options], stdout=out,
+                                stderr=subprocess.STDOUT).returncode
+    return HarnessRun(folder, status, text_of(folder, "harness.out").strip().splitlines())
+
+
+def run_checked(harness, elf, folder, *options):
+    """A run checked by the harness, the reference model and Spike, with the runner's output"""
+    result = subprocess.run([RUN_TOP_TEST, harness, elf, folder, *options], stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    return result.returncode, result.stdout
+
+
+def list_registers(harness):
+    out = subprocess.run([harness, "+list_tmr"], capture_output=True, text=True, check=True).stdout
+    return [(path, int(width)) for path, width in (line.split() for line in out.splitlines())]
+
+
+def traces(folder, apb_dump=False):
+    """Compared events, commits.log and tt.log of a run. The APB dump after TOHOST takes longer when the log holds
+    more entries, so with it every trace ends at the TOHOST write of a passing run."""
+    if not all(os.path.isfile(os.path.join(folder, name)) for name in ("events.log", "commits.log", "tt.log")):
+        return None
+    events = [line.rstrip("\n") for line in read_lines(folder) if line.split(maxsplit=2)[1:2] and
+              line.split(maxsplit=2)[1] in COMPARED_KINDS]
+    commits, tt = text_of(folder, "commits.log").splitlines(), text_of(folder, "tt.log").splitlines()
+    cut = next((i for i, line in enumerate(events) if f" ch=aw addr=0x{TOHOST:08x} " in line), None)
+    if not apb_dump or cut is None or not any(line.split()[1] == "end" and "status=pass" in line for line in events):
+        return events, commits, tt
+    last = int(events[cut].split()[0])
+    stop = next((i for i, line in enumerate(commits) if f" mem 0x{TOHOST:08x} " in line), len(commits) - 1)
+    return events[:cut + 1], commits[:stop + 1], [line for line in tt if int(line.split()[0]) <= last]
+
+
+def first_difference(expected, seen):
+    for left, right in zip(expected, seen):
+        if left != right:
+            return f"expected '{left}', seen '{right}'"
+    if len(expected) == len(seen):
+        return None
+    index = min(len(expected), len(seen))
+    return f"missing '{expected[index]}'" if len(expected) > len(seen) else f"extra '{seen[index]}'"
+
+
+def trace_difference(golden, seen):
+    if seen is None:
+        return ["run left no trace files"]
+    for name, expected, actual in zip(("events.log", "commits.log", "tt.log"), golden, seen):
+        difference = first_difference(expected, actual)
+        if difference:
+            return [f"{name} differs from the fault-free run: {difference}"]
+    return []
+
+
+# REFERENCE MODEL AND SPIKE
+def run_model(model, elf, events, timebase=True, late_allowed=False):
+    """Problems the reference model finds in an events file and the tt.log beside it, and its timebase figures"""
+    status = subprocess.run([model or "", elf, "--events", events, "--quiet"], capture_output=True, text=True)
+    lines = status.stdout.strip().splitlines()
+    match = TIMEBASE_SUMMARY.search(status.stdout)
+    figures = dict(zip(("reads", "late", "edges", "pulses", "steps"), map(int, match.groups()))) if match else {}
+    problems = [] if status.returncode == 0 else ["reference model: " + " | ".join(lines[:1] + lines[-1:])]
+    if timebase and not match:
+        problems.append("reference model printed no timebase summary")
+    elif timebase and figures["late"] and not late_allowed:
+        problems.append(f"reference model: {figures['late']} time-tag entries fire after their time")
+    return figures, problems
+
+
+def model_problems(elf, folder, model=None):
+    return run_model(model or os.environ.get("GS_REF_MODEL"), elf, os.path.join(folder, "events.log"),
+                     timebase=False)[1]
+
+
+def run_spike(elf, folder, events=None, limit=None):
+    environment = {**os.environ, "GS_SPIKE_EVENTS": events} if events else None
+    return subprocess.run([RUN_SPIKE, elf, folder] + ([str(limit)] if limit else []), capture_output=True, text=True,
+                          env=environment)
+
+
+def spike_log(elf, folder):
+    """Spike's commits from the reset PC, None when Spike fails"""
+    if run_spike(elf, folder).returncode != 0:
+        return None
+    commits = parse(os.path.join(folder, "spike_commits.log"))
+    start = next((index for index, commit in enumerate(commits) if commit["pc"] == RESET_PC), None)
+    return None if start is None else commits[start:]
 
 
 # COMMIT LOGS
@@ -81,18 +363,17 @@ def describe(commit):
 
 
 def compare(harness_log, spike_log, max_report=10):
+    """Report lines of a harness commit log against Spike's, and whether they match"""
     dut, ref = parse(harness_log), parse(spike_log)
 
     # Spike's boot ROM runs first, and Spike stops before it logs the TOHOST store
     start = next((i for i, c in enumerate(ref) if c["pc"] == RESET_PC), None)
     if start is None:
-        print(f"FAIL {spike_log}: no commit at the reset PC")
-        return 1
+        return [f"FAIL {spike_log}: no commit at the reset PC"], False
     ref = ref[start:]
     end = next((i for i, c in enumerate(dut) if any(a == TOHOST for a, _ in c["stores"])), None)
     if end is None:
-        print(f"FAIL {harness_log}: no committed store to TOHOST")
-        return 1
+        return [f"FAIL {harness_log}: no committed store to TOHOST"], False
     tohost = dut[end]
     dut = dut[:end]
 
@@ -118,15 +399,14 @@ def compare(harness_log, spike_log, max_report=10):
             errors.append((index, problems, mine, theirs))
             if len(errors) >= max_report or mine is None or theirs is None:
                 break
+    report = []
     for index, problems, mine, theirs in errors:
         where = f"harness line {mine['line']}" if mine else "harness end"
-        print(f"FAIL commit {index} ({where}): {', '.join(problems)}")
-        print(f"  expected {describe(theirs)}")
-        print(f"  seen     {describe(mine)}")
+        report += [f"FAIL commit {index} ({where}): {', '.join(problems)}", f"  expected {describe(theirs)}",
+                   f"  seen     {describe(mine)}"]
     if errors:
-        return 1
-    print(f"PASS {len(dut)} commits match, TOHOST store at harness line {tohost['line']}")
-    return 0
+        return report, False
+    return [f"PASS {len(dut)} commits match, TOHOST store at harness line {tohost['line']}"], True
 
 
 def spike_stream(path):
@@ -139,28 +419,29 @@ def spike_stream(path):
             for c in commits[start:]]
 
 
-# EVENTS
-def read_events(path):
-    events = []
-    with open(path) as file:
-        for number, line in enumerate(file, 1):
-            tokens = line.split()
-            if not tokens:
-                continue
-            if len(tokens) < 2 or not tokens[0].isdigit():
-                raise ValueError(f"{path}:{number}: unparsed line: {line.strip()}")
-            event = dict(token.split("=", 1) for token in tokens[2:] if "=" in token)
-            event.update(cycle=int(tokens[0]), kind=tokens[1], text=line.rstrip("\n"))
-            events.append(event)
+def compare_from(commits, spike, marker_pcs=(), marker=None):
+    # The marker lines carry the run count instead of the Spike value
+    for index, commit in enumerate(commits):
+        if any(address == AXI_DEVICE_BASE for address, _ in commit["stores"]):
+            return None
+        if index >= len(spike):
+            return f"commit {index} beyond the end of the Spike log"
+        expected = spike[index]
+        if commit["pc"] != expected["pc"] or commit["instr"] != expected["instr"]:
+            return f"commit {index}: pc 0x{commit['pc']:08x}, Spike 0x{expected['pc']:08x}"
+        if marker is not None and commit["pc"] in marker_pcs:
+            value = marker + (0 if commit["pc"] == marker_pcs[0] else 1)
+            seen = list(commit["registers"].values()) + [int(v, 16) for _, v in commit["stores"]]
+            if seen != [value]:
+                return f"run marker at 0x{commit['pc']:08x} is {seen}, expected {value}"
+            continue
+        if commit["registers"] != expected["registers"] or commit["stores"] != expected["stores"]:
+            return (f"commit {index} at 0x{commit['pc']:08x}: {describe(commit)}, "
+                    f"Spike {describe(expected)}")
+    return None
 
-    # A trap in the cycle of a rollback is applied on top of the restored state
-    for index in range(len(events) - 1):
-        first, second = events[index], events[index + 1]
-        if first["kind"] == "trap" and second["kind"] == "rollback" and first["cycle"] == second["cycle"]:
-            events[index], events[index + 1] = second, first
-    return events
 
-
+# ROLLBACK STREAM
 def plain(instr):
     """Neither a load, a store, a system instruction nor a divide, which can reach W later after a restore"""
     if instr & 3 != 3:
@@ -218,7 +499,6 @@ def commit_key(commit, values=True):
     return tuple(key)
 
 
-# ROLLBACK STREAM
 class Run:
     """Commit stream of a run with every rollback applied, each restore point chosen among the boundaries whose
     dropped commits the replay repeats (choices gives another rank for a rollback number)"""
@@ -392,8 +672,7 @@ def spike_difference(run, folder, elf, limit=None):
     trace = os.path.join(folder, "events.spike.log")
     run.design_trace(trace)
     out = os.path.join(folder, "spike")
-    command = [RUN_SPIKE, elf, out] + ([str(limit)] if limit else [])
-    status = subprocess.run(command, env={**os.environ, "GS_SPIKE_EVENTS": trace}, capture_output=True, text=True)
+    status = run_spike(elf, out, trace, limit)
     notes = []
     if os.path.exists(os.path.join(out, "spike.out")):
         with open(os.path.join(out, "spike.out")) as file:
@@ -441,8 +720,8 @@ def store_lanes(store):
 
 def check_axi(run):
     """Every AXI write is a store of the edited stream, once and in order"""
-    expected = [c for c in run.commits() if c["store"] and c["store"][0] >= AXI_MEMORY]
-    discarded = [store_lanes(c["store"]) for c in run.discarded if c["store"] and c["store"][0] >= AXI_MEMORY]
+    expected = [c for c in run.commits() if c["store"] and c["store"][0] >= AXI_MEMORY_BASE]
+    discarded = [store_lanes(c["store"]) for c in run.discarded if c["store"] and c["store"][0] >= AXI_MEMORY_BASE]
     addresses = [(e["cycle"], int(e["addr"], 0)) for e in run.events if e["kind"] == "axi" and e["ch"] == "aw"]
     beats = [(int(e["data"], 0), int(e["strb"], 0)) for e in run.events if e["kind"] == "axi" and e["ch"] == "w"]
     seen = [(cycle, address, {(address & ~3) + lane: (data >> (8 * lane)) & 0xFF for lane in range(4)
@@ -468,7 +747,7 @@ def check_axi(run):
 def check_devices(run):
     """Device reads and writes at the AXI and local ports equal those of the edited stream"""
     def device(event, channel):
-        return event["kind"] == "axi" and event["ch"] == channel and int(event["addr"], 0) >= AXI_DEVICE
+        return event["kind"] == "axi" and event["ch"] == channel and int(event["addr"], 0) >= AXI_DEVICE_BASE
 
     local = [e for e in run.events if e["kind"] == "ldev"]
     reads = sum(device(e, "ar") for e in run.events) + sum(e["write"] == "0" for e in local)
@@ -476,7 +755,7 @@ def check_devices(run):
     commits = run.commits()
     expected_reads = sum(c["devload"] for c in commits)
     expected_writes = sum(1 for c in commits if c["store"] and (
-        c["store"][0] >= AXI_DEVICE or LOCAL_DEVICE <= c["store"][0] < LOCAL_DEVICE + LOCAL_SIZE))
+        c["store"][0] >= AXI_DEVICE_BASE or LOCAL_DEVICE <= c["store"][0] < LOCAL_DEVICE + LOCAL_SIZE))
     problems = []
     if reads != expected_reads:
         problems.append(f"{reads} device reads on AXI and the local port, {expected_reads} device loads in the "
@@ -487,21 +766,7 @@ def check_devices(run):
     return max(0, reads - expected_reads) + max(0, writes - expected_writes), problems
 
 
-# REFERENCE MODEL AND PPS TRAIN
-def run_model(model, elf, events, late_allowed=False):
-    """Problems the reference model finds in an events file and the tt.log beside it, and its timebase figures"""
-    status = subprocess.run([model, elf, "--events", events, "--quiet"], capture_output=True, text=True)
-    lines = status.stdout.strip().splitlines()
-    match = TIMEBASE_SUMMARY.search(status.stdout)
-    figures = dict(zip(("reads", "late", "edges", "pulses", "steps"), map(int, match.groups()))) if match else {}
-    problems = [] if status.returncode == 0 else ["reference model: " + " | ".join(lines[:1] + lines[-1:])]
-    if not match:
-        problems.append("reference model printed no timebase summary")
-    elif figures["late"] and not late_allowed:
-        problems.append(f"reference model: {figures['late']} time-tag entries fire after their time")
-    return figures, problems
-
-
+# PPS TRAIN
 def masked_events(source, target):
     """Copy of events.log with the AXI write data outside the strobes cleared, which AXI leaves free"""
     with open(source) as text, open(target, "w") as out:
@@ -549,7 +814,7 @@ def train_problem(events, train):
 
 def check(folder, elf, spike=False, model=None, train=None):
     """Rollbacks, restore times, Spike, the model, the PPS train, AXI writes and device accesses of one run"""
-    events = read_events(os.path.join(folder, "events.log"))
+    events = events_of(folder)
     run, difference = follow_spike(events, folder, elf) if spike else (Run(events), None)
     end = next((e for e in events if e["kind"] == "end"), None)
     result = {"rollbacks": len(run.rollbacks), "problems": list(run.problems), "end": end["status"] if end else "none",
@@ -577,13 +842,53 @@ def check(folder, elf, spike=False, model=None, train=None):
     return result
 
 
+# RESULTS
+class Tally:
+    def __init__(self, target):
+        self.target = target
+        self.passed = self.failed = 0
+
+    def __call__(self, name, problems, detail="", limit=8):
+        self.passed += not problems
+        self.failed += bool(problems)
+        print(f"{'FAIL' if problems else 'PASS'} {name}{': ' + detail if detail else ''}")
+        for problem in problems[:limit]:
+            print(f"  {problem}")
+
+    def finish(self):
+        print(f"{self.target}: {self.passed} passed, {self.failed} failed")
+        return 1 if self.failed or not self.passed else 0
+
+
+def verdict(name, problems, summary, limit=10):
+    for problem in problems[:limit]:
+        print(f"  {problem}")
+    print(f"{'FAIL' if problems else 'PASS'} {name}: {summary}")
+    return 1 if problems else 0
+
+
+def control(args, tally, name, source, edit, check, log="events.log"):
+    """A copy of a run with one log edited by the planted fault, which the check must catch."""
+    folder = os.path.join(args.out, "control_" + name.replace("-", "_"))
+    fresh(folder)
+    shutil.copytree(source, folder, dirs_exist_ok=True)
+    lines, what = edit(read_lines(source, log))
+    with open(os.path.join(folder, log), "w") as file:
+        file.writelines(lines)
+    found = check(folder)
+    tally(f"control-{name}", [] if found else ["the planted fault was not caught"],
+          f"{what}: {found[0] if found else 'nothing found'}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Compare a harness commits.log with a Spike --log-commits log.")
     parser.add_argument("harness", help="commits.log from the harness")
     parser.add_argument("spike", help="commit log from Spike")
     parser.add_argument("--max-report", type=int, default=10)
     args = parser.parse_args()
-    return compare(args.harness, args.spike, args.max_report)
+    report, passed = compare(args.harness, args.spike, args.max_report)
+    print("\n".join(report))
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

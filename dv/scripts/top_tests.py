@@ -1,14 +1,16 @@
 #!/usr/bin/env python3
 
 import argparse
+import collections
 import concurrent.futures
 import os
 import random
+import re
 import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import compare_commits  # noqa: E402
+import compare_commits as checks  # noqa: E402
 from check_safety_counts import *  # noqa: E402,F401,F403
 
 # Run marker load, increment and store of the traffic program
@@ -219,7 +221,7 @@ def reset_case(args, tally, reset, condition, context):
     run = run_harness(args.harness, folder, context["elf"], context["seed"], f"+axi_latency={TRAFFIC_LATENCY}",
                       "+max_cycles=400000", *extra)
     problems = failed_run(run)
-    commits = compare_commits.parse(os.path.join(folder, "commits.log"))
+    commits = parse(os.path.join(folder, "commits.log"))
     detail = f"reset at edge {edge}, seed {args.seed}"
 
     if reset == "system":
@@ -346,7 +348,7 @@ def test_reset(args):
         run = run_harness(args.harness, folder, args.elf, seed, f"+axi_latency={args.latency}", "+max_cycles=400000",
                           f"+reset_at={edge}:{length}", f"+apb={schedule}")
         problems = failed_run(run)
-        mismatch = compare_from(compare_commits.parse(os.path.join(folder, "commits.log")), smoke_spike)
+        mismatch = compare_from(parse(os.path.join(folder, "commits.log")), smoke_spike)
         if mismatch:
             problems.append(mismatch)
         first_read_after(run, edge + length, problems)
@@ -398,13 +400,13 @@ class Case:
         if schedule:
             options.append(f"+apb={write_schedule(self.folder + '.apb', sorted(schedule, key=lambda line: line[0]))}")
         if checked:
-            command = [os.path.join(HERE, "run_top_test.sh"), args.harness, elf, self.folder, *options]
+            command = [RUN_TOP_TEST, args.harness, elf, self.folder, *options]
         else:
             command = [args.harness, f"+elf={elf}", f"+out={self.folder}", *options]
         result = subprocess.run(command, capture_output=True, text=True)
         if result.returncode != 0:
             self.problems.append("run failed: " + " | ".join(result.stdout.strip().splitlines()[-4:]))
-        self.run_result = Run(self.folder, result.returncode, [])
+        self.run_result = HarnessRun(self.folder, result.returncode, [])
         self.control = tcm_control(read_tcm(self.folder)) if os.path.isfile(
             os.path.join(self.folder, "tcm.log")) else []
         return self.run_result
@@ -423,7 +425,7 @@ class Case:
         logs = sorted(name for name in os.listdir(self.folder) if name.startswith("commits.") and name.endswith(".log"))
         for name in logs:
             # A device load still owed its value when rst_ni fell ends the log
-            commits = [commit for commit in compare_commits.parse(os.path.join(self.folder, name))
+            commits = [commit for commit in parse(os.path.join(self.folder, name))
                        if not commit["pending"]]
             mismatch = compare_from(commits, spike_logs[elf])
             if mismatch:
@@ -1096,13 +1098,11 @@ def load_run(args, name, elf, *extra):
                       f"+axi_latency={args.latency}", "+max_cycles=200000", "+load=apb", *extra)
     problems = [] if run.status == 0 else ["harness run failed"] + run.text[-4:]
     spike = os.path.join(run.folder, "spike")
-    if subprocess.run([os.path.join(HERE, "..", "spike", "run_spike.sh"), elf, spike], capture_output=True).returncode:
+    if run_spike(elf, spike).returncode:
         return run, problems + ["commits against Spike: Spike run failed"]
-    compare = subprocess.run([sys.executable, os.path.join(HERE, "compare_commits.py"),
-                              os.path.join(run.folder, "commits.log"), os.path.join(spike, "spike_commits.log")],
-                             capture_output=True, text=True)
-    if compare.returncode:
-        problems.append(f"commits against Spike: {compare.stdout.strip().splitlines()[-1]}")
+    report, passed = compare(os.path.join(run.folder, "commits.log"), os.path.join(spike, "spike_commits.log"))
+    if not passed:
+        problems.append(f"commits against Spike: {report[0]}")
     return run, problems
 
 
@@ -1176,8 +1176,1608 @@ def test_apb_load(args):
     return tally.finish()
 
 
+# LOG CHECKS OF ONE RUN
+
+WINDOW_CYCLES = 16
+
+
+# AXI ORDER
+
+def axi_stores(events):
+    # Committed AXI stores in order, paired with their AW and B handshakes
+    stores = [{"commit": cycle, "addr": int(item["addr"], 16)} for cycle, kind, item in events
+              if kind == "commit" and "addr" in item and int(item["addr"], 16) >= AXI_MEMORY_BASE]
+    handshakes = {"aw": [], "w": [], "b": []}
+    for cycle, kind, item in events:
+        if kind == "axi" and item.get("ch") in handshakes:
+            handshakes[item["ch"]].append((cycle, item))
+    problems = []
+    if len(handshakes["aw"]) != len(stores):
+        problems.append(f"{len(stores)} AXI stores committed, {len(handshakes['aw'])} AW handshakes")
+    for store, (cycle, item) in zip(stores, handshakes["aw"]):
+        if int(item["addr"], 16) & ~3 != store["addr"] & ~3:
+            problems.append(f"AW at edge {cycle} to {item['addr']}, the store committed at edge "
+                            f"{store['commit']} is to 0x{store['addr']:08x}")
+            break
+        store["aw"] = cycle
+    for store, (cycle, _) in zip(stores, handshakes["b"]):
+        store["b"] = cycle
+
+    # The run ends when the TOHOST write reaches the slave, before its response
+    for store in stores:
+        if "b" not in store and store["addr"] != TOHOST:
+            problems.append(f"store to 0x{store['addr']:08x} committed at edge {store['commit']} has no write "
+                            "response")
+    return stores, problems
+
+
+def axi_order(events):
+    stores, problems = axi_stores(events)
+    reads = [(cycle, int(item["addr"], 16)) for cycle, kind, item in events
+             if kind == "axi" and item.get("ch") == "ar" and AXI_MEMORY_BASE <= int(item["addr"], 16) < AXI_DEVICE_BASE]
+    met = unissued = 0
+    for cycle, address in reads:
+        # A store committed by the edge after the AR is older than the load,
+        # because a load commits only after its read data.
+        older = [store for store in stores if store["addr"] & ~3 == address & ~3 and store["commit"] <= cycle + 1]
+
+        # Only a store already on AW waits for its response. A store still in
+        # the buffer gives its bytes by forwarding, and the read may go.
+        issued = [store for store in older if store.get("aw", cycle) < cycle]
+        unissued += any(store.get("aw", cycle) >= cycle for store in older)
+        for store in issued:
+            if store.get("b", cycle) >= cycle:
+                problems.append(f"AR to 0x{address:08x} at edge {cycle}, the older store committed at edge "
+                                f"{store['commit']} was on AW at edge {store['aw']} and got its write response "
+                                f"at edge {store.get('b', 'never')}")
+        if older and max(older, key=lambda store: store["commit"]).get("aw", cycle) < cycle:
+            met += 1
+    return problems, met, unissued, len(reads)
+
+
+def check_axi_order(args):
+    failed = 0
+    for path in args.events:
+        try:
+            problems, met, unissued, reads = axi_order(event_tuples(path))
+        except (OSError, ValueError, KeyError) as error:
+            problems, met, unissued, reads = [f"{error}"], 0, 0, 0
+        if met < args.min_met:
+            problems.append(f"only {met} reads behind a store to their word on the bus, {args.min_met} needed")
+        failed |= verdict(path, problems, f"{reads} AXI memory reads, {met} behind a store to their word on the "
+                          f"bus, {unissued} with an older store to their word not yet on AW (not checked)")
+    return failed
+
+
+# INTERRUPT ON A WAITING INSTRUCTION
+
+def instruction_kind(instr):
+    word = int(instr, 16)
+    if word & 3 != 3:
+        return "other"
+    opcode, funct3 = word & 0x7F, (word >> 12) & 7
+    if opcode == 0x23:
+        return "store"
+    if opcode == 0x73 and funct3 in (1, 5) and 0x3B0 <= word >> 20 <= 0x3BF:
+        return "pmp"
+    return "other"
+
+
+def check_irq_wait(args):
+    # An instruction that an interrupt meets waiting in W commits after the handler, from mepc
+    try:
+        events = event_tuples(args.events)
+    except (OSError, ValueError) as error:
+        return verdict(args.events, [str(error)], "unreadable")
+    commits = [(cycle, item) for cycle, kind, item in events if kind == "commit"]
+    problems, met = [], {"store": 0, "pmp": 0, "other": 0}
+    position = 0
+    for cycle, kind, item in events:
+        if kind != "trap" or item.get("interrupt") != "1":
+            continue
+        while position < len(commits) and commits[position][0] <= cycle:
+            position += 1
+        before = commits[position - 1][0] if position else 0
+        after = next((entry for entry in commits[position:] if entry[1]["pc"] == item["epc"]), None)
+        if after is None:
+            problems.append(f"trap at edge {cycle}: the instruction at mepc {item['epc']} never commits")
+            continue
+
+        # W held the instruction for at least two edges when the line won
+        if cycle - before >= 2:
+            met[instruction_kind(after[1]["instr"])] += 1
+    if met["store"] < args.min_store or met["pmp"] < args.min_pmp:
+        problems.append(f"interrupts on a waiting store {met['store']} (need {args.min_store}), on a waiting PMP "
+                        f"write {met['pmp']} (need {args.min_pmp})")
+    return verdict(args.events, problems, f"interrupts met a waiting store {met['store']} times, a waiting PMP write "
+                   f"{met['pmp']} times, other instructions {met['other']} times")
+
+
+# ITCM WALK SLOTS AGAINST FETCHES
+
+def check_fetch_scrub(args):
+    # The walk slot gives way to a fetch and to nothing else
+    try:
+        releases = [cycle for cycle, kind, item in event_tuples(os.path.join(args.run, "events.log"))
+                    if kind == "reset" and item["level"] == "1"]
+        scrub, core = {}, set()
+        for parts in read_tcm(args.run):
+            if parts[1] == "i" and parts[2] == "scrub":
+                scrub.setdefault(int(parts[0]), parts[3])
+            elif parts[1] == "i" and parts[3] == "r":
+                core.add(int(parts[0]))
+    except (OSError, ValueError, KeyError, IndexError) as error:
+        return verdict(args.run, [str(error)], "unreadable")
+    if len(releases) != 1 or not scrub:
+        return verdict(args.run, [f"{len(releases)} releases and {len(scrub)} ITCM walk slots"],
+                       "expected one release and a walk")
+
+    # The first window starts in cycle 16,384 after the release, which the
+    # trace numbers as the edge that ends it.
+    start = releases[0] + 1 + INIT_CYCLES
+    last = max(max(scrub), max(core, default=0))
+    problems, windows, moved, offsets = [], 0, 0, collections.Counter()
+    for window in range(start, last - WINDOW_CYCLES, WINDOW_CYCLES):
+        slots = [cycle for cycle in range(window, window + WINDOW_CYCLES) if cycle in scrub]
+        windows += 1
+        if len(slots) != 1:
+            problems.append(f"window from edge {window}: {len(slots)} walk slots")
+            continue
+        offset = slots[0] - window
+        offsets[offset] += 1
+        moved += offset != 0
+        waited = [cycle for cycle in range(window, slots[0]) if cycle not in core]
+        if waited:
+            problems.append(f"window from edge {window}: walk slot at +{offset}, but no fetch held the port at "
+                            f"edges {waited[:4]}")
+    if moved < args.min_moved:
+        problems.append(f"{moved} walk slots gave way to a fetch, {args.min_moved} needed")
+    spread = ", ".join(f"+{offset}: {count}" for offset, count in sorted(offsets.items()))
+    return verdict(args.run, problems, f"{windows} ITCM walk windows, {moved} slots moved by a fetch ({spread})")
+
+
+# APB REGISTER MAP
+
+WINDOW_BYTES = 0x10000
+COMMAND_KEY, CMD_RUN, CMD_RESET = 0xA5C3, 1, 2
+QUIESCE_CYCLES = 5  # shortest controlled reset, stores_idle high in drain cycle 1
+REGISTER_NAMES = {ID: "ID", STATUS: "STATUS", COMMAND: "COMMAND", FATAL_CAUSE: "FATAL_CAUSE",
+                  DRAIN_LIMIT: "DRAIN_LIMIT", WDT_OPEN: "WDT_OPEN", WDT_CLOSE: "WDT_CLOSE", WDT_CTRL: "WDT_CTRL",
+                  WDT_KICK: "WDT_KICK", WDT_COUNT: "WDT_COUNT", LOG_POP: "LOG_POP", **LOG_REGISTERS}
+REGISTER_NAMES.update({COUNTERS + 16 * unit + 4 * error_class: f"COUNTER({unit},{error_class})"
+                       for unit in range(len(UNITS)) for error_class in range(len(CLASSES))})
+WRITE_ONLY = {COMMAND, WDT_KICK, LOG_POP}
+READ_WRITE = {DRAIN_LIMIT, WDT_OPEN, WDT_CLOSE, WDT_CTRL}
+LOCKED = {WDT_OPEN, WDT_CLOSE, WDT_CTRL}
+READ_ONLY = set(REGISTER_NAMES) - WRITE_ONLY - READ_WRITE
+OUTSIDE_MODEL = ("error", "inject", "rollback")
+Line = collections.namedtuple("Line", "number case cycle write address data strb")
+
+
+class OutsideModel(Exception):
+    pass
+
+
+def in_window(address):
+    return ITCM_WINDOW <= address < DTCM_WINDOW + WINDOW_BYTES
+
+
+def name_of(address):
+    if in_window(address):
+        return f"{'ITCM' if address < DTCM_WINDOW else 'DTCM'}_WINDOW+0x{address & (WINDOW_BYTES - 1):04x}"
+    return REGISTER_NAMES.get(address, f"unmapped 0x{address:05x}")
+
+
+# S(e) is the state after edge e. The harness logs a transfer at the edge R
+# that sampled pready. A register read returns S(R - 2), because prdata and
+# pslverr are registered at the end of the setup cycle, and a write takes
+# effect at R itself.
+class SafetyManager:
+    def __init__(self, boot_run):
+        self.boot_run = boot_run
+        self.reset(None)
+
+    def reset(self, release):
+        self.release = release
+        self.run_seen = False
+        self.drain_limit = DRAIN_LIMIT_RESET
+        self.wdt_open = self.wdt_close = self.wdt_ctrl = 0
+        self.wdt_restart = None  # edge after which WDT_COUNT is zero
+        self.sequence_start = None  # edge of an accepted controlled-reset command
+
+        # Only the window writes the TCMs while the core is held, so a word
+        # it has not written reads zero after the initialization.
+        self.tcm = {}
+
+    def init_done(self, edge):
+        return self.release is not None and edge - self.release >= INIT_CYCLES
+
+    def resetting(self, edge):
+        return self.sequence_start is not None and 0 <= edge - self.sequence_start < QUIESCE_CYCLES
+
+    def released(self):
+        return self.boot_run or self.run_seen
+
+    def enabled(self):
+        return bool(self.wdt_ctrl & 1)
+
+    def wdt_count(self, edge):
+        return (edge - self.wdt_restart) & 0xFFFFFFFF if self.enabled() else 0
+
+    def status(self, edge):
+        return ((STATUS_RUN if self.released() else 0) | (STATUS_INIT if self.init_done(edge) else 0) |
+                (STATUS_RESETTING if self.resetting(edge) else 0) | (STATUS_LOCK if self.enabled() else 0))
+
+    def late_fault_before(self, edge):
+        return self.enabled() and self.wdt_restart + self.wdt_close < edge
+
+    def window_refused(self, edge, address, strb):
+        return self.released() or not self.init_done(edge) or address & 3 != 0 or strb != STROBE_WORD
+
+    def read(self, edge_done, address):
+        # pslverr, and prdata or None where the specification leaves it free
+        edge = edge_done - 2
+        if in_window(address):
+            refused = self.window_refused(edge, address, STROBE_WORD)
+            return (True, None) if refused else (False, self.tcm.get(address, 0))
+        if address not in REGISTER_NAMES:
+            return True, None
+        values = {ID: ID_VALUE, STATUS: self.status(edge), DRAIN_LIMIT: self.drain_limit, WDT_OPEN: self.wdt_open,
+                  WDT_CLOSE: self.wdt_close, WDT_CTRL: self.wdt_ctrl, WDT_COUNT: self.wdt_count(edge)}
+
+        # The log and every counter stay empty in a run without error reports
+        return False, values.get(address, 0)
+
+    def write(self, edge_done, address, data, strb):
+        # pslverr, with the write applied when it is accepted
+        edge = edge_done - 2
+        if in_window(address):
+            if self.window_refused(edge, address, strb):
+                return True
+            self.tcm[address] = data
+            return False
+        if address not in REGISTER_NAMES or strb != STROBE_WORD or address in READ_ONLY:
+            return True
+        if address in LOCKED and self.enabled():
+            return True
+
+        # COMMAND
+        if address == COMMAND:
+            key, middle, command = data >> 16, (data >> 2) & 0x3FFF, data & 3
+            if key != COMMAND_KEY or middle != 0 or command not in (CMD_RUN, CMD_RESET):
+                return True
+            if command == CMD_RESET and self.resetting(edge):
+                return True
+            if command == CMD_RUN:
+                self.run_seen = True
+            else:
+                self.sequence_start = edge_done
+            return False
+
+        # WATCHDOG
+        if address == WDT_KICK:
+            if data != WDT_KEY or not self.enabled():
+                return True
+
+            # A kick is judged on WDT_COUNT in its access cycle, S(R - 1)
+            if self.wdt_count(edge_done - 1) < self.wdt_open:
+                raise OutsideModel(f"early kick at WDT_COUNT {self.wdt_count(edge_done - 1)}, the fault is not "
+                                   "modelled")
+            self.wdt_restart = edge_done
+            return False
+        if address == WDT_CTRL:
+            self.wdt_ctrl = data & 3
+            if self.enabled():
+                self.wdt_restart = edge_done
+        elif address == WDT_OPEN:
+            self.wdt_open = data
+        elif address == WDT_CLOSE:
+            self.wdt_close = data
+        elif address == DRAIN_LIMIT:
+            self.drain_limit = data
+        return False
+
+
+def read_schedule(path):
+    lines, case = [], "start"
+    with open(path) as file:
+        for number, text in enumerate(file, 1):
+            heading = re.match(r"^#\s*([A-Z][A-Z0-9 ,-]*)$", text.strip())
+            if heading:
+                case = "-".join(heading.group(1).lower().replace(",", " ").split())
+                continue
+            words = text.split("#", 1)[0].split()
+            if not words:
+                continue
+            strb = None
+            if len(words) == 5 and words[4].startswith("strb="):
+                strb = int(words.pop()[5:], 0)
+            if not (len(words) == 3 and words[1] == "read" and strb is None or
+                    len(words) == 4 and words[1] == "write"):
+                raise ValueError(f"{path}:{number}: expected <edge> read <addr> or <edge> write <addr> <data> "
+                                 "[strb=<mask>]")
+            lines.append(Line(number, case, int(words[0], 0), words[1] == "write", int(words[2], 0),
+                              int(words[3], 0) if len(words) == 4 else 0, strb))
+    return lines
+
+
+def apb_regs(name, schedule, events, boot_run):
+    model = SafetyManager(boot_run)
+    problems, notes = [], []
+    next_line = 0
+    idle_from = None  # edge whose step may start the next transfer
+    previous_done = 0  # edge of the last schedule transfer
+    first_after_reset = in_reset = True
+    reset_edge = None  # edge after which rst_ni went low
+    checked = {"schedule": 0, "other": 0}
+    back_to_back = gaps = 0
+    delayed = []
+
+    def where(line, edge):
+        case = f"case {line.case} (line {line.number})" if line else "loader or dump transfer"
+        return f"{name} {case} edge {edge}"
+
+    for cycle, kind, item in events:
+        if kind in OUTSIDE_MODEL:
+            problems.append(f"{name} edge {cycle}: '{kind}' event, the run must be free of error reports")
+            break
+        if kind == "fatal" and item.get("level") == "1":
+            problems.append(f"{name} edge {cycle}: fatal_o rose, no fatal error is expected")
+            continue
+        if kind == "reset":
+            in_reset = item.get("level") == "0"
+            if in_reset:
+                reset_edge = cycle
+            else:
+                model.reset(cycle)
+                idle_from = cycle
+                first_after_reset = True
+            continue
+        if kind != "apb":
+            continue
+        if not {"write", "addr", "data", "strb", "slverr"} <= item.keys():
+            problems.append(f"{name} edge {cycle}: unparsed APB event {item}")
+            continue
+        write, address = item["write"] == "1", int(item["addr"], 16)
+        data, strb, slverr = int(item["data"], 16), int(item["strb"], 16), item["slverr"] == "1"
+        if in_reset and cycle != reset_edge or idle_from is None:
+            problems.append(f"{name} edge {cycle}: transfer completed with rst_ni low")
+            continue
+        held_over_reset = not in_reset and cycle - 2 < model.release
+
+        # OWNER AND TIMING
+        line = None
+        if next_line < len(schedule):
+            candidate = schedule[next_line]
+            if (candidate.write, candidate.address) == (write, address) and \
+                    (not write or candidate.data == data) and candidate.cycle <= cycle - 2:
+                line = candidate
+                next_line += 1
+
+        # Writes without a strb token and the loader and dump writes drive 4'hF, reads drive zero
+        driven = line.strb if line and line.strb is not None else STROBE_WORD if write else 0
+        if strb != driven:
+            problems.append(f"{where(line, cycle)}: pstrb 0x{strb:x} driven, expected 0x{driven:x}")
+        if held_over_reset:
+            if cycle != model.release + 1:
+                problems.append(f"{where(line, cycle)}: {name_of(address)} held over the reset completed "
+                                f"{cycle - model.release} edges after the release, expected 1")
+        elif line:
+            start = max(line.cycle, idle_from)
+            if not in_window(address) and cycle != start + 2:
+                problems.append(f"{where(line, cycle)}: {name_of(address)} took {cycle - start} edges from its "
+                                f"setup step {start}, expected 2")
+            if start > idle_from:
+                gaps += 1
+            elif not first_after_reset:
+                back_to_back += 1
+            if start > max(line.cycle, previous_done, model.release):
+                delayed.append(str(line.number))
+        if line:
+            previous_done = cycle
+        checked["schedule" if line else "other"] += 1
+        idle_from = cycle
+        first_after_reset = False
+
+        # EXPECTED ANSWER
+        try:
+            if model.late_fault_before(cycle - 1):
+                raise OutsideModel("WDT_COUNT reached WDT_CLOSE, the late fault is not modelled")
+            if held_over_reset:
+                expected_error, expected_data = True, None
+            elif write:
+                expected_error, expected_data = model.write(cycle, address, data, strb), None
+            else:
+                expected_error, expected_data = model.read(cycle, address)
+        except OutsideModel as error:
+            problems.append(f"{where(line, cycle)}: {name_of(address)}: outside the model: {error}")
+            break
+        access = f"write 0x{data:08x}" if write else "read"
+        if slverr != expected_error:
+            problems.append(f"{where(line, cycle)}: {access} {name_of(address)}: pslverr expected "
+                            f"{int(expected_error)}, seen {int(slverr)}")
+        elif expected_data is not None and not slverr and data != expected_data:
+            problems.append(f"{where(line, cycle)}: {access} {name_of(address)}: prdata expected "
+                            f"0x{expected_data:08x}, seen 0x{data:08x}")
+
+    # COMPLETENESS
+    last = max((cycle for cycle, _, _ in events), default=0)
+    if model.late_fault_before(last):
+        problems.append(f"{name}: WDT_COUNT reached WDT_CLOSE before edge {last}, the late fault is not modelled")
+    for line in schedule[next_line:next_line + 5]:
+        problems.append(f"{name} case {line.case} (line {line.number}): {'write' if line.write else 'read'} "
+                        f"{name_of(line.address)} due at edge {line.cycle} never completed")
+    if not back_to_back or not gaps:
+        problems.append(f"{name}: {back_to_back} back-to-back transfers and {gaps} after an idle gap, the schedule "
+                        "needs both")
+    if delayed:
+        notes.append(f"schedule lines {', '.join(delayed)} started late behind loader or dump transfers")
+    summary = (f"{checked['schedule']} of {len(schedule)} schedule transfers and {checked['other']} loader and "
+               f"dump transfers checked, {back_to_back} back to back, {gaps} after an idle gap")
+    return problems, notes, summary
+
+
+def check_apb_regs(args):
+    try:
+        schedule = read_schedule(args.schedule)
+        events = event_tuples(args.events)
+    except (OSError, ValueError) as error:
+        return verdict(args.name, [str(error)], "unreadable")
+    if not schedule:
+        return verdict(args.name, [f"empty schedule {args.schedule}"], "nothing checked")
+    problems, notes, summary = apb_regs(args.name, schedule, events, bool(args.boot_run))
+    for note in notes:
+        print(f"note {args.name}: {note}")
+    return verdict(args.name, problems, summary, limit=40)
+
+
+
+# ROLLBACK TEST
+
+T1, S2, S4, S5, S6, S8, S9 = 6, 18, 20, 21, 22, 24, 25  # registers of the rollback program
+DEVICE_MASK = 0x30  # address bits 4 and 5, which keep a corrupted base in the device region
+LOAD_FAULT = 5
+IRQ_SET = 0x80000008
+FIRST_DELAY, SECTIONS = 8, 48  # the interrupt program requests its line with delay FIRST_DELAY + section
+UPSET_AFTER_REQUEST = 12
+ENTRY_EDGES = 2  # a line driven after edge e is high in cycle e + 1, trap in cycle e + 2
+IRQ_OFFSETS = (0, 1, 2, 3, 8, 16, 24, 31, 32, 33, 34, 35)
+
+
+def rollback_at(lines):
+    return next(i for i, line in enumerate(lines) if " rollback " in line)
+
+
+def retarget(lines, at, pc):
+    target = lines[at].split("pc=")[1].split()[0]
+    lines[at] = lines[at].replace(f"pc={target}", pc)
+
+
+def edit_replay_data(lines):
+    """register value of the first commit after the rollback"""
+    at = next(i for i in range(rollback_at(lines), len(lines)) if " commit " in lines[i] and " rd=" in lines[i])
+    data = lines[at].split(" data=")[1].split()[0]
+    lines[at] = lines[at].replace(f" data={data}", f" data=0x{int(data, 16) ^ 0x100:08x}")
+
+
+def edit_rollback_pc(lines):
+    """rollback PC moved to the commit before the true target"""
+    at = rollback_at(lines)
+    target = lines[at].split("pc=")[1].split()[0]
+    commits = [line for line in lines[:at] if " commit " in line]
+    index = max(i for i, line in enumerate(commits) if f" pc={target} " in line)
+    retarget(lines, at, "pc=" + commits[index - 1].split("pc=")[1].split()[0])
+
+
+def edit_interrupt_late(lines):
+    """first interrupt trap after the rollback moved behind the commit that follows it"""
+    trap = next(i for i in range(rollback_at(lines), len(lines)) if " trap " in lines[i] and "interrupt=1" in lines[i])
+    lines.insert(next(i for i in range(trap, len(lines)) if " commit " in lines[i]), lines.pop(trap))
+
+
+def edit_rollback_dropped(lines):
+    """rollback removed, so the discarded interval stays in the stream"""
+    del lines[rollback_at(lines)]
+
+
+def edit_refetch_pc(lines):
+    """rollback PC set to the last commit before it, while the replay starts at the true target"""
+    at = rollback_at(lines)
+    retarget(lines, at, "pc=" + next(line for line in reversed(lines[:at]) if " commit " in line).split("pc=")[1].split()[0])
+
+
+def latest_boundary(load_pc):
+    """DTCM rollback moved to the boundary just before its load, as when the interval had just opened"""
+    def edit(lines):
+        at = rollback_at(lines)
+        retarget(lines, at, f"pc=0x{load_pc:08x}")
+        load = next(i for i in range(at, len(lines)) if f" commit pc=0x{load_pc:08x} " in lines[i])
+        lines[at + 1:load] = [line for line in lines[at + 1:load] if " commit " not in line]
+    edit.__name__ = "latest_boundary"
+    return edit
+
+
+def load_fault_in_replay(load_pc, address):
+    """first replayed commit of a load turned into a load access fault"""
+    def edit(lines):
+        load = next(i for i in range(rollback_at(lines), len(lines)) if f" commit pc=0x{load_pc:08x} " in lines[i])
+        lines[load] = f"{lines[load].split()[0]} trap interrupt=0 cause=0x{LOAD_FAULT:08x} epc=0x{load_pc:08x} " \
+            f"tval=0x{address:08x}"
+    edit.__name__ = "load_fault_on_clean_word"
+    return edit
+
+
+def edit_fault_address(lines):
+    """mtval of the first load access fault moved to the next word"""
+    at = next(i for i, line in enumerate(lines) if " trap " in line and " cause=0x00000005 " in line)
+    tval = lines[at].split("tval=")[1].split()[0]
+    lines[at] = lines[at].replace(f"tval={tval}", f"tval=0x{int(tval, 16) + 4:08x}")
+
+
+def device_read_lines(lines):
+    """line numbers of the AR and R handshakes of the last device read"""
+    requests, pairs = [], []
+    for i, line in enumerate(lines):
+        if " axi ch=ar " in line:
+            requests.append(i)
+        elif " axi ch=r " in line and requests:
+            request = requests.pop(0)
+            if int(lines[request].split("addr=")[1].split()[0], 16) >= TOHOST:
+                pairs.append((request, i))
+    return pairs[-1]
+
+
+def edit_device_value(lines):
+    """one bit of the last device read beat flipped"""
+    at = device_read_lines(lines)[1]
+    data = lines[at].split(" data=")[1].split()[0]
+    lines[at] = lines[at].replace(f" data={data}", f" data=0x{int(data, 16) ^ 0x100:08x}")
+
+
+def edit_device_read_twice(lines):
+    """last device read made a second time on AXI"""
+    request, response = device_read_lines(lines)
+    lines.insert(response + 1, lines[response])
+    lines.insert(request + 1, lines[request])
+
+
+def upset_before_reader(events, reader_pc, register, offset):
+    """double-bit error of a register at the third older commit of its reader plus offset"""
+    commits = [e for e in events if e["kind"] == "commit"]
+    reader = next(i for i, e in enumerate(commits) if int(e["pc"], 16) == reader_pc)
+    cycle = commits[reader - 3]["cycle"] + offset
+
+    def edit(lines):
+        at = next(i for i, line in enumerate(lines) if line.split()[0].isdigit() and int(line.split()[0]) > cycle)
+        for bit in (3, 17):
+            lines.insert(at, f"{cycle} inject path={REGFILE.format(register)} replica=- bit={bit}")
+    edit.__name__ = f"upset_x{register}_{'minus' if offset < 0 else 'plus'}{abs(offset)}"
+    return edit, cycle
+
+
+def successor_misses(events):
+    """Commit pairs without a trap between whose second PC is not the successor of the first"""
+    registers, before, previous, misses, count = [0] * 32, None, None, [], 0
+    for event in events:
+        if event["kind"] == "trap":
+            previous = None
+        if event["kind"] == "devret" and int(event["rd"]):
+            registers[int(event["rd"])] = int(event["data"], 16)
+        if event["kind"] != "commit":
+            continue
+        commit = {"pc": int(event["pc"], 16), "instr": int(event["instr"], 16)}
+        if previous is not None:
+            expected = checks.successor(previous, before)
+            count += expected is not None
+            if expected is not None and expected != commit["pc"]:
+                misses.append(f"0x{previous['instr']:x} at 0x{previous['pc']:08x} gives 0x{expected:08x}, "
+                              f"next commit at 0x{commit['pc']:08x}")
+        before = list(registers)
+        if "rd" in event and int(event["rd"]) and event.get("devload") != "1":
+            registers[int(event["rd"])] = int(event["data"], 16)
+        previous = commit
+    return count, misses
+
+
+def test_rollback(args):
+    fresh(args.out)
+    label = symbols(args.nm, args.elf)
+    spike_folder = os.path.join(args.out, "spike")
+    if run_spike(args.elf, spike_folder).returncode != 0:
+        print("FAIL rollback: Spike run failed")
+        return 1
+    spike = checks.spike_stream(os.path.join(spike_folder, "spike_commits.log"))
+    restore = set()
+    report = Tally("test-top-rollback")
+
+    def run(folder, seed, latency, upsets=(), elf=None, max_cycles=100000):
+        inject = [f"+inject={write_upsets(folder, upsets)}"] if upsets else []
+        run_harness(args.harness, folder, elf or args.elf, f"+seed={seed}", f"+axi_latency={latency}",
+                    f"+max_cycles={max_cycles}", *inject)
+        return events_of(folder)
+
+    def model_problems(elf, events_path):
+        return checks.run_model(args.model, elf, events_path)[1]
+
+    def plain(seed, latency):
+        events = run(os.path.join(args.out, seed, "fault_free"), seed, latency)
+        if not any(e["kind"] == "end" and e["status"] == "pass" for e in events):
+            raise RuntimeError(f"fault-free run of seed {seed} does not pass")
+        return events
+
+    def commit_cycle(events, pc):
+        return next(e["cycle"] for e in events if e["kind"] == "commit" and int(e["pc"], 16) == pc)
+
+    def case(name, seed, latency, upsets, extra=None):
+        folder = os.path.join(args.out, seed, name)
+        events = run(folder, seed, latency, upsets)
+        result = checks.check(folder, args.elf, spike=True, model=args.model)
+        problems = result["problems"] + ([] if result["rollbacks"] else ["no rollback"]) + \
+            (extra(events, result) if extra else [])
+        restore.update(result["restore"])
+        where = ", ".join(f"cycle {c} to {pc}" for c, pc in result["rollback_list"]) or "no rollback"
+        report(name, problems, f"(seed {seed}) {where}")
+
+    def never_on_axi(address):
+        def check(events, result):
+            bad = [e for e in events if e["kind"] == "axi" and e["ch"] in ("ar", "aw") and int(e["addr"], 16) == address]
+            return [f"corrupted address 0x{address:08x} on AXI at cycle {bad[0]['cycle']}"] if bad else []
+        return check
+
+    def planted_copy(source, edit):
+        folder = os.path.join(args.out, "planted", edit.__name__)
+        os.makedirs(folder, exist_ok=True)
+        lines = text_of(source, "events.log").splitlines()
+        edit(lines)
+        with open(os.path.join(folder, "events.log"), "w") as file:
+            file.write("\n".join(lines) + "\n")
+        return folder
+
+    # REGISTER FILE OPERAND
+    seed = "rollback-operand"
+    events = plain(seed, "0:6")
+    case("regfile_operand", seed, "0:6", double(commit_cycle(events, label["operand_use"]) - 4, REGFILE.format(S2)))
+
+    # BEFORE THE FIRST CHECKPOINT COMMITS
+    seed = "rollback-first-interval"
+    events = plain(seed, "0:6")
+    case("before_first_checkpoint", seed, "0:6", double(commit_cycle(events, label["early_use"]) - 4, REGFILE.format(T1)),
+         lambda ev, res: [] if res["rollback_list"] and res["rollback_list"][0][1] == f"0x{RESET_PC:08x}"
+         else ["rollback target is not the reset PC"])
+
+    # DTCM LOAD DATA
+    # The word is upset while the load reads it and restored after, so the
+    # replayed load reads it clean, as after an upset of the read data.
+    seed = "rollback-dtcm"
+    events = plain(seed, "0:6")
+    load = commit_cycle(events, label["dtcm_load"])
+    dtcm_word = DTCM_BASE + 0x200
+    path = dtcm_path(0x200 // 4)
+    case("dtcm_load_data", seed, "0:6", double(load - 5, path) + double(load + 1, path))
+
+    # PERSISTENT DTCM ERROR
+    # The word stays bad, so the replayed load takes the load access fault.
+    # The program has no trap handler, and the run ends in a fetch fault loop.
+    persistent = os.path.join(args.out, seed, "dtcm_persistent")
+    events = run(persistent, seed, "0:6", double(load - 5, path), max_cycles=load + 2000)
+    at = next((i for i, e in enumerate(events) if e["kind"] == "rollback"), None)
+    after = None if at is None else next((e for e in events[at:] if e["kind"] == "trap" or e["kind"] == "commit"
+                                          and int(e["pc"], 16) == label["dtcm_load"]), None)
+    problems = [] if after and after["kind"] == "trap" and int(after["cause"], 16) == LOAD_FAULT and \
+        int(after["epc"], 16) == label["dtcm_load"] and int(after["tval"], 16) == dtcm_word else \
+        [f"replayed load: expected a load access fault at 0x{label['dtcm_load']:08x} with mtval 0x{dtcm_word:08x}, "
+         f"seen {after['text'] if after else 'nothing'}"]
+    problems += model_problems(args.elf, os.path.join(persistent, "events.log"))
+    run_events = checks.Run(events)
+    problems += [p for p in [checks.spike_difference(run_events, persistent, args.elf,
+                                                     len(run_events.commits()) + 200)] if p]
+    report("dtcm_persistent", problems, f"(seed {seed}) load access fault after the rollback")
+
+    # JOURNAL ENTRY
+    seed = "rollback-journal"
+    events = plain(seed, "0:6")
+    case("journal_entry", seed, "0:6", double(commit_cycle(events, label["journal_zone"]) + 4, JOURNAL, (5, 40)))
+
+    # CYCLE OF A CHECKPOINT COMMIT
+    # The interval of the AXI store commits shortly before the store leaves on
+    # AXI, so the upset is swept over the cycles before its write handshake.
+    seed = "rollback-checkpoint-commit"
+    events = plain(seed, "0:0")
+    store = commit_cycle(events, label["ckpt_zone"] - 4)
+    handshake = next(e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "aw" and e["cycle"] > store)
+    for offset in range(8):
+        case(f"checkpoint_commit_minus{offset}", seed, "0:0", double(handshake - offset, REGFILE.format(S4)))
+
+    # BASE REGISTER OF A DEVICE LOAD AND STORE
+    # A device load reads its base long before it issues from W, so the upset goes in early.
+    seed = "rollback-device-base"
+    events = plain(seed, "0:6")
+    corrupted = never_on_axi((TOHOST ^ DEVICE_MASK) + 0x14)
+    case("device_load_base", seed, "0:6",
+         double(commit_cycle(events, label["dev_load_use"]) - 12, REGFILE.format(S5), (4, 5)), corrupted)
+    case("device_store_base", seed, "0:6",
+         double(commit_cycle(events, label["dev_store_use"]) - 4, REGFILE.format(S6), (4, 5)), corrupted)
+
+    # DEVICE READ OUTSTANDING, STORE BUFFER FULL
+    def outstanding(events, result):
+        if not result["rollback_list"]:
+            return []
+        at = result["rollback_list"][0][0]
+        reads = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "ar" and int(e["addr"], 16) >= TOHOST]
+        answers = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "r"]
+        if any(r < at and (all(not r <= a < at for a in answers) or any(a > at for a in answers)) for r in reads):
+            return []
+        return [f"no AXI device read outstanding at the rollback in cycle {at}"]
+
+    seed = "rollback-device-outstanding"
+    events = plain(seed, "30:40")
+    case("device_read_outstanding", seed, "30:40", double(commit_cycle(events, label["dev_read"]) + 2,
+                                                          REGFILE.format(S8)), outstanding)
+
+    # PMP WRITE, THEN A ROLLBACK
+    seed = "rollback-pmp"
+    events = plain(seed, "0:6")
+    pmp = commit_cycle(events, label["pmp_write"])
+    case("pmp_then_regfile", seed, "0:6", double(pmp - 1, REGFILE.format(S9)))
+    case("pmp_own_journal_entry", seed, "0:6", double(pmp - 1, JOURNAL, (7, 33)))
+
+    # CHECKPOINT BANK, FATAL STOP
+    # The safety manager stops the core once fatal_o rises, so the run ends in
+    # the cycle watchdog. It passes when the report and fatal_o come within the
+    # bound and every commit before the stop is one of Spike's.
+    seed = "rollback-bank"
+    events = plain(seed, "0:6")
+    first = min(e["cycle"] for e in events if e["kind"] == "commit")
+    latencies = []
+    for bank, register, offset in ((0, 8, 10), (1, 9, 40), (0, 31, 70), (1, 0, 100), (1, 20, 130), (0, 18, 160)):
+        cycle = first + offset
+        events = run(os.path.join(args.out, seed, f"bank_{bank}_{register}"), seed, "0:6",
+                     double(cycle, BANK_PATH.format(bank, register)), max_cycles=cycle + 2000)
+        reports = [e["cycle"] - cycle for e in events if e["kind"] == "error" and int(e["unit"]) == UNIT_CHECKPOINT
+                   and int(e["class"]) == FATAL and int(e["addr"], 16) == bank << 5 | register and e["cycle"] > cycle]
+        rises = [e["cycle"] - cycle for e in events if e["kind"] == "fatal" and e["level"] == "1"]
+        end = next((e["status"] for e in events if e["kind"] == "end"), "none")
+        problems = [] if reports and reports[0] <= FATAL_BOUND else \
+            [f"fatal report {reports[0]} cycles after the upset, bound {FATAL_BOUND}" if reports else
+             f"no fatal report for bank {bank} register {register}"]
+        latencies += reports[:1] if not problems else []
+        if not rises or rises[0] > FATAL_BOUND:
+            problems.append(f"fatal_o {'never rose' if not rises else f'rose {rises[0]} cycles after the upset'}, "
+                            f"bound {FATAL_BOUND}")
+        if end != "timeout":
+            problems.append(f"run ended with {end}, expected the stop after fatal_o")
+        commits = [c for c in checks.Run(events).commits() if not (c["store"] and c["store"][0] == TOHOST)]
+        wrong = next((i for i, c in enumerate(commits)
+                      if i >= len(spike) or checks.commit_key(c) != checks.commit_key(spike[i])), None)
+        if wrong is not None:
+            problems.append(f"commit {wrong} at 0x{commits[wrong]['pc']:08x} is not Spike's")
+        report(f"bank_{bank}_{register}", problems, f"(seed {seed}) upset at cycle {cycle}, {len(commits)} commits "
+               f"before the stop")
+    if latencies:
+        print(f"checkpoint bank fatal report latency: {min(latencies)} to {max(latencies)} cycles, bound {FATAL_BOUND}")
+
+    # INTERRUPT DURING A ROLLBACK
+    # The upset goes in at a fixed distance from the request of each section,
+    # so the request delay alone moves the rise across the restore window.
+    seed = "rollback-interrupt"
+    irq_elf = args.irq_elf
+    irq_plain = os.path.join(args.out, seed, "fault_free")
+    events = run(irq_plain, seed, "0:0", elf=irq_elf)
+    problems = model_problems(irq_elf, os.path.join(irq_plain, "events.log"))
+    requests = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "aw" and int(e["addr"], 16) == IRQ_SET]
+    if not any(e["kind"] == "end" and e["status"] == "pass" for e in events) or problems or len(requests) != SECTIONS:
+        report("interrupt fault-free run", problems or ["run does not pass"], f"(seed {seed}) {len(requests)} requests")
+        requests = []
+
+    def irq_case(section):
+        upset = requests[section] + UPSET_AFTER_REQUEST
+        folder = os.path.join(args.out, seed, f"interrupt_section{section}")
+        events = run(folder, seed, "0:0", double(upset, REGFILE.format(S2)), elf=irq_elf)
+        result = checks.check(folder, irq_elf, spike=True, model=args.model)
+        problems = list(result["problems"])
+        rollbacks = [e for e in events if e["kind"] == "rollback"]
+        if len(rollbacks) != 1:
+            return folder, None, problems + [f"{len(rollbacks)} rollbacks, expected one"]
+        at, target = rollbacks[0]["cycle"], int(rollbacks[0]["pc"], 16)
+        rise = next((e["cycle"] for e in events if e["kind"] == "irq" and e["level"] == "1"
+                     and e["cycle"] > requests[section]), None)
+        trap = next((e for e in events if e["kind"] == "trap" and e["interrupt"] == "1" and rise is not None
+                     and e["cycle"] >= rise), None)
+        if trap is None:
+            return folder, None, problems + ["no interrupt trap after the line rose"]
+        first_commit = next((e["cycle"] for e in events if e["kind"] == "commit" and e["cycle"] > at), 0)
+        if trap["cycle"] != rise + ENTRY_EDGES:
+            problems.append(f"trap at cycle {trap['cycle']}, line driven after edge {rise}, expected "
+                            f"{rise + ENTRY_EDGES}")
+        if not at <= trap["cycle"] < first_commit:
+            problems.append(f"trap at cycle {trap['cycle']} outside the restore window {at} to {first_commit}")
+        if int(trap["epc"], 16) != target:
+            problems.append(f"mepc {trap['epc']}, expected the rollback target 0x{target:08x}")
+        return folder, trap["cycle"] - at, problems
+
+    offsets, folder = [], None
+    if requests:
+        # The longest delay puts the rise after the replay, which gives the upset-to-rollback time
+        probe = run(os.path.join(args.out, seed, "probe"), seed, "0:0",
+                    double(requests[-1] + UPSET_AFTER_REQUEST, REGFILE.format(S2)), elf=irq_elf)
+        rolled = next((e["cycle"] for e in probe if e["kind"] == "rollback"), None)
+        if rolled is None:
+            report("interrupt cases", ["the probe upset gives no rollback"], "")
+        for wanted in IRQ_OFFSETS if rolled is not None else []:
+            section = wanted + UPSET_AFTER_REQUEST + rolled - requests[-1] - UPSET_AFTER_REQUEST - ENTRY_EDGES - \
+                FIRST_DELAY
+            if not 0 <= section < SECTIONS:
+                report(f"interrupt_offset{wanted}", [f"no section with delay {FIRST_DELAY + section}"], "")
+                continue
+            folder, offset, problems = irq_case(section)
+            offsets.append(offset)
+            report(f"interrupt_offset{wanted}", problems, f"(seed {seed}, delay {FIRST_DELAY + section}) trap "
+                   f"{offset} cycles after the rollback" + ("" if offset == wanted else f", planned {wanted}"))
+
+        # The model must reject a replay that no restore point explains
+        for edit in (edit_replay_data, edit_rollback_pc) if folder else []:
+            edited = planted_copy(folder, edit)
+            found = model_problems(irq_elf, os.path.join(edited, "events.log"))
+            report(f"model rejects {edit.__name__}", [] if any("rollback target" in p for p in found) else
+                   ["the model does not report the rollback target"], (found or ["no problem found"])[0][:160])
+    print(f"interrupt trap offsets from the rollback, cycles: {sorted(o for o in offsets if o is not None)}")
+
+    # PLANTED FAULTS
+    # Each edit of a copy of a passing run must fail the check it aims at.
+    outstanding_run = os.path.join(args.out, "rollback-device-outstanding", "device_read_outstanding")
+    spike_cases = [(edit, folder, irq_elf) for edit in (edit_replay_data, edit_interrupt_late, edit_rollback_dropped)
+                   if offsets] + [(edit, outstanding_run, args.elf) for edit in (edit_device_value, edit_device_read_twice)]
+    for edit, source, elf in spike_cases:
+        result = checks.check(planted_copy(source, edit), elf, spike=True)
+        problem = next((p for p in result["problems"] if p.startswith("Spike")), "no Spike difference")
+        report(f"Spike on the edited stream rejects {edit.__name__}", [] if not result["spike"] else [problem],
+               problem[:160])
+
+    # A DTCM rollback reports the load address, not a PC, so the latest
+    # restore point is found from the last commit and its successor.
+    dtcm_run = os.path.join(args.out, "rollback-dtcm", "dtcm_load_data")
+    edit = latest_boundary(label["dtcm_load"])
+    result = checks.check(planted_copy(dtcm_run, edit), args.elf, spike=True)
+    report("DTCM rollback to the boundary just before its load is accepted",
+           result["problems"] or ([] if result["discarded"] == [0] else [f"discarded {result['discarded']}"]),
+           (result["problems"] or [f"discarded {result['discarded']}"])[0][:160])
+    for fault in (edit_refetch_pc, edit_replay_data):
+        def both(lines, fault=fault):
+            edit(lines)
+            fault(lines)
+        both.__name__ = f"latest_boundary_{fault.__name__}"
+        result = checks.check(planted_copy(dtcm_run, both), args.elf, spike=True)
+        report(f"check rejects {both.__name__}", [] if result["problems"] else ["no problem found"],
+               (result["problems"] or ["no problem found"])[0][:160])
+
+    # The load access fault is right only while the word is still bad
+    for source, fault in ((dtcm_run, load_fault_in_replay(label["dtcm_load"], dtcm_word)),
+                          (persistent, edit_fault_address)):
+        copy = planted_copy(source, fault)
+        found = model_problems(args.elf, os.path.join(copy, "events.log"))
+        report(f"model rejects {fault.__name__}", [] if found else ["model passes"], (found or ["passes"])[0][:160])
+    run_events = checks.Run(events_of(copy))
+    problem = checks.spike_difference(run_events, copy, args.elf, len(run_events.commits()) + 200)
+    report("Spike refuses a load access fault at another address", [] if problem and "GS_SPIKE FAIL" in problem
+           else ["Spike follows it"], problem or "no Spike difference")
+
+    for source in (os.path.join(args.out, "rollback-dtcm", "fault_free"), irq_plain):
+        count, misses = successor_misses(events_of(source))
+        report(f"successor PC of {count} commits in {source}", misses[:1] if count else ["no commit"],
+               misses[0] if misses else f"{count} commits")
+
+    raw = os.path.join(args.out, "planted", "raw_trace")
+    status = run_spike(args.elf, raw, os.path.join(outstanding_run, "events.log"))
+    refusal = next((line.strip() for line in text_of(raw, "spike.out").splitlines() if "has a rollback" in line), "")
+    report("Spike refuses a trace with a rollback", [] if status.returncode and refusal else ["Spike follows it"],
+           refusal)
+
+    # A reader must roll back when its third older commit follows the upset,
+    # and may commit when it does not. The later compressed reader of s2 then
+    # holds the error.
+    source = os.path.join(args.out, "rollback-operand", "fault_free")
+    for offset in (-1, 0):
+        edit, cycle = upset_before_reader(events_of(source), label["operand_use"], S2, offset)
+        folder = planted_copy(source, edit)
+        result = subprocess.run([args.model, args.elf, "--events", os.path.join(folder, "events.log"), "--quiet"],
+                                capture_output=True, text=True)
+        missed = [line for line in result.stdout.splitlines() if "rollback before" in line]
+        at_reader = any(f"before 0x{label['operand_use']:08x} reads x{S2}," in line for line in missed)
+        caught = result.returncode != 0 and (at_reader if offset < 0 else not at_reader and bool(missed))
+        report(f"model with x{S2} upset after edge {cycle} ({edit.__name__})", [] if caught else ["not caught"],
+               missed[0] if missed else "no missed rollback reported")
+
+    print(f"rollback to first commit, cycles: {sorted(restore)}")
+    if len(restore) != 1:
+        report("restore time", ["restore time is not one value"], "")
+    return report.finish()
+
+
+# REQUIREMENT CHECKS
+
+REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX = (name.split("[")[0] + "[" for name in (REGFILE, BANK_PATH, JOURNAL))
+LOG_VALID = 1 << 31
+STORE_BUFFER_ENTRIES = 16
+
+
+# RUNS AND LOGS
+
+def dump_values(folder):
+    """Registers read by the APB dump, keyed by name and log entry, and the dump's first edge."""
+    path = os.path.join(folder, "apb_dump.log")
+    values = {}
+    for read in read_dump(path):
+        values.setdefault((read["reg"], read["entry"]), read["data"])
+    return values, dump_start(path)
+
+
+def harness_run(args, elf, folder, *extra):
+    run = run_harness(args.harness, folder, elf, f"+seed={args.seed}", f"+axi_latency={args.latency}",
+                      f"+max_cycles={args.max_cycles}", *extra)
+
+    # The harness exits with status 1 when a run ends at its APB dump. Only the
+    # FAIL lines of such a run count.
+    dumped = any(option.startswith("+apb_dump_at=") for option in extra)
+    return run.failures() + ([] if run.status == 0 or dumped else [f"harness run failed, see {folder}"])
+
+
+def checked_run(args, elf, folder):
+    status, output = run_checked(args.harness, elf, folder, f"+seed={args.seed}", f"+axi_latency={args.latency}",
+                                 f"+max_cycles={args.max_cycles}")
+    print(output.rstrip())
+    return status == 0
+
+
+def upset_run(args, elf, folder, upsets, *extra):
+    return harness_run(args, elf, folder, f"+inject={write_upsets(folder, upsets)}", *extra)
+
+
+def first_commit(events, pc):
+    return next(cycle for cycle, kind, item in events if kind == "commit" and int(item["pc"], 16) == pc)
+
+
+def release_edge(events):
+    return max(cycle for cycle, kind, item in events if kind == "reset" and item["level"] == "1")
+
+
+def symbol_address(args, name):
+    return symbols(args.nm, args.elf)[name]
+
+
+# SINGLE-BIT ARRAY ERRORS
+
+# Registers that ecc_single.S writes once before its loop and reads in every iteration
+CONSTANT_REGISTERS = list(range(18, 28))
+LOOP_REGISTERS = [5, 6, 7, 11, 12, 13, 14, 28, 29, 30]
+
+# Report windows after the upset edge. The walker reads a bank word within 64
+# cycles of its upset, a journal entry drains behind at most 8 others, and
+# each report follows one cycle later (checkpoint specification).
+BANK_WINDOW, JOURNAL_WINDOW = 1 + 64, 1 + 8 + 1
+
+
+def draw_array_upsets(rng, first, last, spacing):
+    upsets, last_bit = [], {}
+    for index, cycle in enumerate(range(first, last, spacing)):
+        if index % 3 == 2:
+            upsets.append((cycle, JOURNAL, "-", rng.randrange(JOURNAL_BITS)))
+            continue
+        path = REGFILE.format(rng.choice(CONSTANT_REGISTERS)) if index % 3 == 0 else \
+            BANK_PATH.format(rng.randrange(2), rng.choice(CONSTANT_REGISTERS + LOOP_REGISTERS))
+        # A word upset again gets another bit, so a missed write-back leaves two.
+        bit = rng.choice([bit for bit in range(WORD_BITS) if bit != last_bit.get(path)])
+        last_bit[path] = bit
+        upsets.append((cycle, path, "-", bit))
+    return upsets
+
+
+def expected_report(path, spacing):
+    """Unit, address and window of the one correction report that an upset of this word must give."""
+    index = int(path.rsplit("[", 1)[1].rstrip("]"))
+    if path.startswith(REGFILE_PREFIX):
+        return UNIT_DECODE, index, spacing - 1
+    if path.startswith(BANK_PREFIX):
+        return UNIT_CHECKPOINT, int(path[len(BANK_PREFIX)]) << 5 | index, BANK_WINDOW
+    if path.startswith(JOURNAL_PREFIX):
+        return UNIT_CHECKPOINT, 0x100 + index, JOURNAL_WINDOW
+    raise ValueError(f"no report rule for {path}")
+
+
+def correction_problems(folder, spacing):
+    events = folder_events(folder)
+    upsets = [(cycle, item["path"]) for cycle, kind, item in events if kind == "inject"]
+    reports = [(cycle, int(item["unit"]), int(item["class"]), int(item["addr"], 16))
+               for cycle, kind, item in events if kind == "error"]
+    problems = [] if upsets else ["no upset was applied"]
+    matched = set()
+    for cycle, path in upsets:
+        unit, address, window = expected_report(path, spacing)
+        found = [index for index, (at, report_unit, _, report_address) in enumerate(reports)
+                 if cycle < at <= cycle + window and (report_unit, report_address) == (unit, address)]
+        classes = [reports[index][2] for index in found]
+        if classes != [CORRECTED]:
+            problems.append(f"upset of {path} after edge {cycle}: reports of class {classes} from unit {unit} at "
+                            f"address 0x{address:x} within {window} cycles, expected one corrected report")
+        matched.update(found)
+    problems += [f"report at edge {at} (unit {unit}, class {error_class}, address 0x{address:x}) has no upset"
+                 for index, (at, unit, error_class, address) in enumerate(reports) if index not in matched]
+    return problems
+
+
+def ecc_single(args, tally):
+    golden_folder = os.path.join(args.out, "fault_free")
+    if not checked_run(args, args.elf, golden_folder):
+        return tally("ecc-single", ["fault-free run failed"], "no upset run")
+    golden = traces(golden_folder)
+    loop = symbol_address(args, "loop")
+    loop_commits = [cycle for cycle, kind, item in folder_events(golden_folder)
+                    if kind == "commit" and int(item["pc"], 16) == loop]
+    first, last = loop_commits[0] + 50, loop_commits[-1] - args.spacing
+    upsets = draw_array_upsets(random.Random(args.seed), first, last, args.spacing)
+
+    def problems_of(folder, count):
+        applied = sum(1 for _, kind, _ in folder_events(folder) if kind == "inject")
+        return ([] if applied == count else [f"{applied} upsets applied of {count}"]) + \
+            trace_difference(golden, traces(folder)) + correction_problems(folder, args.spacing)
+
+    folder = os.path.join(args.out, "upsets")
+    problems = upset_run(args, args.elf, folder, upsets) + problems_of(folder, len(upsets))
+    counts = [sum(1 for _, path, _, _ in upsets if path.startswith(prefix))
+              for prefix in (REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX)]
+    tally("ecc-single", problems, f"{len(upsets)} single-bit upsets (register file {counts[0]}, "
+          f"checkpoint banks {counts[1]}, journal {counts[2]}) from edge {first} to {last}")
+
+    # PLANTED CONTROLS
+    # A second bit in the first register file upset leaves an uncorrectable
+    # word, and a deleted report stands for a correction never reported.
+    cycle, path, _, bit = upsets[0]
+    doubled = sorted(upsets + [(cycle, path, "-", (bit + 11) % WORD_BITS)])
+    folder_doubled = os.path.join(args.out, "control_double_bit")
+    upset_run(args, args.elf, folder_doubled, doubled)
+    found = problems_of(folder_doubled, len(doubled))
+    tally("control-double-bit", [] if found else ["the planted fault was not caught"],
+          f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}: "
+          f"{found[0] if found else 'nothing found'}")
+
+    def delete_report(lines):
+        index = next(index for index, line in enumerate(lines) if f" error unit={UNIT_DECODE} " in line)
+        return lines[:index] + lines[index + 1:], f"report '{lines[index].strip()}' deleted"
+
+    control(args, tally, "unreported", folder, delete_report, lambda folder: correction_problems(folder, args.spacing))
+
+
+# WINDOWED WATCHDOG
+
+class Watchdog:
+    """The watchdog of the safety manager specification, stepped on the APB completions of a run."""
+
+    def __init__(self):
+        self.open = self.close = self.ctrl = 0
+        self.zero = None  # first cycle with WDT_COUNT zero
+        self.stopped = False
+        self.faults = []  # (cycle, kind)
+        self.kicks = []   # (cycle, WDT_COUNT, verdict)
+
+    def enabled(self):
+        return bool(self.ctrl & 1)
+
+    def advance(self, cycle):
+        """Late faults in cycles before this one."""
+        while self.enabled() and not self.stopped and self.zero + self.close < cycle:
+            self.fault(self.zero + self.close, "late")
+
+    def fault(self, cycle, kind):
+        self.faults.append((cycle, kind))
+        if self.ctrl & 2:
+            self.zero = cycle + 1
+        else:
+            self.stopped = True
+
+    def transfer(self, cycle, write, address, data):
+        """Expected error response and read data of a transfer that completes at this edge."""
+        setup = cycle - 1
+        self.advance(setup)
+        if not write:
+            count = 0 if not self.enabled() or self.stopped else setup - self.zero
+            return 0, {WDT_OPEN: self.open, WDT_CLOSE: self.close, WDT_CTRL: self.ctrl, WDT_COUNT: count}.get(address)
+        self.advance(cycle)
+        if address in (WDT_OPEN, WDT_CLOSE, WDT_CTRL):
+            if self.enabled():
+                return 1, None
+            if address == WDT_CTRL:
+                self.ctrl = data & 3
+                self.zero = cycle + 1
+            elif address == WDT_OPEN:
+                self.open = data
+            else:
+                self.close = data
+            return 0, None
+        if address != WDT_KICK:
+            return None, None
+        if data != WDT_KEY or not self.enabled():
+            return 1, None
+        count = None if self.stopped else cycle - self.zero
+        verdict = "stopped" if self.stopped else "early" if count < self.open else "good"
+        self.kicks.append((cycle, count, verdict))
+        if verdict == "early":
+            self.fault(cycle, "early")
+        elif verdict == "good":
+            self.zero = cycle + 1
+        return 0, None
+
+
+def watchdog_problems(folder, fatal_action, required=(), late_required=False):
+    problems = []
+    events = folder_events(folder)
+    values, dump_edge = dump_values(folder)
+    watchdog = Watchdog()
+
+    # SCHEDULED TRANSFERS
+    for cycle, kind, item in events:
+        if kind != "apb" or cycle > dump_edge:
+            continue
+        address, data = int(item["addr"], 16), int(item["data"], 16)
+        error, expected = watchdog.transfer(cycle, item["write"] == "1", address, data)
+        if error is None:
+            problems.append(f"transfer to 0x{address:05x} at edge {cycle} is outside this test")
+        elif int(item["slverr"]) != error or expected not in (None, data):
+            problems.append(f"transfer to 0x{address:05x} at edge {cycle}: pslverr {item['slverr']} data 0x{data:x}, "
+                            f"expected pslverr {error}" + (f" data 0x{expected:x}" if expected is not None else ""))
+    watchdog.advance(dump_edge)
+    faults = list(watchdog.faults)
+    watchdog.advance(max(cycle for cycle, kind, _ in events if kind == "apb"))
+    if watchdog.faults != faults:
+        problems.append(f"a fault falls inside the APB dump from edge {dump_edge}, move the dump")
+    verdicts = {(verdict, count) for _, count, verdict in watchdog.kicks}
+    problems += [f"case not reached: kick {verdict} at WDT_COUNT {count}" for verdict, count in required
+                 if (verdict, count) not in verdicts]
+    if late_required and not any(kind == "late" for _, kind in faults):
+        problems.append("case not reached: late fault")
+
+    # FATAL OUTPUT AND RESTARTS
+    rises = [cycle for cycle, kind, item in events if kind == "fatal" and item["level"] == "1"]
+    expected_rises = [faults[0][0] + 1] if fatal_action and faults else []
+    if rises != expected_rises:
+        problems.append(f"fatal_o rose at {rises}, expected {expected_rises}")
+    commits = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "commit"]
+    for fault, _ in [] if fatal_action else faults:
+        quiet = [cycle for cycle, _ in commits if fault + 1 < cycle <= fault + 6]
+        restart = [cycle for cycle, pc in commits if fault + 6 < cycle <= fault + 64 and pc == RESET_PC]
+        if quiet or not restart:
+            problems.append(f"fault at edge {fault}: commits at {quiet} while quiesced, reset PC commits at "
+                            f"{restart[:1]}")
+
+    # COUNTERS AND LOG
+    # TB is zero in the first cycle with rst_ni high, and a fault at edge n
+    # is taken in the cycle that starts at edge n - 1.
+    expected = {(f"COUNTER_{unit}_{error_class}", None): len(faults) if (unit, error_class) == (UNIT_SAFETY, FATAL)
+                else 0 for unit in range(len(UNITS)) for error_class in range(len(CLASSES))}
+    expected[("FATAL_CAUSE", None)] = FATAL_WATCHDOG if fatal_action and faults else 0
+    expected[("LOG_LOST", None)] = 0
+    expected[("LOG_COUNT", None)] = min(len(faults), LOG_DEPTH)
+    release = release_edge(events)
+    for entry, (fault, _) in enumerate(faults[:LOG_DEPTH]):
+        expected[("LOG_INFO", str(entry))] = LOG_VALID | FATAL << 8 | UNIT_SAFETY
+        expected[("LOG_ADDR", str(entry))] = 0
+        expected[("LOG_STAMP_LO", str(entry))] = fault - 1 - release
+        expected[("LOG_STAMP_HI", str(entry))] = 0
+    problems += [f"{name}{' entry ' + entry if entry else ''} reads {values.get((name, entry))}, expected {value}"
+                 for (name, entry), value in expected.items() if values.get((name, entry)) != value]
+    status = values.get(("STATUS", None), 0) & (STATUS_FATAL | STATUS_LOCK)
+    if status != (STATUS_FATAL if fatal_action and faults else 0) | STATUS_LOCK:
+        problems.append(f"STATUS fatal and lock bits read 0x{status:x}")
+    return problems, watchdog
+
+
+def watchdog(args, tally):
+    cases = (("window_fatal", True, {("good", 200), ("good", 400), ("early", 199), ("stopped", None)}, False),
+             ("window_reset", False, {("good", 250), ("early", 150), ("good", 350)}, True))
+    for name, fatal_action, required, late_required in cases:
+        folder = os.path.join(args.out, name)
+        problems = harness_run(args, args.elf, folder, f"+apb={os.path.join(args.cases, name + '.apb')}",
+                               f"+apb_dump_at={args.dump_at}")
+        if not any(kind == "end" and item.get("status") == "dumped" for _, kind, item in folder_events(folder)):
+            tally(name, problems + ["the run did not end with the APB dump"], "no verdict")
+            continue
+        found, model = watchdog_problems(folder, fatal_action, required, late_required)
+        tally(name, problems + found, f"{len(model.kicks)} kicks, faults "
+              f"{', '.join(f'{kind} at {cycle}' for cycle, kind in model.faults)}")
+
+    # PLANTED CONTROL
+    # The early kick moved to WDT_COUNT equal to WDT_OPEN stands for a
+    # watchdog that takes it as good.
+    def move_early_kick(lines):
+        early = next(cycle for cycle, _, verdict in watchdog_problems(source, True)[1].kicks if verdict == "early")
+        return [line.replace(f"{early} apb", f"{early + 1} apb", 1) if line.startswith(f"{early} apb ") else line
+                for line in lines], f"early kick at edge {early} moved one cycle later"
+
+    source = os.path.join(args.out, "window_fatal")
+    control(args, tally, "early-as-good", source, move_early_kick, lambda folder: watchdog_problems(folder, True)[0])
+
+
+# PMP REGIONS, INTERRUPT PRIORITY AND DIVIDER LATENCY
+
+def pmp_regions(args, tally):
+    folder = os.path.join(args.out, "pmp_regions")
+    tally("pmp-regions", [] if checked_run(args, args.elf, folder) else ["run failed"],
+          "harness, reference model and Spike")
+
+    # PLANTED CONTROL
+    # The load that region 12 refuses is shown as committed, as if the
+    # higher-numbered region 13 had decided.
+    def grant(lines):
+        index = next(index for index, line in enumerate(lines) if " trap " in line and
+                     f"tval=0x{args.refused:08x}" in line and "cause=0x00000005" in line)
+        pc = lines[index].split("epc=")[1].split()[0]
+        instruction = next(line.split()[3] for line in lines if f" commit pc={pc} " in line)
+        lines[index] = f"{lines[index].split()[0]} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
+        return lines, f"load of 0x{args.refused:08x} at {pc} shown as committed"
+
+    control(args, tally, "priority", folder, grant, lambda folder: model_problems(args.elf, folder))
+
+
+def irq_priority(args, tally):
+    folder = os.path.join(args.out, "irq_priority")
+    problems = [] if checked_run(args, args.elf, folder) else ["run failed"]
+    causes = [line.split()[3] for line in read_lines(folder) if " trap interrupt=1 " in line]
+    if causes != [f"cause=0x{0x80000010 + line:08x}" for line in range(32)]:
+        problems.append(f"interrupt causes {causes[:4]}..., expected lines 0 to 31 in order")
+    tally("irq-priority", problems, f"{len(causes)} interrupts with every line pending")
+
+    # PLANTED CONTROL
+    def swap(lines):
+        traps = [index for index, line in enumerate(lines) if " trap interrupt=1 " in line]
+        first, second = lines[traps[3]], lines[traps[4]]
+        lines[traps[3]], lines[traps[4]] = first.replace(causes[3], causes[4]), second.replace(causes[4], causes[3])
+        return lines, "lines 3 and 4 taken in the other order"
+
+    control(args, tally, "order", folder, swap, lambda folder: model_problems(args.elf, folder))
+
+
+# A divide occupies X for this many cycles for every operand (execute specification)
+DIVIDE_CYCLES = 34
+
+
+def is_divide(instruction):
+    return instruction & 0x7F == 0x33 and instruction >> 25 == 1 and (instruction >> 12) & 7 >= 4
+
+
+def divide_problems(folder, count):
+    """Every divide that directly follows another must commit DIVIDE_CYCLES after it."""
+    gaps, previous = [], (None, False)
+    for cycle, kind, item in folder_events(folder):
+        if kind == "commit":
+            divide = is_divide(int(item["instr"], 16))
+            if divide and previous[1]:
+                gaps.append((cycle, cycle - previous[0]))
+            previous = (cycle, divide)
+    problems = [f"divide at edge {cycle} commits {gap} cycles after the one before it, expected {DIVIDE_CYCLES}"
+                for cycle, gap in gaps if gap != DIVIDE_CYCLES]
+    return problems + ([] if len(gaps) == count else [f"{len(gaps)} divides behind a divide, expected {count}"])
+
+
+def div_latency(args, tally):
+    folder = os.path.join(args.out, "div_latency")
+    problems = ([] if checked_run(args, args.elf, folder) else ["run failed"]) + \
+        divide_problems(folder, args.divides - 1)
+    tally("div-latency", problems, f"{args.divides} divides, each {DIVIDE_CYCLES} cycles behind the last")
+
+    # PLANTED CONTROL
+    # A divide in the middle of the chain one cycle late stands for an
+    # operand-dependent latency.
+    def delay(lines):
+        divides = [index for index, line in enumerate(lines)
+                   if " commit " in line and is_divide(int(line.split("instr=")[1].split()[0], 16))]
+        index = divides[len(divides) // 2]
+        cycle = int(lines[index].split()[0])
+        lines[index] = lines[index].replace(f"{cycle} ", f"{cycle + 1} ", 1)
+        return lines, f"divide at edge {cycle} moved one cycle later"
+
+    control(args, tally, "late-divide", folder, delay, lambda folder: divide_problems(folder, args.divides - 1))
+
+
+# UNCORRECTABLE ITCM WORDS
+
+def itcm_fatal_problems(folder, golden_commits, address, upset, check_mtval):
+    problems = []
+    events = folder_events(folder)
+
+    # FIRST FATAL REPORT AND FATAL_O
+    reports = [(cycle, int(item["unit"]), int(item["addr"], 16)) for cycle, kind, item in events
+               if kind == "error" and int(item["class"]) == FATAL]
+    if not reports:
+        return [f"no fatal report after the upset of 0x{address:08x} at edge {upset}"], None
+    cycle, unit, reported = reports[0]
+    if reported != address or unit not in (UNIT_FRONTEND, UNIT_SCRUBBER) or cycle - upset > REVISIT_BOUND:
+        problems.append(f"first fatal report at edge {cycle}: unit {unit}, address 0x{reported:08x}")
+    rises = [at for at, kind, item in events if kind == "fatal" and item["level"] == "1"]
+    if rises != [cycle + 1]:
+        problems.append(f"fatal_o rose at {rises}, expected [{cycle + 1}] after the report at edge {cycle}")
+
+    # NOTHING FROM THE BAD WORD COMMITS
+    # Instructions fetched before the upset still commit after it, so the
+    # rule starts at the report of the first read after the upset. A loop of
+    # fewer than seven cycles would need a finer rule.
+    commits = [line for line in read_lines(folder) if " commit " in line]
+    for at, kind, item in events:
+        pc = int(item.get("pc", "0"), 16)
+        size = 4 if int(item.get("instr", "3"), 16) & 3 == 3 else 2
+        if kind == "commit" and at > cycle and pc < address + 4 and pc + size > address:
+            problems.append(f"instruction at 0x{pc:08x} with a parcel from the bad word commits at edge {at}")
+    differ = [index for index, (left, right) in enumerate(zip(commits, golden_commits)) if left != right]
+    if differ or len(commits) > len(golden_commits):
+        index = differ[0] if differ else len(golden_commits)
+        problems.append(f"commit {index + 1} differs from the fault-free run: '{commits[index].strip()}'")
+
+    # FATAL_CAUSE
+    # Every unit that reports the word before the dump sets its own bit.
+    values, dump_edge = dump_values(folder)
+    expected = 0
+    for at, report_unit, _ in reports:
+        expected |= 1 << report_unit if at < dump_edge else 0
+    if values.get(("FATAL_CAUSE", None)) != expected:
+        problems.append(f"FATAL_CAUSE reads {values.get(('FATAL_CAUSE', None))}, expected 0x{expected:x}")
+
+    # TRAP OF THE BAD INSTRUCTION
+    # The writeback specification gives mtval the fetch address.
+    for at, kind, item in events if check_mtval else []:
+        if kind == "trap" and at > upset and item["interrupt"] == "0":
+            pc, tval = int(item["epc"], 16), int(item["tval"], 16)
+            if int(item["cause"], 16) != 1 or tval not in (pc, address):
+                problems.append(f"trap at edge {at}: cause {item['cause']}, mepc 0x{pc:08x}, mtval 0x{tval:08x}, "
+                                f"expected cause 1 with the fetch address")
+    return problems, (cycle, unit)
+
+
+def itcm_fatal(args, tally):
+    fetch_dump, walk_dump = args.upset_at + args.fetch_window, args.spin_upset_at + args.walk_window
+    goldens, golden_problems = {}, {}
+    for elf, dump_at in ((args.elf, fetch_dump), (args.spin, walk_dump)):
+        folder = os.path.join(args.out, "fault_free_" + os.path.basename(elf).split(".")[0])
+        golden_problems[elf] = [f"fault-free run: {problem}"
+                                for problem in harness_run(args, elf, folder, f"+apb_dump_at={dump_at}")]
+        goldens[elf] = [line for line in read_lines(folder) if " commit " in line]
+
+    # WORDS OF THE LOOP
+    # One word holds a whole 32-bit instruction, the other only the second
+    # parcel of one that starts two bytes before it.
+    loop, body, seen = symbol_address(args, "loop"), [], 0
+    for line in goldens[args.elf]:
+        pc, instruction = (int(field.split("=")[1], 16) for field in line.split()[2:4])
+        seen += pc == loop
+        if seen == 1 and instruction & 3 == 3:
+            body.append(pc)
+    fetched = next(pc for pc in body if pc % 4 == 0)
+    crossing = next(pc + 2 for pc in body if pc % 4 == 2)
+
+    for name, elf, address, upset, dump_at in (("fetched_word", args.elf, fetched, args.upset_at, fetch_dump),
+                                               ("second_parcel", args.elf, crossing, args.upset_at, fetch_dump),
+                                               ("walked_word", args.spin, args.walked, args.spin_upset_at, walk_dump)):
+        word = (address - ITCM_BASE) // 4
+        folder = os.path.join(args.out, name)
+        problems = upset_run(args, elf, folder, double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF), (3, 20)),
+                             f"+apb_dump_at={dump_at}")
+        found, first = itcm_fatal_problems(folder, goldens[elf], address, upset, args.mtval)
+        tally(name, golden_problems[elf] + problems + found,
+              f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
+              (f", reported by unit {first[1]} at edge {first[0]}" if first else ""))
+    if args.mtval:
+        return
+
+    # PLANTED CONTROL
+    # The bad word is shown as committed again, as if it had executed.
+    def commit_bad_word(lines):
+        good = next(line for line in goldens[args.elf] if f"pc=0x{fetched:08x} " in line)
+        last = max(index for index, line in enumerate(lines) if " commit " in line)
+        at = int(lines[last].split()[0]) + 1
+        lines.insert(last + 1, f"{at} commit" + good.split(" commit", 1)[1])
+        return lines, f"commit of 0x{fetched:08x} added at edge {at}"
+
+    control(args, tally, "bad-commit", os.path.join(args.out, "fetched_word"), commit_bad_word,
+            lambda folder: itcm_fatal_problems(folder, goldens[args.elf], fetched, args.upset_at, False)[0])
+
+
+# ROLLBACKS
+
+def rollback_full_problems(folder, golden, device_pc):
+    events = folder_events(folder)
+    rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
+    if len(rollbacks) != 1:
+        return [f"{len(rollbacks)} rollbacks, expected 1"]
+    rollback, target = rollbacks[0]
+    problems = [] if target == device_pc + 4 else [f"rollback to 0x{target:08x}, expected the device load's interval"]
+
+    # STATE AT THE ROLLBACK
+    # Nothing drains while the device read is on the bus, so every store
+    # committed behind the device load is still held.
+    load = first_commit(events, device_pc)
+    reads = [cycle for cycle, kind, item in events
+             if kind == "axi" and item["ch"] == "ar" and int(item["addr"], 16) >= AXI_DEVICE_BASE]
+    answers = [cycle for cycle, kind, item in events if kind == "axi" and item["ch"] == "r"]
+    if not reads or reads[0] >= rollback or not any(answer > rollback for answer in answers):
+        problems.append(f"no device read outstanding at the rollback at edge {rollback}")
+    held = {int(item["addr"], 16) for cycle, kind, item in events
+            if kind == "commit" and "addr" in item and load < cycle < rollback}
+    issued = {int(item["addr"], 16) for cycle, kind, item in events
+              if kind == "axi" and item["ch"] == "aw" and cycle < rollback}
+    if len(held) != STORE_BUFFER_ENTRIES or issued & held:
+        problems.append(f"{len(held)} stores committed behind the device load, {len(issued & held)} of them on AXI "
+                        f"before the rollback, expected a full buffer of {STORE_BUFFER_ENTRIES}")
+
+    # REPLAY AND BUS
+    def after(lines, start):
+        return [line.split(" ", 1)[1] for line in lines if " commit " in line and int(line.split()[0]) > start]
+
+    lines = read_lines(folder)
+    golden_load = next(int(line.split()[0]) for line in golden if f" commit pc=0x{device_pc:08x} " in line)
+    if after(lines, rollback) != after(golden, golden_load):
+        problems.append("the commits after the rollback differ from the fault-free run after the device load")
+    for channel in ("aw", "w", "ar"):
+        seen, expected = ([line.split(" ", 2)[2] for line in source if f" axi ch={channel} " in line]
+                          for source in (lines, golden))
+        if seen != expected:
+            problems.append(f"AXI {channel} transfers differ from the fault-free run ({len(seen)} against "
+                            f"{len(expected)})")
+    return problems
+
+
+def rollback_full(args, tally):
+    golden_folder = os.path.join(args.out, "fault_free")
+    if not checked_run(args, args.elf, golden_folder):
+        return tally("rollback-full", ["fault-free run failed"], "no upset run")
+    golden = read_lines(golden_folder)
+    device_pc = symbol_address(args, "device_read")
+    upset = first_commit(folder_events(golden_folder), device_pc) + 2
+    folder = os.path.join(args.out, "upsets")
+    problems = upset_run(args, args.elf, folder, double(upset, REGFILE.format(24)))
+    problems += model_problems(args.elf, folder) + rollback_full_problems(folder, golden, device_pc)
+    tally("rollback-full", problems, f"x24 with two bad bits after edge {upset}, rollback with the device "
+          f"read outstanding and {STORE_BUFFER_ENTRIES} stores held")
+
+    # PLANTED CONTROL
+    def write_held_store(lines):
+        at = next(index for index, line in enumerate(lines) if " rollback " in line)
+        cycle = lines[at].split()[0]
+        store = next(line for line in lines[:at] if " commit " in line and " addr=0x4" in line)
+        address, data = store.split("addr=")[1].split()[0], store.split("data=")[1].split()[0]
+        lines[at:at] = [f"{cycle} axi ch=aw addr={address} size=2 prot=1\n", f"{cycle} axi ch=w data={data} strb=0xf\n"]
+        return lines, f"held store to {address} written before the rollback"
+
+    control(args, tally, "discarded-store", folder, write_held_store,
+            lambda folder: rollback_full_problems(folder, golden, device_pc))
+
+
+# An interval closes at its 64th commit, at a PMP write and around a device
+# load, and is committed one or two cycles later, when its end marker drains
+# (checkpoint specification).
+INTERVAL_COMMITS, RELEASE_LAG = 64, 3
+
+
+def is_pmp_write(instruction):
+    return instruction & 0x7F == 0x73 and (instruction >> 12) & 3 != 0 and 0x3A0 <= instruction >> 20 <= 0x3BF
+
+
+def interval_starts(block):
+    """Commit numbers of the block at which an interval starts, by the closing rules alone."""
+    starts, count = [0], 0
+    for number, (_, instruction, device) in enumerate(block):
+        if device and count:
+            starts.append(number)
+            count = 0
+        count += 1
+        if count == INTERVAL_COMMITS or device or is_pmp_write(instruction):
+            starts.append(number + 1)
+            count = 0
+    return starts
+
+
+def interval_problems(folder, block, device_pc):
+    events = folder_events(folder)
+    pcs = [pc for pc, _, _ in block]
+    rollbacks = [(cycle, int(item["pc"], 16)) for cycle, kind, item in events if kind == "rollback"]
+    if len(rollbacks) != 1 or rollbacks[0][1] not in pcs:
+        return [f"rollbacks {rollbacks}, expected one into the block"], None
+    rollback, target = rollbacks[0]
+    load = first_commit(events, device_pc)
+    done = sum(1 for cycle, kind, _ in events if kind == "commit" and load < cycle < rollback)
+    kept = pcs.index(target)
+    starts = [start for start in interval_starts(block) if start <= done]
+    allowed = [start for start in starts if start == starts[-1] or done - starts[starts.index(start) + 1] < RELEASE_LAG]
+    if kept not in allowed[-2:]:
+        return [f"rollback after {done} commits of the block returns to commit {kept}, expected the interval start "
+                f"{allowed[-1]}"], (done, kept)
+    return [], (done, kept)
+
+
+def intervals(args, tally):
+    golden_folder = os.path.join(args.out, "fault_free")
+    if not checked_run(args, args.elf, golden_folder):
+        return tally("intervals", ["fault-free run failed"], "no upset run")
+    device_pc = symbol_address(args, "device_read")
+    golden = folder_events(golden_folder)
+    load = first_commit(golden, device_pc)
+    block = [(int(item["pc"], 16), int(item["instr"], 16), "devload" in item)
+             for cycle, kind, item in golden if kind == "commit" and cycle > load]
+    for delay in args.delays:
+        folder = os.path.join(args.out, f"delay_{delay}")
+        problems = upset_run(args, args.elf, folder, double(load + delay, REGFILE.format(24)))
+        found, counts = interval_problems(folder, block, device_pc)
+        problems += model_problems(args.elf, folder) + found
+        tally(f"interval-{delay}", problems, f"x24 with two bad bits {delay} cycles after the device load" +
+              (f", rollback after {counts[0]} commits to commit {counts[1]}" if counts else ""))
+
+    # PLANTED CONTROL
+    def move_target(lines):
+        at = next(index for index, line in enumerate(lines) if " rollback " in line)
+        target = int(lines[at].split("pc=")[1], 16)
+        moved = block[[pc for pc, _, _ in block].index(target) + 1][0]
+        lines[at] = lines[at].replace(f"pc=0x{target:08x}", f"pc=0x{moved:08x}")
+        return lines, f"rollback target moved to 0x{moved:08x}"
+
+    control(args, tally, "off-boundary", os.path.join(args.out, f"delay_{args.delays[-1]}"), move_target,
+            lambda folder: interval_problems(folder, block, device_pc)[0])
+
+
+# LOG OVERFLOW
+
+# One voted register per unit, in unit order (safety manager specification, error intake)
+UNIT_REGISTERS = ["gs_subsystem.u_core.u_frontend.u_btb.g_entry[0].u_entry_q",
+                  "gs_subsystem.u_core.u_decode.u_pkt_q",
+                  "gs_subsystem.u_core.u_execute.u_div.u_count_q",
+                  "gs_subsystem.u_core.u_lsu.u_bus.u_axi_master.u_rd_ptrs_q",
+                  "gs_subsystem.u_core.u_writeback.u_arch_pc_q",
+                  "gs_subsystem.u_core.u_checkpoint.u_dev_rd_q",
+                  "gs_subsystem.u_scrubber.u_dtcm_lane.u_event_q",
+                  "gs_subsystem.u_timebase.g_channel[0].u_channel.g_slot[0].u_entry_q",
+                  "gs_subsystem.u_safety.u_apb.u_answer_q"]
+
+
+def log_overflow_problems(folder, upsets):
+    events = folder_events(folder)
+    applied = [(cycle, item["path"]) for cycle, kind, item in events if kind == "inject"]
+    problems = [] if applied == [(cycle, path) for cycle, path, _, _ in upsets] else \
+        [f"{len(applied)} upsets applied of {len(upsets)}"]
+    values, _ = dump_values(folder)
+    units = [UNIT_REGISTERS.index(path) for _, path, _, _ in upsets]
+    expected = {(f"COUNTER_{unit}_{error_class}", None): units.count(unit) if error_class == CORRECTED else 0
+                for unit in range(len(UNITS)) for error_class in range(len(CLASSES))}
+    expected[("LOG_LOST", None)] = max(0, len(units) - LOG_DEPTH)
+    expected[("LOG_COUNT", None)] = min(len(units), LOG_DEPTH)
+
+    # ENTRIES IN ARRIVAL ORDER
+    # An upset after edge n raises its flag in the cycle that starts at edge
+    # n + 1, and TB is zero in the first cycle with rst_ni high.
+    release = release_edge(events)
+    for entry, ((cycle, _, _, _), unit) in enumerate(zip(upsets[:LOG_DEPTH], units)):
+        expected[("LOG_INFO", str(entry))] = LOG_VALID | CORRECTED << 8 | unit
+        expected[("LOG_STAMP_LO", str(entry))] = cycle + 1 - release
+        expected[("LOG_STAMP_HI", str(entry))] = 0
+    return problems + [f"{name}{' entry ' + entry if entry else ''} reads {values.get((name, entry))}, expected {value}"
+                       for (name, entry), value in expected.items() if values.get((name, entry)) != value]
+
+
+def log_overflow(args, tally):
+    upsets = [(args.start + args.spacing * index, UNIT_REGISTERS[index % len(UNIT_REGISTERS)], "abc"[index % 3], 0)
+              for index in range(args.upsets)]
+    folder = os.path.join(args.out, "log_overflow")
+    problems = upset_run(args, args.elf, folder, upsets, f"+apb_dump_at={upsets[-1][0] + 200}")
+    tally("log-overflow", problems + log_overflow_problems(folder, upsets),
+          f"{len(upsets)} replica upsets, one unit after the other, {min(len(upsets), LOG_DEPTH)} logged")
+
+    # PLANTED CONTROL
+    def lower_loss(lines):
+        for index, line in enumerate(lines):
+            if "reg=LOG_LOST" in line:
+                lost = int(line.split("data=")[1].split()[0], 16)
+                lines[index] = line.replace(f"data=0x{lost:08x}", f"data=0x{max(lost - 1, 0):08x}")
+        return lines, "LOG_LOST lowered by one in the dump"
+
+    control(args, tally, "uncounted-loss", folder, lower_loss, lambda folder: log_overflow_problems(folder, upsets),
+            "apb_dump.log")
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Top-level tests that drive the harness run by run.")
+    parser = argparse.ArgumentParser(description="Top-level tests run by run, and checks of the logs of one run.")
     commands = parser.add_subparsers(dest="test", required=True)
 
     def command(name, function, seed, elf=True):
@@ -1203,8 +2803,79 @@ def main():
     load = command("apb-load", test_apb_load, "apb-load")
     load.add_argument("--smoke", required=True)
     load.add_argument("--latency", default="0:6")
+    rollback = command("rollback", test_rollback, None)
+    rollback.add_argument("--irq-elf", required=True, help="program for the interrupt during a restore")
+    rollback.add_argument("--model", required=True)
+    rollback.add_argument("--nm", default=os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm")
+    order = commands.add_parser("axi-order", help="AXI memory reads against the write responses of older stores")
+    order.set_defaults(function=check_axi_order)
+    order.add_argument("--min-met", type=int, required=True,
+                       help="fewest reads whose youngest older store to their word is already on AW")
+    order.add_argument("events", nargs="+")
+    irq = commands.add_parser("irq-wait", help="interrupts that met an instruction waiting in W")
+    irq.set_defaults(function=check_irq_wait)
+    irq.add_argument("events")
+    irq.add_argument("--min-store", type=int, required=True)
+    irq.add_argument("--min-pmp", type=int, required=True)
+    fetch = commands.add_parser("fetch-scrub", help="ITCM walk slots against core fetches")
+    fetch.set_defaults(function=check_fetch_scrub)
+    fetch.add_argument("--run", required=True, help="run folder with events.log and tcm.log")
+    fetch.add_argument("--min-moved", type=int, required=True, help="fewest walk slots moved by a fetch")
+    regs = commands.add_parser("apb-regs", help="safety manager register map against a model of it")
+    regs.set_defaults(function=check_apb_regs)
+    regs.add_argument("--name", required=True, help="schedule name in the report")
+    regs.add_argument("--schedule", required=True)
+    regs.add_argument("--events", required=True)
+    regs.add_argument("--boot-run", type=int, choices=(0, 1), required=True)
+
+    def requirement(name, function, summary):
+        sub = commands.add_parser(name, help=summary)
+        sub.set_defaults(function=lambda args: tallied(args, function))
+        sub.add_argument("--harness", required=True)
+        sub.add_argument("--elf", required=True)
+        sub.add_argument("--nm", default="riscv64-unknown-elf-nm")
+        sub.add_argument("--out", required=True)
+        sub.add_argument("--seed", required=True)
+        sub.add_argument("--latency", default="0:6")
+        sub.add_argument("--max-cycles", type=int, default=1000000)
+        return sub
+
+    ecc = requirement("ecc-single", ecc_single, "single-bit errors in the register file, journal and banks")
+    ecc.add_argument("--spacing", type=int, default=300, help="cycles between two upsets")
+    wdt = requirement("watchdog", watchdog, "windowed watchdog schedules on a running core")
+    wdt.add_argument("--cases", required=True, help="folder of the APB schedules")
+    wdt.add_argument("--dump-at", type=int, default=19000, help="edge of the APB dump that ends each run")
+    pmp = requirement("pmp-regions", pmp_regions, "PMP regions 0 to 15 and the memory map edges")
+    pmp.add_argument("--refused", type=lambda text: int(text, 0), default=0x2000A040,
+                     help="address that region 12 refuses and region 13 would grant")
+    requirement("irq-priority", irq_priority, "every interrupt line pending at once")
+    div = requirement("div-latency", div_latency, "divides with corner operands back to back")
+    div.add_argument("--divides", type=int, default=52, help="divide instructions in the program")
+    itcm = requirement("itcm-fatal", itcm_fatal, "double-bit errors in ITCM words")
+    itcm.add_argument("--spin", required=True, help="program that never fetches the walked word")
+    itcm.add_argument("--walked", type=lambda text: int(text, 0), default=0x10001000)
+    itcm.add_argument("--upset-at", type=int, default=30000)
+    itcm.add_argument("--spin-upset-at", type=int, default=17000)
+    itcm.add_argument("--fetch-window", type=int, default=2000, help="cycles from the upset to the APB dump")
+    itcm.add_argument("--walk-window", type=int, default=1 << 15, help="the same for the walked word")
+    itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
+    requirement("rollback-full", rollback_full, "rollback with a device read outstanding and a full buffer")
+    interval = requirement("intervals", intervals, "rollback targets in a block without early closes")
+    interval.add_argument("--delays", type=int, nargs="+", default=[40, 90, 130, 200, 280, 360],
+                          help="cycles from the device load to the upset")
+    log = requirement("log-overflow", log_overflow, "more events than log entries")
+    log.add_argument("--upsets", type=int, default=20)
+    log.add_argument("--start", type=int, default=17000)
+    log.add_argument("--spacing", type=int, default=20, help="cycles between two upsets")
     args = parser.parse_args()
     return args.function(args)
+
+
+def tallied(args, function):
+    os.makedirs(args.out, exist_ok=True)
+    tally = Tally(f"test-top-{args.test}" + ("-mtval" if getattr(args, "mtval", False) else ""))
+    function(args, tally)
+    return tally.finish()
 
 
 if __name__ == "__main__":

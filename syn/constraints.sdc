@@ -340,3 +340,22 @@ if {[current_design] eq "gs_safety"} {
   set_input_delay -clock clk -max $init_done_share \
       [get_ports {safety.init_done itcm_window.init_done dtcm_window.init_done}]
 }
+
+# RUN CONTROL
+# core_run of gs_safety is formed from its own registers and init_done, and
+# gs_core ANDs it with the quiesce request into ctrl.fetch_enable of
+# gs_frontend, which gates its ITCM request and address with it within the
+# cycle. The boot_run_i strap is registered in gs_safety before core_run,
+# because at the fabric's share the chain from the strap to the ITCM address
+# did not fit in one cycle. core_run takes its arrival in the synthesized
+# gs_safety (489.4 ps from init_done, make pnr-sta UNIT=gs_safety) plus 100 ps
+# for its placement. gs_frontend takes the later of core_run and the quiesce
+# request plus the 100 ps allowed for the gates of gs_core.
+set core_run_share [expr {489.4 + 100}]
+if {[current_design] eq "gs_safety"} {
+  set_output_delay -clock clk -max [expr {$clock_period - $core_run_share}] [get_ports {safety.core_run}]
+}
+if {[current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk -max [expr {max($core_run_share, $quiesce_share) + $pipe_glue}] \
+      [get_ports {ctrl.fetch_enable}]
+}

@@ -298,9 +298,17 @@ Run control
 
 ``safety.core_run`` is ``init_done`` and (``boot_run_i`` or RUN seen since
 ``rst_ni``) and not fatal and not ``quiesce``. It is formed from registers
-and these two inputs without a further register, so a RUN command that
+and ``init_done`` without a further register, so a RUN command that
 completes in cycle p releases the core from cycle p+1. The RUN state survives
 a controlled reset, so a released core restarts from the reset PC after one.
+
+``boot_run_i`` reaches ``core_run`` through a voted register of its own,
+because the strap arrives with the fabric's share of the cycle and the front
+end needs ``core_run`` early to gate its ITCM request. A change of the strap
+acts on ``core_run`` one cycle later than on STATUS bit 0 and the load window,
+which take it directly. ``init_done`` stays low for the whole initialization
+after ``rst_ni``, so with the strap set through the reset the core is still
+released in the cycle ``init_done`` rises.
 
 After a fatal error ``core_run`` is low from cycle n+1 and stays low until
 ``rst_ni``, so the core stops fetching and is never released again. What

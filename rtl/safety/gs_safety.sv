@@ -55,11 +55,12 @@ module gs_safety
   logic drain_timeout;
   logic quiesce;
   logic run_seen_q;
+  logic boot_run_q;
   logic fatal_q;
   logic [CAUSE_W-1:0] cause_q;
   logic released;
   logic core_run;
-  logic [7:0] err;
+  logic [8:0] err;
 
   // INTAKE AND COUNTERS
   gs_safety_intake #(
@@ -193,8 +194,22 @@ module gs_safety
       .err_o (err[7])
   );
 
+  // The strap is registered before core_run, because it arrives with the
+  // fabric's share of the cycle and the front end gates its ITCM request with
+  // core_run. init_done is still low when the register first loads.
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_boot_run_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (boot_run_i),
+      .q_o   (boot_run_q),
+      .err_o (err[8])
+  );
+
   assign released        = run_seen_q || boot_run_i;
-  assign core_run        = safety.init_done && released && !fatal_q && !quiesce;
+  assign core_run        = safety.init_done && (run_seen_q || boot_run_q) && !fatal_q && !quiesce;
   assign safety.core_run = core_run;
   assign fatal_o         = fatal_q;
 

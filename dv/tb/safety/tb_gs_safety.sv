@@ -234,6 +234,7 @@ module tb_gs_safety;
   bit m_fatal;
   logic [17:0] m_cause;
   bit m_run_seen;
+  bit m_boot_run_q;  // strap as core_run sees it
   word_t m_open;
   word_t m_close;
   logic [1:0] m_ctrl;
@@ -264,6 +265,7 @@ module tb_gs_safety;
     m_fatal = 0;
     m_cause = '0;
     m_run_seen = 0;
+    m_boot_run_q = 0;
     m_open = 0;
     m_close = 0;
     m_ctrl = 0;
@@ -294,7 +296,7 @@ module tb_gs_safety;
   endfunction
 
   function automatic bit m_core_run();
-    return safety.init_done && m_released() && !m_fatal && (m_seq == SEQ_IDLE);
+    return safety.init_done && (m_run_seen || m_boot_run_q) && !m_fatal && (m_seq == SEQ_IDLE);
   endfunction
 
   function automatic bit is_window(input logic [19:0] addr);
@@ -557,6 +559,7 @@ module tb_gs_safety;
       default: ;
     endcase
     if (cmd_run) m_run_seen = 1;
+    m_boot_run_q = boot_run;
 
     // Events of this cycle in intake order
     report_fatal = 0;
@@ -671,7 +674,7 @@ module tb_gs_safety;
     if (flip_permille > 0 && rst_ni && m_reset_seen && $urandom_range(0, 999) < flip_permille) begin
       int unsigned pick;
       int unsigned index;
-      pick  = $urandom_range(0, 22);
+      pick  = $urandom_range(0, 23);
       index = $urandom_range(0, 1023);
       if (flag_flip_percent > 0 && $urandom_range(0, 99) < flag_flip_percent) begin
         case (index % 3)
@@ -705,6 +708,7 @@ module tb_gs_safety;
           19: dut.u_wdt.u_below_open_q.rep_a_q[0] ^= 1'b1;
           20: dut.u_wdt.u_at_close_q.rep_b_q[0] ^= 1'b1;
           21: dut.u_reset.u_reached_q.rep_c_q[0] ^= 1'b1;
+          22: dut.u_boot_run_q.rep_c_q[0] ^= 1'b1;
           default: dut.u_run_seen_q.rep_b_q[0] ^= 1'b1;
         endcase
         flip_now = 1;

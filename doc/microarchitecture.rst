@@ -29,7 +29,7 @@ Units and files
      - ``gs_execute`` (``gs_alu``, ``gs_mul``, ``gs_div``)
      - X, M, the X-to-M and M-to-W registers
    * - Load-store
-     - ``gs_lsu`` (``gs_lsu_dtcm``, ``gs_lsu_bus`` with ``gs_store_buffer``, ``gs_axi_master``, ``gs_dev_master`` and ``gs_lsu_report``)
+     - ``gs_lsu`` (``gs_lsu_access``, ``gs_lsu_dtcm``, ``gs_lsu_bus`` with ``gs_store_buffer``, ``gs_axi_master``, ``gs_dev_master`` and ``gs_lsu_report``)
      - X request, M data, W commit, store drain
    * - Writeback, trap and CSR
      - ``gs_writeback`` (``gs_csr``, ``gs_pmp``)

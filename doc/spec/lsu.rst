@@ -9,10 +9,12 @@ enter a 16-entry store buffer when they commit in W and leave it, in program
 order, once their checkpoint interval has committed. The unit owns the DTCM
 port, the AXI4 master and the local device port (``gs_dev_if``).
 
-The pipeline side (X, M and W copies, the held-load buffer, the DTCM port and
-the device load scoreboard) is in ``gs_lsu``. Everything after commit (store
-buffer, drain dispatch, AXI master, local device port and error reports) is in
-``gs_lsu_bus``.
+The pipeline side is in ``gs_lsu``. Its X half (the access checks, the
+held-load buffer and the register that carries the access into M) is placed
+in ``gs_lsu_access``, and ``gs_lsu`` keeps the M and W copies, the load
+result, the DTCM port and the device load scoreboard. Everything after commit
+(store buffer, drain dispatch, AXI master, local device port and error
+reports) is in ``gs_lsu_bus``.
 
 Every register of the unit is a ``gs_tmr_reg``, including the store buffer
 entries. The AXI and device channel registers, the bus error report queue and

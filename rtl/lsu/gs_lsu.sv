@@ -19,23 +19,9 @@ module gs_lsu (
 );
   import gs_pkg::*;
 
-  typedef struct packed {
-    logic [3:0][3:0] select;     // one-hot lane of each result byte
-    logic [2:0]      extend;     // result bytes 3 to 1 take the sign
-    logic [3:0]      sign_lane;  // one-hot lane of the sign bit
-  } align_t;
-
   // ---------------------------------------------------------------------------
   // ACCESS HELPERS
   // ---------------------------------------------------------------------------
-  function automatic logic misaligned(input logic [1:0] offset, input mem_size_e size);
-    case (size)
-      MEM_HALF: return offset[0];
-      MEM_WORD: return offset != 2'b00;
-      default:  return 1'b0;
-    endcase
-  endfunction
-
   function automatic logic [3:0] lane_mask(input logic [1:0] offset, input mem_size_e size);
     case (size)
       MEM_BYTE: return 4'b0001 << offset;
@@ -53,31 +39,6 @@ module gs_lsu (
       MEM_HALF: return zero_extend ? {16'b0, shifted[15:0]} : {{16{shifted[15]}}, shifted[15:0]};
       default:  return shifted;
     endcase
-  endfunction
-
-  // Byte k of the loaded value comes from the lane of select[k] or, where
-  // extend[k] is set, from the sign bit of the lane in sign_lane
-  function automatic align_t align_controls(input logic [1:0] offset, input mem_size_e size,
-                                            input logic zero_extend);
-    align_t controls;
-    controls = '0;
-    for (int k = 0; k < 4; k++) begin
-      if (int'(offset) + k < 4) controls.select[k] = 4'b0001 << (int'(offset) + k);
-    end
-    case (size)
-      MEM_BYTE: begin
-        controls.select[3:1] = '0;
-        controls.extend      = zero_extend ? 3'b000 : 3'b111;
-        controls.sign_lane   = zero_extend ? 4'b0000 : controls.select[0];
-      end
-      MEM_HALF: begin
-        controls.select[3:2] = '0;
-        controls.extend      = zero_extend ? 3'b000 : 3'b110;
-        controls.sign_lane   = zero_extend ? 4'b0000 : controls.select[1];
-      end
-      default: ;
-    endcase
-    return controls;
   endfunction
 
   function automatic word_t align_load(input word_t word, input logic sign,
@@ -105,31 +66,6 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   // STATE TYPES
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic      valid;
-    logic      capture;  // a held load was granted last cycle, its word is on the port
-    tcm_addr_t addr;
-    code_t     code;
-  } xbuf_t;
-
-  typedef struct packed {
-    logic      valid;
-    logic      load;
-    logic      store;
-    word_t     addr;
-    mem_size_e size;
-    logic      zero_extend;
-    word_t     store_data;
-    logic      uncorr;
-    logic      first;        // first cycle in M
-    logic      port;         // DTCM word is on the port, else in the X buffer
-    region_e   region;
-    logic      misaligned;
-    logic      fault;        // misaligned, PMA fault or PMP denial
-    priv_e     priv;
-    align_t    align;
-  } m_op_t;
-
   typedef struct packed {
     logic [3:0] fwd_mask;
     word_t      word;
@@ -182,156 +118,141 @@ module gs_lsu (
   // PIPELINE DECISIONS
   // ---------------------------------------------------------------------------
   logic flush;
-  logic m_take;
   logic w_take;
 
   assign flush  = pipe.flush;
-  assign m_take = !pipe.flush && !pipe.hold_m && !pipe.bubble_m;
   assign w_take = !pipe.flush && !pipe.hold_w;
 
-  xbuf_t           xbuf_q;
-  xbuf_t           xbuf_d;
-  m_op_t           m_op_q;
-  m_op_t           m_op_d;
-  m_res_t          m_res_q;
-  m_res_t          m_res_d;
-  w_op_t           w_q;
-  w_op_t           w_d;
-  dev_load_t       dev_q;
-  dev_load_t       dev_d;
-  persist_t        persist_q;
-  persist_t        persist_d;
+  m_res_t               m_res_q;
+  m_res_t               m_res_d;
+  w_op_t                w_q;
+  w_op_t                w_d;
+  dev_load_t            dev_q;
+  dev_load_t            dev_d;
+  persist_t             persist_q;
+  persist_t             persist_d;
 
   // Port and bus status
-  logic            load_gnt;
-  logic            dtcm_write;
-  tcm_addr_t       dtcm_write_addr;
-  logic            sb_full;
-  logic            sb_device;
-  logic            sb_device_busy;
-  logic      [3:0] sb_fwd_mask;
-  word_t           sb_fwd_data;
-  logic            sb_fwd_inflight;
-  logic            sb_probe_inflight;
-  logic            dtcm_drain_valid;
-  tcm_addr_t       dtcm_drain_addr;
-  logic      [3:0] dtcm_drain_strb;
-  word_t           dtcm_drain_data;
-  logic            rd_free;
-  logic            rd_idle;
-  logic            rd_push;
-  word_t           rd_addr;
-  mem_size_e       rd_size;
-  logic            rd_device;
-  priv_e           rd_priv;
-  logic            mem_ret;
-  word_t           mem_ret_data;
-  logic            mem_ret_err;
-  logic            rd_device_busy;
-  logic            dev_free;
-  logic            dev_busy;
-  logic            dev_ret;
-  word_t           dev_ret_raw;
-  logic            dtcm_drain_issue;
-  logic            rmw_corrected;
-  logic            rmw_uncorr;
-  tcm_addr_t       rmw_addr;
-  logic            dtcm_err;
-  logic            bus_err;
+  logic                 load_gnt;
+  logic                 dtcm_write;
+  tcm_addr_t            dtcm_write_addr;
+  logic                 sb_full;
+  logic                 sb_device;
+  logic                 sb_device_busy;
+  logic      [3:0]      sb_fwd_mask;
+  word_t                sb_fwd_data;
+  logic                 sb_fwd_inflight;
+  logic                 sb_probe_inflight;
+  logic                 dtcm_drain_valid;
+  tcm_addr_t            dtcm_drain_addr;
+  logic      [3:0]      dtcm_drain_strb;
+  word_t                dtcm_drain_data;
+  logic                 rd_free;
+  logic                 rd_idle;
+  logic                 rd_push;
+  word_t                rd_addr;
+  mem_size_e            rd_size;
+  logic                 rd_device;
+  priv_e                rd_priv;
+  logic                 mem_ret;
+  word_t                mem_ret_data;
+  logic                 mem_ret_err;
+  logic                 rd_device_busy;
+  logic                 dev_free;
+  logic                 dev_busy;
+  logic                 dev_ret;
+  word_t                dev_ret_raw;
+  logic                 dtcm_drain_issue;
+  logic                 rmw_corrected;
+  logic                 rmw_uncorr;
+  tcm_addr_t            rmw_addr;
+  logic                 dtcm_err;
+  logic                 bus_err;
 
   // ---------------------------------------------------------------------------
-  // X: DTCM REQUEST
+  // X: ACCESS CHECKS AND DTCM REQUEST
   // ---------------------------------------------------------------------------
-  region_e         x_region;
-  logic            x_misaligned;
-  logic            x_in_dtcm;
-  logic            x_pmp_allow;
-  logic            x_fault;
-  logic            x_dtcm_load;
-  tcm_addr_t       x_word;
-  logic            x_hit;
-  logic            load_req;
+  logic                 load_req;
+  tcm_addr_t            x_word;
+  logic                 held_valid;
+  code_t                held_code;
+  logic                 m_valid;
+  logic                 m_load;
+  logic                 m_store;
+  word_t                m_addr;
+  mem_size_e            m_size;
+  logic                 m_zero_extend;
+  word_t                m_store_data;
+  logic                 m_uncorr;
+  logic                 m_first;
+  logic                 m_port;
+  region_e              m_region;
+  logic                 m_misaligned;
+  logic                 m_fault;
+  priv_e                m_priv;
+  logic      [3:0][3:0] m_select;
+  logic      [2:0]      m_extend;
+  logic      [3:0]      m_sign_lane;
+  logic                 held_err;
+  logic                 access_err;
 
-  assign x_region = addr_region(lsu.x_addr);
-  assign x_misaligned = misaligned(lsu.x_addr[1:0], lsu.x_size);
-  // Synthesis does not see that lsu.x_addr arrives late and builds these
-  // compares as long chains. Kept wires of four address bits each keep them
-  // two gates deep.
-  (* keep *)logic [3:0] x_region_match;
-  (* keep *)logic [3:0] x_word_match;
-
-  for (genvar group = 0; group < 4; group++) begin : g_match
-    localparam int unsigned LOW = 4 * group;
-    localparam int unsigned HIGH = (LOW + 3 < TCM_ADDR_W) ? LOW + 3 : TCM_ADDR_W - 1;
-
-    assign x_region_match[group] = lsu.x_addr[16+LOW+:4] == DTCM_BASE[16+LOW+:4];
-    assign x_word_match[group]   = xbuf_q.addr[HIGH:LOW] == x_word[HIGH:LOW];
-  end
-
-  assign x_in_dtcm   = &x_region_match;
-  assign x_dtcm_load = lsu.x_valid && lsu.x_load && x_in_dtcm && !x_misaligned;
-
-  // The PMP configuration and the data privilege change only with a redirect
-  // that flushes every younger access, so X checks with the values M would see.
-  // The kept copy of the address gives the comparators a buffer tree of their
-  // own, off the DTCM request path.
-  (* keep *) word_t x_pmp_addr;
-
-  assign x_pmp_addr = lsu.x_addr;
-
-  gs_pmp u_pmp (
-      .pmp    (pmp),
-      .addr_i (x_pmp_addr),
-      .priv_i (pmp.data_priv),
-      .read_i (lsu.x_load),
-      .write_i(lsu.x_store),
-      .exec_i (1'b0),
-      .allow_o(x_pmp_allow)
+  gs_lsu_access u_access (
+      .clk_i             (clk_i),
+      .rst_ni            (core_rst_ni),
+      .flush_i           (flush),
+      .hold_x_i          (pipe.hold_x),
+      .hold_m_i          (pipe.hold_m),
+      .bubble_m_i        (pipe.bubble_m),
+      .x_valid_i         (lsu.x_valid),
+      .x_load_i          (lsu.x_load),
+      .x_store_i         (lsu.x_store),
+      .x_addr_i          (lsu.x_addr),
+      .x_size_i          (lsu.x_size),
+      .x_unsigned_i      (lsu.x_unsigned),
+      .x_store_data_i    (lsu.x_store_data),
+      .x_uncorr_i        (lsu.x_uncorr),
+      .pmp               (pmp),
+      .load_gnt_i        (load_gnt),
+      .port_code_i       (dtcm.rdata),
+      .store_write_i     (dtcm_write),
+      .store_write_addr_i(dtcm_write_addr),
+      .load_req_o        (load_req),
+      .load_addr_o       (x_word),
+      .held_valid_o      (held_valid),
+      .held_code_o       (held_code),
+      .m_valid_o         (m_valid),
+      .m_load_o          (m_load),
+      .m_store_o         (m_store),
+      .m_addr_o          (m_addr),
+      .m_size_o          (m_size),
+      .m_zero_extend_o   (m_zero_extend),
+      .m_store_data_o    (m_store_data),
+      .m_uncorr_o        (m_uncorr),
+      .m_first_o         (m_first),
+      .m_port_o          (m_port),
+      .m_region_o        (m_region),
+      .m_misaligned_o    (m_misaligned),
+      .m_fault_o         (m_fault),
+      .m_priv_o          (m_priv),
+      .m_select_o        (m_select),
+      .m_extend_o        (m_extend),
+      .m_sign_lane_o     (m_sign_lane),
+      .held_err_o        (held_err),
+      .access_err_o      (access_err)
   );
 
-  assign x_fault = x_misaligned || (x_region == REGION_NONE) || (x_region == REGION_ITCM)
-      || !x_pmp_allow;
-  assign x_word = lsu.x_addr[TCM_ADDR_W+1:2];
-
-  // A load held in X keeps the word it read in a buffer, so it does not take
-  // the port every cycle and starve the store drain that W may be waiting on.
-  assign x_hit = (xbuf_q.valid || xbuf_q.capture) && (&x_word_match);
-  assign load_req = x_dtcm_load && !x_hit;
-
   assign lsu.x_stall = load_req && !load_gnt;
-
-  always_comb begin
-    xbuf_d         = xbuf_q;
-    xbuf_d.capture = 1'b0;
-    if (xbuf_q.capture) begin
-      xbuf_d.code  = dtcm.rdata;
-      xbuf_d.valid = 1'b1;
-    end
-    if (load_gnt && pipe.hold_x && !flush) begin
-      xbuf_d.capture = 1'b1;
-      xbuf_d.valid   = 1'b0;
-      xbuf_d.addr    = x_word;
-    end
-    // Correction and scrubber writes keep the data, so only store drains
-    // clear the buffer. Clearing it on a correction would move a later port
-    // cycle, and a single-bit error must not change the timing.
-    if (dtcm_write && (dtcm_write_addr == xbuf_q.addr)) xbuf_d.valid = 1'b0;
-  end
 
   // ---------------------------------------------------------------------------
   // M: CHECKS
   // ---------------------------------------------------------------------------
-  region_e         m_region;
-  logic            m_misaligned;
   tcm_addr_t       m_word;
   logic      [3:0] m_lanes;
   logic            m_dtcm_load;
 
-  assign m_region     = m_op_q.region;
-  assign m_misaligned = m_op_q.misaligned;
-  assign m_word       = m_op_q.addr[TCM_ADDR_W+1:2];
-  assign m_lanes      = lane_mask(m_op_q.addr[1:0], m_op_q.size);
-  assign m_dtcm_load  = m_op_q.load && (m_region == REGION_DTCM) && !m_misaligned;
+  assign m_word      = m_addr[TCM_ADDR_W+1:2];
+  assign m_lanes     = lane_mask(m_addr[1:0], m_size);
+  assign m_dtcm_load = m_load && (m_region == REGION_DTCM) && !m_misaligned;
 
   // ---------------------------------------------------------------------------
   // M: DATA AND FORWARDING
@@ -347,7 +268,7 @@ module gs_lsu (
   m_res_t       m_fresh;
   m_res_t       m_cur;
 
-  assign m_code = m_op_q.port ? dtcm.rdata : xbuf_q.code;
+  assign m_code = m_port ? dtcm.rdata : held_code;
 
   gs_secded_dec #(
       .DATA_W(XLEN)
@@ -361,7 +282,7 @@ module gs_lsu (
 
   // The store in W is younger than every buffered store
   assign w_fwd_mask = (w_q.valid && w_q.store && !w_q.exc && !w_q.uncorr
-      && (w_q.addr[31:2] == m_op_q.addr[31:2])) ? lane_mask(
+      && (w_q.addr[31:2] == m_addr[31:2])) ? lane_mask(
       w_q.addr[1:0], w_q.size
   ) : 4'b0000;
   assign fwd_mask = w_fwd_mask | sb_fwd_mask;
@@ -374,12 +295,12 @@ module gs_lsu (
     m_fresh.dtcm_single = m_dtcm_load && m_single;
     m_fresh.dtcm_double = m_dtcm_load && m_double && ((m_lanes & ~fwd_mask) != 4'b0000);
     m_fresh.persist = m_fresh.dtcm_double && persist_q.valid && (persist_q.addr == m_word);
-    m_fresh.priv = m_op_q.priv;
+    m_fresh.priv = m_priv;
   end
 
   // Results are taken in the first cycle and held while M is held, because
   // buffered stores may drain and leave in the meantime.
-  assign m_cur = m_op_q.first ? m_fresh : m_res_q;
+  assign m_cur = m_first ? m_fresh : m_res_q;
 
   // The sign of a sub-word load fans out to up to 24 bits. Its lane is picked
   // apart for the port word and for the other lanes, and the kept wires hold
@@ -391,19 +312,19 @@ module gs_lsu (
   logic [3:0] m_port_signs;
   logic [3:0] m_other_signs;
 
-  assign m_port_lanes = (m_op_q.first && (m_region == REGION_DTCM)) ? ~fwd_mask : 4'b0000;
+  assign m_port_lanes = (m_first && (m_region == REGION_DTCM)) ? ~fwd_mask : 4'b0000;
   assign m_port_signs = {m_dtcm_data[31], m_dtcm_data[23], m_dtcm_data[15], m_dtcm_data[7]};
 
   always_comb begin
-    if (m_op_q.first) begin
+    if (m_first) begin
       m_other_signs = fwd_mask & {fwd_data[31], fwd_data[23], fwd_data[15], fwd_data[7]};
     end else begin
       m_other_signs = {m_res_q.word[31], m_res_q.word[23], m_res_q.word[15], m_res_q.word[7]};
     end
   end
 
-  assign m_sign_port = m_op_q.align.sign_lane & m_port_lanes;
-  assign m_sign_other = |(m_op_q.align.sign_lane & ~m_port_lanes & m_other_signs);
+  assign m_sign_port = m_sign_lane & m_port_lanes;
+  assign m_sign_other = |(m_sign_lane & ~m_port_lanes & m_other_signs);
   assign m_sign = m_sign_other || |(m_sign_port & m_port_signs);
 
   // ---------------------------------------------------------------------------
@@ -417,31 +338,31 @@ module gs_lsu (
   logic m_uncorr_word;
 
   assign m_persist = m_cur.persist;
-  assign m_exc_valid = m_op_q.valid && (m_op_q.fault || m_persist);
+  assign m_exc_valid = m_valid && (m_fault || m_persist);
 
   // A persistent word is a DTCM word, so an AXI memory load needs only the
   // fault decided in X
   assign m_uncovered = (m_lanes & ~m_cur.fwd_mask) != 4'b0000;
   assign m_fresh_uncorr = m_double && m_dtcm_load && ((m_lanes & ~fwd_mask) != 4'b0000)
       && !(persist_q.valid && (persist_q.addr == m_word));
-  assign m_uncorr_word = m_op_q.first ? m_fresh_uncorr : (m_res_q.dtcm_double && !m_res_q.persist);
+  assign m_uncorr_word = m_first ? m_fresh_uncorr : (m_res_q.dtcm_double && !m_res_q.persist);
 
   always_comb begin
     lsu.m_exc       = '0;
     lsu.m_exc.valid = m_exc_valid;
-    lsu.m_exc.tval  = m_op_q.addr;
-    if (m_misaligned) lsu.m_exc.cause = m_op_q.store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
-    else lsu.m_exc.cause = m_op_q.store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    lsu.m_exc.tval  = m_addr;
+    if (m_misaligned) lsu.m_exc.cause = m_store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
+    else lsu.m_exc.cause = m_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
   end
 
-  assign m_axi_need = m_op_q.valid && m_op_q.load && (m_region == REGION_AXIMEM) && !m_op_q.fault
-      && !m_op_q.uncorr && m_uncovered;
+  assign m_axi_need = m_valid && m_load && (m_region == REGION_AXIMEM) && !m_fault
+      && !m_uncorr && m_uncovered;
 
   assign lsu.m_region = m_region;
-  assign lsu.m_dtcm_uncorr = m_op_q.valid && !m_op_q.fault && !m_op_q.uncorr && m_uncorr_word;
-  assign lsu.m_data_ready = m_op_q.valid && m_op_q.load
+  assign lsu.m_dtcm_uncorr = m_valid && !m_fault && !m_uncorr && m_uncorr_word;
+  assign lsu.m_data_ready = m_valid && m_load
       && ((m_region == REGION_DTCM) || ((m_region == REGION_AXIMEM) && !m_axi_need));
-  assign lsu.m_load_data = align_load(m_cur.word, m_sign, m_op_q.align.select, m_op_q.align.extend);
+  assign lsu.m_load_data = align_load(m_cur.word, m_sign, m_select, m_extend);
 
   // ---------------------------------------------------------------------------
   // AXI MEMORY LOADS
@@ -473,8 +394,8 @@ module gs_lsu (
 
   assign rd_push       = dev_issue_axi || w_ar_fire || m_ar_fire;
   assign rd_device     = dev_issue_axi;
-  assign rd_addr       = m_ar_fire ? m_op_q.addr : w_q.addr;
-  assign rd_size       = m_ar_fire ? m_op_q.size : w_q.size;
+  assign rd_addr       = m_ar_fire ? m_addr : w_q.addr;
+  assign rd_size       = m_ar_fire ? m_size : w_q.size;
   assign rd_priv       = m_ar_fire ? m_cur.priv : w_q.priv;
 
   // Memory read data goes to the oldest load still owed it
@@ -488,30 +409,6 @@ module gs_lsu (
       m_res_d.axi_back = 1'b1;
       m_res_d.axi_err  = mem_ret_err;
       m_res_d.word     = merge_lanes(m_cur.fwd_mask, m_cur.word, mem_ret_data);
-    end
-  end
-
-  always_comb begin
-    m_op_d       = m_op_q;
-    m_op_d.first = 1'b0;
-    if (flush || (!pipe.hold_m && pipe.bubble_m)) begin
-      m_op_d.valid = 1'b0;
-    end else if (m_take) begin
-      m_op_d.valid       = lsu.x_valid;
-      m_op_d.load        = lsu.x_load;
-      m_op_d.store       = lsu.x_store;
-      m_op_d.addr        = lsu.x_addr;
-      m_op_d.size        = lsu.x_size;
-      m_op_d.zero_extend = lsu.x_unsigned;
-      m_op_d.store_data  = lsu.x_store_data;
-      m_op_d.uncorr      = lsu.x_uncorr;
-      m_op_d.first       = 1'b1;
-      m_op_d.port        = load_gnt;
-      m_op_d.region      = x_region;
-      m_op_d.misaligned  = x_misaligned;
-      m_op_d.fault       = x_fault;
-      m_op_d.priv        = pmp.data_priv;
-      m_op_d.align       = align_controls(lsu.x_addr[1:0], lsu.x_size, lsu.x_unsigned);
     end
   end
 
@@ -529,19 +426,19 @@ module gs_lsu (
     if (flush) begin
       w_d.valid = 1'b0;
     end else if (w_take) begin
-      w_d.valid = m_op_q.valid;
-      w_d.load = m_op_q.load;
-      w_d.store = m_op_q.store;
-      w_d.addr = m_op_q.addr;
-      w_d.size = m_op_q.size;
-      w_d.zero_extend = m_op_q.zero_extend;
-      w_d.uncorr = m_op_q.uncorr || lsu.m_dtcm_uncorr;
+      w_d.valid = m_valid;
+      w_d.load = m_load;
+      w_d.store = m_store;
+      w_d.addr = m_addr;
+      w_d.size = m_size;
+      w_d.zero_extend = m_zero_extend;
+      w_d.uncorr = m_uncorr || lsu.m_dtcm_uncorr;
       w_d.dtcm_uncorr = lsu.m_dtcm_uncorr;
       w_d.exc = m_exc_valid;
       w_d.region = m_region;
       w_d.priv = m_cur.priv;
       w_d.fwd_mask = m_cur.fwd_mask;
-      w_d.word = m_op_q.store ? (m_op_q.store_data << {m_op_q.addr[1:0], 3'b000}) : m_res_d.word;
+      w_d.word = m_store ? (m_store_data << {m_addr[1:0], 3'b000}) : m_res_d.word;
       w_d.axi_need = m_axi_need;
       w_d.ar_issued = m_res_d.ar_issued;
       w_d.axi_back = m_res_d.axi_back;
@@ -584,8 +481,8 @@ module gs_lsu (
   // A word from the X buffer may be older than a store drain of the cycle
   // before, so it is written back and reported only while the buffer is still
   // valid. The drain has replaced the upset, and a read-modify-write reports it.
-  assign load_corrected = m_op_q.valid && m_op_q.first && m_dtcm_load && m_single && !m_double;
-  assign fix_valid = load_corrected && (m_op_q.port || xbuf_q.valid);
+  assign load_corrected = m_valid && m_first && m_dtcm_load && m_single && !m_double;
+  assign fix_valid = load_corrected && (m_port || held_valid);
 
   // A word whose corrected copy still waits for the port was reported by the
   // load that found it, so a later read of the same upset is not reported.
@@ -650,7 +547,7 @@ module gs_lsu (
       .sb_full_o         (sb_full),
       .sb_device_o       (sb_device),
       .sb_device_busy_o  (sb_device_busy),
-      .fwd_word_i        (m_op_q.addr[31:2]),
+      .fwd_word_i        (m_addr[31:2]),
       .fwd_mask_o        (sb_fwd_mask),
       .fwd_data_o        (sb_fwd_data),
       .fwd_inflight_o    (sb_fwd_inflight),
@@ -737,7 +634,7 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   always_comb begin
     persist_d = persist_q;
-    if (m_op_q.valid && m_op_q.first && m_dtcm_load && (m_word == persist_q.addr)
+    if (m_valid && m_first && m_dtcm_load && (m_word == persist_q.addr)
         && (!m_double || m_fresh.persist)) begin
       persist_d.valid = 1'b0;
     end
@@ -750,34 +647,10 @@ module gs_lsu (
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  logic xbuf_err;
-  logic m_op_err;
   logic m_res_err;
   logic w_err;
   logic dev_err;
   logic persist_err;
-
-  gs_tmr_reg #(
-      .WIDTH($bits(xbuf_t))
-  ) u_xbuf_q (
-      .clk_i (clk_i),
-      .rst_ni(core_rst_ni),
-      .en_i  (1'b1),
-      .d_i   (xbuf_d),
-      .q_o   (xbuf_q),
-      .err_o (xbuf_err)
-  );
-
-  gs_tmr_reg #(
-      .WIDTH($bits(m_op_t))
-  ) u_m_op_q (
-      .clk_i (clk_i),
-      .rst_ni(core_rst_ni),
-      .en_i  (1'b1),
-      .d_i   (m_op_d),
-      .q_o   (m_op_q),
-      .err_o (m_op_err)
-  );
 
   gs_tmr_reg #(
       .WIDTH($bits(m_res_t))
@@ -825,8 +698,8 @@ module gs_lsu (
 
   always_comb begin
     tmr_err_o = '0;
-    tmr_err_o[STAGE_X] = xbuf_err;
-    tmr_err_o[STAGE_M] = m_op_err || m_res_err;
+    tmr_err_o[STAGE_X] = held_err;
+    tmr_err_o[STAGE_M] = access_err || m_res_err;
     tmr_err_o[STAGE_W] = w_err;
     tmr_err_o[STAGE_SYS] = dtcm_err || bus_err || dev_err || persist_err;
   end

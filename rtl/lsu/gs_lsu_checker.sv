@@ -438,13 +438,13 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .sb_free_head    (u_bus.u_store_buffer.free_head),
     .mem_ret         (mem_ret),
     .w_read_owed     (w_q.valid && w_q.ar_issued && !w_q.axi_back),
-    .m_read_owed     (m_op_q.valid && m_cur.ar_issued && !m_cur.axi_back),
+    .m_read_owed     (m_valid && m_cur.ar_issued && !m_cur.axi_back),
     .dev_ret         (dev_ret),
     .dev_returned    (dev_q.returned),
     .fix_pending     (fix_pending),
     .fix_pending_addr(fix_pending_addr),
     .rmw_addr        (rmw_addr),
-    .load_from_copy  (!m_op_q.port),
-    .xbuf_valid      (xbuf_q.valid)
+    .load_from_copy  (!m_port),
+    .xbuf_valid      (held_valid)
 );
 `endif

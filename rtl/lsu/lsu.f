@@ -7,5 +7,6 @@ rtl/lsu/gs_lsu_dtcm_checker.sv
 rtl/lsu/gs_lsu_report.sv
 rtl/lsu/gs_lsu_bus.sv
 rtl/lsu/gs_lsu_bus_checker.sv
+rtl/lsu/gs_lsu_access.sv
 rtl/lsu/gs_lsu.sv
 rtl/lsu/gs_lsu_checker.sv

@@ -1630,9 +1630,9 @@ module tb_gs_lsu;
       index = $urandom_range(0, 255);
       case (pick)
         0: dut.u_w_q.rep_a_q[index%$bits(dut.w_q)] ^= 1'b1;
-        1: dut.u_m_op_q.rep_b_q[index%$bits(dut.m_op_q)] ^= 1'b1;
+        1: dut.u_access.u_m_op_q.rep_b_q[index%$bits(dut.u_access.m_op_q)] ^= 1'b1;
         2: dut.u_m_res_q.rep_c_q[index%$bits(dut.m_res_q)] ^= 1'b1;
-        3: dut.u_xbuf_q.rep_a_q[index%$bits(dut.xbuf_q)] ^= 1'b1;
+        3: dut.u_access.u_xbuf_q.rep_a_q[index%$bits(dut.u_access.xbuf_q)] ^= 1'b1;
         4: dut.u_dev_q.rep_b_q[index%$bits(dut.dev_q)] ^= 1'b1;
         5: dut.u_bus.u_report.u_ptrs_q.rep_c_q[index%$bits(dut.u_bus.u_report.ptrs_q)] ^= 1'b1;
         6: dut.u_bus.u_store_buffer.u_ptrs_q.rep_a_q[index%12] ^= 1'b1;

@@ -9,10 +9,12 @@ enter a 16-entry store buffer when they commit in W and leave it, in program
 order, once their checkpoint interval has committed. The unit owns the DTCM
 port, the AXI4 master and the local device port (``gs_dev_if``).
 
-The pipeline side (X, M and W copies, the held-load buffer, the DTCM port and
-the device load scoreboard) is in ``gs_lsu``. Everything after commit (store
-buffer, drain dispatch, AXI master, local device port and error reports) is in
-``gs_lsu_bus``.
+The pipeline side is in ``gs_lsu``. Its X half (the access checks, the
+held-load buffer and the register that carries the access into M) is placed
+in ``gs_lsu_access``, and ``gs_lsu`` keeps the M and W copies, the load
+result, the DTCM port and the device load scoreboard. Everything after commit
+(store buffer, drain dispatch, AXI master, local device port and error
+reports) is in ``gs_lsu_bus``.
 
 Every register of the unit is a ``gs_tmr_reg``, including the store buffer
 entries. The AXI and device channel registers, the bus error report queue and
@@ -412,6 +414,40 @@ fault) and ``lsu.m_dtcm_uncorr`` therefore depend on ``dtcm.rdata`` through
 the decoder, and all three end in the M-to-W register of ``gs_execute`` and,
 for the load data, in its forwarding path. They need more than the default
 share of the cycle on the LSU side.
+
+Before placement, the synthesized unit (``make pnr-synth UNIT=gs_lsu``, then
+``make pnr-sta UNIT=gs_lsu``) still misses these port budgets at the slow
+corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - slack
+     - path
+   * - ``lsu.m_load_data``
+     - -354.1 ps
+     - ``dtcm.rdata`` through the decoder, the forwarding merge and the lane
+       select
+   * - ``dtcm.addr``
+     - -127.6 ps
+     - ``lsu.x_addr`` through the DTCM region compare and the load request to
+       the address select
+   * - ``scrub.gnt``
+     - -81.0 ps
+     - as ``dtcm.addr``, to the grant
+   * - ``dtcm.req``
+     - -35.8 ps
+     - as ``dtcm.addr``, to the request
+   * - ``dtcm.we``
+     - -16.2 ps
+     - as ``dtcm.addr``, to the write enable
+
+The read data arrives 389 ps before the load data is due, and the decoder
+alone takes about 485 ps of that path, so ``lsu.m_load_data`` needs a budget
+shared with ``gs_execute`` and ``gs_decode`` rather than a change inside this
+unit. The DTCM port paths start from ``lsu.x_addr``, which ``gs_execute`` and
+this unit both take at the block budget.
 
 Verification
 ~~~~~~~~~~~~

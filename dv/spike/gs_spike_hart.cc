@@ -240,6 +240,11 @@ void check_data_address(processor_t *p, insn_t insn) {
   reg_t address = 0;
   bool store = false;
   if (!data_address(p, insn, address, store) || address - kItcmBase >= kItcmSize) return;
+
+  // A misaligned access takes the misaligned cause ahead of the access
+  // fault, so Spike's own alignment check must see it first.
+  const reg_t size = (insn.bits() & 3) == 3 ? reg_t{1} << ((insn.bits() >> 12) & 3) : 4;
+  if (address & (size - 1)) return;
   if (store) throw trap_store_access_fault(false, address, 0, 0);
   throw trap_load_access_fault(false, address, 0, 0);
 }

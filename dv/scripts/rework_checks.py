@@ -1,0 +1,512 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+import compare_commits as checks  # noqa: E402
+from campaign import dtcm_path  # noqa: E402
+from check_safety_counts import CORRECTED, read_tcm  # noqa: E402
+
+REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
+UNIT_DECODE = 1
+DTCM_BASE, TCM_BYTES = 0x20000000, 0x10000
+FULL_WORD = 0xF
+
+
+# RUNS
+
+class Tally:
+    def __init__(self):
+        self.passed = self.failed = 0
+
+    def __call__(self, name, problems, detail):
+        print(f"{'FAIL' if problems else 'PASS'} {name}: {detail}")
+        for problem in problems[:6]:
+            print(f"  {problem}")
+        if problems:
+            self.failed += 1
+        else:
+            self.passed += 1
+
+
+def fresh(folder):
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+
+
+def symbols(nm, elf):
+    output = subprocess.run([nm, elf], capture_output=True, text=True, check=True).stdout
+    return {parts[2]: int(parts[0], 16) for parts in map(str.split, output.splitlines()) if len(parts) == 3}
+
+
+def events_of(folder):
+    return checks.read_events(os.path.join(folder, "events.log"))
+
+
+def run_checked(args, elf, folder, seed, latency, *extra):
+    """A run checked by the harness, the reference model and Spike"""
+    command = [os.path.join(HERE, "run_top_test.sh"), args.harness, elf, folder, f"+seed={seed}",
+               f"+axi_latency={latency}", f"+max_cycles={args.max_cycles}", *extra]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    lines = result.stdout.strip().splitlines()
+    return [] if result.returncode == 0 else [line for line in lines if line.startswith(("FAIL", "MISMATCH"))][:3] \
+        or ["run failed"]
+
+
+def run_harness(args, elf, folder, seed, latency, *extra):
+    fresh(folder)
+    with open(os.path.join(folder, "harness.out"), "w") as out:
+        status = subprocess.run([args.harness, f"+elf={elf}", f"+out={folder}", f"+seed={seed}",
+                                 f"+axi_latency={latency}", f"+max_cycles={args.max_cycles}", *extra],
+                                stdout=out, stderr=subprocess.STDOUT).returncode
+    return status
+
+
+def inject_option(folder, upsets):
+    path = folder + ".inject"
+    with open(path, "w") as file:
+        file.writelines(f"{cycle} {where} - {bit}\n" for cycle, where, bit in upsets)
+    return f"+inject={path}"
+
+
+def ended_with_pass(folder):
+    return any(e["kind"] == "end" and e.get("status") == "pass" for e in events_of(folder))
+
+
+def program_failures(folder):
+    """The failure code that the program wrote to TOHOST, as a list of one line"""
+    ends = [e for e in events_of(folder) if e["kind"] == "end" and e.get("status") == "fail" and int(e["code"])]
+    return [f"TOHOST failure code {ends[0]['code']}"] if ends else []
+
+
+def planted_program(args, source, old, new, name):
+    """Copy of a test program with one line changed, which its own checks must reject"""
+    folder = os.path.join(args.out, "planted_" + name)
+    fresh(folder)
+    with open(source) as file:
+        text = file.read()
+    if text.count(old) != 1:
+        return None, f"the planted line '{old.strip()}' is not found once in {source}"
+    copy = os.path.join(folder, os.path.basename(source))
+    with open(copy, "w") as file:
+        file.write(text.replace(old, new))
+    elf = os.path.join(folder, name + ".elf")
+    build = subprocess.run([args.cc, *args.cflags.split(), "-I" + os.path.dirname(source), "-o", elf,
+                            args.crt0, copy], capture_output=True, text=True)
+    if build.returncode != 0:
+        return None, "planted copy does not build: " + build.stderr.strip().splitlines()[-1]
+    return elf, None
+
+
+def control(tally, name, caught, detail):
+    tally(f"control-{name}", [] if caught else ["the planted fault was not caught"],
+          f"{detail}: {caught[0] if caught else 'nothing found'}")
+
+
+# CHECKED PROGRAMS
+
+PROGRAM_SEEDS = (("calm", "0:0"), ("short", "0:6"), ("slow", "4:30"))
+
+# The planted copy changes one expected value, or one step of the
+# program's own reference, so the program's check must fail.
+PLANTS = {
+    "branch_operands": ("    slt     t3, \\a, \\b\n    xori    t3, t3, 1\n", "    slt     t3, \\a, \\b\n",
+                        "bge expected as blt"),
+    "access_x": ("    FAULT 4, DATA + 3, lw a3, 3(s0)\n", "    FAULT 4, DATA + 2, lw a3, 3(s0)\n",
+                 "mtval of one misaligned load expected one byte low"),
+    "subword_drain": ("    SHADOW_STORE 0xFF, t1, s8\n    SHADOW_STORE 0xFFFF, t2, s1\n",
+                      "    SHADOW_STORE 0xFF, t1, s8\n    SHADOW_STORE 0xFF, t2, s1\n",
+                      "halfword store merged as a byte in the shadow"),
+    "scrub_drain": ("    slli    a4, t5, 16\n", "    slli    a4, t5, 8\n", "upper half expected in the middle lanes"),
+}
+
+
+def planted_run(args, tally, name, source):
+    old, new, what = PLANTS[name]
+    elf, problem = planted_program(args, source, old, new, name)
+    if problem:
+        return tally(f"control-{name}", [problem], "not run")
+    folder = os.path.join(args.out, "planted_" + name, "run")
+    run_harness(args, elf, folder, f"{name.replace('_', '-')}-planted", "0:6")
+    control(tally, name, program_failures(folder), what)
+
+
+def program(args, tally):
+    name = os.path.basename(args.elf)[:-4].replace("rework_", "")
+    for label, latency in PROGRAM_SEEDS:
+        seed = f"{name.replace('_', '-')}-{label}"
+        folder = os.path.join(args.out, seed)
+        tally(seed, run_checked(args, args.elf, folder, seed, latency), f"AXI latency {latency}")
+
+    planted_run(args, tally, name, args.source)
+
+
+# SUB-WORD DRAINS ON THE DTCM PORT
+
+def dtcm_stores(events):
+    """Word index and sub-word flag of every committed DTCM store, in commit order"""
+    stores = []
+    for e in events:
+        if e["kind"] == "commit" and "strb" in e:
+            address = int(e["addr"], 16)
+            if DTCM_BASE <= address < DTCM_BASE + TCM_BYTES:
+                stores.append(((address - DTCM_BASE) >> 2, int(e["strb"], 16) != FULL_WORD, e["cycle"]))
+    return stores
+
+
+def port_accesses(folder):
+    """DTCM core port accesses as (cycle, read or write, word)"""
+    return [(int(parts[0]), parts[3], int(parts[4])) for parts in read_tcm(folder)
+            if parts[1] == "d" and parts[2] == "core"]
+
+
+def drain_problems(folder, stores, writebacks=0):
+    """Core writes follow the stores in order, and a sub-word write comes two cycles after its read"""
+    accesses = port_accesses(folder)
+    reads = {(cycle, word) for cycle, kind, word in accesses if kind == "r"}
+    writes = [(cycle, word) for cycle, kind, word in accesses if kind == "w"]
+    write_cycles = {cycle for cycle, _ in writes}
+    problems = []
+    if len(writes) != len(stores) + writebacks:
+        problems.append(f"{len(writes)} core writes on the DTCM port, {len(stores)} DTCM stores committed")
+    merged = 0
+    for index, ((cycle, word), (store_word, subword, commit)) in enumerate(zip(writes, stores)):
+        if word != store_word:
+            problems.append(f"write {index + 1} at edge {cycle} is to word {word}, the store committed at edge "
+                            f"{commit} is to word {store_word}")
+            break
+        if cycle <= commit:
+            problems.append(f"store committed at edge {commit} written at edge {cycle}, before it could drain")
+        if not subword:
+            continue
+        merged += 1
+        if (cycle - 2, word) not in reads:
+            problems.append(f"sub-word write of word {word} at edge {cycle} has no read of it at edge {cycle - 2}")
+        if cycle - 1 in write_cycles:
+            problems.append(f"a core write at edge {cycle - 1}, the merge cycle of word {word}")
+    return problems, merged
+
+
+def load_beside_merge(folder, stores):
+    """Core reads of a word in the merge or write cycle of its own sub-word drain"""
+    accesses = port_accesses(folder)
+    reads = {(cycle, word) for cycle, kind, word in accesses if kind == "r"}
+    writes = [(cycle, word) for cycle, kind, word in accesses if kind == "w"]
+    merges = {(cycle, word) for (cycle, word), (_, subword, _) in zip(writes, stores) if subword}
+    return sum(1 for cycle, word in merges if (cycle - 1, word) in reads or (cycle + 1, word) in reads)
+
+
+def drains(args, tally):
+    seed = "subword-drain-trace"
+    folder = os.path.join(args.out, seed)
+    problems = run_checked(args, args.elf, folder, seed, "0:6", "+tcm_trace")
+    stores = dtcm_stores(events_of(folder)) if os.path.isfile(os.path.join(folder, "tcm.log")) else []
+    found, merged = drain_problems(folder, stores) if stores else (["no DTCM store or no port trace"], 0)
+    beside = load_beside_merge(folder, stores)
+    if merged < 1000 or beside < 50:
+        found.append(f"{merged} sub-word drains and {beside} reads of a word next to its merge, expected at "
+                     f"least 1000 and 50")
+    tally("drain-order", problems + found, f"{len(stores)} DTCM stores, {merged} sub-word drains, {beside} reads "
+          f"of the word in the cycle before or after its merge")
+
+    # PLANTED CONTROLS
+    # A write half moved one cycle later stands for a drain that writes
+    # three cycles after its read, and two swapped writes for a drain out of
+    # program order.
+    def edit_copy(name, edit):
+        copy = os.path.join(args.out, "control_" + name)
+        fresh(copy)
+        shutil.copy(os.path.join(folder, "events.log"), copy)
+        lines = open(os.path.join(folder, "tcm.log")).readlines()
+        what = edit(lines)
+        with open(os.path.join(copy, "tcm.log"), "w") as file:
+            file.writelines(lines)
+        control(tally, name, drain_problems(copy, stores)[0], what)
+
+    sub_writes = [i for i, line in enumerate(open(os.path.join(folder, "tcm.log")))
+                  if line.split()[1:4] == ["d", "core", "w"]]
+    subword_lines = [i for i, store in zip(sub_writes, stores) if store[1]]
+
+    def late_write(lines):
+        at = subword_lines[len(subword_lines) // 2]
+        cycle = int(lines[at].split()[0])
+        lines[at] = lines[at].replace(f"{cycle} ", f"{cycle + 1} ", 1)
+        return f"write half at edge {cycle} moved to {cycle + 1}"
+
+    def swapped(lines):
+        pairs = [(a, b) for a, b in zip(sub_writes, sub_writes[1:]) if lines[a].split()[4] != lines[b].split()[4]]
+        a, b = pairs[len(pairs) // 2]
+        words = lines[a].split()[4], lines[b].split()[4]
+        lines[a] = lines[a].rsplit(" ", 1)[0] + f" {words[1]}\n"
+        lines[b] = lines[b].rsplit(" ", 1)[0] + f" {words[0]}\n"
+        return f"writes of words {words[0]} and {words[1]} swapped"
+
+    if subword_lines:
+        edit_copy("late-write-half", late_write)
+        edit_copy("drain-order", swapped)
+
+
+# REGISTER FILE CORRECTIONS
+
+# <case>, upsets as (register, bit), registers reported, and cycles from the
+# report to the reader's commit. The reader reports one cycle after its first
+# cycle in D, which is three cycles plus its stall before its commit when W
+# does not hold.
+REGFILE_CASES = (
+    ("two_readers", ((18, 5),), (18,), 2),
+    ("both_ports", ((19, 31),), (19,), 2),
+    ("two_words", ((20, 0), (21, 36)), (20, 21), 2),
+    ("load_use", ((22, 12),), (22,), 3),
+    ("multiply", ((23, 38),), (23,), 4),
+    ("divide", ((25, 20),), (25,), 35),
+    ("forwarded", ((24, 33),), (24,), 2),
+)
+
+
+def regfile_expectations(events, label):
+    commits = [e for e in events if e["kind"] == "commit"]
+    index = {int(e["pc"], 16): i for i, e in enumerate(commits)}
+    upsets, expected = [], []
+    for name, flips, registers, lead in REGFILE_CASES:
+        arm, read = index[label[name + "_arm"]], index[label[name + "_read"]]
+        upsets += [(commits[arm]["cycle"], REGFILE.format(register), bit) for register, bit in flips]
+        expected += [(commits[read]["cycle"] - lead, register, name) for register in registers]
+    return upsets, expected
+
+
+def report_problems(events, expected):
+    reports = sorted((e["cycle"], int(e["addr"], 16)) for e in events if e["kind"] == "error"
+                     and int(e["unit"]) == UNIT_DECODE and int(e["class"]) == CORRECTED)
+    others = [e["text"] for e in events if e["kind"] == "error"
+              and (int(e["unit"]) != UNIT_DECODE or int(e["class"]) != CORRECTED)]
+    problems = [f"unexpected report: {text}" for text in others]
+    for cycle, register, name in expected:
+        found = [at for at, reported in reports if reported == register]
+        if found != [cycle]:
+            problems.append(f"{name}: x{register} reported at edges {found}, expected once at edge {cycle}")
+    listed = {register for _, register, _ in expected}
+    problems += [f"report of x{register} at edge {at} has no upset" for at, register in reports
+                 if register not in listed]
+    return problems
+
+
+def commit_lines(folder):
+    with open(os.path.join(folder, "commits.log")) as file:
+        return file.readlines()
+
+
+def regfile(args, tally):
+    label = symbols(args.nm, args.elf)
+    seed = "regfile-reads"
+    golden = os.path.join(args.out, "fault_free")
+    problems = run_checked(args, args.elf, golden, seed, "0:6")
+    if problems:
+        return tally("regfile-reads", problems, "fault-free run failed, no upset run")
+    events = events_of(golden)
+    upsets, expected = regfile_expectations(events, label)
+
+    folder = os.path.join(args.out, "upsets")
+    status = run_harness(args, args.elf, folder, seed, "0:6", inject_option(folder, upsets))
+    seen = events_of(folder)
+    applied = sum(1 for e in seen if e["kind"] == "inject")
+    if status != 0 or not ended_with_pass(folder):
+        problems.append(f"upset run failed (status {status}), see {folder}")
+    if applied != len(upsets):
+        problems.append(f"{applied} upsets applied of {len(upsets)}")
+    if commit_lines(folder) != commit_lines(golden):
+        problems.append("the commit trace differs from the fault-free run")
+    problems += report_problems(seen, expected)
+    tally("regfile-reads", problems, f"{len(upsets)} single-bit upsets in {len(REGFILE_CASES)} cases, "
+          f"{len(expected)} reports expected")
+
+    # PLANTED CONTROLS
+    # A report one edge late stands for a report two cycles after the read,
+    # and a second report of the marked word for a write-back that reports.
+    def edited(name, edit):
+        lines = open(os.path.join(folder, "events.log")).readlines()
+        what = edit(lines)
+        path = os.path.join(args.out, f"control_{name}.log")
+        with open(path, "w") as file:
+            file.writelines(lines)
+        control(tally, name, report_problems(checks.read_events(path), expected), what)
+
+    def late(lines):
+        at = next(i for i, line in enumerate(lines) if " error unit=1 " in line)
+        cycle = int(lines[at].split()[0])
+        lines[at] = lines[at].replace(f"{cycle} ", f"{cycle + 1} ", 1)
+        return f"report at edge {cycle} moved to {cycle + 1}"
+
+    def again(lines):
+        at = next(i for i, line in enumerate(lines) if " error unit=1 " in line and "addr=0x00000015" in line)
+        cycle = int(lines[at].split()[0])
+        lines.insert(at + 1, lines[at].replace(f"{cycle} ", f"{cycle + 1} ", 1))
+        return f"x21 reported again at edge {cycle + 1}"
+
+    edited("late-report", late)
+    edited("marked-word-reported", again)
+
+
+# ROLLBACK DURING DRAINS
+
+# Iterations of rollback_drain.S whose load is made uncorrectable, one run each
+POISONED = range(2, 22)
+
+
+def kept_dtcm_stores(events):
+    """DTCM stores of the stream left after every rollback, as dtcm_stores gives them"""
+    stores = []
+    for commit in checks.Run(events).commits():
+        if commit["store"] and DTCM_BASE <= commit["store"][0] < DTCM_BASE + TCM_BYTES:
+            stores.append(((commit["store"][0] - DTCM_BASE) >> 2, commit["store"][2] < 4, commit["cycle"]))
+    return stores
+
+
+def drain_phase(folder, stores, edge):
+    """Cycle of the sub-word drain read that the edge falls on or after, within its read, merge and write"""
+    writes = [(cycle, word) for cycle, kind, word in port_accesses(folder) if kind == "w"]
+    for (cycle, _), (_, subword, _) in zip(writes, stores):
+        if subword and cycle - 2 <= edge <= cycle:
+            return edge - (cycle - 2)
+    return None
+
+
+def rollback(args, tally):
+    label = symbols(args.nm, args.elf)
+    seed = "rollback-drain"
+    golden = os.path.join(args.out, "fault_free")
+    problems = run_checked(args, args.elf, golden, seed, "0:6", "+tcm_trace")
+    if problems:
+        return tally("rollback-drain", problems, "fault-free run failed, no upset run")
+    loads = [e["cycle"] for e in events_of(golden) if e["kind"] == "commit"
+             and int(e["pc"], 16) == label["poison_load"]]
+    reads = {word: cycle for cycle, kind, word in port_accesses(golden) if kind == "r"}
+
+    phases = {}
+    for iteration in POISONED:
+        name = f"rollback-drain-{iteration}"
+        folder = os.path.join(args.out, name)
+        word = (label["poison"] + 4 * iteration - DTCM_BASE) >> 2
+
+        # The word is bad from just before the load reads it on the port
+        # until just after the load reaches W, so the replay finds it clean,
+        # as after an upset of the read data.
+        upsets = [(cycle, dtcm_path(word), bit) for cycle in (reads[word] - 3, loads[iteration] + 1)
+                  for bit in (3, 17)]
+        run_harness(args, args.elf, folder, seed, "0:6", inject_option(folder, upsets), "+tcm_trace")
+        result = checks.check(folder, args.elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
+        problems = list(result["problems"])
+        if result["rollbacks"] != 1:
+            problems.append(f"{result['rollbacks']} rollbacks, expected one")
+        events = events_of(folder)
+        stores = kept_dtcm_stores(events)
+        problems += drain_problems(folder, stores)[0]
+        edges = [e["cycle"] for e in events if e["kind"] == "rollback"]
+        phase = drain_phase(folder, stores, edges[0]) if edges else None
+        phases.setdefault(phase, []).append(iteration)
+        where = "no drain" if phase is None else ("read", "merge", "write")[phase] + " cycle of a drain"
+        tally(name, problems, f"rollback at edge {edges[0] if edges else None} in the {where}")
+
+    missing = [phase for phase in range(3) if phase not in phases]
+    tally("rollback-drain-phases", [f"no rollback in the {('read', 'merge', 'write')[phase]} cycle of a drain"
+                                    for phase in missing],
+          ", ".join(f"{('read', 'merge', 'write')[phase] if phase is not None else 'outside'}: iterations "
+                    f"{phases[phase]}" for phase in sorted(phases, key=lambda phase: -1 if phase is None else phase)))
+
+
+# SCRUBBER WALK OVER THE DRAINS
+
+SCRUB_MEETINGS = 30    # walk reads of a word with a drain of it within two cycles
+SCRUB_UPSETS = 8
+
+
+def scrub_meetings(folder):
+    accesses = port_accesses(folder)
+    core = {}
+    for cycle, _, word in accesses:
+        core.setdefault(word, []).append(cycle)
+    walk = [(int(parts[0]), int(parts[4])) for parts in read_tcm(folder) if parts[1:4] == ["d", "scrub", "r"]]
+    return [(cycle, word) for cycle, word in walk if any(abs(at - cycle) <= 2 for at in core.get(word, []))]
+
+
+def scrub(args, tally):
+    seed = "scrub-drain"
+    golden = os.path.join(args.out, "fault_free")
+    problems = run_checked(args, args.elf, golden, seed, "0:6", "+tcm_trace")
+    meetings = scrub_meetings(golden) if not problems else []
+    stores = dtcm_stores(events_of(golden)) if not problems else []
+    problems += drain_problems(golden, stores)[0] if stores else []
+    if len(meetings) < SCRUB_MEETINGS:
+        problems.append(f"{len(meetings)} walk reads meet a drain of their word, expected {SCRUB_MEETINGS}")
+    tally("scrub-drain", problems, f"{len(meetings)} walk reads within two cycles of a drain access to the word")
+    if len(meetings) < SCRUB_UPSETS:
+        return
+
+    # SINGLE-BIT ERRORS AHEAD OF THE WALK
+    # The walk finds each word bad and queues its write-back for the next
+    # slot, by which time the chase has stored to the word. The write-back
+    # must then be dropped, or the final compare of the program sees old data.
+    step = len(meetings) // SCRUB_UPSETS
+    chosen = meetings[::step][:SCRUB_UPSETS]
+    upsets = [(cycle - 8, dtcm_path(word), (5 * index + 1) % 39) for index, (cycle, word) in enumerate(chosen)]
+    folder = os.path.join(args.out, "upsets")
+    problems = run_checked(args, args.elf, folder, seed, "0:6", "+tcm_trace", inject_option(folder, upsets))
+    events = events_of(folder) if os.path.isfile(os.path.join(folder, "events.log")) else []
+    reports = [e for e in events if e["kind"] == "error"]
+    problems += [f"report of class {e['class']}: {e['text']}" for e in reports if int(e["class"]) != CORRECTED]
+    reported = {int(e["addr"], 16) & ~3 for e in reports}
+    problems += [f"upset of word {word} never reported" for _, word in chosen
+                 if DTCM_BASE + 4 * word not in reported]
+    dropped = sum(1 for cycle, word in chosen
+                  if any(cycle < at <= cycle + 18 for at, kind, seen in port_accesses(folder)
+                         if kind == "w" and seen == word))
+    tally("scrub-drain-upsets", problems, f"{len(upsets)} single-bit upsets ahead of the walk, {dropped} words "
+          f"written by a drain between the walk read and its write-back slot")
+
+    # PLANTED CONTROLS
+    # The walk moved eight cycles later stands for a chase that lost the walk.
+    copy = os.path.join(args.out, "control_lost_walk")
+    fresh(copy)
+    with open(os.path.join(golden, "tcm.log")) as source, open(os.path.join(copy, "tcm.log"), "w") as target:
+        for line in source:
+            parts = line.split()
+            if parts[1:3] == ["d", "scrub"]:
+                parts[0] = str(int(parts[0]) + 8)
+            target.write(" ".join(parts) + "\n")
+    found = scrub_meetings(copy)
+    control(tally, "lost-walk", [f"{len(found)} meetings"] if len(found) < SCRUB_MEETINGS else [],
+            "walk reads moved eight cycles later")
+    planted_run(args, tally, "scrub_drain", args.source)
+
+
+# ENTRY
+
+def main():
+    parser = argparse.ArgumentParser(description="Top-level checks of sub-word drains, access decisions in X, "
+                                                 "branch operands and register file corrections")
+    parser.add_argument("check", choices=("program", "drains", "regfile", "rollback", "scrub"))
+    parser.add_argument("--harness", required=True)
+    parser.add_argument("--elf", required=True)
+    parser.add_argument("--source", help="program source, for the planted copy")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--nm", default="riscv64-unknown-elf-nm")
+    parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
+    parser.add_argument("--cflags", default="")
+    parser.add_argument("--crt0", default="dv/tests/cases/common/crt0.S")
+    parser.add_argument("--max-cycles", type=int, default=500000)
+    args = parser.parse_args()
+
+    os.makedirs(args.out, exist_ok=True)
+    tally = Tally()
+    {"program": program, "drains": drains, "regfile": regfile, "rollback": rollback, "scrub": scrub}[args.check](args, tally)
+    print(f"{args.check}: {tally.passed} passed, {tally.failed} failed")
+    return 1 if tally.failed or not tally.passed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

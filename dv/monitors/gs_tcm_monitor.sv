@@ -18,6 +18,7 @@ module gs_tcm_monitor
     input logic      dtcm_scrub_req,
     input logic      dtcm_scrub_gnt,
     input logic      dtcm_scrub_we,
+    input logic      dtcm_scrub_window,
     input tcm_addr_t dtcm_scrub_addr,
     input logic      quiesce,
     input logic      ctrl_reset,
@@ -29,6 +30,9 @@ module gs_tcm_monitor
   logic   tracing;
   longint cycle_q;  // edges since the start of the simulation
   logic quiesce_q, ctrl_reset_q, core_run_q;
+  tcm_addr_t dtcm_scrub_read_q;  // word of the last DTCM scrub read
+  logic      dtcm_scrub_stale_q;  // that word written since, by anything but a walk write-back
+  logic      dtcm_drop_ok;
   string folder;
 
   // Testbench state, so it starts known even with random initial state.
@@ -38,6 +42,8 @@ module gs_tcm_monitor
     ctrl_reset_q = 1'b0;
     core_run_q   = 1'b0;
     tracing      = 1'b0;
+    dtcm_scrub_read_q  = '0;
+    dtcm_scrub_stale_q = 1'b0;
     trace_file   = 0;
     if ($test$plusargs("tcm_trace")) begin
       if (!$value$plusargs("out=%s", folder)) folder = "build/harness/run";
@@ -52,6 +58,11 @@ module gs_tcm_monitor
     return scrub ? "scrub" : "core";
   endfunction
 
+  // The DTCM owner grants a walk write-back to a word written since the walk
+  // read it and leaves the port alone, so such a grant need not reach the port.
+  assign dtcm_drop_ok = dtcm_scrub_we && !dtcm_scrub_window && dtcm_scrub_stale_q
+                        && dtcm_scrub_addr == dtcm_scrub_read_q;
+
   always @(posedge clk_i) begin
     cycle_q <= cycle_q + 1;
     if (rst_ni) begin
@@ -59,9 +70,18 @@ module gs_tcm_monitor
       if (itcm_scrub_req && itcm_scrub_gnt
           && (!itcm_req || itcm_we != itcm_scrub_we || itcm_addr != itcm_scrub_addr))
         gs_check_fail($sformatf("ITCM scrub grant of word %0d not on the port", itcm_scrub_addr));
-      if (dtcm_scrub_req && dtcm_scrub_gnt
+      if (dtcm_scrub_req && dtcm_scrub_gnt && !dtcm_drop_ok
           && (!dtcm_req || dtcm_we != dtcm_scrub_we || dtcm_addr != dtcm_scrub_addr))
         gs_check_fail($sformatf("DTCM scrub grant of word %0d not on the port", dtcm_scrub_addr));
+
+      // WORD OF THE LAST SCRUB READ
+      if (dtcm_scrub_req && dtcm_scrub_gnt && !dtcm_scrub_we) begin
+        dtcm_scrub_read_q  <= dtcm_scrub_addr;
+        dtcm_scrub_stale_q <= 1'b0;
+      end else if (dtcm_req && dtcm_we && dtcm_addr == dtcm_scrub_read_q
+                   && !(dtcm_scrub_req && dtcm_scrub_gnt && !dtcm_scrub_window)) begin
+        dtcm_scrub_stale_q <= 1'b1;
+      end
 
       // RUN CONTROL CHANGES
       if (tracing) begin
@@ -122,6 +142,7 @@ bind gs_subsystem gs_tcm_monitor u_tcm_monitor (
     .dtcm_scrub_req (dtcm_scrub.req),
     .dtcm_scrub_gnt (dtcm_scrub.gnt),
     .dtcm_scrub_we  (dtcm_scrub.we),
+    .dtcm_scrub_window(dtcm_scrub.window),
     .dtcm_scrub_addr(dtcm_scrub.addr),
     .quiesce        (safety.quiesce),
     .ctrl_reset     (safety.ctrl_reset),

@@ -13,7 +13,7 @@ from campaign import dtcm_path  # noqa: E402
 from check_safety_counts import CORRECTED, read_tcm  # noqa: E402
 
 REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
-UNIT_DECODE = 1
+UNIT_DECODE, UNIT_LSU, UNIT_SCRUBBER = 1, 3, 6
 DTCM_BASE, TCM_BYTES = 0x20000000, 0x10000
 FULL_WORD = 0xF
 
@@ -422,7 +422,8 @@ def rollback(args, tally):
 # SCRUBBER WALK OVER THE DRAINS
 
 SCRUB_MEETINGS = 30    # walk reads of a word with a drain of it within two cycles
-SCRUB_UPSETS = 8
+SCRUB_UPSETS = 6
+CHASE_FIRST = 1024     # first word of the chase in scrub_drain.S
 
 
 def scrub_meetings(folder):
@@ -432,6 +433,24 @@ def scrub_meetings(folder):
         core.setdefault(word, []).append(cycle)
     walk = [(int(parts[0]), int(parts[4])) for parts in read_tcm(folder) if parts[1:4] == ["d", "scrub", "r"]]
     return [(cycle, word) for cycle, word in walk if any(abs(at - cycle) <= 2 for at in core.get(word, []))]
+
+
+def walk_upset_problems(folder, word):
+    """Reports of a word upset ahead of the walk, and no walk write-back of it after the drain"""
+    reports = [(int(e["unit"]), int(e["class"]), int(e["addr"], 16)) for e in events_of(folder) if e["kind"] == "error"]
+
+    # A drain that reads the word before the walk slot reports it as well
+    walk = (UNIT_SCRUBBER, CORRECTED, DTCM_BASE + 4 * word)
+    drain = (UNIT_LSU, CORRECTED, DTCM_BASE + 4 * word)
+    problems = []
+    if reports.count(walk) != 1 or reports.count(drain) > 1 or set(reports) - {walk, drain}:
+        problems.append(f"reports {reports}, expected one corrected report of the word from the walk "
+                        f"and at most one from the load-store unit")
+    walk_writes = [int(parts[0]) for parts in read_tcm(folder)
+                   if parts[1:4] == ["d", "scrub", "w"] and int(parts[4]) == word]
+    if walk_writes:
+        problems.append(f"walk write-back of the word at edge {walk_writes[0]}, after a drain wrote it")
+    return problems
 
 
 def scrub(args, tally):
@@ -447,40 +466,58 @@ def scrub(args, tally):
     if len(meetings) < SCRUB_UPSETS:
         return
 
-    # SINGLE-BIT ERRORS AHEAD OF THE WALK
-    # The walk finds each word bad and queues its write-back for the next
-    # slot, by which time the chase has stored to the word. The write-back
-    # must then be dropped, or the final compare of the program sees old data.
-    step = len(meetings) // SCRUB_UPSETS
-    chosen = meetings[::step][:SCRUB_UPSETS]
-    upsets = [(cycle - 8, dtcm_path(word), (5 * index + 1) % 39) for index, (cycle, word) in enumerate(chosen)]
-    folder = os.path.join(args.out, "upsets")
-    problems = run_checked(args, args.elf, folder, seed, "0:6", "+tcm_trace", inject_option(folder, upsets))
-    events = events_of(folder) if os.path.isfile(os.path.join(folder, "events.log")) else []
-    reports = [e for e in events if e["kind"] == "error"]
-    problems += [f"report of class {e['class']}: {e['text']}" for e in reports if int(e["class"]) != CORRECTED]
-    reported = {int(e["addr"], 16) & ~3 for e in reports}
-    problems += [f"upset of word {word} never reported" for _, word in chosen
-                 if DTCM_BASE + 4 * word not in reported]
-    dropped = sum(1 for cycle, word in chosen
-                  if any(cycle < at <= cycle + 18 for at, kind, seen in port_accesses(folder)
-                         if kind == "w" and seen == word))
-    tally("scrub-drain-upsets", problems, f"{len(upsets)} single-bit upsets ahead of the walk, {dropped} words "
-          f"written by a drain between the walk read and its write-back slot")
+    # SINGLE-BIT ERRORS FOUND BY THE WALK
+    # The upset goes in the cycle before the walk reads its word, and the
+    # chase writes the word before the walk slot that would write it back.
+    # The write-back must then be dropped, or the program later reads old data.
+    # Each upset gets a run of its own, because its write-back slot delays the
+    # rest of the walk by one window and the chase would lose it.
+    writes = {}
+    for cycle, kind, word in port_accesses(golden):
+        if kind == "w":
+            writes.setdefault(word, []).append(cycle)
+    stale = [(cycle, word) for cycle, word in meetings if word >= CHASE_FIRST
+             and any(cycle < at < cycle + 16 for at in writes.get(word, []))]
+    chosen = stale[::max(1, len(stale) // SCRUB_UPSETS)][:SCRUB_UPSETS]
+    if len(chosen) < SCRUB_UPSETS:
+        tally("scrub-drain-upsets", [f"{len(chosen)} walk reads followed by a drain write before the next slot, "
+                                     f"expected {SCRUB_UPSETS}"], "no upset run")
+    for index, (cycle, word) in enumerate(chosen):
+        name = f"scrub-drain-word-{word}"
+        folder = os.path.join(args.out, name)
+        upset = (cycle - 1, dtcm_path(word), (5 * index + 1) % 39)
+        problems = run_checked(args, args.elf, folder, seed, "0:6", "+tcm_trace", inject_option(folder, [upset]))
+        problems += walk_upset_problems(folder, word) if os.path.isfile(os.path.join(folder, "tcm.log")) else []
+        tally(name, problems, f"upset at edge {cycle - 1}, walk read at edge {cycle}, drain write at edge "
+              f"{min(at for at in writes[word] if at > cycle)}")
 
     # PLANTED CONTROLS
-    # The walk moved eight cycles later stands for a chase that lost the walk.
+    # A walk write-back added after the drain stands for one that was not
+    # dropped, and the walk moved two windows later for a chase that lost it.
+    if chosen:
+        cycle, word = chosen[0]
+        source = os.path.join(args.out, f"scrub-drain-word-{word}")
+        copy = os.path.join(args.out, "control_performed_write_back")
+        fresh(copy)
+        shutil.copy(os.path.join(source, "events.log"), copy)
+        lines = open(os.path.join(source, "tcm.log")).readlines()
+        lines.append(f"{cycle + 16} d scrub w {word}\n")
+        with open(os.path.join(copy, "tcm.log"), "w") as file:
+            file.writelines(sorted(lines, key=lambda line: int(line.split()[0])))
+        control(tally, "performed-write-back", walk_upset_problems(copy, word),
+                f"walk write-back of word {word} added at edge {cycle + 16}")
+
     copy = os.path.join(args.out, "control_lost_walk")
     fresh(copy)
     with open(os.path.join(golden, "tcm.log")) as source, open(os.path.join(copy, "tcm.log"), "w") as target:
         for line in source:
             parts = line.split()
             if parts[1:3] == ["d", "scrub"]:
-                parts[0] = str(int(parts[0]) + 8)
+                parts[0] = str(int(parts[0]) + 32)
             target.write(" ".join(parts) + "\n")
     found = scrub_meetings(copy)
     control(tally, "lost-walk", [f"{len(found)} meetings"] if len(found) < SCRUB_MEETINGS else [],
-            "walk reads moved eight cycles later")
+            "walk reads moved two windows later")
     planted_run(args, tally, "scrub_drain", args.source)
 
 

@@ -261,6 +261,61 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - scrub rate on the DCT, again across six controlled resets, and 29
        single-bit errors ahead of the walk
      - one slot per window, the walk order kept, every error counted
+   * - ``test-top-branch-operands``
+     - ``dv/tests/cases/rework/branch_operands.S`` at three AXI latencies.
+       The six branch conditions on operand pairs that differ only in bit 31
+       or bit 0, with operands loaded right before the branch, forwarded from
+       an ALU result in X and read from the register file. JALR to targets
+       with every value of the low two bits of ``rs1 + imm``, so one jump
+       alternates between targets that differ in bit 1, and loops whose
+       branches change direction
+     - every run passes and each branch outcome equals the ALU compare of
+       its operands. A planted copy with one wrong expectation must fail
+   * - ``test-top-access-x``
+     - ``access_x.S``: misaligned, PMA and PMP faults back to back and after
+       taken branches, in M and U mode, right after an ``MPRV`` change and
+       right after a locked region is written
+     - every trap has the cause, ``mepc`` and ``mtval`` of the program's
+       table, in order, and the faulting accesses change no register, word or
+       device. A planted copy with one wrong ``mtval`` must fail
+   * - ``test-top-subword-drain``
+     - ``subword_drain.S``: byte and halfword stores to one word and to
+       neighbouring words, mixed with word stores, each group followed at
+       once by loads, on both sides of a branch
+     - every run passes and every load equals a shadow copy kept with word
+       stores. A planted copy with one wrong shadow merge must fail
+   * - ``test-top-drain-order``
+     - ``subword_drain.S`` with the TCM trace
+     - DTCM writes follow the committed stores in order, every sub-word
+       write comes two cycles after a read of its word with no other write in
+       between, and at least 1,000 sub-word drains and 50 reads of a word
+       beside its merge cycle are seen. A write half moved one cycle and two
+       swapped writes must be caught
+   * - ``test-top-regfile-reads``
+     - ``regfile_reads.S`` with single-bit errors in register file words read
+       by two instructions in a row, by both ports, by both ports on two
+       upset words, during a load-use and a multiply stall, behind a divide
+       and while X forwards the value
+     - the commits equal the fault-free run and every upset word gives
+       exactly one ``ERR_CORRECTED`` report, one cycle after its first read in
+       D. A report moved one cycle and a second report of the marked word
+       must be caught
+   * - ``test-top-scrub-drain``
+     - ``scrub_drain.S``, which reads the timebase and stores to the DTCM
+       words the walk reads next, then six runs with a single-bit error put
+       in the cycle before the walk reads a word that a drain writes before
+       the next walk slot
+     - at least 30 walk reads fall within two cycles of a drain access to
+       their word. Each upset is reported once by the walk and at most once
+       by the load-store unit, the walk does not write the word back, and the
+       program's final compare passes. A planted write-back, the walk moved
+       two windows and a planted copy of the program must be caught
+   * - ``test-top-rollback-drain``
+     - ``rollback_drain.S`` with a double-bit error in the word of one of 20
+       loads, present only while that load reads it, so that the rollbacks
+       meet sub-word drains in their read, merge and write cycles
+     - every run rolls back once, matches Spike and the model, and writes
+       exactly the kept stores to the DTCM. Listed in ``KNOWN_ISSUE_TESTS``
 
 ``check_safety_counts.py`` predicts every event the safety manager takes from
 the run's injection record, its ``error`` events, the watchdog writes and the

@@ -166,14 +166,14 @@ def port_accesses(folder):
             if parts[1] == "d" and parts[2] == "core"]
 
 
-def drain_problems(folder, stores, writebacks=0):
+def drain_problems(folder, stores):
     """Core writes follow the stores in order, and a sub-word write comes two cycles after its read"""
     accesses = port_accesses(folder)
     reads = {(cycle, word) for cycle, kind, word in accesses if kind == "r"}
     writes = [(cycle, word) for cycle, kind, word in accesses if kind == "w"]
     write_cycles = {cycle for cycle, _ in writes}
     problems = []
-    if len(writes) != len(stores) + writebacks:
+    if len(writes) != len(stores):
         problems.append(f"{len(writes)} core writes on the DTCM port, {len(stores)} DTCM stores committed")
     merged = 0
     for index, ((cycle, word), (store_word, subword, commit)) in enumerate(zip(writes, stores)):
@@ -194,7 +194,7 @@ def drain_problems(folder, stores, writebacks=0):
 
 
 def load_beside_merge(folder, stores):
-    """Core reads of a word in the merge or write cycle of its own sub-word drain"""
+    """Sub-word drains whose word is read in their merge cycle or in the cycle after their write"""
     accesses = port_accesses(folder)
     reads = {(cycle, word) for cycle, kind, word in accesses if kind == "r"}
     writes = [(cycle, word) for cycle, kind, word in accesses if kind == "w"]
@@ -210,10 +210,10 @@ def drains(args, tally):
     found, merged = drain_problems(folder, stores) if stores else (["no DTCM store or no port trace"], 0)
     beside = load_beside_merge(folder, stores)
     if merged < 1000 or beside < 50:
-        found.append(f"{merged} sub-word drains and {beside} reads of a word next to its merge, expected at "
-                     f"least 1000 and 50")
-    tally("drain-order", problems + found, f"{len(stores)} DTCM stores, {merged} sub-word drains, {beside} reads "
-          f"of the word in the cycle before or after its merge")
+        found.append(f"{merged} sub-word drains, {beside} of them with a read of the word beside the merge, "
+                     f"expected at least 1000 and 50")
+    tally("drain-order", problems + found, f"{len(stores)} DTCM stores, {merged} sub-word drains, {beside} of them "
+          f"with a read of the word in the merge cycle or right after the write")
 
     # PLANTED CONTROLS
     # A write half moved one cycle later stands for a drain that writes
@@ -229,9 +229,9 @@ def drains(args, tally):
             file.writelines(lines)
         control(tally, name, drain_problems(copy, stores)[0], what)
 
-    sub_writes = [i for i, line in enumerate(open(os.path.join(folder, "tcm.log")))
-                  if line.split()[1:4] == ["d", "core", "w"]]
-    subword_lines = [i for i, store in zip(sub_writes, stores) if store[1]]
+    core_writes = [i for i, line in enumerate(open(os.path.join(folder, "tcm.log")))
+                   if line.split()[1:4] == ["d", "core", "w"]]
+    subword_lines = [i for i, store in zip(core_writes, stores) if store[1]]
 
     def late_write(lines):
         at = subword_lines[len(subword_lines) // 2]
@@ -240,7 +240,7 @@ def drains(args, tally):
         return f"write half at edge {cycle} moved to {cycle + 1}"
 
     def swapped(lines):
-        pairs = [(a, b) for a, b in zip(sub_writes, sub_writes[1:]) if lines[a].split()[4] != lines[b].split()[4]]
+        pairs = [(a, b) for a, b in zip(core_writes, core_writes[1:]) if lines[a].split()[4] != lines[b].split()[4]]
         a, b = pairs[len(pairs) // 2]
         words = lines[a].split()[4], lines[b].split()[4]
         lines[a] = lines[a].rsplit(" ", 1)[0] + f" {words[1]}\n"
@@ -409,8 +409,9 @@ def rollback(args, tally):
         edges = [e["cycle"] for e in events if e["kind"] == "rollback"]
         phase = drain_phase(folder, stores, edges[0]) if edges else None
         phases.setdefault(phase, []).append(iteration)
-        where = "no drain" if phase is None else ("read", "merge", "write")[phase] + " cycle of a drain"
-        tally(name, problems, f"rollback at edge {edges[0] if edges else None} in the {where}")
+        where = "outside every drain" if phase is None else \
+            f"in the {('read', 'merge', 'write')[phase]} cycle of a drain"
+        tally(name, problems, f"rollback at edge {edges[0] if edges else None} {where}")
 
     missing = [phase for phase in range(3) if phase not in phases]
     tally("rollback-drain-phases", [f"no rollback in the {('read', 'merge', 'write')[phase]} cycle of a drain"
@@ -540,7 +541,8 @@ def main():
 
     os.makedirs(args.out, exist_ok=True)
     tally = Tally()
-    {"program": program, "drains": drains, "regfile": regfile, "rollback": rollback, "scrub": scrub}[args.check](args, tally)
+    checks_by_name = {"program": program, "drains": drains, "regfile": regfile, "rollback": rollback, "scrub": scrub}
+    checks_by_name[args.check](args, tally)
     print(f"{args.check}: {tally.passed} passed, {tally.failed} failed")
     return 1 if tally.failed or not tally.passed else 0
 

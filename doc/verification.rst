@@ -265,7 +265,9 @@ no mismatch and the commits match Spike, unless the row says otherwise.
 ``check_safety_counts.py`` predicts every event the safety manager takes from
 the run's injection record, its ``error`` events, the watchdog writes and the
 drain rule, with the timing of the safety manager specification, and
-compares the prediction with the APB dump.
+compares the prediction with the APB dump. Its watchdog model is the one
+that ``test-top-watchdog`` and ``test-top-apb-regs`` use. With action fatal
+it stops at the first fault, early or late, and later kicks change nothing.
 
 Campaigns
 ---------
@@ -712,7 +714,7 @@ Requirement tests
 ~~~~~~~~~~~~~~~~~
 
 The targets below check the rows that no other top-level test reaches.
-``dv/scripts/requirement_checks.py`` holds their rules. Each target also runs
+``dv/scripts/top_tests.py`` holds their rules. Each target also runs
 a planted control on a copy of a log or an input, and fails unless the rule
 catches it.
 

@@ -59,6 +59,72 @@ def count_problems(folder):
         return [f"count check: {error}"]
 
 
+# WINDOWED WATCHDOG
+
+WATCHDOG_REGISTERS = (WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK, WDT_COUNT)
+
+
+class Watchdog:
+    """The watchdog of the safety manager specification, stepped on the APB completions of a run.
+
+    A fault with action fatal stops it, so later kicks change nothing."""
+
+    def __init__(self):
+        self.open = self.close = self.ctrl = 0
+        self.zero = None  # first cycle with WDT_COUNT zero
+        self.stopped = False
+        self.faults = []  # (cycle, kind)
+        self.kicks = []   # (cycle, WDT_COUNT, verdict)
+
+    def enabled(self):
+        return bool(self.ctrl & 1)
+
+    def advance(self, cycle):
+        """Late faults in cycles before this one."""
+        while self.enabled() and not self.stopped and self.zero + self.close < cycle:
+            self.fault(self.zero + self.close, "late")
+
+    def fault(self, cycle, kind):
+        self.faults.append((cycle, kind))
+        if self.ctrl & 2:
+            self.zero = cycle + 1
+        else:
+            self.stopped = True
+
+    def transfer(self, cycle, write, address, data):
+        """Expected error response and read data of a transfer that completes at this edge."""
+        setup = cycle - 1
+        self.advance(setup)
+        if not write:
+            count = 0 if not self.enabled() or self.stopped else setup - self.zero
+            values = {WDT_OPEN: self.open, WDT_CLOSE: self.close, WDT_CTRL: self.ctrl, WDT_KICK: 0, WDT_COUNT: count}
+            return 0, values.get(address)
+        self.advance(cycle)
+        if address in (WDT_OPEN, WDT_CLOSE, WDT_CTRL):
+            if self.enabled():
+                return 1, None
+            if address == WDT_CTRL:
+                self.ctrl = data & 3
+                self.zero = cycle + 1
+            elif address == WDT_OPEN:
+                self.open = data
+            else:
+                self.close = data
+            return 0, None
+        if address != WDT_KICK:
+            return None, None
+        if data != WDT_KEY or not self.enabled():
+            return 1, None
+        count = None if self.stopped else cycle - self.zero
+        verdict = "stopped" if self.stopped else "early" if count < self.open else "good"
+        self.kicks.append((cycle, count, verdict))
+        if verdict == "early":
+            self.fault(cycle, "early")
+        elif verdict == "good":
+            self.zero = cycle + 1
+        return 0, None
+
+
 # PREDICTION
 
 class Expectation:
@@ -131,42 +197,14 @@ class Expectation:
         return timeouts
 
     def watchdog_faults(self, live):
-        writes = [(cycle, int(item["addr"], 16), int(item["data"], 16)) for cycle, kind, item in live
-                  if kind == "apb" and item.get("write") == "1" and item.get("slverr") == "0"
-                  and "aborted" not in item]
-        open_limit, close_limit, action, enabled_at = 0, 0, 0, None
-        kicks = []
-        for cycle, address, data in writes:
-            if address == WDT_OPEN and enabled_at is None:
-                open_limit = data
-            elif address == WDT_CLOSE and enabled_at is None:
-                close_limit = data
-            elif address == WDT_CTRL and enabled_at is None:
-                action = (data >> 1) & 1
-                if data & 1:
-                    enabled_at = cycle
-            elif address == WDT_KICK and data == WDT_KEY and enabled_at is not None:
-                kicks.append(cycle)
-        if enabled_at is None:
-            return []
-        faults = []
-        zero = enabled_at + 1  # WDT_COUNT reads 0 in this cycle
-        kicks = iter(kicks)
-        kick = next(kicks, None)
-        while zero + close_limit <= self.end:
-            late = zero + close_limit
-            if kick is not None and kick <= late:
-                if kick - zero < open_limit:
-                    faults.append((kick, action))
-                    self.notes.append(f"early kick at {kick}")
-                zero = kick + 1
-                kick = next(kicks, None)
-                continue
-            faults.append((late, action))
-            if action == 0:
-                break
-            zero = late + 1
-        return faults
+        # Accepted writes only, so the model follows the design on locked registers and wrong keys
+        watchdog = Watchdog()
+        for cycle, kind, item in live:
+            if kind == "apb" and item.get("write") == "1" and item.get("slverr") == "0" and "aborted" not in item:
+                watchdog.transfer(cycle, True, int(item["addr"], 16), int(item["data"], 16))
+        watchdog.advance(self.end + 1)
+        self.notes += [f"early kick at {cycle}" for cycle, _, verdict in watchdog.kicks if verdict == "early"]
+        return [(cycle, watchdog.ctrl >> 1 & 1) for cycle, _ in watchdog.faults]
 
     def check_reports(self, live):
         # Every report needs a cause in the injection record or on AXI

@@ -1348,7 +1348,6 @@ REGISTER_NAMES.update({COUNTERS + 16 * unit + 4 * error_class: f"COUNTER({unit},
                        for unit in range(len(UNITS)) for error_class in range(len(CLASSES))})
 WRITE_ONLY = {COMMAND, WDT_KICK, LOG_POP}
 READ_WRITE = {DRAIN_LIMIT, WDT_OPEN, WDT_CLOSE, WDT_CTRL}
-LOCKED = {WDT_OPEN, WDT_CLOSE, WDT_CTRL}
 READ_ONLY = set(REGISTER_NAMES) - WRITE_ONLY - READ_WRITE
 OUTSIDE_MODEL = ("error", "inject", "rollback")
 Line = collections.namedtuple("Line", "number case cycle write address data strb")
@@ -1381,8 +1380,7 @@ class SafetyManager:
         self.release = release
         self.run_seen = False
         self.drain_limit = DRAIN_LIMIT_RESET
-        self.wdt_open = self.wdt_close = self.wdt_ctrl = 0
-        self.wdt_restart = None  # edge after which WDT_COUNT is zero
+        self.watchdog = Watchdog()
         self.sequence_start = None  # edge of an accepted controlled-reset command
 
         # Only the window writes the TCMs while the core is held, so a word
@@ -1399,17 +1397,15 @@ class SafetyManager:
         return self.boot_run or self.run_seen
 
     def enabled(self):
-        return bool(self.wdt_ctrl & 1)
-
-    def wdt_count(self, edge):
-        return (edge - self.wdt_restart) & 0xFFFFFFFF if self.enabled() else 0
+        return self.watchdog.enabled()
 
     def status(self, edge):
         return ((STATUS_RUN if self.released() else 0) | (STATUS_INIT if self.init_done(edge) else 0) |
                 (STATUS_RESETTING if self.resetting(edge) else 0) | (STATUS_LOCK if self.enabled() else 0))
 
     def late_fault_before(self, edge):
-        return self.enabled() and self.wdt_restart + self.wdt_close < edge
+        self.watchdog.advance(edge + 1)
+        return bool(self.watchdog.faults)
 
     def window_refused(self, edge, address, strb):
         return self.released() or not self.init_done(edge) or address & 3 != 0 or strb != STROBE_WORD
@@ -1422,8 +1418,9 @@ class SafetyManager:
             return (True, None) if refused else (False, self.tcm.get(address, 0))
         if address not in REGISTER_NAMES:
             return True, None
-        values = {ID: ID_VALUE, STATUS: self.status(edge), DRAIN_LIMIT: self.drain_limit, WDT_OPEN: self.wdt_open,
-                  WDT_CLOSE: self.wdt_close, WDT_CTRL: self.wdt_ctrl, WDT_COUNT: self.wdt_count(edge)}
+        if address in WATCHDOG_REGISTERS:
+            return False, self.watchdog.transfer(edge_done, False, address, 0)[1]
+        values = {ID: ID_VALUE, STATUS: self.status(edge), DRAIN_LIMIT: self.drain_limit}
 
         # The log and every counter stay empty in a run without error reports
         return False, values.get(address, 0)
@@ -1437,8 +1434,6 @@ class SafetyManager:
             self.tcm[address] = data
             return False
         if address not in REGISTER_NAMES or strb != STROBE_WORD or address in READ_ONLY:
-            return True
-        if address in LOCKED and self.enabled():
             return True
 
         # COMMAND
@@ -1455,25 +1450,12 @@ class SafetyManager:
             return False
 
         # WATCHDOG
-        if address == WDT_KICK:
-            if data != WDT_KEY or not self.enabled():
-                return True
-
-            # A kick is judged on WDT_COUNT in its access cycle, S(R - 1)
-            if self.wdt_count(edge_done - 1) < self.wdt_open:
-                raise OutsideModel(f"early kick at WDT_COUNT {self.wdt_count(edge_done - 1)}, the fault is not "
-                                   "modelled")
-            self.wdt_restart = edge_done
-            return False
-        if address == WDT_CTRL:
-            self.wdt_ctrl = data & 3
-            if self.enabled():
-                self.wdt_restart = edge_done
-        elif address == WDT_OPEN:
-            self.wdt_open = data
-        elif address == WDT_CLOSE:
-            self.wdt_close = data
-        elif address == DRAIN_LIMIT:
+        if address in WATCHDOG_REGISTERS:
+            error, _ = self.watchdog.transfer(edge_done, True, address, data)
+            if self.watchdog.faults:
+                raise OutsideModel(f"early kick at WDT_COUNT {self.watchdog.kicks[-1][1]}, the fault is not modelled")
+            return bool(error)
+        if address == DRAIN_LIMIT:
             self.drain_limit = data
         return False
 
@@ -2247,64 +2229,6 @@ def ecc_single(args, tally):
 
 
 # WINDOWED WATCHDOG
-
-class Watchdog:
-    """The watchdog of the safety manager specification, stepped on the APB completions of a run."""
-
-    def __init__(self):
-        self.open = self.close = self.ctrl = 0
-        self.zero = None  # first cycle with WDT_COUNT zero
-        self.stopped = False
-        self.faults = []  # (cycle, kind)
-        self.kicks = []   # (cycle, WDT_COUNT, verdict)
-
-    def enabled(self):
-        return bool(self.ctrl & 1)
-
-    def advance(self, cycle):
-        """Late faults in cycles before this one."""
-        while self.enabled() and not self.stopped and self.zero + self.close < cycle:
-            self.fault(self.zero + self.close, "late")
-
-    def fault(self, cycle, kind):
-        self.faults.append((cycle, kind))
-        if self.ctrl & 2:
-            self.zero = cycle + 1
-        else:
-            self.stopped = True
-
-    def transfer(self, cycle, write, address, data):
-        """Expected error response and read data of a transfer that completes at this edge."""
-        setup = cycle - 1
-        self.advance(setup)
-        if not write:
-            count = 0 if not self.enabled() or self.stopped else setup - self.zero
-            return 0, {WDT_OPEN: self.open, WDT_CLOSE: self.close, WDT_CTRL: self.ctrl, WDT_COUNT: count}.get(address)
-        self.advance(cycle)
-        if address in (WDT_OPEN, WDT_CLOSE, WDT_CTRL):
-            if self.enabled():
-                return 1, None
-            if address == WDT_CTRL:
-                self.ctrl = data & 3
-                self.zero = cycle + 1
-            elif address == WDT_OPEN:
-                self.open = data
-            else:
-                self.close = data
-            return 0, None
-        if address != WDT_KICK:
-            return None, None
-        if data != WDT_KEY or not self.enabled():
-            return 1, None
-        count = None if self.stopped else cycle - self.zero
-        verdict = "stopped" if self.stopped else "early" if count < self.open else "good"
-        self.kicks.append((cycle, count, verdict))
-        if verdict == "early":
-            self.fault(cycle, "early")
-        elif verdict == "good":
-            self.zero = cycle + 1
-        return 0, None
-
 
 def watchdog_problems(folder, fatal_action, required=(), late_required=False):
     problems = []

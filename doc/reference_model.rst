@@ -114,6 +114,10 @@ The timebase unit is checked as the section below describes. Its port
 accesses must equal the model's own local device accesses in program order,
 with the same offset, strobes and written bytes, and a rollback drops the
 accesses of the discarded interval like the device accesses on AXI.
+The model then prints the number of device accesses on both ports and how
+many of them are reads or writes beyond the model's own (``devices: N
+accesses on AXI and the local port, M duplicated``). ``campaign-rollback``
+adds up the second figure.
 
 Values the model cannot know are taken from the run. These are the register
 writes of reads of ``time``, ``timeh``, ``mip``, ``mxip`` and ``mhartid``,

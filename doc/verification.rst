@@ -294,7 +294,7 @@ default seeds.
        word that the fault-free run reads before writing it again
      - at least 99.5% roll back and then match Spike (DCT) or the model, no
        store of a dropped interval reaches AXI, every device access appears
-       once, and the time-tag trace is unchanged
+       once in the order of the model, and the time-tag trace is unchanged
    * - ``measure-ckpt-stalls``
      - the DCT on seed ``ckpt-stalls``
      - checkpoint stalls under 4% of cycles

@@ -156,6 +156,8 @@ class Checker {
     uint32_t predicted_cause_ = 0;
     uint64_t scanned_to_ = 0;
     int mismatches_ = 0;
+    uint64_t device_accesses_ = 0;
+    uint64_t extra_device_accesses_ = 0;  // reads or writes beyond those the program makes
     bool trial_ = false;  // replay from a candidate restore point, mismatches only counted
     int trial_mismatches_ = 0;
 
@@ -475,6 +477,19 @@ void Checker::rollback(const std::vector<Event> &events, size_t at)
     while (!snapshots_.empty() && snapshots_.back().commits > chosen.commits) snapshots_.pop_back();
 }
 
+// Reads and writes seen beyond the expected ones, kept for the campaign figures
+static uint64_t extra_accesses(const std::vector<DeviceAccess> &expected, const std::vector<DeviceAccess> &seen)
+{
+    uint64_t extra = 0;
+    for (bool write : {false, true}) {
+        auto count = [write](const std::vector<DeviceAccess> &list) {
+            return std::count_if(list.begin(), list.end(), [write](const DeviceAccess &a) { return a.write == write; });
+        };
+        extra += std::max<int64_t>(0, count(seen) - count(expected));
+    }
+    return extra;
+}
+
 void Checker::check_device_order(const std::vector<Event> &events)
 {
     // Pair AW and W handshakes in order, as the slave sees them
@@ -497,6 +512,8 @@ void Checker::check_device_order(const std::vector<Event> &events)
         }
     }
     const auto &expected = hart_.devices.accesses;
+    device_accesses_ += seen.size();
+    extra_device_accesses_ += extra_accesses(expected, seen);
     size_t count = std::min(seen.size(), expected.size());
     for (size_t i = 0; i < count; i++) {
         const DeviceAccess &a = expected[i], &b = seen[i];
@@ -523,6 +540,8 @@ void Checker::check_local_devices()
 {
     const auto &expected = hart_.devices.local_accesses;
     const auto &seen = timebase_.port_accesses;
+    device_accesses_ += seen.size();
+    extra_device_accesses_ += extra_accesses(expected, seen);
     for (size_t i = 0; i < std::min(seen.size(), expected.size()); i++) {
         const DeviceAccess &a = expected[i], &b = seen[i];
         uint32_t lanes = 0;
@@ -736,6 +755,9 @@ int Checker::run(const std::vector<Event> &events)
     if (!ended && !diverged) mismatch(0, "end of run", "an end event", "none");
     if (ended && end_status == "pass" && !hart_.devices.halted())
         mismatch(0, "end of run", "model still running", "pass");
+    if (!diverged)
+        std::printf("devices: %lu accesses on AXI and the local port, %lu duplicated\n", device_accesses_,
+                    extra_device_accesses_);
     if (mismatches_ == 0) {
         std::printf("PASS %lu commits match, end %s\n", hart_.commit_count, end_status.c_str());
         return 0;

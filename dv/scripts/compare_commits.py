@@ -14,13 +14,13 @@ RUN_TOP_TEST = os.path.join(HERE, "run_top_test.sh")
 LINE = re.compile(r"core\s+\d+: (\d) 0x([0-9a-f]+) \(0x([0-9a-f]+)\)(.*)$")
 TIMEBASE_SUMMARY = re.compile(r"timebase: (\d+) reads, .* \((\d+) late\), (\d+) tt edges match, (\d+) PPS edges, "
                               r"(\d+) steps")
+DEVICE_SUMMARY = re.compile(r"devices: (\d+) accesses on AXI and the local port, (\d+) duplicated")
 
 # MEMORY MAP
 RESET_PC = 0x10000000
 ITCM_BASE, DTCM_BASE = 0x10000000, 0x20000000
 AXI_MEMORY_BASE, AXI_DEVICE_BASE = 0x40000000, 0x80000000
 TOHOST = AXI_DEVICE_BASE
-LOCAL_DEVICE, LOCAL_SIZE = 0x03000000, 0x10000
 STEP_LO, STEP_HI, STEP_CTRL = 0x008, 0x00C, 0x010  # local port offsets of the timebase step registers
 TCM_WORDS = 16384
 INIT_CYCLES = 16384
@@ -283,6 +283,9 @@ def run_model(model, elf, events, timebase=True, late_allowed=False):
     lines = status.stdout.strip().splitlines()
     match = TIMEBASE_SUMMARY.search(status.stdout)
     figures = dict(zip(("reads", "late", "edges", "pulses", "steps"), map(int, match.groups()))) if match else {}
+    devices = DEVICE_SUMMARY.search(status.stdout)
+    if devices:
+        figures["device_accesses"], figures["duplicated"] = map(int, devices.groups())
     problems = [] if status.returncode == 0 else ["reference model: " + " | ".join(lines[:1] + lines[-1:])]
     if timebase and not match:
         problems.append("reference model printed no timebase summary")
@@ -744,28 +747,6 @@ def check_axi(run):
     return leaked, problems
 
 
-def check_devices(run):
-    """Device reads and writes at the AXI and local ports equal those of the edited stream"""
-    def device(event, channel):
-        return event["kind"] == "axi" and event["ch"] == channel and int(event["addr"], 0) >= AXI_DEVICE_BASE
-
-    local = [e for e in run.events if e["kind"] == "ldev"]
-    reads = sum(device(e, "ar") for e in run.events) + sum(e["write"] == "0" for e in local)
-    writes = sum(device(e, "aw") for e in run.events) + sum(e["write"] == "1" for e in local)
-    commits = run.commits()
-    expected_reads = sum(c["devload"] for c in commits)
-    expected_writes = sum(1 for c in commits if c["store"] and (
-        c["store"][0] >= AXI_DEVICE_BASE or LOCAL_DEVICE <= c["store"][0] < LOCAL_DEVICE + LOCAL_SIZE))
-    problems = []
-    if reads != expected_reads:
-        problems.append(f"{reads} device reads on AXI and the local port, {expected_reads} device loads in the "
-                        f"edited stream")
-    if writes != expected_writes:
-        problems.append(f"{writes} device writes on AXI and the local port, {expected_writes} device stores in the "
-                        f"edited stream")
-    return max(0, reads - expected_reads) + max(0, writes - expected_writes), problems
-
-
 # PPS TRAIN
 def masked_events(source, target):
     """Copy of events.log with the AXI write data outside the strobes cleared, which AXI leaves free"""
@@ -813,7 +794,7 @@ def train_problem(events, train):
 
 
 def check(folder, elf, spike=False, model=None, train=None):
-    """Rollbacks, restore times, Spike, the model, the PPS train, AXI writes and device accesses of one run"""
+    """Rollbacks, restore times, Spike, the model and its device count, the PPS train and AXI writes of one run"""
     events = events_of(folder)
     run, difference = follow_spike(events, folder, elf) if spike else (Run(events), None)
     end = next((e for e in events if e["kind"] == "end"), None)
@@ -821,7 +802,8 @@ def check(folder, elf, spike=False, model=None, train=None):
               "restore": sorted({offset for offset, simple in run.restore_samples if simple}),
               "discarded": [r.get("discarded") for r in run.rollbacks],
               "fatal": [(e["cycle"], e["addr"]) for e in events if e["kind"] == "error" and e["class"] == "2"],
-              "rollback_list": [(r["cycle"], f"0x{r['pc']:08x}") for r in run.rollbacks], "spike": difference is None}
+              "rollback_list": [(r["cycle"], f"0x{r['pc']:08x}") for r in run.rollbacks], "spike": difference is None,
+              "duplicated_device": 0}
     if result["end"] != "pass":
         result["problems"].append(f"run ended with {result['end']}")
     if difference:
@@ -831,11 +813,14 @@ def check(folder, elf, spike=False, model=None, train=None):
         masked_events(os.path.join(folder, "events.log"), masked_copy)
         result["timebase"], problems = run_model(model, elf, masked_copy)
         result["problems"] += problems
+
+        # The model prints no device figures after a divergence, which it has already reported
+        result["duplicated_device"] = result["timebase"].get("duplicated", 0)
+        if "duplicated" not in result["timebase"] and not problems:
+            result["problems"].append("reference model printed no device summary")
     if train:
         result["problems"] += [problem for problem in [train_problem(events, train)] if problem]
     result["leaked_stores"], problems = check_axi(run)
-    result["problems"] += problems
-    result["duplicated_device"], problems = check_devices(run)
     result["problems"] += problems
     if len(result["restore"]) > 1:
         result["problems"].append(f"restore times differ within the run: {result['restore']}")

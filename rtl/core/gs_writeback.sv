@@ -25,36 +25,116 @@ module gs_writeback (
   localparam int unsigned CAUSE_CODE_W = 6;
 
   // ---------------------------------------------------------------------------
+  // INSTRUCTION ENTERING W
+  // ---------------------------------------------------------------------------
+  // Everything that depends only on the instruction is decoded from the packet
+  // leaving M and loaded beside the M-to-W register under the same rules, so
+  // the commit, stall and redirect decisions in W start from flops and the
+  // late inputs of the cycle meet them only at the end of the cone.
+  typedef struct packed {
+    logic        memory;         // load or store
+    logic        axi_load;
+    logic        device_load;
+    logic        device_store;
+    logic        writes_rd;      // not x0, and not a device load
+    logic        forwards;       // rd_we to a register other than x0
+    logic        uncorr;
+    logic        early_exc;      // fetch fault, recorded exception, illegal, ecall, ebreak
+    logic        fence;
+    logic        fence_i;
+    logic        wfi;
+    logic        mret;
+    logic        csr;
+    logic        csr_write;
+    logic [11:0] csr_addr;
+    csr_op_e     csr_op;
+    word_t       csr_operand;
+  } w_flags_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  exec_pkt_t m_pkt;
+  ctrl_t     m_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      m_device_access;
+  logic      m_fetch_fault;
+  w_flags_t  flags_d;
+  w_flags_t  flags;
+  logic      live;
+  logic      live_err;
+  logic      flags_err;
+
+  assign m_pkt           = wb.m_pkt;
+  assign m_ctrl          = m_pkt.ctrl;
+  assign m_device_access = region_is_device(m_pkt.mem_region);
+  assign m_fetch_fault   = m_pkt.itcm_fatal || (m_pkt.exc.valid && m_pkt.exc.cause == EXC_INSTR_ACCESS);
+
+  always_comb begin
+    flags_d              = '0;
+    flags_d.memory       = m_ctrl.load || m_ctrl.store;
+    flags_d.axi_load     = m_ctrl.load && (m_pkt.mem_region == REGION_AXIMEM);
+    flags_d.device_load  = m_ctrl.load && m_device_access;
+    flags_d.device_store = m_ctrl.store && m_device_access;
+    flags_d.forwards     = m_ctrl.rd_we && (m_ctrl.rd != '0);
+    flags_d.writes_rd    = flags_d.forwards && !flags_d.device_load;
+    flags_d.uncorr       = m_pkt.rf_uncorr || m_pkt.dtcm_uncorr;
+    flags_d.early_exc    = m_fetch_fault || m_pkt.exc.valid || m_ctrl.illegal || m_ctrl.ecall
+        || m_ctrl.ebreak;
+    flags_d.fence        = m_ctrl.fence;
+    flags_d.fence_i      = m_ctrl.fence_i;
+    flags_d.wfi          = m_ctrl.wfi;
+    flags_d.mret         = m_ctrl.mret;
+    flags_d.csr          = m_ctrl.csr;
+
+    // CSRRS and CSRRC with a zero source only read
+    flags_d.csr_write    = m_ctrl.csr && ((m_ctrl.csr_op == CSR_RW) || (m_ctrl.rs1 != '0));
+    flags_d.csr_addr     = m_pkt.instr[31:20];
+    flags_d.csr_op       = m_ctrl.csr_op;
+    flags_d.csr_operand  = m_ctrl.csr_imm ? {27'd0, m_ctrl.rs1} : m_pkt.rs1_val;
+  end
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_live_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (pipe.flush || !pipe.hold_w),
+      .d_i   (wb.m_take),
+      .q_o   (live),
+      .err_o (live_err)
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(w_flags_t))
+  ) u_flags_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wb.m_take),
+      .d_i   (flags_d),
+      .q_o   (flags),
+      .err_o (flags_err)
+  );
+
+  // ---------------------------------------------------------------------------
   // INSTRUCTION IN W
   // ---------------------------------------------------------------------------
-  // Only the fields that W acts on are read
+  // The packet still supplies the data: PC, result, addresses and the trace
   /* verilator lint_off UNUSEDSIGNAL */
   exec_pkt_t pkt;
   ctrl_t     ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      live;
-  logic      device_access;
   logic      device_load;
   logic      device_store;
   logic      axi_load;
   logic      uncorr;
   logic      writes_rd;
-  logic      csr_write;
-  word_t     csr_operand;
 
-  assign pkt           = wb.pkt;
-  assign ctrl          = pkt.ctrl;
-  assign live          = wb.valid;
-  assign device_access = region_is_device(pkt.mem_region);
-  assign device_load   = ctrl.load && device_access;
-  assign device_store  = ctrl.store && device_access;
-  assign axi_load      = ctrl.load && (pkt.mem_region == REGION_AXIMEM);
-  assign uncorr        = pkt.rf_uncorr || pkt.dtcm_uncorr;
-  assign writes_rd     = ctrl.rd_we && (ctrl.rd != '0) && !device_load;
-
-  // CSRRS and CSRRC with a zero source only read
-  assign csr_write     = ctrl.csr && ((ctrl.csr_op == CSR_RW) || (ctrl.rs1 != '0));
-  assign csr_operand   = ctrl.csr_imm ? {27'd0, ctrl.rs1} : pkt.rs1_val;
+  assign pkt         = wb.pkt;
+  assign ctrl        = pkt.ctrl;
+  assign device_load = flags.device_load;
+  assign device_store = flags.device_store;
+  assign axi_load    = flags.axi_load;
+  assign uncorr      = flags.uncorr;
+  assign writes_rd   = flags.writes_rd;
 
   // ---------------------------------------------------------------------------
   // CSR FILE
@@ -92,17 +172,17 @@ module gs_writeback (
       .bus_error_irq_i (lsu.bus_error_irq),
       .bus_error_addr_i(lsu.bus_error_addr),
       .bus_error_ack_o (lsu.bus_error_ack),
-      .access_addr_i   (pkt.instr[31:20]),
-      .access_op_i     (ctrl.csr_op),
-      .access_operand_i(csr_operand),
-      .access_write_i  (ctrl.csr && csr_write),
-      .access_commit_i (commit && ctrl.csr),
+      .access_addr_i   (flags.csr_addr),
+      .access_op_i     (flags.csr_op),
+      .access_operand_i(flags.csr_operand),
+      .access_write_i  (flags.csr_write),
+      .access_commit_i (commit && flags.csr),
       .read_data_o     (csr_read_data),
       .illegal_o       (csr_illegal),
       .side_effect_o   (csr_side_effect),
       .refetch_o       (csr_refetch),
       .retire_i        (commit),
-      .mret_i          (commit && ctrl.mret),
+      .mret_i          (commit && flags.mret),
       .trap_i          (trap),
       .trap_interrupt_i(trap_interrupt),
       .trap_code_i     (trap_code),
@@ -127,18 +207,23 @@ module gs_writeback (
   // EXCEPTIONS
   // ---------------------------------------------------------------------------
   // Fetch faults first, then what decode and M recorded in program order,
-  // then the faults found here, then the AXI load response.
+  // then the faults found here, then the AXI load response. Only the last
+  // depends on an input of this cycle.
+  logic       early_exception;
+  logic       load_fault;
   logic       exception;
   exc_cause_e exc_cause;
   word_t      exc_tval;
   logic       fetch_fault;
   logic       illegal_here;
 
-  assign fetch_fault  = pkt.itcm_fatal || (pkt.exc.valid && pkt.exc.cause == EXC_INSTR_ACCESS);
-  assign illegal_here = ctrl.illegal || (ctrl.csr && csr_illegal) || (ctrl.mret && priv != PRIV_M);
+  assign fetch_fault     = pkt.itcm_fatal || (pkt.exc.valid && pkt.exc.cause == EXC_INSTR_ACCESS);
+  assign illegal_here    = ctrl.illegal || (flags.csr && csr_illegal) || (flags.mret && priv != PRIV_M);
+  assign early_exception = flags.early_exc || (flags.csr && csr_illegal) || (flags.mret && priv != PRIV_M);
+  assign load_fault      = axi_load && !lsu.w_wait && lsu.w_exc.valid;
+  assign exception       = early_exception || load_fault;
 
   always_comb begin
-    exception = 1'b1;
     exc_cause = EXC_ILLEGAL;
     exc_tval  = '0;
     if (fetch_fault) begin
@@ -155,11 +240,9 @@ module gs_writeback (
     end else if (ctrl.ebreak) begin
       exc_cause = EXC_BREAKPOINT;
       exc_tval  = pkt.pc;
-    end else if (axi_load && !lsu.w_wait && lsu.w_exc.valid) begin
+    end else if (load_fault) begin
       exc_cause = lsu.w_exc.cause;
       exc_tval  = lsu.w_exc.tval;
-    end else begin
-      exception = 1'b0;
     end
   end
 
@@ -169,23 +252,24 @@ module gs_writeback (
   logic needs_quiesce;
   logic side_effect_write;
   logic waits;
+  logic holds;
   logic irq_trap;
   logic exc_trap;
   logic rollback;
   logic commit_redirect;
 
-  assign side_effect_write = ctrl.csr && csr_side_effect;
-  assign needs_quiesce     = device_load || side_effect_write || ctrl.fence;
+  assign side_effect_write = flags.csr && csr_side_effect;
+  assign needs_quiesce     = device_load || side_effect_write || flags.fence;
 
   // Every reason the instruction in W cannot commit yet. A device return
   // takes the register write port, so a commit that writes waits a cycle.
   always_comb begin
     waits = 1'b0;
-    if ((ctrl.load || ctrl.store) && lsu.w_wait) waits = 1'b1;
+    if (flags.memory && lsu.w_wait) waits = 1'b1;
     if (ckpt.journal_full) waits = 1'b1;
     if (needs_quiesce && !ckpt.quiesced) waits = 1'b1;
-    if (ctrl.fence && !lsu.stores_idle) waits = 1'b1;
-    if (ctrl.wfi && !wake) waits = 1'b1;
+    if (flags.fence && !lsu.stores_idle) waits = 1'b1;
+    if (flags.wfi && !wake) waits = 1'b1;
     if (lsu.dev_ret_valid && writes_rd) waits = 1'b1;
   end
 
@@ -196,12 +280,16 @@ module gs_writeback (
   assign irq_trap = irq_valid && !quiesce_i;
   assign exc_trap = live && exception && !uncorr && !pmp_pending && !irq_trap && !rollback
       && !quiesce_i;
-  assign commit = live && !exception && !uncorr && !waits && !pmp_pending && (!irq_trap || ctrl.wfi)
-      && !rollback && !quiesce_i;
+  assign commit = live && !exception && !uncorr && !waits && !pmp_pending
+      && (!irq_trap || flags.wfi) && !rollback && !quiesce_i;
 
-  assign commit_redirect = commit && (ctrl.mret || ctrl.fence_i || (ctrl.csr && csr_refetch));
+  assign commit_redirect = commit && (flags.mret || flags.fence_i || (flags.csr && csr_refetch));
 
-  assign stall_o = live && !redirect_o && (uncorr || pmp_pending || quiesce_i || (!exception && waits));
+  // Every hold reason rules out a commit and an exception trap, so W stalls
+  // unless one of the other redirects fires. Masking only those keeps the
+  // commit cone out of stall_o, which gates every stage register.
+  assign holds   = uncorr || pmp_pending || quiesce_i || (!exception && waits);
+  assign stall_o = live && holds && !rollback && !irq_trap && !pmp_apply;
 
   // ---------------------------------------------------------------------------
   // TRAP AND REDIRECT
@@ -220,7 +308,7 @@ module gs_writeback (
     if (trap) redirect_pc_o = trap_vector;
     else if (rollback) redirect_pc_o = ckpt.target.pc;
     else if (pmp_apply) redirect_pc_o = arch_pc_q;
-    else if (ctrl.mret) redirect_pc_o = mepc;
+    else if (flags.mret) redirect_pc_o = mepc;
     else redirect_pc_o = pkt.npc;
   end
 
@@ -232,7 +320,7 @@ module gs_writeback (
     arch_pc_d = arch_pc_q;
     if (trap) arch_pc_d = trap_vector;
     else if (rollback) arch_pc_d = ckpt.target.pc;
-    else if (commit) arch_pc_d = ctrl.mret ? mepc : pkt.npc;
+    else if (commit) arch_pc_d = flags.mret ? mepc : pkt.npc;
   end
 
   gs_tmr_reg #(
@@ -253,12 +341,12 @@ module gs_writeback (
   word_t result;
 
   always_comb begin
-    if (ctrl.csr) result = csr_read_data;
+    if (flags.csr) result = csr_read_data;
     else if (axi_load) result = lsu.w_load_data;
     else result = pkt.result;
   end
 
-  assign fwd.w.valid = live && ctrl.rd_we && (ctrl.rd != '0);
+  assign fwd.w.valid = live && flags.forwards;
   assign fwd.w.rd    = ctrl.rd;
   assign fwd.w.ready = !device_load && !(axi_load && lsu.w_wait);
   assign fwd.w.value = result;
@@ -285,7 +373,7 @@ module gs_writeback (
   assign ckpt.commit_close    = device_load || device_store || side_effect_write;
   assign ckpt.commit_dev_load = device_load;
   assign ckpt.commit_dev_rd   = ctrl.rd;
-  assign ckpt.close_req       = live && !exception && !uncorr && (needs_quiesce || ctrl.wfi);
+  assign ckpt.close_req       = live && !exception && !uncorr && (needs_quiesce || flags.wfi);
   assign ckpt.rollback_req    = live && uncorr;
 
   always_comb begin
@@ -293,7 +381,7 @@ module gs_writeback (
     ckpt.arch_state.pc = arch_pc_q;
   end
 
-  assign lsu.w_commit = commit && (ctrl.load || ctrl.store);
+  assign lsu.w_commit = commit && flags.memory;
 
   // ---------------------------------------------------------------------------
   // TRACE
@@ -349,7 +437,7 @@ module gs_writeback (
 
   always_comb begin
     tmr_err_o          = '0;
-    tmr_err_o[STAGE_W] = csr_err || pc_err;
+    tmr_err_o[STAGE_W] = live_err || flags_err || csr_err || pc_err;
   end
 
 endmodule

@@ -4,6 +4,8 @@ module gs_writeback_checker (
     input logic              clk_i,
     input logic              rst_ni,
     input logic              live,
+    input logic              wb_valid,
+    input logic              flags_match,
     input gs_pkg::word_t     pc,
     input gs_pkg::word_t     arch_pc_q,
     input logic              uncorr,
@@ -34,6 +36,17 @@ module gs_writeback_checker (
   endclocking
 
   default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // FLAGS OF THE INSTRUCTION IN W
+  // ---------------------------------------------------------------------------
+  // The copy of the valid bit and the flags decoded in M load with the M-to-W
+  // register, so they always describe the packet it holds
+  live_follows_register :
+  assert property (live == wb_valid);
+
+  flags_follow_packet :
+  assert property (live |-> flags_match);
 
   // ---------------------------------------------------------------------------
   // STALL AND REDIRECT
@@ -122,6 +135,13 @@ bind gs_writeback gs_writeback_checker u_writeback_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .live          (live),
+    .wb_valid      (wb.valid),
+    .flags_match   (flags.memory == (pkt.ctrl.load || pkt.ctrl.store)
+                    && flags.uncorr == (pkt.rf_uncorr || pkt.dtcm_uncorr)
+                    && flags.device_load == (pkt.ctrl.load && region_is_device(pkt.mem_region))
+                    && flags.csr == pkt.ctrl.csr && flags.mret == pkt.ctrl.mret
+                    && flags.wfi == pkt.ctrl.wfi && flags.fence == pkt.ctrl.fence
+                    && flags.csr_addr == pkt.instr[31:20]),
     .pc            (pkt.pc),
     .arch_pc_q     (arch_pc_q),
     .uncorr        (uncorr),

@@ -64,6 +64,25 @@ module tb_wb_commit;
   assign pipe.flush            = redirect;
   assign pipe.redirect_x_taken = 1'b0;
 
+  // M-to-W register as gs_execute keeps it. The testbench loads a packet
+  // whenever W does not hold, also at a flush, so it can follow a redirect
+  // with the next packet at once.
+  logic      m_valid;
+  exec_pkt_t m_packet;
+
+  assign wb.m_take = m_valid && !stall;
+  assign wb.m_pkt  = m_packet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb.valid <= 1'b0;
+      wb.pkt   <= '0;
+    end else begin
+      if (redirect || !stall) wb.valid <= wb.m_take;
+      if (wb.m_take) wb.pkt <= m_packet;
+    end
+  end
+
   // The testbench plays the checkpoint unit
   logic answer_rollback;
 
@@ -123,10 +142,13 @@ module tb_wb_commit;
     return packet;
   endfunction
 
+  // The packet enters W at the next edge, and the checks run after it
   task automatic present(input logic valid, input exec_pkt_t packet);
-    @(negedge clk);
-    wb.valid = valid;
-    wb.pkt   = packet;
+    m_valid  = valid;
+    m_packet = packet;
+    @(posedge clk);
+    #1;
+    m_valid = 1'b0;
     #1;
   endtask
 
@@ -170,8 +192,8 @@ module tb_wb_commit;
   task automatic reset_all();
     rst_n              = 1'b0;
     quiesce            = 1'b0;
-    wb.valid           = 1'b0;
-    wb.pkt             = '0;
+    m_valid            = 1'b0;
+    m_packet           = '0;
     lsu.w_wait         = 1'b0;
     lsu.w_load_data    = '0;
     lsu.w_exc          = '0;
@@ -475,6 +497,8 @@ module tb_wb_commit;
     expect_true(!redirect && pmp.addr[0] == 32'h0400_0000, "dropped write never applies");
     present(1'b1, alu_packet(model_pc, 5'd1, 32'd1));
     expect_true(trace.commit && trace.pc == 32'h1000_0040, "commits resume at the target");
+    model_pc = model_pc + 4;
+    settle();
   endtask
 
   // W holds under quiesce: no commit, no exception trap, no store or device

@@ -65,6 +65,25 @@ module tb_wb_irq;
   assign pipe.flush            = redirect;
   assign pipe.redirect_x_taken = 1'b0;
 
+  // M-to-W register as gs_execute keeps it. The testbench loads a packet
+  // whenever W does not hold, also at a flush, so it can follow a redirect
+  // with the next packet at once.
+  logic      m_valid;
+  exec_pkt_t m_packet;
+
+  assign wb.m_take = m_valid && !stall;
+  assign wb.m_pkt  = m_packet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb.valid <= 1'b0;
+      wb.pkt   <= '0;
+    end else begin
+      if (redirect || !stall) wb.valid <= wb.m_take;
+      if (wb.m_take) wb.pkt <= m_packet;
+    end
+  end
+
   logic quiesce;
 
   // Checkpoint unit answers a rollback request in the same cycle
@@ -165,11 +184,22 @@ module tb_wb_irq;
     return packet;
   endfunction
 
-  // Drive W after the edge, let the combinational outputs settle
+  // A packet given to load_w enters W at the next step, which moves to just
+  // after the next edge and lets the combinational outputs settle
+  task automatic load_w(input logic valid, input exec_pkt_t packet);
+    m_valid  = valid;
+    m_packet = packet;
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+    m_valid = 1'b0;
+  endtask
+
   task automatic present(input logic valid, input exec_pkt_t packet);
-    @(negedge clk);
-    wb.valid = valid;
-    wb.pkt   = packet;
+    load_w(valid, packet);
+    step();
     #1;
   endtask
 
@@ -223,17 +253,16 @@ module tb_wb_irq;
     load.mem_region     = REGION_AXIMEM;
     epc                 = model_pc;
 
-    @(negedge clk);
+    load_w(hold_load, load);
+    step();
     irq               = lines;
     timer.timer_irq   = timer_pending;
     lsu.w_wait        = hold_load;
-    wb.valid          = hold_load;
-    wb.pkt            = load;
     #1;
     expect_true(!redirect && !trace.trap, {label, ": no trap in the cycle the line rises"});
     if (hold_load) expect_true(stall, {label, ": load waits"});
 
-    @(negedge clk);
+    step();
     #1;
     if (code < 0) begin
       expect_true(!trace.trap && !redirect, {label, ": nothing enabled, no trap"});
@@ -249,11 +278,11 @@ module tb_wb_irq;
     end
 
     // Drop everything, then check that no second trap follows
-    @(negedge clk);
+    load_w(1'b0, load);
+    step();
     irq             = '0;
     timer.timer_irq = 1'b0;
     lsu.w_wait      = 1'b0;
-    wb.valid        = 1'b0;
     #1;
     if (code >= 0) expect_true(!trace.trap, {label, ": one trap per event"});
   endtask
@@ -267,8 +296,8 @@ module tb_wb_irq;
     rst_n               = 1'b0;
     quiesce             = 1'b0;
     irq                 = '0;
-    wb.valid            = 1'b0;
-    wb.pkt              = '0;
+    m_valid             = 1'b0;
+    m_packet            = '0;
     lsu.w_wait          = 1'b0;
     lsu.w_load_data     = '0;
     lsu.w_exc           = '0;
@@ -319,13 +348,13 @@ module tb_wb_irq;
     return_from_handler(1'b0);
 
     // Bus error: pending bit set by the load-store unit, above the timer
-    @(negedge clk);
-    wb.valid           = 1'b0;
+    load_w(1'b0, nop_packet(model_pc));
+    step();
     lsu.bus_error_irq  = 1'b1;
     lsu.bus_error_addr = 32'h8000_1234;
     #1;
     expect_true(lsu.bus_error_ack, "bus error acknowledged");
-    @(negedge clk);
+    step();
     lsu.bus_error_irq = 1'b0;
     #1;
     expect_true(trace.trap && trace.trap_cause == 32'h8000_0030, "bus error trap");
@@ -353,7 +382,7 @@ module tb_wb_irq;
       irq[3] = 1'b1;
       #1;
       expect_true(stall && !trace.commit, "WFI still waits in the cycle the line rises");
-      @(negedge clk);
+      step();
       #1;
       expect_true(trace.commit && !stall, "WFI wakes a cycle after an enabled line with MIE clear");
       model_pc = wfi.npc;
@@ -365,9 +394,8 @@ module tb_wb_irq;
     // An instruction that clears MIE in the cycle the line rises wins
     csr_write(ADDR_MSTATUS, MSTATUS_MIE | 32'h0000_1800);
     model_enabled = 1'b1;
-    @(negedge clk);
-    wb.valid = 1'b1;
-    wb.pkt   = csr_packet(model_pc, ADDR_MSTATUS, CSR_RC, MSTATUS_MIE, 5'd0);
+    load_w(1'b1, csr_packet(model_pc, ADDR_MSTATUS, CSR_RC, MSTATUS_MIE, 5'd0));
+    step();
     irq[0]   = 1'b1;
     #1;
     expect_true(trace.commit, "MIE clear commits");
@@ -389,11 +417,11 @@ module tb_wb_irq;
     model_enabled = 1'b1;
 
     // Rollback and interrupt in the same cycle: the trap lands on the target
-    @(negedge clk);
-    wb.valid = 1'b0;
+    load_w(1'b0, nop_packet(model_pc));
+    step();
     irq      = 32'h0000_0004;
     #1;
-    @(negedge clk);
+    step();
     force_rollback                  = 1'b1;
     rollback_target                 = '0;
     rollback_target.pc              = 32'h1000_0800;
@@ -410,7 +438,7 @@ module tb_wb_irq;
     expect_true(redirect_pc == 32'h1000_0c00, "handler from the restored mtvec");
     model_pc    = redirect_pc;
     model_mtvec = 32'h1000_0c00;
-    @(negedge clk);
+    step();
     force_rollback = 1'b0;
     irq            = '0;
     #1;
@@ -447,26 +475,25 @@ module tb_wb_irq;
   task automatic quiesce_wait();
     reset_all();
     enable_all(HANDLER_BASE);
-    @(negedge clk);
+    load_w(1'b1, nop_packet(model_pc));
+    step();
     quiesce  = 1'b1;
     irq      = 32'h0000_0010;
-    wb.valid = 1'b1;
-    wb.pkt   = nop_packet(model_pc);
     #1;
     repeat (4) begin
-      @(negedge clk);
+      step();
       #1;
       expect_true(!trace.trap && !redirect && !trace.commit && stall, "interrupt waits under quiesce");
     end
-    @(negedge clk);
+    step();
     quiesce = 1'b0;
     #1;
     expect_true(trace.trap && trace.trap_cause == {1'b1, 25'd0, 6'd20} && trace.trap_epc == model_pc,
                 "interrupt taken once quiesce drops");
     model_pc = redirect_pc;
-    @(negedge clk);
+    load_w(1'b0, nop_packet(model_pc));
+    step();
     irq      = '0;
-    wb.valid = 1'b0;
     #1;
     expect_true(!trace.trap, "one trap after quiesce");
   endtask

@@ -27,14 +27,12 @@ module gs_csr (
     input logic                    retire_i,
     input logic                    mret_i,
     input logic                    trap_i,
-    input logic                    trap_interrupt_i,
+    input logic                    trap_interrupt_i,  // valid for any trap, like the code
     input logic              [5:0] trap_code_i,
-    input gs_pkg::word_t           trap_epc_i,
+    input gs_pkg::word_t           trap_epc_i,        // replaced by the target at a rollback
     input gs_pkg::word_t           trap_tval_i,
     input logic                    rollback_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input gs_pkg::snapshot_t       target_i,          // pc is restored by the caller
-    /* verilator lint_on UNUSEDSIGNAL */
+    input gs_pkg::snapshot_t       target_i,
     input logic                    quiesced_i,
 
     output gs_pkg::priv_e           priv_o,
@@ -145,28 +143,63 @@ module gs_csr (
     logic                    wake;   // a source is pending and enabled, whatever MIE says
   } irq_sample_t;
 
+  // What W decided in a cycle. It is applied to the registers in the next
+  // cycle, so the late commit, trap and rollback decisions load a few flops
+  // instead of selecting every state bit.
+  typedef struct packed {
+    logic                       rollback;
+    logic                       trap;
+    logic                       trap_interrupt;
+    logic [CAUSE_CODE_W-1:0]    trap_code;
+    word_t                      trap_epc;
+    word_t                      trap_tval;
+    logic                       mret;
+    logic                       csr_write;
+    logic [11:0]                csr_addr;
+    word_t                      write_value;
+    logic                       retire;
+    logic                       pmp_apply;
+    logic                       pmp_is_cfg;
+    logic [$clog2(NUM_PMP)-1:0] pmp_index;
+    word_t                      pmp_data;
+  } event_t;
+
+  // Rollback target, loaded every cycle
+  typedef struct packed {
+    word_t       pc;
+    trap_state_t state;
+    logic [63:0] minstret;
+  } restore_t;
+
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
+  // state_q, minstret_q and the PMP registers hold the values before the
+  // last event, and state, minstret, pmp_cfg and pmp_addr the values after
+  // it, which every reader takes.
   trap_state_t                state_q;
-  trap_state_t                state_d;
+  trap_state_t                state;
   logic         [       63:0] mcycle_q;
   logic         [       63:0] mcycle_d;
   logic         [       63:0] minstret_q;
-  logic         [       63:0] minstret_d;
+  logic         [       63:0] minstret;
   logic                       buserr_pending_q;
   logic                       buserr_pending_d;
   word_t                      buserr_addr_q;
   word_t                      buserr_addr_d;
   pmp_cfg_t     [NUM_PMP-1:0] pmp_cfg_q;
-  pmp_cfg_t     [NUM_PMP-1:0] pmp_cfg_d;
+  pmp_cfg_t     [NUM_PMP-1:0] pmp_cfg;
   word_t        [NUM_PMP-1:0] pmp_addr_q;
-  word_t        [NUM_PMP-1:0] pmp_addr_d;
+  word_t        [NUM_PMP-1:0] pmp_addr;
   pmp_pending_t               pending_q;
   pmp_pending_t               pending_d;
   irq_sample_t                irq_q;
   irq_sample_t                irq_d;
-  logic         [        7:0] err;
+  event_t                     event_q;
+  event_t                     event_d;
+  restore_t                   restore_q;
+  restore_t                   restore_d;
+  logic         [        9:0] err;
 
   gs_tmr_reg #(
       .WIDTH      ($bits(trap_state_t)),
@@ -175,7 +208,7 @@ module gs_csr (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (state_d),
+      .d_i   (state),
       .q_o   (state_q),
       .err_o (err[0])
   );
@@ -197,7 +230,7 @@ module gs_csr (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (minstret_d),
+      .d_i   (minstret),
       .q_o   (minstret_q),
       .err_o (err[2])
   );
@@ -219,7 +252,7 @@ module gs_csr (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (pmp_cfg_d),
+      .d_i   (pmp_cfg),
       .q_o   (pmp_cfg_q),
       .err_o (err[4])
   );
@@ -230,7 +263,7 @@ module gs_csr (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (pmp_addr_d),
+      .d_i   (pmp_addr),
       .q_o   (pmp_addr_q),
       .err_o (err[5])
   );
@@ -257,6 +290,28 @@ module gs_csr (
       .err_o (err[7])
   );
 
+  gs_tmr_reg #(
+      .WIDTH($bits(event_t))
+  ) u_event_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (event_d),
+      .q_o   (event_q),
+      .err_o (err[8])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(restore_t))
+  ) u_restore_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (restore_d),
+      .q_o   (restore_q),
+      .err_o (err[9])
+  );
+
   assign tmr_err_o = |err;
 
   // ---------------------------------------------------------------------------
@@ -270,18 +325,18 @@ module gs_csr (
   logic  known;
   logic  counter_gate;  // user counter enabled by mcounteren
 
-  assign external_pending = |(irq_i & state_q.mxie);
+  assign external_pending = |(irq_i & state.mxie);
 
   always_comb begin
     mstatus_value                 = '0;
-    mstatus_value[MSTATUS_MIE]    = state_q.mie;
-    mstatus_value[MSTATUS_MPIE]   = state_q.mpie;
-    mstatus_value[MSTATUS_MPP+:2] = state_q.mpp;
-    mstatus_value[MSTATUS_MPRV]   = state_q.mprv;
+    mstatus_value[MSTATUS_MIE]    = state.mie;
+    mstatus_value[MSTATUS_MPIE]   = state.mpie;
+    mstatus_value[MSTATUS_MPP+:2] = state.mpp;
+    mstatus_value[MSTATUS_MPRV]   = state.mprv;
 
     mie_value                     = '0;
-    mie_value[MIE_MTIE]           = state_q.mtie;
-    mie_value[MIE_MEIE]           = state_q.meie;
+    mie_value[MIE_MTIE]           = state.mtie;
+    mie_value[MIE_MEIE]           = state.meie;
 
     mip_value                     = '0;
     mip_value[MIE_MTIE]           = timer.timer_irq;
@@ -296,53 +351,53 @@ module gs_csr (
       CSR_MSTATUS: read_value = mstatus_value;
       CSR_MISA: read_value = MISA_VALUE;
       CSR_MIE: read_value = mie_value;
-      CSR_MTVEC: read_value = state_q.mtvec;
-      CSR_MCOUNTEREN: read_value = {29'd0, state_q.mcounteren};
+      CSR_MTVEC: read_value = state.mtvec;
+      CSR_MCOUNTEREN: read_value = {29'd0, state.mcounteren};
       CSR_MSTATUSH: read_value = '0;
-      CSR_MSCRATCH: read_value = state_q.mscratch;
-      CSR_MEPC: read_value = state_q.mepc;
-      CSR_MCAUSE: read_value = state_q.mcause;
-      CSR_MTVAL: read_value = state_q.mtval;
+      CSR_MSCRATCH: read_value = state.mscratch;
+      CSR_MEPC: read_value = state.mepc;
+      CSR_MCAUSE: read_value = state.mcause;
+      CSR_MTVAL: read_value = state.mtval;
       CSR_MIP: read_value = mip_value;
       12'h3A?: begin
         if (access_addr_i[3:0] < 4'(NUM_PMPCFG)) begin
-          read_value = pmp_cfg_q[access_addr_i[1:0]*4+:4];
+          read_value = pmp_cfg[access_addr_i[1:0]*4+:4];
         end else begin
           known = 1'b0;
         end
       end
-      12'h3B?: read_value = pmp_addr_q[access_addr_i[3:0]];
-      CSR_MXIE: read_value = state_q.mxie;
-      CSR_MBUSERR: read_value = {30'd0, buserr_pending_q, state_q.mbuserr_en};
+      12'h3B?: read_value = pmp_addr[access_addr_i[3:0]];
+      CSR_MXIE: read_value = state.mxie;
+      CSR_MBUSERR: read_value = {30'd0, buserr_pending_q, state.mbuserr_en};
       CSR_MXIP: read_value = irq_i;
       CSR_MBUSERRADDR: read_value = buserr_addr_q;
       CSR_MCYCLE: read_value = mcycle_q[31:0];
-      CSR_MINSTRET: read_value = minstret_q[31:0];
+      CSR_MINSTRET: read_value = minstret[31:0];
       CSR_MCYCLEH: read_value = mcycle_q[63:32];
-      CSR_MINSTRETH: read_value = minstret_q[63:32];
+      CSR_MINSTRETH: read_value = minstret[63:32];
       CSR_CYCLE: begin
         read_value   = mcycle_q[31:0];
-        counter_gate = state_q.mcounteren[0];
+        counter_gate = state.mcounteren[0];
       end
       CSR_TIME: begin
         read_value   = timer.mtime[31:0];
-        counter_gate = state_q.mcounteren[1];
+        counter_gate = state.mcounteren[1];
       end
       CSR_INSTRET: begin
-        read_value   = minstret_q[31:0];
-        counter_gate = state_q.mcounteren[2];
+        read_value   = minstret[31:0];
+        counter_gate = state.mcounteren[2];
       end
       CSR_CYCLEH: begin
         read_value   = mcycle_q[63:32];
-        counter_gate = state_q.mcounteren[0];
+        counter_gate = state.mcounteren[0];
       end
       CSR_TIMEH: begin
         read_value   = timer.mtime[63:32];
-        counter_gate = state_q.mcounteren[1];
+        counter_gate = state.mcounteren[1];
       end
       CSR_INSTRETH: begin
-        read_value   = minstret_q[63:32];
-        counter_gate = state_q.mcounteren[2];
+        read_value   = minstret[63:32];
+        counter_gate = state.mcounteren[2];
       end
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
       CSR_MHARTID: read_value = hart_id_i;
@@ -368,7 +423,7 @@ module gs_csr (
   // Bits 9:8 give the lowest privilege and bits 11:10 == 3 mark read-only
   always_comb begin
     illegal_o = !known;
-    if (state_q.priv == PRIV_U && (access_addr_i[9:8] != 2'b00 || !counter_gate)) begin
+    if (state.priv == PRIV_U && (access_addr_i[9:8] != 2'b00 || !counter_gate)) begin
       illegal_o = 1'b1;
     end
     if (access_write_i && access_addr_i[11:10] == 2'b11) illegal_o = 1'b1;
@@ -411,92 +466,131 @@ module gs_csr (
     return (value == 2'b11) ? PRIV_M : PRIV_U;
   endfunction
 
-  assign data_priv_now = (state_q.priv == PRIV_M && state_q.mprv) ? state_q.mpp : state_q.priv;
-  assign data_priv_new = (state_q.priv == PRIV_M && mstatus_write[MSTATUS_MPRV]) ? legal_mpp(
+  assign data_priv_now = (state.priv == PRIV_M && state.mprv) ? state.mpp : state.priv;
+  assign data_priv_new = (state.priv == PRIV_M && mstatus_write[MSTATUS_MPRV]) ? legal_mpp(
       mstatus_write[MSTATUS_MPP+:2]
-  ) : state_q.priv;
+  ) : state.priv;
   assign refetch_o = access_write_i && (access_addr_i == CSR_MSTATUS)
       && (data_priv_new != data_priv_now);
 
   // ---------------------------------------------------------------------------
-  // NEXT STATE
+  // EVENT OF THIS CYCLE
   // ---------------------------------------------------------------------------
   logic        csr_write;
-  trap_state_t base;
+  trap_state_t target_state;
+  logic        restore_vector;  // an interrupt taken at a rollback uses the target mtvec
   word_t       vector_base;
 
   assign csr_write = access_commit_i && access_write_i;
-  assign vector_base = {(rollback_i ? target_i.mtvec[31:2] : state_q.mtvec[31:2]), 2'b00};
-
-  // Interrupts use the vector table when mtvec is vectored
-  assign trap_vector_o = (trap_interrupt_i && (rollback_i ? target_i.mtvec[0] : state_q.mtvec[0]))
-      ? vector_base + {24'd0, trap_code_i, 2'b00} : vector_base;
 
   always_comb begin
-    base = state_q;
-    if (rollback_i) begin
-      base.priv       = target_i.priv;
-      base.mie        = target_i.mstatus_mie;
-      base.mpie       = target_i.mstatus_mpie;
-      base.mpp        = target_i.mstatus_mpp;
-      base.mprv       = target_i.mstatus_mprv;
-      base.mtvec      = target_i.mtvec;
-      base.mscratch   = target_i.mscratch;
-      base.mepc       = target_i.mepc;
-      base.mcause     = target_i.mcause;
-      base.mtval      = target_i.mtval;
-      base.mtie       = target_i.mie[MIE_MTIE];
-      base.meie       = target_i.mie[MIE_MEIE];
-      base.mcounteren = target_i.mcounteren;
-      base.mxie       = target_i.mxie;
-      base.mbuserr_en = target_i.mbuserr_en;
-    end
+    target_state            = '0;
+    target_state.priv       = target_i.priv;
+    target_state.mie        = target_i.mstatus_mie;
+    target_state.mpie       = target_i.mstatus_mpie;
+    target_state.mpp        = target_i.mstatus_mpp;
+    target_state.mprv       = target_i.mstatus_mprv;
+    target_state.mtvec      = target_i.mtvec;
+    target_state.mscratch   = target_i.mscratch;
+    target_state.mepc       = target_i.mepc;
+    target_state.mcause     = target_i.mcause;
+    target_state.mtval      = target_i.mtval;
+    target_state.mtie       = target_i.mie[MIE_MTIE];
+    target_state.meie       = target_i.mie[MIE_MEIE];
+    target_state.mcounteren = target_i.mcounteren;
+    target_state.mxie       = target_i.mxie;
+    target_state.mbuserr_en = target_i.mbuserr_en;
+  end
 
-    state_d = base;
+  always_comb begin
+    restore_d          = '0;
+    restore_d.pc       = target_i.pc;
+    restore_d.state    = target_state;
+    restore_d.minstret = target_i.minstret;
+  end
+
+  always_comb begin
+    event_d                = '0;
+    event_d.rollback       = rollback_i;
+    event_d.trap           = trap_i;
+    event_d.trap_interrupt = trap_interrupt_i;
+    event_d.trap_code      = trap_code_i;
+    event_d.trap_epc       = trap_epc_i;
+    event_d.trap_tval      = trap_tval_i;
+    event_d.mret           = mret_i;
+    event_d.csr_write      = csr_write;
+    event_d.csr_addr       = access_addr_i;
+    event_d.write_value    = write_value;
+    event_d.retire         = retire_i;
+    event_d.pmp_apply      = pmp_apply_o;
+    event_d.pmp_is_cfg     = pending_q.is_cfg;
+    event_d.pmp_index      = pending_q.index;
+    event_d.pmp_data       = pending_q.data;
+  end
+
+  // Interrupts use the vector table when mtvec is vectored
+  assign restore_vector = rollback_i && trap_interrupt_i;
+  assign vector_base = {(restore_vector ? target_i.mtvec[31:2] : state.mtvec[31:2]), 2'b00};
+  assign trap_vector_o = (trap_interrupt_i && (restore_vector ? target_i.mtvec[0] : state.mtvec[0]))
+      ? vector_base + {24'd0, trap_code_i, 2'b00} : vector_base;
+
+  // ---------------------------------------------------------------------------
+  // STATE AFTER THE LAST EVENT
+  // ---------------------------------------------------------------------------
+  trap_state_t base;
+  word_t       applied_write;
+
+  assign applied_write = event_q.write_value;
+
+  always_comb begin
+    base  = event_q.rollback ? restore_q.state : state_q;
+    state = base;
 
     // CSR instruction
-    if (csr_write) begin
-      case (access_addr_i)
+    if (event_q.csr_write) begin
+      case (event_q.csr_addr)
         CSR_MSTATUS: begin
-          state_d.mie  = write_value[MSTATUS_MIE];
-          state_d.mpie = write_value[MSTATUS_MPIE];
-          state_d.mpp  = legal_mpp(write_value[MSTATUS_MPP+:2]);
-          state_d.mprv = write_value[MSTATUS_MPRV];
+          state.mie  = applied_write[MSTATUS_MIE];
+          state.mpie = applied_write[MSTATUS_MPIE];
+          state.mpp  = legal_mpp(applied_write[MSTATUS_MPP+:2]);
+          state.mprv = applied_write[MSTATUS_MPRV];
         end
         CSR_MIE: begin
-          state_d.mtie = write_value[MIE_MTIE];
-          state_d.meie = write_value[MIE_MEIE];
+          state.mtie = applied_write[MIE_MTIE];
+          state.meie = applied_write[MIE_MEIE];
         end
-        CSR_MTVEC:      state_d.mtvec = write_value & ~word_t'(2);
-        CSR_MCOUNTEREN: state_d.mcounteren = write_value[2:0];
-        CSR_MSCRATCH:   state_d.mscratch = write_value;
-        CSR_MEPC:       state_d.mepc = write_value & ~word_t'(1);
-        CSR_MCAUSE:     state_d.mcause = write_value;
-        CSR_MTVAL:      state_d.mtval = write_value;
-        CSR_MXIE:       state_d.mxie = write_value;
-        CSR_MBUSERR:    state_d.mbuserr_en = write_value[MBUSERR_EN];
+        CSR_MTVEC:      state.mtvec = applied_write & ~word_t'(2);
+        CSR_MCOUNTEREN: state.mcounteren = applied_write[2:0];
+        CSR_MSCRATCH:   state.mscratch = applied_write;
+        CSR_MEPC:       state.mepc = applied_write & ~word_t'(1);
+        CSR_MCAUSE:     state.mcause = applied_write;
+        CSR_MTVAL:      state.mtval = applied_write;
+        CSR_MXIE:       state.mxie = applied_write;
+        CSR_MBUSERR:    state.mbuserr_en = applied_write[MBUSERR_EN];
         default:        ;
       endcase
     end
 
     // MRET
-    if (mret_i) begin
-      state_d.priv = state_q.mpp;
-      state_d.mie  = state_q.mpie;
-      state_d.mpie = 1'b1;
-      state_d.mpp  = PRIV_U;
-      if (state_q.mpp != PRIV_M) state_d.mprv = 1'b0;
+    if (event_q.mret) begin
+      state.priv = state_q.mpp;
+      state.mie  = state_q.mpie;
+      state.mpie = 1'b1;
+      state.mpp  = PRIV_U;
+      if (state_q.mpp != PRIV_M) state.mprv = 1'b0;
     end
 
     // Trap entry, on top of a restored state when both fall together
-    if (trap_i) begin
-      state_d.mepc   = trap_epc_i;
-      state_d.mcause = {trap_interrupt_i, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, trap_code_i};
-      state_d.mtval  = trap_tval_i;
-      state_d.mpie   = base.mie;
-      state_d.mie    = 1'b0;
-      state_d.mpp    = base.priv;
-      state_d.priv   = PRIV_M;
+    if (event_q.trap) begin
+      state.mepc = event_q.rollback ? restore_q.pc : event_q.trap_epc;
+      state.mcause = {
+        event_q.trap_interrupt, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, event_q.trap_code
+      };
+      state.mtval = event_q.trap_tval;
+      state.mpie = base.mie;
+      state.mie = 1'b0;
+      state.mpp = base.priv;
+      state.priv = PRIV_M;
     end
   end
 
@@ -504,22 +598,22 @@ module gs_csr (
   // A write to either half of a counter takes the place of the whole 64-bit
   // increment in that cycle, so the other half keeps its value, as Spike does.
   // mcycle is never restored, minstret is.
-  // The increment is formed from the register alone and the late retire
-  // signal only selects it, so retire does not ride the carry chain.
-  logic [63:0] minstret_next;
-
-  assign minstret_next = minstret_q + 64'd1;
-
   always_comb begin
     mcycle_d = mcycle_q + 64'd1;
     if (csr_write && access_addr_i == CSR_MCYCLE) mcycle_d = {mcycle_q[63:32], write_value};
     if (csr_write && access_addr_i == CSR_MCYCLEH) mcycle_d = {write_value, mcycle_q[31:0]};
+  end
 
-    minstret_d = minstret_q;
-    if (retire_i) minstret_d = minstret_next;
-    if (rollback_i) minstret_d = target_i.minstret;
-    if (csr_write && access_addr_i == CSR_MINSTRET) minstret_d = {minstret_q[63:32], write_value};
-    if (csr_write && access_addr_i == CSR_MINSTRETH) minstret_d = {write_value, minstret_q[31:0]};
+  always_comb begin
+    minstret = minstret_q;
+    if (event_q.retire) minstret = minstret_q + 64'd1;
+    if (event_q.rollback) minstret = restore_q.minstret;
+    if (event_q.csr_write && event_q.csr_addr == CSR_MINSTRET) begin
+      minstret = {minstret_q[63:32], applied_write};
+    end
+    if (event_q.csr_write && event_q.csr_addr == CSR_MINSTRETH) begin
+      minstret = {applied_write, minstret_q[31:0]};
+    end
   end
 
   // BUS ERROR
@@ -560,31 +654,33 @@ module gs_csr (
   end
 
   always_comb begin
-    pmp_cfg_d  = pmp_cfg_q;
-    pmp_addr_d = pmp_addr_q;
+    pmp_cfg  = pmp_cfg_q;
+    pmp_addr = pmp_addr_q;
     for (int k = 0; k < 4; k++) begin
       int unsigned entry;
       pmp_cfg_t    value;
-      entry          = 32'(pending_q.index[1:0]) * 4 + k;
-      value          = pending_q.data[k*8+:8];
+      entry          = 32'(event_q.pmp_index[1:0]) * 4 + k;
+      value          = event_q.pmp_data[k*8+:8];
       value.reserved = '0;
       if (!value.read) value.write = 1'b0;  // R=0 W=1 is reserved
-      if (pmp_apply_o && pending_q.is_cfg && !pmp_cfg_q[entry].lock) pmp_cfg_d[entry] = value;
+      if (event_q.pmp_apply && event_q.pmp_is_cfg && !pmp_cfg_q[entry].lock) begin
+        pmp_cfg[entry] = value;
+      end
     end
     for (int i = 0; i < NUM_PMP; i++) begin
       logic next_locks_tor;
       next_locks_tor = (i + 1 < NUM_PMP) && pmp_cfg_q[(i+1)%NUM_PMP].lock
           && (pmp_cfg_q[(i+1)%NUM_PMP].mode == PMP_TOR);
-      if (pmp_apply_o && !pending_q.is_cfg && 32'(pending_q.index) == i && !pmp_cfg_q[i].lock
-          && !next_locks_tor) begin
-        pmp_addr_d[i] = pending_q.data;
+      if (event_q.pmp_apply && !event_q.pmp_is_cfg && 32'(event_q.pmp_index) == i
+          && !pmp_cfg_q[i].lock && !next_locks_tor) begin
+        pmp_addr[i] = event_q.pmp_data;
       end
     end
   end
 
-  assign pmp.cfg        = pmp_cfg_q;
-  assign pmp.addr       = pmp_addr_q;
-  assign pmp.fetch_priv = state_q.priv;
+  assign pmp.cfg        = pmp_cfg;
+  assign pmp.addr       = pmp_addr;
+  assign pmp.fetch_priv = state.priv;
   assign pmp.data_priv  = data_priv_now;
 
   // ---------------------------------------------------------------------------
@@ -592,63 +688,116 @@ module gs_csr (
   // ---------------------------------------------------------------------------
   // The sample uses the enables that hold after this edge, so an interrupt
   // is never taken after the instruction that disables it has committed.
-  logic [NUM_IRQ-1:0] lines_next;
-  logic               global_next;
+  // It is formed once for the state as it stays and once for the rollback
+  // target, and the rollback picks between the two finished samples.
+  typedef struct packed {
+    logic  meie;
+    logic  mtie;
+    logic  mbuserr_en;
+    word_t mxie;
+    logic  global_enable;
+  } irq_enables_t;
 
-  assign lines_next  = state_d.meie ? (irq_i & state_d.mxie) : '0;
-  assign global_next = (state_d.priv == PRIV_U) || state_d.mie;
-
-  always_comb begin
-    irq_d = '0;
-    if (state_d.mtie && timer.timer_irq) begin
-      irq_d.valid = 1'b1;
-      irq_d.code  = CAUSE_CODE_W'(IRQ_CAUSE_TIMER);
+  function automatic irq_sample_t irq_sample(input irq_enables_t enables,
+                                             input logic [NUM_IRQ-1:0] lines,
+                                             input logic timer_pending, input logic bus_error);
+    irq_sample_t               sample;
+    logic        [NUM_IRQ-1:0] masked;
+    masked = enables.meie ? (lines & enables.mxie) : '0;
+    sample = '0;
+    if (enables.mtie && timer_pending) begin
+      sample.valid = 1'b1;
+      sample.code  = CAUSE_CODE_W'(IRQ_CAUSE_TIMER);
     end
-    if (state_d.mbuserr_en && buserr_pending_d) begin
-      irq_d.valid = 1'b1;
-      irq_d.code  = CAUSE_CODE_W'(IRQ_CAUSE_BUS_ERROR);
+    if (enables.mbuserr_en && bus_error) begin
+      sample.valid = 1'b1;
+      sample.code  = CAUSE_CODE_W'(IRQ_CAUSE_BUS_ERROR);
     end
     for (int line = NUM_IRQ - 1; line >= 0; line--) begin
-      if (lines_next[line]) begin
-        irq_d.valid = 1'b1;
-        irq_d.code  = CAUSE_CODE_W'(IRQ_CAUSE_LINE0 + line);
+      if (masked[line]) begin
+        sample.valid = 1'b1;
+        sample.code  = CAUSE_CODE_W'(IRQ_CAUSE_LINE0 + line);
       end
     end
-    irq_d.wake = irq_d.valid;
-    if (!global_next) irq_d.valid = 1'b0;
+    sample.wake = sample.valid;
+    if (!enables.global_enable) sample.valid = 1'b0;
+    return sample;
+  endfunction
+
+  irq_enables_t stay_enables;
+  irq_enables_t target_enables;
+  irq_sample_t  stay_sample;
+  irq_sample_t  target_sample;
+
+  // A CSR write or mret commits only without a rollback, and a trap leaves
+  // M mode with MIE clear either way
+  always_comb begin
+    logic  next_mie;
+    priv_e next_priv;
+
+    stay_enables.meie       = state.meie;
+    stay_enables.mtie       = state.mtie;
+    stay_enables.mbuserr_en = state.mbuserr_en;
+    stay_enables.mxie       = state.mxie;
+    next_mie                = state.mie;
+    next_priv               = state.priv;
+    if (csr_write && access_addr_i == CSR_MIE) begin
+      stay_enables.meie = write_value[MIE_MEIE];
+      stay_enables.mtie = write_value[MIE_MTIE];
+    end
+    if (csr_write && access_addr_i == CSR_MBUSERR) begin
+      stay_enables.mbuserr_en = write_value[MBUSERR_EN];
+    end
+    if (csr_write && access_addr_i == CSR_MXIE) stay_enables.mxie = write_value;
+    if (csr_write && access_addr_i == CSR_MSTATUS) next_mie = write_value[MSTATUS_MIE];
+    if (mret_i) begin
+      next_priv = state.mpp;
+      next_mie  = state.mpie;
+    end
+    stay_enables.global_enable   = !trap_i && ((next_priv == PRIV_U) || next_mie);
+
+    target_enables.meie          = target_state.meie;
+    target_enables.mtie          = target_state.mtie;
+    target_enables.mbuserr_en    = target_state.mbuserr_en;
+    target_enables.mxie          = target_state.mxie;
+    target_enables.global_enable = !trap_i && ((target_state.priv == PRIV_U) || target_state.mie);
   end
 
-  assign irq_valid_o = irq_q.valid;
-  assign irq_code_o = irq_q.code;
+  assign stay_sample   = irq_sample(stay_enables, irq_i, timer.timer_irq, buserr_pending_d);
+  assign target_sample = irq_sample(target_enables, irq_i, timer.timer_irq, buserr_pending_d);
+  assign irq_d         = rollback_i ? target_sample : stay_sample;
+
+  assign irq_valid_o   = irq_q.valid;
+  assign irq_code_o    = irq_q.code;
 
   // WFI wakes from the sample, a cycle after the source rises, to keep irq_i
   // out of the commit decision. The wake bit is set whenever valid is, so W
   // can commit a waiting wfi in the cycle of the trap.
-  assign wake_o = irq_q.wake;
+  assign wake_o        = irq_q.wake;
 
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  assign priv_o = state_q.priv;
-  assign mepc_o = state_q.mepc;
+  assign priv_o        = state.priv;
+  assign mepc_o        = state.mepc;
 
   always_comb begin
     state_o              = '0;
-    state_o.priv         = state_q.priv;
-    state_o.mstatus_mie  = state_q.mie;
-    state_o.mstatus_mpie = state_q.mpie;
-    state_o.mstatus_mpp  = state_q.mpp;
-    state_o.mstatus_mprv = state_q.mprv;
-    state_o.mtvec        = state_q.mtvec;
-    state_o.mscratch     = state_q.mscratch;
-    state_o.mepc         = state_q.mepc;
-    state_o.mcause       = state_q.mcause;
-    state_o.mtval        = state_q.mtval;
+    state_o.priv         = state.priv;
+    state_o.mstatus_mie  = state.mie;
+    state_o.mstatus_mpie = state.mpie;
+    state_o.mstatus_mpp  = state.mpp;
+    state_o.mstatus_mprv = state.mprv;
+    state_o.mtvec        = state.mtvec;
+    state_o.mscratch     = state.mscratch;
+    state_o.mepc         = state.mepc;
+    state_o.mcause       = state.mcause;
+    state_o.mtval        = state.mtval;
     state_o.mie          = mie_value;
-    state_o.mcounteren   = state_q.mcounteren;
-    state_o.minstret     = minstret_q;
-    state_o.mxie         = state_q.mxie;
-    state_o.mbuserr_en   = state_q.mbuserr_en;
+    state_o.mcounteren   = state.mcounteren;
+    state_o.minstret     = minstret;
+    state_o.mxie         = state.mxie;
+    state_o.mbuserr_en   = state.mbuserr_en;
   end
 
 endmodule

@@ -161,6 +161,7 @@ module gs_writeback (
   word_t                        trap_epc;
   word_t                        trap_tval;
   word_t                        arch_pc_q;
+  word_t                        arch_pc;
 
   gs_csr u_csr (
       .clk_i           (clk_i),
@@ -223,9 +224,10 @@ module gs_writeback (
   assign load_fault      = axi_load && !lsu.w_wait && lsu.w_exc.valid;
   assign exception       = early_exception || load_fault;
 
+  // Without an earlier cause the exception can only be the load fault
   always_comb begin
-    exc_cause = EXC_ILLEGAL;
-    exc_tval  = '0;
+    exc_cause = lsu.w_exc.cause;
+    exc_tval  = lsu.w_exc.tval;
     if (fetch_fault) begin
       exc_cause = EXC_INSTR_ACCESS;
       exc_tval  = pkt.exc.valid ? pkt.exc.tval : pkt.pc;
@@ -240,9 +242,6 @@ module gs_writeback (
     end else if (ctrl.ebreak) begin
       exc_cause = EXC_BREAKPOINT;
       exc_tval  = pkt.pc;
-    end else if (load_fault) begin
-      exc_cause = lsu.w_exc.cause;
-      exc_tval  = lsu.w_exc.tval;
     end
   end
 
@@ -294,33 +293,84 @@ module gs_writeback (
   // ---------------------------------------------------------------------------
   // TRAP AND REDIRECT
   // ---------------------------------------------------------------------------
-  // mepc is the next PC to commit, which is the PC of the instruction in W
-  // whenever W holds one, or the rollback target
-  assign trap = irq_trap || exc_trap;
-  assign trap_interrupt = irq_trap;
-  assign trap_code = irq_trap ? irq_code : CAUSE_CODE_W'(exc_cause);
-  assign trap_epc = rollback ? ckpt.target.pc : (commit ? pkt.npc : arch_pc_q);
-  assign trap_tval = irq_trap ? '0 : exc_tval;
+  // An interrupt trap is taken whenever the sample is valid and quiesce is
+  // low, and quiesce also blocks an exception trap, so the sample alone
+  // tells the two kinds apart in any cycle that traps. The CSR file takes
+  // mepc from the rollback target itself when both fall together.
+  logic  restore_irq;    // interrupt taken on top of a rollback
+  logic  redirect_kind;  // mret, fence.i or a refetching CSR write
+  logic  w_vector;
+  word_t w_target;
+  logic  take_target;
+  logic  take_arch_pc;
+
+  assign trap           = irq_trap || exc_trap;
+  assign trap_interrupt = irq_valid;
+  assign trap_code      = irq_valid ? irq_code : CAUSE_CODE_W'(exc_cause);
+  assign trap_epc       = (commit && irq_valid) ? pkt.npc : arch_pc;
+  assign trap_tval      = irq_valid ? '0 : exc_tval;
+  assign restore_irq    = rollback && irq_valid;
 
   assign redirect_o = rollback || trap || pmp_apply || commit_redirect;
 
+  // The redirect PC is chosen by flops wherever it can be. An instruction
+  // that redirects on commit has no late exception, so W goes to the trap
+  // vector unless it is such an instruction without an early exception.
+  assign redirect_kind = flags.mret || flags.fence_i || (flags.csr && csr_refetch);
+  assign w_vector      = irq_valid || early_exception || !redirect_kind;
+  assign w_target      = w_vector ? trap_vector : (flags.mret ? mepc : pkt.npc);
+  assign take_target   = rollback && !irq_trap;
+  assign take_arch_pc  = pmp_apply && !irq_trap;
+
   always_comb begin
-    if (trap) redirect_pc_o = trap_vector;
-    else if (rollback) redirect_pc_o = ckpt.target.pc;
-    else if (pmp_apply) redirect_pc_o = arch_pc_q;
-    else if (flags.mret) redirect_pc_o = mepc;
-    else redirect_pc_o = pkt.npc;
+    if (take_target) redirect_pc_o = ckpt.target.pc;
+    else if (take_arch_pc) redirect_pc_o = arch_pc;
+    else redirect_pc_o = w_target;
   end
 
   // NEXT PC TO COMMIT
-  word_t arch_pc_d;
-  logic  pc_err;
+  // Loaded like the CSRs: the decision and its candidates are kept, and the
+  // PC is formed in the next cycle.
+  typedef struct packed {
+    logic  trap;
+    logic  rollback;
+    logic  commit;
+    word_t vector;
+    word_t target;
+    word_t next;
+  } pc_event_t;
+
+  pc_event_t pc_event_d;
+  pc_event_t pc_event_q;
+  logic      pc_err;
+  logic      pc_event_err;
 
   always_comb begin
-    arch_pc_d = arch_pc_q;
-    if (trap) arch_pc_d = trap_vector;
-    else if (rollback) arch_pc_d = ckpt.target.pc;
-    else if (commit) arch_pc_d = flags.mret ? mepc : pkt.npc;
+    pc_event_d          = '0;
+    pc_event_d.trap     = trap;
+    pc_event_d.rollback = rollback;
+    pc_event_d.commit   = commit;
+    pc_event_d.vector   = trap_vector;
+    pc_event_d.target   = ckpt.target.pc;
+    pc_event_d.next     = flags.mret ? mepc : pkt.npc;
+  end
+
+  gs_tmr_reg #(
+      .WIDTH($bits(pc_event_t))
+  ) u_pc_event_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (pc_event_d),
+      .q_o   (pc_event_q),
+      .err_o (pc_event_err)
+  );
+
+  always_comb begin
+    arch_pc = arch_pc_q;
+    if (pc_event_q.trap) arch_pc = pc_event_q.vector;
+    else if (pc_event_q.rollback) arch_pc = pc_event_q.target;
+    else if (pc_event_q.commit) arch_pc = pc_event_q.next;
   end
 
   gs_tmr_reg #(
@@ -330,7 +380,7 @@ module gs_writeback (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (arch_pc_d),
+      .d_i   (arch_pc),
       .q_o   (arch_pc_q),
       .err_o (pc_err)
   );
@@ -351,17 +401,14 @@ module gs_writeback (
   assign fwd.w.ready = !device_load && !(axi_load && lsu.w_wait);
   assign fwd.w.value = result;
 
-  always_comb begin
-    if (lsu.dev_ret_valid) begin
-      rf.wen   = (lsu.dev_ret_rd != '0);
-      rf.waddr = lsu.dev_ret_rd;
-      rf.wdata = lsu.dev_ret_data;
-    end else begin
-      rf.wen   = commit && writes_rd;
-      rf.waddr = ctrl.rd;
-      rf.wdata = result;
-    end
-  end
+  // A device return takes the port, and a commit that writes waits for it,
+  // so the address and data follow the early flag and not the commit
+  logic write_result;
+
+  assign write_result = writes_rd && !lsu.dev_ret_valid;
+  assign rf.wen       = lsu.dev_ret_valid ? (lsu.dev_ret_rd != '0) : (commit && writes_rd);
+  assign rf.waddr     = write_result ? ctrl.rd : lsu.dev_ret_rd;
+  assign rf.wdata     = write_result ? result : lsu.dev_ret_data;
 
   // ---------------------------------------------------------------------------
   // CHECKPOINT AND LOAD-STORE
@@ -378,7 +425,7 @@ module gs_writeback (
 
   always_comb begin
     ckpt.arch_state    = csr_state;
-    ckpt.arch_state.pc = arch_pc_q;
+    ckpt.arch_state.pc = arch_pc;
   end
 
   assign lsu.w_commit = commit && flags.memory;
@@ -412,9 +459,9 @@ module gs_writeback (
   assign trace.dev_ret_rd     = lsu.dev_ret_rd;
   assign trace.dev_ret_data   = lsu.dev_ret_data;
   assign trace.trap           = trap;
-  assign trace.trap_interrupt = trap_interrupt;
+  assign trace.trap_interrupt = irq_trap;
   assign trace.trap_cause     = {trap_interrupt, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, trap_code};
-  assign trace.trap_epc       = trap_epc;
+  assign trace.trap_epc       = restore_irq ? ckpt.target.pc : trap_epc;
   assign trace.trap_tval      = trap_tval;
   assign trace.rollback       = rollback;
   assign trace.rollback_pc    = ckpt.target.pc;
@@ -437,7 +484,7 @@ module gs_writeback (
 
   always_comb begin
     tmr_err_o          = '0;
-    tmr_err_o[STAGE_W] = live_err || flags_err || csr_err || pc_err;
+    tmr_err_o[STAGE_W] = live_err || flags_err || csr_err || pc_err || pc_event_err;
   end
 
 endmodule

@@ -7,7 +7,7 @@ module gs_writeback_checker (
     input logic              wb_valid,
     input logic              flags_match,
     input gs_pkg::word_t     pc,
-    input gs_pkg::word_t     arch_pc_q,
+    input gs_pkg::word_t     arch_pc,
     input logic              uncorr,
     input logic              commit,
     input logic              trap,
@@ -59,7 +59,7 @@ module gs_writeback_checker (
 
   // W only ever holds the next instruction to commit
   w_holds_next_pc :
-  assert property (live |-> pc == arch_pc_q);
+  assert property (live |-> pc == arch_pc);
 
   // ---------------------------------------------------------------------------
   // COMMIT
@@ -132,38 +132,38 @@ module gs_writeback_checker (
 endmodule
 
 bind gs_writeback gs_writeback_checker u_writeback_checker (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .live          (live),
-    .wb_valid      (wb.valid),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .live(live),
+    .wb_valid(wb.valid),
     .flags_match   (flags.memory == (pkt.ctrl.load || pkt.ctrl.store)
                     && flags.uncorr == (pkt.rf_uncorr || pkt.dtcm_uncorr)
-                    && flags.device_load == (pkt.ctrl.load && region_is_device(pkt.mem_region))
-                    && flags.csr == pkt.ctrl.csr && flags.mret == pkt.ctrl.mret
-                    && flags.wfi == pkt.ctrl.wfi && flags.fence == pkt.ctrl.fence
-                    && flags.csr_addr == pkt.instr[31:20]),
-    .pc            (pkt.pc),
-    .arch_pc_q     (arch_pc_q),
-    .uncorr        (uncorr),
-    .commit        (commit),
-    .trap          (trap),
+                    && flags.device_load == (pkt.ctrl.load && region_is_device(
+        pkt.mem_region
+    )) && flags.csr == pkt.ctrl.csr && flags.mret == pkt.ctrl.mret && flags.wfi == pkt.ctrl.wfi &&
+        flags.fence == pkt.ctrl.fence && flags.csr_addr == pkt.instr[31:20]),
+    .pc(pkt.pc),
+    .arch_pc(arch_pc),
+    .uncorr(uncorr),
+    .commit(commit),
+    .trap(trap),
     .trap_interrupt(trap_interrupt),
-    .wfi           (ctrl.wfi),
-    .irq_valid     (irq_valid),
-    .rollback      (rollback),
-    .rollback_req  (ckpt.rollback_req),
-    .pmp_pending   (pmp_pending),
-    .quiesced      (ckpt.quiesced),
-    .stall_o       (stall_o),
-    .redirect_o    (redirect_o),
-    .rf_wen        (rf.wen),
-    .rf_waddr      (rf.waddr),
-    .dev_ret_valid (lsu.dev_ret_valid),
-    .dev_ret_rd    (lsu.dev_ret_rd),
-    .commit_rd_we  (ckpt.commit_rd_we),
-    .lsu_commit    (lsu.w_commit),
-    .ckpt_commit   (ckpt.commit),
-    .close_req     (ckpt.close_req),
-    .quiesce_i     (quiesce_i)
+    .wfi(ctrl.wfi),
+    .irq_valid(irq_valid),
+    .rollback(rollback),
+    .rollback_req(ckpt.rollback_req),
+    .pmp_pending(pmp_pending),
+    .quiesced(ckpt.quiesced),
+    .stall_o(stall_o),
+    .redirect_o(redirect_o),
+    .rf_wen(rf.wen),
+    .rf_waddr(rf.waddr),
+    .dev_ret_valid(lsu.dev_ret_valid),
+    .dev_ret_rd(lsu.dev_ret_rd),
+    .commit_rd_we(ckpt.commit_rd_we),
+    .lsu_commit(lsu.w_commit),
+    .ckpt_commit(ckpt.commit),
+    .close_req(ckpt.close_req),
+    .quiesce_i(quiesce_i)
 );
 `endif

@@ -19,9 +19,15 @@ module gs_csr (
     input  logic                   access_write_i,    // the access writes
     input  logic                   access_commit_i,   // it commits at this edge
     output gs_pkg::word_t          read_data_o,
-    output logic                   illegal_o,
-    output logic                   side_effect_o,     // PMP write
-    output logic                   refetch_o,         // data privilege changes
+
+    // Access leaving M, judged by the state that holds after this edge
+    input  logic            [11:0] next_addr_i,
+    input  gs_pkg::csr_op_e        next_op_i,
+    input  gs_pkg::word_t          next_operand_i,
+    input  logic                   next_write_i,
+    output logic                   next_illegal_o,
+    output logic                   next_side_effect_o,  // PMP write
+    output logic                   next_refetch_o,      // data privilege changes
 
     // Commit, traps and rollback
     input logic                    retire_i,
@@ -32,6 +38,7 @@ module gs_csr (
     input gs_pkg::word_t           trap_epc_i,        // replaced by the target at a rollback
     input gs_pkg::word_t           trap_tval_i,
     input logic                    rollback_i,
+    input logic                    restore_trap_i,    // interrupt taken at a rollback
     input gs_pkg::snapshot_t       target_i,
     input logic                    quiesced_i,
 
@@ -322,8 +329,6 @@ module gs_csr (
   word_t mip_value;
   logic  external_pending;
   word_t read_value;
-  logic  known;
-  logic  counter_gate;  // user counter enabled by mcounteren
 
   assign external_pending = |(irq_i & state.mxie);
 
@@ -344,9 +349,7 @@ module gs_csr (
   end
 
   always_comb begin
-    read_value   = '0;
-    known        = 1'b1;
-    counter_gate = 1'b1;
+    read_value = '0;
     casez (access_addr_i)
       CSR_MSTATUS: read_value = mstatus_value;
       CSR_MISA: read_value = MISA_VALUE;
@@ -360,11 +363,7 @@ module gs_csr (
       CSR_MTVAL: read_value = state.mtval;
       CSR_MIP: read_value = mip_value;
       12'h3A?: begin
-        if (access_addr_i[3:0] < 4'(NUM_PMPCFG)) begin
-          read_value = pmp_cfg[access_addr_i[1:0]*4+:4];
-        end else begin
-          known = 1'b0;
-        end
+        if (access_addr_i[3:0] < 4'(NUM_PMPCFG)) read_value = pmp_cfg[access_addr_i[1:0]*4+:4];
       end
       12'h3B?: read_value = pmp_addr[access_addr_i[3:0]];
       CSR_MXIE: read_value = state.mxie;
@@ -375,68 +374,29 @@ module gs_csr (
       CSR_MINSTRET: read_value = minstret[31:0];
       CSR_MCYCLEH: read_value = mcycle_q[63:32];
       CSR_MINSTRETH: read_value = minstret[63:32];
-      CSR_CYCLE: begin
-        read_value   = mcycle_q[31:0];
-        counter_gate = state.mcounteren[0];
-      end
-      CSR_TIME: begin
-        read_value   = timer.mtime[31:0];
-        counter_gate = state.mcounteren[1];
-      end
-      CSR_INSTRET: begin
-        read_value   = minstret[31:0];
-        counter_gate = state.mcounteren[2];
-      end
-      CSR_CYCLEH: begin
-        read_value   = mcycle_q[63:32];
-        counter_gate = state.mcounteren[0];
-      end
-      CSR_TIMEH: begin
-        read_value   = timer.mtime[63:32];
-        counter_gate = state.mcounteren[1];
-      end
-      CSR_INSTRETH: begin
-        read_value   = minstret[63:32];
-        counter_gate = state.mcounteren[2];
-      end
+      CSR_CYCLE: read_value = mcycle_q[31:0];
+      CSR_TIME: read_value = timer.mtime[31:0];
+      CSR_INSTRET: read_value = minstret[31:0];
+      CSR_CYCLEH: read_value = mcycle_q[63:32];
+      CSR_TIMEH: read_value = timer.mtime[63:32];
+      CSR_INSTRETH: read_value = minstret[63:32];
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
       CSR_MHARTID: read_value = hart_id_i;
-      default: begin
-        // Unimplemented performance counters and events read zero, and the
-        // user views of counters 3 to 31 are never enabled in mcounteren
-        if ((access_addr_i[11:5] == 7'b1011_000 || access_addr_i[11:5] == 7'b1011_100
-             || access_addr_i[11:5] == 7'b0011_001) && access_addr_i[4:0] >= 5'd3) begin
-          read_value = '0;
-        end else if ((access_addr_i[11:5] == 7'b1100_000 || access_addr_i[11:5] == 7'b1100_100)
-                     && access_addr_i[4:0] >= 5'd3) begin
-          read_value   = '0;
-          counter_gate = 1'b0;
-        end else begin
-          known = 1'b0;
-        end
-      end
+      default: read_value = '0;
     endcase
   end
 
   assign read_data_o = read_value;
 
-  // Bits 9:8 give the lowest privilege and bits 11:10 == 3 mark read-only
-  always_comb begin
-    illegal_o = !known;
-    if (state.priv == PRIV_U && (access_addr_i[9:8] != 2'b00 || !counter_gate)) begin
-      illegal_o = 1'b1;
-    end
-    if (access_write_i && access_addr_i[11:10] == 2'b11) illegal_o = 1'b1;
-  end
-
   // ---------------------------------------------------------------------------
   // WRITE VALUE
   // ---------------------------------------------------------------------------
   word_t write_value;
-  word_t mstatus_write;  // write value of an access to mstatus
+  logic  csr_write;
   logic  is_pmp;
   priv_e data_priv_now;
-  priv_e data_priv_new;
+
+  assign csr_write = access_commit_i && access_write_i;
 
   always_comb begin
     case (access_op_i)
@@ -446,42 +406,119 @@ module gs_csr (
     endcase
   end
 
-  // The refetch check takes mstatus alone, not the shared read mux, which
-  // keeps irq_i (read through mip and mxip) off the W redirect
-  always_comb begin
-    case (access_op_i)
-      CSR_RS:  mstatus_write = mstatus_value | access_operand_i;
-      CSR_RC:  mstatus_write = mstatus_value & ~access_operand_i;
-      default: mstatus_write = access_operand_i;
-    endcase
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pmp_address(input logic [11:0] address);
+    return (address[11:4] == CSR_PMPCFG0[11:4] && !address[2])
+        || (address[11:4] == CSR_PMPADDR0[11:4]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign is_pmp        = (access_addr_i[11:4] == CSR_PMPCFG0[11:4] && !access_addr_i[2])
-                         || (access_addr_i[11:4] == CSR_PMPADDR0[11:4]);
-  assign side_effect_o = is_pmp && access_write_i;
+  assign is_pmp        = pmp_address(access_addr_i);
+  assign data_priv_now = (state.priv == PRIV_M && state.mprv) ? state.mpp : state.priv;
 
-  // A change of the effective data privilege refetches, so that no younger
-  // load or store has been checked with the old one
   function automatic priv_e legal_mpp(input logic [1:0] value);
     return (value == 2'b11) ? PRIV_M : PRIV_U;
   endfunction
 
-  assign data_priv_now = (state.priv == PRIV_M && state.mprv) ? state.mpp : state.priv;
-  assign data_priv_new = (state.priv == PRIV_M && mstatus_write[MSTATUS_MPRV]) ? legal_mpp(
-      mstatus_write[MSTATUS_MPP+:2]
+  // ---------------------------------------------------------------------------
+  // ACCESS LEAVING M
+  // ---------------------------------------------------------------------------
+  // The access is judged a cycle ahead, against the state after this edge.
+  // A trap, mret or rollback at this edge flushes it, so only the CSR write
+  // committing now can change what it sees.
+  typedef struct packed {
+    logic       known;
+    logic       machine;  // no access from U mode
+    logic [2:0] counter;  // mcounteren bit that gates a U-mode read
+  } csr_class_t;
+
+  // Bits 9:8 give the lowest privilege
+  function automatic csr_class_t classify(input logic [11:0] address);
+    csr_class_t result;
+    result.known   = 1'b1;
+    result.machine = (address[9:8] != 2'b00);
+    result.counter = '0;
+    casez (address)
+      CSR_MSTATUS, CSR_MISA, CSR_MIE, CSR_MTVEC, CSR_MCOUNTEREN, CSR_MSTATUSH, CSR_MSCRATCH,
+          CSR_MEPC, CSR_MCAUSE, CSR_MTVAL, CSR_MIP, 12'h3B?, CSR_MXIE, CSR_MBUSERR, CSR_MXIP,
+          CSR_MBUSERRADDR, CSR_MCYCLE, CSR_MINSTRET, CSR_MCYCLEH, CSR_MINSTRETH, CSR_MVENDORID,
+          CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR, CSR_MHARTID:
+      ;
+      12'h3A?: result.known = (address[3:0] < 4'(NUM_PMPCFG));
+      CSR_CYCLE, CSR_CYCLEH: result.counter = 3'b001;
+      CSR_TIME, CSR_TIMEH: result.counter = 3'b010;
+      CSR_INSTRET, CSR_INSTRETH: result.counter = 3'b100;
+      default: begin
+        // Unimplemented performance counters and events read zero, and the
+        // user views of counters 3 to 31 are never enabled in mcounteren
+        if ((address[11:5] == 7'b1011_000 || address[11:5] == 7'b1011_100
+             || address[11:5] == 7'b0011_001) && address[4:0] >= 5'd3) begin
+          result.known = 1'b1;
+        end else if ((address[11:5] == 7'b1100_000 || address[11:5] == 7'b1100_100)
+                     && address[4:0] >= 5'd3) begin
+          result.machine = 1'b1;
+        end else begin
+          result.known = 1'b0;
+        end
+      end
+    endcase
+    return result;
+  endfunction
+
+  csr_class_t       next_class;
+  logic       [2:0] next_counteren;
+  word_t            next_mstatus;
+  word_t            next_mstatus_write;
+  priv_e            next_data_priv_now;
+  priv_e            next_data_priv_new;
+
+  assign next_class = classify(next_addr_i);
+  assign next_counteren = (csr_write && access_addr_i == CSR_MCOUNTEREN) ? write_value[2:0]
+      : state.mcounteren;
+
+  always_comb begin
+    next_mstatus = mstatus_value;
+    if (csr_write && access_addr_i == CSR_MSTATUS) begin
+      next_mstatus[MSTATUS_MIE]    = write_value[MSTATUS_MIE];
+      next_mstatus[MSTATUS_MPIE]   = write_value[MSTATUS_MPIE];
+      next_mstatus[MSTATUS_MPP+:2] = legal_mpp(write_value[MSTATUS_MPP+:2]);
+      next_mstatus[MSTATUS_MPRV]   = write_value[MSTATUS_MPRV];
+    end
+  end
+
+  // Bits 11:10 == 3 mark read-only
+  assign next_illegal_o = !next_class.known
+      || (state.priv == PRIV_U && (next_class.machine || |(next_class.counter & ~next_counteren)))
+      || (next_write_i && next_addr_i[11:10] == 2'b11);
+  assign next_side_effect_o = pmp_address(next_addr_i) && next_write_i;
+
+  // A change of the effective data privilege refetches, so that no younger
+  // load or store has been checked with the old one. The check takes
+  // mstatus alone, which keeps irq_i (read through mip and mxip) out of it.
+  always_comb begin
+    case (next_op_i)
+      CSR_RS:  next_mstatus_write = next_mstatus | next_operand_i;
+      CSR_RC:  next_mstatus_write = next_mstatus & ~next_operand_i;
+      default: next_mstatus_write = next_operand_i;
+    endcase
+  end
+
+  assign next_data_priv_now = (state.priv == PRIV_M && next_mstatus[MSTATUS_MPRV]) ? legal_mpp(
+      next_mstatus[MSTATUS_MPP+:2]
   ) : state.priv;
-  assign refetch_o = access_write_i && (access_addr_i == CSR_MSTATUS)
-      && (data_priv_new != data_priv_now);
+  assign next_data_priv_new = (state.priv == PRIV_M && next_mstatus_write[MSTATUS_MPRV])
+      ? legal_mpp(
+      next_mstatus_write[MSTATUS_MPP+:2]
+  ) : state.priv;
+  assign next_refetch_o = next_write_i && (next_addr_i == CSR_MSTATUS)
+      && (next_data_priv_new != next_data_priv_now);
 
   // ---------------------------------------------------------------------------
   // EVENT OF THIS CYCLE
   // ---------------------------------------------------------------------------
-  logic        csr_write;
   trap_state_t target_state;
   logic        restore_vector;  // an interrupt taken at a rollback uses the target mtvec
   word_t       vector_base;
-
-  assign csr_write = access_commit_i && access_write_i;
 
   always_comb begin
     target_state            = '0;
@@ -529,7 +566,7 @@ module gs_csr (
   end
 
   // Interrupts use the vector table when mtvec is vectored
-  assign restore_vector = rollback_i && trap_interrupt_i;
+  assign restore_vector = restore_trap_i;
   assign vector_base = {(restore_vector ? target_i.mtvec[31:2] : state.mtvec[31:2]), 2'b00};
   assign trap_vector_o = (trap_interrupt_i && (restore_vector ? target_i.mtvec[0] : state.mtvec[0]))
       ? vector_base + {24'd0, trap_code_i, 2'b00} : vector_base;
@@ -645,7 +682,7 @@ module gs_csr (
   always_comb begin
     pending_d = pending_q;
     if (rollback_i || pmp_apply_o) pending_d.valid = 1'b0;
-    if (csr_write && side_effect_o) begin
+    if (csr_write && is_pmp) begin
       pending_d.valid  = 1'b1;
       pending_d.is_cfg = !access_addr_i[4];
       pending_d.index  = access_addr_i[3:0];

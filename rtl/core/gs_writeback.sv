@@ -39,9 +39,12 @@ module gs_writeback (
     logic        writes_rd;      // not x0, and not a device load
     logic        forwards;       // rd_we to a register other than x0
     logic        uncorr;
-    logic        early_exc;      // fetch fault, recorded exception, illegal, ecall, ebreak
+    logic        illegal;        // illegal instruction, CSR access or mret
+    logic        early_exc;      // every exception but the AXI load fault
+    logic        needs_quiesce;  // device load, PMP write or fence
+    logic        pmp_write;
+    logic        redirect_kind;  // mret, fence.i or a refetching CSR write
     logic        fence;
-    logic        fence_i;
     logic        wfi;
     logic        mret;
     logic        csr;
@@ -57,6 +60,10 @@ module gs_writeback (
   /* verilator lint_on UNUSEDSIGNAL */
   logic      m_device_access;
   logic      m_fetch_fault;
+  logic      m_csr_illegal;
+  logic      m_csr_side_effect;
+  logic      m_csr_refetch;
+  priv_e     priv;
   w_flags_t  flags_d;
   w_flags_t  flags;
   logic      live;
@@ -77,10 +84,7 @@ module gs_writeback (
     flags_d.forwards     = m_ctrl.rd_we && (m_ctrl.rd != '0);
     flags_d.writes_rd    = flags_d.forwards && !flags_d.device_load;
     flags_d.uncorr       = m_pkt.rf_uncorr || m_pkt.dtcm_uncorr;
-    flags_d.early_exc    = m_fetch_fault || m_pkt.exc.valid || m_ctrl.illegal || m_ctrl.ecall
-        || m_ctrl.ebreak;
     flags_d.fence        = m_ctrl.fence;
-    flags_d.fence_i      = m_ctrl.fence_i;
     flags_d.wfi          = m_ctrl.wfi;
     flags_d.mret         = m_ctrl.mret;
     flags_d.csr          = m_ctrl.csr;
@@ -90,18 +94,48 @@ module gs_writeback (
     flags_d.csr_addr     = m_pkt.instr[31:20];
     flags_d.csr_op       = m_ctrl.csr_op;
     flags_d.csr_operand  = m_ctrl.csr_imm ? {27'd0, m_ctrl.rs1} : m_pkt.rs1_val;
+
+    // The mode only changes with a redirect, which flushes M
+    flags_d.illegal       = m_ctrl.illegal || (m_ctrl.csr && m_csr_illegal)
+        || (m_ctrl.mret && priv != PRIV_M);
+    flags_d.early_exc     = m_fetch_fault || m_pkt.exc.valid || flags_d.illegal || m_ctrl.ecall
+        || m_ctrl.ebreak;
+    flags_d.pmp_write     = m_ctrl.csr && m_csr_side_effect;
+    flags_d.needs_quiesce = flags_d.device_load || flags_d.pmp_write || m_ctrl.fence;
+    flags_d.redirect_kind = m_ctrl.mret || m_ctrl.fence_i || (m_ctrl.csr && m_csr_refetch);
+  end
+
+  // The valid bit and the flags it gates most often
+  typedef struct packed {
+    logic live;
+    logic ready;        // no exception known yet and no uncorrectable flag
+    logic exc_ready;    // an exception known before W and no uncorrectable flag
+    logic load_ready;   // AXI memory load without an uncorrectable flag
+  } w_live_t;
+
+  w_live_t live_d;
+  w_live_t live_q;
+
+  always_comb begin
+    live_d            = '0;
+    live_d.live       = wb.m_take;
+    live_d.ready      = wb.m_take && !flags_d.early_exc && !flags_d.uncorr;
+    live_d.exc_ready  = wb.m_take && flags_d.early_exc && !flags_d.uncorr;
+    live_d.load_ready = wb.m_take && flags_d.axi_load && !flags_d.uncorr;
   end
 
   gs_tmr_reg #(
-      .WIDTH(1)
+      .WIDTH($bits(w_live_t))
   ) u_live_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (pipe.flush || !pipe.hold_w),
-      .d_i   (wb.m_take),
-      .q_o   (live),
+      .d_i   (live_d),
+      .q_o   (live_q),
       .err_o (live_err)
   );
+
+  assign live = live_q.live;
 
   gs_tmr_reg #(
       .WIDTH($bits(w_flags_t))
@@ -128,22 +162,18 @@ module gs_writeback (
   logic      uncorr;
   logic      writes_rd;
 
-  assign pkt         = wb.pkt;
-  assign ctrl        = pkt.ctrl;
-  assign device_load = flags.device_load;
+  assign pkt          = wb.pkt;
+  assign ctrl         = pkt.ctrl;
+  assign device_load  = flags.device_load;
   assign device_store = flags.device_store;
-  assign axi_load    = flags.axi_load;
-  assign uncorr      = flags.uncorr;
-  assign writes_rd   = flags.writes_rd;
+  assign axi_load     = flags.axi_load;
+  assign uncorr       = flags.uncorr;
+  assign writes_rd    = flags.writes_rd;
 
   // ---------------------------------------------------------------------------
   // CSR FILE
   // ---------------------------------------------------------------------------
-  logic                         csr_illegal;
-  logic                         csr_side_effect;
-  logic                         csr_refetch;
   word_t                        csr_read_data;
-  priv_e                        priv;
   word_t                        mepc;
   word_t                        trap_vector;
   snapshot_t                    csr_state;
@@ -162,46 +192,52 @@ module gs_writeback (
   word_t                        trap_tval;
   word_t                        arch_pc_q;
   word_t                        arch_pc;
+  logic                         restore_irq;  // interrupt taken on top of a rollback
 
   gs_csr u_csr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .hart_id_i       (hart_id_i),
-      .irq_i           (irq_i),
-      .timer           (timer),
-      .pmp             (pmp),
-      .bus_error_irq_i (lsu.bus_error_irq),
-      .bus_error_addr_i(lsu.bus_error_addr),
-      .bus_error_ack_o (lsu.bus_error_ack),
-      .access_addr_i   (flags.csr_addr),
-      .access_op_i     (flags.csr_op),
-      .access_operand_i(flags.csr_operand),
-      .access_write_i  (flags.csr_write),
-      .access_commit_i (commit && flags.csr),
-      .read_data_o     (csr_read_data),
-      .illegal_o       (csr_illegal),
-      .side_effect_o   (csr_side_effect),
-      .refetch_o       (csr_refetch),
-      .retire_i        (commit),
-      .mret_i          (commit && flags.mret),
-      .trap_i          (trap),
-      .trap_interrupt_i(trap_interrupt),
-      .trap_code_i     (trap_code),
-      .trap_epc_i      (trap_epc),
-      .trap_tval_i     (trap_tval),
-      .rollback_i      (ckpt.rollback),
-      .target_i        (ckpt.target),
-      .quiesced_i      (ckpt.quiesced),
-      .priv_o          (priv),
-      .mepc_o          (mepc),
-      .trap_vector_o   (trap_vector),
-      .state_o         (csr_state),
-      .irq_valid_o     (irq_valid),
-      .irq_code_o      (irq_code),
-      .wake_o          (wake),
-      .pmp_pending_o   (pmp_pending),
-      .pmp_apply_o     (pmp_apply),
-      .tmr_err_o       (csr_err)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .hart_id_i         (hart_id_i),
+      .irq_i             (irq_i),
+      .timer             (timer),
+      .pmp               (pmp),
+      .bus_error_irq_i   (lsu.bus_error_irq),
+      .bus_error_addr_i  (lsu.bus_error_addr),
+      .bus_error_ack_o   (lsu.bus_error_ack),
+      .access_addr_i     (flags.csr_addr),
+      .access_op_i       (flags.csr_op),
+      .access_operand_i  (flags.csr_operand),
+      .access_write_i    (flags.csr_write),
+      .access_commit_i   (commit && flags.csr),
+      .read_data_o       (csr_read_data),
+      .next_addr_i       (m_pkt.instr[31:20]),
+      .next_op_i         (m_ctrl.csr_op),
+      .next_operand_i    (flags_d.csr_operand),
+      .next_write_i      (flags_d.csr_write),
+      .next_illegal_o    (m_csr_illegal),
+      .next_side_effect_o(m_csr_side_effect),
+      .next_refetch_o    (m_csr_refetch),
+      .retire_i          (commit),
+      .mret_i            (commit && flags.mret),
+      .trap_i            (trap),
+      .trap_interrupt_i  (trap_interrupt),
+      .trap_code_i       (trap_code),
+      .trap_epc_i        (trap_epc),
+      .trap_tval_i       (trap_tval),
+      .rollback_i        (ckpt.rollback),
+      .restore_trap_i    (restore_irq),
+      .target_i          (ckpt.target),
+      .quiesced_i        (ckpt.quiesced),
+      .priv_o            (priv),
+      .mepc_o            (mepc),
+      .trap_vector_o     (trap_vector),
+      .state_o           (csr_state),
+      .irq_valid_o       (irq_valid),
+      .irq_code_o        (irq_code),
+      .wake_o            (wake),
+      .pmp_pending_o     (pmp_pending),
+      .pmp_apply_o       (pmp_apply),
+      .tmr_err_o         (csr_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -219,8 +255,8 @@ module gs_writeback (
   logic       illegal_here;
 
   assign fetch_fault     = pkt.itcm_fatal || (pkt.exc.valid && pkt.exc.cause == EXC_INSTR_ACCESS);
-  assign illegal_here    = ctrl.illegal || (flags.csr && csr_illegal) || (flags.mret && priv != PRIV_M);
-  assign early_exception = flags.early_exc || (flags.csr && csr_illegal) || (flags.mret && priv != PRIV_M);
+  assign illegal_here    = flags.illegal;
+  assign early_exception = flags.early_exc;
   assign load_fault      = axi_load && !lsu.w_wait && lsu.w_exc.valid;
   assign exception       = early_exception || load_fault;
 
@@ -256,9 +292,11 @@ module gs_writeback (
   logic exc_trap;
   logic rollback;
   logic commit_redirect;
+  logic exc_ready;
+  logic commit_ready;
 
-  assign side_effect_write = flags.csr && csr_side_effect;
-  assign needs_quiesce     = device_load || side_effect_write || flags.fence;
+  assign side_effect_write = flags.pmp_write;
+  assign needs_quiesce     = flags.needs_quiesce;
 
   // Every reason the instruction in W cannot commit yet. A device return
   // takes the register write port, so a commit that writes waits a cycle.
@@ -277,12 +315,15 @@ module gs_writeback (
   // interrupt trap that wakes it, so mepc points after it as on Spike.
   assign rollback = ckpt.rollback;
   assign irq_trap = irq_valid && !quiesce_i;
-  assign exc_trap = live && exception && !uncorr && !pmp_pending && !irq_trap && !rollback
-      && !quiesce_i;
-  assign commit = live && !exception && !uncorr && !waits && !pmp_pending
-      && (!irq_trap || flags.wfi) && !rollback && !quiesce_i;
+  assign exc_ready = (live_q.exc_ready || (live_q.load_ready && load_fault)) && !pmp_pending
+      && !irq_trap && !quiesce_i;
+  assign commit_ready = live_q.ready && !load_fault && !waits && !pmp_pending
+      && (!irq_trap || flags.wfi) && !quiesce_i;
+  assign exc_trap = exc_ready && !rollback;
+  assign commit = commit_ready && !rollback;
 
-  assign commit_redirect = commit && (flags.mret || flags.fence_i || (flags.csr && csr_refetch));
+  // A rollback redirects anyway, so the redirect terms leave it out
+  assign commit_redirect = commit_ready && flags.redirect_kind;
 
   // Every hold reason rules out a commit and an exception trap, so W stalls
   // unless one of the other redirects fires. Masking only those keeps the
@@ -297,8 +338,6 @@ module gs_writeback (
   // low, and quiesce also blocks an exception trap, so the sample alone
   // tells the two kinds apart in any cycle that traps. The CSR file takes
   // mepc from the rollback target itself when both fall together.
-  logic  restore_irq;    // interrupt taken on top of a rollback
-  logic  redirect_kind;  // mret, fence.i or a refetching CSR write
   logic  w_vector;
   word_t w_target;
   logic  take_target;
@@ -309,18 +348,18 @@ module gs_writeback (
   assign trap_code      = irq_valid ? irq_code : CAUSE_CODE_W'(exc_cause);
   assign trap_epc       = (commit && irq_valid) ? pkt.npc : arch_pc;
   assign trap_tval      = irq_valid ? '0 : exc_tval;
-  assign restore_irq    = rollback && irq_valid;
+  assign restore_irq    = rollback && irq_trap;
 
-  assign redirect_o = rollback || trap || pmp_apply || commit_redirect;
+  assign redirect_o = irq_trap || exc_ready || (pmp_pending && ckpt.quiesced) || commit_redirect
+      || rollback;
 
   // The redirect PC is chosen by flops wherever it can be. An instruction
   // that redirects on commit has no late exception, so W goes to the trap
   // vector unless it is such an instruction without an early exception.
-  assign redirect_kind = flags.mret || flags.fence_i || (flags.csr && csr_refetch);
-  assign w_vector      = irq_valid || early_exception || !redirect_kind;
-  assign w_target      = w_vector ? trap_vector : (flags.mret ? mepc : pkt.npc);
-  assign take_target   = rollback && !irq_trap;
-  assign take_arch_pc  = pmp_apply && !irq_trap;
+  assign w_vector     = irq_valid || early_exception || !flags.redirect_kind;
+  assign w_target     = w_vector ? trap_vector : (flags.mret ? mepc : pkt.npc);
+  assign take_target  = rollback && !irq_trap;
+  assign take_arch_pc = pmp_apply && !irq_trap;
 
   always_comb begin
     if (take_target) redirect_pc_o = ckpt.target.pc;
@@ -465,7 +504,8 @@ module gs_writeback (
   assign trace.trap_tval      = trap_tval;
   assign trace.rollback       = rollback;
   assign trace.rollback_pc    = ckpt.target.pc;
-  assign trace.ckpt_stall     = stall_o && !uncorr && !pmp_pending
+  assign trace.ckpt_stall     = live && !uncorr && !pmp_pending && !rollback && !irq_trap
+                                && (quiesce_i || !exception)
                                 && (ckpt.journal_full || (needs_quiesce && !ckpt.quiesced));
 
   // ---------------------------------------------------------------------------

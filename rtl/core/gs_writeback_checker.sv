@@ -6,6 +6,8 @@ module gs_writeback_checker (
     input logic              live,
     input logic              wb_valid,
     input logic              flags_match,
+    input logic              m_take,
+    input gs_pkg::priv_e     priv,
     input gs_pkg::word_t     pc,
     input gs_pkg::word_t     arch_pc,
     input logic              uncorr,
@@ -47,6 +49,11 @@ module gs_writeback_checker (
 
   flags_follow_packet :
   assert property (live |-> flags_match);
+
+  // The CSR legality of the instruction is judged in M with the mode before
+  // the edge, which holds because only a redirect changes the mode
+  mode_stable_into_w :
+  assert property (m_take |=> priv == $past(priv));
 
   // ---------------------------------------------------------------------------
   // STALL AND REDIRECT
@@ -136,6 +143,8 @@ bind gs_writeback gs_writeback_checker u_writeback_checker (
     .rst_ni(rst_ni),
     .live(live),
     .wb_valid(wb.valid),
+    .m_take(wb.m_take),
+    .priv(priv),
     .flags_match   (flags.memory == (pkt.ctrl.load || pkt.ctrl.store)
                     && flags.uncorr == (pkt.rf_uncorr || pkt.dtcm_uncorr)
                     && flags.device_load == (pkt.ctrl.load && region_is_device(

@@ -64,13 +64,12 @@ module tb_wb_commit;
   assign pipe.flush            = redirect;
   assign pipe.redirect_x_taken = 1'b0;
 
-  // M-to-W register as gs_execute keeps it. The testbench loads a packet
-  // whenever W does not hold, also at a flush, so it can follow a redirect
-  // with the next packet at once.
+  // M-to-W register as gs_execute keeps it. A packet waits in M while W
+  // holds and is dropped by a flush, as in the pipeline.
   logic      m_valid;
   exec_pkt_t m_packet;
 
-  assign wb.m_take = m_valid && !stall;
+  assign wb.m_take = m_valid && !stall && !redirect;
   assign wb.m_pkt  = m_packet;
 
   always_ff @(posedge clk) begin
@@ -142,12 +141,17 @@ module tb_wb_commit;
     return packet;
   endfunction
 
-  // The packet enters W at the next edge, and the checks run after it
+  // The packet enters W at the next edge without a redirect, and the checks
+  // run after it. A flushed packet is offered again.
   task automatic present(input logic valid, input exec_pkt_t packet);
+    logic flushed;
     m_valid  = valid;
     m_packet = packet;
-    @(posedge clk);
-    #1;
+    do begin
+      flushed = redirect;
+      @(posedge clk);
+      #1;
+    end while (valid && flushed);
     m_valid = 1'b0;
     #1;
   endtask

@@ -65,13 +65,12 @@ module tb_wb_irq;
   assign pipe.flush            = redirect;
   assign pipe.redirect_x_taken = 1'b0;
 
-  // M-to-W register as gs_execute keeps it. The testbench loads a packet
-  // whenever W does not hold, also at a flush, so it can follow a redirect
-  // with the next packet at once.
+  // M-to-W register as gs_execute keeps it. A packet waits in M while W
+  // holds and is dropped by a flush, as in the pipeline.
   logic      m_valid;
   exec_pkt_t m_packet;
 
-  assign wb.m_take = m_valid && !stall;
+  assign wb.m_take = m_valid && !stall && !redirect;
   assign wb.m_pkt  = m_packet;
 
   always_ff @(posedge clk) begin
@@ -185,15 +184,20 @@ module tb_wb_irq;
   endfunction
 
   // A packet given to load_w enters W at the next step, which moves to just
-  // after the next edge and lets the combinational outputs settle
+  // after the edge that takes it (one more edge when a redirect flushes it)
+  // and lets the combinational outputs settle
   task automatic load_w(input logic valid, input exec_pkt_t packet);
     m_valid  = valid;
     m_packet = packet;
   endtask
 
   task automatic step();
-    @(posedge clk);
-    #1;
+    logic flushed;
+    do begin
+      flushed = m_valid && redirect;
+      @(posedge clk);
+      #1;
+    end while (flushed);
     m_valid = 1'b0;
   endtask
 

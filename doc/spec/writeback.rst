@@ -7,6 +7,48 @@ registers, the privilege mode and the next PC to commit, and it takes
 interrupts. Every register of the unit is a ``gs_tmr_reg`` and reports its
 disagreement on the W stage flag.
 
+Structure
+~~~~~~~~~
+
+The decisions of W combine what is known about the instruction with inputs
+that arrive late in the cycle (``lsu.w_wait``, ``lsu.w_exc``,
+``lsu.dev_ret_valid``, ``lsu.stores_idle``, ``ckpt.journal_full``,
+``ckpt.quiesced``, ``ckpt.rollback`` and ``quiesce_i``). We keep those inputs
+at the end of the logic cone and away from wide state:
+
+- Everything that depends only on the instruction is worked out from
+  ``wb.m_pkt`` while it leaves M and loaded beside the M-to-W register under
+  the same rules. The flags load with ``wb.m_take``, and a copy of the valid
+  bit, with the flags that it gates most often, loads with ``flush`` or
+  without ``hold_w``. The flags cover the memory, device and AXI load kinds,
+  the register write, the uncorrectable bits, every exception known before W,
+  the need for ``quiesced``, ``fence``, ``wfi``, ``mret``, a PMP write, a
+  refetching commit and the whole CSR access (address, operation, write flag
+  and operand). The packet in the M-to-W register still supplies the data.
+- CSR legality and the ``mstatus`` refetch are judged in M against the state
+  that holds after the clock edge. A trap, ``mret`` or rollback at that edge
+  flushes M, so only the CSR write committing at the same edge can change
+  what the instruction sees, and its new ``mcounteren`` and ``mstatus`` are
+  used.
+- The CSRs, ``minstret``, the PMP registers and the next PC to commit do not
+  take the commit, trap and rollback decisions directly. The decisions and
+  their data (cause, ``mepc``, ``mtval``, CSR write value, PMP write, trap
+  vector and next PC) are loaded into voted event registers, together with
+  the rollback target, which is loaded every cycle. The state registers take
+  the new values in the next cycle, and every reader, including the ports,
+  sees the state after the event. Nothing outside the unit sees the extra
+  cycle.
+- The interrupt sample is formed once from the enables that hold after the
+  edge without a rollback and once from the rollback target, and the rollback
+  picks one of the two.
+- The redirect PC comes from flops except at a rollback or a PMP write taking
+  effect. An instruction that redirects on commit cannot have a late
+  exception, so W takes the trap vector unless it holds such an instruction
+  without an early exception.
+- ``stall_o`` leaves out the commit and the exception trap, because every
+  reason to hold rules both out. W stalls unless a rollback, an interrupt
+  trap or a PMP write taking effect redirects.
+
 Commit
 ~~~~~~
 

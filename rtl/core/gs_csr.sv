@@ -35,7 +35,7 @@ module gs_csr (
     input logic                    trap_i,
     input logic                    trap_interrupt_i,  // valid for any trap, like the code
     input logic              [5:0] trap_code_i,
-    input gs_pkg::word_t           trap_epc_i,        // replaced by the target at a rollback
+    input gs_pkg::word_t           trap_epc_i,        // in the cycle after the trap
     input gs_pkg::word_t           trap_tval_i,
     input logic                    rollback_i,
     input logic                    restore_trap_i,    // interrupt taken at a rollback
@@ -158,7 +158,6 @@ module gs_csr (
     logic                       trap;
     logic                       trap_interrupt;
     logic [CAUSE_CODE_W-1:0]    trap_code;
-    word_t                      trap_epc;
     word_t                      trap_tval;
     logic                       mret;
     logic                       csr_write;
@@ -552,7 +551,6 @@ module gs_csr (
     event_d.trap           = trap_i;
     event_d.trap_interrupt = trap_interrupt_i;
     event_d.trap_code      = trap_code_i;
-    event_d.trap_epc       = trap_epc_i;
     event_d.trap_tval      = trap_tval_i;
     event_d.mret           = mret_i;
     event_d.csr_write      = csr_write;
@@ -619,7 +617,7 @@ module gs_csr (
 
     // Trap entry, on top of a restored state when both fall together
     if (event_q.trap) begin
-      state.mepc = event_q.rollback ? restore_q.pc : event_q.trap_epc;
+      state.mepc = event_q.rollback ? restore_q.pc : trap_epc_i;
       state.mcause = {
         event_q.trap_interrupt, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, event_q.trap_code
       };

@@ -193,6 +193,7 @@ module gs_writeback (
   word_t                        arch_pc_q;
   word_t                        arch_pc;
   logic                         restore_irq;  // interrupt taken on top of a rollback
+  logic                         wfi_wakes;    // a wfi commits with the interrupt trap
 
   gs_csr u_csr (
       .clk_i             (clk_i),
@@ -346,9 +347,9 @@ module gs_writeback (
   assign trap           = irq_trap || exc_trap;
   assign trap_interrupt = irq_valid;
   assign trap_code      = irq_valid ? irq_code : CAUSE_CODE_W'(exc_cause);
-  assign trap_epc       = (commit && irq_valid) ? pkt.npc : arch_pc;
   assign trap_tval      = irq_valid ? '0 : exc_tval;
   assign restore_irq    = rollback && irq_trap;
+  assign wfi_wakes      = live_q.ready && flags.wfi && !ckpt.journal_full && !pmp_pending;
 
   assign redirect_o = irq_trap || exc_ready || (pmp_pending && ckpt.quiesced) || commit_redirect
       || rollback;
@@ -371,12 +372,12 @@ module gs_writeback (
   // Loaded like the CSRs: the decision and its candidates are kept, and the
   // PC is formed in the next cycle.
   typedef struct packed {
-    logic  trap;
-    logic  rollback;
-    logic  commit;
-    word_t vector;
-    word_t target;
-    word_t next;
+    logic            trap;
+    logic            rollback;
+    logic            commit;
+    logic [XLEN-1:2] vector;  // trap vectors are word aligned
+    word_t           target;
+    word_t           next;
   } pc_event_t;
 
   pc_event_t pc_event_d;
@@ -389,7 +390,7 @@ module gs_writeback (
     pc_event_d.trap     = trap;
     pc_event_d.rollback = rollback;
     pc_event_d.commit   = commit;
-    pc_event_d.vector   = trap_vector;
+    pc_event_d.vector   = trap_vector[XLEN-1:2];
     pc_event_d.target   = ckpt.target.pc;
     pc_event_d.next     = flags.mret ? mepc : pkt.npc;
   end
@@ -405,9 +406,12 @@ module gs_writeback (
       .err_o (pc_event_err)
   );
 
+  // The CSR file applies a trap in the next cycle and takes mepc from here
+  assign trap_epc = pc_event_q.commit ? pc_event_q.next : arch_pc_q;
+
   always_comb begin
     arch_pc = arch_pc_q;
-    if (pc_event_q.trap) arch_pc = pc_event_q.vector;
+    if (pc_event_q.trap) arch_pc = {pc_event_q.vector, 2'b00};
     else if (pc_event_q.rollback) arch_pc = pc_event_q.target;
     else if (pc_event_q.commit) arch_pc = pc_event_q.next;
   end
@@ -500,7 +504,7 @@ module gs_writeback (
   assign trace.trap           = trap;
   assign trace.trap_interrupt = irq_trap;
   assign trace.trap_cause     = {trap_interrupt, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, trap_code};
-  assign trace.trap_epc       = restore_irq ? ckpt.target.pc : trap_epc;
+  assign trace.trap_epc       = restore_irq ? ckpt.target.pc : (wfi_wakes ? pkt.npc : arch_pc);
   assign trace.trap_tval      = trap_tval;
   assign trace.rollback       = rollback;
   assign trace.rollback_pc    = ckpt.target.pc;

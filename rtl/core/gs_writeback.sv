@@ -276,6 +276,7 @@ module gs_writeback (
       exc_tval  = pkt.compressed ? word_t'(pkt.parcel) : pkt.instr;
     end else if (ctrl.ecall) begin
       exc_cause = (priv == PRIV_M) ? EXC_ECALL_M : EXC_ECALL_U;
+      exc_tval  = '0;
     end else if (ctrl.ebreak) begin
       exc_cause = EXC_BREAKPOINT;
       exc_tval  = pkt.pc;

@@ -342,10 +342,14 @@ module tb_wb_commit;
     packet.itcm_fatal = 1'b1;
     expect_trap(packet, EXC_INSTR_ACCESS, packet.pc, "uncorrectable ITCM word");
 
+    // The load-store unit may leave an old fault on w_exc, which ecall ignores
     packet            = nop_packet(model_pc);
     packet.ctrl.ecall = 1'b1;
+    lsu.w_exc         = '{valid: 1'b0, cause: EXC_LOAD_ACCESS, tval: 32'h4000_0104};
     expect_trap(packet, EXC_ECALL_M, 32'd0, "ecall in M mode");
     csr_expect(ADDR_MEPC, HANDLER, "mepc of ecall");
+    csr_expect(ADDR_MTVAL, 32'd0, "mtval of ecall");
+    lsu.w_exc = '0;
 
     packet             = nop_packet(model_pc);
     packet.compressed  = 1'b1;

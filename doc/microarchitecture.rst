@@ -32,7 +32,7 @@ Units and files
      - ``gs_lsu`` (``gs_lsu_dtcm``, ``gs_lsu_bus`` with ``gs_store_buffer``, ``gs_axi_master``, ``gs_dev_master`` and ``gs_lsu_report``)
      - X request, M data, W commit, store drain
    * - Writeback, trap and CSR
-     - ``gs_writeback`` (``gs_csr``, ``gs_pmp``)
+     - ``gs_writeback`` (``gs_csr`` with ``gs_csr_counters`` and ``gs_pmp_regs``, ``gs_pmp``)
      - W
    * - Checkpoint
      - ``gs_checkpoint``

@@ -101,22 +101,6 @@ module gs_csr (
   localparam int unsigned CAUSE_CODE_W = 6;
   localparam int unsigned NUM_PMPCFG = NUM_PMP / 4;
 
-  typedef enum logic [1:0] {
-    PMP_OFF   = 2'd0,
-    PMP_TOR   = 2'd1,
-    PMP_NA4   = 2'd2,
-    PMP_NAPOT = 2'd3
-  } pmp_mode_e;
-
-  typedef struct packed {
-    logic       lock;
-    logic [1:0] reserved;
-    pmp_mode_e  mode;
-    logic       exec;
-    logic       write;
-    logic       read;
-  } pmp_cfg_t;
-
   // Restorable trap state, one voted register
   typedef struct packed {
     priv_e      priv;
@@ -136,14 +120,6 @@ module gs_csr (
     logic       mbuserr_en;
   } trap_state_t;
 
-  // PMP write that waits for its own interval to commit
-  typedef struct packed {
-    logic                       valid;
-    logic                       is_cfg;
-    logic [$clog2(NUM_PMP)-1:0] index;
-    word_t                      data;
-  } pmp_pending_t;
-
   typedef struct packed {
     logic                    valid;
     logic [CAUSE_CODE_W-1:0] code;
@@ -154,20 +130,16 @@ module gs_csr (
   // cycle, so the late commit, trap and rollback decisions load a few flops
   // instead of selecting every state bit.
   typedef struct packed {
-    logic                       rollback;
-    logic                       trap;
-    logic                       trap_interrupt;
-    logic [CAUSE_CODE_W-1:0]    trap_code;
-    word_t                      trap_tval;
-    logic                       mret;
-    logic                       csr_write;
-    logic [11:0]                csr_addr;
-    word_t                      write_value;
-    logic                       retire;
-    logic                       pmp_apply;
-    logic                       pmp_is_cfg;
-    logic [$clog2(NUM_PMP)-1:0] pmp_index;
-    word_t                      pmp_data;
+    logic                    rollback;
+    logic                    trap;
+    logic                    trap_interrupt;
+    logic [CAUSE_CODE_W-1:0] trap_code;
+    word_t                   trap_tval;
+    logic                    mret;
+    logic                    csr_write;
+    logic [11:0]             csr_addr;
+    word_t                   write_value;
+    logic                    retire;
   } event_t;
 
   // Rollback target, loaded every cycle
@@ -180,32 +152,26 @@ module gs_csr (
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  // state_q, minstret_q and the PMP registers hold the values before the
-  // last event, and state, minstret, pmp_cfg and pmp_addr the values after
-  // it, which every reader takes.
-  trap_state_t                state_q;
-  trap_state_t                state;
-  logic         [       63:0] mcycle_q;
-  logic         [       63:0] mcycle_d;
-  logic         [       63:0] minstret_q;
-  logic         [       63:0] minstret;
-  logic                       buserr_pending_q;
-  logic                       buserr_pending_d;
-  word_t                      buserr_addr_q;
-  word_t                      buserr_addr_d;
-  pmp_cfg_t     [NUM_PMP-1:0] pmp_cfg_q;
-  pmp_cfg_t     [NUM_PMP-1:0] pmp_cfg;
-  word_t        [NUM_PMP-1:0] pmp_addr_q;
-  word_t        [NUM_PMP-1:0] pmp_addr;
-  pmp_pending_t               pending_q;
-  pmp_pending_t               pending_d;
-  irq_sample_t                irq_q;
-  irq_sample_t                irq_d;
-  event_t                     event_q;
-  event_t                     event_d;
-  restore_t                   restore_q;
-  restore_t                   restore_d;
-  logic         [        9:0] err;
+  // state_q holds the values before the last event and state the values
+  // after it, which every reader takes. minstret and the PMP registers
+  // follow the same rule in their own modules.
+  trap_state_t                    state_q;
+  trap_state_t                    state;
+  logic        [       63:0]      mcycle;
+  logic        [       63:0]      minstret;
+  logic                           buserr_pending_q;
+  logic                           buserr_pending_d;
+  word_t                          buserr_addr_q;
+  word_t                          buserr_addr_d;
+  logic        [NUM_PMP-1:0][7:0] pmp_cfg;
+  word_t       [NUM_PMP-1:0]      pmp_addr;
+  irq_sample_t                    irq_q;
+  irq_sample_t                    irq_d;
+  event_t                         event_q;
+  event_t                         event_d;
+  restore_t                       restore_q;
+  restore_t                       restore_d;
+  logic        [        6:0]      err;
 
   gs_tmr_reg #(
       .WIDTH      ($bits(trap_state_t)),
@@ -220,28 +186,6 @@ module gs_csr (
   );
 
   gs_tmr_reg #(
-      .WIDTH(64)
-  ) u_mcycle_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (mcycle_d),
-      .q_o   (mcycle_q),
-      .err_o (err[1])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH(64)
-  ) u_minstret_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (minstret),
-      .q_o   (minstret_q),
-      .err_o (err[2])
-  );
-
-  gs_tmr_reg #(
       .WIDTH(1 + XLEN)
   ) u_buserr_q (
       .clk_i (clk_i),
@@ -249,40 +193,7 @@ module gs_csr (
       .en_i  (1'b1),
       .d_i   ({buserr_pending_d, buserr_addr_d}),
       .q_o   ({buserr_pending_q, buserr_addr_q}),
-      .err_o (err[3])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH($bits(pmp_cfg_q))
-  ) u_pmp_cfg_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (pmp_cfg),
-      .q_o   (pmp_cfg_q),
-      .err_o (err[4])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH($bits(pmp_addr_q))
-  ) u_pmp_addr_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (pmp_addr),
-      .q_o   (pmp_addr_q),
-      .err_o (err[5])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH($bits(pmp_pending_t))
-  ) u_pending_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (pending_d),
-      .q_o   (pending_q),
-      .err_o (err[6])
+      .err_o (err[2])
   );
 
   gs_tmr_reg #(
@@ -293,7 +204,7 @@ module gs_csr (
       .en_i  (1'b1),
       .d_i   (irq_d),
       .q_o   (irq_q),
-      .err_o (err[7])
+      .err_o (err[3])
   );
 
   gs_tmr_reg #(
@@ -304,7 +215,7 @@ module gs_csr (
       .en_i  (1'b1),
       .d_i   (event_d),
       .q_o   (event_q),
-      .err_o (err[8])
+      .err_o (err[4])
   );
 
   gs_tmr_reg #(
@@ -315,7 +226,7 @@ module gs_csr (
       .en_i  (1'b1),
       .d_i   (restore_d),
       .q_o   (restore_q),
-      .err_o (err[9])
+      .err_o (err[5])
   );
 
   assign tmr_err_o = |err;
@@ -369,14 +280,14 @@ module gs_csr (
       CSR_MBUSERR: read_value = {30'd0, buserr_pending_q, state.mbuserr_en};
       CSR_MXIP: read_value = irq_i;
       CSR_MBUSERRADDR: read_value = buserr_addr_q;
-      CSR_MCYCLE: read_value = mcycle_q[31:0];
+      CSR_MCYCLE: read_value = mcycle[31:0];
       CSR_MINSTRET: read_value = minstret[31:0];
-      CSR_MCYCLEH: read_value = mcycle_q[63:32];
+      CSR_MCYCLEH: read_value = mcycle[63:32];
       CSR_MINSTRETH: read_value = minstret[63:32];
-      CSR_CYCLE: read_value = mcycle_q[31:0];
+      CSR_CYCLE: read_value = mcycle[31:0];
       CSR_TIME: read_value = timer.mtime[31:0];
       CSR_INSTRET: read_value = minstret[31:0];
-      CSR_CYCLEH: read_value = mcycle_q[63:32];
+      CSR_CYCLEH: read_value = mcycle[63:32];
       CSR_TIMEH: read_value = timer.mtime[63:32];
       CSR_INSTRETH: read_value = minstret[63:32];
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
@@ -557,10 +468,6 @@ module gs_csr (
     event_d.csr_addr       = access_addr_i;
     event_d.write_value    = write_value;
     event_d.retire         = retire_i;
-    event_d.pmp_apply      = pmp_apply_o;
-    event_d.pmp_is_cfg     = pending_q.is_cfg;
-    event_d.pmp_index      = pending_q.index;
-    event_d.pmp_data       = pending_q.data;
   end
 
   // Interrupts use the vector table when mtvec is vectored
@@ -630,26 +537,28 @@ module gs_csr (
   end
 
   // COUNTERS
-  // A write to either half of a counter takes the place of the whole 64-bit
-  // increment in that cycle, so the other half keeps its value, as Spike does.
-  // mcycle is never restored, minstret is.
-  always_comb begin
-    mcycle_d = mcycle_q + 64'd1;
-    if (csr_write && access_addr_i == CSR_MCYCLE) mcycle_d = {mcycle_q[63:32], write_value};
-    if (csr_write && access_addr_i == CSR_MCYCLEH) mcycle_d = {write_value, mcycle_q[31:0]};
-  end
+  logic [1:0] cycle_write;
+  logic [1:0] instret_write;
 
-  always_comb begin
-    minstret = minstret_q;
-    if (event_q.retire) minstret = minstret_q + 64'd1;
-    if (event_q.rollback) minstret = restore_q.minstret;
-    if (event_q.csr_write && event_q.csr_addr == CSR_MINSTRET) begin
-      minstret = {minstret_q[63:32], applied_write};
-    end
-    if (event_q.csr_write && event_q.csr_addr == CSR_MINSTRETH) begin
-      minstret = {applied_write, minstret_q[31:0]};
-    end
-  end
+  assign cycle_write[0]   = csr_write && access_addr_i == CSR_MCYCLE;
+  assign cycle_write[1]   = csr_write && access_addr_i == CSR_MCYCLEH;
+  assign instret_write[0] = event_q.csr_write && event_q.csr_addr == CSR_MINSTRET;
+  assign instret_write[1] = event_q.csr_write && event_q.csr_addr == CSR_MINSTRETH;
+
+  gs_csr_counters u_counters (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cycle_write_i  (cycle_write),
+      .cycle_data_i   (write_value),
+      .retire_i       (event_q.retire),
+      .restore_i      (event_q.rollback),
+      .restore_value_i(restore_q.minstret),
+      .instret_write_i(instret_write),
+      .instret_data_i (applied_write),
+      .mcycle_o       (mcycle),
+      .minstret_o     (minstret),
+      .tmr_err_o      (err[1])
+  );
 
   // BUS ERROR
   // The load-store unit holds its request until acknowledged. Only the
@@ -672,46 +581,20 @@ module gs_csr (
   // ---------------------------------------------------------------------------
   // PMP
   // ---------------------------------------------------------------------------
-  // The write is held from its commit until quiesced shows that its own
-  // interval has committed. A rollback before then drops it.
-  assign pmp_pending_o = pending_q.valid;
-  assign pmp_apply_o   = pending_q.valid && quiesced_i && !rollback_i;
-
-  always_comb begin
-    pending_d = pending_q;
-    if (rollback_i || pmp_apply_o) pending_d.valid = 1'b0;
-    if (csr_write && is_pmp) begin
-      pending_d.valid  = 1'b1;
-      pending_d.is_cfg = !access_addr_i[4];
-      pending_d.index  = access_addr_i[3:0];
-      pending_d.data   = write_value;
-    end
-  end
-
-  always_comb begin
-    pmp_cfg  = pmp_cfg_q;
-    pmp_addr = pmp_addr_q;
-    for (int k = 0; k < 4; k++) begin
-      int unsigned entry;
-      pmp_cfg_t    value;
-      entry          = 32'(event_q.pmp_index[1:0]) * 4 + k;
-      value          = event_q.pmp_data[k*8+:8];
-      value.reserved = '0;
-      if (!value.read) value.write = 1'b0;  // R=0 W=1 is reserved
-      if (event_q.pmp_apply && event_q.pmp_is_cfg && !pmp_cfg_q[entry].lock) begin
-        pmp_cfg[entry] = value;
-      end
-    end
-    for (int i = 0; i < NUM_PMP; i++) begin
-      logic next_locks_tor;
-      next_locks_tor = (i + 1 < NUM_PMP) && pmp_cfg_q[(i+1)%NUM_PMP].lock
-          && (pmp_cfg_q[(i+1)%NUM_PMP].mode == PMP_TOR);
-      if (event_q.pmp_apply && !event_q.pmp_is_cfg && 32'(event_q.pmp_index) == i
-          && !pmp_cfg_q[i].lock && !next_locks_tor) begin
-        pmp_addr[i] = event_q.pmp_data;
-      end
-    end
-  end
+  gs_pmp_regs u_pmp_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (csr_write && is_pmp),
+      .write_addr_i(access_addr_i[4:0]),
+      .write_data_i(write_value),
+      .rollback_i  (rollback_i),
+      .quiesced_i  (quiesced_i),
+      .cfg_o       (pmp_cfg),
+      .addr_o      (pmp_addr),
+      .pending_o   (pmp_pending_o),
+      .apply_o     (pmp_apply_o),
+      .tmr_err_o   (err[6])
+  );
 
   assign pmp.cfg        = pmp_cfg;
   assign pmp.addr       = pmp_addr;

@@ -1,0 +1,160 @@
+// PMP configuration and address registers behind the CSR file.
+module gs_pmp_regs (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     write_i,       // PMP CSR write commits
+    input  logic          [                4:0]      write_addr_i,  // pmpaddr when bit 4 is set
+    input  gs_pkg::word_t                            write_data_i,
+    input  logic                                     rollback_i,
+    input  logic                                     quiesced_i,
+    output logic          [gs_pkg::NUM_PMP-1:0][7:0] cfg_o,
+    output gs_pkg::word_t [gs_pkg::NUM_PMP-1:0]      addr_o,
+    output logic                                     pending_o,
+    output logic                                     apply_o,
+    output logic                                     tmr_err_o
+);
+  import gs_pkg::*;
+
+  localparam int unsigned INDEX_W = $clog2(NUM_PMP);
+
+  typedef enum logic [1:0] {
+    PMP_OFF   = 2'd0,
+    PMP_TOR   = 2'd1,
+    PMP_NA4   = 2'd2,
+    PMP_NAPOT = 2'd3
+  } pmp_mode_e;
+
+  typedef struct packed {
+    logic       lock;
+    logic [1:0] reserved;
+    pmp_mode_e  mode;
+    logic       exec;
+    logic       write;
+    logic       read;
+  } pmp_cfg_t;
+
+  // A committed write, held until its own interval has committed, and the
+  // same write in the cycle it is applied
+  typedef struct packed {
+    logic               valid;
+    logic               is_cfg;
+    logic [INDEX_W-1:0] index;
+    word_t              data;
+  } pmp_write_t;
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  // cfg_q and addr_q hold the values before the last applied write, and
+  // cfg and addr the values after it, which every reader takes.
+  pmp_cfg_t   [NUM_PMP-1:0] cfg_q;
+  pmp_cfg_t   [NUM_PMP-1:0] cfg;
+  word_t      [NUM_PMP-1:0] addr_q;
+  word_t      [NUM_PMP-1:0] addr;
+  pmp_write_t               pending_q;
+  pmp_write_t               pending_d;
+  pmp_write_t               apply_q;
+  pmp_write_t               apply_d;
+  logic       [        3:0] err;
+
+  gs_tmr_reg #(
+      .WIDTH($bits(cfg_q))
+  ) u_cfg_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (cfg),
+      .q_o   (cfg_q),
+      .err_o (err[0])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(addr_q))
+  ) u_addr_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (addr),
+      .q_o   (addr_q),
+      .err_o (err[1])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(pmp_write_t))
+  ) u_pending_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (pending_d),
+      .q_o   (pending_q),
+      .err_o (err[2])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(pmp_write_t))
+  ) u_apply_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (apply_d),
+      .q_o   (apply_q),
+      .err_o (err[3])
+  );
+
+  assign tmr_err_o = |err;
+
+  // ---------------------------------------------------------------------------
+  // PENDING WRITE
+  // ---------------------------------------------------------------------------
+  // The write is held from its commit until quiesced shows that its own
+  // interval has committed. A rollback before then drops it.
+  assign pending_o = pending_q.valid;
+  assign apply_o   = pending_q.valid && quiesced_i && !rollback_i;
+
+  always_comb begin
+    pending_d = pending_q;
+    if (rollback_i || apply_o) pending_d.valid = 1'b0;
+    if (write_i) begin
+      pending_d.valid  = 1'b1;
+      pending_d.is_cfg = !write_addr_i[4];
+      pending_d.index  = write_addr_i[3:0];
+      pending_d.data   = write_data_i;
+    end
+  end
+
+  // Applied to the registers in the next cycle
+  always_comb begin
+    apply_d       = pending_q;
+    apply_d.valid = apply_o;
+  end
+
+  // ---------------------------------------------------------------------------
+  // REGISTERS AFTER THE WRITE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    cfg  = cfg_q;
+    addr = addr_q;
+    for (int k = 0; k < 4; k++) begin
+      int unsigned entry;
+      pmp_cfg_t    value;
+      entry          = 32'(apply_q.index[1:0]) * 4 + k;
+      value          = apply_q.data[k*8+:8];
+      value.reserved = '0;
+      if (!value.read) value.write = 1'b0;  // R=0 W=1 is reserved
+      if (apply_q.valid && apply_q.is_cfg && !cfg_q[entry].lock) cfg[entry] = value;
+    end
+    for (int i = 0; i < NUM_PMP; i++) begin
+      logic next_locks_tor;
+      next_locks_tor = (i + 1 < NUM_PMP) && cfg_q[(i+1)%NUM_PMP].lock
+          && (cfg_q[(i+1)%NUM_PMP].mode == PMP_TOR);
+      if (apply_q.valid && !apply_q.is_cfg && 32'(apply_q.index) == i && !cfg_q[i].lock
+          && !next_locks_tor) begin
+        addr[i] = apply_q.data;
+      end
+    end
+  end
+
+  assign cfg_o  = cfg;
+  assign addr_o = addr;
+
+endmodule

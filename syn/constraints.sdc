@@ -257,12 +257,23 @@ if {[current_design] eq "gs_execute"} {
 #   without logic. gs_lsu and gs_checkpoint take the same split.
 # ckpt.rollback keeps the block budget, because gs_checkpoint forms it from
 # the decoded journal head within the cycle.
+#
+# The packet leaving M (wb.m_pkt) and its load strobe (wb.m_take) are decoded
+# into the W flags ahead of the M-to-W edge, so these two are split from the
+# receiving side. gs_writeback takes its own latest arrival in its
+# synthesized netlist (make pnr-ports UNIT=gs_writeback PNR_STAGE=synth) less
+# 100 ps for its placement: 1806.6 ps for wb.m_pkt and 2122.5 ps for
+# wb.m_take. gs_execute is held to the same split. Note that wb.m_pkt carries
+# lsu.m_region, lsu.m_exc and lsu.m_dtcm_uncorr through gs_execute, so those
+# inputs of gs_execute must meet it as well.
 set wb_packet_share [expr {330.5 + 100}]
 set lsu_w_share [expr {542.6 + 100}]
 set ckpt_status_share [expr {299.9 + 100}]
 set quiesce_share [expr {330.6 + 100}]
 set ckpt_target_share [expr {409.8 + 100}]
 set arch_state_share [expr {200.2 + 100}]
+set m_packet_arrival [expr {1806.6 - 100}]
+set m_take_arrival [expr {2122.5 - 100}]
 set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
                  lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
 
@@ -272,12 +283,16 @@ if {[current_design] eq "gs_writeback"} {
   set_input_delay -clock clk -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
   set_input_delay -clock clk -max $ckpt_target_share [get_ports {ckpt.target*}]
   set_output_delay -clock clk -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
+  set_input_delay -clock clk -max $m_packet_arrival [get_ports {wb.m_pkt*}]
+  set_input_delay -clock clk -max $m_take_arrival [get_ports {wb.m_take}]
 }
 if {[current_design] in {gs_writeback gs_lsu gs_checkpoint}} {
   set_input_delay -clock clk -max $quiesce_share [get_ports quiesce_i]
 }
 if {[current_design] eq "gs_execute"} {
   set_output_delay -clock clk -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
+  set_output_delay -clock clk -max [expr {$clock_period - $m_packet_arrival}] [get_ports {wb.m_pkt*}]
+  set_output_delay -clock clk -max [expr {$clock_period - $m_take_arrival}] [get_ports {wb.m_take}]
 }
 if {[current_design] eq "gs_lsu"} {
   set_output_delay -clock clk -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]

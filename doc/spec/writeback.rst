@@ -38,6 +38,12 @@ at the end of the logic cone and away from wide state:
   the new values in the next cycle, and every reader, including the ports,
   sees the state after the event. Nothing outside the unit sees the extra
   cycle.
+- The PMP checkers of the front end and the load-store unit need their
+  inputs early in the cycle. The fetch and data privilege are therefore
+  formed for the state after the edge and kept in a register of their own,
+  and a PMP write that takes effect has the entries it changes decided in
+  the cycle before, so ``pmp.cfg`` and ``pmp.addr`` leave the registers
+  through one select.
 - The interrupt sample is formed once from the enables that hold after the
   edge without a rollback and once from the rollback target, and the rollback
   picks one of the two.
@@ -414,3 +420,40 @@ PMP registers are the only side-effecting ones.
 The mode resets to M. A write to either half of ``mcycle`` or ``minstret``
 replaces the increment of the whole 64-bit counter in that cycle, so the half
 that is not written keeps its value.
+
+Timing
+~~~~~~
+
+The figures below come from the synthesized netlist at the slow corner,
+before placement, with the port budgets of the common SDC (``make pnr-synth
+UNIT=gs_writeback`` followed by ``make pnr-sta UNIT=gs_writeback``, and the
+output arrivals from ``make pnr-ports UNIT=gs_writeback PNR_STAGE=synth``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - path class
+     - worst slack (ps)
+     - worst path
+   * - register to register
+     - 1402.7
+     - ``u_csr.u_event_q`` to ``u_csr.u_irq_q``
+   * - input to register
+     - 40.8
+     - ``wb.m_take`` to ``u_flags_q``
+   * - register to output
+     - -419.3
+     - ``u_csr.u_event_q`` (rollback bit) to ``ckpt.arch_state``
+   * - input to output
+     - 108.5
+     - ``ckpt.rollback`` to ``stall_o``
+
+Two output groups miss their budgets:
+
+- ``ckpt.arch_state`` arrives at 719.5 ps against 300.2 ps. It is the state
+  after the last event, formed from the event register, the state register
+  and the rollback target, so the rollback select and the ``minstret``
+  increment sit in front of the port.
+- ``pmp.addr`` arrives at 410.3 ps against 363.3 ps, through the select that
+  applies a PMP write. ``pmp.cfg`` (313.2 ps) and the privilege outputs
+  (137.0 ps) meet the budget.

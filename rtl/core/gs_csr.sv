@@ -142,6 +142,11 @@ module gs_csr (
     logic                    retire;
   } event_t;
 
+  typedef struct packed {
+    priv_e fetch;
+    priv_e data;   // mstatus.MPRV applied
+  } check_priv_t;
+
   // Rollback target, loaded every cycle
   typedef struct packed {
     word_t       pc;
@@ -171,7 +176,9 @@ module gs_csr (
   event_t                         event_d;
   restore_t                       restore_q;
   restore_t                       restore_d;
-  logic        [        6:0]      err;
+  check_priv_t                    check_priv_q;
+  check_priv_t                    check_priv_d;
+  logic        [        7:0]      err;
 
   gs_tmr_reg #(
       .WIDTH      ($bits(trap_state_t)),
@@ -304,7 +311,6 @@ module gs_csr (
   word_t write_value;
   logic  csr_write;
   logic  is_pmp;
-  priv_e data_priv_now;
 
   assign csr_write = access_commit_i && access_write_i;
 
@@ -323,8 +329,7 @@ module gs_csr (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign is_pmp        = pmp_address(access_addr_i);
-  assign data_priv_now = (state.priv == PRIV_M && state.mprv) ? state.mpp : state.priv;
+  assign is_pmp = pmp_address(access_addr_i);
 
   function automatic priv_e legal_mpp(input logic [1:0] value);
     return (value == 2'b11) ? PRIV_M : PRIV_U;
@@ -598,8 +603,55 @@ module gs_csr (
 
   assign pmp.cfg        = pmp_cfg;
   assign pmp.addr       = pmp_addr;
-  assign pmp.fetch_priv = state.priv;
-  assign pmp.data_priv  = data_priv_now;
+  assign pmp.fetch_priv = check_priv_q.fetch;
+  assign pmp.data_priv  = check_priv_q.data;
+
+  // CHECKER PRIVILEGE
+  // The PMP checkers of both memory ports need the privilege early in the
+  // cycle, so it is formed for the state after this edge, as the state
+  // update below will form it, and kept in a register of its own.
+  always_comb begin
+    priv_e next_priv;
+    priv_e next_mpp;
+    logic  next_mprv;
+
+    next_priv = state.priv;
+    next_mpp  = state.mpp;
+    next_mprv = state.mprv;
+    if (csr_write && access_addr_i == CSR_MSTATUS) begin
+      next_mpp  = legal_mpp(write_value[MSTATUS_MPP+:2]);
+      next_mprv = write_value[MSTATUS_MPRV];
+    end
+    if (mret_i) begin
+      next_priv = state.mpp;
+      next_mpp  = PRIV_U;
+      if (state.mpp != PRIV_M) next_mprv = 1'b0;
+    end
+    if (rollback_i) begin
+      next_priv = target_state.priv;
+      next_mpp  = target_state.mpp;
+      next_mprv = target_state.mprv;
+    end
+    if (trap_i) begin
+      next_mpp  = next_priv;
+      next_priv = PRIV_M;
+    end
+
+    check_priv_d.fetch = next_priv;
+    check_priv_d.data  = (next_priv == PRIV_M && next_mprv) ? next_mpp : next_priv;
+  end
+
+  gs_tmr_reg #(
+      .WIDTH      ($bits(check_priv_t)),
+      .RESET_VALUE({PRIV_M, PRIV_M})
+  ) u_check_priv_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (check_priv_d),
+      .q_o   (check_priv_q),
+      .err_o (err[7])
+  );
 
   // ---------------------------------------------------------------------------
   // INTERRUPTS

@@ -33,14 +33,23 @@ module gs_pmp_regs (
     logic       read;
   } pmp_cfg_t;
 
-  // A committed write, held until its own interval has committed, and the
-  // same write in the cycle it is applied
+  // A committed write, held until its own interval has committed
   typedef struct packed {
     logic               valid;
     logic               is_cfg;
     logic [INDEX_W-1:0] index;
     word_t              data;
   } pmp_write_t;
+
+  // The same write as it is applied, with the entries it changes decided in
+  // the cycle before, so that the outputs leave the registers through one
+  // select
+  typedef struct packed {
+    logic [NUM_PMP-1:0] cfg_enable;
+    logic [NUM_PMP-1:0] addr_enable;
+    pmp_cfg_t [3:0]     cfg_value;
+    word_t              addr_value;
+  } pmp_apply_t;
 
   // ---------------------------------------------------------------------------
   // STATE
@@ -53,8 +62,8 @@ module gs_pmp_regs (
   word_t      [NUM_PMP-1:0] addr;
   pmp_write_t               pending_q;
   pmp_write_t               pending_d;
-  pmp_write_t               apply_q;
-  pmp_write_t               apply_d;
+  pmp_apply_t               apply_q;
+  pmp_apply_t               apply_d;
   logic       [        3:0] err;
 
   gs_tmr_reg #(
@@ -91,7 +100,7 @@ module gs_pmp_regs (
   );
 
   gs_tmr_reg #(
-      .WIDTH($bits(pmp_write_t))
+      .WIDTH($bits(pmp_apply_t))
   ) u_apply_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -122,35 +131,34 @@ module gs_pmp_regs (
     end
   end
 
-  // Applied to the registers in the next cycle
+  // The lock bits are taken after the last applied write, as the registers
+  // hold them in the cycle the write is applied
   always_comb begin
-    apply_d       = pending_q;
-    apply_d.valid = apply_o;
+    apply_d = '0;
+    for (int k = 0; k < 4; k++) begin
+      apply_d.cfg_value[k]          = pending_q.data[k*8+:8];
+      apply_d.cfg_value[k].reserved = '0;
+      if (!apply_d.cfg_value[k].read) apply_d.cfg_value[k].write = 1'b0;  // R=0 W=1 is reserved
+    end
+    apply_d.addr_value = pending_q.data;
+    for (int i = 0; i < NUM_PMP; i++) begin
+      logic next_locks_tor;
+      next_locks_tor = (i + 1 < NUM_PMP) && cfg[(i+1)%NUM_PMP].lock
+          && (cfg[(i+1)%NUM_PMP].mode == PMP_TOR);
+      apply_d.cfg_enable[i] = apply_o && pending_q.is_cfg
+          && (pending_q.index[1:0] == 2'(i / 4)) && !cfg[i].lock;
+      apply_d.addr_enable[i] = apply_o && !pending_q.is_cfg && (32'(pending_q.index) == i)
+          && !cfg[i].lock && !next_locks_tor;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // REGISTERS AFTER THE WRITE
   // ---------------------------------------------------------------------------
   always_comb begin
-    cfg  = cfg_q;
-    addr = addr_q;
-    for (int k = 0; k < 4; k++) begin
-      int unsigned entry;
-      pmp_cfg_t    value;
-      entry          = 32'(apply_q.index[1:0]) * 4 + k;
-      value          = apply_q.data[k*8+:8];
-      value.reserved = '0;
-      if (!value.read) value.write = 1'b0;  // R=0 W=1 is reserved
-      if (apply_q.valid && apply_q.is_cfg && !cfg_q[entry].lock) cfg[entry] = value;
-    end
     for (int i = 0; i < NUM_PMP; i++) begin
-      logic next_locks_tor;
-      next_locks_tor = (i + 1 < NUM_PMP) && cfg_q[(i+1)%NUM_PMP].lock
-          && (cfg_q[(i+1)%NUM_PMP].mode == PMP_TOR);
-      if (apply_q.valid && !apply_q.is_cfg && 32'(apply_q.index) == i && !cfg_q[i].lock
-          && !next_locks_tor) begin
-        addr[i] = apply_q.data;
-      end
+      cfg[i]  = apply_q.cfg_enable[i] ? apply_q.cfg_value[i%4] : cfg_q[i];
+      addr[i] = apply_q.addr_enable[i] ? apply_q.addr_value : addr_q[i];
     end
   end
 

@@ -30,7 +30,12 @@ module gs_writeback_checker (
     input logic              lsu_commit,
     input logic              ckpt_commit,
     input logic              close_req,
-    input logic              quiesce_i
+    input logic              quiesce_i,
+    input gs_pkg::priv_e     fetch_priv,
+    input gs_pkg::priv_e     data_priv,
+    input gs_pkg::priv_e     state_priv,
+    input gs_pkg::priv_e     state_mpp,
+    input logic              state_mprv
 );
   import gs_pkg::*;
 
@@ -125,6 +130,16 @@ module gs_writeback_checker (
   assert property ($rose(pmp_pending) |-> !quiesced);
 
   // ---------------------------------------------------------------------------
+  // PMP PRIVILEGE
+  // ---------------------------------------------------------------------------
+  // The checker privilege has its own register and must track the CSR state
+  fetch_priv_follows_state :
+  assert property (fetch_priv == state_priv);
+
+  data_priv_follows_state :
+  assert property (data_priv == ((state_priv == PRIV_M && state_mprv) ? state_mpp : state_priv));
+
+  // ---------------------------------------------------------------------------
   // COVERAGE
   // ---------------------------------------------------------------------------
   interrupt_kills_waiting_instruction :
@@ -173,6 +188,11 @@ bind gs_writeback gs_writeback_checker u_writeback_checker (
     .lsu_commit(lsu.w_commit),
     .ckpt_commit(ckpt.commit),
     .close_req(ckpt.close_req),
-    .quiesce_i(quiesce_i)
+    .quiesce_i(quiesce_i),
+    .fetch_priv(pmp.fetch_priv),
+    .data_priv(pmp.data_priv),
+    .state_priv(csr_state.priv),
+    .state_mpp(csr_state.mstatus_mpp),
+    .state_mprv(csr_state.mstatus_mprv)
 );
 `endif

@@ -19,22 +19,27 @@ module gs_csr (
     input  logic                   access_write_i,    // the access writes
     input  logic                   access_commit_i,   // it commits at this edge
     output gs_pkg::word_t          read_data_o,
-    output logic                   illegal_o,
-    output logic                   side_effect_o,     // PMP write
-    output logic                   refetch_o,         // data privilege changes
+
+    // Access leaving M, judged by the state that holds after this edge
+    input  logic            [11:0] next_addr_i,
+    input  gs_pkg::csr_op_e        next_op_i,
+    input  gs_pkg::word_t          next_operand_i,
+    input  logic                   next_write_i,
+    output logic                   next_illegal_o,
+    output logic                   next_side_effect_o,  // PMP write
+    output logic                   next_refetch_o,      // data privilege changes
 
     // Commit, traps and rollback
     input logic                    retire_i,
     input logic                    mret_i,
     input logic                    trap_i,
-    input logic                    trap_interrupt_i,
+    input logic                    trap_interrupt_i,  // valid for any trap, like the code
     input logic              [5:0] trap_code_i,
-    input gs_pkg::word_t           trap_epc_i,
+    input gs_pkg::word_t           trap_epc_i,        // in the cycle after the trap
     input gs_pkg::word_t           trap_tval_i,
     input logic                    rollback_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input gs_pkg::snapshot_t       target_i,          // pc is restored by the caller
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    restore_trap_i,    // interrupt taken at a rollback
+    input gs_pkg::snapshot_t       target_i,
     input logic                    quiesced_i,
 
     output gs_pkg::priv_e           priv_o,
@@ -96,22 +101,6 @@ module gs_csr (
   localparam int unsigned CAUSE_CODE_W = 6;
   localparam int unsigned NUM_PMPCFG = NUM_PMP / 4;
 
-  typedef enum logic [1:0] {
-    PMP_OFF   = 2'd0,
-    PMP_TOR   = 2'd1,
-    PMP_NA4   = 2'd2,
-    PMP_NAPOT = 2'd3
-  } pmp_mode_e;
-
-  typedef struct packed {
-    logic       lock;
-    logic [1:0] reserved;
-    pmp_mode_e  mode;
-    logic       exec;
-    logic       write;
-    logic       read;
-  } pmp_cfg_t;
-
   // Restorable trap state, one voted register
   typedef struct packed {
     priv_e      priv;
@@ -131,42 +120,65 @@ module gs_csr (
     logic       mbuserr_en;
   } trap_state_t;
 
-  // PMP write that waits for its own interval to commit
-  typedef struct packed {
-    logic                       valid;
-    logic                       is_cfg;
-    logic [$clog2(NUM_PMP)-1:0] index;
-    word_t                      data;
-  } pmp_pending_t;
-
   typedef struct packed {
     logic                    valid;
     logic [CAUSE_CODE_W-1:0] code;
     logic                    wake;   // a source is pending and enabled, whatever MIE says
   } irq_sample_t;
 
+  // What W decided in a cycle. It is applied to the registers in the next
+  // cycle, so the late commit, trap and rollback decisions load a few flops
+  // instead of selecting every state bit.
+  typedef struct packed {
+    logic                    rollback;
+    logic                    trap;
+    logic                    trap_interrupt;
+    logic [CAUSE_CODE_W-1:0] trap_code;
+    word_t                   trap_tval;
+    logic                    mret;
+    logic                    csr_write;
+    logic [11:0]             csr_addr;
+    word_t                   write_value;
+    logic                    retire;
+  } event_t;
+
+  typedef struct packed {
+    priv_e fetch;
+    priv_e data;   // mstatus.MPRV applied
+  } check_priv_t;
+
+  // Rollback target, loaded every cycle
+  typedef struct packed {
+    word_t       pc;
+    trap_state_t state;
+    logic [63:0] minstret;
+  } restore_t;
+
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  trap_state_t                state_q;
-  trap_state_t                state_d;
-  logic         [       63:0] mcycle_q;
-  logic         [       63:0] mcycle_d;
-  logic         [       63:0] minstret_q;
-  logic         [       63:0] minstret_d;
-  logic                       buserr_pending_q;
-  logic                       buserr_pending_d;
-  word_t                      buserr_addr_q;
-  word_t                      buserr_addr_d;
-  pmp_cfg_t     [NUM_PMP-1:0] pmp_cfg_q;
-  pmp_cfg_t     [NUM_PMP-1:0] pmp_cfg_d;
-  word_t        [NUM_PMP-1:0] pmp_addr_q;
-  word_t        [NUM_PMP-1:0] pmp_addr_d;
-  pmp_pending_t               pending_q;
-  pmp_pending_t               pending_d;
-  irq_sample_t                irq_q;
-  irq_sample_t                irq_d;
-  logic         [        7:0] err;
+  // state_q holds the values before the last event and state the values
+  // after it, which every reader takes. minstret and the PMP registers
+  // follow the same rule in their own modules.
+  trap_state_t                    state_q;
+  trap_state_t                    state;
+  logic        [       63:0]      mcycle;
+  logic        [       63:0]      minstret;
+  logic                           buserr_pending_q;
+  logic                           buserr_pending_d;
+  word_t                          buserr_addr_q;
+  word_t                          buserr_addr_d;
+  logic        [NUM_PMP-1:0][7:0] pmp_cfg;
+  word_t       [NUM_PMP-1:0]      pmp_addr;
+  irq_sample_t                    irq_q;
+  irq_sample_t                    irq_d;
+  event_t                         event_q;
+  event_t                         event_d;
+  restore_t                       restore_q;
+  restore_t                       restore_d;
+  check_priv_t                    check_priv_q;
+  check_priv_t                    check_priv_d;
+  logic        [        7:0]      err;
 
   gs_tmr_reg #(
       .WIDTH      ($bits(trap_state_t)),
@@ -175,31 +187,9 @@ module gs_csr (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (state_d),
+      .d_i   (state),
       .q_o   (state_q),
       .err_o (err[0])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH(64)
-  ) u_mcycle_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (mcycle_d),
-      .q_o   (mcycle_q),
-      .err_o (err[1])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH(64)
-  ) u_minstret_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (minstret_d),
-      .q_o   (minstret_q),
-      .err_o (err[2])
   );
 
   gs_tmr_reg #(
@@ -210,40 +200,7 @@ module gs_csr (
       .en_i  (1'b1),
       .d_i   ({buserr_pending_d, buserr_addr_d}),
       .q_o   ({buserr_pending_q, buserr_addr_q}),
-      .err_o (err[3])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH($bits(pmp_cfg_q))
-  ) u_pmp_cfg_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (pmp_cfg_d),
-      .q_o   (pmp_cfg_q),
-      .err_o (err[4])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH($bits(pmp_addr_q))
-  ) u_pmp_addr_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (pmp_addr_d),
-      .q_o   (pmp_addr_q),
-      .err_o (err[5])
-  );
-
-  gs_tmr_reg #(
-      .WIDTH($bits(pmp_pending_t))
-  ) u_pending_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (pending_d),
-      .q_o   (pending_q),
-      .err_o (err[6])
+      .err_o (err[2])
   );
 
   gs_tmr_reg #(
@@ -254,7 +211,29 @@ module gs_csr (
       .en_i  (1'b1),
       .d_i   (irq_d),
       .q_o   (irq_q),
-      .err_o (err[7])
+      .err_o (err[3])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(event_t))
+  ) u_event_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (event_d),
+      .q_o   (event_q),
+      .err_o (err[4])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(restore_t))
+  ) u_restore_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (restore_d),
+      .q_o   (restore_q),
+      .err_o (err[5])
   );
 
   assign tmr_err_o = |err;
@@ -267,21 +246,19 @@ module gs_csr (
   word_t mip_value;
   logic  external_pending;
   word_t read_value;
-  logic  known;
-  logic  counter_gate;  // user counter enabled by mcounteren
 
-  assign external_pending = |(irq_i & state_q.mxie);
+  assign external_pending = |(irq_i & state.mxie);
 
   always_comb begin
     mstatus_value                 = '0;
-    mstatus_value[MSTATUS_MIE]    = state_q.mie;
-    mstatus_value[MSTATUS_MPIE]   = state_q.mpie;
-    mstatus_value[MSTATUS_MPP+:2] = state_q.mpp;
-    mstatus_value[MSTATUS_MPRV]   = state_q.mprv;
+    mstatus_value[MSTATUS_MIE]    = state.mie;
+    mstatus_value[MSTATUS_MPIE]   = state.mpie;
+    mstatus_value[MSTATUS_MPP+:2] = state.mpp;
+    mstatus_value[MSTATUS_MPRV]   = state.mprv;
 
     mie_value                     = '0;
-    mie_value[MIE_MTIE]           = state_q.mtie;
-    mie_value[MIE_MEIE]           = state_q.meie;
+    mie_value[MIE_MTIE]           = state.mtie;
+    mie_value[MIE_MEIE]           = state.meie;
 
     mip_value                     = '0;
     mip_value[MIE_MTIE]           = timer.timer_irq;
@@ -289,99 +266,53 @@ module gs_csr (
   end
 
   always_comb begin
-    read_value   = '0;
-    known        = 1'b1;
-    counter_gate = 1'b1;
+    read_value = '0;
     casez (access_addr_i)
       CSR_MSTATUS: read_value = mstatus_value;
       CSR_MISA: read_value = MISA_VALUE;
       CSR_MIE: read_value = mie_value;
-      CSR_MTVEC: read_value = state_q.mtvec;
-      CSR_MCOUNTEREN: read_value = {29'd0, state_q.mcounteren};
+      CSR_MTVEC: read_value = state.mtvec;
+      CSR_MCOUNTEREN: read_value = {29'd0, state.mcounteren};
       CSR_MSTATUSH: read_value = '0;
-      CSR_MSCRATCH: read_value = state_q.mscratch;
-      CSR_MEPC: read_value = state_q.mepc;
-      CSR_MCAUSE: read_value = state_q.mcause;
-      CSR_MTVAL: read_value = state_q.mtval;
+      CSR_MSCRATCH: read_value = state.mscratch;
+      CSR_MEPC: read_value = state.mepc;
+      CSR_MCAUSE: read_value = state.mcause;
+      CSR_MTVAL: read_value = state.mtval;
       CSR_MIP: read_value = mip_value;
       12'h3A?: begin
-        if (access_addr_i[3:0] < 4'(NUM_PMPCFG)) begin
-          read_value = pmp_cfg_q[access_addr_i[1:0]*4+:4];
-        end else begin
-          known = 1'b0;
-        end
+        if (access_addr_i[3:0] < 4'(NUM_PMPCFG)) read_value = pmp_cfg[access_addr_i[1:0]*4+:4];
       end
-      12'h3B?: read_value = pmp_addr_q[access_addr_i[3:0]];
-      CSR_MXIE: read_value = state_q.mxie;
-      CSR_MBUSERR: read_value = {30'd0, buserr_pending_q, state_q.mbuserr_en};
+      12'h3B?: read_value = pmp_addr[access_addr_i[3:0]];
+      CSR_MXIE: read_value = state.mxie;
+      CSR_MBUSERR: read_value = {30'd0, buserr_pending_q, state.mbuserr_en};
       CSR_MXIP: read_value = irq_i;
       CSR_MBUSERRADDR: read_value = buserr_addr_q;
-      CSR_MCYCLE: read_value = mcycle_q[31:0];
-      CSR_MINSTRET: read_value = minstret_q[31:0];
-      CSR_MCYCLEH: read_value = mcycle_q[63:32];
-      CSR_MINSTRETH: read_value = minstret_q[63:32];
-      CSR_CYCLE: begin
-        read_value   = mcycle_q[31:0];
-        counter_gate = state_q.mcounteren[0];
-      end
-      CSR_TIME: begin
-        read_value   = timer.mtime[31:0];
-        counter_gate = state_q.mcounteren[1];
-      end
-      CSR_INSTRET: begin
-        read_value   = minstret_q[31:0];
-        counter_gate = state_q.mcounteren[2];
-      end
-      CSR_CYCLEH: begin
-        read_value   = mcycle_q[63:32];
-        counter_gate = state_q.mcounteren[0];
-      end
-      CSR_TIMEH: begin
-        read_value   = timer.mtime[63:32];
-        counter_gate = state_q.mcounteren[1];
-      end
-      CSR_INSTRETH: begin
-        read_value   = minstret_q[63:32];
-        counter_gate = state_q.mcounteren[2];
-      end
+      CSR_MCYCLE: read_value = mcycle[31:0];
+      CSR_MINSTRET: read_value = minstret[31:0];
+      CSR_MCYCLEH: read_value = mcycle[63:32];
+      CSR_MINSTRETH: read_value = minstret[63:32];
+      CSR_CYCLE: read_value = mcycle[31:0];
+      CSR_TIME: read_value = timer.mtime[31:0];
+      CSR_INSTRET: read_value = minstret[31:0];
+      CSR_CYCLEH: read_value = mcycle[63:32];
+      CSR_TIMEH: read_value = timer.mtime[63:32];
+      CSR_INSTRETH: read_value = minstret[63:32];
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
       CSR_MHARTID: read_value = hart_id_i;
-      default: begin
-        // Unimplemented performance counters and events read zero, and the
-        // user views of counters 3 to 31 are never enabled in mcounteren
-        if ((access_addr_i[11:5] == 7'b1011_000 || access_addr_i[11:5] == 7'b1011_100
-             || access_addr_i[11:5] == 7'b0011_001) && access_addr_i[4:0] >= 5'd3) begin
-          read_value = '0;
-        end else if ((access_addr_i[11:5] == 7'b1100_000 || access_addr_i[11:5] == 7'b1100_100)
-                     && access_addr_i[4:0] >= 5'd3) begin
-          read_value   = '0;
-          counter_gate = 1'b0;
-        end else begin
-          known = 1'b0;
-        end
-      end
+      default: read_value = '0;
     endcase
   end
 
   assign read_data_o = read_value;
 
-  // Bits 9:8 give the lowest privilege and bits 11:10 == 3 mark read-only
-  always_comb begin
-    illegal_o = !known;
-    if (state_q.priv == PRIV_U && (access_addr_i[9:8] != 2'b00 || !counter_gate)) begin
-      illegal_o = 1'b1;
-    end
-    if (access_write_i && access_addr_i[11:10] == 2'b11) illegal_o = 1'b1;
-  end
-
   // ---------------------------------------------------------------------------
   // WRITE VALUE
   // ---------------------------------------------------------------------------
   word_t write_value;
-  word_t mstatus_write;  // write value of an access to mstatus
+  logic  csr_write;
   logic  is_pmp;
-  priv_e data_priv_now;
-  priv_e data_priv_new;
+
+  assign csr_write = access_commit_i && access_write_i;
 
   always_comb begin
     case (access_op_i)
@@ -391,136 +322,248 @@ module gs_csr (
     endcase
   end
 
-  // The refetch check takes mstatus alone, not the shared read mux, which
-  // keeps irq_i (read through mip and mxip) off the W redirect
-  always_comb begin
-    case (access_op_i)
-      CSR_RS:  mstatus_write = mstatus_value | access_operand_i;
-      CSR_RC:  mstatus_write = mstatus_value & ~access_operand_i;
-      default: mstatus_write = access_operand_i;
-    endcase
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pmp_address(input logic [11:0] address);
+    return (address[11:4] == CSR_PMPCFG0[11:4] && !address[2])
+        || (address[11:4] == CSR_PMPADDR0[11:4]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign is_pmp        = (access_addr_i[11:4] == CSR_PMPCFG0[11:4] && !access_addr_i[2])
-                         || (access_addr_i[11:4] == CSR_PMPADDR0[11:4]);
-  assign side_effect_o = is_pmp && access_write_i;
+  assign is_pmp = pmp_address(access_addr_i);
 
-  // A change of the effective data privilege refetches, so that no younger
-  // load or store has been checked with the old one
   function automatic priv_e legal_mpp(input logic [1:0] value);
     return (value == 2'b11) ? PRIV_M : PRIV_U;
   endfunction
 
-  assign data_priv_now = (state_q.priv == PRIV_M && state_q.mprv) ? state_q.mpp : state_q.priv;
-  assign data_priv_new = (state_q.priv == PRIV_M && mstatus_write[MSTATUS_MPRV]) ? legal_mpp(
-      mstatus_write[MSTATUS_MPP+:2]
-  ) : state_q.priv;
-  assign refetch_o = access_write_i && (access_addr_i == CSR_MSTATUS)
-      && (data_priv_new != data_priv_now);
-
   // ---------------------------------------------------------------------------
-  // NEXT STATE
+  // ACCESS LEAVING M
   // ---------------------------------------------------------------------------
-  logic        csr_write;
-  trap_state_t base;
-  word_t       vector_base;
+  // The access is judged a cycle ahead, against the state after this edge.
+  // A trap, mret or rollback at this edge flushes it, so only the CSR write
+  // committing now can change what it sees.
+  typedef struct packed {
+    logic       known;
+    logic       machine;  // no access from U mode
+    logic [2:0] counter;  // mcounteren bit that gates a U-mode read
+  } csr_class_t;
 
-  assign csr_write = access_commit_i && access_write_i;
-  assign vector_base = {(rollback_i ? target_i.mtvec[31:2] : state_q.mtvec[31:2]), 2'b00};
+  // Bits 9:8 give the lowest privilege
+  function automatic csr_class_t classify(input logic [11:0] address);
+    csr_class_t result;
+    result.known   = 1'b1;
+    result.machine = (address[9:8] != 2'b00);
+    result.counter = '0;
+    casez (address)
+      CSR_MSTATUS, CSR_MISA, CSR_MIE, CSR_MTVEC, CSR_MCOUNTEREN, CSR_MSTATUSH, CSR_MSCRATCH,
+          CSR_MEPC, CSR_MCAUSE, CSR_MTVAL, CSR_MIP, 12'h3B?, CSR_MXIE, CSR_MBUSERR, CSR_MXIP,
+          CSR_MBUSERRADDR, CSR_MCYCLE, CSR_MINSTRET, CSR_MCYCLEH, CSR_MINSTRETH, CSR_MVENDORID,
+          CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR, CSR_MHARTID:
+      ;
+      12'h3A?: result.known = (address[3:0] < 4'(NUM_PMPCFG));
+      CSR_CYCLE, CSR_CYCLEH: result.counter = 3'b001;
+      CSR_TIME, CSR_TIMEH: result.counter = 3'b010;
+      CSR_INSTRET, CSR_INSTRETH: result.counter = 3'b100;
+      default: begin
+        // Unimplemented performance counters and events read zero, and the
+        // user views of counters 3 to 31 are never enabled in mcounteren
+        if ((address[11:5] == 7'b1011_000 || address[11:5] == 7'b1011_100
+             || address[11:5] == 7'b0011_001) && address[4:0] >= 5'd3) begin
+          result.known = 1'b1;
+        end else if ((address[11:5] == 7'b1100_000 || address[11:5] == 7'b1100_100)
+                     && address[4:0] >= 5'd3) begin
+          result.machine = 1'b1;
+        end else begin
+          result.known = 1'b0;
+        end
+      end
+    endcase
+    return result;
+  endfunction
 
-  // Interrupts use the vector table when mtvec is vectored
-  assign trap_vector_o = (trap_interrupt_i && (rollback_i ? target_i.mtvec[0] : state_q.mtvec[0]))
-      ? vector_base + {24'd0, trap_code_i, 2'b00} : vector_base;
+  csr_class_t       next_class;
+  logic       [2:0] next_counteren;
+  word_t            next_mstatus;
+  word_t            next_mstatus_write;
+  priv_e            next_data_priv_now;
+  priv_e            next_data_priv_new;
+
+  assign next_class = classify(next_addr_i);
+  assign next_counteren = (csr_write && access_addr_i == CSR_MCOUNTEREN) ? write_value[2:0]
+      : state.mcounteren;
 
   always_comb begin
-    base = state_q;
-    if (rollback_i) begin
-      base.priv       = target_i.priv;
-      base.mie        = target_i.mstatus_mie;
-      base.mpie       = target_i.mstatus_mpie;
-      base.mpp        = target_i.mstatus_mpp;
-      base.mprv       = target_i.mstatus_mprv;
-      base.mtvec      = target_i.mtvec;
-      base.mscratch   = target_i.mscratch;
-      base.mepc       = target_i.mepc;
-      base.mcause     = target_i.mcause;
-      base.mtval      = target_i.mtval;
-      base.mtie       = target_i.mie[MIE_MTIE];
-      base.meie       = target_i.mie[MIE_MEIE];
-      base.mcounteren = target_i.mcounteren;
-      base.mxie       = target_i.mxie;
-      base.mbuserr_en = target_i.mbuserr_en;
+    next_mstatus = mstatus_value;
+    if (csr_write && access_addr_i == CSR_MSTATUS) begin
+      next_mstatus[MSTATUS_MIE]    = write_value[MSTATUS_MIE];
+      next_mstatus[MSTATUS_MPIE]   = write_value[MSTATUS_MPIE];
+      next_mstatus[MSTATUS_MPP+:2] = legal_mpp(write_value[MSTATUS_MPP+:2]);
+      next_mstatus[MSTATUS_MPRV]   = write_value[MSTATUS_MPRV];
     end
+  end
 
-    state_d = base;
+  // Bits 11:10 == 3 mark read-only
+  assign next_illegal_o = !next_class.known
+      || (state.priv == PRIV_U && (next_class.machine || |(next_class.counter & ~next_counteren)))
+      || (next_write_i && next_addr_i[11:10] == 2'b11);
+  assign next_side_effect_o = pmp_address(next_addr_i) && next_write_i;
+
+  // A change of the effective data privilege refetches, so that no younger
+  // load or store has been checked with the old one. The check takes
+  // mstatus alone, which keeps irq_i (read through mip and mxip) out of it.
+  always_comb begin
+    case (next_op_i)
+      CSR_RS:  next_mstatus_write = next_mstatus | next_operand_i;
+      CSR_RC:  next_mstatus_write = next_mstatus & ~next_operand_i;
+      default: next_mstatus_write = next_operand_i;
+    endcase
+  end
+
+  assign next_data_priv_now = (state.priv == PRIV_M && next_mstatus[MSTATUS_MPRV]) ? legal_mpp(
+      next_mstatus[MSTATUS_MPP+:2]
+  ) : state.priv;
+  assign next_data_priv_new = (state.priv == PRIV_M && next_mstatus_write[MSTATUS_MPRV])
+      ? legal_mpp(
+      next_mstatus_write[MSTATUS_MPP+:2]
+  ) : state.priv;
+  assign next_refetch_o = next_write_i && (next_addr_i == CSR_MSTATUS)
+      && (next_data_priv_new != next_data_priv_now);
+
+  // ---------------------------------------------------------------------------
+  // EVENT OF THIS CYCLE
+  // ---------------------------------------------------------------------------
+  trap_state_t target_state;
+  logic        restore_vector;  // an interrupt taken at a rollback uses the target mtvec
+  word_t       vector_base;
+
+  always_comb begin
+    target_state            = '0;
+    target_state.priv       = target_i.priv;
+    target_state.mie        = target_i.mstatus_mie;
+    target_state.mpie       = target_i.mstatus_mpie;
+    target_state.mpp        = target_i.mstatus_mpp;
+    target_state.mprv       = target_i.mstatus_mprv;
+    target_state.mtvec      = target_i.mtvec;
+    target_state.mscratch   = target_i.mscratch;
+    target_state.mepc       = target_i.mepc;
+    target_state.mcause     = target_i.mcause;
+    target_state.mtval      = target_i.mtval;
+    target_state.mtie       = target_i.mie[MIE_MTIE];
+    target_state.meie       = target_i.mie[MIE_MEIE];
+    target_state.mcounteren = target_i.mcounteren;
+    target_state.mxie       = target_i.mxie;
+    target_state.mbuserr_en = target_i.mbuserr_en;
+  end
+
+  always_comb begin
+    restore_d          = '0;
+    restore_d.pc       = target_i.pc;
+    restore_d.state    = target_state;
+    restore_d.minstret = target_i.minstret;
+  end
+
+  always_comb begin
+    event_d                = '0;
+    event_d.rollback       = rollback_i;
+    event_d.trap           = trap_i;
+    event_d.trap_interrupt = trap_interrupt_i;
+    event_d.trap_code      = trap_code_i;
+    event_d.trap_tval      = trap_tval_i;
+    event_d.mret           = mret_i;
+    event_d.csr_write      = csr_write;
+    event_d.csr_addr       = access_addr_i;
+    event_d.write_value    = write_value;
+    event_d.retire         = retire_i;
+  end
+
+  // Interrupts use the vector table when mtvec is vectored
+  assign restore_vector = restore_trap_i;
+  assign vector_base = {(restore_vector ? target_i.mtvec[31:2] : state.mtvec[31:2]), 2'b00};
+  assign trap_vector_o = (trap_interrupt_i && (restore_vector ? target_i.mtvec[0] : state.mtvec[0]))
+      ? vector_base + {24'd0, trap_code_i, 2'b00} : vector_base;
+
+  // ---------------------------------------------------------------------------
+  // STATE AFTER THE LAST EVENT
+  // ---------------------------------------------------------------------------
+  trap_state_t base;
+  word_t       applied_write;
+
+  assign applied_write = event_q.write_value;
+
+  always_comb begin
+    base  = event_q.rollback ? restore_q.state : state_q;
+    state = base;
 
     // CSR instruction
-    if (csr_write) begin
-      case (access_addr_i)
+    if (event_q.csr_write) begin
+      case (event_q.csr_addr)
         CSR_MSTATUS: begin
-          state_d.mie  = write_value[MSTATUS_MIE];
-          state_d.mpie = write_value[MSTATUS_MPIE];
-          state_d.mpp  = legal_mpp(write_value[MSTATUS_MPP+:2]);
-          state_d.mprv = write_value[MSTATUS_MPRV];
+          state.mie  = applied_write[MSTATUS_MIE];
+          state.mpie = applied_write[MSTATUS_MPIE];
+          state.mpp  = legal_mpp(applied_write[MSTATUS_MPP+:2]);
+          state.mprv = applied_write[MSTATUS_MPRV];
         end
         CSR_MIE: begin
-          state_d.mtie = write_value[MIE_MTIE];
-          state_d.meie = write_value[MIE_MEIE];
+          state.mtie = applied_write[MIE_MTIE];
+          state.meie = applied_write[MIE_MEIE];
         end
-        CSR_MTVEC:      state_d.mtvec = write_value & ~word_t'(2);
-        CSR_MCOUNTEREN: state_d.mcounteren = write_value[2:0];
-        CSR_MSCRATCH:   state_d.mscratch = write_value;
-        CSR_MEPC:       state_d.mepc = write_value & ~word_t'(1);
-        CSR_MCAUSE:     state_d.mcause = write_value;
-        CSR_MTVAL:      state_d.mtval = write_value;
-        CSR_MXIE:       state_d.mxie = write_value;
-        CSR_MBUSERR:    state_d.mbuserr_en = write_value[MBUSERR_EN];
+        CSR_MTVEC:      state.mtvec = applied_write & ~word_t'(2);
+        CSR_MCOUNTEREN: state.mcounteren = applied_write[2:0];
+        CSR_MSCRATCH:   state.mscratch = applied_write;
+        CSR_MEPC:       state.mepc = applied_write & ~word_t'(1);
+        CSR_MCAUSE:     state.mcause = applied_write;
+        CSR_MTVAL:      state.mtval = applied_write;
+        CSR_MXIE:       state.mxie = applied_write;
+        CSR_MBUSERR:    state.mbuserr_en = applied_write[MBUSERR_EN];
         default:        ;
       endcase
     end
 
     // MRET
-    if (mret_i) begin
-      state_d.priv = state_q.mpp;
-      state_d.mie  = state_q.mpie;
-      state_d.mpie = 1'b1;
-      state_d.mpp  = PRIV_U;
-      if (state_q.mpp != PRIV_M) state_d.mprv = 1'b0;
+    if (event_q.mret) begin
+      state.priv = state_q.mpp;
+      state.mie  = state_q.mpie;
+      state.mpie = 1'b1;
+      state.mpp  = PRIV_U;
+      if (state_q.mpp != PRIV_M) state.mprv = 1'b0;
     end
 
     // Trap entry, on top of a restored state when both fall together
-    if (trap_i) begin
-      state_d.mepc   = trap_epc_i;
-      state_d.mcause = {trap_interrupt_i, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, trap_code_i};
-      state_d.mtval  = trap_tval_i;
-      state_d.mpie   = base.mie;
-      state_d.mie    = 1'b0;
-      state_d.mpp    = base.priv;
-      state_d.priv   = PRIV_M;
+    if (event_q.trap) begin
+      state.mepc = event_q.rollback ? restore_q.pc : trap_epc_i;
+      state.mcause = {
+        event_q.trap_interrupt, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, event_q.trap_code
+      };
+      state.mtval = event_q.trap_tval;
+      state.mpie = base.mie;
+      state.mie = 1'b0;
+      state.mpp = base.priv;
+      state.priv = PRIV_M;
     end
   end
 
   // COUNTERS
-  // A write to either half of a counter takes the place of the whole 64-bit
-  // increment in that cycle, so the other half keeps its value, as Spike does.
-  // mcycle is never restored, minstret is.
-  // The increment is formed from the register alone and the late retire
-  // signal only selects it, so retire does not ride the carry chain.
-  logic [63:0] minstret_next;
+  logic [1:0] cycle_write;
+  logic [1:0] instret_write;
 
-  assign minstret_next = minstret_q + 64'd1;
+  assign cycle_write[0]   = csr_write && access_addr_i == CSR_MCYCLE;
+  assign cycle_write[1]   = csr_write && access_addr_i == CSR_MCYCLEH;
+  assign instret_write[0] = event_q.csr_write && event_q.csr_addr == CSR_MINSTRET;
+  assign instret_write[1] = event_q.csr_write && event_q.csr_addr == CSR_MINSTRETH;
 
-  always_comb begin
-    mcycle_d = mcycle_q + 64'd1;
-    if (csr_write && access_addr_i == CSR_MCYCLE) mcycle_d = {mcycle_q[63:32], write_value};
-    if (csr_write && access_addr_i == CSR_MCYCLEH) mcycle_d = {write_value, mcycle_q[31:0]};
-
-    minstret_d = minstret_q;
-    if (retire_i) minstret_d = minstret_next;
-    if (rollback_i) minstret_d = target_i.minstret;
-    if (csr_write && access_addr_i == CSR_MINSTRET) minstret_d = {minstret_q[63:32], write_value};
-    if (csr_write && access_addr_i == CSR_MINSTRETH) minstret_d = {write_value, minstret_q[31:0]};
-  end
+  gs_csr_counters u_counters (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cycle_write_i  (cycle_write),
+      .cycle_data_i   (write_value),
+      .retire_i       (event_q.retire),
+      .restore_i      (event_q.rollback),
+      .restore_value_i(restore_q.minstret),
+      .instret_write_i(instret_write),
+      .instret_data_i (applied_write),
+      .mcycle_o       (mcycle),
+      .minstret_o     (minstret),
+      .tmr_err_o      (err[1])
+  );
 
   // BUS ERROR
   // The load-store unit holds its request until acknowledged. Only the
@@ -543,112 +586,188 @@ module gs_csr (
   // ---------------------------------------------------------------------------
   // PMP
   // ---------------------------------------------------------------------------
-  // The write is held from its commit until quiesced shows that its own
-  // interval has committed. A rollback before then drops it.
-  assign pmp_pending_o = pending_q.valid;
-  assign pmp_apply_o   = pending_q.valid && quiesced_i && !rollback_i;
+  gs_pmp_regs u_pmp_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (csr_write && is_pmp),
+      .write_addr_i(access_addr_i[4:0]),
+      .write_data_i(write_value),
+      .rollback_i  (rollback_i),
+      .quiesced_i  (quiesced_i),
+      .cfg_o       (pmp_cfg),
+      .addr_o      (pmp_addr),
+      .pending_o   (pmp_pending_o),
+      .apply_o     (pmp_apply_o),
+      .tmr_err_o   (err[6])
+  );
 
+  assign pmp.cfg        = pmp_cfg;
+  assign pmp.addr       = pmp_addr;
+  assign pmp.fetch_priv = check_priv_q.fetch;
+  assign pmp.data_priv  = check_priv_q.data;
+
+  // CHECKER PRIVILEGE
+  // The PMP checkers of both memory ports need the privilege early in the
+  // cycle, so it is formed for the state after this edge, as the state
+  // update below will form it, and kept in a register of its own.
   always_comb begin
-    pending_d = pending_q;
-    if (rollback_i || pmp_apply_o) pending_d.valid = 1'b0;
-    if (csr_write && side_effect_o) begin
-      pending_d.valid  = 1'b1;
-      pending_d.is_cfg = !access_addr_i[4];
-      pending_d.index  = access_addr_i[3:0];
-      pending_d.data   = write_value;
+    priv_e next_priv;
+    priv_e next_mpp;
+    logic  next_mprv;
+
+    next_priv = state.priv;
+    next_mpp  = state.mpp;
+    next_mprv = state.mprv;
+    if (csr_write && access_addr_i == CSR_MSTATUS) begin
+      next_mpp  = legal_mpp(write_value[MSTATUS_MPP+:2]);
+      next_mprv = write_value[MSTATUS_MPRV];
     end
+    if (mret_i) begin
+      next_priv = state.mpp;
+      next_mpp  = PRIV_U;
+      if (state.mpp != PRIV_M) next_mprv = 1'b0;
+    end
+    if (rollback_i) begin
+      next_priv = target_state.priv;
+      next_mpp  = target_state.mpp;
+      next_mprv = target_state.mprv;
+    end
+    if (trap_i) begin
+      next_mpp  = next_priv;
+      next_priv = PRIV_M;
+    end
+
+    check_priv_d.fetch = next_priv;
+    check_priv_d.data  = (next_priv == PRIV_M && next_mprv) ? next_mpp : next_priv;
   end
 
-  always_comb begin
-    pmp_cfg_d  = pmp_cfg_q;
-    pmp_addr_d = pmp_addr_q;
-    for (int k = 0; k < 4; k++) begin
-      int unsigned entry;
-      pmp_cfg_t    value;
-      entry          = 32'(pending_q.index[1:0]) * 4 + k;
-      value          = pending_q.data[k*8+:8];
-      value.reserved = '0;
-      if (!value.read) value.write = 1'b0;  // R=0 W=1 is reserved
-      if (pmp_apply_o && pending_q.is_cfg && !pmp_cfg_q[entry].lock) pmp_cfg_d[entry] = value;
-    end
-    for (int i = 0; i < NUM_PMP; i++) begin
-      logic next_locks_tor;
-      next_locks_tor = (i + 1 < NUM_PMP) && pmp_cfg_q[(i+1)%NUM_PMP].lock
-          && (pmp_cfg_q[(i+1)%NUM_PMP].mode == PMP_TOR);
-      if (pmp_apply_o && !pending_q.is_cfg && 32'(pending_q.index) == i && !pmp_cfg_q[i].lock
-          && !next_locks_tor) begin
-        pmp_addr_d[i] = pending_q.data;
-      end
-    end
-  end
-
-  assign pmp.cfg        = pmp_cfg_q;
-  assign pmp.addr       = pmp_addr_q;
-  assign pmp.fetch_priv = state_q.priv;
-  assign pmp.data_priv  = data_priv_now;
+  gs_tmr_reg #(
+      .WIDTH      ($bits(check_priv_t)),
+      .RESET_VALUE({PRIV_M, PRIV_M})
+  ) u_check_priv_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (check_priv_d),
+      .q_o   (check_priv_q),
+      .err_o (err[7])
+  );
 
   // ---------------------------------------------------------------------------
   // INTERRUPTS
   // ---------------------------------------------------------------------------
   // The sample uses the enables that hold after this edge, so an interrupt
   // is never taken after the instruction that disables it has committed.
-  logic [NUM_IRQ-1:0] lines_next;
-  logic               global_next;
+  // It is formed once for the state as it stays and once for the rollback
+  // target, and the rollback picks between the two finished samples.
+  typedef struct packed {
+    logic  meie;
+    logic  mtie;
+    logic  mbuserr_en;
+    word_t mxie;
+    logic  global_enable;
+  } irq_enables_t;
 
-  assign lines_next  = state_d.meie ? (irq_i & state_d.mxie) : '0;
-  assign global_next = (state_d.priv == PRIV_U) || state_d.mie;
-
-  always_comb begin
-    irq_d = '0;
-    if (state_d.mtie && timer.timer_irq) begin
-      irq_d.valid = 1'b1;
-      irq_d.code  = CAUSE_CODE_W'(IRQ_CAUSE_TIMER);
+  function automatic irq_sample_t irq_sample(input irq_enables_t enables,
+                                             input logic [NUM_IRQ-1:0] lines,
+                                             input logic timer_pending, input logic bus_error);
+    irq_sample_t               sample;
+    logic        [NUM_IRQ-1:0] masked;
+    masked = enables.meie ? (lines & enables.mxie) : '0;
+    sample = '0;
+    if (enables.mtie && timer_pending) begin
+      sample.valid = 1'b1;
+      sample.code  = CAUSE_CODE_W'(IRQ_CAUSE_TIMER);
     end
-    if (state_d.mbuserr_en && buserr_pending_d) begin
-      irq_d.valid = 1'b1;
-      irq_d.code  = CAUSE_CODE_W'(IRQ_CAUSE_BUS_ERROR);
+    if (enables.mbuserr_en && bus_error) begin
+      sample.valid = 1'b1;
+      sample.code  = CAUSE_CODE_W'(IRQ_CAUSE_BUS_ERROR);
     end
     for (int line = NUM_IRQ - 1; line >= 0; line--) begin
-      if (lines_next[line]) begin
-        irq_d.valid = 1'b1;
-        irq_d.code  = CAUSE_CODE_W'(IRQ_CAUSE_LINE0 + line);
+      if (masked[line]) begin
+        sample.valid = 1'b1;
+        sample.code  = CAUSE_CODE_W'(IRQ_CAUSE_LINE0 + line);
       end
     end
-    irq_d.wake = irq_d.valid;
-    if (!global_next) irq_d.valid = 1'b0;
+    sample.wake = sample.valid;
+    if (!enables.global_enable) sample.valid = 1'b0;
+    return sample;
+  endfunction
+
+  irq_enables_t stay_enables;
+  irq_enables_t target_enables;
+  irq_sample_t  stay_sample;
+  irq_sample_t  target_sample;
+
+  // A CSR write or mret commits only without a rollback, and a trap leaves
+  // M mode with MIE clear either way
+  always_comb begin
+    logic  next_mie;
+    priv_e next_priv;
+
+    stay_enables.meie       = state.meie;
+    stay_enables.mtie       = state.mtie;
+    stay_enables.mbuserr_en = state.mbuserr_en;
+    stay_enables.mxie       = state.mxie;
+    next_mie                = state.mie;
+    next_priv               = state.priv;
+    if (csr_write && access_addr_i == CSR_MIE) begin
+      stay_enables.meie = write_value[MIE_MEIE];
+      stay_enables.mtie = write_value[MIE_MTIE];
+    end
+    if (csr_write && access_addr_i == CSR_MBUSERR) begin
+      stay_enables.mbuserr_en = write_value[MBUSERR_EN];
+    end
+    if (csr_write && access_addr_i == CSR_MXIE) stay_enables.mxie = write_value;
+    if (csr_write && access_addr_i == CSR_MSTATUS) next_mie = write_value[MSTATUS_MIE];
+    if (mret_i) begin
+      next_priv = state.mpp;
+      next_mie  = state.mpie;
+    end
+    stay_enables.global_enable   = !trap_i && ((next_priv == PRIV_U) || next_mie);
+
+    target_enables.meie          = target_state.meie;
+    target_enables.mtie          = target_state.mtie;
+    target_enables.mbuserr_en    = target_state.mbuserr_en;
+    target_enables.mxie          = target_state.mxie;
+    target_enables.global_enable = !trap_i && ((target_state.priv == PRIV_U) || target_state.mie);
   end
 
-  assign irq_valid_o = irq_q.valid;
-  assign irq_code_o = irq_q.code;
+  assign stay_sample   = irq_sample(stay_enables, irq_i, timer.timer_irq, buserr_pending_d);
+  assign target_sample = irq_sample(target_enables, irq_i, timer.timer_irq, buserr_pending_d);
+  assign irq_d         = rollback_i ? target_sample : stay_sample;
+
+  assign irq_valid_o   = irq_q.valid;
+  assign irq_code_o    = irq_q.code;
 
   // WFI wakes from the sample, a cycle after the source rises, to keep irq_i
   // out of the commit decision. The wake bit is set whenever valid is, so W
   // can commit a waiting wfi in the cycle of the trap.
-  assign wake_o = irq_q.wake;
+  assign wake_o        = irq_q.wake;
 
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  assign priv_o = state_q.priv;
-  assign mepc_o = state_q.mepc;
+  assign priv_o        = state.priv;
+  assign mepc_o        = state.mepc;
 
   always_comb begin
     state_o              = '0;
-    state_o.priv         = state_q.priv;
-    state_o.mstatus_mie  = state_q.mie;
-    state_o.mstatus_mpie = state_q.mpie;
-    state_o.mstatus_mpp  = state_q.mpp;
-    state_o.mstatus_mprv = state_q.mprv;
-    state_o.mtvec        = state_q.mtvec;
-    state_o.mscratch     = state_q.mscratch;
-    state_o.mepc         = state_q.mepc;
-    state_o.mcause       = state_q.mcause;
-    state_o.mtval        = state_q.mtval;
+    state_o.priv         = state.priv;
+    state_o.mstatus_mie  = state.mie;
+    state_o.mstatus_mpie = state.mpie;
+    state_o.mstatus_mpp  = state.mpp;
+    state_o.mstatus_mprv = state.mprv;
+    state_o.mtvec        = state.mtvec;
+    state_o.mscratch     = state.mscratch;
+    state_o.mepc         = state.mepc;
+    state_o.mcause       = state.mcause;
+    state_o.mtval        = state.mtval;
     state_o.mie          = mie_value;
-    state_o.mcounteren   = state_q.mcounteren;
-    state_o.minstret     = minstret_q;
-    state_o.mxie         = state_q.mxie;
-    state_o.mbuserr_en   = state_q.mbuserr_en;
+    state_o.mcounteren   = state.mcounteren;
+    state_o.minstret     = minstret;
+    state_o.mxie         = state.mxie;
+    state_o.mbuserr_en   = state.mbuserr_en;
   end
 
 endmodule

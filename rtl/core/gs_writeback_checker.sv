@@ -4,8 +4,12 @@ module gs_writeback_checker (
     input logic              clk_i,
     input logic              rst_ni,
     input logic              live,
+    input logic              wb_valid,
+    input logic              flags_match,
+    input logic              m_take,
+    input gs_pkg::priv_e     priv,
     input gs_pkg::word_t     pc,
-    input gs_pkg::word_t     arch_pc_q,
+    input gs_pkg::word_t     arch_pc,
     input logic              uncorr,
     input logic              commit,
     input logic              trap,
@@ -26,7 +30,12 @@ module gs_writeback_checker (
     input logic              lsu_commit,
     input logic              ckpt_commit,
     input logic              close_req,
-    input logic              quiesce_i
+    input logic              quiesce_i,
+    input gs_pkg::priv_e     fetch_priv,
+    input gs_pkg::priv_e     data_priv,
+    input gs_pkg::priv_e     state_priv,
+    input gs_pkg::priv_e     state_mpp,
+    input logic              state_mprv
 );
   import gs_pkg::*;
 
@@ -34,6 +43,22 @@ module gs_writeback_checker (
   endclocking
 
   default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // FLAGS OF THE INSTRUCTION IN W
+  // ---------------------------------------------------------------------------
+  // The copy of the valid bit and the flags decoded in M load with the M-to-W
+  // register, so they always describe the packet it holds
+  live_follows_register :
+  assert property (live == wb_valid);
+
+  flags_follow_packet :
+  assert property (live |-> flags_match);
+
+  // The CSR legality of the instruction is judged in M with the mode before
+  // the edge, which holds because only a redirect changes the mode
+  mode_stable_into_w :
+  assert property (m_take |=> priv == $past(priv));
 
   // ---------------------------------------------------------------------------
   // STALL AND REDIRECT
@@ -46,7 +71,7 @@ module gs_writeback_checker (
 
   // W only ever holds the next instruction to commit
   w_holds_next_pc :
-  assert property (live |-> pc == arch_pc_q);
+  assert property (live |-> pc == arch_pc);
 
   // ---------------------------------------------------------------------------
   // COMMIT
@@ -105,6 +130,16 @@ module gs_writeback_checker (
   assert property ($rose(pmp_pending) |-> !quiesced);
 
   // ---------------------------------------------------------------------------
+  // PMP PRIVILEGE
+  // ---------------------------------------------------------------------------
+  // The checker privilege has its own register and must track the CSR state
+  fetch_priv_follows_state :
+  assert property (fetch_priv == state_priv);
+
+  data_priv_follows_state :
+  assert property (data_priv == ((state_priv == PRIV_M && state_mprv) ? state_mpp : state_priv));
+
+  // ---------------------------------------------------------------------------
   // COVERAGE
   // ---------------------------------------------------------------------------
   interrupt_kills_waiting_instruction :
@@ -119,31 +154,45 @@ module gs_writeback_checker (
 endmodule
 
 bind gs_writeback gs_writeback_checker u_writeback_checker (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .live          (live),
-    .pc            (pkt.pc),
-    .arch_pc_q     (arch_pc_q),
-    .uncorr        (uncorr),
-    .commit        (commit),
-    .trap          (trap),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .live(live),
+    .wb_valid(wb.valid),
+    .m_take(wb.m_take),
+    .priv(priv),
+    .flags_match   (flags.memory == (pkt.ctrl.load || pkt.ctrl.store)
+                    && flags.uncorr == (pkt.rf_uncorr || pkt.dtcm_uncorr)
+                    && flags.device_load == (pkt.ctrl.load && region_is_device(
+        pkt.mem_region
+    )) && flags.csr == pkt.ctrl.csr && flags.mret == pkt.ctrl.mret && flags.wfi == pkt.ctrl.wfi &&
+        flags.fence == pkt.ctrl.fence && flags.csr_addr == pkt.instr[31:20]),
+    .pc(pkt.pc),
+    .arch_pc(arch_pc),
+    .uncorr(uncorr),
+    .commit(commit),
+    .trap(trap),
     .trap_interrupt(trap_interrupt),
-    .wfi           (ctrl.wfi),
-    .irq_valid     (irq_valid),
-    .rollback      (rollback),
-    .rollback_req  (ckpt.rollback_req),
-    .pmp_pending   (pmp_pending),
-    .quiesced      (ckpt.quiesced),
-    .stall_o       (stall_o),
-    .redirect_o    (redirect_o),
-    .rf_wen        (rf.wen),
-    .rf_waddr      (rf.waddr),
-    .dev_ret_valid (lsu.dev_ret_valid),
-    .dev_ret_rd    (lsu.dev_ret_rd),
-    .commit_rd_we  (ckpt.commit_rd_we),
-    .lsu_commit    (lsu.w_commit),
-    .ckpt_commit   (ckpt.commit),
-    .close_req     (ckpt.close_req),
-    .quiesce_i     (quiesce_i)
+    .wfi(ctrl.wfi),
+    .irq_valid(irq_valid),
+    .rollback(rollback),
+    .rollback_req(ckpt.rollback_req),
+    .pmp_pending(pmp_pending),
+    .quiesced(ckpt.quiesced),
+    .stall_o(stall_o),
+    .redirect_o(redirect_o),
+    .rf_wen(rf.wen),
+    .rf_waddr(rf.waddr),
+    .dev_ret_valid(lsu.dev_ret_valid),
+    .dev_ret_rd(lsu.dev_ret_rd),
+    .commit_rd_we(ckpt.commit_rd_we),
+    .lsu_commit(lsu.w_commit),
+    .ckpt_commit(ckpt.commit),
+    .close_req(ckpt.close_req),
+    .quiesce_i(quiesce_i),
+    .fetch_priv(pmp.fetch_priv),
+    .data_priv(pmp.data_priv),
+    .state_priv(csr_state.priv),
+    .state_mpp(csr_state.mstatus_mpp),
+    .state_mprv(csr_state.mstatus_mprv)
 );
 `endif

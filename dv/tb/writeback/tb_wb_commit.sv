@@ -64,6 +64,24 @@ module tb_wb_commit;
   assign pipe.flush            = redirect;
   assign pipe.redirect_x_taken = 1'b0;
 
+  // M-to-W register as gs_execute keeps it. A packet waits in M while W
+  // holds and is dropped by a flush, as in the pipeline.
+  logic      m_valid;
+  exec_pkt_t m_packet;
+
+  assign wb.m_take = m_valid && !stall && !redirect;
+  assign wb.m_pkt  = m_packet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb.valid <= 1'b0;
+      wb.pkt   <= '0;
+    end else begin
+      if (redirect || !stall) wb.valid <= wb.m_take;
+      if (wb.m_take) wb.pkt <= m_packet;
+    end
+  end
+
   // The testbench plays the checkpoint unit
   logic answer_rollback;
 
@@ -123,10 +141,18 @@ module tb_wb_commit;
     return packet;
   endfunction
 
+  // The packet enters W at the next edge without a redirect, and the checks
+  // run after it. A flushed packet is offered again.
   task automatic present(input logic valid, input exec_pkt_t packet);
-    @(negedge clk);
-    wb.valid = valid;
-    wb.pkt   = packet;
+    logic flushed;
+    m_valid  = valid;
+    m_packet = packet;
+    do begin
+      flushed = redirect;
+      @(posedge clk);
+      #1;
+    end while (valid && flushed);
+    m_valid = 1'b0;
     #1;
   endtask
 
@@ -170,8 +196,8 @@ module tb_wb_commit;
   task automatic reset_all();
     rst_n              = 1'b0;
     quiesce            = 1'b0;
-    wb.valid           = 1'b0;
-    wb.pkt             = '0;
+    m_valid            = 1'b0;
+    m_packet           = '0;
     lsu.w_wait         = 1'b0;
     lsu.w_load_data    = '0;
     lsu.w_exc          = '0;
@@ -316,10 +342,14 @@ module tb_wb_commit;
     packet.itcm_fatal = 1'b1;
     expect_trap(packet, EXC_INSTR_ACCESS, packet.pc, "uncorrectable ITCM word");
 
+    // The load-store unit may leave an old fault on w_exc, which ecall ignores
     packet            = nop_packet(model_pc);
     packet.ctrl.ecall = 1'b1;
+    lsu.w_exc         = '{valid: 1'b0, cause: EXC_LOAD_ACCESS, tval: 32'h4000_0104};
     expect_trap(packet, EXC_ECALL_M, 32'd0, "ecall in M mode");
     csr_expect(ADDR_MEPC, HANDLER, "mepc of ecall");
+    csr_expect(ADDR_MTVAL, 32'd0, "mtval of ecall");
+    lsu.w_exc = '0;
 
     packet             = nop_packet(model_pc);
     packet.compressed  = 1'b1;
@@ -475,6 +505,8 @@ module tb_wb_commit;
     expect_true(!redirect && pmp.addr[0] == 32'h0400_0000, "dropped write never applies");
     present(1'b1, alu_packet(model_pc, 5'd1, 32'd1));
     expect_true(trace.commit && trace.pc == 32'h1000_0040, "commits resume at the target");
+    model_pc = model_pc + 4;
+    settle();
   endtask
 
   // W holds under quiesce: no commit, no exception trap, no store or device

@@ -11,6 +11,12 @@ The interval count, the close decision and the snapshots sit in the submodule
 ``gs_checkpoint_interval`` (instance ``u_interval``), so their voted registers
 are found under that instance.
 
+The journal head and tail and the bank word of the restore copy are also held
+decoded, in one-hot voted registers (``head_sel_q``, ``tail_sel_q`` and
+``restore_sel_q``) that are loaded at the same edge as the pointers they stand
+for. Every journal entry has its own SEC-DED decoder, and ``head_sel_q`` picks
+the head among the decoded entries, so the array reads start from flops.
+
 Intervals
 ~~~~~~~~~
 
@@ -46,7 +52,9 @@ Journal and drain
 An entry is ``{end, reg, value}`` with seven Hsiao check bits. A commit appends
 one entry when it writes a register other than ``x0``, when it ends its
 interval, or when it is a device load. An entry with ``reg`` zero writes no
-register. ``ckpt.journal_full`` is high while all 8 entries are in use and W
+register. The value field always takes ``ckpt.commit_rd_data`` and is read only
+from an entry that writes a register, so the field is undefined in the other
+entries until a device load entry is filled. ``ckpt.journal_full`` is high while all 8 entries are in use and W
 must not commit then. The journal fills only while the drain waits at a device
 load slot.
 
@@ -312,10 +320,12 @@ Formal proofs
   exactly the next 32 cycles, ``rf.restore_addr`` counts from 0 to 31,
   ``rf.restore_en`` is high in each of them except for the skipped device
   load register, and no rollback starts during the copy. The induction needs
-  four invariants, which are proved with it: the journal holds at most the
+  these invariants, which are proved with it: the journal holds at most the
   kept device load entry during the copy, the open interval is empty then,
-  a reserved slot belongs to a closed device load interval, and the fill
-  never exceeds 8. The ``early_request`` task drops the rule on
+  a reserved slot belongs to a closed device load interval, the fill never
+  exceeds 8, ``head_sel_q`` is ``head_q`` decoded, ``tail_sel_q`` is one-hot
+  and ``restore_sel_q`` is ``{select_q[restore_index_q], restore_index_q}``
+  decoded. The ``early_request`` task drops the rule on
   ``rollback_req`` and must fail.
 - The timebase cone. Yosys flattens ``gs_subsystem``, turns the five local
   device request nets into free inputs and follows the input cone of the 188
@@ -329,6 +339,8 @@ Formal proofs
 
 The checker states the restore properties again as concurrent assertions
 (``restore_constant``, ``restore_steps``, ``restore_copies_every_register``,
-``no_rollback_during_restore``, ``restore_journal_holds_device_entry``), and
-every checkpoint and top-level test runs them. The cone check has no
+``no_rollback_during_restore``, ``restore_journal_holds_device_entry``,
+``head_select_follows_pointer``, ``tail_select_one_hot``,
+``restore_select_follows_index``), and every checkpoint and top-level test
+runs them. The cone check has no
 assertion, and ``test-top-timetag-rollback`` covers it in simulation.

@@ -19,12 +19,15 @@ module gs_checkpoint (
   localparam int unsigned JOURNAL_FILL_W = JOURNAL_PTR_W + 1;
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned WALK_W = REG_ADDR_W + 1;  // {bank, register}
+  localparam int unsigned BANK_WORDS = NUM_BANKS * NUM_REGS;
   localparam logic [31:0] JOURNAL_ADDR_BASE = 32'h0000_0100;
 
   typedef logic [JOURNAL_PTR_W-1:0] journal_ptr_t;
   typedef logic [JOURNAL_FILL_W-1:0] journal_fill_t;
   typedef logic [JOURNAL_CODE_W-1:0] journal_code_t;
   typedef logic [WALK_W-1:0] walk_t;
+  typedef logic [JOURNAL_DEPTH-1:0] journal_sel_t;
+  typedef logic [BANK_WORDS-1:0] word_sel_t;
 
   typedef struct packed {
     logic      last;   // end flag of the interval
@@ -42,7 +45,8 @@ module gs_checkpoint (
   // REGISTERED STATE
   // ---------------------------------------------------------------------------
   journal_ptr_t head_q;
-  journal_ptr_t tail_q;
+  journal_sel_t head_sel_q;  // head_q decoded
+  journal_sel_t tail_sel_q;
   journal_fill_t fill_q;
   logic dev_slot_q;  // reserved slot at the head, not yet drained
   logic dev_wait_q;  // reserved slot not yet filled
@@ -51,6 +55,7 @@ module gs_checkpoint (
   logic [NUM_REGS-1:0] pending_q;  // drained word waits in the other bank
   logic restore_busy_q;
   reg_addr_t restore_index_q;
+  word_sel_t restore_sel_q;  // bank word {select_q[restore_index_q], restore_index_q}
   logic skip_valid_q;
   reg_addr_t skip_rd_q;
   walk_t walk_q;
@@ -60,27 +65,45 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   // DRAIN
   // ---------------------------------------------------------------------------
-  journal_code_t head_code;
-  logic [JOURNAL_DATA_W-1:0] head_data;
-  logic head_single;
-  logic head_double;
+  // Every entry is decoded where it sits and the head picks among the decoded
+  // entries, so the head select meets the data only at the last gate.
+  journal_entry_t entry_data[JOURNAL_DEPTH];
+  journal_sel_t entry_single;
+  journal_sel_t entry_double;
+
+  for (genvar entry = 0; entry < JOURNAL_DEPTH; entry++) begin : g_entry
+    logic          [JOURNAL_DATA_W-1:0] data;
+    journal_code_t                      unused_fixed;
+
+    gs_secded_dec #(
+        .DATA_W(JOURNAL_DATA_W)
+    ) u_dec (
+        .code_i  (journal_q[entry]),
+        .data_o  (data),
+        .code_o  (unused_fixed),
+        .single_o(entry_single[entry]),
+        .double_o(entry_double[entry])
+    );
+
+    assign entry_data[entry] = journal_entry_t'(data);
+  end
+
   journal_entry_t head_entry;
+  logic           head_single;
+  logic           head_double;
 
-  journal_code_t unused_head_fixed;
-
-  assign head_code = journal_q[head_q];
-
-  gs_secded_dec #(
-      .DATA_W(JOURNAL_DATA_W)
-  ) u_head_dec (
-      .code_i  (head_code),
-      .data_o  (head_data),
-      .code_o  (unused_head_fixed),
-      .single_o(head_single),
-      .double_o(head_double)
-  );
-
-  assign head_entry = journal_entry_t'(head_data);
+  always_comb begin
+    head_entry  = '0;
+    head_single = 1'b0;
+    head_double = 1'b0;
+    for (int entry = 0; entry < JOURNAL_DEPTH; entry++) begin
+      if (head_sel_q[entry]) begin
+        head_entry  = head_entry | entry_data[entry];
+        head_single = head_single | entry_single[entry];
+        head_double = head_double | entry_double[entry];
+      end
+    end
+  end
 
   logic drain_valid;
   logic drain_double;
@@ -189,15 +212,17 @@ module gs_checkpoint (
   journal_code_t  fill_code;
   logic           fill;
 
+  // The value field is taken from the commit port even for an entry without a
+  // register write, whose value is never read. This keeps the register write
+  // decode off the path from the commit port into the check bits.
   always_comb begin
     append_entry.last  = close_now || ckpt.commit_dev_load;
     append_entry.rd    = '0;
-    append_entry.value = '0;
+    append_entry.value = ckpt.commit_rd_data;
     if (commit && ckpt.commit_dev_load) begin
       append_entry.rd = ckpt.commit_dev_rd;
-    end else if (commit && has_write) begin
-      append_entry.rd    = ckpt.commit_rd;
-      append_entry.value = ckpt.commit_rd_data;
+    end else if (commit && ckpt.commit_rd_we) begin
+      append_entry.rd = ckpt.commit_rd;
     end
   end
 
@@ -221,25 +246,48 @@ module gs_checkpoint (
   );
 
   always_ff @(posedge clk_i) begin
-    if (append) journal_q[tail_q] <= append_code;
-    if (fill) journal_q[head_q] <= fill_code;
+    for (int entry = 0; entry < JOURNAL_DEPTH; entry++) begin
+      if (fill && head_sel_q[entry]) journal_q[entry] <= fill_code;
+      else if (append && tail_sel_q[entry]) journal_q[entry] <= append_code;
+    end
   end
 
+  // POINTERS AND FILL
+  // The append arrives late from the commit port, so it only chooses between
+  // values worked out from the registers.
   journal_ptr_t  head_d;
-  journal_ptr_t  tail_d;
+  journal_sel_t  head_sel_d;
+  journal_sel_t  head_sel_next;
+  journal_sel_t  tail_sel_d;
+  journal_sel_t  tail_sel_next;
   journal_fill_t fill_d;
+  journal_fill_t fill_up;
+  journal_fill_t fill_down;
+
+  assign head_sel_next = {head_sel_q[JOURNAL_DEPTH-2:0], head_sel_q[JOURNAL_DEPTH-1]};
+  assign tail_sel_next = {tail_sel_q[JOURNAL_DEPTH-2:0], tail_sel_q[JOURNAL_DEPTH-1]};
+  assign fill_up       = fill_q + 1'b1;
+  assign fill_down     = fill_q - 1'b1;
 
   always_comb begin
-    head_d = head_q;
-    tail_d = tail_q;
-    fill_d = fill_q;
+    head_d     = head_q;
+    head_sel_d = head_sel_q;
+    if (drain_fire) begin
+      head_d     = head_q + 1'b1;
+      head_sel_d = head_sel_next;
+    end
+  end
+
+  always_comb begin
     if (rollback) begin
-      tail_d = keep_closed ? head_q + 1'b1 : head_q;
-      fill_d = keep_closed ? journal_fill_t'(1) : '0;
+      tail_sel_d = keep_closed ? head_sel_next : head_sel_q;
+      fill_d     = keep_closed ? journal_fill_t'(1) : '0;
+    end else if (append) begin
+      tail_sel_d = tail_sel_next;
+      fill_d     = drain_fire ? fill_q : fill_up;
     end else begin
-      if (drain_fire) head_d = head_q + 1'b1;
-      if (append) tail_d = tail_q + 1'b1;
-      fill_d = fill_q + journal_fill_t'(append) - journal_fill_t'(drain_fire);
+      tail_sel_d = tail_sel_q;
+      fill_d     = drain_fire ? fill_down : fill_q;
     end
   end
 
@@ -316,6 +364,7 @@ module gs_checkpoint (
   assign walk_collide = drain_write && (walk_bank == drain_bank) && (walk_rd == head_entry.rd);
 
   word_t restore_data;
+  code_t restore_code;
   code_t restore_fixed;
   logic  restore_single;
   logic  restore_double;
@@ -323,13 +372,22 @@ module gs_checkpoint (
   logic  restore_en;
   logic  restore_fix;
 
-  assign restore_word = {select_q[restore_index_q], restore_index_q};
+  assign restore_word = {|restore_sel_q[BANK_WORDS-1:NUM_REGS], restore_index_q};
   assign restore_en   = restore_busy_q && !(skip_valid_q && (skip_rd_q == restore_index_q));
+
+  always_comb begin
+    restore_code = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int index = 0; index < NUM_REGS; index++) begin
+        if (restore_sel_q[bank*NUM_REGS+index]) restore_code = restore_code | bank_q[bank][index];
+      end
+    end
+  end
 
   gs_secded_dec #(
       .DATA_W(XLEN)
   ) u_restore_dec (
-      .code_i  (bank_q[select_q[restore_index_q]][restore_index_q]),
+      .code_i  (restore_code),
       .data_o  (restore_data),
       .code_o  (restore_fixed),
       .single_o(restore_single),
@@ -385,7 +443,12 @@ module gs_checkpoint (
       end
     end else begin
       if (walk_fix) bank_q[walk_bank][walk_rd] <= walk_fixed;
-      if (restore_fix) bank_q[select_q[restore_index_q]][restore_index_q] <= restore_fixed;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int index = 0; index < NUM_REGS; index++) begin
+          if (restore_fix && restore_sel_q[bank*NUM_REGS+index])
+            bank_q[bank][index] <= restore_fixed;
+        end
+      end
       if (drain_write) bank_q[drain_bank][head_entry.rd] <= drain_code;
     end
   end
@@ -409,6 +472,15 @@ module gs_checkpoint (
       restore_busy_d  = !restore_last;
       restore_index_d = restore_index_q + 1'b1;
     end
+  end
+
+  // The bank word of the next copy step is decoded a cycle ahead, from the
+  // select bits as they will be after this edge
+  word_sel_t restore_sel_d;
+
+  always_comb begin
+    restore_sel_d = '0;
+    restore_sel_d[{select_d[restore_index_d], restore_index_d}] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -470,7 +542,7 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   // VOTED REGISTERS
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_W_REGS = 14;
+  localparam int unsigned NUM_W_REGS = 16;
   logic [NUM_W_REGS-1:0] w_err;
   logic walk_err;
 
@@ -486,14 +558,27 @@ module gs_checkpoint (
   );
 
   gs_tmr_reg #(
-      .WIDTH(JOURNAL_PTR_W)
-  ) u_tail_q (
+      .WIDTH      (JOURNAL_DEPTH),
+      .RESET_VALUE(journal_sel_t'(1))
+  ) u_head_sel_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (tail_d),
-      .q_o   (tail_q),
+      .d_i   (head_sel_d),
+      .q_o   (head_sel_q),
       .err_o (w_err[1])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH      (JOURNAL_DEPTH),
+      .RESET_VALUE(journal_sel_t'(1))
+  ) u_tail_sel_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (tail_sel_d),
+      .q_o   (tail_sel_q),
+      .err_o (w_err[2])
   );
 
   gs_tmr_reg #(
@@ -504,7 +589,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (fill_d),
       .q_o   (fill_q),
-      .err_o (w_err[2])
+      .err_o (w_err[3])
   );
 
   gs_tmr_reg #(
@@ -515,7 +600,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (dev_slot_d),
       .q_o   (dev_slot_q),
-      .err_o (w_err[3])
+      .err_o (w_err[4])
   );
 
   gs_tmr_reg #(
@@ -526,7 +611,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (dev_wait_d),
       .q_o   (dev_wait_q),
-      .err_o (w_err[4])
+      .err_o (w_err[5])
   );
 
   gs_tmr_reg #(
@@ -537,7 +622,7 @@ module gs_checkpoint (
       .en_i  (dev_issue),
       .d_i   (ckpt.commit_dev_rd),
       .q_o   (dev_rd_q),
-      .err_o (w_err[5])
+      .err_o (w_err[6])
   );
 
   gs_tmr_reg #(
@@ -548,7 +633,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (select_d),
       .q_o   (select_q),
-      .err_o (w_err[6])
+      .err_o (w_err[7])
   );
 
   gs_tmr_reg #(
@@ -559,7 +644,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (pending_d),
       .q_o   (pending_q),
-      .err_o (w_err[7])
+      .err_o (w_err[8])
   );
 
   gs_tmr_reg #(
@@ -570,7 +655,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (restore_busy_d),
       .q_o   (restore_busy_q),
-      .err_o (w_err[8])
+      .err_o (w_err[9])
   );
 
   gs_tmr_reg #(
@@ -581,7 +666,19 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (restore_index_d),
       .q_o   (restore_index_q),
-      .err_o (w_err[9])
+      .err_o (w_err[10])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH      (BANK_WORDS),
+      .RESET_VALUE(word_sel_t'(1))
+  ) u_restore_sel_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (restore_sel_d),
+      .q_o   (restore_sel_q),
+      .err_o (w_err[11])
   );
 
   // The register of a device load still in flight is skipped by the copy
@@ -593,7 +690,7 @@ module gs_checkpoint (
       .en_i  (rollback),
       .d_i   (dev_slot_q),
       .q_o   (skip_valid_q),
-      .err_o (w_err[10])
+      .err_o (w_err[12])
   );
 
   gs_tmr_reg #(
@@ -604,7 +701,7 @@ module gs_checkpoint (
       .en_i  (rollback),
       .d_i   (dev_rd_q),
       .q_o   (skip_rd_q),
-      .err_o (w_err[11])
+      .err_o (w_err[13])
   );
 
   gs_tmr_reg #(
@@ -615,7 +712,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (event_d),
       .q_o   (event_q),
-      .err_o (w_err[12])
+      .err_o (w_err[14])
   );
 
   gs_tmr_reg #(
@@ -626,7 +723,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (reported_d),
       .q_o   (reported_q),
-      .err_o (w_err[13])
+      .err_o (w_err[15])
   );
 
   gs_tmr_reg #(

@@ -10,6 +10,12 @@ module gs_checkpoint_checker (
     input logic                        dev_slot_q,
     input logic                        dev_wait_q,
     input logic                 [ 3:0] fill_q,
+    input logic                 [ 2:0] head_q,
+    input logic                 [ 7:0] head_sel_q,
+    input logic                 [ 7:0] tail_sel_q,
+    input logic                 [31:0] select_q,
+    input logic                 [ 4:0] restore_index_q,
+    input logic                 [63:0] restore_sel_q,
     input logic                        drain_end,
     input logic                        bare_end,
     input logic                        end_at_commit,
@@ -24,7 +30,7 @@ module gs_checkpoint_checker (
     input logic                        restore_report,
     input logic                        restore_double,
     input logic                        walk_moved,
-    input gs_pkg::code_t               bank_q        [2][32],
+    input gs_pkg::code_t               bank_q         [2][32],
     input gs_pkg::unit_events_t        event_o
 );
   import gs_pkg::*;
@@ -73,6 +79,10 @@ module gs_checkpoint_checker (
   assert property (ckpt.dev_slot_committed |-> ckpt.release_valid);
   device_interval_kept :
   assert property (ckpt.rollback && dev_slot_q |=> closed_q && dev_slot_q);
+  head_select_follows_pointer :
+  assert property (head_sel_q == 8'(1) << head_q);
+  tail_select_one_hot :
+  assert property ($onehot(tail_sel_q));
 
   // ---------------------------------------------------------------------------
   // RESTORE
@@ -99,6 +109,8 @@ module gs_checkpoint_checker (
   assert property (ckpt.restore_busy |-> fill_q == '0 || (fill_q == 4'd1 && dev_slot_q));
   wait_needs_slot :
   assert property (dev_wait_q |-> dev_slot_q);
+  restore_select_follows_index :
+  assert property (restore_sel_q == 64'(1) << {select_q[restore_index_q], restore_index_q});
 
   // ---------------------------------------------------------------------------
   // EVENTS
@@ -194,30 +206,36 @@ module gs_checkpoint_checker (
 endmodule
 
 bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .ckpt          (ckpt),
-    .rf            (rf),
-    .closed_q      (closed_q),
-    .closed_dev_q  (closed_dev_q),
-    .dev_slot_q    (dev_slot_q),
-    .dev_wait_q    (dev_wait_q),
-    .fill_q        (fill_q),
-    .drain_end     (drain_end),
-    .bare_end      (bare_end),
-    .end_at_commit (end_at_commit),
-    .restore_busy_q(restore_busy_q),
-    .skip_valid_q  (skip_valid_q),
-    .skip_rd_q     (skip_rd_q),
-    .quiesce_i     (quiesce_i),
-    .idle_o        (idle_o),
-    .reported_q    (reported_q),
-    .walk_report   (walk_report),
-    .walk_double   (walk_double),
-    .restore_report(restore_report),
-    .restore_double(restore_double),
-    .walk_moved    (walk_moved),
-    .bank_q        (bank_q),
-    .event_o       (event_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ckpt           (ckpt),
+    .rf             (rf),
+    .closed_q       (closed_q),
+    .closed_dev_q   (closed_dev_q),
+    .dev_slot_q     (dev_slot_q),
+    .dev_wait_q     (dev_wait_q),
+    .fill_q         (fill_q),
+    .head_q         (head_q),
+    .head_sel_q     (head_sel_q),
+    .tail_sel_q     (tail_sel_q),
+    .select_q       (select_q),
+    .restore_index_q(restore_index_q),
+    .restore_sel_q  (restore_sel_q),
+    .drain_end      (drain_end),
+    .bare_end       (bare_end),
+    .end_at_commit  (end_at_commit),
+    .restore_busy_q (restore_busy_q),
+    .skip_valid_q   (skip_valid_q),
+    .skip_rd_q      (skip_rd_q),
+    .quiesce_i      (quiesce_i),
+    .idle_o         (idle_o),
+    .reported_q     (reported_q),
+    .walk_report    (walk_report),
+    .walk_double    (walk_double),
+    .restore_report (restore_report),
+    .restore_double (restore_double),
+    .walk_moved     (walk_moved),
+    .bank_q         (bank_q),
+    .event_o        (event_o)
 );
 `endif

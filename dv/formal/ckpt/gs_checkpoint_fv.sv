@@ -108,6 +108,16 @@ module gs_checkpoint_fv
   always @(*) if (checked && dut.dev_wait_q) assert (dut.dev_slot_q);
   always @(*) if (checked && dut.closed_q && dut.closed_dev_q) assert (dut.dev_slot_q);
   always @(*)
-    if (checked && dut.dev_slot_q) assert (dut.fill_q != '0 && dut.closed_q && dut.closed_dev_q);
+    if (checked && dut.dev_slot_q)
+      assert (dut.fill_q != '0 && dut.closed_q && dut.closed_dev_q);
+
+  // The decoded select registers follow the pointers they stand for
+  always @(*) if (checked) assert (dut.head_sel_q == 8'(1) << dut.head_q);
+  always @(*)
+    if (checked)
+      assert (dut.tail_sel_q != '0 && (dut.tail_sel_q & (dut.tail_sel_q - 1'b1)) == '0);
+  always @(*)
+    if (checked)
+      assert (dut.restore_sel_q == 64'(1) << {dut.select_q[dut.restore_index_q], dut.restore_index_q});
 
 endmodule

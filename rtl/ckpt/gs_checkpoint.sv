@@ -113,16 +113,28 @@ module gs_checkpoint (
   logic drain_fire;
   logic drain_end;
   logic drain_write;
+  logic closed_q;
+  logic rollback_out;
+  logic release_out;
 
   // The reserved slot of a device load is always the head, because the load
   // issues only into an empty journal
   assign drain_valid  = (fill_q != '0) && !(dev_slot_q && dev_wait_q);
   assign drain_double = drain_valid && head_double;
   assign dev_lost     = drain_double && dev_slot_q;
-  assign rollback     = ckpt.rollback_req || (drain_double && !dev_slot_q);
+  assign rollback     = (ckpt.rollback_req && !restore_busy_q) || (drain_double && !dev_slot_q);
   assign drain_fire   = drain_valid && !rollback;
-  assign drain_end    = drain_fire && (head_entry.last || dev_lost);
+  assign drain_end    = drain_fire && (head_entry.last || dev_lost) && closed_q;
   assign drain_write  = drain_fire && !head_double && (head_entry.rd != '0);
+
+  // PORT COPIES
+  // The ports get their own copy of rollback and drain_end, without the
+  // restore_busy_q and closed_q terms, which never change the result because
+  // no request comes during the copy and only a closed interval ends. The
+  // terms keep synthesis from merging the port with the wide internal fanout,
+  // which had put the port at the end of a buffer tree.
+  assign rollback_out = ckpt.rollback_req || (drain_double && !dev_slot_q);
+  assign release_out  = drain_valid && !rollback_out && (head_entry.last || dev_lost);
 
   // Drained word and the word it overwrites
   code_t drain_code;
@@ -162,7 +174,6 @@ module gs_checkpoint (
   logic      end_at_commit;
   logic      bare_end;
   logic      close_now;
-  logic      closed_q;
   logic      closed_dev_q;
   logic      quiesced;
   seq_t      open_seq;
@@ -743,11 +754,11 @@ module gs_checkpoint (
   assign ckpt.journal_full = journal_full;
   assign ckpt.quiesced = quiesced;
   assign ckpt.open_seq = open_seq;
-  assign ckpt.release_valid = drain_end;
+  assign ckpt.release_valid = release_out;
   assign ckpt.release_seq = closed_seq;
-  assign ckpt.discard = rollback;
+  assign ckpt.discard = rollback_out;
   assign ckpt.dev_slot_committed = drain_fire && dev_slot_q;
-  assign ckpt.rollback = rollback;
+  assign ckpt.rollback = rollback_out;
   assign ckpt.target = target;
   assign ckpt.restore_busy = restore_busy_q;
 

@@ -17,6 +17,7 @@ module gs_checkpoint_checker (
     input logic                 [ 4:0] restore_index_q,
     input logic                 [63:0] restore_sel_q,
     input logic                        drain_end,
+    input logic                        rollback,
     input logic                        bare_end,
     input logic                        end_at_commit,
     input logic                        restore_busy_q,
@@ -64,7 +65,11 @@ module gs_checkpoint_checker (
   one_closed_interval :
   assert property ((bare_end || end_at_commit) |-> !closed_q);
   end_only_for_closed :
-  assert property (drain_end |-> closed_q);
+  assert property (ckpt.release_valid |-> closed_q);
+  release_port_matches :
+  assert property (ckpt.release_valid == drain_end);
+  rollback_port_matches :
+  assert property (ckpt.rollback == rollback);
   journal_bounded :
   assert property (fill_q <= 4'(JOURNAL_DEPTH));
   device_slot_in_journal :
@@ -222,6 +227,7 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .restore_index_q(restore_index_q),
     .restore_sel_q  (restore_sel_q),
     .drain_end      (drain_end),
+    .rollback       (rollback),
     .bare_end       (bare_end),
     .end_at_commit  (end_at_commit),
     .restore_busy_q (restore_busy_q),

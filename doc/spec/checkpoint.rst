@@ -16,6 +16,10 @@ decoded, in one-hot voted registers (``head_sel_q``, ``tail_sel_q`` and
 ``restore_sel_q``) that are loaded at the same edge as the pointers they stand
 for. Every journal entry has its own SEC-DED decoder, and ``head_sel_q`` picks
 the head among the decoded entries, so the array reads start from flops.
+``ckpt.rollback``, ``ckpt.discard`` and ``ckpt.release_valid`` are driven by
+copies of the internal rollback and interval end that are kept apart from the
+unit's own wide fanout. The checker asserts that each copy equals its internal
+signal in every cycle.
 
 Intervals
 ~~~~~~~~~

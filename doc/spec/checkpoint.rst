@@ -11,11 +11,13 @@ The interval count, the close decision and the snapshots sit in the submodule
 ``gs_checkpoint_interval`` (instance ``u_interval``), so their voted registers
 are found under that instance.
 
-The journal head and tail and the bank word of the restore copy are also held
-decoded, in one-hot voted registers (``head_sel_q``, ``tail_sel_q`` and
-``restore_sel_q``) that are loaded at the same edge as the pointers they stand
-for. Every journal entry has its own SEC-DED decoder, and ``head_sel_q`` picks
-the head among the decoded entries, so the array reads start from flops.
+The journal head and the bank word of the restore copy are also held decoded,
+in one-hot voted registers (``head_sel_q`` and ``restore_sel_q``) that are
+loaded at the same edge as the pointers they stand for. The tail is not a
+register, because it always equals the head plus the fill count. Every journal
+entry has its own SEC-DED decoder, and ``head_sel_q`` picks the head among the
+decoded entries, so the array reads start from flops.
+
 ``ckpt.rollback``, ``ckpt.discard`` and ``ckpt.release_valid`` are driven by
 copies of the internal rollback and interval end that are kept apart from the
 unit's own wide fanout. The checker asserts that each copy equals its internal
@@ -58,8 +60,8 @@ one entry when it writes a register other than ``x0``, when it ends its
 interval, or when it is a device load. An entry with ``reg`` zero writes no
 register. The value field always takes ``ckpt.commit_rd_data`` and is read only
 from an entry that writes a register, so the field is undefined in the other
-entries until a device load entry is filled. ``ckpt.journal_full`` is high while all 8 entries are in use and W
-must not commit then. The journal fills only while the drain waits at a device
+entries until a device load entry is filled. ``ckpt.journal_full`` is high
+while all 8 entries are in use and W must not commit then. The journal fills only while the drain waits at a device
 load slot.
 
 The drain takes the oldest entry in every cycle in which one is present and
@@ -269,7 +271,7 @@ The models settled these rules:
 
 Each counterexample is a check in the unit testbench (``make
 test-checkpoint``), which compares every output of the unit with a cycle
-reference written from these rules on nine named seeds, as listed below.
+reference written from these rules on ten named seeds, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -308,6 +310,9 @@ reference written from these rules on nine named seeds, as listed below.
        against the reference and held once high, then a controlled reset of 2
        to 4 cycles after which both banks hold zero codewords and interval 0
        is committed
+   * - ``three-reports``
+     - the ``three-readers`` set-up with a single-bit error in the drained
+       device load entry, so that all three report slots fill in one cycle
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -327,10 +332,9 @@ Formal proofs
   these invariants, which are proved with it: the journal holds at most the
   kept device load entry during the copy, the open interval is empty then,
   a reserved slot belongs to a closed device load interval, the fill never
-  exceeds 8, ``head_sel_q`` is ``head_q`` decoded, ``tail_sel_q`` is one-hot
-  and ``restore_sel_q`` is ``{select_q[restore_index_q], restore_index_q}``
-  decoded. The ``early_request`` task drops the rule on
-  ``rollback_req`` and must fail.
+  exceeds 8, ``head_sel_q`` is ``head_q`` decoded and ``restore_sel_q`` is
+  ``{select_q[restore_index_q], restore_index_q}`` decoded. The
+  ``early_request`` task drops the rule on ``rollback_req`` and must fail.
 - The timebase cone. Yosys flattens ``gs_subsystem``, turns the five local
   device request nets into free inputs and follows the input cone of the 188
   flops of the timebase through every flop and gate. The cone holds no other
@@ -344,7 +348,6 @@ Formal proofs
 The checker states the restore properties again as concurrent assertions
 (``restore_constant``, ``restore_steps``, ``restore_copies_every_register``,
 ``no_rollback_during_restore``, ``restore_journal_holds_device_entry``,
-``head_select_follows_pointer``, ``tail_select_one_hot``,
-``restore_select_follows_index``), and every checkpoint and top-level test
-runs them. The cone check has no
-assertion, and ``test-top-timetag-rollback`` covers it in simulation.
+``head_select_follows_pointer``, ``restore_select_follows_index``), and every
+checkpoint and top-level test runs them. The cone check has no assertion, and
+``test-top-timetag-rollback`` covers it in simulation.

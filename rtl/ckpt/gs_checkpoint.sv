@@ -46,7 +46,6 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   journal_ptr_t head_q;
   journal_sel_t head_sel_q;  // head_q decoded
-  journal_sel_t tail_sel_q;
   journal_fill_t fill_q;
   logic dev_slot_q;  // reserved slot at the head, not yet drained
   logic dev_wait_q;  // reserved slot not yet filled
@@ -256,29 +255,34 @@ module gs_checkpoint (
       .code_o(fill_code)
   );
 
+  // The tail is always head_q plus fill_q, so it is decoded from those
+  // registers instead of having a register of its own
+  journal_sel_t tail_sel;
+
+  always_comb begin
+    tail_sel = '0;
+    tail_sel[head_q+journal_ptr_t'(fill_q)] = 1'b1;
+  end
+
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < JOURNAL_DEPTH; entry++) begin
       if (fill && head_sel_q[entry]) journal_q[entry] <= fill_code;
-      else if (append && tail_sel_q[entry]) journal_q[entry] <= append_code;
+      else if (append && tail_sel[entry]) journal_q[entry] <= append_code;
     end
   end
 
   // POINTERS AND FILL
-  // The append arrives late from the commit port, so it only chooses between
-  // values worked out from the registers.
+  // The append arrives late from the commit port and is added last, after the
+  // rollback choice. This is exact because an append never meets a rollback:
+  // W does not commit in a rollback cycle and a bare end waits for the cycle
+  // after it.
   journal_ptr_t  head_d;
   journal_sel_t  head_sel_d;
   journal_sel_t  head_sel_next;
-  journal_sel_t  tail_sel_d;
-  journal_sel_t  tail_sel_next;
+  journal_fill_t fill_base;
   journal_fill_t fill_d;
-  journal_fill_t fill_up;
-  journal_fill_t fill_down;
 
   assign head_sel_next = {head_sel_q[JOURNAL_DEPTH-2:0], head_sel_q[JOURNAL_DEPTH-1]};
-  assign tail_sel_next = {tail_sel_q[JOURNAL_DEPTH-2:0], tail_sel_q[JOURNAL_DEPTH-1]};
-  assign fill_up       = fill_q + 1'b1;
-  assign fill_down     = fill_q - 1'b1;
 
   always_comb begin
     head_d     = head_q;
@@ -290,16 +294,9 @@ module gs_checkpoint (
   end
 
   always_comb begin
-    if (rollback) begin
-      tail_sel_d = keep_closed ? head_sel_next : head_sel_q;
-      fill_d     = keep_closed ? journal_fill_t'(1) : '0;
-    end else if (append) begin
-      tail_sel_d = tail_sel_next;
-      fill_d     = drain_fire ? fill_q : fill_up;
-    end else begin
-      tail_sel_d = tail_sel_q;
-      fill_d     = drain_fire ? fill_down : fill_q;
-    end
+    if (rollback) fill_base = keep_closed ? journal_fill_t'(1) : '0;
+    else fill_base = fill_q - journal_fill_t'(drain_fire);
+    fill_d = fill_base + journal_fill_t'(append);
   end
 
   // ---------------------------------------------------------------------------
@@ -553,7 +550,7 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   // VOTED REGISTERS
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_W_REGS = 16;
+  localparam int unsigned NUM_W_REGS = 15;
   logic [NUM_W_REGS-1:0] w_err;
   logic walk_err;
 
@@ -581,18 +578,6 @@ module gs_checkpoint (
   );
 
   gs_tmr_reg #(
-      .WIDTH      (JOURNAL_DEPTH),
-      .RESET_VALUE(journal_sel_t'(1))
-  ) u_tail_sel_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (tail_sel_d),
-      .q_o   (tail_sel_q),
-      .err_o (w_err[2])
-  );
-
-  gs_tmr_reg #(
       .WIDTH(JOURNAL_FILL_W)
   ) u_fill_q (
       .clk_i (clk_i),
@@ -600,7 +585,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (fill_d),
       .q_o   (fill_q),
-      .err_o (w_err[3])
+      .err_o (w_err[2])
   );
 
   gs_tmr_reg #(
@@ -611,7 +596,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (dev_slot_d),
       .q_o   (dev_slot_q),
-      .err_o (w_err[4])
+      .err_o (w_err[3])
   );
 
   gs_tmr_reg #(
@@ -622,7 +607,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (dev_wait_d),
       .q_o   (dev_wait_q),
-      .err_o (w_err[5])
+      .err_o (w_err[4])
   );
 
   gs_tmr_reg #(
@@ -633,7 +618,7 @@ module gs_checkpoint (
       .en_i  (dev_issue),
       .d_i   (ckpt.commit_dev_rd),
       .q_o   (dev_rd_q),
-      .err_o (w_err[6])
+      .err_o (w_err[5])
   );
 
   gs_tmr_reg #(
@@ -644,7 +629,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (select_d),
       .q_o   (select_q),
-      .err_o (w_err[7])
+      .err_o (w_err[6])
   );
 
   gs_tmr_reg #(
@@ -655,7 +640,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (pending_d),
       .q_o   (pending_q),
-      .err_o (w_err[8])
+      .err_o (w_err[7])
   );
 
   gs_tmr_reg #(
@@ -666,7 +651,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (restore_busy_d),
       .q_o   (restore_busy_q),
-      .err_o (w_err[9])
+      .err_o (w_err[8])
   );
 
   gs_tmr_reg #(
@@ -677,7 +662,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (restore_index_d),
       .q_o   (restore_index_q),
-      .err_o (w_err[10])
+      .err_o (w_err[9])
   );
 
   gs_tmr_reg #(
@@ -689,7 +674,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (restore_sel_d),
       .q_o   (restore_sel_q),
-      .err_o (w_err[11])
+      .err_o (w_err[10])
   );
 
   // The register of a device load still in flight is skipped by the copy
@@ -701,7 +686,7 @@ module gs_checkpoint (
       .en_i  (rollback),
       .d_i   (dev_slot_q),
       .q_o   (skip_valid_q),
-      .err_o (w_err[12])
+      .err_o (w_err[11])
   );
 
   gs_tmr_reg #(
@@ -712,7 +697,7 @@ module gs_checkpoint (
       .en_i  (rollback),
       .d_i   (dev_rd_q),
       .q_o   (skip_rd_q),
-      .err_o (w_err[13])
+      .err_o (w_err[12])
   );
 
   gs_tmr_reg #(
@@ -723,7 +708,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (event_d),
       .q_o   (event_q),
-      .err_o (w_err[14])
+      .err_o (w_err[13])
   );
 
   gs_tmr_reg #(
@@ -734,7 +719,7 @@ module gs_checkpoint (
       .en_i  (1'b1),
       .d_i   (reported_d),
       .q_o   (reported_q),
-      .err_o (w_err[15])
+      .err_o (w_err[14])
   );
 
   gs_tmr_reg #(

@@ -12,7 +12,6 @@ module gs_checkpoint_checker (
     input logic                 [ 3:0] fill_q,
     input logic                 [ 2:0] head_q,
     input logic                 [ 7:0] head_sel_q,
-    input logic                 [ 7:0] tail_sel_q,
     input logic                 [31:0] select_q,
     input logic                 [ 4:0] restore_index_q,
     input logic                 [63:0] restore_sel_q,
@@ -86,8 +85,6 @@ module gs_checkpoint_checker (
   assert property (ckpt.rollback && dev_slot_q |=> closed_q && dev_slot_q);
   head_select_follows_pointer :
   assert property (head_sel_q == 8'(1) << head_q);
-  tail_select_one_hot :
-  assert property ($onehot(tail_sel_q));
 
   // ---------------------------------------------------------------------------
   // RESTORE
@@ -222,7 +219,6 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .fill_q         (fill_q),
     .head_q         (head_q),
     .head_sel_q     (head_sel_q),
-    .tail_sel_q     (tail_sel_q),
     .select_q       (select_q),
     .restore_index_q(restore_index_q),
     .restore_sel_q  (restore_sel_q),

@@ -115,9 +115,6 @@ module gs_checkpoint_fv
   always @(*) if (checked) assert (dut.head_sel_q == 8'(1) << dut.head_q);
   always @(*)
     if (checked)
-      assert (dut.tail_sel_q != '0 && (dut.tail_sel_q & (dut.tail_sel_q - 1'b1)) == '0);
-  always @(*)
-    if (checked)
       assert (dut.restore_sel_q == 64'(1) << {dut.select_q[dut.restore_index_q], dut.restore_index_q});
 
 endmodule

@@ -142,12 +142,12 @@ if {[current_design] eq "gs_writeback"} {
 #   neighbour margin.
 # - The register file write port takes 670.0 ps, the worst of rf.wen, rf.waddr
 #   and rf.wdata in the first routed gs_regfile (8ae739e), plus 50 ps.
-# - The commit ports of gs_checkpoint take 582.0 ps, the worst of them in its
+# - The commit ports of gs_checkpoint take 527.6 ps, the worst of them in its
 #   synthesized netlist (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth),
 #   plus 100 ps for its placement.
 set writeback_forward_share [expr {416.6 + 50}]
 set writeback_regfile_share [expr {670.0 + 50}]
-set writeback_commit_share [expr {582.0 + 100}]
+set writeback_commit_share [expr {527.6 + 100}]
 set writeback_commit_ports {ckpt.commit ckpt.commit_close ckpt.commit_dev_load ckpt.commit_dev_rd
                             ckpt.commit_rd* ckpt.commit_rd_data* ckpt.commit_rd_we}
 
@@ -248,20 +248,23 @@ if {[current_design] eq "gs_execute"} {
 # - The W results of gs_lsu (lsu.w_*, device return, bus error, stores_idle):
 #   542.6 ps.
 # - The journal and interval status of gs_checkpoint (journal_full,
-#   quiesced): 299.9 ps.
-# - The restore target of gs_checkpoint (ckpt.target): 409.8 ps from its
+#   quiesced): 302.3 ps.
+# - The restore target of gs_checkpoint (ckpt.target): 377.1 ps from its
 #   capture register. Part of it is ckpt.arch_state from the CSR registers of
 #   gs_writeback passed straight through, so that port takes gs_writeback's
 #   200.2 ps plus 100 ps in the other direction.
 # - The quiesce request of gs_safety (330.6 ps), which gs_core passes on
 #   without logic. gs_lsu and gs_checkpoint take the same split.
 # ckpt.rollback keeps the block budget, because gs_checkpoint forms it from
-# the decoded journal head within the cycle.
+# the decoded journal head within the cycle. Note that the two sides of that
+# budget do not meet. The port arrives at 1049.3 ps in the synthesized
+# gs_checkpoint (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth), while
+# gs_writeback is timed with it at 941.2 ps.
 set wb_packet_share [expr {330.5 + 100}]
 set lsu_w_share [expr {542.6 + 100}]
-set ckpt_status_share [expr {299.9 + 100}]
+set ckpt_status_share [expr {302.3 + 100}]
 set quiesce_share [expr {330.6 + 100}]
-set ckpt_target_share [expr {409.8 + 100}]
+set ckpt_target_share [expr {377.1 + 100}]
 set arch_state_share [expr {200.2 + 100}]
 set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
                  lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}

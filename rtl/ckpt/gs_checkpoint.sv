@@ -272,10 +272,9 @@ module gs_checkpoint (
   end
 
   // POINTERS AND FILL
-  // The append arrives late from the commit port and is added last, after the
-  // rollback choice. This is exact because an append never meets a rollback:
-  // W does not commit in a rollback cycle and a bare end waits for the cycle
-  // after it.
+  // The append arrives late from the commit port, so it is added after the
+  // rollback choice. An append never meets a rollback, because W does not
+  // commit in a rollback cycle and a bare end is never taken in one.
   journal_ptr_t  head_d;
   journal_sel_t  head_sel_d;
   journal_sel_t  head_sel_next;

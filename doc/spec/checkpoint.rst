@@ -61,8 +61,8 @@ interval, or when it is a device load. An entry with ``reg`` zero writes no
 register. The value field always takes ``ckpt.commit_rd_data`` and is read only
 from an entry that writes a register, so the field is undefined in the other
 entries until a device load entry is filled. ``ckpt.journal_full`` is high
-while all 8 entries are in use and W must not commit then. The journal fills only while the drain waits at a device
-load slot.
+while all 8 entries are in use and W must not commit then. The journal fills
+only while the drain waits at a device load slot.
 
 The drain takes the oldest entry in every cycle in which one is present and
 filled, and no rollback starts. It writes the corrected value into the bank not

@@ -20,8 +20,8 @@ decoded entries, so the array reads start from flops.
 
 ``ckpt.rollback``, ``ckpt.discard`` and ``ckpt.release_valid`` are driven by
 copies of the internal rollback and interval end that are kept apart from the
-unit's own wide fanout. The checker asserts that each copy equals its internal
-signal in every cycle.
+unit's own wide fanout. Each copy equals its internal signal in every cycle,
+which the checker asserts and the restore proof proves.
 
 Intervals
 ~~~~~~~~~
@@ -333,7 +333,12 @@ Formal proofs
   kept device load entry during the copy, the open interval is empty then,
   a reserved slot belongs to a closed device load interval, the fill never
   exceeds 8, ``head_sel_q`` is ``head_q`` decoded and ``restore_sel_q`` is
-  ``{select_q[restore_index_q], restore_index_q}`` decoded. The
+  ``{select_q[restore_index_q], restore_index_q}`` decoded. The same proof
+  shows that ``ckpt.rollback``, ``ckpt.discard`` and ``ckpt.release_valid``
+  equal the internal rollback and interval end. For that it also proves that
+  the journal holds an end entry exactly while an interval is closed, never
+  more than one, at the head while a device load slot is reserved, and as the
+  youngest entry while the open interval holds no commit. The
   ``early_request`` task drops the rule on ``rollback_req`` and must fail.
 - The timebase cone. Yosys flattens ``gs_subsystem``, turns the five local
   device request nets into free inputs and follows the input cone of the 188

@@ -111,6 +111,30 @@ module gs_checkpoint_fv
     if (checked && dut.dev_slot_q)
       assert (dut.fill_q != '0 && dut.closed_q && dut.closed_dev_q);
 
+  // The closed interval and only it has its end entry in the journal, and
+  // with no commit in the open interval the youngest entry is that end entry
+  logic [7:0] held_end;
+  logic [2:0] youngest;
+
+  for (genvar entry = 0; entry < 8; entry++) begin : g_end_entry
+    assign held_end[entry] = (4'(3'(entry - dut.head_q)) < dut.fill_q) && dut.entry_data[entry].last;
+  end
+
+  assign youngest = dut.head_q + 3'(dut.fill_q) - 3'd1;
+
+  always @(*) if (checked) assert (dut.closed_q == (held_end != '0));
+  always @(*) if (checked) assert ((held_end & (held_end - 1'b1)) == '0);
+  always @(*) if (checked && dut.dev_slot_q) assert (held_end == dut.head_sel_q);
+  always @(*)
+    if (checked && dut.u_interval.open_count_q == '0 && dut.fill_q != '0)
+      assert (held_end[youngest]);
+
+  // Port copies
+`ifndef REQUEST_DURING_COPY
+  always @(*) if (checked) assert (ckpt.rollback == dut.rollback && ckpt.discard == dut.rollback);
+  always @(*) if (checked) assert (ckpt.release_valid == dut.drain_end);
+`endif
+
   // The decoded select registers follow the pointers they stand for
   always @(*) if (checked) assert (dut.head_sel_q == 8'(1) << dut.head_q);
   always @(*)

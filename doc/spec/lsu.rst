@@ -126,6 +126,10 @@ load would otherwise take every port cycle while W waits for a store buffer
 entry to drain. A store drain to its word clears the buffer. Correction and
 scrubber writes leave it, because they keep the data and clearing the buffer
 would move a later port cycle, so a single-bit error would change the timing.
+A flush also clears the buffer, because it kills the held load. The load
+replayed after a rollback on an uncorrectable word then reads the port again
+and finds the word as it is at that time, which may have been repaired in
+between.
 
 The correction write-back uses only idle cycles, so it never delays another
 request. The scrubber gets ``gnt`` in the cycle of its slot and the read data
@@ -493,7 +497,10 @@ seed hashed from its name:
        also when a reread of the word is interrupted in its read cycle, and
        when a byte store to the word drains right after the load or while the
        load is held in X, leaving X in the read, the merge or the write
-       cycle of the read-modify-write
+       cycle of the read-modify-write. A held load of an uncorrectable word
+       also rolls back in the write cycle of a byte store to another word
+       (or one or two cycles later), the word is repaired, and the replay
+       must read it on the port and commit the repaired value
    * - ``window_write``
      - the scrubber reads a word, a full-word store drains to it, the stale
        write-back of the word is dropped, a window write to the word is then

@@ -195,6 +195,14 @@ module gs_lsu_access (
     // clear the buffer. Clearing it on a correction would move a later port
     // cycle, and a single-bit error must not change the timing.
     if (store_write_i && (store_write_addr_i == xbuf_q.addr)) xbuf_d.valid = 1'b0;
+
+    // A flush kills the held load, so its copy goes too. After a rollback on
+    // an uncorrectable word the replayed load must read the port again, which
+    // by then may hold the repaired word.
+    if (flush_i) begin
+      xbuf_d.valid   = 1'b0;
+      xbuf_d.capture = 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------

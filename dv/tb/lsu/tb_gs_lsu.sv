@@ -1414,6 +1414,7 @@ module tb_gs_lsu;
     end
     for (int round = 0; round < FIX_ROUNDS; round++) run_rmw_fix(round);
     for (int round = 0; round < FIX_ROUNDS; round++) run_held_fix(round);
+    for (int round = 0; round < 3; round++) run_held_rollback(round);
     steady_issue = 0;
   endtask
 
@@ -1521,6 +1522,70 @@ module tb_gs_lsu;
            round % 3
            ));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ROLLBACK OF A HELD LOAD
+  // ---------------------------------------------------------------------------
+  // The load of the poisoned word is held in X and keeps the poisoned copy in
+  // the X buffer while a byte store to another word drains. It rolls back in
+  // the write cycle of the read-modify-write (round 0) or one or two cycles
+  // later, and the word is repaired before the replay reaches X. The replay
+  // must read the port again and commit the repaired value.
+  localparam word_t HELD_ROLLBACK_STORE = 32'h2000_0780;
+
+  task automatic run_held_rollback(input int round);
+    word_t     data;
+    tcm_addr_t word;
+    tcm_addr_t store_word;
+    bit        in_write;
+    word       = DTCM_POISON_WORD[TCM_ADDR_W+1:2];
+    store_word = HELD_ROLLBACK_STORE[TCM_ADDR_W+1:2];
+    data       = $urandom();
+    for (int b = 0; b < 4; b++) released_img[DTCM_POISON_WORD+word_t'(b)] = data[b*8+:8];
+    dtcm_mem[word] = encode(data) ^ code_t'(3);
+    poison_state   = 1;
+
+    hold_close     = 1;
+    program_q.push_back(make_instr(OP_STORE, HELD_ROLLBACK_STORE + word_t'(round % 4), MEM_BYTE, 0,
+                                   $urandom()));
+    add_gap(3);
+    program_q.push_back(make_instr(OP_LOAD, LOAD_STREAM_BASE, MEM_WORD, 0, 0));
+    add_gap(1);
+    program_q.push_back(make_instr(OP_LOAD, DTCM_POISON_WORD, MEM_WORD, 0, 0));
+    for (
+        int i = 0;
+        i < 2000 && !(w_i.valid && w_i.addr == LOAD_STREAM_BASE && x_i.valid
+        && x_i.addr == DTCM_POISON_WORD);
+        i++
+    ) begin
+      @(negedge clk);
+    end
+    if (!(w_i.valid && x_i.valid && x_i.addr == DTCM_POISON_WORD)) fail("held load never reached X");
+
+    // Held load takes its copy, then the byte store drains
+    force_w_stall = 1;
+    wait_port_read(word);
+    @(negedge clk);
+    hold_close = 0;
+    wait_port_read(store_word);
+    repeat (round) @(negedge clk);
+    force_w_stall = 0;
+
+    // Rollback, then the repair
+    for (int i = 0; i < 20 && !(w_i.valid && w_rollback); i++) @(negedge clk);
+    if (!(w_i.valid && w_rollback && w_i.addr == DTCM_POISON_WORD)) fail("held load did not roll back");
+    in_write = dtcm.req && dtcm.we && (dtcm.addr == store_word);
+    if ((round == 0) != in_write) fail($sformatf("rollback of round %0d in the write cycle %0d", round,
+                                                 in_write));
+    @(negedge clk);
+    dtcm_mem[word] = encode(data);
+    poison_state   = 0;
+    persist_armed  = 0;
+    wait_port_read(word);
+    wait_pipe_empty();
+    repeat (16) @(negedge clk);
+    if (pending.size() != 0) fail("byte store not released under the held load");
   endtask
 
   // ---------------------------------------------------------------------------

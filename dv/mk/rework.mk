@@ -37,8 +37,3 @@ test-top-scrub-drain: $(REWORK_HARNESS) $(MODEL_BIN) $(PROG_BUILD)/rework_scrub_
 	    --source $(REWORK_DIR)/scrub_drain.S --out $(REWORK_RUNS)/scrub_drain $(REWORK_CC)
 
 TOP_TESTS += $(REWORK_TESTS)
-
-# A rollback in the write cycle of a sub-word drain is followed by a replayed
-# load that takes the load access fault without reading its repaired word on
-# the DTCM port again.
-KNOWN_ISSUE_TESTS += test-top-rollback-drain

@@ -315,7 +315,7 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        loads, present only while that load reads it, so that the rollbacks
        meet sub-word drains in their read, merge and write cycles
      - every run rolls back once, matches Spike and the model, and writes
-       exactly the kept stores to the DTCM. Listed in ``KNOWN_ISSUE_TESTS``
+       exactly the kept stores to the DTCM
 
 ``check_safety_counts.py`` predicts every event the safety manager takes from
 the run's injection record, its ``error`` events, the watchdog writes and the

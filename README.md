@@ -78,7 +78,7 @@ Built and tested:
 | `dv/spike/` | Spike runner and its device plugin |
 | `dv/tests/cases/` | test programs written for this block |
 | `dv/murphi/` | Murphi models of the checkpoint protocol and the W stage |
-| `dv/formal/` | SymbiYosys proofs of the voted register, the TCM port owners, the store buffer and AXI path, the checkpoint restore, the time-tag channel and the safety manager's APB slave, Yosys equivalence script of the checkpoint unit split |
+| `dv/formal/` | SymbiYosys proofs of the voted register, the TCM port owners, the store buffer and AXI path, the checkpoint restore, the time-tag channel, the safety manager's APB slave and the TCM wrapper's read select |
 | `dv/coverage/` | coverage exclusions with their reasons |
 | `dv/mutants/` | mutation table, draw and run scripts |
 | `doc/` | interface specification, microarchitecture, verification and design review notes |
@@ -131,7 +131,6 @@ the ports, so every program except the time-tag programs is checked by Spike.
 | `make measure-ckpt-stalls` | checkpoint stall share on the DCT program (outside CI) |
 | `make measure-scrub` | longest scrub revisit interval and scrubber port share from the TCM port trace (outside CI) |
 | `make campaign-scrub` | single-bit TCM errors every 1,000 cycles for two million cycles (outside CI) |
-| `make ckpt-split-equiv` | equivalence of the split checkpoint unit with the unit as one module in the commit before the split (outside CI, needs the git history) |
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
 | `make pnr-ports UNIT=<module>` | port arrival times and required times of a laid-out unit at the slow corner, or of its synthesized netlist with `PNR_STAGE=synth`, for the budgets of its neighbours (outside CI) |
 | `make pnr-sta UNIT=<module>` | setup timing of a unit's synthesized netlist (`make pnr-synth`) before placement with the current SDC, register and port paths listed apart (outside CI) |
@@ -204,7 +203,13 @@ passes.
 
 All figures come from runs of the full block on the default named seeds with
 the make target given. Unless a row names another commit, they were measured
-on the current RTL, which has not changed since a036b0d. The synthesis
+at a036b0d. The RTL has changed since then (the register file report from a
+voted register, branch targets and compares formed in decode, the load-store
+unit's access checks in X and its sub-word drains through a merge register,
+the W-stage rework, the checkpoint journal select, the TCM wrapper's read
+select and the registered boot strap), so those rows are not yet figures of
+the current RTL. The tests behind the rows whose make target is a `test-`
+target pass on the current RTL in CI. The synthesis
 figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on the synthesized netlist, before placement,
 with ideal clocks.
 

@@ -452,7 +452,7 @@ repeats in the file is found as the next such line after a unique one, and a
 waiver can be limited to line, branch or cover points. The exclusions are
 two decoder defaults whose case lists every value, the SEC-DED mask
 functions that run only during elaboration, the return-only case items of
-the ``gs_lsu`` access functions (Verilator 5.052 places their counters after
+the ``gs_lsu_access`` functions (Verilator 5.052 places their counters after
 the return), one training arm of the BTB and the three cover properties
 below, none of which can be reached.
 

@@ -2,6 +2,21 @@
 set clock_period 2353
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# PORT CLOCK
+# The maximum port delays are set on a virtual clock (clk_ports) whose source
+# latency is the insertion delay of the clock tree, and clk carries the same
+# figure as ideal latency until the tree is built. A port budget then counts
+# from the clock at the flops on both sides. With the delays on clk_i itself,
+# the propagated clock after CTS takes the insertion delay from every output
+# of a laid-out unit and gives it to every input, while the neighbour on the
+# other side gets it the other way round. 230 ps is the insertion delay of the
+# M-to-W register in the gs_execute layout at CTS. Before CTS both clocks sit
+# 230 ps late, so the figures of a synthesized netlist do not change.
+set clock_insertion 230
+create_clock -name clk_ports -period $clock_period
+set_clock_latency $clock_insertion [get_clocks clk]
+set_clock_latency -source $clock_insertion [get_clocks clk_ports]
+
 # PORT BUDGETS
 # The SoC fabric registers both sides of every port, the straps, irq_i and
 # the reset included, and takes 40% of the cycle at the slow corner. The
@@ -12,10 +27,8 @@ set fabric_share [expr {0.40 * $clock_period}]
 set input_hold 30
 set output_hold 20
 
-set_input_delay  -clock clk -max $fabric_share [all_inputs -no_clocks]
-set_input_delay  -clock clk -min $input_hold [all_inputs -no_clocks]
-set_output_delay -clock clk -max $fabric_share [all_outputs]
-set_output_delay -clock clk -min [expr {-$output_hold}] [all_outputs]
+set_input_delay  -clock clk_ports -max $fabric_share [all_inputs -no_clocks]
+set_output_delay -clock clk_ports -max $fabric_share [all_outputs]
 
 # ASYNCHRONOUS INPUT
 # pps_i is not timed into the first flops of its synchronizer (meta_q in
@@ -42,8 +55,8 @@ if {[llength $pps_first_flops] > 0} {
 set regfile_address_arrival 500
 set regfile_data_required 350
 if {[current_design] eq "gs_regfile"} {
-  set_input_delay -clock clk -max $regfile_address_arrival [get_ports {rf.raddr_a* rf.raddr_b*}]
-  set_output_delay -clock clk -max $regfile_data_required \
+  set_input_delay -clock clk_ports -max $regfile_address_arrival [get_ports {rf.raddr_a* rf.raddr_b*}]
+  set_output_delay -clock clk_ports -max $regfile_data_required \
       [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
 }
 
@@ -55,10 +68,10 @@ if {[current_design] eq "gs_regfile"} {
 # take that figure plus 100 ps for the front end's placement.
 set fetch_packet_share [expr {140.8 + 100}]
 if {[current_design] eq "gs_frontend"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $fetch_packet_share}] [get_ports {fetch.pkt* fetch.valid}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $fetch_packet_share}] [get_ports {fetch.pkt* fetch.valid}]
 }
 if {[current_design] eq "gs_decode"} {
-  set_input_delay -clock clk -max $fetch_packet_share [get_ports {fetch.pkt* fetch.valid}]
+  set_input_delay -clock clk_ports -max $fetch_packet_share [get_ports {fetch.pkt* fetch.valid}]
 }
 
 # DECODE SIDE OF ITS NEIGHBOUR BUDGETS
@@ -67,19 +80,19 @@ if {[current_design] eq "gs_decode"} {
 # take: the issue packet out by 408.5 ps, the forwarded X and W values in
 # 468.8 ps and 466.6 ps before the edge.
 if {[current_design] eq "gs_decode"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $regfile_address_arrival}] \
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $regfile_address_arrival}] \
       [get_ports {rf.raddr_a* rf.raddr_b*}]
-  set_input_delay -clock clk -max [expr {$clock_period - $regfile_data_required}] \
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $regfile_data_required}] \
       [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
-  set_output_delay -clock clk -max [expr {$clock_period - (358.5 + 50)}] [get_ports {issue.valid issue.pkt*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - (358.5 + 50)}] [get_ports {issue.valid issue.pkt*}]
   set decode_forward_x {}
   set decode_forward_w {}
   for {set bit 0} {$bit < 32} {incr bit} {
     lappend decode_forward_x [get_ports "fwd.x\[$bit\]"]
     lappend decode_forward_w [get_ports "fwd.w\[$bit\]"]
   }
-  set_input_delay -clock clk -max [expr {$clock_period - (418.8 + 50)}] $decode_forward_x
-  set_input_delay -clock clk -max [expr {$clock_period - (416.6 + 50)}] $decode_forward_w
+  set_input_delay -clock clk_ports -max [expr {$clock_period - (418.8 + 50)}] $decode_forward_x
+  set_input_delay -clock clk_ports -max [expr {$clock_period - (416.6 + 50)}] $decode_forward_w
 }
 
 # EXECUTE STAGE
@@ -96,14 +109,14 @@ if {[current_design] eq "gs_execute"} {
   set decode_forward_required 418.8
   set neighbour_margin 50
 
-  set_input_delay -clock clk -max [expr {$decode_issue_arrival + $neighbour_margin}] \
+  set_input_delay -clock clk_ports -max [expr {$decode_issue_arrival + $neighbour_margin}] \
       [get_ports {issue.valid issue.pkt*}]
 
   set forward_value {}
   for {set bit 0} {$bit < 32} {incr bit} {
     lappend forward_value [get_ports "fwd.x\[$bit\]"]
   }
-  set_output_delay -clock clk -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
+  set_output_delay -clock clk_ports -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
 }
 
 # REDIRECT PC
@@ -118,10 +131,10 @@ if {[current_design] eq "gs_execute"} {
 # the share given to it.
 set redirect_pc_share [expr {125.5 + 100}]
 if {[current_design] eq "gs_execute" || [current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk -max $redirect_pc_share [get_ports {redirect_pc_o*}]
+  set_output_delay -clock clk_ports -max $redirect_pc_share [get_ports {redirect_pc_o*}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
 }
 
 # COMMIT TRACE
@@ -156,16 +169,16 @@ if {[current_design] eq "gs_writeback"} {
   for {set bit 0} {$bit < 32} {incr bit} {
     lappend forward_value [get_ports "fwd.w\[$bit\]"]
   }
-  set_output_delay -clock clk -max $writeback_forward_share $forward_value
-  set_output_delay -clock clk -max $writeback_regfile_share [get_ports {rf.wen rf.waddr* rf.wdata*}]
-  set_output_delay -clock clk -max $writeback_commit_share [get_ports $writeback_commit_ports]
+  set_output_delay -clock clk_ports -max $writeback_forward_share $forward_value
+  set_output_delay -clock clk_ports -max $writeback_regfile_share [get_ports {rf.wen rf.waddr* rf.wdata*}]
+  set_output_delay -clock clk_ports -max $writeback_commit_share [get_ports $writeback_commit_ports]
 }
 if {[current_design] eq "gs_regfile"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $writeback_regfile_share}] \
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $writeback_regfile_share}] \
       [get_ports {rf.wen rf.waddr* rf.wdata*}]
 }
 if {[current_design] eq "gs_checkpoint"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $writeback_commit_share}] \
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $writeback_commit_share}] \
       [get_ports $writeback_commit_ports]
 }
 
@@ -177,10 +190,10 @@ if {[current_design] eq "gs_checkpoint"} {
 # use the same split.
 set restore_share [expr {611.6 + 50}]
 if {[current_design] eq "gs_checkpoint"} {
-  set_output_delay -clock clk -max $restore_share [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
+  set_output_delay -clock clk_ports -max $restore_share [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }
 if {[current_design] eq "gs_regfile"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $restore_share}] \
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $restore_share}] \
       [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }
 
@@ -192,13 +205,13 @@ if {[current_design] eq "gs_regfile"} {
 # the same split.
 set tcm_read_share [expr {972.7 + 50}]
 if {[current_design] eq "gs_tcm"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $tcm_read_share}] [get_ports {port.rdata*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $tcm_read_share}] [get_ports {port.rdata*}]
 }
 if {[current_design] eq "gs_lsu"} {
-  set_input_delay -clock clk -max $tcm_read_share [get_ports {dtcm.rdata*}]
+  set_input_delay -clock clk_ports -max $tcm_read_share [get_ports {dtcm.rdata*}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max $tcm_read_share [get_ports {itcm.rdata*}]
+  set_input_delay -clock clk_ports -max $tcm_read_share [get_ports {itcm.rdata*}]
 }
 
 # PMP CONFIGURATION
@@ -209,10 +222,10 @@ if {[current_design] eq "gs_frontend"} {
 # PNR_STAGE=synth), and the split adds 100 ps for its placement.
 set pmp_share [expr {263.3 + 100}]
 if {[current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $pmp_share}] [get_ports {pmp.*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $pmp_share}] [get_ports {pmp.*}]
 }
 if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max $pmp_share [get_ports {pmp.*}]
+  set_input_delay -clock clk_ports -max $pmp_share [get_ports {pmp.*}]
 }
 
 # M STAGE RESULTS INTO EXECUTE
@@ -227,14 +240,14 @@ set m_exc_share [expr {295.1 + 100}]
 set m_uncorr_share [expr {134.2 + 100}]
 set m_region_share [expr {115.7 + 100}]
 if {[current_design] eq "gs_lsu"} {
-  set_output_delay -clock clk -max $m_exc_share [get_ports {lsu.m_exc*}]
-  set_output_delay -clock clk -max $m_uncorr_share [get_ports {lsu.m_dtcm_uncorr}]
-  set_output_delay -clock clk -max $m_region_share [get_ports {lsu.m_region*}]
+  set_output_delay -clock clk_ports -max $m_exc_share [get_ports {lsu.m_exc*}]
+  set_output_delay -clock clk_ports -max $m_uncorr_share [get_ports {lsu.m_dtcm_uncorr}]
+  set_output_delay -clock clk_ports -max $m_region_share [get_ports {lsu.m_region*}]
 }
 if {[current_design] eq "gs_execute"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $m_exc_share}] [get_ports {lsu.m_exc*}]
-  set_input_delay -clock clk -max [expr {$clock_period - $m_uncorr_share}] [get_ports {lsu.m_dtcm_uncorr}]
-  set_input_delay -clock clk -max [expr {$clock_period - $m_region_share}] [get_ports {lsu.m_region*}]
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $m_exc_share}] [get_ports {lsu.m_exc*}]
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $m_uncorr_share}] [get_ports {lsu.m_dtcm_uncorr}]
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $m_region_share}] [get_ports {lsu.m_region*}]
 }
 
 # W STAGE INPUTS
@@ -281,33 +294,33 @@ set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.de
                  lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
 
 if {[current_design] eq "gs_writeback"} {
-  set_input_delay -clock clk -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
-  set_input_delay -clock clk -max $lsu_w_share [get_ports $lsu_w_ports]
-  set_input_delay -clock clk -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
-  set_input_delay -clock clk -max $ckpt_target_share [get_ports {ckpt.target*}]
-  set_output_delay -clock clk -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
-  set_input_delay -clock clk -max $m_packet_arrival [get_ports {wb.m_pkt*}]
-  set_input_delay -clock clk -max $m_take_arrival [get_ports {wb.m_take}]
+  set_input_delay -clock clk_ports -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
+  set_input_delay -clock clk_ports -max $lsu_w_share [get_ports $lsu_w_ports]
+  set_input_delay -clock clk_ports -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
+  set_input_delay -clock clk_ports -max $ckpt_target_share [get_ports {ckpt.target*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
+  set_input_delay -clock clk_ports -max $m_packet_arrival [get_ports {wb.m_pkt*}]
+  set_input_delay -clock clk_ports -max $m_take_arrival [get_ports {wb.m_take}]
 }
 if {[current_design] in {gs_writeback gs_lsu gs_checkpoint}} {
-  set_input_delay -clock clk -max $quiesce_share [get_ports quiesce_i]
+  set_input_delay -clock clk_ports -max $quiesce_share [get_ports quiesce_i]
 }
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
-  set_output_delay -clock clk -max [expr {$clock_period - $m_packet_arrival}] [get_ports {wb.m_pkt*}]
-  set_output_delay -clock clk -max [expr {$clock_period - $m_take_arrival}] [get_ports {wb.m_take}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_packet_arrival}] [get_ports {wb.m_pkt*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_take_arrival}] [get_ports {wb.m_take}]
 }
 if {[current_design] eq "gs_lsu"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
 }
 if {[current_design] eq "gs_checkpoint"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $ckpt_status_share}] \
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $ckpt_status_share}] \
       [get_ports {ckpt.journal_full ckpt.quiesced}]
-  set_output_delay -clock clk -max [expr {$clock_period - $ckpt_target_share}] [get_ports {ckpt.target*}]
-  set_input_delay -clock clk -max $arch_state_share [get_ports {ckpt.arch_state*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $ckpt_target_share}] [get_ports {ckpt.target*}]
+  set_input_delay -clock clk_ports -max $arch_state_share [get_ports {ckpt.arch_state*}]
 }
 if {[current_design] eq "gs_safety"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
 }
 
 # W STALL AND REDIRECT
@@ -327,17 +340,17 @@ set wb_stall_arrival 1200
 set pipe_glue 100
 set update_valid_share [expr {677.2 + 100}]
 if {[current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
 }
 if {[current_design] in {gs_decode gs_execute gs_lsu}} {
-  set_input_delay -clock clk -max [expr {$wb_stall_arrival + $pipe_glue}] \
+  set_input_delay -clock clk_ports -max [expr {$wb_stall_arrival + $pipe_glue}] \
       [get_ports {pipe.hold_w pipe.hold_m pipe.flush}]
 }
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk -max $update_valid_share [get_ports {fe.update_valid}]
+  set_output_delay -clock clk_ports -max $update_valid_share [get_ports {fe.update_valid}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
 }
 
 # SCRUBBER INIT DONE
@@ -348,14 +361,14 @@ if {[current_design] eq "gs_frontend"} {
 # scrubber is held to the same split.
 set init_done_share [expr {407.8 + 50}]
 if {[current_design] eq "gs_scrubber"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $init_done_share}] \
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $init_done_share}] \
       [get_ports {itcm_scrub.init_done dtcm_scrub.init_done itcm_window.init_done dtcm_window.init_done}]
 }
 if {[current_design] eq "gs_frontend" || [current_design] eq "gs_lsu"} {
-  set_input_delay -clock clk -max $init_done_share [get_ports {scrub.init_done}]
+  set_input_delay -clock clk_ports -max $init_done_share [get_ports {scrub.init_done}]
 }
 if {[current_design] eq "gs_safety"} {
-  set_input_delay -clock clk -max $init_done_share \
+  set_input_delay -clock clk_ports -max $init_done_share \
       [get_ports {safety.init_done itcm_window.init_done dtcm_window.init_done}]
 }
 
@@ -371,9 +384,17 @@ if {[current_design] eq "gs_safety"} {
 # request plus the 100 ps allowed for the gates of gs_core.
 set core_run_share [expr {489.4 + 100}]
 if {[current_design] eq "gs_safety"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $core_run_share}] [get_ports {safety.core_run}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $core_run_share}] [get_ports {safety.core_run}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max [expr {max($core_run_share, $quiesce_share) + $pipe_glue}] \
+  set_input_delay -clock clk_ports -max [expr {max($core_run_share, $quiesce_share) + $pipe_glue}] \
       [get_ports {ctrl.fetch_enable}]
 }
+
+# MINIMUM PORT DELAYS
+# The hold figures stay on clk_i, as they were before the port clock, because
+# the insertion delay at the fast corner is not known yet. They are set last
+# and added, because a set_input_delay or set_output_delay without -add_delay
+# removes the delays of every clock on its ports.
+set_input_delay  -clock clk -min $input_hold -add_delay [all_inputs -no_clocks]
+set_output_delay -clock clk -min [expr {-$output_hold}] -add_delay [all_outputs]

@@ -24,6 +24,15 @@ if {$::env(PNR_STAGE) eq "synth"} {
 
 set period [get_property [get_clocks clk] period]
 
+# Arrivals count from the edge at the port clock, which sits at the insertion
+# delay of the SDC, so a routed unit is charged only for the insertion delay of
+# its own tree beyond that figure
+set port_latency 0
+set output_path [lindex [find_timing_paths -path_delay max -to [all_outputs]] 0]
+if {$output_path ne ""} {
+  set port_latency [sta::format_time [$output_path target_clk_delay] 3]
+}
+
 proc bus_name {port} {
   regsub {\[[0-9]+\]$} [get_full_name $port] {}
 }
@@ -46,7 +55,7 @@ foreach port [all_outputs] {
     continue
   }
   set name [bus_name $port]
-  set arrival [end_arrival $path_end]
+  set arrival [expr {[end_arrival $path_end] - $port_latency}]
   if {![info exists output_arrival($name)] || $arrival > $output_arrival($name)} {
     set output_arrival($name) $arrival
     set output_start($name) [get_full_name [get_property $path_end startpoint]]
@@ -68,7 +77,7 @@ foreach port [all_inputs -no_clocks] {
   set name [bus_name $port]
   set path_end [lindex [find_timing_paths -path_delay max -from $port -to $flops] 0]
   if {$path_end ne ""} {
-    set latest [expr {[start_arrival $path_end] + [get_property $path_end slack]}]
+    set latest [expr {[start_arrival $path_end] + [get_property $path_end slack] - $port_latency}]
     if {![info exists input_latest($name)] || $latest < $input_latest($name)} {
       set input_latest($name) $latest
     }

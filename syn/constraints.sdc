@@ -12,6 +12,10 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # other side gets it the other way round. 230 ps is the insertion delay of the
 # M-to-W register in the gs_execute layout at CTS. Before CTS both clocks sit
 # 230 ps late, so the figures of a synthesized netlist do not change.
+# Figures below that were read from a routed netlist before the port clock
+# count from clk_i and include the insertion delay of that unit. They are
+# taken 230 ps earlier for an output and 230 ps later for an input, which is
+# what make pnr-ports now reports for the same layout.
 set clock_insertion 230
 create_clock -name clk_ports -period $clock_period
 set_clock_latency $clock_insertion [get_clocks clk]
@@ -68,7 +72,8 @@ if {[current_design] eq "gs_regfile"} {
 # take that figure plus 100 ps for the front end's placement.
 set fetch_packet_share [expr {140.8 + 100}]
 if {[current_design] eq "gs_frontend"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $fetch_packet_share}] [get_ports {fetch.pkt* fetch.valid}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $fetch_packet_share}] \
+      [get_ports {fetch.pkt* fetch.valid}]
 }
 if {[current_design] eq "gs_decode"} {
   set_input_delay -clock clk_ports -max $fetch_packet_share [get_ports {fetch.pkt* fetch.valid}]
@@ -77,36 +82,38 @@ if {[current_design] eq "gs_decode"} {
 # DECODE SIDE OF ITS NEIGHBOUR BUDGETS
 # gs_decode is held to the register file split above, and to the figures of
 # its routed netlist at a036b0d that the execute and writeback budgets below
-# take: the issue packet out by 408.5 ps, the forwarded X and W values in
-# 468.8 ps and 466.6 ps before the edge.
+# take: the issue packet out by 178.5 ps, the forwarded X and W values in
+# 698.8 ps and 696.6 ps before the edge.
 if {[current_design] eq "gs_decode"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $regfile_address_arrival}] \
       [get_ports {rf.raddr_a* rf.raddr_b*}]
   set_input_delay -clock clk_ports -max [expr {$clock_period - $regfile_data_required}] \
       [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - (358.5 + 50)}] [get_ports {issue.valid issue.pkt*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - (358.5 - $clock_insertion + 50)}] \
+      [get_ports {issue.valid issue.pkt*}]
   set decode_forward_x {}
   set decode_forward_w {}
   for {set bit 0} {$bit < 32} {incr bit} {
     lappend decode_forward_x [get_ports "fwd.x\[$bit\]"]
     lappend decode_forward_w [get_ports "fwd.w\[$bit\]"]
   }
-  set_input_delay -clock clk_ports -max [expr {$clock_period - (418.8 + 50)}] $decode_forward_x
-  set_input_delay -clock clk_ports -max [expr {$clock_period - (416.6 + 50)}] $decode_forward_w
+  set_input_delay -clock clk_ports -max [expr {$clock_period - (418.8 + $clock_insertion + 50)}] $decode_forward_x
+  set_input_delay -clock clk_ports -max [expr {$clock_period - (416.6 + $clock_insertion + 50)}] $decode_forward_w
 }
 
 # EXECUTE STAGE
 # The D-to-X register sits in gs_decode, so the whole X stage of gs_execute
 # hangs between its issue inputs and its outputs. The issue packet takes
-# gs_decode's routed arrival (358.5 ps, make pnr-ports UNIT=gs_decode) plus
-# the 50 ps neighbour margin used for the register file. The forwarded X value
-# (fwd.x bits 31 to 0) goes straight into the operand select in front of the
-# D-to-X register, and takes gs_decode's figure for that input (418.8 ps before
-# the edge) plus the same margin. The valid, rd and ready bits of fwd.x feed
-# the stall logic and keep the block budget.
+# gs_decode's routed arrival (358.5 ps from clk_i, make pnr-ports
+# UNIT=gs_decode) plus the 50 ps neighbour margin used for the register file.
+# The forwarded X value (fwd.x bits 31 to 0) goes straight into the operand
+# select in front of the D-to-X register, and takes gs_decode's figure for
+# that input (418.8 ps before the edge of clk_i) plus the same margin. The
+# valid, rd and ready bits of fwd.x feed the stall logic and keep the block
+# budget.
 if {[current_design] eq "gs_execute"} {
-  set decode_issue_arrival 358.5
-  set decode_forward_required 418.8
+  set decode_issue_arrival [expr {358.5 - $clock_insertion}]
+  set decode_forward_required [expr {418.8 + $clock_insertion}]
   set neighbour_margin 50
 
   set_input_delay -clock clk_ports -max [expr {$decode_issue_arrival + $neighbour_margin}] \
@@ -117,6 +124,24 @@ if {[current_design] eq "gs_execute"} {
     lappend forward_value [get_ports "fwd.x\[$bit\]"]
   }
   set_output_delay -clock clk_ports -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
+}
+
+# X REQUEST
+# gs_lsu checks the X address against its regions and drives the DTCM request
+# from it within the cycle, and at the block budget its DTCM port paths were
+# up to 127.6 ps short before placement. gs_execute forms the address and the
+# other request fields from the issue packet by 574.3 ps in its synthesized
+# netlist (make pnr-ports UNIT=gs_execute PNR_STAGE=synth, with the issue
+# packet at its split above). The request takes that figure plus 100 ps for
+# its placement, and gs_lsu takes the same split.
+set x_request_arrival [expr {574.3 + 100}]
+set x_request_ports {lsu.x_valid lsu.x_load lsu.x_store lsu.x_addr* lsu.x_size* lsu.x_unsigned
+                     lsu.x_store_data* lsu.x_uncorr}
+if {[current_design] eq "gs_execute"} {
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $x_request_arrival}] [get_ports $x_request_ports]
+}
+if {[current_design] eq "gs_lsu"} {
+  set_input_delay -clock clk_ports -max $x_request_arrival [get_ports $x_request_ports]
 }
 
 # REDIRECT PC
@@ -151,15 +176,16 @@ if {[current_design] eq "gs_writeback"} {
 # capture it in flops. Each port is split between the two units, and both
 # sides use the same split.
 # - The forwarded W value (fwd.w bits 31 to 0) takes gs_decode's routed figure
-#   of 416.6 ps before the edge (make pnr-ports UNIT=gs_decode) plus the 50 ps
-#   neighbour margin.
+#   of 416.6 ps before the edge of clk_i (make pnr-ports UNIT=gs_decode) plus
+#   the 50 ps neighbour margin.
 # - The register file write port takes 670.0 ps, the worst of rf.wen, rf.waddr
-#   and rf.wdata in the first routed gs_regfile (8ae739e), plus 50 ps.
+#   and rf.wdata in the first routed gs_regfile (8ae739e, from clk_i), plus
+#   50 ps.
 # - The commit ports of gs_checkpoint take 527.6 ps, the worst of them in its
 #   synthesized netlist (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth),
 #   plus 100 ps for its placement.
-set writeback_forward_share [expr {416.6 + 50}]
-set writeback_regfile_share [expr {670.0 + 50}]
+set writeback_forward_share [expr {416.6 + $clock_insertion + 50}]
+set writeback_regfile_share [expr {670.0 + $clock_insertion + 50}]
 set writeback_commit_share [expr {527.6 + 100}]
 set writeback_commit_ports {ckpt.commit ckpt.commit_close ckpt.commit_dev_load ckpt.commit_dev_rd
                             ckpt.commit_rd* ckpt.commit_rd_data* ckpt.commit_rd_we}
@@ -186,9 +212,9 @@ if {[current_design] eq "gs_checkpoint"} {
 # A rollback copies the committed bank of gs_checkpoint into gs_regfile, one
 # register a cycle, straight from the bank read. The port takes 611.6 ps, the
 # worst of rf.restore_en, rf.restore_addr and rf.restore_data in the first
-# routed gs_regfile (8ae739e), plus the 50 ps neighbour margin, and both sides
-# use the same split.
-set restore_share [expr {611.6 + 50}]
+# routed gs_regfile (8ae739e, from clk_i), plus the 50 ps neighbour margin, and
+# both sides use the same split.
+set restore_share [expr {611.6 + $clock_insertion + 50}]
 if {[current_design] eq "gs_checkpoint"} {
   set_output_delay -clock clk_ports -max $restore_share [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }
@@ -200,10 +226,10 @@ if {[current_design] eq "gs_regfile"} {
 # TCM READ DATA
 # The read data of both TCMs leaves the RAM macros and the bank select of
 # gs_tcm and goes on through the SEC-DED checks of gs_lsu and gs_frontend
-# within the cycle. Both readers take gs_tcm's routed arrival (972.7 ps, make
-# pnr-ports UNIT=gs_tcm) plus the 50 ps neighbour margin, and gs_tcm is held to
-# the same split.
-set tcm_read_share [expr {972.7 + 50}]
+# within the cycle. Both readers take gs_tcm's routed arrival (972.7 ps from
+# clk_i, make pnr-ports UNIT=gs_tcm) plus the 50 ps neighbour margin, and
+# gs_tcm is held to the same split.
+set tcm_read_share [expr {972.7 - $clock_insertion + 50}]
 if {[current_design] eq "gs_tcm"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $tcm_read_share}] [get_ports {port.rdata*}]
 }
@@ -228,26 +254,29 @@ if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
   set_input_delay -clock clk_ports -max $pmp_share [get_ports {pmp.*}]
 }
 
-# M STAGE RESULTS INTO EXECUTE
-# gs_execute captures the exception, region and uncorrectable flags of the
-# load in M in its M-to-W register without further logic. Each takes
-# gs_execute's own figure in its synthesized netlist (make pnr-ports
-# UNIT=gs_execute PNR_STAGE=synth) plus 100 ps: m_exc 295.1 ps, m_dtcm_uncorr
-# 134.2 ps and m_region 115.7 ps before the edge. The load data and
-# m_data_ready are left at the block budget, because they run on into the
-# forwarding path of gs_decode.
-set m_exc_share [expr {295.1 + 100}]
-set m_uncorr_share [expr {134.2 + 100}]
-set m_region_share [expr {115.7 + 100}]
+# M STAGE FLAGS
+# The exception, region and uncorrectable flags of the access in M go from
+# gs_lsu into the M-to-W register of gs_execute and on through wb.m_pkt into
+# the W flags of gs_writeback, all before the same edge. Each takes its
+# arrival in the synthesized gs_lsu (make pnr-ports UNIT=gs_lsu
+# PNR_STAGE=synth, with the TCM read data at its split above) plus 100 ps for
+# its placement, and gs_execute takes the same split. lsu.m_region leaves a
+# voted register at 145.8 ps. The valid bit of lsu.m_exc (1627.3 ps) and
+# lsu.m_dtcm_uncorr (1618.0 ps) wait for the double-error flag of the DTCM
+# read. The load data and m_data_ready are left at the block budget, because
+# they run on into the forwarding path of gs_decode.
+set m_region_arrival [expr {145.8 + 100}]
+set m_exc_arrival [expr {1627.3 + 100}]
+set m_uncorr_arrival [expr {1618.0 + 100}]
 if {[current_design] eq "gs_lsu"} {
-  set_output_delay -clock clk_ports -max $m_exc_share [get_ports {lsu.m_exc*}]
-  set_output_delay -clock clk_ports -max $m_uncorr_share [get_ports {lsu.m_dtcm_uncorr}]
-  set_output_delay -clock clk_ports -max $m_region_share [get_ports {lsu.m_region*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_exc_arrival}] [get_ports {lsu.m_exc*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_uncorr_arrival}] [get_ports {lsu.m_dtcm_uncorr}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_region_arrival}] [get_ports {lsu.m_region*}]
 }
 if {[current_design] eq "gs_execute"} {
-  set_input_delay -clock clk_ports -max [expr {$clock_period - $m_exc_share}] [get_ports {lsu.m_exc*}]
-  set_input_delay -clock clk_ports -max [expr {$clock_period - $m_uncorr_share}] [get_ports {lsu.m_dtcm_uncorr}]
-  set_input_delay -clock clk_ports -max [expr {$clock_period - $m_region_share}] [get_ports {lsu.m_region*}]
+  set_input_delay -clock clk_ports -max $m_exc_arrival [get_ports {lsu.m_exc*}]
+  set_input_delay -clock clk_ports -max $m_uncorr_arrival [get_ports {lsu.m_dtcm_uncorr}]
+  set_input_delay -clock clk_ports -max $m_region_arrival [get_ports {lsu.m_region*}]
 }
 
 # W STAGE INPUTS
@@ -257,7 +286,12 @@ if {[current_design] eq "gs_execute"} {
 # driving unit's synthesized netlist (make pnr-ports UNIT=<unit>
 # PNR_STAGE=synth) plus 100 ps for its placement, and the driver is held to
 # the same split.
-# - The M-to-W register of gs_execute (wb.pkt, wb.valid): 330.5 ps.
+# - The M-to-W register of gs_execute (wb.pkt, wb.valid): 331.1 ps, plus
+#   200 ps rather than 100 ps. The gs_execute layout at ddae796 reached wb.pkt
+#   625.1 ps after the edge of clk_i at CTS, about 230 ps of it in the clock
+#   tree, and gs_writeback keeps 748.6 ps before placement on its paths from
+#   wb.pkt even so (make pnr-sta UNIT=gs_writeback). wb.valid has no load in
+#   gs_writeback.
 # - The W results of gs_lsu (lsu.w_*, device return, bus error, stores_idle):
 #   542.6 ps.
 # - The journal and interval status of gs_checkpoint (journal_full,
@@ -273,23 +307,12 @@ if {[current_design] eq "gs_execute"} {
 # budget do not meet. The port arrives at 1049.3 ps in the synthesized
 # gs_checkpoint (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth), while
 # gs_writeback is timed with it at 941.2 ps.
-#
-# The packet leaving M (wb.m_pkt) and its load strobe (wb.m_take) are decoded
-# into the W flags ahead of the M-to-W edge, so these two are split from the
-# receiving side. gs_writeback takes its own latest arrival in its
-# synthesized netlist (make pnr-ports UNIT=gs_writeback PNR_STAGE=synth) less
-# 100 ps for its placement: 1806.6 ps for wb.m_pkt and 2122.5 ps for
-# wb.m_take. gs_execute is held to the same split. Note that wb.m_pkt carries
-# lsu.m_region, lsu.m_exc and lsu.m_dtcm_uncorr through gs_execute, so those
-# inputs of gs_execute must meet it as well.
-set wb_packet_share [expr {330.5 + 100}]
+set wb_packet_share [expr {331.1 + 200}]
 set lsu_w_share [expr {542.6 + 100}]
 set ckpt_status_share [expr {302.3 + 100}]
 set quiesce_share [expr {330.6 + 100}]
 set ckpt_target_share [expr {377.1 + 100}]
 set arch_state_share [expr {200.2 + 100}]
-set m_packet_arrival [expr {1806.6 - 100}]
-set m_take_arrival [expr {2122.5 - 100}]
 set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
                  lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
 
@@ -299,16 +322,12 @@ if {[current_design] eq "gs_writeback"} {
   set_input_delay -clock clk_ports -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
   set_input_delay -clock clk_ports -max $ckpt_target_share [get_ports {ckpt.target*}]
   set_output_delay -clock clk_ports -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
-  set_input_delay -clock clk_ports -max $m_packet_arrival [get_ports {wb.m_pkt*}]
-  set_input_delay -clock clk_ports -max $m_take_arrival [get_ports {wb.m_take}]
 }
 if {[current_design] in {gs_writeback gs_lsu gs_checkpoint}} {
   set_input_delay -clock clk_ports -max $quiesce_share [get_ports quiesce_i]
 }
 if {[current_design] eq "gs_execute"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_packet_arrival}] [get_ports {wb.m_pkt*}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_take_arrival}] [get_ports {wb.m_take}]
 }
 if {[current_design] eq "gs_lsu"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
@@ -321,6 +340,71 @@ if {[current_design] eq "gs_checkpoint"} {
 }
 if {[current_design] eq "gs_safety"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
+}
+
+# PACKET LEAVING M
+# gs_writeback decodes its W flags from wb.m_pkt and loads them with wb.m_take
+# at the edge where gs_execute loads the same packet into its M-to-W register.
+# gs_execute forms most of the packet from its X-to-M register and the region
+# bits from lsu.m_region, 272.6 ps at most in its synthesized netlist (make
+# pnr-ports UNIT=gs_execute PNR_STAGE=synth, with the M flags at their split
+# above), and the packet takes that figure plus 100 ps. The exception valid
+# bit and dtcm_uncorr follow the late M flags of gs_lsu through at most two
+# gates of gs_execute (1754.1 ps) and take that figure plus 100 ps, which
+# leaves gs_writeback 271.8 ps before placement (make pnr-ports
+# UNIT=gs_writeback PNR_STAGE=synth). wb.m_take follows pipe.hold_w through
+# gs_execute (1500.8 ps) and also takes 100 ps more.
+# The result, the exception cause and the exception value have no load in
+# gs_writeback, and the load data and the exception select reach them late, so
+# gs_execute may take the whole cycle for them. Should gs_writeback load them
+# later, its own input paths will fail.
+set m_packet_arrival [expr {272.6 + 100}]
+set m_flag_arrival [expr {1754.1 + 100}]
+set m_take_arrival [expr {1500.8 + 100}]
+
+# Fields of exec_pkt_t in wb.m_pkt from bit 0 up. The list must follow
+# gs_pkg, and the width check stops the SDC when it does not.
+set m_packet_fields {
+  parcel 16 dtcm_uncorr 1 rf_uncorr 1 itcm_fatal 1 exc_value 32 exc_cause 5 exc_valid 1 mem_region 3
+  mem_addr 32 store_data 32 rs1_val 32 result 32 ctrl 87 compressed 1 instr 32 npc 32 pc 32
+}
+
+proc m_packet_ports {fields names} {
+  set ports {}
+  set low 0
+  foreach {field width} $fields {
+    if {$field in $names} {
+      for {set bit $low} {$bit < $low + $width} {incr bit} {
+        lappend ports [get_ports "wb.m_pkt\[$bit\]"]
+      }
+    }
+    incr low $width
+  }
+  return $ports
+}
+
+if {[current_design] in {gs_execute gs_writeback}} {
+  set m_packet_width 0
+  foreach {field width} $m_packet_fields {
+    incr m_packet_width $width
+  }
+  if {[llength [get_ports {wb.m_pkt*}]] != $m_packet_width} {
+    error "wb.m_pkt is not $m_packet_width bits wide, so the field list no longer follows exec_pkt_t"
+  }
+  set m_flag_ports [m_packet_ports $m_packet_fields {exc_valid dtcm_uncorr}]
+  set m_unloaded_ports [m_packet_ports $m_packet_fields {result exc_cause exc_value}]
+}
+if {[current_design] eq "gs_execute"} {
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_packet_arrival}] [get_ports {wb.m_pkt*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_flag_arrival}] $m_flag_ports
+  set_output_delay -clock clk_ports -max 0 $m_unloaded_ports
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_take_arrival}] [get_ports {wb.m_take}]
+}
+if {[current_design] eq "gs_writeback"} {
+  set_input_delay -clock clk_ports -max $m_packet_arrival [get_ports {wb.m_pkt*}]
+  set_input_delay -clock clk_ports -max $m_flag_arrival $m_flag_ports
+  set_input_delay -clock clk_ports -max $clock_period $m_unloaded_ports
+  set_input_delay -clock clk_ports -max $m_take_arrival [get_ports {wb.m_take}]
 }
 
 # W STALL AND REDIRECT
@@ -356,10 +440,10 @@ if {[current_design] eq "gs_frontend"} {
 # SCRUBBER INIT DONE
 # init_done leaves a voted register of gs_scrubber and steers the TCM port
 # owners in gs_frontend and gs_lsu and the APB answers of gs_safety within the
-# cycle. Every reader takes the scrubber's routed arrival (407.8 ps, make
-# pnr-ports UNIT=gs_scrubber) plus the 50 ps neighbour margin, and the
+# cycle. Every reader takes the scrubber's routed arrival (407.8 ps from clk_i,
+# make pnr-ports UNIT=gs_scrubber) plus the 50 ps neighbour margin, and the
 # scrubber is held to the same split.
-set init_done_share [expr {407.8 + 50}]
+set init_done_share [expr {407.8 - $clock_insertion + 50}]
 if {[current_design] eq "gs_scrubber"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $init_done_share}] \
       [get_ports {itcm_scrub.init_done dtcm_scrub.init_done itcm_window.init_done dtcm_window.init_done}]

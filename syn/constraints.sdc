@@ -243,10 +243,12 @@ if {[current_design] eq "gs_frontend"} {
 # PMP CONFIGURATION
 # The PMP entries and the privilege levels come straight from CSR registers in
 # gs_writeback, and gs_lsu and gs_frontend check every access against them
-# within the cycle. The latest of these outputs is pmp.data_priv at 263.3 ps
-# in the synthesized gs_writeback (make pnr-ports UNIT=gs_writeback
-# PNR_STAGE=synth), and the split adds 100 ps for its placement.
-set pmp_share [expr {263.3 + 100}]
+# within the cycle. The latest of these outputs is pmp.addr at 410.3 ps in the
+# synthesized gs_writeback (make pnr-ports UNIT=gs_writeback PNR_STAGE=synth),
+# where a PMP write that takes effect passes one select, and the split adds
+# 100 ps for its placement. Before placement gs_lsu keeps 806.5 ps on these
+# inputs and gs_frontend 940.1 ps.
+set pmp_share [expr {410.3 + 100}]
 if {[current_design] eq "gs_writeback"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $pmp_share}] [get_ports {pmp.*}]
 }
@@ -296,10 +298,11 @@ if {[current_design] eq "gs_execute"} {
 #   542.6 ps.
 # - The journal and interval status of gs_checkpoint (journal_full,
 #   quiesced): 302.3 ps.
-# - The restore target of gs_checkpoint (ckpt.target): 377.1 ps from its
-#   capture register. Part of it is ckpt.arch_state from the CSR registers of
-#   gs_writeback passed straight through, so that port takes gs_writeback's
-#   200.2 ps plus 100 ps in the other direction.
+# - The architectural state of gs_writeback (ckpt.arch_state) in the other
+#   direction: 719.5 ps from its CSR event register. gs_checkpoint passes it
+#   straight on to the restore target (ckpt.target) in 77.8 ps, which takes
+#   that path plus another 100 ps because it is later than the 377.1 ps of
+#   the capture register of gs_checkpoint (make pnr-sta UNIT=gs_checkpoint).
 # - The quiesce request of gs_safety (330.6 ps), which gs_core passes on
 #   without logic. gs_lsu and gs_checkpoint take the same split.
 # ckpt.rollback keeps the block budget, because gs_checkpoint forms it from
@@ -311,8 +314,8 @@ set wb_packet_share [expr {331.1 + 200}]
 set lsu_w_share [expr {542.6 + 100}]
 set ckpt_status_share [expr {302.3 + 100}]
 set quiesce_share [expr {330.6 + 100}]
-set ckpt_target_share [expr {377.1 + 100}]
-set arch_state_share [expr {200.2 + 100}]
+set arch_state_share [expr {719.5 + 100}]
+set ckpt_target_share [expr {$arch_state_share + 77.8 + 100}]
 set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
                  lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
 

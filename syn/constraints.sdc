@@ -263,13 +263,13 @@ if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
 # arrival in the synthesized gs_lsu (make pnr-ports UNIT=gs_lsu
 # PNR_STAGE=synth, with the TCM read data at its split above) plus 100 ps for
 # its placement, and gs_execute takes the same split. lsu.m_region leaves a
-# voted register at 145.8 ps. The valid bit of lsu.m_exc (1627.3 ps) and
-# lsu.m_dtcm_uncorr (1618.0 ps) wait for the double-error flag of the DTCM
+# voted register at 149.3 ps. The valid bit of lsu.m_exc (1550.0 ps) and
+# lsu.m_dtcm_uncorr (1505.9 ps) wait for the double-error flag of the DTCM
 # read. The load data and m_data_ready are left at the block budget, because
 # they run on into the forwarding path of gs_decode.
-set m_region_arrival [expr {145.8 + 100}]
-set m_exc_arrival [expr {1627.3 + 100}]
-set m_uncorr_arrival [expr {1618.0 + 100}]
+set m_region_arrival [expr {149.3 + 100}]
+set m_exc_arrival [expr {1550.0 + 100}]
+set m_uncorr_arrival [expr {1505.9 + 100}]
 if {[current_design] eq "gs_lsu"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $m_exc_arrival}] [get_ports {lsu.m_exc*}]
   set_output_delay -clock clk_ports -max [expr {$clock_period - $m_uncorr_arrival}] [get_ports {lsu.m_dtcm_uncorr}]
@@ -349,20 +349,20 @@ if {[current_design] eq "gs_safety"} {
 # gs_writeback decodes its W flags from wb.m_pkt and loads them with wb.m_take
 # at the edge where gs_execute loads the same packet into its M-to-W register.
 # gs_execute forms most of the packet from its X-to-M register and the region
-# bits from lsu.m_region, 272.6 ps at most in its synthesized netlist (make
+# bits from lsu.m_region, 276.1 ps at most in its synthesized netlist (make
 # pnr-ports UNIT=gs_execute PNR_STAGE=synth, with the M flags at their split
 # above), and the packet takes that figure plus 100 ps. The exception valid
 # bit and dtcm_uncorr follow the late M flags of gs_lsu through at most two
-# gates of gs_execute (1754.1 ps) and take that figure plus 100 ps, which
-# leaves gs_writeback 271.8 ps before placement (make pnr-ports
+# gates of gs_execute (1676.8 ps) and take that figure plus 100 ps, which
+# leaves gs_writeback 349.1 ps before placement (make pnr-ports
 # UNIT=gs_writeback PNR_STAGE=synth). wb.m_take follows pipe.hold_w through
 # gs_execute (1500.8 ps) and also takes 100 ps more.
 # The result, the exception cause and the exception value have no load in
 # gs_writeback, and the load data and the exception select reach them late, so
 # gs_execute may take the whole cycle for them. Should gs_writeback load them
 # later, its own input paths will fail.
-set m_packet_arrival [expr {272.6 + 100}]
-set m_flag_arrival [expr {1754.1 + 100}]
+set m_packet_arrival [expr {276.1 + 100}]
+set m_flag_arrival [expr {1676.8 + 100}]
 set m_take_arrival [expr {1500.8 + 100}]
 
 # Fields of exec_pkt_t in wb.m_pkt from bit 0 up. The list must follow

@@ -2,6 +2,25 @@
 set clock_period 2353
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# PORT CLOCK
+# The maximum port delays are set on a virtual clock (clk_ports) whose source
+# latency is the insertion delay of the clock tree, and clk carries the same
+# figure as ideal latency until the tree is built. A port budget then counts
+# from the clock at the flops on both sides. With the delays on clk_i itself,
+# the propagated clock after CTS takes the insertion delay from every output
+# of a laid-out unit and gives it to every input, while the neighbour on the
+# other side gets it the other way round. 230 ps is the insertion delay of the
+# M-to-W register in the gs_execute layout at CTS. Before CTS both clocks sit
+# 230 ps late, so the figures of a synthesized netlist do not change.
+# Figures below that were read from a routed netlist before the port clock
+# count from clk_i and include the insertion delay of that unit. They are
+# taken 230 ps earlier for an output and 230 ps later for an input, which is
+# what make pnr-ports now reports for the same layout.
+set clock_insertion 230
+create_clock -name clk_ports -period $clock_period
+set_clock_latency $clock_insertion [get_clocks clk]
+set_clock_latency -source $clock_insertion [get_clocks clk_ports]
+
 # PORT BUDGETS
 # The SoC fabric registers both sides of every port, the straps, irq_i and
 # the reset included, and takes 40% of the cycle at the slow corner. The
@@ -12,10 +31,8 @@ set fabric_share [expr {0.40 * $clock_period}]
 set input_hold 30
 set output_hold 20
 
-set_input_delay  -clock clk -max $fabric_share [all_inputs -no_clocks]
-set_input_delay  -clock clk -min $input_hold [all_inputs -no_clocks]
-set_output_delay -clock clk -max $fabric_share [all_outputs]
-set_output_delay -clock clk -min [expr {-$output_hold}] [all_outputs]
+set_input_delay  -clock clk_ports -max $fabric_share [all_inputs -no_clocks]
+set_output_delay -clock clk_ports -max $fabric_share [all_outputs]
 
 # ASYNCHRONOUS INPUT
 # pps_i is not timed into the first flops of its synchronizer (meta_q in
@@ -42,8 +59,8 @@ if {[llength $pps_first_flops] > 0} {
 set regfile_address_arrival 500
 set regfile_data_required 350
 if {[current_design] eq "gs_regfile"} {
-  set_input_delay -clock clk -max $regfile_address_arrival [get_ports {rf.raddr_a* rf.raddr_b*}]
-  set_output_delay -clock clk -max $regfile_data_required \
+  set_input_delay -clock clk_ports -max $regfile_address_arrival [get_ports {rf.raddr_a* rf.raddr_b*}]
+  set_output_delay -clock clk_ports -max $regfile_data_required \
       [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
 }
 
@@ -55,55 +72,76 @@ if {[current_design] eq "gs_regfile"} {
 # take that figure plus 100 ps for the front end's placement.
 set fetch_packet_share [expr {140.8 + 100}]
 if {[current_design] eq "gs_frontend"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $fetch_packet_share}] [get_ports {fetch.pkt* fetch.valid}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $fetch_packet_share}] \
+      [get_ports {fetch.pkt* fetch.valid}]
 }
 if {[current_design] eq "gs_decode"} {
-  set_input_delay -clock clk -max $fetch_packet_share [get_ports {fetch.pkt* fetch.valid}]
+  set_input_delay -clock clk_ports -max $fetch_packet_share [get_ports {fetch.pkt* fetch.valid}]
 }
 
 # DECODE SIDE OF ITS NEIGHBOUR BUDGETS
 # gs_decode is held to the register file split above, and to the figures of
 # its routed netlist at a036b0d that the execute and writeback budgets below
-# take: the issue packet out by 408.5 ps, the forwarded X and W values in
-# 468.8 ps and 466.6 ps before the edge.
+# take: the issue packet out by 178.5 ps, the forwarded X and W values in
+# 698.8 ps and 696.6 ps before the edge.
 if {[current_design] eq "gs_decode"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $regfile_address_arrival}] \
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $regfile_address_arrival}] \
       [get_ports {rf.raddr_a* rf.raddr_b*}]
-  set_input_delay -clock clk -max [expr {$clock_period - $regfile_data_required}] \
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $regfile_data_required}] \
       [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
-  set_output_delay -clock clk -max [expr {$clock_period - (358.5 + 50)}] [get_ports {issue.valid issue.pkt*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - (358.5 - $clock_insertion + 50)}] \
+      [get_ports {issue.valid issue.pkt*}]
   set decode_forward_x {}
   set decode_forward_w {}
   for {set bit 0} {$bit < 32} {incr bit} {
     lappend decode_forward_x [get_ports "fwd.x\[$bit\]"]
     lappend decode_forward_w [get_ports "fwd.w\[$bit\]"]
   }
-  set_input_delay -clock clk -max [expr {$clock_period - (418.8 + 50)}] $decode_forward_x
-  set_input_delay -clock clk -max [expr {$clock_period - (416.6 + 50)}] $decode_forward_w
+  set_input_delay -clock clk_ports -max [expr {$clock_period - (418.8 + $clock_insertion + 50)}] $decode_forward_x
+  set_input_delay -clock clk_ports -max [expr {$clock_period - (416.6 + $clock_insertion + 50)}] $decode_forward_w
 }
 
 # EXECUTE STAGE
 # The D-to-X register sits in gs_decode, so the whole X stage of gs_execute
 # hangs between its issue inputs and its outputs. The issue packet takes
-# gs_decode's routed arrival (358.5 ps, make pnr-ports UNIT=gs_decode) plus
-# the 50 ps neighbour margin used for the register file. The forwarded X value
-# (fwd.x bits 31 to 0) goes straight into the operand select in front of the
-# D-to-X register, and takes gs_decode's figure for that input (418.8 ps before
-# the edge) plus the same margin. The valid, rd and ready bits of fwd.x feed
-# the stall logic and keep the block budget.
+# gs_decode's routed arrival (358.5 ps from clk_i, make pnr-ports
+# UNIT=gs_decode) plus the 50 ps neighbour margin used for the register file.
+# The forwarded X value (fwd.x bits 31 to 0) goes straight into the operand
+# select in front of the D-to-X register, and takes gs_decode's figure for
+# that input (418.8 ps before the edge of clk_i) plus the same margin. The
+# valid, rd and ready bits of fwd.x feed the stall logic and keep the block
+# budget.
 if {[current_design] eq "gs_execute"} {
-  set decode_issue_arrival 358.5
-  set decode_forward_required 418.8
+  set decode_issue_arrival [expr {358.5 - $clock_insertion}]
+  set decode_forward_required [expr {418.8 + $clock_insertion}]
   set neighbour_margin 50
 
-  set_input_delay -clock clk -max [expr {$decode_issue_arrival + $neighbour_margin}] \
+  set_input_delay -clock clk_ports -max [expr {$decode_issue_arrival + $neighbour_margin}] \
       [get_ports {issue.valid issue.pkt*}]
 
   set forward_value {}
   for {set bit 0} {$bit < 32} {incr bit} {
     lappend forward_value [get_ports "fwd.x\[$bit\]"]
   }
-  set_output_delay -clock clk -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
+  set_output_delay -clock clk_ports -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
+}
+
+# X REQUEST
+# gs_lsu checks the X address against its regions and drives the DTCM request
+# from it within the cycle, and at the block budget its DTCM port paths were
+# up to 127.6 ps short before placement. gs_execute forms the address and the
+# other request fields from the issue packet by 574.3 ps in its synthesized
+# netlist (make pnr-ports UNIT=gs_execute PNR_STAGE=synth, with the issue
+# packet at its split above). The request takes that figure plus 100 ps for
+# its placement, and gs_lsu takes the same split.
+set x_request_arrival [expr {574.3 + 100}]
+set x_request_ports {lsu.x_valid lsu.x_load lsu.x_store lsu.x_addr* lsu.x_size* lsu.x_unsigned
+                     lsu.x_store_data* lsu.x_uncorr}
+if {[current_design] eq "gs_execute"} {
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $x_request_arrival}] [get_ports $x_request_ports]
+}
+if {[current_design] eq "gs_lsu"} {
+  set_input_delay -clock clk_ports -max $x_request_arrival [get_ports $x_request_ports]
 }
 
 # REDIRECT PC
@@ -118,10 +156,10 @@ if {[current_design] eq "gs_execute"} {
 # the share given to it.
 set redirect_pc_share [expr {125.5 + 100}]
 if {[current_design] eq "gs_execute" || [current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk -max $redirect_pc_share [get_ports {redirect_pc_o*}]
+  set_output_delay -clock clk_ports -max $redirect_pc_share [get_ports {redirect_pc_o*}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
 }
 
 # COMMIT TRACE
@@ -138,15 +176,16 @@ if {[current_design] eq "gs_writeback"} {
 # capture it in flops. Each port is split between the two units, and both
 # sides use the same split.
 # - The forwarded W value (fwd.w bits 31 to 0) takes gs_decode's routed figure
-#   of 416.6 ps before the edge (make pnr-ports UNIT=gs_decode) plus the 50 ps
-#   neighbour margin.
+#   of 416.6 ps before the edge of clk_i (make pnr-ports UNIT=gs_decode) plus
+#   the 50 ps neighbour margin.
 # - The register file write port takes 670.0 ps, the worst of rf.wen, rf.waddr
-#   and rf.wdata in the first routed gs_regfile (8ae739e), plus 50 ps.
+#   and rf.wdata in the first routed gs_regfile (8ae739e, from clk_i), plus
+#   50 ps.
 # - The commit ports of gs_checkpoint take 527.6 ps, the worst of them in its
 #   synthesized netlist (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth),
 #   plus 100 ps for its placement.
-set writeback_forward_share [expr {416.6 + 50}]
-set writeback_regfile_share [expr {670.0 + 50}]
+set writeback_forward_share [expr {416.6 + $clock_insertion + 50}]
+set writeback_regfile_share [expr {670.0 + $clock_insertion + 50}]
 set writeback_commit_share [expr {527.6 + 100}]
 set writeback_commit_ports {ckpt.commit ckpt.commit_close ckpt.commit_dev_load ckpt.commit_dev_rd
                             ckpt.commit_rd* ckpt.commit_rd_data* ckpt.commit_rd_we}
@@ -156,16 +195,16 @@ if {[current_design] eq "gs_writeback"} {
   for {set bit 0} {$bit < 32} {incr bit} {
     lappend forward_value [get_ports "fwd.w\[$bit\]"]
   }
-  set_output_delay -clock clk -max $writeback_forward_share $forward_value
-  set_output_delay -clock clk -max $writeback_regfile_share [get_ports {rf.wen rf.waddr* rf.wdata*}]
-  set_output_delay -clock clk -max $writeback_commit_share [get_ports $writeback_commit_ports]
+  set_output_delay -clock clk_ports -max $writeback_forward_share $forward_value
+  set_output_delay -clock clk_ports -max $writeback_regfile_share [get_ports {rf.wen rf.waddr* rf.wdata*}]
+  set_output_delay -clock clk_ports -max $writeback_commit_share [get_ports $writeback_commit_ports]
 }
 if {[current_design] eq "gs_regfile"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $writeback_regfile_share}] \
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $writeback_regfile_share}] \
       [get_ports {rf.wen rf.waddr* rf.wdata*}]
 }
 if {[current_design] eq "gs_checkpoint"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $writeback_commit_share}] \
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $writeback_commit_share}] \
       [get_ports $writeback_commit_ports]
 }
 
@@ -173,68 +212,73 @@ if {[current_design] eq "gs_checkpoint"} {
 # A rollback copies the committed bank of gs_checkpoint into gs_regfile, one
 # register a cycle, straight from the bank read. The port takes 611.6 ps, the
 # worst of rf.restore_en, rf.restore_addr and rf.restore_data in the first
-# routed gs_regfile (8ae739e), plus the 50 ps neighbour margin, and both sides
-# use the same split.
-set restore_share [expr {611.6 + 50}]
+# routed gs_regfile (8ae739e, from clk_i), plus the 50 ps neighbour margin, and
+# both sides use the same split.
+set restore_share [expr {611.6 + $clock_insertion + 50}]
 if {[current_design] eq "gs_checkpoint"} {
-  set_output_delay -clock clk -max $restore_share [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
+  set_output_delay -clock clk_ports -max $restore_share [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }
 if {[current_design] eq "gs_regfile"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $restore_share}] \
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $restore_share}] \
       [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }
 
 # TCM READ DATA
 # The read data of both TCMs leaves the RAM macros and the bank select of
 # gs_tcm and goes on through the SEC-DED checks of gs_lsu and gs_frontend
-# within the cycle. Both readers take gs_tcm's routed arrival (972.7 ps, make
-# pnr-ports UNIT=gs_tcm) plus the 50 ps neighbour margin, and gs_tcm is held to
-# the same split.
-set tcm_read_share [expr {972.7 + 50}]
+# within the cycle. Both readers take gs_tcm's routed arrival (972.7 ps from
+# clk_i, make pnr-ports UNIT=gs_tcm) plus the 50 ps neighbour margin, and
+# gs_tcm is held to the same split.
+set tcm_read_share [expr {972.7 - $clock_insertion + 50}]
 if {[current_design] eq "gs_tcm"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $tcm_read_share}] [get_ports {port.rdata*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $tcm_read_share}] [get_ports {port.rdata*}]
 }
 if {[current_design] eq "gs_lsu"} {
-  set_input_delay -clock clk -max $tcm_read_share [get_ports {dtcm.rdata*}]
+  set_input_delay -clock clk_ports -max $tcm_read_share [get_ports {dtcm.rdata*}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max $tcm_read_share [get_ports {itcm.rdata*}]
+  set_input_delay -clock clk_ports -max $tcm_read_share [get_ports {itcm.rdata*}]
 }
 
 # PMP CONFIGURATION
 # The PMP entries and the privilege levels come straight from CSR registers in
 # gs_writeback, and gs_lsu and gs_frontend check every access against them
-# within the cycle. The latest of these outputs is pmp.data_priv at 263.3 ps
-# in the synthesized gs_writeback (make pnr-ports UNIT=gs_writeback
-# PNR_STAGE=synth), and the split adds 100 ps for its placement.
-set pmp_share [expr {263.3 + 100}]
+# within the cycle. The latest of these outputs is pmp.addr at 410.3 ps in the
+# synthesized gs_writeback (make pnr-ports UNIT=gs_writeback PNR_STAGE=synth),
+# where a PMP write that takes effect passes one select, and the split adds
+# 100 ps for its placement. Before placement gs_lsu keeps 806.5 ps on these
+# inputs and gs_frontend 940.1 ps.
+set pmp_share [expr {410.3 + 100}]
 if {[current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $pmp_share}] [get_ports {pmp.*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $pmp_share}] [get_ports {pmp.*}]
 }
 if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max $pmp_share [get_ports {pmp.*}]
+  set_input_delay -clock clk_ports -max $pmp_share [get_ports {pmp.*}]
 }
 
-# M STAGE RESULTS INTO EXECUTE
-# gs_execute captures the exception, region and uncorrectable flags of the
-# load in M in its M-to-W register without further logic. Each takes
-# gs_execute's own figure in its synthesized netlist (make pnr-ports
-# UNIT=gs_execute PNR_STAGE=synth) plus 100 ps: m_exc 295.1 ps, m_dtcm_uncorr
-# 134.2 ps and m_region 115.7 ps before the edge. The load data and
-# m_data_ready are left at the block budget, because they run on into the
-# forwarding path of gs_decode.
-set m_exc_share [expr {295.1 + 100}]
-set m_uncorr_share [expr {134.2 + 100}]
-set m_region_share [expr {115.7 + 100}]
+# M STAGE FLAGS
+# The exception, region and uncorrectable flags of the access in M go from
+# gs_lsu into the M-to-W register of gs_execute and on through wb.m_pkt into
+# the W flags of gs_writeback, all before the same edge. Each takes its
+# arrival in the synthesized gs_lsu (make pnr-ports UNIT=gs_lsu
+# PNR_STAGE=synth, with the TCM read data at its split above) plus 100 ps for
+# its placement, and gs_execute takes the same split. lsu.m_region leaves a
+# voted register at 149.3 ps. The valid bit of lsu.m_exc (1550.0 ps) and
+# lsu.m_dtcm_uncorr (1505.9 ps) wait for the double-error flag of the DTCM
+# read. The load data and m_data_ready are left at the block budget, because
+# they run on into the forwarding path of gs_decode.
+set m_region_arrival [expr {149.3 + 100}]
+set m_exc_arrival [expr {1550.0 + 100}]
+set m_uncorr_arrival [expr {1505.9 + 100}]
 if {[current_design] eq "gs_lsu"} {
-  set_output_delay -clock clk -max $m_exc_share [get_ports {lsu.m_exc*}]
-  set_output_delay -clock clk -max $m_uncorr_share [get_ports {lsu.m_dtcm_uncorr}]
-  set_output_delay -clock clk -max $m_region_share [get_ports {lsu.m_region*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_exc_arrival}] [get_ports {lsu.m_exc*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_uncorr_arrival}] [get_ports {lsu.m_dtcm_uncorr}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_region_arrival}] [get_ports {lsu.m_region*}]
 }
 if {[current_design] eq "gs_execute"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $m_exc_share}] [get_ports {lsu.m_exc*}]
-  set_input_delay -clock clk -max [expr {$clock_period - $m_uncorr_share}] [get_ports {lsu.m_dtcm_uncorr}]
-  set_input_delay -clock clk -max [expr {$clock_period - $m_region_share}] [get_ports {lsu.m_region*}]
+  set_input_delay -clock clk_ports -max $m_exc_arrival [get_ports {lsu.m_exc*}]
+  set_input_delay -clock clk_ports -max $m_uncorr_arrival [get_ports {lsu.m_dtcm_uncorr}]
+  set_input_delay -clock clk_ports -max $m_region_arrival [get_ports {lsu.m_region*}]
 }
 
 # W STAGE INPUTS
@@ -244,15 +288,21 @@ if {[current_design] eq "gs_execute"} {
 # driving unit's synthesized netlist (make pnr-ports UNIT=<unit>
 # PNR_STAGE=synth) plus 100 ps for its placement, and the driver is held to
 # the same split.
-# - The M-to-W register of gs_execute (wb.pkt, wb.valid): 330.5 ps.
+# - The M-to-W register of gs_execute (wb.pkt, wb.valid): 331.1 ps, plus
+#   200 ps rather than 100 ps. The gs_execute layout at ddae796 reached wb.pkt
+#   625.1 ps after the edge of clk_i at CTS, about 230 ps of it in the clock
+#   tree, and gs_writeback keeps 748.6 ps before placement on its paths from
+#   wb.pkt even so (make pnr-sta UNIT=gs_writeback). wb.valid has no load in
+#   gs_writeback.
 # - The W results of gs_lsu (lsu.w_*, device return, bus error, stores_idle):
 #   542.6 ps.
 # - The journal and interval status of gs_checkpoint (journal_full,
 #   quiesced): 302.3 ps.
-# - The restore target of gs_checkpoint (ckpt.target): 377.1 ps from its
-#   capture register. Part of it is ckpt.arch_state from the CSR registers of
-#   gs_writeback passed straight through, so that port takes gs_writeback's
-#   200.2 ps plus 100 ps in the other direction.
+# - The architectural state of gs_writeback (ckpt.arch_state) in the other
+#   direction: 719.5 ps from its CSR event register. gs_checkpoint passes it
+#   straight on to the restore target (ckpt.target) in 77.8 ps, which takes
+#   that path plus another 100 ps because it is later than the 377.1 ps of
+#   the capture register of gs_checkpoint (make pnr-sta UNIT=gs_checkpoint).
 # - The quiesce request of gs_safety (330.6 ps), which gs_core passes on
 #   without logic. gs_lsu and gs_checkpoint take the same split.
 # ckpt.rollback keeps the block budget, because gs_checkpoint forms it from
@@ -260,54 +310,104 @@ if {[current_design] eq "gs_execute"} {
 # budget do not meet. The port arrives at 1049.3 ps in the synthesized
 # gs_checkpoint (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth), while
 # gs_writeback is timed with it at 941.2 ps.
-#
-# The packet leaving M (wb.m_pkt) and its load strobe (wb.m_take) are decoded
-# into the W flags ahead of the M-to-W edge, so these two are split from the
-# receiving side. gs_writeback takes its own latest arrival in its
-# synthesized netlist (make pnr-ports UNIT=gs_writeback PNR_STAGE=synth) less
-# 100 ps for its placement: 1806.6 ps for wb.m_pkt and 2122.5 ps for
-# wb.m_take. gs_execute is held to the same split. Note that wb.m_pkt carries
-# lsu.m_region, lsu.m_exc and lsu.m_dtcm_uncorr through gs_execute, so those
-# inputs of gs_execute must meet it as well.
-set wb_packet_share [expr {330.5 + 100}]
+set wb_packet_share [expr {331.1 + 200}]
 set lsu_w_share [expr {542.6 + 100}]
 set ckpt_status_share [expr {302.3 + 100}]
 set quiesce_share [expr {330.6 + 100}]
-set ckpt_target_share [expr {377.1 + 100}]
-set arch_state_share [expr {200.2 + 100}]
-set m_packet_arrival [expr {1806.6 - 100}]
-set m_take_arrival [expr {2122.5 - 100}]
+set arch_state_share [expr {719.5 + 100}]
+set ckpt_target_share [expr {$arch_state_share + 77.8 + 100}]
 set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
                  lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
 
 if {[current_design] eq "gs_writeback"} {
-  set_input_delay -clock clk -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
-  set_input_delay -clock clk -max $lsu_w_share [get_ports $lsu_w_ports]
-  set_input_delay -clock clk -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
-  set_input_delay -clock clk -max $ckpt_target_share [get_ports {ckpt.target*}]
-  set_output_delay -clock clk -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
-  set_input_delay -clock clk -max $m_packet_arrival [get_ports {wb.m_pkt*}]
-  set_input_delay -clock clk -max $m_take_arrival [get_ports {wb.m_take}]
+  set_input_delay -clock clk_ports -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
+  set_input_delay -clock clk_ports -max $lsu_w_share [get_ports $lsu_w_ports]
+  set_input_delay -clock clk_ports -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
+  set_input_delay -clock clk_ports -max $ckpt_target_share [get_ports {ckpt.target*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
 }
 if {[current_design] in {gs_writeback gs_lsu gs_checkpoint}} {
-  set_input_delay -clock clk -max $quiesce_share [get_ports quiesce_i]
+  set_input_delay -clock clk_ports -max $quiesce_share [get_ports quiesce_i]
 }
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
-  set_output_delay -clock clk -max [expr {$clock_period - $m_packet_arrival}] [get_ports {wb.m_pkt*}]
-  set_output_delay -clock clk -max [expr {$clock_period - $m_take_arrival}] [get_ports {wb.m_take}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
 }
 if {[current_design] eq "gs_lsu"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
 }
 if {[current_design] eq "gs_checkpoint"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $ckpt_status_share}] \
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $ckpt_status_share}] \
       [get_ports {ckpt.journal_full ckpt.quiesced}]
-  set_output_delay -clock clk -max [expr {$clock_period - $ckpt_target_share}] [get_ports {ckpt.target*}]
-  set_input_delay -clock clk -max $arch_state_share [get_ports {ckpt.arch_state*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $ckpt_target_share}] [get_ports {ckpt.target*}]
+  set_input_delay -clock clk_ports -max $arch_state_share [get_ports {ckpt.arch_state*}]
 }
 if {[current_design] eq "gs_safety"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
+}
+
+# PACKET LEAVING M
+# gs_writeback decodes its W flags from wb.m_pkt and loads them with wb.m_take
+# at the edge where gs_execute loads the same packet into its M-to-W register.
+# gs_execute forms most of the packet from its X-to-M register and the region
+# bits from lsu.m_region, 276.1 ps at most in its synthesized netlist (make
+# pnr-ports UNIT=gs_execute PNR_STAGE=synth, with the M flags at their split
+# above), and the packet takes that figure plus 100 ps. The exception valid
+# bit and dtcm_uncorr follow the late M flags of gs_lsu through at most two
+# gates of gs_execute (1676.8 ps) and take that figure plus 100 ps, which
+# leaves gs_writeback 349.1 ps before placement (make pnr-ports
+# UNIT=gs_writeback PNR_STAGE=synth). wb.m_take follows pipe.hold_w through
+# gs_execute (1500.8 ps) and also takes 100 ps more.
+# The result, the exception cause and the exception value have no load in
+# gs_writeback, and the load data and the exception select reach them late, so
+# gs_execute may take the whole cycle for them. Should gs_writeback load them
+# later, its own input paths will fail.
+set m_packet_arrival [expr {276.1 + 100}]
+set m_flag_arrival [expr {1676.8 + 100}]
+set m_take_arrival [expr {1500.8 + 100}]
+
+# Fields of exec_pkt_t in wb.m_pkt from bit 0 up. The list must follow
+# gs_pkg, and the width check stops the SDC when it does not.
+set m_packet_fields {
+  parcel 16 dtcm_uncorr 1 rf_uncorr 1 itcm_fatal 1 exc_value 32 exc_cause 5 exc_valid 1 mem_region 3
+  mem_addr 32 store_data 32 rs1_val 32 result 32 ctrl 87 compressed 1 instr 32 npc 32 pc 32
+}
+
+proc m_packet_ports {fields names} {
+  set ports {}
+  set low 0
+  foreach {field width} $fields {
+    if {$field in $names} {
+      for {set bit $low} {$bit < $low + $width} {incr bit} {
+        lappend ports [get_ports "wb.m_pkt\[$bit\]"]
+      }
+    }
+    incr low $width
+  }
+  return $ports
+}
+
+if {[current_design] in {gs_execute gs_writeback}} {
+  set m_packet_width 0
+  foreach {field width} $m_packet_fields {
+    incr m_packet_width $width
+  }
+  if {[llength [get_ports {wb.m_pkt*}]] != $m_packet_width} {
+    error "wb.m_pkt is not $m_packet_width bits wide, so the field list no longer follows exec_pkt_t"
+  }
+  set m_flag_ports [m_packet_ports $m_packet_fields {exc_valid dtcm_uncorr}]
+  set m_unloaded_ports [m_packet_ports $m_packet_fields {result exc_cause exc_value}]
+}
+if {[current_design] eq "gs_execute"} {
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_packet_arrival}] [get_ports {wb.m_pkt*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_flag_arrival}] $m_flag_ports
+  set_output_delay -clock clk_ports -max 0 $m_unloaded_ports
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_take_arrival}] [get_ports {wb.m_take}]
+}
+if {[current_design] eq "gs_writeback"} {
+  set_input_delay -clock clk_ports -max $m_packet_arrival [get_ports {wb.m_pkt*}]
+  set_input_delay -clock clk_ports -max $m_flag_arrival $m_flag_ports
+  set_input_delay -clock clk_ports -max $clock_period $m_unloaded_ports
+  set_input_delay -clock clk_ports -max $m_take_arrival [get_ports {wb.m_take}]
 }
 
 # W STALL AND REDIRECT
@@ -327,35 +427,35 @@ set wb_stall_arrival 1200
 set pipe_glue 100
 set update_valid_share [expr {677.2 + 100}]
 if {[current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
 }
 if {[current_design] in {gs_decode gs_execute gs_lsu}} {
-  set_input_delay -clock clk -max [expr {$wb_stall_arrival + $pipe_glue}] \
+  set_input_delay -clock clk_ports -max [expr {$wb_stall_arrival + $pipe_glue}] \
       [get_ports {pipe.hold_w pipe.hold_m pipe.flush}]
 }
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk -max $update_valid_share [get_ports {fe.update_valid}]
+  set_output_delay -clock clk_ports -max $update_valid_share [get_ports {fe.update_valid}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
+  set_input_delay -clock clk_ports -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
 }
 
 # SCRUBBER INIT DONE
 # init_done leaves a voted register of gs_scrubber and steers the TCM port
 # owners in gs_frontend and gs_lsu and the APB answers of gs_safety within the
-# cycle. Every reader takes the scrubber's routed arrival (407.8 ps, make
-# pnr-ports UNIT=gs_scrubber) plus the 50 ps neighbour margin, and the
+# cycle. Every reader takes the scrubber's routed arrival (407.8 ps from clk_i,
+# make pnr-ports UNIT=gs_scrubber) plus the 50 ps neighbour margin, and the
 # scrubber is held to the same split.
-set init_done_share [expr {407.8 + 50}]
+set init_done_share [expr {407.8 - $clock_insertion + 50}]
 if {[current_design] eq "gs_scrubber"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $init_done_share}] \
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $init_done_share}] \
       [get_ports {itcm_scrub.init_done dtcm_scrub.init_done itcm_window.init_done dtcm_window.init_done}]
 }
 if {[current_design] eq "gs_frontend" || [current_design] eq "gs_lsu"} {
-  set_input_delay -clock clk -max $init_done_share [get_ports {scrub.init_done}]
+  set_input_delay -clock clk_ports -max $init_done_share [get_ports {scrub.init_done}]
 }
 if {[current_design] eq "gs_safety"} {
-  set_input_delay -clock clk -max $init_done_share \
+  set_input_delay -clock clk_ports -max $init_done_share \
       [get_ports {safety.init_done itcm_window.init_done dtcm_window.init_done}]
 }
 
@@ -371,9 +471,17 @@ if {[current_design] eq "gs_safety"} {
 # request plus the 100 ps allowed for the gates of gs_core.
 set core_run_share [expr {489.4 + 100}]
 if {[current_design] eq "gs_safety"} {
-  set_output_delay -clock clk -max [expr {$clock_period - $core_run_share}] [get_ports {safety.core_run}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $core_run_share}] [get_ports {safety.core_run}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -max [expr {max($core_run_share, $quiesce_share) + $pipe_glue}] \
+  set_input_delay -clock clk_ports -max [expr {max($core_run_share, $quiesce_share) + $pipe_glue}] \
       [get_ports {ctrl.fetch_enable}]
 }
+
+# MINIMUM PORT DELAYS
+# The hold figures stay on clk_i, as they were before the port clock, because
+# the insertion delay at the fast corner is not known yet. They are set last
+# and added, because a set_input_delay or set_output_delay without -add_delay
+# removes the delays of every clock on its ports.
+set_input_delay  -clock clk -min $input_hold -add_delay [all_inputs -no_clocks]
+set_output_delay -clock clk -min [expr {-$output_hold}] -add_delay [all_outputs]

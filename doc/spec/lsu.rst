@@ -419,39 +419,20 @@ the decoder, and all three end in the M-to-W register of ``gs_execute`` and,
 for the load data, in its forwarding path. They need more than the default
 share of the cycle on the LSU side.
 
-Before placement, the synthesized unit (``make pnr-synth UNIT=gs_lsu``, then
-``make pnr-sta UNIT=gs_lsu``) still misses these port budgets at the slow
-corner:
+Before placement, with the budgets of the current SDC, the synthesized unit
+(``make pnr-synth UNIT=gs_lsu``, then ``make pnr-sta UNIT=gs_lsu``, RTL of
+77af2ee) misses only ``lsu.m_load_data``, by 121.5 ps at the slow corner. The
+DTCM port paths from ``lsu.x_addr`` meet their budgets since the X request
+takes the arrival measured in ``gs_execute``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - port
-     - slack
-     - path
-   * - ``lsu.m_load_data``
-     - -354.1 ps
-     - ``dtcm.rdata`` through the decoder, the forwarding merge and the lane
-       select
-   * - ``dtcm.addr``
-     - -127.6 ps
-     - ``lsu.x_addr`` through the DTCM region compare and the load request to
-       the address select
-   * - ``scrub.gnt``
-     - -81.0 ps
-     - as ``dtcm.addr``, to the grant
-   * - ``dtcm.req``
-     - -35.8 ps
-     - as ``dtcm.addr``, to the request
-   * - ``dtcm.we``
-     - -16.2 ps
-     - as ``dtcm.addr``, to the write enable
-
-The read data arrives 389 ps before the load data is due, and the decoder
-alone takes about 485 ps of that path, so ``lsu.m_load_data`` needs a budget
-shared with ``gs_execute`` and ``gs_decode`` rather than a change inside this
-unit. The DTCM port paths start from ``lsu.x_addr``, which ``gs_execute`` and
-this unit both take at the block budget.
+The load data runs on through ``gs_execute`` to ``fwd.m`` (82.2 ps) and into
+the operand select of ``gs_decode`` in the same cycle. The LSU side takes
+1,533.3 ps and ``gs_decode`` needs about 648.8 ps, which leaves 88.7 ps for
+the placement of three units, so no split of the cycle closes it. Either a
+DTCM load is no longer forwarded from M (its load-use latency grows from one
+cycle to two), or it is forwarded into the X operands from the M-to-W
+register instead of into ``gs_decode``, which keeps the latency and needs a
+flag in the issue packet.
 
 Verification
 ~~~~~~~~~~~~

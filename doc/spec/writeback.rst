@@ -425,7 +425,8 @@ Timing
 ~~~~~~
 
 The figures below come from the synthesized netlist at the slow corner,
-before placement, with the port budgets of the common SDC (``make pnr-synth
+before placement, with the port budgets the common SDC had before the stage's
+own output budgets were set (``make pnr-synth
 UNIT=gs_writeback`` followed by ``make pnr-sta UNIT=gs_writeback``, and the
 output arrivals from ``make pnr-ports UNIT=gs_writeback PNR_STAGE=synth``).
 

@@ -139,15 +139,15 @@ the ports, so every program except the time-tag programs is checked by Spike.
 
 ## Layout
 
-The block synthesizes to about 262,000 cells, and a layout of 60,000 cells
-on ASAP7 takes about 18 GB, so `make pnr` lays the block out one unit at a
-time from one configuration (`syn/config.mk`, the unit's module as `UNIT`,
-which `make synth` uses for the whole block) and one SDC
-(`syn/constraints.sdc`). A unit top keeps its interface ports, which become
-flat ports of its netlist. The register file is a run of its own because it
-sits beside `gs_decode` in `gs_core`. The TCM wrapper with its eight RAM
-macros is one run and serves both TCMs. The glue logic of `gs_core` and
-`gs_subsystem` is not laid out.
+The block synthesizes to about 262,000 cells (`make synth` at a036b0d), and a
+layout of 60,000 cells on ASAP7 takes about 18 GB, so `make pnr` lays the
+block out one unit at a time from one configuration (`syn/config.mk`, the
+unit's module as `UNIT`, which `make synth` uses for the whole block) and one
+SDC (`syn/constraints.sdc`). A unit top keeps its interface ports, which
+become flat ports of its netlist. The register file is a run of its own
+because it sits beside `gs_decode` in `gs_core`. The TCM wrapper with its
+eight RAM macros is one run and serves both TCMs. The glue logic of `gs_core`
+and `gs_subsystem` is not laid out.
 
 Every port has a maximum and a minimum delay. By default a unit port gets the
 block's budget of 40% of the cycle for the logic on its other side. A port on
@@ -157,47 +157,52 @@ synthesized netlist by `make pnr-ports`, plus a margin, and both units use the
 same split. Each such budget and its reason are in the SDC (register file read
 and write ports, restore port, execute issue and forwarding ports, redirect
 PC, writeback results, fetch packet, TCM read data, PMP configuration, the
-M-stage flags into `gs_execute`, the W-stage inputs of `gs_writeback`, the W
-stall and redirect, the restore target, the scrubber's `init_done`).
-`make pnr-sta UNIT=<module>` times a unit's synthesized netlist with the
-current SDC before placement, which is how a unit is checked before it is
-queued for a layout.
+M-stage flags into `gs_execute`, the W-stage inputs of `gs_writeback`, the
+packet leaving M into the W flags, the W stall and redirect, the X request into the load-store unit, the
+architectural state and restore target, the checkpoint status and commit ports, the scrubber's `init_done`,
+the core run control). The maximum port delays count from a virtual port
+clock 230 ps after the edge, the insertion delay of the clock tree in the
+`gs_execute` layout, so that a laid-out unit's outputs do not lose the
+insertion delay that its inputs gain. `make pnr-sta UNIT=<module>` times a unit's
+synthesized netlist with the current SDC before placement, which is how a
+unit is checked before it is queued for a layout.
 
-| unit | cells after synthesis (`make pnr-synth`) |
-| --- | --- |
-| `gs_safety` | 47,096 |
-| `gs_checkpoint` | 44,597 |
-| `gs_frontend` | 41,876 |
-| `gs_lsu` | 38,364 |
-| `gs_timebase` | 37,190 |
-| `gs_execute` | 21,084 |
-| `gs_writeback` | 16,661 |
-| `gs_regfile` | 12,643 |
-| `gs_scrubber` | 6,611 |
-| `gs_decode` | 3,883 |
-| `gs_tcm` | 598 and eight `fakeram7_2048x39` macros |
-
-The sizes of `gs_scrubber`, `gs_decode` and `gs_tcm` were taken before their
-layouts, the others at 4124aa7, whose RTL differs from the current one only in
-one line of `gs_decode`.
+| unit | cells after synthesis (`make pnr-synth`) | commit |
+| --- | --- | --- |
+| `gs_safety` | 47,218 | 2ea3db8 |
+| `gs_checkpoint` | 43,713 | 2db17ff |
+| `gs_frontend` | 41,876 | 2ea3db8 |
+| `gs_lsu` | 38,793 | 0d49e71 |
+| `gs_timebase` | 37,190 | 4124aa7 |
+| `gs_execute` | 21,272 | ddae796 |
+| `gs_writeback` | 23,777 | 859f821 |
+| `gs_regfile` | 15,594 | ddae796 |
+| `gs_scrubber` | 6,611 | 8ae739e |
+| `gs_decode` | 5,323 | ddae796 |
+| `gs_tcm` | 459 and eight `fakeram7_2048x39` macros | 93590c0 |
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gs_decode` | a036b0d | 5,163 | 754 | 53.4% | +8.2 | +1.8 | +257.5 | +9.3 | 0 | 0 | 314 bits, three flops each | met |
+| `gs_decode` | ddae796 | 6,552 | 973 | 52.0% | +74.0 | +21.4 | +212.1 | +13.7 | 0 | 0 | 381 bits, three flops each | met |
+| `gs_regfile` | ddae796 | 14,697 | 1,818 | 45.1% | +163.8 | +31.6 | +450.4 | +23.0 | 0 | 0 | 44 bits, three flops each | met |
+| `gs_tcm` | 3569229 | 1,633 and eight RAM macros | 27,663 | 57.9% | +155.9 | +132.5 | +368.5 | +27.1 | 0 | 0 | 24 bits, three flops each | met |
 | `gs_scrubber` | 8ae739e | 7,378 | 1,200 | 50.0% | +62.1 | +31.2 | +271.6 | +17.6 | 0 | 0 | 571 bits, three flops each | met |
-| `gs_tcm` | 8ae739e | 1,760 and eight RAM macros | 27,632 | 49.4% | +439.1 | +120.2 | +924.3 | +43.1 | 0 | 0 | 3 bits, three flops each | met |
-| `gs_regfile` | 8ae739e | 12,994 | 1,749 | 49.0% | -624.4 | +44.4 | -59.3 | +22.4 | 0 | 0 | 32 bits, three flops each | missed after two attempts |
 | `gs_timebase` | 8c3cda1 | 36,678 | 6,058 | 46.9% | +31.7 | +100.0 | +765.0 | +49.4 | 0 | 0 | 2,709 bits, three flops each | met |
+| `gs_execute` | ddae796 | 23,340 | 3,289 | 49.0% | -153.9 | +10.0 | +134.2 | +10.0 | 0 | 0 | 1,042 bits, three flops each | missed, first attempt |
 
 Each row is the output of `make pnr UNIT=<unit>` (figures by
-`syn/pnr_figures.py`). The RTL of `gs_scrubber` and `gs_tcm` has not changed
-since 8ae739e. The `gs_regfile` row is its first attempt, with the block
-budgets on its read ports; its second attempt, with the read port budgets, was
-stopped during clock tree synthesis at -837.3 ps on `event_o`, a path the
-budgets cannot cover (see the known issues).
-The RTL of `gs_timebase` has not changed since 8c3cda1; its detailed routing
-was resumed from the global routing of that run and converged in eight
-passes.
+`syn/pnr_figures.py`). The RTL of `gs_decode` and `gs_regfile` has not
+changed since ddae796, and that of `gs_scrubber` and `gs_timebase` since
+their rows, apart from package types they do not use. `gs_execute` has
+gained two output ports since its row (the packet leaving M and its load
+strobe, for the W flags). Every row was laid out with the SDC of its commit,
+before the port clock, so the rows that met show the units against the
+budgets of that time. They are laid out again with the current SDC before a
+release. The detailed routing of `gs_timebase` was resumed
+from the global routing of its run and converged in eight passes. Before
+placement (`make pnr-sta`), `gs_checkpoint` meets its budgets with +99.1 ps,
+`gs_frontend` and `gs_safety` with +100.0 ps, and `gs_writeback` and
+`gs_lsu` do not (see the known issues).
 
 ## Measured results
 
@@ -251,27 +256,28 @@ with ideal clocks.
 ## Known issues
 
 - `make pnr` has not passed on every unit, so the block is not yet released.
-  `gs_decode`, `gs_scrubber` and `gs_tcm` meet every criterion at 425 MHz.
-  `gs_regfile` missed after two attempts, best -624.4 ps worst setup slack at
-  the slow corner: its corrected-error report `event_o` is combinational from
-  the read address through the array read and the SEC-DED decoder (about
-  1,095 ps routed) and goes straight into the safety manager's intake, which
-  needs about 1,060 ps of its own, so the report must come from a voted
-  register (one cycle later in the log) before the unit can close. The first
-  attempt of `gs_execute` was stopped during placement at -896.1 ps on
-  `redirect_o`, before its issue ports had their budgets; the budgets leave
-  about -357 ps there (estimated on a copy of that run), so the X stage needs
-  the branch target and the sequential PC computed in D and the BTB trained
-  from the X-to-M register. `gs_writeback` needs its stall worked out from
-  the packet entering W (about -140 ps on `stall_o` before placement).
-  The first layout of `gs_timebase` had not finished detailed routing.
-  `gs_checkpoint`, `gs_frontend`, `gs_lsu` and `gs_safety` have no layout
-  yet, and the combinational paths between the load-store unit, the
-  TCMs, the execute stage, the writeback stage, the PMP and the checkpoint
-  unit have no budgets of their own yet. The TCM wrapper needed 12 um
-  channels between its RAM macros: with 4 um channels the detailed router
-  still had 195 violations in its second pass. Timing of the whole block is
-  known only from the synthesized netlist before placement, with ideal clocks.
+  `gs_decode`, `gs_regfile`, `gs_tcm`, `gs_scrubber` and `gs_timebase` meet
+  every criterion at 425 MHz. The first attempt of `gs_execute` (ddae796)
+  missed at -153.9 ps, every failing path running from the voted M-to-W
+  register to `wb.pkt`, whose budget leaves the unit 430.5 ps after the clock
+  edge. The budgets were set before placement with ideal clocks, and after
+  clock tree synthesis the launching flops see about 230 ps of clock
+  insertion delay that the budget does not allow for.
+  Before placement (`make pnr-sta`), `gs_writeback` misses at -419.3 ps on
+  `ckpt.arch_state`, which shows the state after the last event and is built
+  in logic after the event register, and at -47 ps on `pmp.addr`. `gs_lsu`
+  misses at -354.1 ps on `lsu.m_load_data`, because the DTCM read data leaves
+  it 389 ps and the SEC-DED decoder alone takes about 485 ps, so the load data
+  can only close with a budget agreed with `gs_execute` and `gs_decode` or a
+  change to where DTCM load data is forwarded. Its DTCM port outputs miss by
+  up to -127.6 ps from `lsu.x_addr`, which arrives at the block's default
+  budget. The checkpoint rollback leaves `gs_checkpoint` at 1,049.3 ps, most
+  of it the journal's SEC-DED decode, while `gs_writeback` is timed with it at
+  941.2 ps, so the two sides of that budget do not meet.
+  `gs_checkpoint`, `gs_frontend` and `gs_safety` meet their budgets before
+  placement and have no layout yet. Timing of the whole block is known only
+  from the synthesized netlist before placement, with ideal clocks, at
+  a036b0d.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes, and
   nothing flags a stale figure. The redirect PC and checkpoint commit budgets
@@ -345,3 +351,31 @@ with ideal clocks.
   unknown `mcycleh` when `mcycle` is written while its low half is still
   unknown (except in the very next cycle), because a carry out of the low
   half cannot be ruled out, so those bits go unchecked.
+- A change of `boot_run_i` while `init_done` is high reaches `core_run` one
+  cycle after it reaches `STATUS` bit 0 and the load window, because the
+  strap is registered before `core_run` and read directly by the other two.
+  `test-safety` seldom tells the registered strap from the strap itself
+  (about 1% of its resets leave `init_done` high in the first cycle).
+- The proof of the TCM wrapper's read select uses our own model of the RAM
+  macro and reaches into `gs_tcm` by hierarchical names. Its target has no
+  must-fail task. Four faults planted in copies of `gs_tcm.sv` were caught
+  by it when it was written.
+- The checkpoint unit's rollback, discard and release ports are copies of
+  its internal signals. The restore proof shows they are equal under the
+  rule that the writeback stage never requests a rollback during a restore,
+  which only the checker and the proof's assumption cover.
+- `make ckpt-split-equiv` was retired. It compared the checkpoint unit with
+  the unit as one module before its split, and the journal select rework
+  changed its registers and journal fields by design, so the two can no
+  longer be equivalent.
+- The reference model prints its count of device accesses only for runs it
+  follows to the end. A run that diverges still fails, but adds nothing to
+  the duplicated-access figure of `campaign-rollback`.
+- `dv/scripts` still holds about 6,700 lines of Python. The AXI order,
+  interrupt wait, fetch-scrub and APB register map checks still read the
+  logs in Python (each with its own minimum counts), the upset and rollback
+  campaigns do not share their fault-free set-up, and the checks of the
+  drain, access and branch tests add 551 lines.
+- `test-top-scrub-drain` counts walk reads that meet a drain coarsely:
+  moving the walk by one window still gives 36 meetings, and only a shift of
+  two windows is caught.

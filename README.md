@@ -200,9 +200,11 @@ before the port clock, so the rows that met show the units against the
 budgets of that time. They are laid out again with the current SDC before a
 release. The detailed routing of `gs_timebase` was resumed
 from the global routing of its run and converged in eight passes. Before
-placement (`make pnr-sta`), `gs_checkpoint` meets its budgets with +99.1 ps,
-`gs_frontend` and `gs_safety` with +100.0 ps, and `gs_writeback` and
-`gs_lsu` do not (see the known issues).
+placement (`make pnr-sta` with the current SDC), `gs_checkpoint` (RTL of
+2db17ff) and `gs_frontend` (2ea3db8) meet their budgets with +100.0 ps,
+`gs_safety` (2ea3db8) with +126.7 ps and `gs_writeback` (1470928) with
++76.9 ps, and `gs_lsu` (77af2ee) misses on `lsu.m_load_data` (see the known
+issues).
 
 ## Measured results
 
@@ -256,32 +258,39 @@ with ideal clocks.
 ## Known issues
 
 - `make pnr` has not passed on every unit, so the block is not yet released.
-  `gs_decode`, `gs_regfile`, `gs_tcm`, `gs_scrubber` and `gs_timebase` meet
-  every criterion at 425 MHz. The first attempt of `gs_execute` (ddae796)
-  missed at -153.9 ps, every failing path running from the voted M-to-W
-  register to `wb.pkt`, whose budget leaves the unit 430.5 ps after the clock
-  edge. The budgets were set before placement with ideal clocks, and after
-  clock tree synthesis the launching flops see about 230 ps of clock
-  insertion delay that the budget does not allow for.
-  Before placement (`make pnr-sta`), `gs_writeback` misses at -419.3 ps on
-  `ckpt.arch_state`, which shows the state after the last event and is built
-  in logic after the event register, and at -47 ps on `pmp.addr`. `gs_lsu`
-  misses at -354.1 ps on `lsu.m_load_data`, because the DTCM read data leaves
-  it 389 ps and the SEC-DED decoder alone takes about 485 ps, so the load data
-  can only close with a budget agreed with `gs_execute` and `gs_decode` or a
-  change to where DTCM load data is forwarded. Its DTCM port outputs miss by
-  up to -127.6 ps from `lsu.x_addr`, which arrives at the block's default
-  budget. The checkpoint rollback leaves `gs_checkpoint` at 1,049.3 ps, most
-  of it the journal's SEC-DED decode, while `gs_writeback` is timed with it at
-  941.2 ps, so the two sides of that budget do not meet.
-  `gs_checkpoint`, `gs_frontend` and `gs_safety` meet their budgets before
-  placement and have no layout yet. Timing of the whole block is known only
+  `gs_decode`, `gs_regfile`, `gs_tcm`, `gs_scrubber` and `gs_timebase` met
+  every criterion at 425 MHz with the SDC of their commits, which counted
+  the port budgets from the clock root. The first attempt of `gs_execute`
+  (ddae796) missed at -153.9 ps, every failing path running from the voted
+  M-to-W register to `wb.pkt`, whose budget then left the unit 430.5 ps after
+  the clock root while the launching flops saw about 230 ps of clock
+  insertion delay. The SDC now counts the budgets from a port clock at that
+  insertion delay and gives `wb.pkt` 200 ps of margin instead of 100, and no
+  unit has been laid out with it yet.
+  Before placement, `gs_lsu` misses at -121.5 ps on `lsu.m_load_data`. The
+  load data runs on through `gs_execute` into the operand select of
+  `gs_decode` in the same cycle, and after the LSU's 1,533.3 ps and the
+  82.2 ps through `gs_execute`, `gs_decode` needs about 648.8 ps, which
+  leaves 88.7 ps for three placements. No split of the cycle closes it, so
+  DTCM loads must either stop being forwarded from M (load-use latency two
+  cycles instead of one) or be forwarded into the X operands from the M-to-W
+  register. The checkpoint rollback leaves `gs_checkpoint` at 1,049.3 ps,
+  most of it the journal's SEC-DED decode, and `gs_writeback` can take it no
+  later than 1,049.7 ps, so that budget has no margin for placement on
+  either side.
+  `gs_checkpoint`, `gs_frontend`, `gs_safety` and `gs_writeback` meet their
+  budgets before placement and have no layout yet. Timing of the whole block is known only
   from the synthesized netlist before placement, with ideal clocks, at
   a036b0d.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes, and
   nothing flags a stale figure. The redirect PC and checkpoint commit budgets
   come from netlists before placement with 100 ps added.
+  The port clock uses one insertion delay (230 ps) for every unit, so a
+  unit with a deeper clock tree loses the difference (the front end's tree
+  reached 326 ps at its packet register). The hold budgets still count
+  from the clock root, so input hold is pessimistic and output hold
+  optimistic by the fast corner's insertion delay.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a

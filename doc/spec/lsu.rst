@@ -123,9 +123,14 @@ ahead of a drain. A load
 held in X keeps the word it read in a one-word buffer and does not request the
 port again while it is held. We need this to avoid a deadlock, because a held
 load would otherwise take every port cycle while W waits for a store buffer
-entry to drain. A store drain to its word clears the buffer. Correction and
-scrubber writes leave it, because they keep the data and clearing the buffer
-would move a later port cycle, so a single-bit error would change the timing.
+entry to drain. The buffer stays valid after the load leaves X, and a later
+load of the same word takes it without a port read. A store drain to the word
+and a granted window write to it (``scrub.we`` and ``scrub.window`` high)
+clear the buffer, because both bring new data. The window write matters when
+the core is held by a low ``boot_run_i`` and released again without a reset.
+Correction and scrubber walk write-backs leave it, because they keep the data
+and clearing the buffer would move a later port cycle, so a single-bit error
+would change the timing.
 A flush also clears the buffer, because it kills the held load. The load
 replayed after a rollback on an uncorrectable word then reads the port again
 and finds the word as it is at that time, which may have been repaired in
@@ -262,7 +267,8 @@ Errors
    * - single-bit DTCM error on a load
      - corrected in line, ``ERR_CORRECTED`` with the word address, corrected
        word written back in an idle port cycle (neither happens when the word
-       came from the held-load buffer and a store drain has written it since)
+       came from the held-load buffer and a store drain or a window write has
+       written it since)
    * - uncorrectable DTCM word under a load, some bytes not forwarded
      - ``lsu.m_dtcm_uncorr``, the instruction rolls back at W
    * - the same word uncorrectable on the next load that reads it after that
@@ -505,6 +511,12 @@ seed hashed from its name:
      - the scrubber reads a word, a full-word store drains to it, the stale
        write-back of the word is dropped, a window write to the word is then
        performed, and both a window read and a load return the window data
+   * - ``window_held``
+     - a load held in X behind a byte store to another word leaves its copy
+       in the held-load buffer, and with the pipeline empty a window write
+       gives the word new data. The next load of the word must read the port
+       and return the window data. A walk write-back of the same data before
+       the window write must leave the copy in place
    * - ``replica_upsets``
      - random stream with single replica flips in ten voted registers
    * - ``random_calm``, ``random_busy``, ``random_upset``

@@ -135,6 +135,7 @@ module gs_lsu (
   // Port and bus status
   logic                 load_gnt;
   logic                 dtcm_write;
+  logic                 dtcm_window_write;
   tcm_addr_t            dtcm_write_addr;
   logic                 sb_full;
   logic                 sb_device;
@@ -215,7 +216,8 @@ module gs_lsu (
       .load_gnt_i        (load_gnt),
       .port_code_i       (dtcm.rdata),
       .store_write_i     (dtcm_write),
-      .store_write_addr_i(dtcm_write_addr),
+      .window_write_i    (dtcm_window_write),
+      .write_addr_i      (dtcm_write_addr),
       .load_req_o        (load_req),
       .load_addr_o       (x_word),
       .held_valid_o      (held_valid),
@@ -511,6 +513,7 @@ module gs_lsu (
       .fix_code_i        (m_fixed_code),
       .rmw_known_i       (rmw_known),
       .store_write_o     (dtcm_write),
+      .window_write_o    (dtcm_window_write),
       .write_addr_o      (dtcm_write_addr),
       .rmw_corrected_o   (rmw_corrected),
       .rmw_uncorr_o      (rmw_uncorr),

@@ -18,7 +18,8 @@ module gs_lsu_access (
     input  logic                             load_gnt_i,
     input  gs_pkg::code_t                    port_code_i,         // DTCM read data
     input  logic                             store_write_i,
-    input  gs_pkg::tcm_addr_t                store_write_addr_i,
+    input  logic                             window_write_i,
+    input  gs_pkg::tcm_addr_t                write_addr_i,        // DTCM write address
     output logic                             load_req_o,
     output gs_pkg::tcm_addr_t                load_addr_o,
     output logic                             held_valid_o,
@@ -191,10 +192,10 @@ module gs_lsu_access (
       xbuf_d.valid   = 1'b0;
       xbuf_d.addr    = x_word;
     end
-    // Correction and scrubber writes keep the data, so only store drains
-    // clear the buffer. Clearing it on a correction would move a later port
-    // cycle, and a single-bit error must not change the timing.
-    if (store_write_i && (store_write_addr_i == xbuf_q.addr)) xbuf_d.valid = 1'b0;
+    // Only store drains and window writes bring new data, so only they clear
+    // the buffer. Correction and walk write-backs keep the data, and clearing
+    // on them would let a single-bit error move a later port cycle.
+    if ((store_write_i || window_write_i) && (write_addr_i == xbuf_q.addr)) xbuf_d.valid = 1'b0;
 
     // A flush kills the held load, so its copy goes too. After a rollback on
     // an uncorrectable word the replayed load must read the port again, which

@@ -97,7 +97,10 @@ module gs_lsu_checker (
     input logic                 [13:0] fix_pending_addr,
     input logic                 [13:0] rmw_addr,
     input logic                        load_from_copy,
-    input logic                        xbuf_valid
+    input logic                        xbuf_valid,
+    input logic                 [13:0] xbuf_addr,
+    input logic                        window_write,
+    input logic                 [13:0] write_addr
 );
 
   default clocking cb @(posedge clk_i);
@@ -315,6 +318,14 @@ module gs_lsu_checker (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_corrected && load_from_copy |-> xbuf_valid);
 
+  window_write_clears_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_write && (write_addr == xbuf_addr) |=> !xbuf_valid);
+
+  cover_window_write_over_copy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      window_write && xbuf_valid && (write_addr == xbuf_addr));
+
   // ---------------------------------------------------------------------------
   // BUS ERROR QUEUE
   // ---------------------------------------------------------------------------
@@ -445,6 +456,9 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .fix_pending_addr(fix_pending_addr),
     .rmw_addr        (rmw_addr),
     .load_from_copy  (!m_port),
-    .xbuf_valid      (held_valid)
+    .xbuf_valid      (held_valid),
+    .xbuf_addr       (u_access.xbuf_q.addr),
+    .window_write    (dtcm_window_write),
+    .write_addr      (dtcm_write_addr)
 );
 `endif

@@ -16,6 +16,7 @@ module gs_lsu_dtcm (
     input  gs_pkg::code_t            fix_code_i,
     input  logic                     rmw_known_i,         // a load has reported the drained word
     output logic                     store_write_o,       // new data, from a store drain
+    output logic                     window_write_o,      // new data, from the APB window
     output gs_pkg::tcm_addr_t        write_addr_o,
     output logic                     rmw_corrected_o,
     output logic                     rmw_uncorr_o,
@@ -222,6 +223,7 @@ module gs_lsu_dtcm (
   assign drain_issue_o = (grant == GRANT_RMW_WRITE) || ((grant == GRANT_DRAIN) && !drain_sub_word);
   assign write         = dtcm.req && dtcm.we;
   assign store_write_o = (grant == GRANT_RMW_WRITE) || ((grant == GRANT_DRAIN) && dtcm.we);
+  assign window_write_o = (grant == GRANT_SCRUB) && write && scrub.window;
   assign write_addr_o  = other_addr;
 
   // ---------------------------------------------------------------------------

@@ -23,7 +23,9 @@ module gs_lsu_dtcm_checker
     input logic      dtcm_req,
     input logic      dtcm_we,
     input tcm_addr_t dtcm_addr,
-    input code_t     dtcm_wdata
+    input code_t     dtcm_wdata,
+    input logic      window_write,  // flagged to the held-load buffer
+    input tcm_addr_t write_addr
 );
 
   localparam int unsigned WAIT_W = 3;
@@ -78,6 +80,12 @@ module gs_lsu_dtcm_checker
   assert property (scrub_gnt && scrub_we && scrub_window |-> dtcm_req && dtcm_we
       && (dtcm_addr == scrub_addr) && (dtcm_wdata == scrub_wdata));
 
+  window_write_flagged :
+  assert property (window_write == (scrub_gnt && scrub_we && scrub_window));
+
+  window_write_address :
+  assert property (window_write |-> write_addr == scrub_addr);
+
   only_stale_write_back_dropped :
   assert property (scrub_gnt && !dtcm_req |-> scrub_we && !scrub_window && init_done && seen_dirty);
 
@@ -122,6 +130,8 @@ bind gs_lsu_dtcm gs_lsu_dtcm_checker u_dtcm_checker (
     .dtcm_req    (dtcm.req),
     .dtcm_we     (dtcm.we),
     .dtcm_addr   (dtcm.addr),
-    .dtcm_wdata  (dtcm.wdata)
+    .dtcm_wdata  (dtcm.wdata),
+    .window_write(window_write_o),
+    .write_addr  (write_addr_o)
 );
 `endif

@@ -1677,6 +1677,104 @@ module tb_gs_lsu;
   endtask
 
   // ---------------------------------------------------------------------------
+  // WINDOW WRITE TO A BUFFERED WORD
+  // ---------------------------------------------------------------------------
+  // A load held in X behind a byte store to another word leaves its copy in
+  // the X buffer. With the core idle a window write gives the word new data,
+  // and the next load of the word must return it. A scrubber write-back of the
+  // same word in between must not cost that load a port read.
+  localparam word_t HELD_WINDOW_BASE = 32'h2000_0B00;
+  localparam word_t HELD_WINDOW_STORE = 32'h2000_0B80;
+  localparam int HELD_WINDOW_ROUNDS = 3;
+
+  task automatic wait_held_buffer(input tcm_addr_t word);
+    for (
+        int i = 0;
+        i < 20 && !(dut.u_access.xbuf_q.valid && dut.u_access.xbuf_q.addr == word);
+        i++
+    ) begin
+      @(negedge clk);
+    end
+    if (!(dut.u_access.xbuf_q.valid && dut.u_access.xbuf_q.addr == word)) begin
+      fail("held load left no copy in the X buffer");
+    end
+  endtask
+
+  task automatic count_port_reads(input tcm_addr_t word, output int reads);
+    reads = 0;
+    for (int i = 0; i < 200 && (program_q.size() != 0 || x_i.valid || m_i.valid || w_i.valid); i++) begin
+      if (dut.load_gnt && dtcm.addr == word) reads++;
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic run_held_window(input int round);
+    word_t     address;
+    tcm_addr_t word;
+    word_t     stored;
+    word_t     written;
+    int        reads;
+    address = HELD_WINDOW_BASE + word_t'(16 * round);
+    word    = address[TCM_ADDR_W+1:2];
+    stored  = $urandom();
+    written = ~stored;
+    for (int b = 0; b < 4; b++) released_img[address+word_t'(b)] = stored[b*8+:8];
+    dtcm_mem[word] = encode(stored);
+
+    // Load held in X while the byte store drains
+    hold_close     = 1;
+    program_q.push_back(make_instr(OP_STORE, HELD_WINDOW_STORE + word_t'(round % 4), MEM_BYTE, 0,
+                                   $urandom()));
+    add_gap(3);
+    program_q.push_back(make_instr(OP_LOAD, LOAD_STREAM_BASE, MEM_WORD, 0, 0));
+    add_gap(1);
+    program_q.push_back(make_instr(OP_LOAD, address, MEM_WORD, 0, 0));
+    for (
+        int i = 0;
+        i < 2000 && !(w_i.valid && w_i.addr == LOAD_STREAM_BASE && x_i.valid && x_i.addr == address);
+        i++
+    ) begin
+      @(negedge clk);
+    end
+    if (!(w_i.valid && x_i.valid && x_i.addr == address)) fail("held load never reached X");
+    force_w_stall = 1;
+    wait_port_read(word);
+    @(negedge clk);
+    hold_close = 0;
+    wait_held_buffer(word);
+    force_w_stall = 0;
+    wait_pipe_empty();
+    for (int i = 0; i < 2000 && (pending.size() != 0 || !lsu.stores_idle); i++) @(negedge clk);
+    if (!(dut.u_access.xbuf_q.valid && dut.u_access.xbuf_q.addr == word)) begin
+      fail("X buffer lost the word before the window write");
+    end
+
+    // Walk write-back of the same data keeps the copy
+    if (round == 1) begin
+      push_scrub(1, 0, word, encode(stored));
+      wait_scrub_slot("write-back");
+      if (!dut.u_access.xbuf_q.valid) fail("walk write-back cleared the X buffer");
+    end
+
+    // Window write with the core idle, then a load of the word
+    push_scrub(1, 1, word, encode(written));
+    wait_scrub_slot("window write");
+    if (dtcm_mem[word] != encode(written)) fail("window write not performed");
+    for (int b = 0; b < 4; b++) released_img[address+word_t'(b)] = written[b*8+:8];
+    program_q.push_back(make_instr(OP_LOAD, address, MEM_WORD, 0, 0));
+    count_port_reads(word, reads);
+    wait_pipe_empty();
+    if (reads == 0) fail($sformatf("load of %h after the window write never read the port", address));
+  endtask
+
+  task automatic run_window_held();
+    scrub_pause = 1;
+    while (scrub.req || scrub_reading) @(negedge clk);
+    for (int round = 0; round < HELD_WINDOW_ROUNDS; round++) run_held_window(round);
+    scrub_pause = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // REPLICA UPSETS
   // ---------------------------------------------------------------------------
   // One replica bit of a voted register is flipped between clock edges. The
@@ -1994,6 +2092,7 @@ module tb_gs_lsu;
       "rmw_poison":      run_rmw_poison();
       "dtcm_fix":        run_dtcm_fix();
       "window_write":    run_window_write();
+      "window_held":     run_window_held();
       "reset_response": begin
         axi_ready_pct   = 100;
         axi_max_latency = 0;

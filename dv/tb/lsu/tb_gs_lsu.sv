@@ -1721,7 +1721,7 @@ module tb_gs_lsu;
     for (int b = 0; b < 4; b++) released_img[address+word_t'(b)] = stored[b*8+:8];
     dtcm_mem[word] = encode(stored);
 
-    // Load held in X while the byte store drains
+    // Held load and its copy
     hold_close     = 1;
     program_q.push_back(make_instr(OP_STORE, HELD_WINDOW_STORE + word_t'(round % 4), MEM_BYTE, 0,
                                    $urandom()));
@@ -1749,14 +1749,14 @@ module tb_gs_lsu;
       fail("X buffer lost the word before the window write");
     end
 
-    // Walk write-back of the same data keeps the copy
+    // Walk write-back keeps the copy
     if (round == 1) begin
       push_scrub(1, 0, word, encode(stored));
       wait_scrub_slot("write-back");
       if (!dut.u_access.xbuf_q.valid) fail("walk write-back cleared the X buffer");
     end
 
-    // Window write with the core idle, then a load of the word
+    // Window write, then a load
     push_scrub(1, 1, word, encode(written));
     wait_scrub_slot("window write");
     if (dtcm_mem[word] != encode(written)) fail("window write not performed");

@@ -310,6 +310,16 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        by the load-store unit, the walk does not write the word back, and the
        program's final compare passes. A planted write-back, the walk moved
        two windows and a planted copy of the program must be caught
+   * - ``test-top-window-held``
+     - ``window_held.S`` loaded over the DTCM window with the core held,
+       under three AXI latencies, then loads of the window words after RUN
+       and loads held behind slow AXI loads before and after stores to
+       their words
+     - every run matches Spike and the model, and a planted copy that
+       expects another first window word stops with code 1. The core is
+       never stopped on the strap during a run, so the unit case
+       ``window_held`` of ``test-lsu`` is the test of the held-load buffer
+       across a window write
    * - ``test-top-rollback-drain``
      - ``rollback_drain.S`` with a double-bit error in the word of one of 20
        loads, present only while that load reads it, so that the rollbacks

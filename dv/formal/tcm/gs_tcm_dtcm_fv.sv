@@ -118,6 +118,7 @@ module gs_tcm_dtcm_fv
       .fix_code_i        (fix_code),
       .rmw_known_i       (rmw_known),
       .store_write_o     (),
+      .window_write_o    (),
       .write_addr_o      (),
       .rmw_corrected_o   (),
       .rmw_uncorr_o      (),

@@ -388,3 +388,8 @@ with ideal clocks.
 - `test-top-scrub-drain` counts walk reads that meet a drain coarsely:
   moving the walk by one window still gives 36 meetings, and only a shift of
   two windows is caught.
+- The harness holds `boot_run_i` fixed for a whole run, so no top-level test
+  stops the core on the strap, writes the DTCM over the window and runs it
+  again without a reset, the one way a load could meet a word that the window
+  changed after a held load buffered it. The unit case `window_held` of
+  `test-lsu` checks that the buffer drops its copy on such a write.

@@ -228,7 +228,7 @@ with ideal clocks.
 | stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
-| checkpoint stalls on the DCT program | 0 of 46,195 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
+| checkpoint stalls on the DCT program (4af380b) | 0 of 46,165 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
 | divider latency for every operand | 34 cycles between back-to-back divides in 52 of 52, with zero, overflow and extreme operands | one latency | `test-top-div-latency` |
 | single-bit errors in the register file, journal and checkpoint banks | 134 of 134 upsets with traces identical to the fault-free run and one correction report each | corrected, no cycle lost | `test-top-ecc-single` |
 | uncorrectable ITCM word | `fatal_o` one cycle after the first fatal report, nothing from the word commits, `FATAL_CAUSE` from the reports, and the trap carries the fetch address in `mtval`, for a fetched word, a second parcel and a word found by the walk | | `test-top-itcm-fatal`, `test-top-itcm-fatal-mtval` |

@@ -224,8 +224,8 @@ with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), and the four double-upset controls changed their runs and were caught by the voted-register checker. Measured at a036b0d, before the campaign scripts were merged into `campaign.py` | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference | 1,999 of 2,001 (99.90%), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run. The other 2 runs are DTCM double-bit errors that matched without a rollback, and no run failed. | at least 99.5% of at least 2,000 | `campaign-rollback` |
-| stores of a discarded interval seen on AXI, duplicated device accesses | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference (4af380b) | 2,001 of 2,001 (100.00%; register file 669, DTCM 666, journal 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. No run failed. | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (4af380b) | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
 | checkpoint stalls on the DCT program (4af380b) | 0 of 46,165 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |

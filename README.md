@@ -199,7 +199,13 @@ strobe, for the W flags). Every row was laid out with the SDC of its commit,
 before the port clock, so the rows that met show the units against the
 budgets of that time. They are laid out again with the current SDC before a
 release. The detailed routing of `gs_timebase` was resumed
-from the global routing of its run and converged in eight passes. Before
+from the global routing of its run and converged in eight passes. A layout
+of `gs_frontend` with the current SDC (604818b) did not finish: its detailed
+router was stopped by the machine's memory limit at 16.3 GB while other runs
+shared the machine. After global routing and repair it stood at -7.6 ps
+worst setup slack at the slow corner (`fetch.pkt`), and 186 hold endpoints
+could not be repaired, the worst at -191.3 ps from `ctrl.redirect_pc` into
+the fetch PC register (see the known issues on the hold budgets). Before
 placement (`make pnr-sta` with the current SDC), `gs_checkpoint` (RTL of
 2db17ff) and `gs_frontend` (2ea3db8) meet their budgets with +100.0 ps,
 `gs_safety` (2ea3db8) with +126.7 ps and `gs_writeback` (1470928) with
@@ -290,7 +296,8 @@ with ideal clocks.
   unit with a deeper clock tree loses the difference (the front end's tree
   reached 326 ps at its packet register). The hold budgets still count
   from the clock root, so input hold is pessimistic and output hold
-  optimistic by the fast corner's insertion delay.
+  optimistic by the fast corner's insertion delay. In the `gs_frontend`
+  layout this left 186 input hold endpoints that repair could not fix.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a

@@ -242,7 +242,7 @@ with ideal clocks.
 | external interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 and the ITCM request for the handler in cycle t+2 | one constant | `test-top-directed`, `test-writeback` |
 | timer interrupt entry latency | 3 cycles from the cycle in which `mtime` equals `mtimecmp` to the handler fetch request (`timer_irq` at +1, trap at +2), in 43 of 43 entries and in 25 of 25 runs with a rollback around the match | one constant | `test-top-timetag`, `test-top-timetag-rollback` |
 | time-tagged edges | every edge at exactly its programmed timebase value: 122 edges and 29 phase steps in the directed programs, 16 edges in each workload, and identical traces across a rollback with entries pending and a step armed | exact | `test-top-timetag`, `test-top-workloads`, `test-top-timetag-rollback` |
-| scrub revisit interval and port share | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets, with the PPS train 2500:1000 | under 2^19 cycles, one slot in 16 | `measure-scrub` |
+| scrub revisit interval and port share (4af380b) | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets, with the PPS train 2500:1000 | under 2^19 cycles, one slot in 16 | `measure-scrub` |
 | single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected into the DCT and control loop program of 56 rounds with the PPS train 2500:1000; commit, AXI, trap, interrupt and time-tag traces identical to the fault-free run up to TOHOST, 1,998 corrected reports (scrubber 1,925, front end 39, load-store unit 34, some words reported by both a read and the scrubber), 14 errors without a report, all in DTCM stack words between 0x2000fc88 and 0x2000ff5c (a store rewrites a word with new check bits; the stores were not traced), no rollback or fatal error, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |

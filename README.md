@@ -97,12 +97,12 @@ make lint elab test coverage formal mutants
 packages (`spike`, whose wheel is built for CPython 3.11 only, and `numpy`)
 go into a virtual environment in `build/venv`, made with `python3.11 -m
 venv`, which the Makefile puts first on the PATH. The last run of `.ci/run` on a
-clean clone with an empty home folder (971966f) took 52 minutes on an 8-core
-machine that also ran the 20,000-run upset campaign, a double-bit campaign, a
-unit layout and a gate-level simulation (load average 14 to 18): about 40
-minutes for the installs, `lint`, `elab`, `test` and `coverage`, 2 minutes
-for `formal` and 8 minutes for `mutants`. The time on an idle machine has not
-been measured, so the half-hour aim is not confirmed.
+clean clone with an empty home folder (4af380b) took 50 minutes on an 8-core
+machine that also ran a unit layout, the double-bit error campaign and the
+scrub measurements: about 43 minutes for the installs, `lint`, `elab`, `test`
+and `coverage`, 3 minutes for `formal` and 4 minutes for `mutants`. The time
+on an idle machine has not been measured, so the half-hour aim is not
+confirmed.
 `make test` runs
 the unit and top-level tests in coverage-instrumented builds, and `make
 coverage` merges the data those runs wrote, so no test runs twice. Every
@@ -252,8 +252,8 @@ with ideal clocks.
 | cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner | +125.7 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
-| coverage of the design files from the runs of `make test` (971966f) | 506 of 506 line points and 572 of 572 branch points after 16 excluded line points (96.9% of lines without them), 49 of the 52 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
-| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (971966f) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 491 s for the whole table on a shared machine | every row killed or proved equivalent, at most two waived | `mutants` |
+| coverage of the design files from the runs of `make test` (4af380b) | 538 of 538 line points and 646 of 646 branch points after 16 excluded line points (97.1% of lines without them), 52 of the 55 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
+| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (4af380b) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 236 s for the whole table on a shared machine | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 | TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed; k-induction at depth 20, three must-fail tasks fail | | `test-formal-tcm` |
 | store buffer and AXI path proofs | bounded: store buffer at 4 entries to depth 7 and at 2 entries to depth 10 (release after commit, program order, rollback keeps exactly the released stores, nothing lost or duplicated), load-store bus with a 4-entry buffer to depth 11 (valid and payload held until ready, one device access outstanding, each issued once, across rollbacks and controlled resets); three must-fail tasks fail | | `test-formal-lsu` |

@@ -10,23 +10,6 @@ module gs_pmp (
 );
   import gs_pkg::*;
 
-  // CONFIGURATION FIELDS
-  typedef enum logic [1:0] {
-    PMP_OFF   = 2'd0,
-    PMP_TOR   = 2'd1,
-    PMP_NA4   = 2'd2,
-    PMP_NAPOT = 2'd3
-  } pmp_mode_e;
-
-  typedef struct packed {
-    logic       lock;
-    logic [1:0] reserved;
-    pmp_mode_e  mode;
-    logic       exec;
-    logic       write;
-    logic       read;
-  } pmp_cfg_t;
-
   localparam int unsigned PMP_ADDR_W = 32;  // pmpaddr holds address bits 33:2
 
   typedef logic [PMP_ADDR_W-1:0] pmp_addr_t;

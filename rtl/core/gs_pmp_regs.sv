@@ -17,22 +17,6 @@ module gs_pmp_regs (
 
   localparam int unsigned INDEX_W = $clog2(NUM_PMP);
 
-  typedef enum logic [1:0] {
-    PMP_OFF   = 2'd0,
-    PMP_TOR   = 2'd1,
-    PMP_NA4   = 2'd2,
-    PMP_NAPOT = 2'd3
-  } pmp_mode_e;
-
-  typedef struct packed {
-    logic       lock;
-    logic [1:0] reserved;
-    pmp_mode_e  mode;
-    logic       exec;
-    logic       write;
-    logic       read;
-  } pmp_cfg_t;
-
   // A committed write, held until its own interval has committed
   typedef struct packed {
     logic               valid;

@@ -18,6 +18,23 @@ package gs_pkg;
   localparam int unsigned BP_META_W = 8;  // front-end private, carried down the pipe
 
   typedef logic [XLEN-1:0] word_t;
+
+  // PMP CONFIGURATION FIELDS
+  typedef enum logic [1:0] {
+    PMP_OFF   = 2'd0,
+    PMP_TOR   = 2'd1,
+    PMP_NA4   = 2'd2,
+    PMP_NAPOT = 2'd3
+  } pmp_mode_e;
+
+  typedef struct packed {
+    logic       lock;
+    logic [1:0] reserved;
+    pmp_mode_e  mode;
+    logic       exec;
+    logic       write;
+    logic       read;
+  } pmp_cfg_t;
   typedef logic [CODE_W-1:0] code_t;
   typedef logic [REG_ADDR_W-1:0] reg_addr_t;
   typedef logic [SEQ_W-1:0] seq_t;

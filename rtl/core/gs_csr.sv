@@ -314,15 +314,13 @@ module gs_csr (
 
   assign csr_write = access_commit_i && access_write_i;
 
-  function automatic word_t csr_update(input csr_op_e op, input word_t old_value, input word_t operand);
-    case (op)
-      CSR_RS:  return old_value | operand;
-      CSR_RC:  return old_value & ~operand;
-      default: return operand;
+  always_comb begin
+    case (access_op_i)
+      CSR_RS:  write_value = read_value | access_operand_i;
+      CSR_RC:  write_value = read_value & ~access_operand_i;
+      default: write_value = access_operand_i;
     endcase
-  endfunction
-
-  assign write_value = csr_update(access_op_i, read_value, access_operand_i);
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pmp_address(input logic [11:0] address);
@@ -412,7 +410,13 @@ module gs_csr (
   // A change of the effective data privilege refetches, so that no younger
   // load or store has been checked with the old one. The check takes
   // mstatus alone, which keeps irq_i (read through mip and mxip) out of it.
-  assign next_mstatus_write = csr_update(next_op_i, next_mstatus, next_operand_i);
+  always_comb begin
+    case (next_op_i)
+      CSR_RS:  next_mstatus_write = next_mstatus | next_operand_i;
+      CSR_RC:  next_mstatus_write = next_mstatus & ~next_operand_i;
+      default: next_mstatus_write = next_operand_i;
+    endcase
+  end
 
   assign next_data_priv_now = (state.priv == PRIV_M && next_mstatus[MSTATUS_MPRV]) ? legal_mpp(
       next_mstatus[MSTATUS_MPP+:2]

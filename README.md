@@ -100,9 +100,9 @@ venv`, which the Makefile puts first on the PATH. The last run of `.ci/run` on a
 clean clone with an empty home folder (4af380b) took 50 minutes on an 8-core
 machine that also ran a unit layout, the double-bit error campaign and the
 scrub measurements: about 43 minutes for the installs, `lint`, `elab`, `test`
-and `coverage`, 3 minutes for `formal` and 4 minutes for `mutants`. The time
-on an idle machine has not been measured, so the half-hour aim is not
-confirmed.
+and `coverage`, 3 minutes for `formal` and 4 minutes for `mutants`. A run
+at 77acd3b on the same machine with no other job took 36 minutes, so the
+half-hour aim is not met.
 `make test` runs
 the unit and top-level tests in coverage-instrumented builds, and `make
 coverage` merges the data those runs wrote, so no test runs twice. Every

@@ -479,9 +479,14 @@ if {[current_design] eq "gs_frontend"} {
 }
 
 # MINIMUM PORT DELAYS
-# The hold figures stay on clk_i, as they were before the port clock, because
-# the insertion delay at the fast corner is not known yet. They are set last
-# and added, because a set_input_delay or set_output_delay without -add_delay
-# removes the delays of every clock on its ports.
-set_input_delay  -clock clk -min $input_hold -add_delay [all_inputs -no_clocks]
-set_output_delay -clock clk -min [expr {-$output_hold}] -add_delay [all_outputs]
+# The hold figures count from the port clock too. On clk_i they credited an
+# input with no insertion delay while the capturing flops saw the whole tree,
+# which made input hold pessimistic by the insertion delay (the gs_frontend
+# layout kept 186 input endpoints that repair could not fix) and output hold
+# optimistic by as much. On the port clock both neighbours of a port count
+# from the same edge, so what one side's tree gains at the fast corner the
+# other side's budget loses, and the two budgets still compose. They are set
+# last and added, because a set_input_delay or set_output_delay without
+# -add_delay removes the delays of every clock on its ports.
+set_input_delay  -clock clk_ports -min $input_hold -add_delay [all_inputs -no_clocks]
+set_output_delay -clock clk_ports -min [expr {-$output_hold}] -add_delay [all_outputs]

@@ -9,9 +9,7 @@ case yet. Rows 16 to 18 come from a second reading of the plan. Rows 19 to 27 ar
 cases where requests meet on the state of the timebase, the scrubber and the
 safety manager, worked through when those units were designed. The plan held
 for each of them, and the row names the rule that decides the outcome. Row 28
-was found later, in the RTL.
-   * - 29
-was found in the built design.
+was found later, in the RTL, and rows 29 to 32 in the built design.
 
 .. list-table::
    :header-rows: 1

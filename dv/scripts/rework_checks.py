@@ -2,6 +2,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -11,6 +12,7 @@ sys.path.insert(0, HERE)
 import compare_commits as checks  # noqa: E402
 from campaign import dtcm_path  # noqa: E402
 from check_safety_counts import CORRECTED, read_tcm  # noqa: E402
+from top_tests import DIVIDE_CYCLES, is_divide  # noqa: E402
 
 REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
 UNIT_DECODE, UNIT_LSU, UNIT_SCRUBBER = 1, 3, 6
@@ -522,12 +524,124 @@ def scrub(args, tally):
     planted_run(args, tally, "scrub_drain", args.source)
 
 
+# LOAD-USE DISTANCE
+
+# With no other stall a consumer right behind its DTCM load commits two
+# cycles after it, and one further back commits one cycle after the
+# instruction before it. A divide adds the rest of its time in X.
+LOAD_USE_PLANTS = (
+    ("expected", "    EXPECT  a3, (WORD_DTCM + TARGET) & MASK\n", "    EXPECT  a3, (WORD_DTCM + TARGET + 1) & MASK\n",
+     "sum of two loads expected one higher"),
+    ("spacing", "    lw      a2, 12(s0)\n    addi    s3, s3, 1\nlu_use_two_spaced_2:",
+     "    lw      a2, 12(s0)\n    mul     a1, a1, s8\nlu_use_two_spaced_2:",
+     "filler of a marked pair replaced by a multiply by one that the consumer reads"),
+)
+LOAD_USE_SEEDS = PROGRAM_SEEDS + (("held", "30:40"),)
+ROLLBACK_CASES = (("base", 22, "rb_base_arm", "rb_base_load"), ("operand", 23, "rb_operand_arm", "rb_operand_use"))
+
+
+def marked_pairs(label):
+    """(name, load, consumer, distance) of every lu_use_<name>_<distance> label"""
+    pairs = []
+    for symbol, use in label.items():
+        match = re.fullmatch(r"lu_use_(\w+)_(\d)", symbol)
+        if match:
+            pairs.append((match[1], label.get("lu_load_" + match[1]), use, int(match[2])))
+    return pairs
+
+
+def pair_problems(events, pairs):
+    commits = [e for e in events if e["kind"] == "commit"]
+    where = {}
+    for index, commit in enumerate(commits):
+        where.setdefault(int(commit["pc"], 16), []).append(index)
+    problems = []
+    for name, load, use, distance in pairs:
+        found = where.get(use, [])
+        if len(found) != 1:
+            problems.append(f"pair {name}: consumer committed {len(found)} times, expected once")
+            continue
+        index = found[0]
+        if load is None or index < distance or int(commits[index - distance]["pc"], 16) != load:
+            problems.append(f"pair {name}: the commit {distance} before the consumer is not its load")
+            continue
+        expected = 2 if distance == 1 else 1
+        if is_divide(int(commits[index]["instr"], 16)):
+            expected += DIVIDE_CYCLES - 1
+        gap = commits[index]["cycle"] - commits[index - 1]["cycle"]
+        if gap != expected:
+            problems.append(f"pair {name}: consumer at edge {commits[index]['cycle']} commits {gap} cycles after "
+                            f"{'its load' if distance == 1 else 'the instruction before it'}, expected {expected}")
+    return problems
+
+
+def waited(events, label):
+    """Holder labels whose instruction committed two or more cycles after the one before it"""
+    holders = {pc: name for name, pc in label.items() if name.startswith("wh_")}
+    commits = [e for e in events if e["kind"] == "commit"]
+    return {holders[int(now["pc"], 16)] for before, now in zip(commits, commits[1:])
+            if int(now["pc"], 16) in holders and now["cycle"] - before["cycle"] >= 2}
+
+
+def load_use_rollback(args, tally, label, golden, name, register, arm, reader):
+    commits = [e for e in events_of(golden) if e["kind"] == "commit"]
+    at = next(e["cycle"] for e in commits if int(e["pc"], 16) == label[arm])
+    folder = os.path.join(args.out, "rollback_" + name)
+    run_harness(args, args.elf, folder, "load-use-rollback", "0:6",
+                inject_option(folder, [(at, REGFILE.format(register), bit) for bit in (3, 17)]))
+    result = checks.check(folder, args.elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
+    problems = list(result["problems"])
+    if result["rollbacks"] != 1:
+        problems.append(f"{result['rollbacks']} rollbacks, expected one")
+
+    # The reader of the bad word is in W at the rollback, the consumer behind it
+    events = events_of(folder)
+    edge = next((e["cycle"] for e in events if e["kind"] == "rollback"), None)
+    last = [int(e["pc"], 16) for e in events if e["kind"] == "commit" and edge is not None and e["cycle"] <= edge]
+    if last and not label[arm] <= last[-1] < label[reader]:
+        problems.append(f"last commit before the rollback at 0x{last[-1]:08x}, expected between {arm} and {reader}")
+    tally(f"load-use-rollback-{name}", problems, f"x{register} upset at edge {at}, rollback at edge {edge}")
+
+
+def load_use(args, tally):
+    label = symbols(args.nm, args.elf)
+    pairs = marked_pairs(label)
+    holders = {name for name in label if name.startswith("wh_")}
+    seen = set()
+    for seed_label, latency in LOAD_USE_SEEDS:
+        seed = f"load-use-{seed_label}"
+        folder = os.path.join(args.out, seed)
+        problems = run_checked(args, args.elf, folder, seed, latency)
+        events = events_of(folder) if os.path.isfile(os.path.join(folder, "events.log")) else []
+        problems += pair_problems(events, pairs)
+        held = waited(events, label)
+        seen |= held
+        tally(seed, problems, f"AXI latency {latency}, {len(pairs)} marked pairs, {len(held)} held cases waited")
+    tally("load-use-holds", [f"{name} never waited" for name in sorted(holders - seen)],
+          f"{len(seen & holders)} of {len(holders)} held cases waited in at least one run")
+
+    golden = os.path.join(args.out, "load-use-short")
+    for case in ROLLBACK_CASES:
+        load_use_rollback(args, tally, label, golden, *case)
+
+    # PLANTED COPIES
+    for name, old, new, what in LOAD_USE_PLANTS:
+        elf, problem = planted_program(args, args.source, old, new, name)
+        if problem:
+            tally(f"control-{name}", [problem], "not run")
+            continue
+        folder = os.path.join(args.out, "planted_" + name, "run")
+        run_harness(args, elf, folder, f"load-use-planted-{name}", "0:6")
+        caught = program_failures(folder) or pair_problems(events_of(folder), marked_pairs(symbols(args.nm, elf)))
+        control(tally, name, caught, what)
+
+
 # ENTRY
 
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of sub-word drains, access decisions in X, "
                                                  "branch operands and register file corrections")
-    parser.add_argument("check", choices=("program", "drains", "regfile", "rollback", "scrub"))
+    parser.add_argument("check", choices=("program", "drains", "regfile", "rollback", "scrub", "load-use"))
     parser.add_argument("--harness", required=True)
     parser.add_argument("--elf", required=True)
     parser.add_argument("--source", help="program source, for the planted copy")
@@ -541,7 +655,8 @@ def main():
 
     os.makedirs(args.out, exist_ok=True)
     tally = Tally()
-    checks_by_name = {"program": program, "drains": drains, "regfile": regfile, "rollback": rollback, "scrub": scrub}
+    checks_by_name = {"program": program, "drains": drains, "regfile": regfile, "rollback": rollback, "scrub": scrub,
+                      "load-use": load_use}
     checks_by_name[args.check](args, tally)
     print(f"{args.check}: {tally.passed} passed, {tally.failed} failed")
     return 1 if tally.failed or not tally.passed else 0

@@ -1,0 +1,422 @@
+#include "gs_test.h"
+#include "gs_irq_sweep.h"
+
+# A marked pair is a DTCM load at lu_load_<n> and its consumer at
+# lu_use_<n>_<d>, d instructions behind it, with no other stall between.
+# The load-use check times every such pair from the commit log. A label
+# wh_<n> sits on the instruction that should wait in W (or M) in a held case,
+# and at least one run must show it waiting.
+
+#define WORD_DTCM   0x7F5AC396
+#define WORD_STORE  0x80C1A2E3
+#define TARGET      0x3C6E9D21
+#define ADDEND      0x01234567
+#define DIVISOR     7
+#define MASK        0xFFFFFFFF
+
+#define DEV_SCRATCH (GS_SCRATCH - GS_AXI_DEV_BASE)
+
+# Scratch words
+#define SRC         0
+#define STORE_DATA  4
+#define SINK        8
+#define FULL        12
+
+    .set    lu_n, 0
+
+# Fail with the case number unless the register holds the value
+.macro EXPECT reg, value
+    li      t6, \value
+    bne     \reg, t6, 8f
+.endm
+
+# A divide keeps X for 34 cycles, so the fetch queue is full when the case starts
+.macro FILL
+    divu    t5, t5, s5
+.endm
+
+# Expected value of a load of word w at byte offset o
+.macro LOADED load, w, o
+.ifc \load, lw
+    .set    lu_e, \w
+.endif
+.ifc \load, lbu
+    .set    lu_e, (\w >> (8 * \o)) & 0xFF
+.endif
+.ifc \load, lb
+    .set    lu_e, ((((\w >> (8 * \o)) & 0xFF) ^ 0x80) - 0x80) & MASK
+.endif
+.ifc \load, lhu
+    .set    lu_e, (\w >> (8 * \o)) & 0xFFFF
+.endif
+.ifc \load, lh
+    .set    lu_e, ((((\w >> (8 * \o)) & 0xFFFF) ^ 0x8000) - 0x8000) & MASK
+.endif
+.endm
+
+# Source word into DTCM, the store buffer or the store in W, and its expected load
+# value. The address consumers take a pointer, which only a word load gives.
+.macro SOURCE load, kind, src
+    .set    lu_w, (WORD_STORE ^ ((lu_n & 0x3F) * 0x01010101)) & MASK
+    .set    lu_o, 0
+.ifc \load, lb
+    .set    lu_o, lu_n & 3
+.endif
+.ifc \load, lbu
+    .set    lu_o, lu_n & 3
+.endif
+.ifc \load, lh
+    .set    lu_o, (lu_n & 2)
+.endif
+.ifc \load, lhu
+    .set    lu_o, (lu_n & 2)
+.endif
+.ifc \src, dtcm
+    .set    lu_w, WORD_DTCM
+.endif
+    LOADED  \load, lu_w, lu_o
+.ifc \kind, ld
+    la      t1, lu_target - 4
+.else
+.ifc \kind, st
+    addi    t1, s2, SINK
+    li      s4, 0x5A000000 + lu_n
+.else
+    li      t1, lu_w
+.endif
+.endif
+.ifc \kind, br
+    li      t2, lu_e
+.endif
+.ifc \src, sb
+    sw      t1, SRC(s2)
+    addi    s3, s3, 1
+.endif
+.ifc \src, w
+    sw      t1, SRC(s2)
+.endif
+.endm
+
+.macro LOAD load, kind, src
+.ifc \src, dtcm
+.ifc \kind, ld
+    lw      a1, 4(s0)
+.else
+.ifc \kind, st
+    lw      a1, 8(s0)
+.else
+    \load   a1, lu_o(s0)
+.endif
+.endif
+.else
+    \load   a1, (SRC + lu_o)(s2)
+.endif
+.endm
+
+.macro CONSUME kind
+.ifc \kind, alu
+    add     a3, a1, s1
+.endif
+.ifc \kind, br
+    bne     a1, t2, 8f
+.endif
+.ifc \kind, ld
+    lw      a3, 4(a1)
+.endif
+.ifc \kind, st
+    sw      s4, 0(a1)
+.endif
+.ifc \kind, sd
+    sw      a1, STORE_DATA(s2)
+.endif
+.ifc \kind, mul
+    mul     a3, a1, s1
+.endif
+.ifc \kind, div
+    divu    a3, a1, s5
+.endif
+.ifc \kind, csr
+    csrw    mscratch, a1
+.endif
+.endm
+
+.macro VERIFY kind
+.ifc \kind, alu
+    EXPECT  a3, (lu_e + ADDEND) & MASK
+.endif
+.ifc \kind, ld
+    EXPECT  a3, TARGET
+.endif
+.ifc \kind, st
+    lw      a3, SINK(s2)
+    bne     a3, s4, 8f
+.endif
+.ifc \kind, sd
+    lw      a3, STORE_DATA(s2)
+    EXPECT  a3, lu_e
+.endif
+.ifc \kind, mul
+    EXPECT  a3, (lu_e * ADDEND) & MASK
+.endif
+.ifc \kind, div
+    EXPECT  a3, lu_e / DIVISOR
+.endif
+.ifc \kind, csr
+    csrr    a3, mscratch
+    EXPECT  a3, lu_e
+.endif
+.endm
+
+# One load and one consumer at distance dist, with nothing else in the way
+.macro PAIR load, kind, src, dist
+    .set    lu_n, lu_n + 1
+    FILL
+    SOURCE  \load, \kind, \src
+lu_load_\@:
+    LOAD    \load, \kind, \src
+    .rept   \dist - 1
+    addi    s3, s3, 1
+    .endr
+lu_use_\@_\dist:
+    CONSUME \kind
+    VERIFY  \kind
+    j       9f
+8:  li      a0, lu_n
+    j       gs_fail
+9:
+.endm
+
+# W HOLDERS
+# A device load waits in W until the interval before it has committed. A PMP
+# address write waits the same way. The seventeenth store in a row waits for
+# a free store buffer entry, once a device load has started a fresh interval.
+# Behind a device load the journal fills after its slot and seven writes, so
+# the eighth waits until the read returns.
+.macro HOLDER what
+.ifc \what, axi
+wh_\@:
+    lw      tp, 0(s9)
+.endif
+.ifc \what, dev
+wh_\@:
+    lw      tp, DEV_SCRATCH(s10)
+.endif
+.ifc \what, pmp
+wh_\@:
+    csrw    pmpaddr0, s1
+.endif
+.ifc \what, full
+    lw      tp, DEV_SCRATCH(s10)
+    addi    tp, tp, 0
+    .rept   16
+    sw      s1, FULL(s2)
+    .endr
+wh_\@:
+    sw      s1, FULL(s2)
+.endif
+.ifc \what, journal
+    lw      tp, DEV_SCRATCH(s10)
+    .rept   7
+    addi    s3, s3, 1
+    .endr
+wh_\@:
+    addi    s3, s3, 1
+.endif
+.endm
+
+# The load itself waits in W on the full journal, with its consumer in X
+.macro JOURNAL_LOAD load, kind
+    .set    lu_n, lu_n + 1
+    FILL
+    SOURCE  \load, \kind, dtcm
+    lw      tp, DEV_SCRATCH(s10)
+    .rept   7
+    addi    s3, s3, 1
+    .endr
+wh_\@:
+    LOAD    \load, \kind, dtcm
+    CONSUME \kind
+    VERIFY  \kind
+    j       9f
+8:  li      a0, lu_n
+    j       gs_fail
+9:
+.endm
+
+# A holder ahead of the load (consumer in D, X empty) or between the load and
+# its consumer (consumer in X)
+.macro HELD load, kind, what, order
+    .set    lu_n, lu_n + 1
+    FILL
+    SOURCE  \load, \kind, dtcm
+.ifc \order, ahead
+    HOLDER  \what
+    LOAD    \load, \kind, dtcm
+.else
+    LOAD    \load, \kind, dtcm
+    HOLDER  \what
+.endif
+    CONSUME \kind
+    VERIFY  \kind
+    j       9f
+8:  li      a0, lu_n
+    j       gs_fail
+9:
+.endm
+
+# The line handler uses t5 and t6
+.macro BODY_divide_use
+    lw      a1, 0(s6)
+    divu    a3, a1, s7
+    li      t3, WORD_DTCM / DIVISOR
+    bne     a3, t3, fail
+.endm
+
+.macro BODY_axi_use
+    lw      a1, 0(s6)
+    lw      t1, 0(s1)
+    add     a3, a1, s7
+    li      t3, WORD_DTCM + DIVISOR
+    bne     a3, t3, fail
+.endm
+
+    .text
+    .global main
+main:
+    mv      s11, ra
+    la      s0, lu_table
+    li      s1, ADDEND
+    la      s2, lu_scratch
+    li      s3, 0
+    li      s5, DIVISOR
+    li      s8, 1
+    li      s9, GS_AXI_MEM_BASE + 0x100
+    li      s10, GS_AXI_DEV_BASE
+    li      t5, 0x10000
+    sw      s0, 0(s9)
+    sw      s10, DEV_SCRATCH(s10)
+    fence
+
+    # EVERY CONSUMER AT DISTANCE ONE TO THREE
+    .irp    load, lb, lbu, lh, lhu, lw
+    .irp    kind, alu, br, sd, mul, div, csr
+    .irp    src, dtcm, sb, w
+    .irp    dist, 1, 2, 3
+    PAIR    \load, \kind, \src, \dist
+    .endr
+    .endr
+    .endr
+    .endr
+
+    # LOAD AND STORE ADDRESSES
+    .irp    kind, ld, st
+    .irp    src, dtcm, sb, w
+    .irp    dist, 1, 2, 3
+    PAIR    lw, \kind, \src, \dist
+    .endr
+    .endr
+    .endr
+
+    # TWO LOADS, THEN A USE OF BOTH
+    .set    lu_n, lu_n + 1
+    FILL
+    lw      a1, 0(s0)
+lu_load_two_loads:
+    lw      a2, 12(s0)
+lu_use_two_loads_1:
+    add     a3, a1, a2
+    EXPECT  a3, (WORD_DTCM + TARGET) & MASK
+
+    .set    lu_n, lu_n + 1
+    FILL
+    li      t1, WORD_STORE
+    sw      t1, SRC(s2)
+    lhu     a1, 2(s0)
+lu_load_two_stored:
+    lb      a2, (SRC + 3)(s2)
+lu_use_two_stored_1:
+    sub     a3, a2, a1
+    EXPECT  a3, ((((WORD_STORE >> 24) ^ 0x80) - 0x80) - (WORD_DTCM >> 16)) & MASK
+
+    # The planted copy of the cycle check replaces this filler
+    .set    lu_n, lu_n + 1
+    FILL
+    lw      a1, 0(s0)
+lu_load_two_spaced:
+    lw      a2, 12(s0)
+    addi    s3, s3, 1
+lu_use_two_spaced_2:
+    xor     a3, a1, a2
+    EXPECT  a3, WORD_DTCM ^ TARGET
+    j       9f
+8:  li      a0, lu_n
+    j       gs_fail
+9:
+
+    # CONSUMER HELD IN X OR D
+    .irp    kind, alu, br, sd, mul, div, csr
+    .irp    what, axi, dev, pmp
+    .irp    order, ahead, between
+    HELD    lw, \kind, \what, \order
+    HELD    lh, \kind, \what, \order
+    .endr
+    .endr
+    .irp    what, full, journal
+    HELD    lbu, \kind, \what, ahead
+    .endr
+    JOURNAL_LOAD lw, \kind
+    JOURNAL_LOAD lb, \kind
+    .endr
+    HELD    lw, ld, axi, between
+    HELD    lw, ld, dev, ahead
+    HELD    lw, st, journal, ahead
+    JOURNAL_LOAD lw, ld
+
+    # ROLLBACK WITH THE CONSUMER IN X
+    # The upset run puts two bad bits into s6 at the commit of rb_base_arm and
+    # into s7 at the commit of rb_operand_arm. Four instructions pass D in between.
+    la      s6, lu_table
+    li      s7, ADDEND
+    FILL
+rb_base_arm:
+    .rept   4
+    addi    s3, s3, 1
+    .endr
+rb_base_load:
+    lw      a1, 0(s6)
+    divu    a3, a1, s5
+    EXPECT  a3, WORD_DTCM / DIVISOR
+    FILL
+rb_operand_arm:
+    .rept   4
+    addi    s3, s3, 1
+    .endr
+    lw      a1, 0(s0)
+rb_operand_use:
+    add     a3, a1, s7
+    EXPECT  a3, (WORD_DTCM + ADDEND) & MASK
+    j       9f
+8:  li      a0, 0x7FF
+    j       gs_fail
+9:
+
+    # INTERRUPTS AROUND A HELD CONSUMER
+    mv      ra, s11
+    la      s6, lu_table
+    li      s7, DIVISOR
+    SWEEP_START
+    SCENARIO divide_use, 0
+    SCENARIO axi_use, 0
+    mv      ra, s11
+    SWEEP_END 2
+
+    .data
+    .balign 4
+lu_table:
+    .word   WORD_DTCM
+    .word   lu_target - 4
+    .word   lu_scratch + SINK
+lu_target:
+    .word   TARGET
+lu_scratch:
+    .space  16

@@ -583,6 +583,20 @@ def waited(events, label):
             if int(now["pc"], 16) in holders and now["cycle"] - before["cycle"] >= 2}
 
 
+def interrupted(events, label):
+    """Sweep bodies with a trap at their held instruction within two cycles of their load's commit"""
+    bodies = {name[7:-5] for name in label if re.fullmatch(r"lu_irq_\w+_load", name)}
+    met, loaded = set(), {}
+    for e in events:
+        for body in bodies:
+            if e["kind"] == "commit" and int(e["pc"], 16) == label[f"lu_irq_{body}_load"]:
+                loaded[body] = e["cycle"]
+            if e["kind"] == "trap" and int(e["epc"], 16) == label.get(f"lu_irq_{body}_held") and body in loaded \
+                    and e["cycle"] - loaded[body] <= 2:
+                met.add(body)
+    return met, bodies
+
+
 def load_use_rollback(args, tally, label, golden, name, register, arm, reader):
     commits = [e for e in events_of(golden) if e["kind"] == "commit"]
     at = next(e["cycle"] for e in commits if int(e["pc"], 16) == label[arm])
@@ -607,7 +621,7 @@ def load_use(args, tally):
     label = symbols(args.nm, args.elf)
     pairs = marked_pairs(label)
     holders = {name for name in label if name.startswith("wh_")}
-    seen = set()
+    seen, trapped = set(), set()
     for seed_label, latency in LOAD_USE_SEEDS:
         seed = f"load-use-{seed_label}"
         folder = os.path.join(args.out, seed)
@@ -616,9 +630,14 @@ def load_use(args, tally):
         problems += pair_problems(events, pairs)
         held = waited(events, label)
         seen |= held
+        trapped |= interrupted(events, label)[0]
         tally(seed, problems, f"AXI latency {latency}, {len(pairs)} marked pairs, {len(held)} held cases waited")
     tally("load-use-holds", [f"{name} never waited" for name in sorted(holders - seen)],
           f"{len(seen & holders)} of {len(holders)} held cases waited in at least one run")
+    bodies = interrupted([], label)[1]
+    tally("load-use-interrupts", [f"no interrupt with the consumer of {body} in X" for body in sorted(bodies - trapped)]
+          + ([] if bodies else ["no sweep body labelled"]),
+          f"interrupts with the consumer in X in {sorted(trapped)}")
 
     golden = os.path.join(args.out, "load-use-short")
     for case in ROLLBACK_CASES:

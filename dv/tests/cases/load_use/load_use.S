@@ -264,16 +264,29 @@ wh_\@:
 9:
 .endm
 
-# The line handler uses t5 and t6
+# An interrupt taken at lu_irq_<name>_held right after the load has committed
+# finds the consumer in X. The earliest line of a sweep comes a few cycles
+# after its body starts, so each body begins with eight fillers. The line
+# handler uses t5 and t6.
 .macro BODY_divide_use
+    .rept   8
+    addi    s3, s3, 1
+    .endr
+lu_irq_divide_load:
     lw      a1, 0(s6)
+lu_irq_divide_held:
     divu    a3, a1, s7
     li      t3, WORD_DTCM / DIVISOR
     bne     a3, t3, fail
 .endm
 
 .macro BODY_axi_use
+    .rept   8
+    addi    s3, s3, 1
+    .endr
+lu_irq_axi_load:
     lw      a1, 0(s6)
+lu_irq_axi_held:
     lw      t1, 0(s1)
     add     a3, a1, s7
     li      t3, WORD_DTCM + DIVISOR

@@ -35,46 +35,37 @@
     divu    t5, t5, s5
 .endm
 
-# Expected value of a load of word w at byte offset o
-.macro LOADED load, w, o
-.ifc \load, lw
-    .set    lu_e, \w
+# Width, sign and byte offset of a load. Sub-word offsets turn with the case number.
+.macro WIDTH load
+    .set    lu_bits, 32
+    .set    lu_signed, 0
+.ifc \load, lb
+    .set    lu_bits, 8
+    .set    lu_signed, 1
 .endif
 .ifc \load, lbu
-    .set    lu_e, (\w >> (8 * \o)) & 0xFF
-.endif
-.ifc \load, lb
-    .set    lu_e, ((((\w >> (8 * \o)) & 0xFF) ^ 0x80) - 0x80) & MASK
-.endif
-.ifc \load, lhu
-    .set    lu_e, (\w >> (8 * \o)) & 0xFFFF
+    .set    lu_bits, 8
 .endif
 .ifc \load, lh
-    .set    lu_e, ((((\w >> (8 * \o)) & 0xFFFF) ^ 0x8000) - 0x8000) & MASK
+    .set    lu_bits, 16
+    .set    lu_signed, 1
 .endif
+.ifc \load, lhu
+    .set    lu_bits, 16
+.endif
+    .set    lu_o, lu_n & (4 - lu_bits / 8) & 3
 .endm
 
 # Source word into DTCM, the store buffer or the store in W, and its expected load
 # value. The address consumers take a pointer, which only a word load gives.
 .macro SOURCE load, kind, src
     .set    lu_w, (WORD_STORE ^ ((lu_n & 0x3F) * 0x01010101)) & MASK
-    .set    lu_o, 0
-.ifc \load, lb
-    .set    lu_o, lu_n & 3
-.endif
-.ifc \load, lbu
-    .set    lu_o, lu_n & 3
-.endif
-.ifc \load, lh
-    .set    lu_o, (lu_n & 2)
-.endif
-.ifc \load, lhu
-    .set    lu_o, (lu_n & 2)
-.endif
 .ifc \src, dtcm
     .set    lu_w, WORD_DTCM
 .endif
-    LOADED  \load, lu_w, lu_o
+    WIDTH   \load
+    .set    lu_e, (lu_w >> (8 * lu_o)) & ((1 << lu_bits) - 1)
+    .set    lu_e, ((lu_e ^ (lu_signed << (lu_bits - 1))) - (lu_signed << (lu_bits - 1))) & MASK
 .ifc \kind, ld
     la      t1, lu_target - 4
 .else
@@ -167,11 +158,25 @@
 .endif
 .endm
 
-# One load and one consumer at distance dist, with nothing else in the way
-.macro PAIR load, kind, src, dist
+# Next case: fill the fetch queue, then place the source word
+.macro OPEN load, kind, src
     .set    lu_n, lu_n + 1
     FILL
     SOURCE  \load, \kind, \src
+.endm
+
+# Check the result, and fail with the case number otherwise
+.macro CLOSE kind
+    VERIFY  \kind
+    j       9f
+8:  li      a0, lu_n
+    j       gs_fail
+9:
+.endm
+
+# One load and one consumer at distance dist, with nothing else in the way
+.macro PAIR load, kind, src, dist
+    OPEN    \load, \kind, \src
 lu_load_\@:
     LOAD    \load, \kind, \src
     .rept   \dist - 1
@@ -179,11 +184,7 @@ lu_load_\@:
     .endr
 lu_use_\@_\dist:
     CONSUME \kind
-    VERIFY  \kind
-    j       9f
-8:  li      a0, lu_n
-    j       gs_fail
-9:
+    CLOSE   \kind
 .endm
 
 # W HOLDERS
@@ -226,9 +227,7 @@ wh_\@:
 
 # The load itself waits in W on the full journal, with its consumer in X
 .macro JOURNAL_LOAD load, kind
-    .set    lu_n, lu_n + 1
-    FILL
-    SOURCE  \load, \kind, dtcm
+    OPEN    \load, \kind, dtcm
     lw      tp, DEV_SCRATCH(s10)
     .rept   7
     addi    s3, s3, 1
@@ -236,19 +235,13 @@ wh_\@:
 wh_\@:
     LOAD    \load, \kind, dtcm
     CONSUME \kind
-    VERIFY  \kind
-    j       9f
-8:  li      a0, lu_n
-    j       gs_fail
-9:
+    CLOSE   \kind
 .endm
 
 # A holder ahead of the load (consumer in D, X empty) or between the load and
 # its consumer (consumer in X)
 .macro HELD load, kind, what, order
-    .set    lu_n, lu_n + 1
-    FILL
-    SOURCE  \load, \kind, dtcm
+    OPEN    \load, \kind, dtcm
 .ifc \order, ahead
     HOLDER  \what
     LOAD    \load, \kind, dtcm
@@ -257,11 +250,7 @@ wh_\@:
     HOLDER  \what
 .endif
     CONSUME \kind
-    VERIFY  \kind
-    j       9f
-8:  li      a0, lu_n
-    j       gs_fail
-9:
+    CLOSE   \kind
 .endm
 
 # An interrupt taken at lu_irq_<name>_held right after the load has committed

@@ -601,7 +601,7 @@ def load_use_rollback(args, tally, label, golden, name, register, arm, reader):
     commits = [e for e in events_of(golden) if e["kind"] == "commit"]
     at = next(e["cycle"] for e in commits if int(e["pc"], 16) == label[arm])
     folder = os.path.join(args.out, "rollback_" + name)
-    run_harness(args, args.elf, folder, "load-use-rollback", "0:6",
+    run_harness(args, args.elf, folder, os.path.basename(golden), "0:6",
                 inject_option(folder, [(at, REGFILE.format(register), bit) for bit in (3, 17)]))
     result = checks.check(folder, args.elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
     problems = list(result["problems"])

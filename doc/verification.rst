@@ -892,3 +892,9 @@ part:
   rule.
 - Spike takes interrupts where the design took them, so interrupt priority
   is checked by the model and the programs only.
+- ``test-top-load-use`` times only the pairs with no other stall. A held
+  consumer is checked for its value and for having waited, not for its
+  cycle. The journal fills only behind a device read of more than about ten
+  cycles, so its holds are reached in the two slower latency runs alone.
+  A load or store address comes only from word loads, because no sub-word
+  value is a valid address.

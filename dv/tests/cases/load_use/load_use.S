@@ -165,13 +165,17 @@
     SOURCE  \load, \kind, \src
 .endm
 
-# Check the result, and fail with the case number otherwise
-.macro CLOSE kind
-    VERIFY  \kind
+# Failure with the case number, for the checks above it
+.macro TAIL
     j       9f
 8:  li      a0, lu_n
     j       gs_fail
 9:
+.endm
+
+.macro CLOSE kind
+    VERIFY  \kind
+    TAIL
 .endm
 
 # One load and one consumer at distance dist, with nothing else in the way
@@ -328,6 +332,7 @@ lu_load_two_loads:
 lu_use_two_loads_1:
     add     a3, a1, a2
     EXPECT  a3, (WORD_DTCM + TARGET) & MASK
+    TAIL
 
     .set    lu_n, lu_n + 1
     FILL
@@ -339,6 +344,7 @@ lu_load_two_stored:
 lu_use_two_stored_1:
     sub     a3, a2, a1
     EXPECT  a3, ((((WORD_STORE >> 24) ^ 0x80) - 0x80) - (WORD_DTCM >> 16)) & MASK
+    TAIL
 
     # The planted copy of the cycle check replaces this filler
     .set    lu_n, lu_n + 1
@@ -350,10 +356,7 @@ lu_load_two_spaced:
 lu_use_two_spaced_2:
     xor     a3, a1, a2
     EXPECT  a3, WORD_DTCM ^ TARGET
-    j       9f
-8:  li      a0, lu_n
-    j       gs_fail
-9:
+    TAIL
 
     # CONSUMER HELD IN X OR D
     .irp    kind, alu, br, sd, mul, div, csr
@@ -403,7 +406,6 @@ rb_operand_use:
 9:
 
     # INTERRUPTS AROUND A HELD CONSUMER
-    mv      ra, s11
     la      s6, lu_table
     li      s7, DIVISOR
     SWEEP_START

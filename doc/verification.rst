@@ -333,7 +333,8 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        and from the store in W, each followed at distance one, two and three
        by an ALU, branch, store data, multiply, divide and CSR consumer, and
        word loads by a load or store address. Then two loads and a use of
-       both, consumers held in X or D by an AXI memory load, a device load
+       both, both operands of a consumer from one load, a store whose address
+       and data come from two loads in either order, consumers held in X or D by an AXI memory load, a device load
        and a PMP address write before or between load and consumer, a full
        store buffer and a full journal ahead of the load, a load that waits
        in W on the full journal with its consumer in X, register file

@@ -323,7 +323,7 @@ main:
     .endr
     .endr
 
-    # TWO LOADS, THEN A USE OF BOTH
+    # TWO LOADS, THEN A USE OF BOTH (one from W, one from M)
     .set    lu_n, lu_n + 1
     FILL
     lw      a1, 0(s0)
@@ -344,6 +344,49 @@ lu_load_two_stored:
 lu_use_two_stored_1:
     sub     a3, a2, a1
     EXPECT  a3, ((((WORD_STORE >> 24) ^ 0x80) - 0x80) - (WORD_DTCM >> 16)) & MASK
+    TAIL
+
+    # BOTH OPERANDS FROM ONE LOAD, ADDRESS AND DATA FROM TWO
+    .set    lu_n, lu_n + 1
+    FILL
+lu_load_same_operands:
+    lw      a1, 0(s0)
+lu_use_same_operands_1:
+    add     a3, a1, a1
+    EXPECT  a3, (2 * WORD_DTCM) & MASK
+    TAIL
+
+    .set    lu_n, lu_n + 1
+    FILL
+lu_load_self_store:
+    lw      a1, 8(s0)
+lu_use_self_store_1:
+    sw      a1, 0(a1)
+    lw      a3, SINK(s2)
+    addi    t1, s2, SINK
+    bne     a3, t1, 8f
+    TAIL
+
+    .set    lu_n, lu_n + 1
+    FILL
+    lw      a1, 8(s0)
+lu_load_address_data:
+    lh      a2, 2(s0)
+lu_use_address_data_1:
+    sw      a2, 0(a1)
+    lw      a3, SINK(s2)
+    EXPECT  a3, WORD_DTCM >> 16
+    TAIL
+
+    .set    lu_n, lu_n + 1
+    FILL
+    lh      a2, 0(s0)
+lu_load_data_address:
+    lw      a1, 8(s0)
+lu_use_data_address_1:
+    sw      a2, 0(a1)
+    lw      a3, SINK(s2)
+    EXPECT  a3, ((WORD_DTCM & 0xFFFF) - 0x10000) & MASK
     TAIL
 
     # The planted copy of the cycle check replaces this filler

@@ -529,12 +529,14 @@ def scrub(args, tally):
 # With no other stall a consumer right behind its DTCM load commits two
 # cycles after it, and one further back commits one cycle after the
 # instruction before it. A divide adds the rest of its time in X.
+# A planted copy names the pair whose timing it breaks, or none when the
+# program's own check must fail.
 LOAD_USE_PLANTS = (
     ("expected", "    EXPECT  a3, (WORD_DTCM + TARGET) & MASK\n", "    EXPECT  a3, (WORD_DTCM + TARGET + 1) & MASK\n",
-     "sum of two loads expected one higher"),
+     None, "sum of two loads expected one higher"),
     ("spacing", "    lw      a2, 12(s0)\n    addi    s3, s3, 1\nlu_use_two_spaced_2:",
      "    lw      a2, 12(s0)\n    mul     a1, a1, s8\nlu_use_two_spaced_2:",
-     "filler of a marked pair replaced by a multiply by one that the consumer reads"),
+     "two_spaced", "filler of a marked pair replaced by a multiply by one that the consumer reads"),
 )
 LOAD_USE_SEEDS = PROGRAM_SEEDS + (("held", "30:40"),)
 ROLLBACK_CASES = (("base", 22, "rb_base_arm", "rb_base_load"), ("operand", 23, "rb_operand_arm", "rb_operand_use"))
@@ -583,9 +585,8 @@ def waited(events, label):
             if int(now["pc"], 16) in holders and now["cycle"] - before["cycle"] >= 2}
 
 
-def interrupted(events, label):
+def interrupted(events, label, bodies):
     """Sweep bodies with a trap at their held instruction within two cycles of their load's commit"""
-    bodies = {name[7:-5] for name in label if re.fullmatch(r"lu_irq_\w+_load", name)}
     met, loaded = set(), {}
     for e in events:
         for body in bodies:
@@ -594,7 +595,7 @@ def interrupted(events, label):
             if e["kind"] == "trap" and int(e["epc"], 16) == label.get(f"lu_irq_{body}_held") and body in loaded \
                     and e["cycle"] - loaded[body] <= 2:
                 met.add(body)
-    return met, bodies
+    return met
 
 
 def load_use_rollback(args, tally, label, golden, name, register, arm, reader):
@@ -621,20 +622,21 @@ def load_use(args, tally):
     label = symbols(args.nm, args.elf)
     pairs = marked_pairs(label)
     holders = {name for name in label if name.startswith("wh_")}
+    bodies = {name[7:-5] for name in label if re.fullmatch(r"lu_irq_\w+_load", name)}
     seen, trapped = set(), set()
     for seed_label, latency in LOAD_USE_SEEDS:
         seed = f"load-use-{seed_label}"
         folder = os.path.join(args.out, seed)
         problems = run_checked(args, args.elf, folder, seed, latency)
         events = events_of(folder) if os.path.isfile(os.path.join(folder, "events.log")) else []
-        problems += pair_problems(events, pairs)
+        problems += pair_problems(events, pairs) if pairs else ["no marked pair in the program"]
         held = waited(events, label)
         seen |= held
-        trapped |= interrupted(events, label)[0]
+        trapped |= interrupted(events, label, bodies)
         tally(seed, problems, f"AXI latency {latency}, {len(pairs)} marked pairs, {len(held)} held cases waited")
-    tally("load-use-holds", [f"{name} never waited" for name in sorted(holders - seen)],
+    tally("load-use-holds", [f"{name} never waited" for name in sorted(holders - seen)]
+          + ([] if holders else ["no held case labelled"]),
           f"{len(seen & holders)} of {len(holders)} held cases waited in at least one run")
-    bodies = interrupted([], label)[1]
     tally("load-use-interrupts", [f"no interrupt with the consumer of {body} in X" for body in sorted(bodies - trapped)]
           + ([] if bodies else ["no sweep body labelled"]),
           f"interrupts with the consumer in X in {sorted(trapped)}")
@@ -644,14 +646,21 @@ def load_use(args, tally):
         load_use_rollback(args, tally, label, golden, *case)
 
     # PLANTED COPIES
-    for name, old, new, what in LOAD_USE_PLANTS:
+    # A retimed copy must still pass its own checks, so that only the cycle check can catch it
+    for name, old, new, pair, what in LOAD_USE_PLANTS:
         elf, problem = planted_program(args, args.source, old, new, name)
         if problem:
             tally(f"control-{name}", [problem], "not run")
             continue
         folder = os.path.join(args.out, "planted_" + name, "run")
         run_harness(args, elf, folder, f"load-use-planted-{name}", "0:6")
-        caught = program_failures(folder) or pair_problems(events_of(folder), marked_pairs(symbols(args.nm, elf)))
+        if pair is None:
+            caught = program_failures(folder)
+        elif ended_with_pass(folder):
+            caught = [problem for problem in pair_problems(events_of(folder), marked_pairs(symbols(args.nm, elf)))
+                      if problem.startswith(f"pair {pair}:")]
+        else:
+            caught = []
         control(tally, name, caught, what)
 
 
@@ -659,7 +668,7 @@ def load_use(args, tally):
 
 def main():
     parser = argparse.ArgumentParser(description="Top-level checks of sub-word drains, access decisions in X, "
-                                                 "branch operands and register file corrections")
+                                                 "branch operands, register file corrections and load-use distance")
     parser.add_argument("check", choices=("program", "drains", "regfile", "rollback", "scrub", "load-use"))
     parser.add_argument("--harness", required=True)
     parser.add_argument("--elf", required=True)

@@ -338,16 +338,18 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        and a PMP address write before or between load and consumer, a full
        store buffer and a full journal ahead of the load, a load that waits
        in W on the full journal with its consumer in X, register file
-       double-bit errors in the base of a load and in the other operand of
-       its consumer, and interrupts swept over a consumer held in X by a
+       double-bit errors in the base of a load, in the other operand of its
+       consumer and in the old word of the register the load writes, and
+       interrupts swept over a consumer held in X by a
        divide or an AXI load
      - every run passes. Each marked pair with no other stall commits two
        cycles after its load at distance one, and one cycle after the
        instruction before it at distance two or three, plus 33 cycles for a
        divide. Every held case waits in at least one run, an interrupt is
        taken within two cycles of the load's commit with the consumer in X,
-       and each upset run rolls back once, with the reader of the bad word
-       in W, and matches Spike and the model. A planted copy with one wrong
+       and the first two upset runs roll back once, with the reader of the
+       bad word in W, and match Spike and the model. The third must not roll
+       back and gives the commits of the fault-free run. A planted copy with one wrong
        expectation and one with a filler replaced by a multiply that the
        consumer reads must fail
 

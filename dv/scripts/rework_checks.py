@@ -539,7 +539,12 @@ LOAD_USE_PLANTS = (
      "two_spaced", "filler of a marked pair replaced by a multiply by one that the consumer reads"),
 )
 LOAD_USE_SEEDS = PROGRAM_SEEDS + (("held", "30:40"),)
-ROLLBACK_CASES = (("base", 22, "rb_base_arm", "rb_base_load"), ("operand", 23, "rb_operand_arm", "rb_operand_use"))
+# Upset runs as (name, register, arm label, reader label). Two bad bits in the
+# base of a load or in the other operand of its consumer roll back. Two bad
+# bits in the old word of a register that a load is about to write must not,
+# because its consumers take the loaded value.
+ROLLBACK_CASES = (("base", 22, "rb_base_arm", "rb_base_load"), ("operand", 23, "rb_operand_arm", "rb_operand_use"),
+                  ("marked", 11, "rb_marked_arm", None))
 
 
 def marked_pairs(label):
@@ -606,16 +611,19 @@ def load_use_rollback(args, tally, label, golden, name, register, arm, reader):
                 inject_option(folder, [(at, REGFILE.format(register), bit) for bit in (3, 17)]))
     result = checks.check(folder, args.elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
     problems = list(result["problems"])
-    if result["rollbacks"] != 1:
-        problems.append(f"{result['rollbacks']} rollbacks, expected one")
+    if result["rollbacks"] != (reader is not None):
+        problems.append(f"{result['rollbacks']} rollbacks, expected {int(reader is not None)}")
+    if reader is None and commit_lines(folder) != commit_lines(golden):
+        problems.append("the commit trace differs from the fault-free run")
 
     # The reader of the bad word is in W at the rollback, the consumer behind it
     events = events_of(folder)
     edge = next((e["cycle"] for e in events if e["kind"] == "rollback"), None)
     last = [int(e["pc"], 16) for e in events if e["kind"] == "commit" and edge is not None and e["cycle"] <= edge]
-    if last and not label[arm] <= last[-1] < label[reader]:
+    if reader and last and not label[arm] <= last[-1] < label[reader]:
         problems.append(f"last commit before the rollback at 0x{last[-1]:08x}, expected between {arm} and {reader}")
-    tally(f"load-use-rollback-{name}", problems, f"x{register} upset at edge {at}, rollback at edge {edge}")
+    tally(f"load-use-rollback-{name}", problems,
+          f"x{register} upset at edge {at}, " + (f"rollback at edge {edge}" if edge else "no rollback"))
 
 
 def load_use(args, tally):

@@ -443,6 +443,22 @@ rb_operand_arm:
 rb_operand_use:
     add     a3, a1, s7
     EXPECT  a3, (WORD_DTCM + ADDEND) & MASK
+
+    # The third upset run puts two bad bits into a1 at the commit of
+    # rb_marked_arm. Every reader of a1 below takes the value of a younger
+    # load, so nothing rolls back.
+    FILL
+rb_marked_arm:
+    .rept   4
+    addi    s3, s3, 1
+    .endr
+    lw      a1, 0(s0)
+    add     a3, a1, s1
+    EXPECT  a3, (WORD_DTCM + ADDEND) & MASK
+    lw      a1, 12(s0)
+    addi    s3, s3, 1
+    xor     a3, a1, s1
+    EXPECT  a3, TARGET ^ ADDEND
     j       9f
 8:  li      a0, 0x7FF
     j       gs_fail

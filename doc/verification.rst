@@ -327,31 +327,32 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - every run rolls back once, matches Spike and the model, and writes
        exactly the kept stores to the DTCM
    * - ``test-top-load-use``
-     - ``dv/tests/cases/load_use/load_use.S`` at AXI latencies 0, 0 to 6, 4
-       to 30 and 30 to 40. Byte, halfword and word loads, signed and
-       unsigned, from the DTCM, from a store still held in the store buffer
-       and from the store in W, each followed at distance one, two and three
-       by an ALU, branch, store data, multiply, divide and CSR consumer, and
-       word loads by a load or store address. Then two loads and a use of
-       both, both operands of a consumer from one load, a store whose address
-       and data come from two loads in either order, consumers held in X or D by an AXI memory load, a device load
-       and a PMP address write before or between load and consumer, a full
-       store buffer and a full journal ahead of the load, a load that waits
-       in W on the full journal with its consumer in X, register file
-       double-bit errors in the base of a load, in the other operand of its
-       consumer and in the old word of the register the load writes, and
-       interrupts swept over a consumer held in X by a
-       divide or an AXI load
+     - ``dv/tests/cases/load_use/load_use.S`` at AXI latencies 0, 0 to 6,
+       4 to 30 and 30 to 40. Byte, halfword and word loads, signed and
+       unsigned, from the DTCM, from a store still held in the store
+       buffer and from the store in W, each followed at distance one, two
+       and three by an ALU, branch, store data, multiply, divide and CSR
+       consumer, and word loads by a load or store address. Then two loads
+       and a use of both, both operands of a consumer from one load, a
+       store whose address and data come from two loads in either order,
+       consumers held in X or D by an AXI memory load, a device load and a
+       PMP address write before or between load and consumer, a full store
+       buffer and a full journal ahead of the load, a load that waits in W
+       on the full journal with its consumer in X, register file
+       double-bit errors in the base of a load, in the other operand of
+       its consumer and in the old word of the register the load writes,
+       and interrupts swept over a consumer held in X by a divide or an
+       AXI load
      - every run passes. Each marked pair with no other stall commits two
        cycles after its load at distance one, and one cycle after the
-       instruction before it at distance two or three, plus 33 cycles for a
-       divide. Every held case waits in at least one run, an interrupt is
-       taken within two cycles of the load's commit with the consumer in X,
-       and the first two upset runs roll back once, with the reader of the
-       bad word in W, and match Spike and the model. The third must not roll
-       back and gives the commits of the fault-free run. A planted copy with one wrong
-       expectation and one with a filler replaced by a multiply that the
-       consumer reads must fail
+       instruction before it at distance two or three, plus 33 cycles for
+       a divide. Every held case waits in at least one run, an interrupt
+       is taken within two cycles of the load's commit with the consumer
+       in X, and the first two upset runs roll back once, with the reader
+       of the bad word in W, and match Spike and the model. The third must
+       not roll back and gives the commits of the fault-free run. A
+       planted copy with one wrong expectation and one with a filler
+       replaced by a multiply that the consumer reads must fail
 
 ``check_safety_counts.py`` predicts every event the safety manager takes from
 the run's injection record, its ``error`` events, the watchdog writes and the

@@ -6,7 +6,7 @@ LOAD_USE_RUNS   = $(BUILD)/harness/runs/load_use
 
 .PHONY: test-top-load-use
 
-# Three AXI latencies, two rollbacks, then two planted copies that must fail
+# Four AXI latencies, three register file upsets, then two planted copies that must fail
 .SECONDEXPANSION:
 test-top-load-use: $$(REWORK_HARNESS) $$(MODEL_BIN) $$(LOAD_USE_ELF) dv/scripts/rework_checks.py
 	$(REWORK_CHECK) load-use --harness $(REWORK_HARNESS) --elf $(LOAD_USE_ELF) --source $(LOAD_USE_SOURCE) \

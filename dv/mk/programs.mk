@@ -20,7 +20,7 @@ PROGRAMS      := $(ISA_PROGRAMS) $(DIRECTED_PROGRAMS) $(TIMETAG_PROGRAMS) $(WORK
 PROGRAM_ELFS  := $(addprefix $(PROG_BUILD)/,$(addsuffix .elf,$(PROGRAMS)))
 
 # One program per requirement test folder, from the source named after it
-CASE_PROGRAMS := div_latency ecc_single interval irq_priority pmp_regions rollback_full
+CASE_PROGRAMS := div_latency ecc_single interval irq_priority pmp_regions rollback_full rollback_window
 
 DCT_INPUTS    := $(PROG_DIR)/dct/dct_inputs.h
 

@@ -2571,6 +2571,301 @@ def rollback_full(args, tally):
             lambda folder: rollback_full_problems(folder, golden, device_pc))
 
 
+# ROLLBACK WINDOWS
+# rollback_window.S runs under one fixed AXI latency per run, so its device
+# accesses repeat from run to run of a seed. Each of them must appear exactly
+# once: two FIFO reads, the SCRATCH store and its read-back, the ACCESS_COUNT
+# read and TOHOST.
+FIFO, SCRATCH, ACCESS_COUNT = AXI_DEVICE_BASE + 0x10, AXI_DEVICE_BASE + 0x14, AXI_DEVICE_BASE + 0x18
+WINDOW_DEVICE_ACCESSES = {("ar", FIFO): 2, ("aw", SCRATCH): 1, ("ar", SCRATCH): 1, ("ar", ACCESS_COUNT): 1,
+                          ("aw", TOHOST): 1}
+SECOND_FIFO_VALUE = 0x10000001 + 0x01010101
+BEFORE_STORE = (18, 19, 20, 21)  # s2 to s5, read in program order before the device store
+STORE_DATA = 7  # t2, read only by the device store
+AFTER_STORE = (22, 24, 25, 26, 27, 13, 14, 15)  # s6, s8 to s11, a3 to a5, read after it
+WAITING_DATA = 8  # s0, read only by the store that waits in W behind the full buffer
+DEVICE_LOAD_RD = 12  # a2
+JOURNAL_SLOTS, RETURN_PROBE_LATENCY = 8, 16
+
+# Checkpoint specification, "Intervals" and "Journal and drain": the device
+# store closes its interval into an empty journal, so the end marker drains
+# in the next cycle. "Rollback and restore": the copy takes 33 cycles with the
+# rollback cycle, decode issues in the last of them and a plain instruction
+# commits three stages later. A journal entry written at an edge into an
+# empty journal drains, and rolls back, in the cycle after that edge.
+END_MARKER_DRAIN, RESTORE_CYCLES, DECODE_TO_COMMIT, JOURNAL_TO_ROLLBACK = 1, 33, 3, 1
+FIRST_COMMIT = RESTORE_CYCLES + DECODE_TO_COMMIT
+RESTORE_LIMIT = 128
+
+
+def window_problems(folder, elf):
+    """Spike on the edited stream, the model, one rollback and every device access exactly once"""
+    result = checks.check(folder, elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
+    events = events_of(folder)
+    problems = list(result["problems"])
+    if result["rollbacks"] != 1:
+        problems.append(f"{result['rollbacks']} rollbacks, expected one")
+    seen = collections.Counter((e["ch"], int(e["addr"], 16)) for e in events if e["kind"] == "axi"
+                               and e["ch"] in ("ar", "aw") and int(e["addr"], 16) >= AXI_DEVICE_BASE)
+    for key in sorted(set(seen) | set(WINDOW_DEVICE_ACCESSES)):
+        if seen[key] != WINDOW_DEVICE_ACCESSES.get(key, 0):
+            problems.append(f"{seen[key]} {key[0]} handshakes to 0x{key[1]:08x}, expected "
+                            f"{WINDOW_DEVICE_ACCESSES.get(key, 0)}")
+    if result["duplicated_device"]:
+        problems.append(f"reference model: {result['duplicated_device']} device accesses duplicated")
+    return result, events, problems
+
+
+def window_runs(args, cases):
+    """Runs of (name, upsets, latency[, seed]) side by side, each with its result, events and problems"""
+    def one(case):
+        name, upsets, latency, seed = (*case, args.seed)[:4]
+        folder = os.path.join(args.out, name)
+        run_harness(args.harness, folder, args.elf, f"+seed={seed}", f"+axi_latency={latency}",
+                    f"+max_cycles={args.max_cycles}", f"+inject={write_upsets(folder, upsets)}")
+        return (folder, *window_problems(folder, args.elf))
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        return list(pool.map(one, cases))
+
+
+def windowed(function):
+    """The test after a checked fault-free run, given the program's symbols and the commits of that run"""
+    def test(args, tally):
+        folder = os.path.join(args.out, "fault_free")
+        status, output = run_checked(args.harness, args.elf, folder, f"+seed={args.seed}",
+                                     f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}")
+        if status != 0:
+            print(output.rstrip())
+            return tally("fault-free run", ["run failed"], f"seed {args.seed}, latency {args.latency}")
+        function(args, tally, symbols(args.nm, args.elf), [e for e in events_of(folder) if e["kind"] == "commit"])
+    return test
+
+
+def commits_between(commits, first, last):
+    return [e for e in commits if first <= int(e["pc"], 16) < last]
+
+
+def rollback_of(events):
+    return next(((e["cycle"], int(e["pc"], 16)) for e in events if e["kind"] == "rollback"), (None, None))
+
+
+def journal_positions(args, tally, label, commits):
+    stream = commits_between(commits, label["journal_stream"], label["device_fill"])
+    fill = commits_between(commits, label["device_fill"], label["readers_before"])
+    after_load = int(fill[1]["pc"], 16)
+    store = next(e["cycle"] for e in commits if int(e["pc"], 16) == label["device_store"])
+
+    # A commit writes its entry at its own edge, and an upset listed one
+    # cycle earlier goes into the next entry written, right after that edge.
+    cases = [(f"stream_{i}", double(stream[4 + i]["cycle"] - 1, JOURNAL), args.latency) for i in range(JOURNAL_SLOTS)]
+    cases += [(f"behind_device_load_{k}", double(fill[k]["cycle"] - 1, JOURNAL), args.latency)
+              for k in range(1, JOURNAL_SLOTS)]
+    cases.append(("end_marker", double(store - 1, JOURNAL), args.latency))
+    runs = window_runs(args, cases)
+    slots, behind = set(), {}
+    for folder, result, events, problems in runs:
+        name = os.path.basename(folder)
+        injected = [e for e in events if e["kind"] == "inject"]
+        slot = int(injected[0]["path"].split("[")[-1].rstrip("]")) if injected else None
+        rollback, target = rollback_of(events)
+        if name.startswith("stream") and rollback is not None and injected:
+            slots.add(slot)
+            if rollback - injected[0]["cycle"] != JOURNAL_TO_ROLLBACK:
+                problems.append(f"rollback {rollback - injected[0]['cycle']} cycles after the upset edge, expected "
+                                f"{JOURNAL_TO_ROLLBACK}")
+        if name.startswith("behind"):
+            returned = next((e["cycle"] for e in events if e["kind"] == "devret"), None)
+            behind[name] = slot
+            if not injected or returned is None or injected[0]["cycle"] >= returned:
+                problems.append("upset not placed behind the device load slot before its data returned")
+            if target is not None and target != after_load:
+                problems.append(f"rollback to 0x{target:08x}, expected the device load's interval at "
+                                f"0x{after_load:08x}")
+        where = f"slot {slot}, rollback at {rollback} to 0x{target:08x}" if rollback else f"slot {slot}, no rollback"
+        tally(f"journal-{name}", problems, where)
+    tally("journal-slots-at-head", [f"slots {sorted(set(range(JOURNAL_SLOTS)) - slots)} never hit at the head"]
+          if slots != set(range(JOURNAL_SLOTS)) else [], f"slots {sorted(slots)}")
+    tally("journal-positions-behind", [] if len(set(behind.values())) == JOURNAL_SLOTS - 1 else
+          [f"behind the device load slot only slots {sorted(set(behind.values()))}"],
+          f"{len(set(behind.values()))} positions behind the device load slot")
+
+    # PLANTED CONTROL
+    def drop_upsets(lines):
+        return [line for line in lines if " inject " not in line], "journal upsets removed from the record"
+
+    control(args, tally, "rollback-without-upset", os.path.join(args.out, "stream_0"), drop_upsets,
+            lambda folder: model_problems(args.elf, folder))
+
+
+def end_marker(args, tally, label, commits):
+    store = next(e["cycle"] for e in commits if int(e["pc"], 16) == label["device_store"])
+    readers = commits_between(commits, label["readers_before"], label["readers_after"] + 2 * len(AFTER_STORE))
+    registers = BEFORE_STORE + (STORE_DATA,) + AFTER_STORE
+    if len(readers) != len(registers):
+        return tally("end-marker readers", [f"{len(readers)} reader commits, expected {len(registers)}"], "")
+
+    # The register is upset well before its only reader reads it in decode
+    cases = [(f"x{register}_at_{reader['cycle'] - store:+d}", double(reader["cycle"] - 8, REGFILE.format(register)),
+              args.latency) for register, reader in zip(registers, readers)]
+    offsets = set()
+    for (folder, result, events, problems), reader in zip(window_runs(args, cases), readers):
+        rollback, target = rollback_of(events)
+        if rollback is not None and rollback != reader["cycle"]:
+            problems.append(f"rollback at {rollback}, expected at W in {reader['cycle']}, the reader's commit cycle")
+        if rollback is not None:
+            offsets.add(rollback - store - END_MARKER_DRAIN)
+        tally(f"end-marker-{os.path.basename(folder)}", problems,
+              f"rollback {rollback - store - END_MARKER_DRAIN:+d} from the end marker drain, to 0x{target:08x}"
+              if rollback else "no rollback")
+    wanted = set(range(-2, 4))
+    tally("end-marker-window", [f"no rollback at {sorted(wanted - offsets)} from the drain"] if wanted - offsets else [],
+          f"offsets from the drain {sorted(offsets)}")
+
+    # PLANTED CONTROL
+    def store_twice(lines):
+        at = next(i for i, line in enumerate(lines) if f" axi ch=aw addr=0x{SCRATCH:08x} " in line)
+        beat = next(i for i in range(at, len(lines)) if " axi ch=w " in lines[i])
+        return lines[:beat + 1] + [lines[at], lines[beat]] + lines[beat + 1:], "device store written twice on AXI"
+
+    source = os.path.join(args.out, cases[len(BEFORE_STORE) + 2][0])
+    control(args, tally, "device-store-twice", source, store_twice,
+            lambda folder: window_problems(folder, args.elf)[2])
+
+
+def return_value_problems(events, return_use):
+    """The first commit of return_use after the rollback must hold the returned device value"""
+    rollback, _ = rollback_of(events)
+    use = next((e for e in events if e["kind"] == "commit" and int(e["pc"], 16) == return_use
+                and rollback is not None and e["cycle"] > rollback), None)
+    if use is None:
+        return ["no commit of the device load's reader after the rollback"]
+    if int(use["data"], 16) != SECOND_FIFO_VALUE:
+        return [f"reader of x{DEVICE_LOAD_RD} after the restore got {use['data']}, expected "
+                f"0x{SECOND_FIFO_VALUE:08x}"]
+    return []
+
+
+def device_return(args, tally, label, commits):
+
+    # s0 is upset before any AXI traffic, so the upset cycle holds at every latency
+    upset = double(commits_between(commits, label["journal_stream"], label["device_fill"])[0]["cycle"],
+                   REGFILE.format(WAITING_DATA))
+
+    def timing(events):
+        """rollback, return handshake and devret cycles of the second FIFO read"""
+        reads = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "ar"]
+        fifo = [i for i, e in enumerate([e for e in events if e["kind"] == "axi" and e["ch"] == "ar"])
+                if int(e["addr"], 16) == FIFO]
+        answers = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "r"]
+        returned = answers[fifo[1]] if len(fifo) > 1 and len(answers) > fifo[1] else None
+        written = next((e["cycle"] for e in events if e["kind"] == "devret" and int(e["rd"]) == DEVICE_LOAD_RD), None)
+        return rollback_of(events)[0], returned, written, reads
+
+    probe = window_runs(args, [("probe", upset, f"{RETURN_PROBE_LATENCY}:{RETURN_PROBE_LATENCY}")])[0]
+    rollback, returned, written, _ = timing(probe[2])
+    if None in (rollback, returned, written):
+        return tally("device-return probe", probe[3] + ["no rollback, device return or devret"], "")
+
+    # The rollback moves one cycle earlier against the return for every cycle
+    # of latency, but the slave's backpressure can move the return by one more,
+    # so every latency runs on three seeds.
+    last = written - returned + 1
+    latencies = sorted({RETURN_PROBE_LATENCY + (rollback - returned) - d for d in range(-2, last + 3)} - {0})
+    cases = [(f"{seed}_latency_{latency}", upset, f"{latency}:{latency}", seed)
+             for seed in (args.seed, f"{args.seed}-second", f"{args.seed}-third") for latency in latencies
+             if latency > 0]
+    after_load = next(int(e["pc"], 16) for e in commits if int(e["pc"], 16) > label["device_return"])
+    covered = set()
+    for folder, result, events, problems in window_runs(args, cases):
+        rollback, returned, written, _ = timing(events)
+        problems += return_value_problems(events, label["return_use"])
+        if None in (rollback, returned, written):
+            tally(f"device-return-{os.path.basename(folder)}", problems + ["no rollback or device return"], "")
+            continue
+        offset, window_end = rollback - returned, written - returned + 1
+        if 0 <= offset <= window_end:
+            covered.add(offset)
+            problems += full_buffer_problems(events, label["device_return"], rollback)
+            target = rollback_of(events)[1]
+            if target != after_load:
+                problems.append(f"rollback to 0x{target:08x}, expected the device load's interval at "
+                                f"0x{after_load:08x}")
+        tally(f"device-return-{os.path.basename(folder)}", problems,
+              f"rollback {offset:+d} from the return, devret {written - returned:+d}")
+    wanted = set(range(0, last + 1))
+    tally("device-return-window", [f"no rollback at {sorted(wanted - covered)} from the return"]
+          if wanted - covered else [], f"offsets in the window {sorted(covered)}, bank write at {last:+d}")
+
+    # PLANTED CONTROL
+    def stale_value(lines):
+        at = max(i for i, line in enumerate(lines) if f" commit pc=0x{label['return_use']:08x} " in line)
+        data = lines[at].split(" data=")[1].split()[0]
+        lines[at] = lines[at].replace(f" data={data}", f" data=0x{int(data, 16) ^ 0x100:08x}")
+        return lines, "reader of the device load after the restore sees a stale value"
+
+    source = next((os.path.join(args.out, case[0]) for case in cases), None)
+    if source:
+        control(args, tally, "stale-return-value", source, stale_value,
+                lambda folder: return_value_problems(events_of(folder), label["return_use"]))
+
+
+def full_buffer_problems(events, device_pc, rollback):
+    load = next(e["cycle"] for e in events if e["kind"] == "commit" and int(e["pc"], 16) == device_pc)
+    held = {int(e["addr"], 16) for e in events if e["kind"] == "commit" and "addr" in e and load < e["cycle"] < rollback
+            and AXI_MEMORY_BASE <= int(e["addr"], 16) < AXI_DEVICE_BASE}
+    issued = {int(e["addr"], 16) for e in events if e["kind"] == "axi" and e["ch"] == "aw" and e["cycle"] < rollback}
+    if len(held) != STORE_BUFFER_ENTRIES or held & issued:
+        return [f"{len(held)} stores held at the rollback, {len(held & issued)} already on AXI, expected a full "
+                f"buffer of {STORE_BUFFER_ENTRIES}"]
+    return []
+
+
+def restore_time(args, tally, label, commits):
+    stream = commits_between(commits, label["journal_stream"], label["device_fill"])
+    fill = commits_between(commits, label["device_fill"], label["readers_before"])
+    store = next(e for e in commits if int(e["pc"], 16) == label["device_store"])
+    before = commits_between(commits, label["readers_before"], label["device_store"])[-1]
+    after = commits_between(commits, label["readers_after"], label["readers_after"] + 4)
+    cases = [("journal_head", double(stream[6]["cycle"] - 1, JOURNAL), args.latency),
+             ("journal_end_marker", double(store["cycle"] - 1, JOURNAL), args.latency),
+             ("journal_behind_device_load", double(fill[3]["cycle"] - 1, JOURNAL), args.latency),
+             ("regfile_before_store", double(before["cycle"] - 8, REGFILE.format(BEFORE_STORE[-1])), args.latency),
+             ("regfile_device_store", double(store["cycle"] - 8, REGFILE.format(STORE_DATA)), args.latency),
+             ("regfile_in_drain", double(after[0]["cycle"] - 8, REGFILE.format(AFTER_STORE[0])), args.latency),
+             ("regfile_after_drain", double(after[1]["cycle"] - 8, REGFILE.format(AFTER_STORE[1])), args.latency),
+             ("device_load_kept", double(stream[0]["cycle"], REGFILE.format(WAITING_DATA)),
+              f"{RETURN_PROBE_LATENCY}:{RETURN_PROBE_LATENCY}")]
+    times = set()
+    for folder, result, events, problems in window_runs(args, cases):
+        samples = result["restore"]
+        times.update(samples)
+        if not samples:
+            problems.append("no plain first commit after the rollback")
+        problems += [f"first commit {s} cycles after the rollback, expected {FIRST_COMMIT}" for s in samples
+                     if s != FIRST_COMMIT]
+
+        # Both journal entries go into an empty journal
+        injected, rollback = next((e["cycle"] for e in events if e["kind"] == "inject"), None), rollback_of(events)[0]
+        if folder.endswith(("journal_head", "journal_end_marker")) and None not in (injected, rollback) and \
+                rollback - injected != JOURNAL_TO_ROLLBACK:
+            problems.append(f"rollback {rollback - injected} cycles after the journal upset edge, expected "
+                            f"{JOURNAL_TO_ROLLBACK}")
+        tally(f"restore-{os.path.basename(folder)}", problems, f"first commit {samples} cycles after the rollback")
+    tally("restore-time", [] if times == {FIRST_COMMIT} and max(times) <= RESTORE_LIMIT else
+          [f"first commits {sorted(times)} cycles after the rollback, expected {FIRST_COMMIT} in every case, limit "
+           f"{RESTORE_LIMIT}"], f"{sorted(times)}")
+
+    # PLANTED CONTROL
+    def early_rollback(lines):
+        at = next(i for i, line in enumerate(lines) if " rollback " in line)
+        cycle = int(lines[at].split()[0])
+        lines[at] = lines[at].replace(f"{cycle} ", f"{cycle - 1} ", 1)
+        return lines, "rollback moved one cycle before the first commit's restore"
+
+    control(args, tally, "restore-one-longer", os.path.join(args.out, "journal_head"), early_rollback,
+            lambda folder: [s for s in checks.check(folder, args.elf)["restore"] if s != FIRST_COMMIT])
+
+
 # An interval closes at its 64th commit, at a PMP write and around a device
 # load, and is committed one or two cycles later, when its end marker drains
 # (checkpoint specification).
@@ -2784,6 +3079,12 @@ def main():
     itcm.add_argument("--walk-window", type=int, default=1 << 15, help="the same for the walked word")
     itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
     requirement("rollback-full", rollback_full, "rollback with a device read outstanding and a full buffer")
+    for name, function, summary in (
+            ("journal-positions", journal_positions, "journal double-bit errors at every slot and position"),
+            ("end-marker", end_marker, "register file rollbacks around the end marker of a device store interval"),
+            ("device-return", device_return, "rollbacks from a device load's return to its bank write"),
+            ("restore-time", restore_time, "restore time of every kind of rollback against the specification")):
+        requirement(name, windowed(function), summary).add_argument("--jobs", type=int, default=3)
     interval = requirement("intervals", intervals, "rollback targets in a block without early closes")
     interval.add_argument("--delays", type=int, nargs="+", default=[40, 90, 130, 200, 280, 360],
                           help="cycles from the device load to the upset")

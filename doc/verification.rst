@@ -326,6 +326,49 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        meet sub-word drains in their read, merge and write cycles
      - every run rolls back once, matches Spike and the model, and writes
        exactly the kept stores to the DTCM
+   * - ``test-top-journal-positions``
+     - ``dv/tests/cases/rollback_window`` at AXI latency 12 with a double-bit
+       error in the journal entry written next: eight entries of a run of
+       register writes, each at the head of an empty journal, the seven
+       entries that fill the journal behind a device load slot while the read
+       is owed, and the end entry of a device store interval
+     - every run rolls back once, matches Spike and the model, and makes
+       each device access exactly once. The head cases hit all eight slots
+       and roll back in the cycle after the upset edge, and the seven cases
+       behind the device load hit seven slots and roll back to the device
+       load's interval. A copy of a run without its upsets must be rejected
+       by the model
+   * - ``test-top-end-marker``
+     - the same program with a double-bit error in the register read by one
+       instruction, swept over the thirteen commits around the device store
+       that ends an interval, so that W requests the rollback in each cycle
+       from five before to seven after the end marker drain
+     - every run rolls back in the cycle its reader reaches W, matches Spike
+       and the model, and writes the device store to AXI exactly once, and
+       the rollbacks cover every cycle from two before the drain to three
+       after. A copy with the device store written twice must be caught
+   * - ``test-top-device-return``
+     - the same program with a double-bit error in the data of the store
+       that waits in W behind sixteen held stores while a device read is
+       owed, at fixed AXI latencies around the one at which the rollback
+       meets the read's return, on the seeds ``device-return``,
+       ``device-return-second`` and ``device-return-third``
+     - every run matches Spike and the model, makes each device access
+       exactly once, and the first reader of the load's register after the
+       restore sees the returned value. The rollbacks cover every cycle from
+       the return handshake to the bank write one cycle after ``devret``, and
+       each of those finds the buffer full and rolls back to the device
+       load's interval. A copy whose reader sees another value must be caught
+   * - ``test-top-restore-time``
+     - one rollback of each kind on the same program: journal entries at the
+       head, at the end of a device store interval and behind a device load
+       slot, register file errors read before, at and after that device
+       store, and a rollback that keeps an issued device load
+     - the first commit after every rollback comes 36 cycles after it (the
+       33-cycle restore of the checkpoint specification and three stages
+       from decode to W), and a journal error in an empty journal rolls back
+       in the cycle after its upset edge. A copy with the rollback moved one
+       cycle earlier must be caught
 
 ``check_safety_counts.py`` predicts every event the safety manager takes from
 the run's injection record, its ``error`` events, the watchdog writes and the
@@ -581,7 +624,7 @@ seeds:
    * - restore time
      - cycles from the rollback to the first commit after it, equal in every
        rollback case
-     - ``test-checkpoint``, ``test-top-rollback``
+     - ``test-checkpoint``, ``test-top-rollback``, ``test-top-restore-time``
    * - checkpoint stalls
      - edges with trace ``ckpt_stall`` over edges with ``rst_ni`` high
      - ``measure-ckpt-stalls``
@@ -659,24 +702,30 @@ commit, AXI and time-tag traces, cycle for cycle.
      - as above, with the report windows of the checkpoint specification
    * - double-bit errors in the register file, DTCM load data and journal
        roll back and then match
-     - ``test-top-rollback``, ``campaign-rollback``
+     - ``test-top-rollback``, ``test-top-journal-positions``,
+       ``campaign-rollback``
      - Spike on the edited commit stream and the model's replay from the
        restore point
    * - a register file double-bit error in the cycle a checkpoint commits
-     - ``test-top-rollback``
-     - as above
+     - ``test-top-rollback``, ``test-top-end-marker``
+     - as above, and a device store in the committing interval reaches AXI
+       exactly once
    * - a rollback with an AXI device read outstanding and the store buffer
        full
-     - ``test-top-rollback-full``
+     - ``test-top-rollback-full``, ``test-top-device-return``
      - 16 stores held and none on AXI at the rollback, the read still owed,
-       then commits and AXI traffic equal to the fault-free run, and the model
+       then commits and AXI traffic equal to the fault-free run, and the model.
+       From the read's return to its bank write, the load's register holds
+       the returned value after the restore
    * - no store of a discarded interval reaches AXI, every device access
        appears once
      - ``test-top-rollback``, ``test-top-rollback-full``,
+       ``test-top-end-marker``, ``test-top-device-return``,
        ``campaign-rollback``
      - AXI trace against the model's accesses or the fault-free run
    * - every restore takes the same time, at most 128 cycles
-     - ``test-top-rollback``, ``campaign-rollback``
+     - ``test-top-rollback``, ``test-top-restore-time``,
+       ``campaign-rollback``
      - cycles from the rollback to the first commit after it
    * - a checkpoint bank double-bit error raises ``fatal_o`` within a
        constant bound

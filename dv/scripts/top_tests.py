@@ -2746,23 +2746,21 @@ def return_value_problems(events, return_use):
 
 
 def device_return(args, tally, label, commits):
-
     # s0 is upset before any AXI traffic, so the upset cycle holds at every latency
     upset = double(commits_between(commits, label["journal_stream"], label["device_fill"])[0]["cycle"],
                    REGFILE.format(WAITING_DATA))
 
     def timing(events):
         """rollback, return handshake and devret cycles of the second FIFO read"""
-        reads = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "ar"]
         fifo = [i for i, e in enumerate([e for e in events if e["kind"] == "axi" and e["ch"] == "ar"])
                 if int(e["addr"], 16) == FIFO]
         answers = [e["cycle"] for e in events if e["kind"] == "axi" and e["ch"] == "r"]
         returned = answers[fifo[1]] if len(fifo) > 1 and len(answers) > fifo[1] else None
         written = next((e["cycle"] for e in events if e["kind"] == "devret" and int(e["rd"]) == DEVICE_LOAD_RD), None)
-        return rollback_of(events)[0], returned, written, reads
+        return rollback_of(events)[0], returned, written
 
     probe = window_runs(args, [("probe", upset, f"{RETURN_PROBE_LATENCY}:{RETURN_PROBE_LATENCY}")])[0]
-    rollback, returned, written, _ = timing(probe[2])
+    rollback, returned, written = timing(probe[2])
     if None in (rollback, returned, written):
         return tally("device-return probe", probe[3] + ["no rollback, device return or devret"], "")
 
@@ -2770,14 +2768,14 @@ def device_return(args, tally, label, commits):
     # of latency, but the slave's backpressure can move the return by one more,
     # so every latency runs on three seeds.
     last = written - returned + 1
-    latencies = sorted({RETURN_PROBE_LATENCY + (rollback - returned) - d for d in range(-2, last + 3)} - {0})
+    latencies = sorted({RETURN_PROBE_LATENCY + (rollback - returned) - d for d in range(-2, last + 3)})
     cases = [(f"{seed}_latency_{latency}", upset, f"{latency}:{latency}", seed)
              for seed in (args.seed, f"{args.seed}-second", f"{args.seed}-third") for latency in latencies
              if latency > 0]
     after_load = next(int(e["pc"], 16) for e in commits if int(e["pc"], 16) > label["device_return"])
     covered = set()
     for folder, result, events, problems in window_runs(args, cases):
-        rollback, returned, written, _ = timing(events)
+        rollback, returned, written = timing(events)
         problems += return_value_problems(events, label["return_use"])
         if None in (rollback, returned, written):
             tally(f"device-return-{os.path.basename(folder)}", problems + ["no rollback or device return"], "")

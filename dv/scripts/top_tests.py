@@ -2589,11 +2589,13 @@ JOURNAL_SLOTS, RETURN_PROBE_LATENCY = 8, 16
 
 # Checkpoint specification, "Intervals" and "Journal and drain": the device
 # store closes its interval into an empty journal, so the end marker drains
-# in the next cycle. "Rollback and restore": the copy takes 33 cycles with the
-# rollback cycle, decode issues in the last of them and a plain instruction
-# commits three stages later. A journal entry written at an edge into an
-# empty journal drains, and rolls back, in the cycle after that edge.
-END_MARKER_DRAIN, RESTORE_CYCLES, DECODE_TO_COMMIT, JOURNAL_TO_ROLLBACK = 1, 33, 3, 1
+# in the next cycle. "Rollback and restore": the rollback starts in the cycle
+# W requests it, the copy takes 33 cycles with the rollback cycle, decode
+# issues in the last of them and a plain instruction commits three stages
+# later. A journal entry written at an edge into an empty journal drains, and
+# rolls back, in the cycle after that edge.
+END_MARKER_DRAIN, REQUEST_TO_ROLLBACK, JOURNAL_TO_ROLLBACK = 1, 0, 1
+RESTORE_CYCLES, DECODE_TO_COMMIT = 33, 3
 FIRST_COMMIT = RESTORE_CYCLES + DECODE_TO_COMMIT
 RESTORE_LIMIT = 128
 
@@ -2710,8 +2712,9 @@ def end_marker(args, tally, label, commits):
     offsets = set()
     for (folder, result, events, problems), reader in zip(window_runs(args, cases), readers):
         rollback, target = rollback_of(events)
-        if rollback is not None and rollback != reader["cycle"]:
-            problems.append(f"rollback at {rollback}, expected at W in {reader['cycle']}, the reader's commit cycle")
+        if rollback is not None and rollback != reader["cycle"] + REQUEST_TO_ROLLBACK:
+            problems.append(f"rollback at {rollback}, expected {REQUEST_TO_ROLLBACK} cycles after the reader reaches W "
+                            f"in {reader['cycle']}")
         if rollback is not None:
             offsets.add(rollback - store - END_MARKER_DRAIN)
         tally(f"end-marker-{os.path.basename(folder)}", problems,

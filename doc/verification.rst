@@ -331,7 +331,8 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        error in the journal entry written next: eight entries of a run of
        register writes, each at the head of an empty journal, the seven
        entries that fill the journal behind a device load slot while the read
-       is owed, and the end entry of a device store interval
+       is owed, the end entry of a device store interval and the entries that
+       drain in the two cycles before and the three after it
      - every run rolls back once, matches Spike and the model, and makes
        each device access exactly once. The head cases hit all eight slots
        and roll back in the cycle after the upset edge, and the seven cases
@@ -352,13 +353,17 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        that waits in W behind sixteen held stores while a device read is
        owed, at fixed AXI latencies around the one at which the rollback
        meets the read's return, on the seeds ``device-return``,
-       ``device-return-second`` and ``device-return-third``
-     - every run matches Spike and the model, makes each device access
-       exactly once, and the first reader of the load's register after the
-       restore sees the returned value. The rollbacks cover every cycle from
-       the return handshake to the bank write one cycle after ``devret``, and
-       each of those finds the buffer full and rolls back to the device
-       load's interval. A copy whose reader sees another value must be caught
+       ``device-return-second`` and ``device-return-third``. A second
+       double-bit error, read long after the replay, rolls back past the
+       load's reader, so the load's register is restored from the bank
+     - every run rolls back twice, matches Spike and the model, makes each
+       device access exactly once, the first reader of the load's register
+       after the first restore sees the returned value, and the program
+       finds it in the register after the second. The first rollbacks cover
+       every cycle from the return handshake to the bank write one cycle
+       after ``devret``, and each of those finds the buffer full and rolls
+       back to the device load's interval. A copy whose reader sees another
+       value must be caught
    * - ``test-top-restore-time``
      - one rollback of each kind on the same program: journal entries at the
        head, at the end of a device store interval and behind a device load

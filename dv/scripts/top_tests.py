@@ -2584,6 +2584,8 @@ BEFORE_STORE = (18, 19, 20, 21)  # s2 to s5, read in program order before the de
 STORE_DATA = 7  # t2, read only by the device store
 AFTER_STORE = (22, 24, 25, 26, 27, 13, 14, 15)  # s6, s8 to s11, a3 to a5, read after it
 WAITING_DATA = 8  # s0, read only by the store that waits in W behind the full buffer
+BANK_CHECK_DATA = 4  # tp, read only at bank_check
+BANK_CHECK_UPSET = 40  # cycles from the replay's first commit to the upset of tp
 DEVICE_LOAD_RD = 12  # a2
 JOURNAL_SLOTS, RETURN_PROBE_LATENCY = 8, 16
 
@@ -2600,13 +2602,13 @@ FIRST_COMMIT = RESTORE_CYCLES + DECODE_TO_COMMIT
 RESTORE_LIMIT = 128
 
 
-def window_problems(folder, elf):
-    """Spike on the edited stream, the model, one rollback and every device access exactly once"""
+def window_problems(folder, elf, rollbacks=1):
+    """Spike on the edited stream, the model, the number of rollbacks and every device access exactly once"""
     result = checks.check(folder, elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
     events = events_of(folder)
     problems = list(result["problems"])
-    if result["rollbacks"] != 1:
-        problems.append(f"{result['rollbacks']} rollbacks, expected one")
+    if result["rollbacks"] != rollbacks:
+        problems.append(f"{result['rollbacks']} rollbacks, expected {rollbacks}")
     seen = collections.Counter((e["ch"], int(e["addr"], 16)) for e in events if e["kind"] == "axi"
                                and e["ch"] in ("ar", "aw") and int(e["addr"], 16) >= AXI_DEVICE_BASE)
     for key in sorted(set(seen) | set(WINDOW_DEVICE_ACCESSES)):
@@ -2618,14 +2620,14 @@ def window_problems(folder, elf):
     return result, events, problems
 
 
-def window_runs(args, cases):
+def window_runs(args, cases, rollbacks=1):
     """Runs of (name, upsets, latency[, seed]) side by side, each with its result, events and problems"""
     def one(case):
         name, upsets, latency, seed = (*case, args.seed)[:4]
         folder = os.path.join(args.out, name)
         run_harness(args.harness, folder, args.elf, f"+seed={seed}", f"+axi_latency={latency}",
                     f"+max_cycles={args.max_cycles}", f"+inject={write_upsets(folder, upsets)}")
-        return (folder, *window_problems(folder, args.elf))
+        return (folder, *window_problems(folder, args.elf, rollbacks))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         return list(pool.map(one, cases))
 
@@ -2663,6 +2665,11 @@ def journal_positions(args, tally, label, commits):
     cases += [(f"behind_device_load_{k}", double(fill[k]["cycle"] - 1, JOURNAL), args.latency)
               for k in range(1, JOURNAL_SLOTS)]
     cases.append(("end_marker", double(store - 1, JOURNAL), args.latency))
+
+    # Entries that drain in the cycles around the device store's end marker
+    at = next(i for i, e in enumerate(commits) if e["cycle"] == store)
+    cases += [(f"around_end_marker_{j:+d}", double(commits[at + j]["cycle"] - 1, JOURNAL), args.latency)
+              for j in (-2, -1, 1, 2, 3)]
     runs = window_runs(args, cases)
     slots, behind = set(), {}
     for folder, result, events, problems in runs:
@@ -2772,14 +2779,20 @@ def device_return(args, tally, label, commits):
     # so every latency runs on three seeds.
     last = written - returned + 1
     latencies = sorted({RETURN_PROBE_LATENCY + (rollback - returned) - d for d in range(-2, last + 3)})
+    # A second rollback, well after the replay, restores the load's register
+    # from the bank.
+    upset += double(rollback + FIRST_COMMIT + BANK_CHECK_UPSET, REGFILE.format(BANK_CHECK_DATA))
     cases = [(f"{seed}_latency_{latency}", upset, f"{latency}:{latency}", seed)
              for seed in (args.seed, f"{args.seed}-second", f"{args.seed}-third") for latency in latencies
              if latency > 0]
     after_load = next(int(e["pc"], 16) for e in commits if int(e["pc"], 16) > label["device_return"])
     covered = set()
-    for folder, result, events, problems in window_runs(args, cases):
+    for folder, result, events, problems in window_runs(args, cases, rollbacks=2):
         rollback, returned, written = timing(events)
         problems += return_value_problems(events, label["return_use"])
+        second = [int(e["pc"], 16) for e in events if e["kind"] == "rollback"][1:]
+        if second and second[0] <= label["return_use"]:
+            problems.append(f"second rollback to 0x{second[0]:08x}, not past the device load's reader")
         if None in (rollback, returned, written):
             tally(f"device-return-{os.path.basename(folder)}", problems + ["no rollback or device return"], "")
             continue

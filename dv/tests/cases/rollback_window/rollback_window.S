@@ -10,6 +10,7 @@ main:
     li      s1, GS_AXI_MEM_BASE + 0x400
     li      s7, GS_AXI_DEV_BASE
     li      s0, 0x0BADC0DE
+    li      tp, 0x7007
     li      t2, SCRATCH_VALUE
     li      t0, 0x11110000
     li      t1, 0
@@ -101,12 +102,24 @@ waiting_store:
 return_use:
     mv      t6, a2
 
+    # SECOND RESTORE
+    # The interval of the load's reader has committed long before tp is read,
+    # so an upset tp restores a2 from the bank, which must hold the returned
+    # value by then.
+    .rept   72
+    addi    t0, t0, 1
+    .endr
+    .global bank_check
+bank_check:
+    mv      t3, tp
+
     # CHECKS
     li      t4, GS_FIFO_FIRST
     bne     a0, t4, 2f
     li      t3, GS_FIFO_STEP
     add     t4, t4, t3
     bne     t6, t4, 2f
+    bne     a2, t4, 2f
     lw      t3, 0x14(s7)
     bne     t3, t2, 2f
     lw      t3, 0x18(s7)

@@ -47,6 +47,15 @@
 #define CHECK_REG(reg, other) beq reg, other, 1f; li a0, __LINE__; j gs_fail; 1:
 #define FAIL_HERE            li a0, __LINE__; j gs_fail
 
+/* Word stores of one register to consecutive words, as many as fill the store buffer */
+.macro STORE_BURST base, value, count
+    .set    burst_offset, 0
+    .rept   \count
+    sw      \value, burst_offset(\base)
+    .set    burst_offset, burst_offset + 4
+    .endr
+.endm
+
 #else
 
 #include <stdint.h>

@@ -18,11 +18,7 @@ main:
     .global device_read
 device_read:
     lw      a2, 0x10(s7)
-    .set    offset, 0
-    .rept   STORES
-    sw      t0, offset(s1)
-    .set    offset, offset + 4
-    .endr
+    STORE_BURST s1, t0, STORES
     .global waiting_store
 waiting_store:
     sw      s8, 4 * STORES(s1)

@@ -90,11 +90,7 @@ readers_after:
 device_return:
     lw      a2, 0x10(s7)
     addi    t5, t0, 1
-    .set    offset, 0
-    .rept   STORES
-    sw      t0, offset(s1)
-    .set    offset, offset + 4
-    .endr
+    STORE_BURST s1, t0, STORES
     .global waiting_store
 waiting_store:
     sw      s0, 4 * STORES(s1)

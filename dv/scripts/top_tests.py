@@ -2724,9 +2724,11 @@ def end_marker(args, tally, label, commits):
                             f"in {reader['cycle']}")
         if rollback is not None:
             offsets.add(rollback - store - END_MARKER_DRAIN)
+        replayed = any(e["kind"] == "commit" and int(e["pc"], 16) == label["device_store"] and e["cycle"] > rollback
+                       for e in events) if rollback else False
         tally(f"end-marker-{os.path.basename(folder)}", problems,
-              f"rollback {rollback - store - END_MARKER_DRAIN:+d} from the end marker drain, to 0x{target:08x}"
-              if rollback else "no rollback")
+              f"rollback {rollback - store - END_MARKER_DRAIN:+d} from the end marker drain, to 0x{target:08x}, "
+              f"device store {'replayed' if replayed else 'released'}" if rollback else "no rollback")
     wanted = set(range(-2, 4))
     tally("end-marker-window", [f"no rollback at {sorted(wanted - offsets)} from the drain"] if wanted - offsets else [],
           f"offsets from the drain {sorted(offsets)}")

@@ -1,6 +1,6 @@
 # Rollbacks swept over journal positions, an end marker drain and a device load return
-# programs.mk and top.mk are read around this file, so the paths are spelled out here.
-ROLLBACK_WINDOW_ELF   = $(BUILD)/programs/rollback_window.elf
+# top.mk is read after this file, so the harness and model paths take a second expansion.
+ROLLBACK_WINDOW_ELF   = $(PROG_BUILD)/rollback_window.elf
 ROLLBACK_WINDOW_RUNS  = $(BUILD)/harness/runs/rollback_window
 ROLLBACK_WINDOW_TESTS := test-top-journal-positions test-top-end-marker test-top-device-return test-top-restore-time
 

@@ -902,6 +902,16 @@ part:
   any candidate boundary whose replay matches. ``test-top-intervals`` checks
   the closing rules through rollback targets, except the close at a full
   store buffer, which is checked in ``test-checkpoint`` alone.
+- The end marker drain and the bank write of a device load entry are not
+  visible at the ports either. ``test-top-end-marker`` and
+  ``test-top-device-return`` place them by the timing of the checkpoint
+  specification, one cycle after the device store commits into an empty
+  journal and one cycle after ``devret``. They check the outcome (device
+  accesses exactly once, Spike, the model and the returned value), not which
+  interval the rollback took as its target. Each end marker run prints
+  whether the device store was released or replayed.
+- ``test-top-restore-time`` has no DTCM rollback, whose restore time
+  ``test-top-rollback`` measures.
 - Branch target buffer size, counters and return stack depth change timing
   only. The top level checks that predicted code commits correctly, and the
   sizes are checked in ``test-frontend``.

@@ -348,12 +348,21 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        and the model, and writes the device store to AXI exactly once, and
        the rollbacks cover every cycle from two before the drain to three
        after. A copy with the device store written twice must be caught
+   * - ``test-top-end-marker-target``
+     - the six runs of ``test-top-end-marker`` whose rollback falls from two
+       cycles before the end marker drain to three after it
+     - a rollback before the drain cycle takes a target before the device
+       store, which is replayed, and one in the drain cycle or later takes a
+       target after it, whose release stands (the rule of the plan for an
+       end marker decoded clean). A copy in which the store's replay is
+       missing must be caught
    * - ``test-top-device-return``
      - the same program with a double-bit error in the data of the store
        that waits in W behind sixteen held stores while a device read is
        owed, at fixed AXI latencies around the one at which the rollback
        meets the read's return, on the seeds ``device-return``,
-       ``device-return-second`` and ``device-return-third``. A second
+       ``device-return-second``, ``device-return-third`` and
+       ``device-return-fourth``. A second
        double-bit error, read long after the replay, rolls back past the
        load's reader, so the load's register is restored from the bank
      - every run rolls back twice, matches Spike and the model, makes each
@@ -712,7 +721,8 @@ commit, AXI and time-tag traces, cycle for cycle.
      - Spike on the edited commit stream and the model's replay from the
        restore point
    * - a register file double-bit error in the cycle a checkpoint commits
-     - ``test-top-rollback``, ``test-top-end-marker``
+     - ``test-top-rollback``, ``test-top-end-marker``,
+       ``test-top-end-marker-target``
      - as above, and a device store in the committing interval reaches AXI
        exactly once
    * - a rollback with an AXI device read outstanding and the store buffer
@@ -908,8 +918,9 @@ part:
   specification, one cycle after the device store commits into an empty
   journal and one cycle after ``devret``. They check the outcome (device
   accesses exactly once, Spike, the model and the returned value), not which
-  interval the rollback took as its target. Each end marker run prints
-  whether the device store was released or replayed.
+  interval the rollback took as its target. ``test-top-end-marker-target``
+  checks the target and the release, taking the drain cycle as the cycle in
+  which the end marker is decoded.
 - ``test-top-restore-time`` has no DTCM rollback, whose restore time
   ``test-top-rollback`` measures.
 - Branch target buffer size, counters and return stack depth change timing

@@ -2,7 +2,8 @@
 # top.mk is read after this file, so the harness and model paths take a second expansion.
 ROLLBACK_WINDOW_ELF   = $(PROG_BUILD)/rollback_window.elf
 ROLLBACK_WINDOW_RUNS  = $(BUILD)/harness/runs/rollback_window
-ROLLBACK_WINDOW_TESTS := test-top-journal-positions test-top-end-marker test-top-device-return test-top-restore-time
+ROLLBACK_WINDOW_TESTS := test-top-journal-positions test-top-end-marker test-top-end-marker-target test-top-device-return \
+                         test-top-restore-time
 
 .PHONY: $(ROLLBACK_WINDOW_TESTS)
 
@@ -13,3 +14,4 @@ $(ROLLBACK_WINDOW_TESTS): test-top-%: $$(HARNESS_BIN) $$(MODEL_BIN) $$(ROLLBACK_
 	    --nm $(RV_PREFIX)nm --out $(ROLLBACK_WINDOW_RUNS)/$* --seed $* --latency 12:12 --max-cycles 60000 --jobs $(JOBS)
 
 TOP_TESTS += $(ROLLBACK_WINDOW_TESTS)
+KNOWN_ISSUE_TESTS += test-top-end-marker-target

@@ -2597,6 +2597,11 @@ JOURNAL_SLOTS, RETURN_PROBE_LATENCY = 8, 16
 # later. A journal entry written at an edge into an empty journal drains, and
 # rolls back, in the cycle after that edge.
 END_MARKER_DRAIN, REQUEST_TO_ROLLBACK, JOURNAL_TO_ROLLBACK = 1, 0, 1
+
+# Checkpoint specification, "Device loads": the drain takes a filled device
+# load entry into the bank in the cycle after devret at the earliest, and it
+# waits at that entry, so no later.
+BANK_WRITE_AFTER_DEVRET = 1
 RESTORE_CYCLES, DECODE_TO_COMMIT = 33, 3
 FIRST_COMMIT = RESTORE_CYCLES + DECODE_TO_COMMIT
 RESTORE_LIMIT = 128
@@ -2706,26 +2711,41 @@ def journal_positions(args, tally, label, commits):
             lambda folder: model_problems(args.elf, folder))
 
 
-def end_marker(args, tally, label, commits):
+def reader_cases(args, label, commits, drain_offsets=None):
+    """The device store's commit cycle and one case a reader of the window, for the readers whose rollback at W
+    falls at the given offsets from the end marker drain"""
     store = next(e["cycle"] for e in commits if int(e["pc"], 16) == label["device_store"])
     readers = commits_between(commits, label["readers_before"], label["readers_after"] + 2 * len(AFTER_STORE))
     registers = BEFORE_STORE + (STORE_DATA,) + AFTER_STORE
     if len(readers) != len(registers):
-        return tally("end-marker readers", [f"{len(readers)} reader commits, expected {len(registers)}"], "")
+        return store, [], [f"{len(readers)} reader commits, expected {len(registers)}"]
 
     # The register is upset well before its only reader reads it in decode
-    cases = [(f"x{register}_at_{reader['cycle'] - store:+d}", double(reader["cycle"] - 8, REGFILE.format(register)),
-              args.latency) for register, reader in zip(registers, readers)]
+    cases = [(reader, (f"x{register}_at_{reader['cycle'] - store:+d}",
+                       double(reader["cycle"] - 8, REGFILE.format(register)), args.latency))
+             for register, reader in zip(registers, readers)
+             if drain_offsets is None or reader["cycle"] - store - END_MARKER_DRAIN in drain_offsets]
+    return store, cases, []
+
+
+def device_store_replayed(events, label, rollback):
+    return any(e["kind"] == "commit" and int(e["pc"], 16) == label["device_store"] and e["cycle"] > rollback
+               for e in events)
+
+
+def end_marker(args, tally, label, commits):
+    store, cases, problems = reader_cases(args, label, commits)
+    if problems:
+        return tally("end-marker readers", problems, "")
     offsets = set()
-    for (folder, result, events, problems), reader in zip(window_runs(args, cases), readers):
+    for (folder, result, events, problems), (reader, _) in zip(window_runs(args, [c for _, c in cases]), cases):
         rollback, target = rollback_of(events)
         if rollback is not None and rollback != reader["cycle"] + REQUEST_TO_ROLLBACK:
             problems.append(f"rollback at {rollback}, expected {REQUEST_TO_ROLLBACK} cycles after the reader reaches W "
                             f"in {reader['cycle']}")
         if rollback is not None:
             offsets.add(rollback - store - END_MARKER_DRAIN)
-        replayed = any(e["kind"] == "commit" and int(e["pc"], 16) == label["device_store"] and e["cycle"] > rollback
-                       for e in events) if rollback else False
+        replayed = rollback is not None and device_store_replayed(events, label, rollback)
         tally(f"end-marker-{os.path.basename(folder)}", problems,
               f"rollback {rollback - store - END_MARKER_DRAIN:+d} from the end marker drain, to 0x{target:08x}, "
               f"device store {'replayed' if replayed else 'released'}" if rollback else "no rollback")
@@ -2739,9 +2759,50 @@ def end_marker(args, tally, label, commits):
         beat = next(i for i in range(at, len(lines)) if " axi ch=w " in lines[i])
         return lines[:beat + 1] + [lines[at], lines[beat]] + lines[beat + 1:], "device store written twice on AXI"
 
-    source = os.path.join(args.out, cases[len(BEFORE_STORE) + 2][0])
+    source = os.path.join(args.out, cases[len(BEFORE_STORE) + 2][1][0])
     control(args, tally, "device-store-twice", source, store_twice,
             lambda folder: window_problems(folder, args.elf)[2])
+
+
+def end_marker_target(args, tally, label, commits):
+    """The plan's rule in "Checkpoints and ordering": once the end marker has been decoded clean, a rollback that W
+    requests takes its interval as the target and the device store's release stands. A request before that cycle
+    drops the interval, so the store is replayed."""
+    store, cases, problems = reader_cases(args, label, commits, range(-2, 4))
+    if problems:
+        return tally("end-marker-target readers", problems, "")
+
+    def target_problems(folder):
+        events = events_of(folder)
+        rollback, target = rollback_of(events)
+        if rollback is None:
+            return ["no rollback"]
+        committed = rollback >= store + END_MARKER_DRAIN
+        replayed = device_store_replayed(events, label, rollback)
+        problems = []
+        if committed != (target > label["device_store"]):
+            problems.append(f"rollback to 0x{target:08x}, expected a target {'after' if committed else 'before'} "
+                            f"the device store at 0x{label['device_store']:08x}")
+        if committed == replayed:
+            problems.append(f"device store {'replayed' if replayed else 'released'}, expected "
+                            f"{'released' if committed else 'replayed'}")
+        return problems
+
+    for folder, result, events, problems in window_runs(args, [c for _, c in cases]):
+        rollback, target = rollback_of(events)
+        problems += target_problems(folder)
+        tally(f"end-marker-target-{os.path.basename(folder)}", problems,
+              f"rollback {rollback - store - END_MARKER_DRAIN:+d} from the end marker decode, to 0x{target:08x}"
+              if rollback else "no rollback")
+
+    # PLANTED CONTROL
+    def drop_replay(lines):
+        at = next(i for i, line in enumerate(lines) if " rollback " in line)
+        replay = next(i for i in range(at, len(lines)) if f" commit pc=0x{label['device_store']:08x} " in lines[i])
+        return lines[:replay] + lines[replay + 1:], "replayed device store removed, as if its release stood"
+
+    control(args, tally, "store-released-before-decode", os.path.join(args.out, cases[0][1][0]), drop_replay,
+            target_problems)
 
 
 def return_value_problems(events, return_use):
@@ -2776,17 +2837,18 @@ def device_return(args, tally, label, commits):
     if None in (rollback, returned, written):
         return tally("device-return probe", probe[3] + ["no rollback, device return or devret"], "")
 
-    # The rollback moves one cycle earlier against the return for every cycle
-    # of latency, but the slave's backpressure can move the return by one more,
-    # so every latency runs on three seeds.
-    last = written - returned + 1
-    latencies = sorted({RETURN_PROBE_LATENCY + (rollback - returned) - d for d in range(-2, last + 3)})
+    # The rollback moves about one cycle earlier against the return for every
+    # cycle of latency, but the slave's backpressure moves the return by up
+    # to two more, so the latencies reach three cycles past the window on
+    # either side and each runs on four seeds.
+    last = written - returned + BANK_WRITE_AFTER_DEVRET
+    latencies = sorted({RETURN_PROBE_LATENCY + (rollback - returned) - d for d in range(-3, last + 4)})
     # A second rollback, well after the replay, restores the load's register
     # from the bank.
     upset += double(rollback + FIRST_COMMIT + BANK_CHECK_UPSET, REGFILE.format(BANK_CHECK_DATA))
     cases = [(f"{seed}_latency_{latency}", upset, f"{latency}:{latency}", seed)
-             for seed in (args.seed, f"{args.seed}-second", f"{args.seed}-third") for latency in latencies
-             if latency > 0]
+             for seed in [args.seed] + [f"{args.seed}-{n}" for n in ("second", "third", "fourth")]
+             for latency in latencies if latency > 0]
     after_load = next(int(e["pc"], 16) for e in commits if int(e["pc"], 16) > label["device_return"])
     covered = set()
     for folder, result, events, problems in window_runs(args, cases, rollbacks=2):
@@ -2798,7 +2860,7 @@ def device_return(args, tally, label, commits):
         if None in (rollback, returned, written):
             tally(f"device-return-{os.path.basename(folder)}", problems + ["no rollback or device return"], "")
             continue
-        offset, window_end = rollback - returned, written - returned + 1
+        offset, window_end = rollback - returned, written - returned + BANK_WRITE_AFTER_DEVRET
         if 0 <= offset <= window_end:
             covered.add(offset)
             problems += full_buffer_problems(events, label["device_return"], rollback)
@@ -3098,6 +3160,7 @@ def main():
     for name, function, summary in (
             ("journal-positions", journal_positions, "journal double-bit errors at every slot and position"),
             ("end-marker", end_marker, "register file rollbacks around the end marker of a device store interval"),
+            ("end-marker-target", end_marker_target, "rollback target and release around that end marker"),
             ("device-return", device_return, "rollbacks from a device load's return to its bank write"),
             ("restore-time", restore_time, "restore time of every kind of rollback against the specification")):
         requirement(name, windowed(function), summary).add_argument("--jobs", type=int, default=3)

@@ -380,6 +380,15 @@ with ideal clocks.
   its internal signals. The restore proof shows they are equal under the
   rule that the writeback stage never requests a rollback during a restore,
   which only the checker and the proof's assumption cover.
+- `test-top-end-marker-target` fails and is run as a known issue. A
+  rollback that W requests in the cycle after a device store commits into an
+  empty journal, the cycle in which the checkpoint specification drains the
+  store's end marker, takes the interval before it as the target and replays
+  the store, while the plan counts an interval as committed from the cycle
+  its end marker is decoded clean, so its release should stand. The store
+  still reaches AXI exactly once. The checkpoint specification does not yet
+  state in which cycle the drain that decodes its head a cycle ahead counts
+  an end marker as decoded, and the test takes the drain cycle.
 - `make ckpt-split-equiv` was retired. It compared the checkpoint unit with
   the unit as one module before its split, and the journal select rework
   changed its registers and journal fields by design, so the two can no
@@ -387,11 +396,12 @@ with ideal clocks.
 - The reference model prints its count of device accesses only for runs it
   follows to the end. A run that diverges still fails, but adds nothing to
   the duplicated-access figure of `campaign-rollback`.
-- `dv/scripts` still holds about 6,700 lines of Python. The AXI order,
+- `dv/scripts` still holds about 7,000 lines of Python. The AXI order,
   interrupt wait, fetch-scrub and APB register map checks still read the
   logs in Python (each with its own minimum counts), the upset and rollback
-  campaigns do not share their fault-free set-up, and the checks of the
-  drain, access and branch tests add 551 lines.
+  campaigns do not share their fault-free set-up, the checks of the
+  drain, access and branch tests add 551 lines, and the rollback window
+  tests add 380.
 - `test-top-scrub-drain` counts walk reads that meet a drain coarsely:
   moving the walk by one window still gives 36 meetings, and only a shift of
   two windows is caught.

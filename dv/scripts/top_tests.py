@@ -2750,7 +2750,8 @@ def end_marker(args, tally, label, commits):
               f"rollback {rollback - store - END_MARKER_DRAIN:+d} from the end marker drain, to 0x{target:08x}, "
               f"device store {'replayed' if replayed else 'released'}" if rollback else "no rollback")
     wanted = set(range(-2, 4))
-    tally("end-marker-window", [f"no rollback at {sorted(wanted - offsets)} from the drain"] if wanted - offsets else [],
+    missing = sorted(wanted - offsets)
+    tally("end-marker-window", [f"no rollback at {missing} from the drain"] if missing else [],
           f"offsets from the drain {sorted(offsets)}")
 
     # PLANTED CONTROL

@@ -232,7 +232,7 @@ with ideal clocks.
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
 | double-bit errors that roll back and then match the reference (4af380b) | 2,001 of 2,001 (100.00%; register file 669, DTCM 666, journal 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. No run failed. | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (4af380b) | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
-| restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback` |
+| restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback`, `test-top-restore-time` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
 | checkpoint stalls on the DCT program (4af380b) | 0 of 46,165 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
 | divider latency for every operand | 34 cycles between back-to-back divides in 52 of 52, with zero, overflow and extreme operands | one latency | `test-top-div-latency` |
@@ -380,6 +380,15 @@ with ideal clocks.
   its internal signals. The restore proof shows they are equal under the
   rule that the writeback stage never requests a rollback during a restore,
   which only the checker and the proof's assumption cover.
+- `test-top-end-marker-target` fails and is run as a known issue. A
+  rollback that W requests in the cycle after a device store commits into an
+  empty journal, the cycle in which the checkpoint specification drains the
+  store's end marker, takes the interval before it as the target and replays
+  the store, while the plan counts an interval as committed from the cycle
+  its end marker is decoded clean, so its release should stand. The store
+  still reaches AXI exactly once. The checkpoint specification does not yet
+  state in which cycle the drain that decodes its head a cycle ahead counts
+  an end marker as decoded, and the test takes the drain cycle.
 - `make ckpt-split-equiv` was retired. It compared the checkpoint unit with
   the unit as one module before its split, and the journal select rework
   changed its registers and journal fields by design, so the two can no
@@ -387,11 +396,12 @@ with ideal clocks.
 - The reference model prints its count of device accesses only for runs it
   follows to the end. A run that diverges still fails, but adds nothing to
   the duplicated-access figure of `campaign-rollback`.
-- `dv/scripts` still holds about 6,700 lines of Python. The AXI order,
+- `dv/scripts` still holds about 7,000 lines of Python. The AXI order,
   interrupt wait, fetch-scrub and APB register map checks still read the
   logs in Python (each with its own minimum counts), the upset and rollback
-  campaigns do not share their fault-free set-up, and the checks of the
-  drain, access and branch tests add 551 lines.
+  campaigns do not share their fault-free set-up, the checks of the
+  drain, access and branch tests add 551 lines, and the rollback window
+  tests add 380.
 - `test-top-scrub-drain` counts walk reads that meet a drain coarsely:
   moving the walk by one window still gives 36 meetings, and only a shift of
   two windows is caught.

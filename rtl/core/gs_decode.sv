@@ -38,13 +38,14 @@ module gs_decode (
   typedef struct packed {
     word_t value;
     logic  waiting;  // youngest producer has no final value yet
+    logic  bypass;   // youngest producer is a DTCM load in M
     logic  uncorr;   // value came from a register with a double-bit error
   } operand_t;
 
   // Youngest producer wins, x0 reads zero and is never forwarded
   function automatic operand_t resolve(input reg_addr_t addr, input fwd_t fwd_x, input fwd_t fwd_m,
-                                       input fwd_t fwd_w, input word_t rf_data,
-                                       input logic rf_uncorr);
+                                       input logic m_dtcm_load, input fwd_t fwd_w,
+                                       input word_t rf_data, input logic rf_uncorr);
     operand_t result;
     result = '0;
     if (addr == '0) begin
@@ -54,7 +55,8 @@ module gs_decode (
       result.waiting = !fwd_x.ready;
     end else if (fwd_m.valid && (fwd_m.rd == addr)) begin
       result.value   = fwd_m.value;
-      result.waiting = !fwd_m.ready;
+      result.bypass  = m_dtcm_load;
+      result.waiting = !fwd_m.ready && !m_dtcm_load;
     end else if (fwd_w.valid && (fwd_w.rd == addr)) begin
       result.value   = fwd_w.value;
       result.waiting = !fwd_w.ready;
@@ -68,8 +70,8 @@ module gs_decode (
   operand_t rs1;
   operand_t rs2;
 
-  assign rs1 = resolve(ctrl.rs1, fwd.x, fwd.m, fwd.w, rf.rdata_a, rf.uncorr_a);
-  assign rs2 = resolve(ctrl.rs2, fwd.x, fwd.m, fwd.w, rf.rdata_b, rf.uncorr_b);
+  assign rs1 = resolve(ctrl.rs1, fwd.x, fwd.m, fwd.m_dtcm_load, fwd.w, rf.rdata_a, rf.uncorr_a);
+  assign rs2 = resolve(ctrl.rs2, fwd.x, fwd.m, fwd.m_dtcm_load, fwd.w, rf.rdata_b, rf.uncorr_b);
 
   // ---------------------------------------------------------------------------
   // HAZARDS
@@ -77,8 +79,18 @@ module gs_decode (
   logic operand_wait;
   logic device_wait;
   logic write_wait;
+  logic rs1_bypass;
+  logic rs2_bypass;
+  logic bypass_wait;
 
   assign operand_wait = (ctrl.rs1_used && rs1.waiting) || (ctrl.rs2_used && rs2.waiting);
+
+  // X takes a DTCM load operand from the M-to-W register in its first cycle,
+  // so its consumer may leave D only at the edge where M passes the load to
+  // W. While M or W holds, it waits here even if X is empty.
+  assign rs1_bypass  = ctrl.rs1_used && rs1.bypass;
+  assign rs2_bypass  = ctrl.rs2_used && rs2.bypass;
+  assign bypass_wait = (rs1_bypass || rs2_bypass) && (pipe.hold_m || pipe.hold_w);
 
   assign device_wait = fwd.dev_pending && (fwd.dev_pending_rd != '0)
                     && ((ctrl.rs1_used && (ctrl.rs1 == fwd.dev_pending_rd))
@@ -90,10 +102,11 @@ module gs_decode (
   // Otherwise the late return overwrites the younger value.
   assign write_wait = ctrl.rd_we && (ctrl.rd != '0)
                    && ((fwd.x.valid && (fwd.x.rd == ctrl.rd) && !fwd.x.ready)
-                    || (fwd.m.valid && (fwd.m.rd == ctrl.rd) && !fwd.m.ready)
+                    || (fwd.m.valid && (fwd.m.rd == ctrl.rd) && !fwd.m.ready && !fwd.m_dtcm_load)
                     || (fwd.w.valid && (fwd.w.rd == ctrl.rd) && !fwd.w.ready));
 
-  assign stall_o = ckpt.restore_busy || (fetch.valid && (operand_wait || device_wait || write_wait));
+  assign stall_o = ckpt.restore_busy
+      || (fetch.valid && (operand_wait || device_wait || write_wait || bypass_wait));
 
   assign fetch.ready = !pipe.hold_d;
 
@@ -173,6 +186,8 @@ module gs_decode (
     next_pkt.bp_meta               = fetch.pkt.bp_meta;
     next_pkt.itcm_fatal            = fetch.pkt.itcm_fatal;
     next_pkt.rf_uncorr             = (ctrl.rs1_used && rs1.uncorr) || (ctrl.rs2_used && rs2.uncorr);
+    next_pkt.rs1_bypass            = rs1_bypass;
+    next_pkt.rs2_bypass            = rs2_bypass;
     next_pkt.exc                   = fetch.pkt.exc;
     next_pkt.sequential_pc         = sequential_pc;
     next_pkt.pc_target             = pc_target;

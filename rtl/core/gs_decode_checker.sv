@@ -25,6 +25,7 @@ module gs_decode_checker (
   logic x_for_rs2;
   logic m_for_rs2;
   logic w_for_rs2;
+  logic m_passes;
 
   assign leaves_d  = fetch.valid && !pipe.hold_d && !pipe.flush;
   assign issues    = leaves_d && !pipe.bubble_x;
@@ -36,6 +37,7 @@ module gs_decode_checker (
   assign x_for_rs2 = fwd.x.valid && fwd.x.rd == ctrl.rs2;
   assign m_for_rs2 = fwd.m.valid && fwd.m.rd == ctrl.rs2;
   assign w_for_rs2 = fwd.w.valid && fwd.w.rd == ctrl.rs2;
+  assign m_passes  = !pipe.hold_m && !pipe.hold_w;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -76,12 +78,18 @@ module gs_decode_checker (
   assert property (ckpt.restore_busy |-> stall_o);
   rs1_not_early :
   assert property (leaves_d && rs1_live
-                   |-> (x_for_rs1 ? fwd.x.ready : m_for_rs1 ? fwd.m.ready
+                   |-> (x_for_rs1 ? fwd.x.ready : m_for_rs1 ? fwd.m.ready || (fwd.m_dtcm_load && m_passes)
                         : w_for_rs1 ? fwd.w.ready : 1'b1));
   rs2_not_early :
   assert property (leaves_d && rs2_live
-                   |-> (x_for_rs2 ? fwd.x.ready : m_for_rs2 ? fwd.m.ready
+                   |-> (x_for_rs2 ? fwd.x.ready : m_for_rs2 ? fwd.m.ready || (fwd.m_dtcm_load && m_passes)
                         : w_for_rs2 ? fwd.w.ready : 1'b1));
+  marked_from_dtcm_load :
+  assert property (issues |=> issue.pkt.rs1_bypass == $past(
+      rs1_live && !x_for_rs1 && m_for_rs1 && fwd.m_dtcm_load
+  ) && issue.pkt.rs2_bypass == $past(
+      rs2_live && !x_for_rs2 && m_for_rs2 && fwd.m_dtcm_load
+  ));
   device_register_held :
   assert property (leaves_d && fwd.dev_pending && fwd.dev_pending_rd != '0
                    |-> !(rs1_live && ctrl.rs1 == fwd.dev_pending_rd)
@@ -122,6 +130,10 @@ module gs_decode_checker (
   cover property (leaves_d && rs1_live && x_for_rs1);
   cover_load_use_stall :
   cover property (fetch.valid && stall_o && m_for_rs1 && !fwd.m.ready);
+  cover_bypass_issue :
+  cover property (issues && rs1_live && !x_for_rs1 && m_for_rs1 && fwd.m_dtcm_load);
+  cover_bypass_wait :
+  cover property (fetch.valid && stall_o && m_for_rs1 && fwd.m_dtcm_load && !m_passes);
   cover_device_stall :
   cover property (fetch.valid && stall_o && fwd.dev_pending);
   cover_illegal :

@@ -49,6 +49,49 @@ module gs_execute (
   assign x_leave = x_valid && !hold_x && !flush;
 
   // ---------------------------------------------------------------------------
+  // X: OPERANDS
+  // ---------------------------------------------------------------------------
+  logic  x_stay_q;  // X kept its instruction at the last edge
+  logic  x_first;
+  word_t bypass_q;  // DTCM load operand taken in the first X cycle
+  word_t w_result;  // result field of the M-to-W register
+  word_t bypass_value;
+  word_t x_rs1;
+  word_t x_rs2;
+  logic  stay_err;
+  logic  bypass_err;
+
+  // The M-to-W register loses the load when W moves on while X is held
+  // (divider, M hold behind an AXI load), so X keeps its own copy.
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_stay_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (hold_x && !flush),
+      .q_o   (x_stay_q),
+      .err_o (stay_err)
+  );
+
+  assign x_first = !x_stay_q;
+
+  gs_tmr_reg #(
+      .WIDTH(XLEN)
+  ) u_bypass_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (x_first && (x_pkt.rs1_bypass || x_pkt.rs2_bypass)),
+      .d_i   (w_result),
+      .q_o   (bypass_q),
+      .err_o (bypass_err)
+  );
+
+  assign bypass_value = x_first ? w_result : bypass_q;
+  assign x_rs1 = x_pkt.rs1_bypass ? bypass_value : x_pkt.rs1_val;
+  assign x_rs2 = x_pkt.rs2_bypass ? bypass_value : x_pkt.rs2_val;
+
+  // ---------------------------------------------------------------------------
   // X: ALU
   // ---------------------------------------------------------------------------
   word_t alu_a;
@@ -59,11 +102,11 @@ module gs_execute (
     case (x_ctrl.opa_sel)
       OPA_PC:   alu_a = x_pkt.pc;
       OPA_ZERO: alu_a = '0;
-      default:  alu_a = x_pkt.rs1_val;
+      default:  alu_a = x_rs1;
     endcase
   end
 
-  assign alu_b = (x_ctrl.opb_sel == OPB_IMM) ? x_ctrl.imm : x_pkt.rs2_val;
+  assign alu_b = (x_ctrl.opb_sel == OPB_IMM) ? x_ctrl.imm : x_rs2;
 
   gs_alu u_alu (
       .op_i    (x_ctrl.alu_op),
@@ -85,7 +128,7 @@ module gs_execute (
 
   // Also the load-store address
   gs_prefix_adder u_register_adder (
-      .a_i    (x_pkt.rs1_val),
+      .a_i    (x_rs1),
       .b_i    (x_ctrl.imm),
       .carry_i(1'b0),
       .sum_o  (x_register_sum),
@@ -100,14 +143,14 @@ module gs_execute (
   logic register_target_sequential;
 
   gs_target_equal u_predicted_equal (
-      .a_i    (x_pkt.rs1_val),
+      .a_i    (x_rs1),
       .b_i    (x_ctrl.imm),
       .c_i    (x_pkt.pred_target),
       .equal_o(register_target_predicted)
   );
 
   gs_target_equal u_sequential_equal (
-      .a_i    (x_pkt.rs1_val),
+      .a_i    (x_rs1),
       .b_i    (x_ctrl.imm),
       .c_i    (x_pkt.sequential_pc),
       .equal_o(register_target_sequential)
@@ -137,8 +180,8 @@ module gs_execute (
   gs_branch_select u_branch_select (
       .branch_i      (x_ctrl.branch),
       .jump_i        (x_jump),
-      .a_i           (x_pkt.rs1_val),
-      .b_i           (x_pkt.rs2_val),
+      .a_i           (x_rs1),
+      .b_i           (x_rs2),
       .if_taken_i    ({1'b1, x_live && miss_if_taken}),
       .if_not_taken_i({1'b0, x_live && miss_if_not_taken}),
       .select_o      ({x_taken, redirect_o})
@@ -190,7 +233,7 @@ module gs_execute (
   assign lsu.x_addr = x_mem_addr;
   assign lsu.x_size = x_ctrl.mem_size;
   assign lsu.x_unsigned = x_ctrl.mem_unsigned;
-  assign lsu.x_store_data = x_pkt.rs2_val;
+  assign lsu.x_store_data = x_rs2;
   assign lsu.x_uncorr = x_pkt.rf_uncorr;
 
   // ---------------------------------------------------------------------------
@@ -210,8 +253,8 @@ module gs_execute (
       .flush_i   (flush),
       .leave_i   (!hold_x),
       .op_i      (x_ctrl.div_op),
-      .dividend_i(x_pkt.rs1_val),
-      .divisor_i (x_pkt.rs2_val),
+      .dividend_i(x_rs1),
+      .divisor_i (x_rs2),
       .stall_o   (stall_o),
       .done_o    (div_done),
       .result_o  (div_result),
@@ -240,8 +283,8 @@ module gs_execute (
     x_out.compressed  = x_pkt.compressed;
     x_out.ctrl        = x_ctrl;
     x_out.result      = x_result;
-    x_out.rs1_val     = x_pkt.rs1_val;
-    x_out.store_data  = x_pkt.rs2_val;
+    x_out.rs1_val     = x_rs1;
+    x_out.store_data  = x_rs2;
     x_out.mem_addr    = x_mem_addr;
     x_out.mem_region  = REGION_NONE;
     x_out.exc         = x_pkt.exc;
@@ -335,6 +378,8 @@ module gs_execute (
       .err_o (mw_pkt_err)
   );
 
+  assign w_result = mw_pkt_q.result;
+
   // ---------------------------------------------------------------------------
   // MULTIPLIER
   // ---------------------------------------------------------------------------
@@ -347,8 +392,8 @@ module gs_execute (
       .rst_ni    (rst_ni),
       .x_take_i  (xm_take && x_ctrl.mul),
       .x_op_i    (x_ctrl.mul_op),
-      .x_a_i     (x_pkt.rs1_val),
-      .x_b_i     (x_pkt.rs2_val),
+      .x_a_i     (x_rs1),
+      .x_b_i     (x_rs2),
       .m_take_i  (mw_take && xm_pkt_q.ctrl.mul),
       .w_op_i    (mw_pkt_q.ctrl.mul_op),
       .w_result_o(w_mul_result),
@@ -382,18 +427,21 @@ module gs_execute (
       || (x_ctrl.result_src == RES_DIV && div_done);
   assign fwd.x.value = x_result;
 
+  // Load data is never forwarded from M. A DTCM load is flagged instead, and
+  // its consumer takes the value in X from the M-to-W register.
   assign fwd.m.valid = xm_valid_q && writes_register(xm_pkt_q.ctrl.rd_we, xm_pkt_q.ctrl.rd);
   assign fwd.m.rd = xm_pkt_q.ctrl.rd;
   assign fwd.m.ready = (xm_pkt_q.ctrl.result_src == RES_ALU) || (xm_pkt_q.ctrl.result_src == RES_LINK)
-      || (xm_pkt_q.ctrl.result_src == RES_DIV) || (xm_pkt_q.ctrl.result_src == RES_LOAD && lsu.m_data_ready);
-  assign fwd.m.value = m_out.result;
+      || (xm_pkt_q.ctrl.result_src == RES_DIV);
+  assign fwd.m.value = xm_pkt_q.result;
+  assign fwd.m_dtcm_load = xm_valid_q && xm_pkt_q.ctrl.load && (lsu.m_region == REGION_DTCM);
 
   // ---------------------------------------------------------------------------
   // DISAGREEMENT FLAGS
   // ---------------------------------------------------------------------------
   always_comb begin
     tmr_err_o          = '0;
-    tmr_err_o[STAGE_X] = div_err;
+    tmr_err_o[STAGE_X] = div_err || stay_err || bypass_err;
     tmr_err_o[STAGE_M] = xm_valid_err || xm_pkt_err || mul_m_err;
     tmr_err_o[STAGE_W] = mw_valid_err || mw_pkt_err || mul_w_err;
   end

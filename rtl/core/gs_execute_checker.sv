@@ -4,6 +4,7 @@ module gs_execute_checker (
     input logic               clk_i,
     input logic               rst_ni,
     input logic               flush,
+    input logic               hold_x,
     input logic               hold_m,
     input logic               hold_w,
     input logic               bubble_m,
@@ -13,6 +14,10 @@ module gs_execute_checker (
     /* verilator lint_off UNUSEDSIGNAL */
     input gs_pkg::issue_pkt_t x_pkt,           // only the fields that decode forms for X
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic               x_first,
+    input gs_pkg::word_t      x_rs1,
+    input gs_pkg::word_t      x_rs2,
+    input gs_pkg::word_t      bypass_q,
     input logic               x_live,
     input logic               x_leave,
     input logic               x_memory,
@@ -65,6 +70,24 @@ module gs_execute_checker (
       && x_pkt.pc_target_sequential == (x_pkt.pc_target == x_pkt.sequential_pc)
       && x_pkt.prediction_sequential == (x_pkt.pred_target == x_pkt.sequential_pc));
 
+  // A bypassed operand comes from its own producer, a DTCM load that has just
+  // entered the M-to-W register, and stays with X while X is held
+  bypass_rs1_from_producer :
+  assert property (x_valid && x_first && x_pkt.rs1_bypass
+                   |-> mw_valid_q && mw_pkt_q.ctrl.load && mw_pkt_q.mem_region == REGION_DTCM
+                       && mw_pkt_q.ctrl.rd_we && mw_pkt_q.ctrl.rd == x_pkt.ctrl.rs1
+                       && x_rs1 == mw_pkt_q.result);
+
+  bypass_rs2_from_producer :
+  assert property (x_valid && x_first && x_pkt.rs2_bypass
+                   |-> mw_valid_q && mw_pkt_q.ctrl.load && mw_pkt_q.mem_region == REGION_DTCM
+                       && mw_pkt_q.ctrl.rd_we && mw_pkt_q.ctrl.rd == x_pkt.ctrl.rs2
+                       && x_rs2 == mw_pkt_q.result);
+
+  bypass_kept_while_held :
+  assert property (x_valid && (x_pkt.rs1_bypass || x_pkt.rs2_bypass) && hold_x && !flush
+                   |=> !x_first && bypass_q == $past(x_pkt.rs1_bypass ? x_rs1 : x_rs2));
+
   stall_only_for_divide :
   assert property (stall_o |-> div_live && !div_done);
 
@@ -113,12 +136,20 @@ module gs_execute_checker (
   redirect_waits_in_x :
   cover property (redirect_o && !x_leave);
 
+  bypass_taken :
+  cover property (x_valid && x_first && (x_pkt.rs1_bypass || x_pkt.rs2_bypass));
+
+  bypass_held_after_load_left :
+  cover property (x_valid && !x_first && (x_pkt.rs1_bypass || x_pkt.rs2_bypass)
+                  && !(mw_valid_q && mw_pkt_q.ctrl.load));
+
 endmodule
 
 bind gs_execute gs_execute_checker u_execute_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .flush         (flush),
+    .hold_x        (hold_x),
     .hold_m        (hold_m),
     .hold_w        (hold_w),
     .bubble_m      (bubble_m),
@@ -126,6 +157,10 @@ bind gs_execute gs_execute_checker u_execute_checker (
     .x_valid       (x_valid),
     .x_pc          (x_pkt.pc),
     .x_pkt         (x_pkt),
+    .x_first       (x_first),
+    .x_rs1         (x_rs1),
+    .x_rs2         (x_rs2),
+    .bypass_q      (bypass_q),
     .x_live        (x_live),
     .x_leave       (x_leave),
     .x_memory      (x_ctrl.load || x_ctrl.store),

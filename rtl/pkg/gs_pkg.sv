@@ -301,6 +301,8 @@ package gs_pkg;
     exc_t                 exc;
     logic                 itcm_fatal;
     logic                 rf_uncorr;    // an operand read had an uncorrectable error
+    logic                 rs1_bypass;   // rs1 is a DTCM load, taken in X from the M-to-W register
+    logic                 rs2_bypass;
     logic [15:0]          parcel;       // original parcel of a compressed instruction, for the trace
     word_t                sequential_pc;          // pc + 2 or pc + 4
     word_t                pc_target;              // pc + imm of a branch or jal

@@ -44,6 +44,31 @@ module tb_decode;
 
   gs_pipe_ctrl u_pipe_ctrl (.pipe(pipe));
 
+  // Second stage whose hold, bubble and flush decisions the testbench drives
+  // itself, so that X can be empty and take D while M or W holds
+  logic         marked_stall;
+  stage_flags_t marked_tmr_err;
+
+  gs_fetch_if marked_fetch ();
+  gs_rf_if marked_rf ();
+  gs_fwd_if marked_fwd ();
+  gs_ckpt_if marked_ckpt ();
+  gs_pipe_if marked_pipe ();
+  gs_issue_if marked_issue ();
+
+  gs_decode u_marked (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .fetch    (marked_fetch),
+      .rf       (marked_rf),
+      .fwd      (marked_fwd),
+      .ckpt     (marked_ckpt),
+      .pipe     (marked_pipe),
+      .issue    (marked_issue),
+      .stall_o  (marked_stall),
+      .tmr_err_o(marked_tmr_err)
+  );
+
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = !clk;
 
@@ -209,19 +234,21 @@ module tb_decode;
   typedef struct {
     word_t value;
     logic  waiting;
+    logic  bypass;  // DTCM load in M, taken by X from the M-to-W register
     logic  uncorr;
   } operand_t;
 
   function automatic operand_t resolve(input reg_addr_t addr);
     operand_t result;
-    result = '{value: '0, waiting: 1'b0, uncorr: 1'b0};
+    result = '{value: '0, waiting: 1'b0, bypass: 1'b0, uncorr: 1'b0};
     if (addr == 0) return result;
     if (fwd.x.valid && fwd.x.rd == addr) begin
       result.value   = fwd.x.value;
       result.waiting = !fwd.x.ready;
     end else if (fwd.m.valid && fwd.m.rd == addr) begin
       result.value   = fwd.m.value;
-      result.waiting = !fwd.m.ready;
+      result.bypass  = fwd.m_dtcm_load;
+      result.waiting = !fwd.m.ready && !fwd.m_dtcm_load;
     end else if (fwd.w.valid && fwd.w.rd == addr) begin
       result.value   = fwd.w.value;
       result.waiting = !fwd.w.ready;
@@ -297,6 +324,10 @@ module tb_decode;
     int unsigned issued;
     int unsigned reports;
     int unsigned upsets;
+    int unsigned marks;
+    int unsigned mark_waits;
+    marks           = 0;
+    mark_waits      = 0;
     reports         = 0;
     upsets          = 0;
     stalls          = 0;
@@ -313,6 +344,7 @@ module tb_decode;
       operand_t  rs1;
       operand_t  rs2;
       logic      want_stall;
+      logic      mark_wait;
       logic      write_hit;
       logic      hold_x;
       logic      hold_d;
@@ -338,6 +370,8 @@ module tb_decode;
       drive_fetch();
       fwd.x              = random_fwd();
       fwd.m              = random_fwd();
+      fwd.m_dtcm_load    = ($urandom_range(2, 0) == 0);
+      if (fwd.m_dtcm_load) fwd.m.ready = 1'b0;
       fwd.w              = random_fwd();
       fwd.dev_pending    = ($urandom_range(5, 0) == 0);
       fwd.dev_pending_rd = pick_reg();
@@ -389,11 +423,15 @@ module tb_decode;
       // A writer waits behind an older producer of its register that is not final
       write_hit = in_d.rd_writes && rd_addr != 0
                && ((fwd.x.valid && fwd.x.rd == rd_addr && !fwd.x.ready)
-                || (fwd.m.valid && fwd.m.rd == rd_addr && !fwd.m.ready)
+                || (fwd.m.valid && fwd.m.rd == rd_addr && !fwd.m.ready && !fwd.m_dtcm_load)
                 || (fwd.w.valid && fwd.w.rd == rd_addr && !fwd.w.ready));
+      // A consumer of a DTCM load in M leaves D only when M passes the load to
+      // W. Here M and W hold exactly when stall_w is high.
+      mark_wait = ((in_d.rs1_used && rs1.bypass) || (in_d.rs2_used && rs2.bypass)) && pipe.stall_w;
       want_stall = ckpt.restore_busy
                 || (d_valid && ((in_d.rs1_used && rs1.waiting) || (in_d.rs2_used && rs2.waiting)
-                                || device_hit || write_hit));
+                                || device_hit || write_hit || mark_wait));
+      if (d_valid && mark_wait) mark_waits++;
       check(stall == want_stall, $sformatf(
             "stall %0b expected %0b for %08h", stall, want_stall, in_d.word));
       if (stall) stalls++;
@@ -433,6 +471,9 @@ module tb_decode;
         expect_pkt.rs1_val = in_d.zimm ? word_t'(rs1_addr) : rs1.value;
         expect_pkt.rs2_val = rs2.value;
         expect_pkt.rf_uncorr = (in_d.rs1_used && rs1.uncorr) || (in_d.rs2_used && rs2.uncorr);
+        expect_pkt.rs1_bypass = in_d.rs1_used && rs1.bypass;
+        expect_pkt.rs2_bypass = in_d.rs2_used && rs2.bypass;
+        if (d_valid && (expect_pkt.rs1_bypass || expect_pkt.rs2_bypass)) marks++;
         expect_pkt.ctrl.rs1_used = in_d.rs1_used;
         expect_pkt.ctrl.rs2_used = in_d.rs2_used;
         expect_pkt.ctrl.rd_we = in_d.rd_writes && rd_addr != 0;
@@ -530,11 +571,15 @@ module tb_decode;
               "rd_we only for a writing, trap-free instruction");
         check(issue.pkt.rf_uncorr == (expect_pkt.rf_uncorr && !expect_pkt.exc.valid),
               "uncorrectable operand flag");
-        if (!expect_pkt.exc.valid && (expect_pkt.ctrl.rs1_used || expect_zimm)) begin
+        check(issue.pkt.rs1_bypass == expect_pkt.rs1_bypass
+                  && issue.pkt.rs2_bypass == expect_pkt.rs2_bypass,
+              $sformatf("marks %0b%0b expected %0b%0b", issue.pkt.rs1_bypass, issue.pkt.rs2_bypass,
+                        expect_pkt.rs1_bypass, expect_pkt.rs2_bypass));
+        if (!expect_pkt.exc.valid && (expect_pkt.ctrl.rs1_used || expect_zimm) && !expect_pkt.rs1_bypass) begin
           check(issue.pkt.rs1_val == expect_pkt.rs1_val || expect_pkt.rf_uncorr, $sformatf(
                 "rs1 %08h expected %08h", issue.pkt.rs1_val, expect_pkt.rs1_val));
         end
-        if (!expect_pkt.exc.valid && expect_pkt.ctrl.rs2_used) begin
+        if (!expect_pkt.exc.valid && expect_pkt.ctrl.rs2_used && !expect_pkt.rs2_bypass) begin
           check(issue.pkt.rs2_val == expect_pkt.rs2_val || expect_pkt.rf_uncorr, $sformatf(
                 "rs2 %08h expected %08h", issue.pkt.rs2_val, expect_pkt.rs2_val));
         end
@@ -567,13 +612,100 @@ module tb_decode;
     end
 
     $display(
-        "traffic: %0d cycles, %0d issued, %0d stall cycles, %0d forwarded, %0d uncorrectable, %0d corrected",
-        cycles, issued, stalls, forwards, uncorr_seen, reports);
+        "traffic: %0d cycles, %0d issued, %0d stall cycles, %0d forwarded, %0d marked, %0d mark waits, %0d uncorrectable, %0d corrected",
+        cycles, issued, stalls, forwards, marks, mark_waits, uncorr_seen, reports);
+    check(marks > cycles / 400, "traffic produced marked operands");
+    check(mark_waits > cycles / 4000, "traffic produced waits of marked consumers");
     check(stalls > cycles / 20, "traffic produced stalls");
     check(forwards > cycles / 50, "traffic produced forwarding");
     check(uncorr_seen > 0, "traffic produced uncorrectable operands");
     check(reports > 0, "traffic produced corrected reads");
     check(upsets > 0, "traffic produced replica upsets");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MARKED CONSUMERS
+  // ---------------------------------------------------------------------------
+  localparam word_t ADD_X3_X1_X2 = {7'h00, 5'd2, 5'd1, 3'b000, 5'd3, 7'h33};
+  localparam word_t ADD_X3_X2_X1 = {7'h00, 5'd1, 5'd2, 3'b000, 5'd3, 7'h33};
+  localparam word_t SW_X1_0_X2 = {7'h00, 5'd1, 5'd2, 3'b010, 5'd0, 7'h23};
+  localparam word_t LUI_X1 = {20'h12345, 5'd1, 7'h37};
+  localparam word_t LOAD_VALUE = 32'hC0DE_0042;  // address sum in M, never the load data
+
+  // One cycle of the second stage. X is empty and takes D unless D stalls.
+  task automatic marked_cycle(input word_t instr, input logic hold_m, input logic hold_w,
+                              input logic want_stall, input logic want_rs1,
+                              input logic want_rs2, input string what);
+    marked_fetch.valid     = 1'b1;
+    marked_fetch.pkt       = '0;
+    marked_fetch.pkt.pc    = 32'h1000_0100;
+    marked_fetch.pkt.instr = instr;
+    marked_pipe.hold_m     = hold_m;
+    marked_pipe.hold_w     = hold_w;
+    #1;
+    check(marked_stall == want_stall, $sformatf(
+          "%s: stall %0b expected %0b", what, marked_stall, want_stall));
+    marked_pipe.hold_d   = marked_stall;
+    marked_pipe.bubble_x = marked_stall;
+    @(posedge clk);
+    #1;
+    check(marked_issue.valid == !want_stall, $sformatf(
+          "%s: issue.valid %0b expected %0b", what, marked_issue.valid, !want_stall));
+    if (!want_stall) begin
+      check(marked_issue.pkt.rs1_bypass == want_rs1 && marked_issue.pkt.rs2_bypass == want_rs2,
+            $sformatf("%s: marks %0b%0b expected %0b%0b", what, marked_issue.pkt.rs1_bypass,
+                      marked_issue.pkt.rs2_bypass, want_rs1, want_rs2));
+    end
+  endtask
+
+  task automatic run_marked_cases();
+    marked_fwd.x                  = '0;
+    marked_fwd.w                  = '0;
+    marked_fwd.m                  = '0;
+    marked_fwd.m.valid            = 1'b1;
+    marked_fwd.m.rd               = 5'd1;
+    marked_fwd.m.value            = LOAD_VALUE;
+    marked_fwd.m_dtcm_load        = 1'b1;
+    marked_fwd.dev_pending        = 1'b0;
+    marked_fwd.dev_pending_rd     = '0;
+    marked_ckpt.restore_busy      = 1'b0;
+    marked_ckpt.rollback          = 1'b0;
+    marked_rf.rdata_a             = '0;
+    marked_rf.rdata_b             = '0;
+    marked_rf.uncorr_a            = 1'b0;
+    marked_rf.uncorr_b            = 1'b0;
+    marked_rf.corr_a              = 1'b0;
+    marked_rf.corr_b              = 1'b0;
+    marked_pipe.hold_x            = 1'b0;
+    marked_pipe.bubble_m          = 1'b0;
+    marked_pipe.flush             = 1'b0;
+    marked_pipe.redirect_x_taken  = 1'b0;
+
+    // DTCM load of x1 in M: the consumer waits while M or W holds
+    marked_cycle(ADD_X3_X1_X2, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, "rs1, M and W hold");
+    marked_cycle(ADD_X3_X1_X2, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, "rs1, M holds");
+    marked_cycle(ADD_X3_X1_X2, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, "rs1, W holds");
+    marked_cycle(ADD_X3_X1_X2, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, "rs1, M passes the load");
+    check(marked_issue.pkt.rs1_val == LOAD_VALUE, "marked operand carries the M value");
+    marked_cycle(ADD_X3_X2_X1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, "rs2, W holds");
+    marked_cycle(ADD_X3_X2_X1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, "rs2, M passes the load");
+    marked_cycle(SW_X1_0_X2, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, "store data, M holds");
+    marked_cycle(SW_X1_0_X2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, "store data, M passes the load");
+    marked_cycle(LUI_X1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, "no source, M and W hold");
+
+    // A younger producer of x1 in X hides the load
+    marked_fwd.x.valid = 1'b1;
+    marked_fwd.x.rd    = 5'd1;
+    marked_fwd.x.ready = 1'b1;
+    marked_cycle(ADD_X3_X1_X2, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, "load hidden by X");
+    marked_fwd.x = '0;
+
+    // A load from elsewhere in M is not final there
+    marked_fwd.m_dtcm_load = 1'b0;
+    marked_cycle(ADD_X3_X1_X2, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, "AXI load in M");
+    marked_fwd.m = '0;
+    marked_cycle(ADD_X3_X1_X2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, "load gone");
+    check(marked_tmr_err == '0, "no replica disagreement in the second stage");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -594,6 +726,7 @@ module tb_decode;
     drive_fetch();
     fwd.x              = '0;
     fwd.m              = '0;
+    fwd.m_dtcm_load    = 1'b0;
     fwd.w              = '0;
     fwd.dev_pending    = 1'b0;
     fwd.dev_pending_rd = '0;
@@ -612,6 +745,18 @@ module tb_decode;
     rf.restore_addr    = '0;
     rf.restore_data    = '0;
 
+    marked_fetch.valid = 1'b0;
+    marked_fetch.pkt   = '0;
+    marked_pipe.hold_d = 1'b0;
+    marked_pipe.hold_x = 1'b0;
+    marked_pipe.hold_m = 1'b0;
+    marked_pipe.hold_w = 1'b0;
+    marked_pipe.bubble_x = 1'b0;
+    marked_pipe.bubble_m = 1'b0;
+    marked_pipe.flush = 1'b0;
+    marked_pipe.redirect_x_taken = 1'b0;
+    marked_ckpt.restore_busy = 1'b0;
+
     rst_n              = 1'b0;
     repeat (3) @(posedge clk);
     #1;
@@ -620,6 +765,7 @@ module tb_decode;
     #1;
     check(!issue.valid, "D-to-X register empty after reset");
 
+    run_marked_cases();
     run_traffic(CYCLES);
 
     $display("tb_decode: %0d checks, %0d failures", checks, failures);

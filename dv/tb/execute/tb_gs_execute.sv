@@ -5,7 +5,7 @@ module tb_gs_execute;
 
   localparam int unsigned RUN_CYCLES = 30000;
   localparam int unsigned UPSET_FROM_CYCLE = RUN_CYCLES / 2;  // second half runs with upsets
-  localparam int unsigned NUM_UPSET_TARGETS = 8;
+  localparam int unsigned NUM_UPSET_TARGETS = 10;
   localparam int unsigned DIV_STALL_CYCLES = 33;
 
   typedef enum {
@@ -30,6 +30,10 @@ module tb_gs_execute;
     int         id;
     kind_e      kind;
     issue_pkt_t pkt;
+    word_t      rs1;           // operands X must use, bypassed or from the packet
+    word_t      rs2;
+    int         producer;      // id of the DTCM load a bypassed operand comes from
+    int         held_cycles;
     bit         live;
     bit         control;
     bit         taken;
@@ -100,7 +104,9 @@ module tb_gs_execute;
     return register == 5'd1 || register == 5'd5;
   endfunction
 
-  function automatic item_t make_item();
+  // A producer is a DTCM load entering the M-to-W register at the edge where
+  // the new item enters X. Its operands may then be marked for the bypass.
+  function automatic item_t make_item(input item_t producer);
     item_t item;
     ctrl_t ctrl;
     word_t a;
@@ -220,6 +226,24 @@ module tb_gs_execute;
       end
     endcase
 
+    // Operands from the DTCM load that has just entered the M-to-W register.
+    // The packet value is stale, as decode leaves the address sum there.
+    item.producer = -1;
+    if (producer.valid) begin
+      if (item.kind != KIND_LUI && item.kind != KIND_AUIPC && item.kind != KIND_JAL && rng.chance(50)) begin
+        ctrl.rs1 = producer.pkt.ctrl.rd;
+        item.pkt.rs1_bypass = 1'b1;
+        item.pkt.rs1_val = producer.result;
+        item.producer = producer.id;
+      end
+      if ((ctrl.opb_sel == OPB_RS2 || item.kind == KIND_STORE) && rng.chance(40)) begin
+        ctrl.rs2 = producer.pkt.ctrl.rd;
+        item.pkt.rs2_bypass = 1'b1;
+        item.pkt.rs2_val = producer.result;
+        item.producer = producer.id;
+      end
+    end
+
     // Rare fetch exceptions and uncorrectable operands
     if (rng.chance(4)) begin
       item.pkt.exc.valid = 1'b1;
@@ -287,9 +311,9 @@ module tb_gs_execute;
 
     // Memory side, decided up front so that the M stage can be checked
     item.addr       = a + ctrl.imm;
-    item.lsu_region = region_e'(rng.below(6));
+    item.lsu_region = (ctrl.load && rng.chance(50)) ? REGION_DTCM : region_e'(rng.below(6));
     item.lsu_uncorr = ctrl.load && rng.chance(5);
-    item.data_ready = rng.chance(80);
+    item.data_ready = (item.lsu_region == REGION_DTCM) || rng.chance(80);
     if (rng.chance(10)) begin
       item.lsu_exc.valid = 1'b1;
       item.lsu_exc.cause = ctrl.load ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
@@ -314,6 +338,11 @@ module tb_gs_execute;
         item.result = alu_ref(ctrl.alu_op, operand_a, operand_b);
       end
     endcase
+
+    item.rs1 = item.pkt.rs1_val;
+    item.rs2 = item.pkt.rs2_val;
+    if (item.pkt.rs1_bypass) item.pkt.rs1_val = ~item.rs1;
+    if (item.pkt.rs2_bypass) item.pkt.rs2_val = ~item.rs2;
     return item;
   endfunction
 
@@ -336,6 +365,8 @@ module tb_gs_execute;
   int    redirects_taken;
   int    trainings;
   int    retired;
+  int    bypasses;
+  int    bypasses_held;  // X cycles on a bypassed operand after its load left W
 
   task automatic check_x();
     bit leave;
@@ -353,7 +384,7 @@ module tb_gs_execute;
       fail($sformatf("id %0d redirect pc %h expected %h", x_item.id, redirect_pc, x_item.npc));
     if (lsu.x_valid !== (!x_item.pkt.exc.valid && (x_item.pkt.ctrl.load || x_item.pkt.ctrl.store)))
       fail($sformatf("id %0d lsu request %b", x_item.id, lsu.x_valid));
-    if (lsu.x_valid && (lsu.x_addr !== x_item.addr || lsu.x_store_data !== x_item.pkt.rs2_val
+    if (lsu.x_valid && (lsu.x_addr !== x_item.addr || lsu.x_store_data !== x_item.rs2
         || lsu.x_uncorr !== x_item.pkt.rf_uncorr || lsu.x_load !== x_item.pkt.ctrl.load
         || lsu.x_size !== x_item.pkt.ctrl.mem_size))
       fail($sformatf("id %0d lsu request fields", x_item.id));
@@ -396,9 +427,10 @@ module tb_gs_execute;
     if (fwd.m.rd !== m_item.pkt.ctrl.rd) fail("fwd.m rd");
     case (m_item.pkt.ctrl.result_src)
       RES_ALU, RES_LINK, RES_DIV: if (!fwd.m.ready) fail("fwd.m not ready");
-      RES_LOAD: if (fwd.m.ready !== m_item.data_ready) fail("fwd.m ready differs for a load");
-      default: if (fwd.m.ready) fail("fwd.m ready for multiply or CSR");
+      default: if (fwd.m.ready) fail("fwd.m ready for a load, multiply or CSR");
     endcase
+    if (fwd.m_dtcm_load !== (m_item.pkt.ctrl.load && m_item.lsu_region == REGION_DTCM))
+      fail($sformatf("id %0d fwd.m_dtcm_load %b", m_item.id, fwd.m_dtcm_load));
     if (fwd.m.ready && m_item.check_result && fwd.m.value !== m_item.result)
       fail($sformatf("id %0d fwd.m value %h expected %h", m_item.id, fwd.m.value, m_item.result));
   endtask
@@ -430,7 +462,7 @@ module tb_gs_execute;
            w_item.kind.name()
            ));
     if (pkt.instr !== w_item.pkt.instr || pkt.parcel !== w_item.pkt.parcel
-        || pkt.compressed !== w_item.pkt.compressed || pkt.rs1_val !== w_item.pkt.rs1_val)
+        || pkt.compressed !== w_item.pkt.compressed || pkt.rs1_val !== w_item.rs1)
       fail($sformatf("id %0d W instruction fields", w_item.id));
     if (pkt.exc !== w_item.exc || pkt.rf_uncorr !== w_item.pkt.rf_uncorr)
       fail($sformatf("id %0d W exception", w_item.id));
@@ -438,7 +470,7 @@ module tb_gs_execute;
         && (pkt.mem_region !== w_item.lsu_region || pkt.mem_addr !== w_item.addr
             || pkt.dtcm_uncorr !== (w_item.pkt.ctrl.load && w_item.lsu_uncorr)))
       fail($sformatf("id %0d W memory fields", w_item.id));
-    if (w_item.pkt.ctrl.store && pkt.store_data !== w_item.pkt.rs2_val)
+    if (w_item.pkt.ctrl.store && pkt.store_data !== w_item.rs2)
       fail($sformatf("id %0d W store data", w_item.id));
   endtask
 
@@ -476,6 +508,8 @@ module tb_gs_execute;
       4: `TB_FLIP(u_execute.u_mul.u_m_partial_q, STAGE_M)
       5: `TB_FLIP(u_execute.u_mw_valid_q, STAGE_W)
       6: `TB_FLIP(u_execute.u_mw_pkt_q, STAGE_W)
+      7: `TB_FLIP(u_execute.u_stay_q, STAGE_X)
+      8: `TB_FLIP(u_execute.u_bypass_q, STAGE_X)
       default: `TB_FLIP(u_execute.u_mul.u_w_product_q, STAGE_W)
     endcase
     upsets++;
@@ -519,6 +553,8 @@ module tb_gs_execute;
     redirects_taken = 0;
     trainings       = 0;
     retired         = 0;
+    bypasses        = 0;
+    bypasses_held   = 0;
     rng             = new("execute-instruction-mix");
     upset_rng       = new("execute-replica-upsets");
     upsets          = 0;
@@ -543,6 +579,7 @@ module tb_gs_execute;
       bit bubble_x;
       bit bubble_m;
       bit x_stalled;
+      item_t producer;
 
       @(negedge clk);
       stall_d    = env_rng.chance(15);
@@ -550,6 +587,9 @@ module tb_gs_execute;
       redirect_w = env_rng.chance(2);
       x_stall    = env_rng.chance(20);
       #1;
+      if (x_item.valid && x_item.producer >= 0 && x_item.held_cycles > 0
+          && !(w_item.valid && w_item.id == x_item.producer))
+        bypasses_held++;
       check_x();
       check_m();
       check_w();
@@ -579,21 +619,27 @@ module tb_gs_execute;
         m_item = '0;
         x_item = '0;
       end else begin
+        producer = '0;
+        if (!hold_w && m_item.valid && m_item.pkt.ctrl.load && m_item.lsu_region == REGION_DTCM
+            && writes(m_item))
+          producer = m_item;
         if (!hold_w) w_item = m_item;
         if (!hold_m) m_item = bubble_m ? '0 : x_item;
         if (x_stalled) x_item.stall_cycles++;
+        if (hold_x) x_item.held_cycles++;
         if (!hold_x) begin
           if (bubble_x || env_rng.chance(10)) x_item = '0;
-          else x_item = make_item();
+          else x_item = make_item(producer);
+          if (x_item.producer >= 0) bypasses++;
         end
       end
     end
 
     $display(
-        "tb_gs_execute: %0d instructions, %0d retired, %0d divides, %0d redirects, %0d trainings, %0d upsets",
-        next_id, retired, divides_checked, redirects_taken, trainings, upsets);
+        "tb_gs_execute: %0d instructions, %0d retired, %0d divides, %0d redirects, %0d trainings, %0d bypasses, %0d held bypass cycles, %0d upsets",
+        next_id, retired, divides_checked, redirects_taken, trainings, bypasses, bypasses_held, upsets);
     if (errors == 0 && retired > RUN_CYCLES / 4 && divides_checked > 50 && redirects_taken > 100
-        && upsets > 1000)
+        && bypasses > 500 && bypasses_held > 100 && upsets > 1000)
       $display("PASS tb_gs_execute");
     else $fatal(1, "FAIL tb_gs_execute: %0d errors", errors);
     $finish;

@@ -122,10 +122,10 @@ next cycle.
 Forwarding and hazards
 ----------------------
 
-Operands are read and forwarded in D and leave D in the D-to-X register, so
-X has no forwarding mux. Each of X, M and W reports a ``fwd_t`` for the
-instruction it holds: whether it writes ``rd``, and whether the value is
-final this cycle.
+Operands are read and forwarded in D and leave D in the D-to-X register. Each
+of X, M and W reports a ``fwd_t`` for the instruction it holds: whether it
+writes ``rd``, and whether the value is final this cycle. W forwards every
+result, loads included. M forwards everything except load data.
 
 .. list-table::
    :header-rows: 1
@@ -137,7 +137,7 @@ final this cycle.
      - X
      - 0
    * - DTCM load
-     - M
+     - M, bypassed into X from the M-to-W register
      - 1
    * - multiply, CSR read
      - W
@@ -156,6 +156,61 @@ Decode takes the youngest match among X, M, W and the register file, and
 stalls while the youngest match is not ready. The device-load scoreboard
 (``fwd.dev_pending``) holds any instruction that reads or writes that
 register, until the load's journal entry has reached the checkpoint bank.
+
+DTCM load bypass
+~~~~~~~~~~~~~~~~
+
+The DTCM read, the SEC-DED correction, the store buffer merge and the
+alignment take most of M, so the load data cannot also reach the operand
+select of D in that cycle. Instead we bypass it into the X operands:
+
+- Execute raises ``fwd.m_dtcm_load`` while M holds a load from the DTCM
+  region. When the youngest match of a used source is that load, decode sets
+  ``rs1_bypass`` or ``rs2_bypass`` in the issue packet.
+- A marked consumer leaves D only in a cycle in which M passes the load to W
+  (``hold_m`` and ``hold_w`` low). Otherwise it waits in D, even with X empty.
+- In its first X cycle the M-to-W register holds the load, and the consumer
+  takes the marked operand from the result field of that register. X reads it
+  from its own voted copy (``u_bypass_q``), which loads the packet leaving M
+  at the same edges as X and keeps the value while X is held, because W can
+  pass the load on first (divider, M held behind an AXI load).
+- The address ``rs1 + imm`` has a second adder on the bypassed value, so the
+  mark only selects a sum in front of ``lsu.x_addr``.
+
+Every consumer reads its operands in X: ALU, branch compare, ``jalr`` target,
+load and store address, store data, multiplier, divider and the CSR operand.
+The load-use distance is therefore one bubble for all of them. For
+``lw a1`` followed by ``add a2,a1,a1`` the cycles are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - D
+     - X
+     - M
+     - W
+   * - 1
+     - ``add``
+     - ``lw``
+     -
+     -
+   * - 2
+     - ``add`` (marked, M passes)
+     - bubble
+     - ``lw``
+     -
+   * - 3
+     -
+     - ``add``, operand from M-to-W
+     - bubble
+     - ``lw``
+
+If W holds in cycle 2, the ``add`` stays in D and the ``lw`` stays in M, and
+the pair moves on together in the first cycle without a hold. A consumer two
+or more instructions behind the load finds it in W and takes the value from
+``fwd.w``, as for ``lw a1; lw a2; add a3,a1,a2``, where ``a1`` comes from W and
+``a2`` is bypassed.
 
 Branch targets and resolution
 -----------------------------

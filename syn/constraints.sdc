@@ -126,6 +126,21 @@ if {[current_design] eq "gs_execute"} {
   set_output_delay -clock clk_ports -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
 }
 
+# M FORWARDING
+# fwd.m no longer carries load data. Its valid, rd, ready and value come from
+# the X-to-M register of gs_execute, and fwd.m_dtcm_load from lsu.m_region,
+# 238.2 ps and 299.3 ps in its synthesized netlist (make pnr-ports
+# UNIT=gs_execute PNR_STAGE=synth). Both take the later figure plus 100 ps for
+# its placement, so gs_decode gets the rest of the cycle for its operand
+# select and stall, and both sides use the same split.
+set m_forward_arrival [expr {299.3 + 100}]
+if {[current_design] eq "gs_execute"} {
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_forward_arrival}] [get_ports {fwd.m*}]
+}
+if {[current_design] eq "gs_decode"} {
+  set_input_delay -clock clk_ports -max $m_forward_arrival [get_ports {fwd.m*}]
+}
+
 # X REQUEST
 # gs_lsu checks the X address against its regions and drives the DTCM request
 # from it within the cycle, and at the block budget its DTCM port paths were
@@ -133,7 +148,10 @@ if {[current_design] eq "gs_execute"} {
 # other request fields from the issue packet by 574.3 ps in its synthesized
 # netlist (make pnr-ports UNIT=gs_execute PNR_STAGE=synth, with the issue
 # packet at its split above). The request takes that figure plus 100 ps for
-# its placement, and gs_lsu takes the same split.
+# its placement, and gs_lsu takes the same split. Note that since the DTCM
+# load bypass the address leaves gs_execute at 654.6 ps, after the select
+# between the sums on the packet operand and on the bypassed load value, so
+# only 19.7 ps of that margin is left before placement.
 set x_request_arrival [expr {574.3 + 100}]
 set x_request_ports {lsu.x_valid lsu.x_load lsu.x_store lsu.x_addr* lsu.x_size* lsu.x_unsigned
                      lsu.x_store_data* lsu.x_uncorr}
@@ -265,20 +283,31 @@ if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
 # its placement, and gs_execute takes the same split. lsu.m_region leaves a
 # voted register at 149.3 ps. The valid bit of lsu.m_exc (1550.0 ps) and
 # lsu.m_dtcm_uncorr (1505.9 ps) wait for the double-error flag of the DTCM
-# read. The load data and m_data_ready are left at the block budget, because
-# they run on into the forwarding path of gs_decode.
+# read.
+# The load data (lsu.m_load_data) and its select (lsu.m_data_ready) end in the
+# M-to-W register too, because a DTCM load is no longer forwarded from M into
+# gs_decode. Its consumer takes the value from that register in X. They take
+# their arrivals in the synthesized gs_lsu of the same run plus 100 ps, the
+# load data 1558.3 ps after the correction and alignment of dtcm.rdata, and
+# the select 975.5 ps after the store buffer compare of an AXI memory load.
 set m_region_arrival [expr {149.3 + 100}]
 set m_exc_arrival [expr {1550.0 + 100}]
 set m_uncorr_arrival [expr {1505.9 + 100}]
+set m_load_data_arrival [expr {1558.3 + 100}]
+set m_data_ready_arrival [expr {975.5 + 100}]
 if {[current_design] eq "gs_lsu"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $m_exc_arrival}] [get_ports {lsu.m_exc*}]
   set_output_delay -clock clk_ports -max [expr {$clock_period - $m_uncorr_arrival}] [get_ports {lsu.m_dtcm_uncorr}]
   set_output_delay -clock clk_ports -max [expr {$clock_period - $m_region_arrival}] [get_ports {lsu.m_region*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_load_data_arrival}] [get_ports {lsu.m_load_data*}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_data_ready_arrival}] [get_ports {lsu.m_data_ready}]
 }
 if {[current_design] eq "gs_execute"} {
   set_input_delay -clock clk_ports -max $m_exc_arrival [get_ports {lsu.m_exc*}]
   set_input_delay -clock clk_ports -max $m_uncorr_arrival [get_ports {lsu.m_dtcm_uncorr}]
   set_input_delay -clock clk_ports -max $m_region_arrival [get_ports {lsu.m_region*}]
+  set_input_delay -clock clk_ports -max $m_load_data_arrival [get_ports {lsu.m_load_data*}]
+  set_input_delay -clock clk_ports -max $m_data_ready_arrival [get_ports {lsu.m_data_ready}]
 }
 
 # W STAGE INPUTS

@@ -147,6 +147,15 @@ never forwarded. A register written by W in the same cycle is taken from
 ``fwd.w``, because the register file shows the new value only from the next
 cycle.
 
+Load data is never taken from M. When the youngest match of a used source is
+in M and ``fwd.m_dtcm_load`` is high, that is, M holds a load from the DTCM
+region, decode sets ``rs1_bypass`` or ``rs2_bypass`` in the D-to-X packet for
+that source and places ``fwd.m.value`` in ``rs1_val`` or ``rs2_val``, where X
+ignores it. X takes the value from the M-to-W register instead, as the execute
+specification describes. Both sources can be marked when they name the same
+register. A source served by X, by W or by the register file, ``x0`` and the
+immediate of a CSR instruction are never marked.
+
 ``rf_uncorr`` is set in the D-to-X packet when a source that the instruction
 uses came from the register file with an uncorrectable error. A source served
 by forwarding never sets it. The flag travels with the instruction to W, which
@@ -193,14 +202,48 @@ of these holds:
 
 - ``ckpt.restore_busy`` is high, whether D holds an instruction or not,
 - D holds an instruction, a source it uses is not ``x0``, and the youngest
-  stage that matches it has ``fwd_t.ready`` low,
+  stage that matches it has ``fwd_t.ready`` low, unless that stage is M with
+  ``fwd.m_dtcm_load`` high,
+- D holds an instruction with a marked source (see above), and ``pipe.hold_m``
+  or ``pipe.hold_w`` is high,
 - D holds an instruction, ``fwd.dev_pending`` is high with
   ``fwd.dev_pending_rd`` not ``x0``, and the instruction reads that register
   through a used source or writes it (``rd_we``).
 
-``stall_o`` depends on none of the hold, bubble or flush decisions. The number
-of bubbles before a dependent instruction therefore follows from the cycle in
-which its producer's value becomes ready, as tabled for the execute unit. The
+A marked instruction therefore leaves D only at an edge where M passes its
+producer to W, and it waits in D while M or W holds even if X is empty. This
+rule does not rely on the pipeline control holding X whenever W holds. Apart
+from ``pipe.hold_m`` and ``pipe.hold_w`` in the rule above, ``stall_o`` depends
+on none of the hold, bubble or flush decisions. A younger writer of the
+register that a DTCM load in M writes does not wait, because the load's value
+is final in M.
+
+The number of bubbles before a dependent instruction follows from the cycle in
+which its producer's value becomes ready, as tabled for the execute unit. For
+a DTCM load followed at once by a consumer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - load in
+     - consumer in
+     - ``stall_o``
+   * - *t*
+     - X (``fwd.x.ready`` low)
+     - D
+     - high, X takes a bubble
+   * - *t+1*
+     - M (``fwd.m_dtcm_load`` high)
+     - D, marked
+     - high only while ``pipe.hold_m`` or ``pipe.hold_w`` is high
+   * - first cycle after *t+1* without a hold
+     - W (M-to-W register)
+     - X, takes the operand there
+     -
+
+A consumer two instructions behind the load finds it in W and takes
+``fwd.w.value`` without a bubble. The
 front end sees ``fetch.ready`` equal to ``!pipe.hold_d``.
 
 D-to-X register

@@ -3,7 +3,8 @@ Execute
 
 The execute unit holds stages X and M and owns the X-to-M and M-to-W
 registers. X works on the operands in the D-to-X register, which decode has
-already forwarded, so X has no forwarding mux of its own. In X we compute the
+already forwarded, except a DTCM load operand, which X takes from its own
+M-to-W register (see Load bypass). In X we compute the
 ALU result, resolve branches and jumps, send the load-store request, form the
 multiplier partial products and run the divider. In M we merge the load-store
 result and do the final add of the multiplier. W selects the multiply word
@@ -38,10 +39,47 @@ Results and latencies
    * - DTCM load
      - M
      - 1
-     - 1
+     - 1, bypassed into X
 
 The cycles in X are counted with no stall from W or the load-store unit. A
 later stage can hold X longer, but never shorter.
+
+Load bypass
+~~~~~~~~~~~
+
+Decode marks a source whose producer is a DTCM load in M (``rs1_bypass``,
+``rs2_bypass`` in the issue packet) and issues the consumer only at an edge
+where M passes the load to W. In the consumer's first X cycle the M-to-W
+register therefore holds the load. X reads each marked source from
+``u_bypass_q`` instead of ``rs1_val`` or ``rs2_val``. This voted register is a
+copy of the result field of the M-to-W register. It loads the packet leaving
+M at every edge where X does not hold, which is the edge where the consumer
+enters X and the load enters W, and it keeps its value while X is held. W can
+pass the load on while X is held by the divider, by a DTCM port refusal or by
+M waiting for an AXI load, so X must not read the M-to-W register itself after
+the first cycle. Reading the copy in every cycle also keeps a first-cycle
+select off the operand paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle of the consumer in X
+     - M-to-W register
+     - marked operand (``u_bypass_q``)
+   * - first
+     - the DTCM load, with ``rd`` equal to the marked source
+     - equal to ``result`` of the M-to-W register
+   * - later, while X is held
+     - the load, or a younger instruction or a bubble
+     - unchanged
+
+The bypassed operand serves every consumer in X: ALU, branch compare,
+``jalr`` target and its compares, load and store address, store data,
+multiplier, divider, and ``rs1_val`` and ``store_data`` of the X-to-M packet
+(the CSR operand and the stored word). The address ``rs1 + imm`` is formed by
+two adders, one on ``rs1_val`` and one on the bypassed value, and the mark
+selects between the sums, so the bypass adds no gate to the carry chain in
+front of ``lsu.x_addr``.
 
 Multiplier
 ~~~~~~~~~~
@@ -193,7 +231,8 @@ X drives ``lsu.x_valid`` for a load or store that carries no fetch exception,
 with the address ``rs1 + imm``, the size, the unsigned flag, ``rs2`` as store
 data and ``x_uncorr = rf_uncorr``. The load-store unit returns ``x_stall``,
 which the pipeline control combines with the execute stall. In M the packet
-takes ``m_load_data`` into ``result`` for a load while ``m_data_ready`` is high,
+takes ``m_load_data`` into ``result`` for a load while ``m_data_ready`` is high
+(always for a load from the DTCM region),
 ``m_exc`` unless the instruction already carries an exception,
 ``m_dtcm_uncorr`` for a load, and ``m_region``.
 
@@ -202,6 +241,9 @@ Forwarding
 
 ``fwd.x`` and ``fwd.m`` describe the instructions in X and M. ``valid`` is set
 for an instruction in the stage that writes a register other than ``x0``.
+``fwd.m.value`` is the result of the X-to-M register and never carries load
+data. ``fwd.m_dtcm_load`` is high while M holds a load whose ``m_region`` is
+``REGION_DTCM``.
 
 .. list-table::
    :header-rows: 1
@@ -217,7 +259,7 @@ for an instruction in the stage that writes a register other than ``x0``.
      - high
    * - load
      - low
-     - ``m_data_ready``
+     - low
    * - multiply, CSR read
      - low
      - low
@@ -261,7 +303,14 @@ reference arithmetic written in the testbench from the RISC-V specification.
   upsets), and checks that the stage flag is raised and that nothing else
   changes.
 
+``tb_gs_execute`` also marks operands of about 45% of the instructions that
+enter X behind a DTCM load entering W, with a stale packet value, and checks
+every use of the bypassed value, in the first X cycle and in later cycles
+after the load has left W.
+
 The bound checker (``gs_execute_checker``) asserts the stage register rules,
+that X takes a bypassed operand in its first cycle only from a DTCM load with
+the marked register as ``rd`` in the M-to-W register and keeps it while held,
 the fixed divide stall, that redirects and training come only from a live
 instruction leaving X, and that the sums and compares that decode places in
 the packet match their definitions.

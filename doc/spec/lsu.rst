@@ -421,24 +421,20 @@ The unit is laid out on its own against the port budgets of
 The SEC-DED correction of a load stays in line, because a single upset must
 not cost a cycle. ``lsu.m_load_data``, ``lsu.m_exc`` (the persistent word
 fault) and ``lsu.m_dtcm_uncorr`` therefore depend on ``dtcm.rdata`` through
-the decoder, and all three end in the M-to-W register of ``gs_execute`` and,
-for the load data, in its forwarding path. They need more than the default
-share of the cycle on the LSU side.
+the decoder, and all three end in the M-to-W register of ``gs_execute``. They
+need more than the default share of the cycle on the LSU side. Load data is
+not forwarded from M into ``gs_decode``. A consumer of a DTCM load takes the
+value from the M-to-W register in X, so ``gs_execute`` needs only a select and
+the register's setup after ``lsu.m_load_data``. Decode marks such a consumer
+from ``lsu.m_region`` alone, so ``lsu.m_data_ready`` must be high for every
+load from the DTCM region in M, which ``gs_lsu_checker`` asserts.
 
 Before placement, with the budgets of the current SDC, the synthesized unit
-(``make pnr-synth UNIT=gs_lsu``, then ``make pnr-sta UNIT=gs_lsu``, RTL of
-77af2ee) misses only ``lsu.m_load_data``, by 121.5 ps at the slow corner. The
-DTCM port paths from ``lsu.x_addr`` meet their budgets since the X request
-takes the arrival measured in ``gs_execute``.
-
-The load data runs on through ``gs_execute`` to ``fwd.m`` (82.2 ps) and into
-the operand select of ``gs_decode`` in the same cycle. The LSU side takes
-1,533.3 ps and ``gs_decode`` needs about 648.8 ps, which leaves 88.7 ps for
-the placement of three units, so no split of the cycle closes it. Either a
-DTCM load is no longer forwarded from M (its load-use latency grows from one
-cycle to two), or it is forwarded into the X operands from the M-to-W
-register instead of into ``gs_decode``, which keeps the latency and needs a
-flag in the issue packet.
+(``make pnr-synth UNIT=gs_lsu``, then ``make pnr-sta UNIT=gs_lsu``) meets on
+``lsu.m_load_data`` with 100.0 ps, the margin that the split leaves for
+placement. It misses on ``lsu.m_dtcm_uncorr`` by 46.4 ps and on ``lsu.m_exc``
+by 2.5 ps, whose budgets were measured on an earlier netlist and have not been
+split again.
 
 Verification
 ~~~~~~~~~~~~

@@ -88,8 +88,8 @@ module gs_decode (
   // X takes a DTCM load operand from the M-to-W register in its first cycle,
   // so its consumer may leave D only at the edge where M passes the load to
   // W. While M or W holds, it waits here even if X is empty.
-  assign rs1_bypass  = ctrl.rs1_used && rs1.bypass;
-  assign rs2_bypass  = ctrl.rs2_used && rs2.bypass;
+  assign rs1_bypass = ctrl.rs1_used && rs1.bypass;
+  assign rs2_bypass = ctrl.rs2_used && rs2.bypass;
   assign bypass_wait = (rs1_bypass || rs2_bypass) && (pipe.hold_m || pipe.hold_w);
 
   assign device_wait = fwd.dev_pending && (fwd.dev_pending_rd != '0)

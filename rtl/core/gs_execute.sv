@@ -51,45 +51,30 @@ module gs_execute (
   // ---------------------------------------------------------------------------
   // X: OPERANDS
   // ---------------------------------------------------------------------------
-  logic  x_stay_q;  // X kept its instruction at the last edge
-  logic  x_first;
-  word_t bypass_q;  // DTCM load operand taken in the first X cycle
-  word_t w_result;  // result field of the M-to-W register
-  word_t bypass_value;
+  word_t m_result;  // result of the packet entering the M-to-W register
+  word_t bypass_q;  // result field of the M-to-W register, kept while X holds
   word_t x_rs1;
   word_t x_rs2;
-  logic  stay_err;
   logic  bypass_err;
 
-  // The M-to-W register loses the load when W moves on while X is held
-  // (divider, M hold behind an AXI load), so X keeps its own copy.
-  gs_tmr_reg #(
-      .WIDTH(1)
-  ) u_stay_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (hold_x && !flush),
-      .q_o   (x_stay_q),
-      .err_o (stay_err)
-  );
-
-  assign x_first = !x_stay_q;
-
+  // A copy of the result field of the M-to-W register, loaded at the same
+  // edges as X. In the first X cycle it equals the M-to-W register, which
+  // then holds the load, and it keeps the value while X is held because W can
+  // pass the load on first (divider, M held behind an AXI load). Reading the
+  // copy keeps the first-cycle select off the operand paths.
   gs_tmr_reg #(
       .WIDTH(XLEN)
   ) u_bypass_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (x_first && (x_pkt.rs1_bypass || x_pkt.rs2_bypass)),
-      .d_i   (w_result),
+      .en_i  (!hold_x),
+      .d_i   (m_result),
       .q_o   (bypass_q),
       .err_o (bypass_err)
   );
 
-  assign bypass_value = x_first ? w_result : bypass_q;
-  assign x_rs1 = x_pkt.rs1_bypass ? bypass_value : x_pkt.rs1_val;
-  assign x_rs2 = x_pkt.rs2_bypass ? bypass_value : x_pkt.rs2_val;
+  assign x_rs1 = x_pkt.rs1_bypass ? bypass_q : x_pkt.rs1_val;
+  assign x_rs2 = x_pkt.rs2_bypass ? bypass_q : x_pkt.rs2_val;
 
   // ---------------------------------------------------------------------------
   // X: ALU
@@ -118,22 +103,37 @@ module gs_execute (
   // ---------------------------------------------------------------------------
   // X: TARGETS
   // ---------------------------------------------------------------------------
+  word_t x_packet_sum;
+  word_t x_bypass_sum;
   word_t x_register_sum;
   word_t x_register_target;
   word_t x_target;
   // The address wraps like the PC
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  x_register_carry;
+  logic  x_packet_carry;
+  logic  x_bypass_carry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Also the load-store address
+  // Also the load-store address. The bypassed value has an adder of its own,
+  // so that the late bypass select only picks a sum and stays off the carry
+  // chain of lsu.x_addr.
   gs_prefix_adder u_register_adder (
-      .a_i    (x_rs1),
+      .a_i    (x_pkt.rs1_val),
       .b_i    (x_ctrl.imm),
       .carry_i(1'b0),
-      .sum_o  (x_register_sum),
-      .carry_o(x_register_carry)
+      .sum_o  (x_packet_sum),
+      .carry_o(x_packet_carry)
   );
+
+  gs_prefix_adder u_bypass_adder (
+      .a_i    (bypass_q),
+      .b_i    (x_ctrl.imm),
+      .carry_i(1'b0),
+      .sum_o  (x_bypass_sum),
+      .carry_o(x_bypass_carry)
+  );
+
+  assign x_register_sum = x_pkt.rs1_bypass ? x_bypass_sum : x_packet_sum;
 
   assign x_register_target = {x_register_sum[XLEN-1:1], 1'b0};
   assign x_target = x_ctrl.jalr ? x_register_target : x_pkt.pc_target;
@@ -345,6 +345,8 @@ module gs_execute (
     if (xm_pkt_q.ctrl.load && lsu.m_data_ready) m_out.result = lsu.m_load_data;
   end
 
+  assign m_result = m_out.result;
+
   // ---------------------------------------------------------------------------
   // M-TO-W REGISTER
   // ---------------------------------------------------------------------------
@@ -378,7 +380,6 @@ module gs_execute (
       .err_o (mw_pkt_err)
   );
 
-  assign w_result = mw_pkt_q.result;
 
   // ---------------------------------------------------------------------------
   // MULTIPLIER
@@ -441,7 +442,7 @@ module gs_execute (
   // ---------------------------------------------------------------------------
   always_comb begin
     tmr_err_o          = '0;
-    tmr_err_o[STAGE_X] = div_err || stay_err || bypass_err;
+    tmr_err_o[STAGE_X] = div_err || bypass_err;
     tmr_err_o[STAGE_M] = xm_valid_err || xm_pkt_err || mul_m_err;
     tmr_err_o[STAGE_W] = mw_valid_err || mw_pkt_err || mul_w_err;
   end

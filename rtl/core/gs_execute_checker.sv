@@ -14,7 +14,6 @@ module gs_execute_checker (
     /* verilator lint_off UNUSEDSIGNAL */
     input gs_pkg::issue_pkt_t x_pkt,           // only the fields that decode forms for X
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic               x_first,
     input gs_pkg::word_t      x_rs1,
     input gs_pkg::word_t      x_rs2,
     input gs_pkg::word_t      bypass_q,
@@ -70,6 +69,11 @@ module gs_execute_checker (
       && x_pkt.pc_target_sequential == (x_pkt.pc_target == x_pkt.sequential_pc)
       && x_pkt.prediction_sequential == (x_pkt.pred_target == x_pkt.sequential_pc));
 
+  // X took its instruction at the last edge
+  logic x_first;
+
+  always_ff @(posedge clk_i) x_first <= !hold_x || flush;
+
   // A bypassed operand comes from its own producer, a DTCM load that has just
   // entered the M-to-W register, and stays with X while X is held
   bypass_rs1_from_producer :
@@ -86,7 +90,9 @@ module gs_execute_checker (
 
   bypass_kept_while_held :
   assert property (x_valid && (x_pkt.rs1_bypass || x_pkt.rs2_bypass) && hold_x && !flush
-                   |=> !x_first && bypass_q == $past(x_pkt.rs1_bypass ? x_rs1 : x_rs2));
+                   |=> $stable(
+      bypass_q
+  ));
 
   stall_only_for_divide :
   assert property (stall_o |-> div_live && !div_done);
@@ -157,7 +163,6 @@ bind gs_execute gs_execute_checker u_execute_checker (
     .x_valid       (x_valid),
     .x_pc          (x_pkt.pc),
     .x_pkt         (x_pkt),
-    .x_first       (x_first),
     .x_rs1         (x_rs1),
     .x_rs2         (x_rs2),
     .bypass_q      (bypass_q),

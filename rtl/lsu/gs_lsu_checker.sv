@@ -38,6 +38,8 @@ module gs_lsu_checker (
     input logic                        load_req,
     input logic                        load_gnt,
     input logic                        x_stall,
+    input logic                        m_dtcm_read,       // load in M from the DTCM region
+    input logic                        m_data_ready,
     input logic                        sb_push,
     input logic                        sb_full,
     input logic                        sb_empty,
@@ -214,6 +216,11 @@ module gs_lsu_checker (
 
   scrub_slot_after_init :
   assert property (!scrub_init_done && scrub_req |-> scrub_gnt);
+
+  // Decode marks a consumer of a DTCM load from the region alone, so the data
+  // must enter the M-to-W register in the load's last M cycle
+  dtcm_load_final_in_m :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) m_dtcm_read |-> m_data_ready);
 
   // ---------------------------------------------------------------------------
   // STORE BUFFER
@@ -397,6 +404,8 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .load_req        (load_req),
     .load_gnt        (load_gnt),
     .x_stall         (lsu.x_stall),
+    .m_dtcm_read     (m_valid && m_load && (m_region == REGION_DTCM)),
+    .m_data_ready    (lsu.m_data_ready),
     .sb_push         (sb_push),
     .sb_full         (sb_full),
     .sb_empty        (u_bus.sb_empty),

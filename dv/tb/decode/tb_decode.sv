@@ -234,7 +234,7 @@ module tb_decode;
   typedef struct {
     word_t value;
     logic  waiting;
-    logic  bypass;  // DTCM load in M, taken by X from the M-to-W register
+    logic  bypass;   // DTCM load in M, taken by X from the M-to-W register
     logic  uncorr;
   } operand_t;
 
@@ -368,9 +368,9 @@ module tb_decode;
 
       // Stimulus for this cycle
       drive_fetch();
-      fwd.x              = random_fwd();
-      fwd.m              = random_fwd();
-      fwd.m_dtcm_load    = ($urandom_range(2, 0) == 0);
+      fwd.x           = random_fwd();
+      fwd.m           = random_fwd();
+      fwd.m_dtcm_load = ($urandom_range(2, 0) == 0);
       if (fwd.m_dtcm_load) fwd.m.ready = 1'b0;
       fwd.w              = random_fwd();
       fwd.dev_pending    = ($urandom_range(5, 0) == 0);
@@ -571,10 +571,16 @@ module tb_decode;
               "rd_we only for a writing, trap-free instruction");
         check(issue.pkt.rf_uncorr == (expect_pkt.rf_uncorr && !expect_pkt.exc.valid),
               "uncorrectable operand flag");
-        check(issue.pkt.rs1_bypass == expect_pkt.rs1_bypass
+        check(
+            issue.pkt.rs1_bypass == expect_pkt.rs1_bypass
                   && issue.pkt.rs2_bypass == expect_pkt.rs2_bypass,
-              $sformatf("marks %0b%0b expected %0b%0b", issue.pkt.rs1_bypass, issue.pkt.rs2_bypass,
-                        expect_pkt.rs1_bypass, expect_pkt.rs2_bypass));
+            $sformatf(
+            "marks %0b%0b expected %0b%0b",
+            issue.pkt.rs1_bypass,
+            issue.pkt.rs2_bypass,
+            expect_pkt.rs1_bypass,
+            expect_pkt.rs2_bypass
+            ));
         if (!expect_pkt.exc.valid && (expect_pkt.ctrl.rs1_used || expect_zimm) && !expect_pkt.rs1_bypass) begin
           check(issue.pkt.rs1_val == expect_pkt.rs1_val || expect_pkt.rf_uncorr, $sformatf(
                 "rs1 %08h expected %08h", issue.pkt.rs1_val, expect_pkt.rs1_val));
@@ -634,8 +640,8 @@ module tb_decode;
 
   // One cycle of the second stage. X is empty and takes D unless D stalls.
   task automatic marked_cycle(input word_t instr, input logic hold_m, input logic hold_w,
-                              input logic want_stall, input logic want_rs1,
-                              input logic want_rs2, input string what);
+                              input logic want_stall, input logic want_rs1, input logic want_rs2,
+                              input string what);
     marked_fetch.valid     = 1'b1;
     marked_fetch.pkt       = '0;
     marked_fetch.pkt.pc    = 32'h1000_0100;
@@ -653,33 +659,39 @@ module tb_decode;
           "%s: issue.valid %0b expected %0b", what, marked_issue.valid, !want_stall));
     if (!want_stall) begin
       check(marked_issue.pkt.rs1_bypass == want_rs1 && marked_issue.pkt.rs2_bypass == want_rs2,
-            $sformatf("%s: marks %0b%0b expected %0b%0b", what, marked_issue.pkt.rs1_bypass,
-                      marked_issue.pkt.rs2_bypass, want_rs1, want_rs2));
+            $sformatf(
+            "%s: marks %0b%0b expected %0b%0b",
+            what,
+            marked_issue.pkt.rs1_bypass,
+            marked_issue.pkt.rs2_bypass,
+            want_rs1,
+            want_rs2
+            ));
     end
   endtask
 
   task automatic run_marked_cases();
-    marked_fwd.x                  = '0;
-    marked_fwd.w                  = '0;
-    marked_fwd.m                  = '0;
-    marked_fwd.m.valid            = 1'b1;
-    marked_fwd.m.rd               = 5'd1;
-    marked_fwd.m.value            = LOAD_VALUE;
-    marked_fwd.m_dtcm_load        = 1'b1;
-    marked_fwd.dev_pending        = 1'b0;
-    marked_fwd.dev_pending_rd     = '0;
-    marked_ckpt.restore_busy      = 1'b0;
-    marked_ckpt.rollback          = 1'b0;
-    marked_rf.rdata_a             = '0;
-    marked_rf.rdata_b             = '0;
-    marked_rf.uncorr_a            = 1'b0;
-    marked_rf.uncorr_b            = 1'b0;
-    marked_rf.corr_a              = 1'b0;
-    marked_rf.corr_b              = 1'b0;
-    marked_pipe.hold_x            = 1'b0;
-    marked_pipe.bubble_m          = 1'b0;
-    marked_pipe.flush             = 1'b0;
-    marked_pipe.redirect_x_taken  = 1'b0;
+    marked_fwd.x                 = '0;
+    marked_fwd.w                 = '0;
+    marked_fwd.m                 = '0;
+    marked_fwd.m.valid           = 1'b1;
+    marked_fwd.m.rd              = 5'd1;
+    marked_fwd.m.value           = LOAD_VALUE;
+    marked_fwd.m_dtcm_load       = 1'b1;
+    marked_fwd.dev_pending       = 1'b0;
+    marked_fwd.dev_pending_rd    = '0;
+    marked_ckpt.restore_busy     = 1'b0;
+    marked_ckpt.rollback         = 1'b0;
+    marked_rf.rdata_a            = '0;
+    marked_rf.rdata_b            = '0;
+    marked_rf.uncorr_a           = 1'b0;
+    marked_rf.uncorr_b           = 1'b0;
+    marked_rf.corr_a             = 1'b0;
+    marked_rf.corr_b             = 1'b0;
+    marked_pipe.hold_x           = 1'b0;
+    marked_pipe.bubble_m         = 1'b0;
+    marked_pipe.flush            = 1'b0;
+    marked_pipe.redirect_x_taken = 1'b0;
 
     // DTCM load of x1 in M: the consumer waits while M or W holds
     marked_cycle(ADD_X3_X1_X2, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, "rs1, M and W hold");
@@ -724,40 +736,40 @@ module tb_decode;
     d_valid = 1'b0;
     d_pc    = '0;
     drive_fetch();
-    fwd.x              = '0;
-    fwd.m              = '0;
-    fwd.m_dtcm_load    = 1'b0;
-    fwd.w              = '0;
-    fwd.dev_pending    = 1'b0;
-    fwd.dev_pending_rd = '0;
-    ckpt.restore_busy  = 1'b0;
-    ckpt.rollback      = 1'b0;
-    pipe.stall_x       = 1'b0;
-    pipe.stall_w       = 1'b0;
-    pipe.redirect_x    = 1'b0;
-    pipe.redirect_x_pc = '0;
-    pipe.redirect_w    = 1'b0;
-    pipe.redirect_w_pc = '0;
-    rf.wen             = 1'b0;
-    rf.waddr           = '0;
-    rf.wdata           = '0;
-    rf.restore_en      = 1'b0;
-    rf.restore_addr    = '0;
-    rf.restore_data    = '0;
+    fwd.x                        = '0;
+    fwd.m                        = '0;
+    fwd.m_dtcm_load              = 1'b0;
+    fwd.w                        = '0;
+    fwd.dev_pending              = 1'b0;
+    fwd.dev_pending_rd           = '0;
+    ckpt.restore_busy            = 1'b0;
+    ckpt.rollback                = 1'b0;
+    pipe.stall_x                 = 1'b0;
+    pipe.stall_w                 = 1'b0;
+    pipe.redirect_x              = 1'b0;
+    pipe.redirect_x_pc           = '0;
+    pipe.redirect_w              = 1'b0;
+    pipe.redirect_w_pc           = '0;
+    rf.wen                       = 1'b0;
+    rf.waddr                     = '0;
+    rf.wdata                     = '0;
+    rf.restore_en                = 1'b0;
+    rf.restore_addr              = '0;
+    rf.restore_data              = '0;
 
-    marked_fetch.valid = 1'b0;
-    marked_fetch.pkt   = '0;
-    marked_pipe.hold_d = 1'b0;
-    marked_pipe.hold_x = 1'b0;
-    marked_pipe.hold_m = 1'b0;
-    marked_pipe.hold_w = 1'b0;
-    marked_pipe.bubble_x = 1'b0;
-    marked_pipe.bubble_m = 1'b0;
-    marked_pipe.flush = 1'b0;
+    marked_fetch.valid           = 1'b0;
+    marked_fetch.pkt             = '0;
+    marked_pipe.hold_d           = 1'b0;
+    marked_pipe.hold_x           = 1'b0;
+    marked_pipe.hold_m           = 1'b0;
+    marked_pipe.hold_w           = 1'b0;
+    marked_pipe.bubble_x         = 1'b0;
+    marked_pipe.bubble_m         = 1'b0;
+    marked_pipe.flush            = 1'b0;
     marked_pipe.redirect_x_taken = 1'b0;
-    marked_ckpt.restore_busy = 1'b0;
+    marked_ckpt.restore_busy     = 1'b0;
 
-    rst_n              = 1'b0;
+    rst_n                        = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     check(!issue.valid, "D-to-X register empty during reset");

@@ -5,7 +5,7 @@ module tb_gs_execute;
 
   localparam int unsigned RUN_CYCLES = 30000;
   localparam int unsigned UPSET_FROM_CYCLE = RUN_CYCLES / 2;  // second half runs with upsets
-  localparam int unsigned NUM_UPSET_TARGETS = 10;
+  localparam int unsigned NUM_UPSET_TARGETS = 9;
   localparam int unsigned DIV_STALL_CYCLES = 33;
 
   typedef enum {
@@ -230,7 +230,9 @@ module tb_gs_execute;
     // The packet value is stale, as decode leaves the address sum there.
     item.producer = -1;
     if (producer.valid) begin
-      if (item.kind != KIND_LUI && item.kind != KIND_AUIPC && item.kind != KIND_JAL && rng.chance(50)) begin
+      if (item.kind != KIND_LUI && item.kind != KIND_AUIPC && item.kind != KIND_JAL && rng.chance(
+              50
+          )) begin
         ctrl.rs1 = producer.pkt.ctrl.rd;
         item.pkt.rs1_bypass = 1'b1;
         item.pkt.rs1_val = producer.result;
@@ -508,8 +510,7 @@ module tb_gs_execute;
       4: `TB_FLIP(u_execute.u_mul.u_m_partial_q, STAGE_M)
       5: `TB_FLIP(u_execute.u_mw_valid_q, STAGE_W)
       6: `TB_FLIP(u_execute.u_mw_pkt_q, STAGE_W)
-      7: `TB_FLIP(u_execute.u_stay_q, STAGE_X)
-      8: `TB_FLIP(u_execute.u_bypass_q, STAGE_X)
+      7: `TB_FLIP(u_execute.u_bypass_q, STAGE_X)
       default: `TB_FLIP(u_execute.u_mul.u_w_product_q, STAGE_W)
     endcase
     upsets++;
@@ -621,7 +622,9 @@ module tb_gs_execute;
       end else begin
         producer = '0;
         if (!hold_w && m_item.valid && m_item.pkt.ctrl.load && m_item.lsu_region == REGION_DTCM
-            && writes(m_item))
+            && writes(
+                m_item
+            ))
           producer = m_item;
         if (!hold_w) w_item = m_item;
         if (!hold_m) m_item = bubble_m ? '0 : x_item;
@@ -637,7 +640,8 @@ module tb_gs_execute;
 
     $display(
         "tb_gs_execute: %0d instructions, %0d retired, %0d divides, %0d redirects, %0d trainings, %0d bypasses, %0d held bypass cycles, %0d upsets",
-        next_id, retired, divides_checked, redirects_taken, trainings, bypasses, bypasses_held, upsets);
+        next_id, retired, divides_checked, redirects_taken, trainings, bypasses, bypasses_held,
+        upsets);
     if (errors == 0 && retired > RUN_CYCLES / 4 && divides_checked > 50 && redirects_taken > 100
         && bypasses > 500 && bypasses_held > 100 && upsets > 1000)
       $display("PASS tb_gs_execute");

@@ -173,7 +173,8 @@ select of D in that cycle. Instead we bypass it into the X operands:
   takes the marked operand from the result field of that register. X reads it
   from its own voted copy (``u_bypass_q``), which loads the packet leaving M
   at the same edges as X and keeps the value while X is held, because W can
-  pass the load on first (divider, M held behind an AXI load).
+  pass the load on first (divider, W waiting for the data of a younger AXI
+  load that was between the two in M).
 - The address ``rs1 + imm`` has a second adder on the bypassed value, so the
   mark only selects a sum in front of ``lsu.x_addr``.
 

@@ -56,8 +56,8 @@ copy of the result field of the M-to-W register. It loads the packet leaving
 M at every edge where X does not hold, which is the edge where the consumer
 enters X and the load enters W, and it keeps its value while X is held. W can
 pass the load on while X is held by the divider, by a DTCM port refusal or by
-M waiting for an AXI load, so X must not read the M-to-W register itself after
-the first cycle. Reading the copy in every cycle also keeps a first-cycle
+W waiting for the data of a younger AXI load that sat between the two in M, so
+X must not read the M-to-W register itself after the first cycle. Reading the copy in every cycle also keeps a first-cycle
 select off the operand paths.
 
 .. list-table::

@@ -59,9 +59,9 @@ module gs_execute (
 
   // A copy of the result field of the M-to-W register, loaded at the same
   // edges as X. In the first X cycle it equals the M-to-W register, which
-  // then holds the load, and it keeps the value while X is held because W can
-  // pass the load on first (divider, M held behind an AXI load). Reading the
-  // copy keeps the first-cycle select off the operand paths.
+  // then holds the load. It keeps the value while X is held, because W can
+  // pass the load on first (divider, W waiting for a younger AXI load).
+  // Reading the copy keeps the first-cycle select off the operand paths.
   gs_tmr_reg #(
       .WIDTH(XLEN)
   ) u_bypass_q (

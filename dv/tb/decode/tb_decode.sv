@@ -722,6 +722,17 @@ module tb_decode;
     marked_cycle(ADD_X3_X1_X2, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, "load hidden by X");
     marked_fwd.x = '0;
 
+    // Load, load, use of both: the older load is in W and is forwarded
+    marked_fwd.m.rd    = 5'd2;
+    marked_fwd.w.valid = 1'b1;
+    marked_fwd.w.rd    = 5'd1;
+    marked_fwd.w.ready = 1'b1;
+    marked_fwd.w.value = ~LOAD_VALUE;
+    marked_cycle(ADD_X3_X1_X2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, "older load in W, younger in M");
+    check(marked_issue.pkt.rs1_val == ~LOAD_VALUE, "older load forwarded from W");
+    marked_fwd.w    = '0;
+    marked_fwd.m.rd = 5'd1;
+
     // A load from elsewhere in M is not final there
     marked_fwd.m_dtcm_load = 1'b0;
     marked_cycle(ADD_X3_X1_X2, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, "AXI load in M");

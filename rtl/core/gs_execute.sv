@@ -49,6 +49,34 @@ module gs_execute (
   assign x_leave = x_valid && !hold_x && !flush;
 
   // ---------------------------------------------------------------------------
+  // X: OPERANDS
+  // ---------------------------------------------------------------------------
+  word_t m_result;  // result of the packet entering the M-to-W register
+  word_t bypass_q;  // result field of the M-to-W register, kept while X holds
+  word_t x_rs1;
+  word_t x_rs2;
+  logic  bypass_err;
+
+  // A copy of the result field of the M-to-W register, loaded at the same
+  // edges as X. In the first X cycle it equals the M-to-W register, which
+  // then holds the load. It keeps the value while X is held, because W can
+  // pass the load on first (divider, W waiting for a younger AXI load).
+  // Reading the copy keeps the first-cycle select off the operand paths.
+  gs_tmr_reg #(
+      .WIDTH(XLEN)
+  ) u_bypass_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (!hold_x),
+      .d_i   (m_result),
+      .q_o   (bypass_q),
+      .err_o (bypass_err)
+  );
+
+  assign x_rs1 = x_pkt.rs1_bypass ? bypass_q : x_pkt.rs1_val;
+  assign x_rs2 = x_pkt.rs2_bypass ? bypass_q : x_pkt.rs2_val;
+
+  // ---------------------------------------------------------------------------
   // X: ALU
   // ---------------------------------------------------------------------------
   word_t alu_a;
@@ -59,11 +87,11 @@ module gs_execute (
     case (x_ctrl.opa_sel)
       OPA_PC:   alu_a = x_pkt.pc;
       OPA_ZERO: alu_a = '0;
-      default:  alu_a = x_pkt.rs1_val;
+      default:  alu_a = x_rs1;
     endcase
   end
 
-  assign alu_b = (x_ctrl.opb_sel == OPB_IMM) ? x_ctrl.imm : x_pkt.rs2_val;
+  assign alu_b = (x_ctrl.opb_sel == OPB_IMM) ? x_ctrl.imm : x_rs2;
 
   gs_alu u_alu (
       .op_i    (x_ctrl.alu_op),
@@ -75,22 +103,37 @@ module gs_execute (
   // ---------------------------------------------------------------------------
   // X: TARGETS
   // ---------------------------------------------------------------------------
+  word_t x_packet_sum;
+  word_t x_bypass_sum;
   word_t x_register_sum;
   word_t x_register_target;
   word_t x_target;
   // The address wraps like the PC
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  x_register_carry;
+  logic  x_packet_carry;
+  logic  x_bypass_carry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Also the load-store address
+  // Also the load-store address. The bypassed value has an adder of its own,
+  // so that the late bypass select only picks a sum and stays off the carry
+  // chain of lsu.x_addr.
   gs_prefix_adder u_register_adder (
       .a_i    (x_pkt.rs1_val),
       .b_i    (x_ctrl.imm),
       .carry_i(1'b0),
-      .sum_o  (x_register_sum),
-      .carry_o(x_register_carry)
+      .sum_o  (x_packet_sum),
+      .carry_o(x_packet_carry)
   );
+
+  gs_prefix_adder u_bypass_adder (
+      .a_i    (bypass_q),
+      .b_i    (x_ctrl.imm),
+      .carry_i(1'b0),
+      .sum_o  (x_bypass_sum),
+      .carry_o(x_bypass_carry)
+  );
+
+  assign x_register_sum = x_pkt.rs1_bypass ? x_bypass_sum : x_packet_sum;
 
   assign x_register_target = {x_register_sum[XLEN-1:1], 1'b0};
   assign x_target = x_ctrl.jalr ? x_register_target : x_pkt.pc_target;
@@ -100,14 +143,14 @@ module gs_execute (
   logic register_target_sequential;
 
   gs_target_equal u_predicted_equal (
-      .a_i    (x_pkt.rs1_val),
+      .a_i    (x_rs1),
       .b_i    (x_ctrl.imm),
       .c_i    (x_pkt.pred_target),
       .equal_o(register_target_predicted)
   );
 
   gs_target_equal u_sequential_equal (
-      .a_i    (x_pkt.rs1_val),
+      .a_i    (x_rs1),
       .b_i    (x_ctrl.imm),
       .c_i    (x_pkt.sequential_pc),
       .equal_o(register_target_sequential)
@@ -137,8 +180,8 @@ module gs_execute (
   gs_branch_select u_branch_select (
       .branch_i      (x_ctrl.branch),
       .jump_i        (x_jump),
-      .a_i           (x_pkt.rs1_val),
-      .b_i           (x_pkt.rs2_val),
+      .a_i           (x_rs1),
+      .b_i           (x_rs2),
       .if_taken_i    ({1'b1, x_live && miss_if_taken}),
       .if_not_taken_i({1'b0, x_live && miss_if_not_taken}),
       .select_o      ({x_taken, redirect_o})
@@ -190,7 +233,7 @@ module gs_execute (
   assign lsu.x_addr = x_mem_addr;
   assign lsu.x_size = x_ctrl.mem_size;
   assign lsu.x_unsigned = x_ctrl.mem_unsigned;
-  assign lsu.x_store_data = x_pkt.rs2_val;
+  assign lsu.x_store_data = x_rs2;
   assign lsu.x_uncorr = x_pkt.rf_uncorr;
 
   // ---------------------------------------------------------------------------
@@ -210,8 +253,8 @@ module gs_execute (
       .flush_i   (flush),
       .leave_i   (!hold_x),
       .op_i      (x_ctrl.div_op),
-      .dividend_i(x_pkt.rs1_val),
-      .divisor_i (x_pkt.rs2_val),
+      .dividend_i(x_rs1),
+      .divisor_i (x_rs2),
       .stall_o   (stall_o),
       .done_o    (div_done),
       .result_o  (div_result),
@@ -240,8 +283,8 @@ module gs_execute (
     x_out.compressed  = x_pkt.compressed;
     x_out.ctrl        = x_ctrl;
     x_out.result      = x_result;
-    x_out.rs1_val     = x_pkt.rs1_val;
-    x_out.store_data  = x_pkt.rs2_val;
+    x_out.rs1_val     = x_rs1;
+    x_out.store_data  = x_rs2;
     x_out.mem_addr    = x_mem_addr;
     x_out.mem_region  = REGION_NONE;
     x_out.exc         = x_pkt.exc;
@@ -302,6 +345,8 @@ module gs_execute (
     if (xm_pkt_q.ctrl.load && lsu.m_data_ready) m_out.result = lsu.m_load_data;
   end
 
+  assign m_result = m_out.result;
+
   // ---------------------------------------------------------------------------
   // M-TO-W REGISTER
   // ---------------------------------------------------------------------------
@@ -335,6 +380,7 @@ module gs_execute (
       .err_o (mw_pkt_err)
   );
 
+
   // ---------------------------------------------------------------------------
   // MULTIPLIER
   // ---------------------------------------------------------------------------
@@ -347,8 +393,8 @@ module gs_execute (
       .rst_ni    (rst_ni),
       .x_take_i  (xm_take && x_ctrl.mul),
       .x_op_i    (x_ctrl.mul_op),
-      .x_a_i     (x_pkt.rs1_val),
-      .x_b_i     (x_pkt.rs2_val),
+      .x_a_i     (x_rs1),
+      .x_b_i     (x_rs2),
       .m_take_i  (mw_take && xm_pkt_q.ctrl.mul),
       .w_op_i    (mw_pkt_q.ctrl.mul_op),
       .w_result_o(w_mul_result),
@@ -382,18 +428,21 @@ module gs_execute (
       || (x_ctrl.result_src == RES_DIV && div_done);
   assign fwd.x.value = x_result;
 
+  // Load data is never forwarded from M. A DTCM load is flagged instead, and
+  // its consumer takes the value in X from the M-to-W register.
   assign fwd.m.valid = xm_valid_q && writes_register(xm_pkt_q.ctrl.rd_we, xm_pkt_q.ctrl.rd);
   assign fwd.m.rd = xm_pkt_q.ctrl.rd;
   assign fwd.m.ready = (xm_pkt_q.ctrl.result_src == RES_ALU) || (xm_pkt_q.ctrl.result_src == RES_LINK)
-      || (xm_pkt_q.ctrl.result_src == RES_DIV) || (xm_pkt_q.ctrl.result_src == RES_LOAD && lsu.m_data_ready);
-  assign fwd.m.value = m_out.result;
+      || (xm_pkt_q.ctrl.result_src == RES_DIV);
+  assign fwd.m.value = xm_pkt_q.result;
+  assign fwd.m_dtcm_load = xm_valid_q && xm_pkt_q.ctrl.load && (lsu.m_region == REGION_DTCM);
 
   // ---------------------------------------------------------------------------
   // DISAGREEMENT FLAGS
   // ---------------------------------------------------------------------------
   always_comb begin
     tmr_err_o          = '0;
-    tmr_err_o[STAGE_X] = div_err;
+    tmr_err_o[STAGE_X] = div_err || bypass_err;
     tmr_err_o[STAGE_M] = xm_valid_err || xm_pkt_err || mul_m_err;
     tmr_err_o[STAGE_W] = mw_valid_err || mw_pkt_err || mul_w_err;
   end

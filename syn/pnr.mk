@@ -162,3 +162,24 @@ gls-controls: $(GLS_RTL) $(addprefix $(GLS_DIR)/controls/,$(addsuffix .hex,$(GLS
 	      echo "control $(control) caught: $(gls_control_fail_$(control))"; \
 	    else echo "FAIL control $(control) not caught"; status=1; fi;) \
 	exit $$status
+
+# Whole-block timing of the routed units (6_final.v and 6_final.spef) with the
+# synthesized glue of gs_core and gs_subsystem, or with BLOCK_STAGE=synth of
+# the units from make pnr-synth, before placement
+BLOCK_STAGE ?= final
+BLOCK_DIR   := $(BUILD)/block
+BLOCK_GLUE  := results/asap7/gs_subsystem/glue/1_2_yosys.v
+
+.PHONY: block-glue block-sta
+
+block-glue:
+	mkdir -p $(BLOCK_DIR)
+	(cd $(BLOCK_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=gs_subsystem REPO=$(CURDIR) NUM_CORES=$(JOBS) \
+	    FLOW_VARIANT=glue SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/block_glue.tcl GLUE_UNITS="$(PNR_UNITS)" \
+	    $(BLOCK_GLUE)) > $(BLOCK_DIR)/glue.log 2>&1 || { tail -20 $(BLOCK_DIR)/glue.log; exit 1; }
+
+block-sta: block-glue
+	set -o pipefail; BLOCK_STAGE=$(BLOCK_STAGE) BLOCK_UNITS="$(PNR_UNITS)" PNR_ROOT=$(BUILD)/pnr \
+	    GLUE=$(BLOCK_DIR)/$(BLOCK_GLUE) SDC=syn/constraints.sdc sta -no_init -exit syn/block_sta.tcl 2>&1 | \
+	    tee $(BLOCK_DIR)/sta_$(BLOCK_STAGE).log | grep -v '^Warning'

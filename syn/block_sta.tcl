@@ -142,20 +142,31 @@ proc failing_count {corner delay} {
                -group_path_count 1000000 -endpoint_path_count 1]
 }
 
+# The three replicas of a voted register end the same path, so a path is
+# listed once for its replicas
 proc list_paths {corner delay count} {
+  set listed {}
   foreach path_end [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack \
-                        -group_path_count $count -endpoint_path_count 1] {
-    puts [format "  %8.1f ps  %s -> %s" [get_property $path_end slack] \
-              [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
+                        -group_path_count [expr {3 * $count}] -endpoint_path_count 1] {
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    set key [regsub -all {rep_[abc]_q} "$start $end" {rep_q}]
+    if {$key in $listed || [llength $listed] == $count} {
+      continue
+    }
+    lappend listed $key
+    puts [format "  %8.1f ps  %s -> %s" [get_property $path_end slack] $start $end]
     puts "             [crossing $path_end]"
   }
 }
 
 set count [expr {[info exists ::env(BLOCK_STA_COUNT)] ? $::env(BLOCK_STA_COUNT) : 10}]
 foreach {corner delay check} {WC max setup BC min hold} {
-  puts "\nWORST $check PATH, $corner"
+  puts "\nWORST $check PATHS, $corner"
   report_checks -path_delay $delay -corner $corner -format full_clock_expanded -digits 1
-  puts "crosses [crossing [worst_path $corner $delay]]"
+  foreach path_end [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] {
+    puts "path to [get_full_name [get_property $path_end endpoint]] crosses [crossing $path_end]"
+  }
   puts "\nWORST $check ENDPOINTS, $corner"
   list_paths $corner $delay $count
 }

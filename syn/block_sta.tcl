@@ -142,15 +142,15 @@ proc failing_count {corner delay} {
                -group_path_count 1000000 -endpoint_path_count 1]
 }
 
-# The three replicas of a voted register end the same path, so a path is
-# listed once for its replicas
+# One path is listed for each pair of registers, because the replicas and
+# bits of one voted register mostly end the same path
 proc list_paths {corner delay count} {
   set listed {}
   foreach path_end [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack \
-                        -group_path_count [expr {3 * $count}] -endpoint_path_count 1] {
+                        -group_path_count 20000 -endpoint_path_count 1] {
     set start [get_full_name [get_property $path_end startpoint]]
     set end [get_full_name [get_property $path_end endpoint]]
-    set key [regsub -all {rep_[abc]_q} "$start $end" {rep_q}]
+    set key [regsub -all {\[[0-9]+\]} [regsub -all {rep_[abc]_q} "$start $end" {rep_q}] {}]
     if {$key in $listed || [llength $listed] == $count} {
       continue
     }
@@ -167,7 +167,7 @@ foreach {corner delay check} {WC max setup BC min hold} {
   foreach path_end [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] {
     puts "path to [get_full_name [get_property $path_end endpoint]] crosses [crossing $path_end]"
   }
-  puts "\nWORST $check ENDPOINTS, $corner"
+  puts "\nWORST $check PATHS BY REGISTER, $corner"
   list_paths $corner $delay $count
 }
 

@@ -1,5 +1,3 @@
-# Setup and hold timing of the whole block, its laid-out units linked with the
-# synthesized glue of gs_core and gs_subsystem.
 fconfigure stdout -buffering line
 set stage $::env(BLOCK_STAGE)
 set units $::env(BLOCK_UNITS)
@@ -20,10 +18,9 @@ foreach unit $units {
   } else {
     set inputs($unit) [list $results/6_final.v $results/6_final.spef]
   }
-  foreach file $inputs($unit) {
-    if {![file exists $file]} {
-      lappend missing "$unit: no $file"
-    }
+  set absent [lmap file $inputs($unit) {expr {[file exists $file] ? [continue] : [file tail $file]}}]
+  if {[llength $absent] > 0} {
+    lappend missing "$unit: no [join $absent " or "] in $results"
   }
 }
 if {![file exists $::env(GLUE)]} {
@@ -100,12 +97,16 @@ if {$stage eq "final"} {
 }
 
 # CONSTRAINTS
-# The units' clock pins hang on one ideal root, because the top-level wires
-# are not laid out. After layout each unit's own tree is propagated.
+# The SDC of gs_subsystem applies, so only its clock and top-level port
+# budgets take effect. After layout each unit's own tree is propagated below
+# its clock pin, and every unit's clock pin and the glue flops sit at one
+# ideal root, because the glue and its wires are not laid out.
 read_sdc $::env(SDC)
 if {$stage eq "final"} {
   set_propagated_clock [get_clocks clk]
 } else {
+  # The reset nets have no buffer trees before placement, so the reset is left
+  # out and only the data paths are timed, as in make synth
   set_false_path -from [get_ports rst_ni] -comment "reset trees are built at placement"
 }
 

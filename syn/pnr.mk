@@ -60,6 +60,27 @@ pnr-sta: pnr-check-unit
 	UNIT=$(UNIT) RESULTS_DIR=$(PNR_RESULTS) PNR_SDC=$(PNR_SDC) sta -no_init -exit syn/pnr_sta.tcl 2>&1 | \
 	    grep -v '^Warning'; test $${PIPESTATUS[0]} -eq 0
 
+# Whole-block timing of the routed units (6_final.v and 6_final.spef) with the
+# synthesized glue of gs_core and gs_subsystem, or with BLOCK_STAGE=synth of
+# the units from make pnr-synth, before placement
+BLOCK_STAGE ?= final
+BLOCK_DIR   := $(BUILD)/block
+BLOCK_GLUE  := results/asap7/gs_subsystem/glue/1_2_yosys.v
+
+.PHONY: block-glue block-sta
+
+block-glue:
+	mkdir -p $(BLOCK_DIR)
+	(cd $(BLOCK_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=gs_subsystem REPO=$(CURDIR) NUM_CORES=$(JOBS) \
+	    FLOW_VARIANT=glue SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/block_glue.tcl GLUE_UNITS="$(PNR_UNITS)" \
+	    $(BLOCK_GLUE)) > $(BLOCK_DIR)/glue.log 2>&1 || { tail -20 $(BLOCK_DIR)/glue.log; exit 1; }
+
+block-sta: block-glue
+	set -o pipefail; BLOCK_STAGE=$(BLOCK_STAGE) BLOCK_UNITS="$(PNR_UNITS)" PNR_ROOT=$(BUILD)/pnr \
+	    GLUE=$(BLOCK_DIR)/$(BLOCK_GLUE) SDC=syn/constraints.sdc sta -no_init -exit syn/block_sta.tcl 2>&1 | \
+	    tee $(BLOCK_DIR)/sta_$(BLOCK_STAGE).log | grep -v '^Warning'
+
 # Gate-level run of the full-block netlist from make synth in Icarus
 RV_PREFIX   ?= riscv64-unknown-elf-
 GLS_DIR     := $(BUILD)/gls
@@ -162,24 +183,3 @@ gls-controls: $(GLS_RTL) $(addprefix $(GLS_DIR)/controls/,$(addsuffix .hex,$(GLS
 	      echo "control $(control) caught: $(gls_control_fail_$(control))"; \
 	    else echo "FAIL control $(control) not caught"; status=1; fi;) \
 	exit $$status
-
-# Whole-block timing of the routed units (6_final.v and 6_final.spef) with the
-# synthesized glue of gs_core and gs_subsystem, or with BLOCK_STAGE=synth of
-# the units from make pnr-synth, before placement
-BLOCK_STAGE ?= final
-BLOCK_DIR   := $(BUILD)/block
-BLOCK_GLUE  := results/asap7/gs_subsystem/glue/1_2_yosys.v
-
-.PHONY: block-glue block-sta
-
-block-glue:
-	mkdir -p $(BLOCK_DIR)
-	(cd $(BLOCK_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=gs_subsystem REPO=$(CURDIR) NUM_CORES=$(JOBS) \
-	    FLOW_VARIANT=glue SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/block_glue.tcl GLUE_UNITS="$(PNR_UNITS)" \
-	    $(BLOCK_GLUE)) > $(BLOCK_DIR)/glue.log 2>&1 || { tail -20 $(BLOCK_DIR)/glue.log; exit 1; }
-
-block-sta: block-glue
-	set -o pipefail; BLOCK_STAGE=$(BLOCK_STAGE) BLOCK_UNITS="$(PNR_UNITS)" PNR_ROOT=$(BUILD)/pnr \
-	    GLUE=$(BLOCK_DIR)/$(BLOCK_GLUE) SDC=syn/constraints.sdc sta -no_init -exit syn/block_sta.tcl 2>&1 | \
-	    tee $(BLOCK_DIR)/sta_$(BLOCK_STAGE).log | grep -v '^Warning'

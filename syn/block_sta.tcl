@@ -32,6 +32,21 @@ if {[llength $missing] > 0} {
   exit 1
 }
 
+# A layout records the commit it was run from, which shows a unit laid out
+# from older RTL or budgets than its neighbours
+if {$stage eq "final"} {
+  foreach unit $units {
+    set record $::env(PNR_ROOT)/$unit/commit.txt
+    if {[file exists $record]} {
+      set channel [open $record]
+      puts "$unit laid out at [join [split [string trim [read $channel]] "\n"] ", "]"
+      close $channel
+    } else {
+      puts "$unit laid out at an unrecorded commit"
+    }
+  }
+}
+
 # LIBRARIES
 define_corners WC BC
 foreach {corner process} {WC SS BC FF} {

@@ -291,8 +291,8 @@ if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
 # load data 1558.3 ps after the correction and alignment of dtcm.rdata, and
 # the select 975.5 ps after the store buffer compare of an AXI memory load.
 set m_region_arrival [expr {149.3 + 100}]
-set m_exc_arrival [expr {1550.0 + 100}]
-set m_uncorr_arrival [expr {1505.9 + 100}]
+set m_exc_arrival [expr {1652.5 + 100}]
+set m_uncorr_arrival [expr {1652.3 + 100}]
 set m_load_data_arrival [expr {1558.3 + 100}]
 set m_data_ready_arrival [expr {975.5 + 100}]
 if {[current_design] eq "gs_lsu"} {
@@ -391,7 +391,7 @@ if {[current_design] eq "gs_safety"} {
 # gs_execute may take the whole cycle for them. Should gs_writeback load them
 # later, its own input paths will fail.
 set m_packet_arrival [expr {276.1 + 100}]
-set m_flag_arrival [expr {1676.8 + 100}]
+set m_flag_arrival [expr {1786.9 + 100}]
 set m_take_arrival [expr {1500.8 + 100}]
 
 # Fields of exec_pkt_t in wb.m_pkt from bit 0 up. The list must follow

@@ -1,5 +1,6 @@
 CKPT_BUILD := $(BUILD)/checkpoint
 CKPT_SEEDS := store-burst device-load-rollback close-storm journal-upset bank-upset restore-upset ctrl-reset \
+  end-decode-rollback \
   walker-meets-drain three-readers three-reports
 
 UNIT_TESTS += test-checkpoint
@@ -15,7 +16,7 @@ $(CKPT_BUILD)/tb/Vtb_checkpoint: rtl/ckpt/checkpoint.f $(wildcard rtl/ckpt/*.sv)
 test-checkpoint: $(CKPT_BUILD)/tb/Vtb_checkpoint
 	@set -e; for seed in $(CKPT_SEEDS); do \
 	  $< +seed=$$seed $(COVERAGE_RUNARGS) > $(CKPT_BUILD)/tb/$$seed.log; \
-	  grep -E '^(seed|device|bank|controlled|PASS|FAIL|ERROR)' $(CKPT_BUILD)/tb/$$seed.log; \
+	  grep -E '^(seed|device|bank|controlled|rollback requests|PASS|FAIL|ERROR)' $(CKPT_BUILD)/tb/$$seed.log; \
 	  grep -q '^PASS' $(CKPT_BUILD)/tb/$$seed.log; \
 	done
 

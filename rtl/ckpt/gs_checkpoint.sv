@@ -35,6 +35,25 @@ module gs_checkpoint (
     word_t     value;
   } journal_entry_t;
 
+  // Head entry decoded a cycle ahead, with the decisions it will take
+  typedef struct packed {
+    logic         rollback;   // uncorrectable, not a device load entry
+    logic         ends;       // clean end entry, or the device load entry
+    logic         write;      // clean, with a register write
+    logic         device;     // the device load entry
+    logic         corrected;
+    logic         fatal;      // uncorrectable device load entry
+    journal_ptr_t index;
+    reg_addr_t    rd;
+    word_t        value;
+  } drain_slot_t;
+
+  // Port copies of the slot decisions
+  typedef struct packed {
+    logic rollback;
+    logic ends;
+  } drain_port_t;
+
   // ---------------------------------------------------------------------------
   // ARRAYS
   // ---------------------------------------------------------------------------
@@ -47,7 +66,7 @@ module gs_checkpoint (
   journal_ptr_t head_q;
   journal_sel_t head_sel_q;  // head_q decoded
   journal_fill_t fill_q;
-  logic dev_slot_q;  // reserved slot at the head, not yet drained
+  logic dev_slot_q;  // reserved slot not yet applied to the bank
   logic dev_wait_q;  // reserved slot not yet filled
   reg_addr_t dev_rd_q;
   logic [NUM_REGS-1:0] select_q;  // bank holding the committed word
@@ -55,8 +74,8 @@ module gs_checkpoint (
   logic restore_busy_q;
   reg_addr_t restore_index_q;
   word_sel_t restore_sel_q;  // bank word {select_q[restore_index_q], restore_index_q}
-  logic skip_valid_q;
-  reg_addr_t skip_rd_q;
+  drain_slot_t slot_q;
+  drain_port_t port_q;
   walk_t walk_q;
   logic [NUM_BANKS*NUM_REGS-1:0] reported_q;  // bank word error already reported
   unit_events_t event_q;
@@ -104,36 +123,60 @@ module gs_checkpoint (
     end
   end
 
-  logic drain_valid;
-  logic drain_double;
-  logic dev_lost;
+  logic decode_valid;
+  logic head_device;
+  logic decode_fire;
   logic rollback;
-  logic keep_closed;
-  logic drain_fire;
   logic drain_end;
   logic drain_write;
   logic closed_q;
   logic rollback_out;
   logic release_out;
 
-  // The reserved slot of a device load is always the head, because the load
-  // issues only into an empty journal
-  assign drain_valid  = (fill_q != '0) && !(dev_slot_q && dev_wait_q);
-  assign drain_double = drain_valid && head_double;
-  assign dev_lost     = drain_double && dev_slot_q;
-  assign rollback     = (ckpt.rollback_req && !restore_busy_q) || (drain_double && !dev_slot_q);
-  assign drain_fire   = drain_valid && !rollback;
-  assign drain_end    = drain_fire && (head_entry.last || dev_lost) && closed_q;
-  assign drain_write  = drain_fire && !head_double && (head_entry.rd != '0);
+  // DECODE AHEAD
+  // The head is decoded in the cycle before it is applied, and the slot
+  // register carries the decisions, so the rollback, release and bank write
+  // start from flops. The reserved slot of a device load is always the head
+  // while it is in the journal, because the load issues only into an empty
+  // journal, and a rollback moves it on like any other cycle.
+  assign head_device  = dev_slot_q && !slot_q.device;
+  assign decode_valid = (fill_q != '0) && !dev_wait_q;
+  assign decode_fire  = decode_valid && (!rollback || head_device);
+
+  drain_slot_t slot_d;
+  drain_port_t port_d;
+
+  always_comb begin
+    slot_d           = '0;
+    slot_d.rollback  = decode_fire && head_double && !head_device;
+    slot_d.ends      = decode_fire && (head_device || (head_entry.last && !head_double));
+    slot_d.write     = decode_fire && !head_double && (head_entry.rd != '0);
+    slot_d.device    = decode_fire && head_device;
+    slot_d.corrected = decode_fire && head_single;
+    slot_d.fatal     = decode_fire && head_device && head_double;
+    slot_d.index     = head_q;
+    slot_d.rd        = head_entry.rd;
+    slot_d.value     = head_entry.value;
+    port_d.rollback  = slot_d.rollback;
+    port_d.ends      = slot_d.ends;
+  end
+
+  // APPLY
+  // A clean end entry is applied even in a rollback cycle, because its
+  // interval counts as committed from its decode and becomes the target.
+  // An entry of a dropped interval may still write the other bank, which a
+  // rollback never reads because it clears the pending bits.
+  assign rollback    = (ckpt.rollback_req && !restore_busy_q) || slot_q.rollback;
+  assign drain_end   = slot_q.ends && closed_q;
+  assign drain_write = slot_q.write;
 
   // PORT COPIES
-  // The ports get their own copy of rollback and drain_end, without the
-  // restore_busy_q and closed_q terms, which never change the result because
-  // no request comes during the copy and only a closed interval ends. The
-  // terms keep synthesis from merging the port with the wide internal fanout,
-  // which had put the port at the end of a buffer tree.
-  assign rollback_out = ckpt.rollback_req || (drain_double && !dev_slot_q);
-  assign release_out  = drain_valid && !rollback_out && (head_entry.last || dev_lost);
+  // The ports take their own copy of the slot decisions, and the request
+  // without the restore_busy_q term, which never changes the result because
+  // no request comes during the copy. This keeps synthesis from merging the
+  // ports with the wide internal fanout.
+  assign rollback_out = ckpt.rollback_req || port_q.rollback;
+  assign release_out  = port_q.ends;
 
   // Drained word and the word it overwrites
   code_t drain_code;
@@ -147,12 +190,12 @@ module gs_checkpoint (
   gs_secded_enc #(
       .DATA_W(XLEN)
   ) u_drain_enc (
-      .data_i(head_entry.value),
+      .data_i(slot_q.value),
       .code_o(drain_code)
   );
 
-  assign drain_bank     = !select_q[head_entry.rd];
-  assign overwrite_code = bank_q[drain_bank][head_entry.rd];
+  assign drain_bank     = !select_q[slot_q.rd];
+  assign overwrite_code = bank_q[drain_bank][slot_q.rd];
 
   gs_secded_dec #(
       .DATA_W(XLEN)
@@ -203,7 +246,6 @@ module gs_checkpoint (
       .close_now_o      (close_now),
       .closed_o         (closed_q),
       .closed_dev_o     (closed_dev_q),
-      .keep_closed_o    (keep_closed),
       .quiesced_o       (quiesced),
       .open_seq_o       (open_seq),
       .closed_seq_o     (closed_seq),
@@ -286,15 +328,15 @@ module gs_checkpoint (
   always_comb begin
     head_d     = head_q;
     head_sel_d = head_sel_q;
-    if (drain_fire) begin
+    if (decode_fire) begin
       head_d     = head_q + 1'b1;
       head_sel_d = head_sel_next;
     end
   end
 
   always_comb begin
-    if (rollback) fill_base = keep_closed ? journal_fill_t'(1) : '0;
-    else fill_base = fill_q - journal_fill_t'(drain_fire);
+    if (rollback) fill_base = journal_fill_t'(head_device && !decode_fire);
+    else fill_base = fill_q - journal_fill_t'(decode_fire);
     fill_d = fill_base + journal_fill_t'(append);
   end
 
@@ -310,7 +352,7 @@ module gs_checkpoint (
   always_comb begin
     dev_slot_d = dev_slot_q;
     if (dev_issue) dev_slot_d = 1'b1;
-    else if (drain_fire && dev_slot_q) dev_slot_d = 1'b0;
+    else if (slot_q.device) dev_slot_d = 1'b0;
   end
 
   always_comb begin
@@ -328,16 +370,16 @@ module gs_checkpoint (
 
   always_comb begin
     drain_onehot = '0;
-    drain_onehot[head_entry.rd] = drain_write;
+    drain_onehot[slot_q.rd] = drain_write;
   end
 
   always_comb begin
     select_d  = select_q;
     pending_d = pending_q | drain_onehot;
-    if (rollback) begin
-      pending_d = '0;
-    end else if (drain_end) begin
+    if (drain_end) begin
       select_d  = select_q ^ pending_d;
+      pending_d = '0;
+    end else if (rollback) begin
       pending_d = '0;
     end
   end
@@ -368,7 +410,7 @@ module gs_checkpoint (
       .double_o(walk_double)
   );
 
-  assign walk_collide = drain_write && (walk_bank == drain_bank) && (walk_rd == head_entry.rd);
+  assign walk_collide = drain_write && (walk_bank == drain_bank) && (walk_rd == slot_q.rd);
 
   word_t restore_data;
   code_t restore_code;
@@ -380,7 +422,7 @@ module gs_checkpoint (
   logic  restore_fix;
 
   assign restore_word = {|restore_sel_q[BANK_WORDS-1:NUM_REGS], restore_index_q};
-  assign restore_en   = restore_busy_q && !(skip_valid_q && (skip_rd_q == restore_index_q));
+  assign restore_en   = restore_busy_q && !(dev_slot_q && (dev_rd_q == restore_index_q));
 
   always_comb begin
     restore_code = '0;
@@ -414,7 +456,7 @@ module gs_checkpoint (
   logic  restore_found;
   logic  restore_report;
 
-  assign overwrite_word = {drain_bank, head_entry.rd};
+  assign overwrite_word = {drain_bank, slot_q.rd};
   assign overwrite_report = drain_write && (overwrite_single || overwrite_double)
       && !reported_q[overwrite_word];
   assign walk_silent = reported_q[walk_q] || (restore_en && (restore_word == walk_q));
@@ -456,7 +498,7 @@ module gs_checkpoint (
             bank_q[bank][index] <= restore_fixed;
         end
       end
-      if (drain_write) bank_q[drain_bank][head_entry.rd] <= drain_code;
+      if (drain_write) bank_q[drain_bank][slot_q.rd] <= drain_code;
     end
   end
 
@@ -500,21 +542,21 @@ module gs_checkpoint (
   unit_events_t event_d;
   word_t        journal_addr;
 
-  assign journal_addr = JOURNAL_ADDR_BASE | word_t'(head_q);
+  assign journal_addr = JOURNAL_ADDR_BASE | word_t'(slot_q.index);
 
   always_comb begin
     event_d = '0;
     for (int slot = 0; slot < EVENT_SLOTS; slot++) event_d[slot].unit = UNIT_CHECKPOINT;
 
-    // Journal head
+    // Applied journal entry
     event_d[SLOT_JOURNAL].addr = journal_addr;
-    if (dev_lost) begin
-      event_d[SLOT_JOURNAL].valid     = drain_fire;
+    if (slot_q.fatal) begin
+      event_d[SLOT_JOURNAL].valid     = 1'b1;
       event_d[SLOT_JOURNAL].err_class = ERR_FATAL;
-    end else if (drain_double) begin
+    end else if (slot_q.rollback) begin
       event_d[SLOT_JOURNAL].valid     = 1'b1;
       event_d[SLOT_JOURNAL].err_class = ERR_ROLLED_BACK;
-    end else if (drain_fire && head_single) begin
+    end else if (slot_q.corrected) begin
       event_d[SLOT_JOURNAL].valid     = 1'b1;
       event_d[SLOT_JOURNAL].err_class = ERR_CORRECTED;
     end
@@ -676,26 +718,25 @@ module gs_checkpoint (
       .err_o (w_err[10])
   );
 
-  // The register of a device load still in flight is skipped by the copy
   gs_tmr_reg #(
-      .WIDTH(1)
-  ) u_skip_valid_q (
+      .WIDTH($bits(drain_slot_t))
+  ) u_slot_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (rollback),
-      .d_i   (dev_slot_q),
-      .q_o   (skip_valid_q),
+      .en_i  (1'b1),
+      .d_i   (slot_d),
+      .q_o   (slot_q),
       .err_o (w_err[11])
   );
 
   gs_tmr_reg #(
-      .WIDTH(REG_ADDR_W)
-  ) u_skip_rd_q (
+      .WIDTH($bits(drain_port_t))
+  ) u_port_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (rollback),
-      .d_i   (dev_rd_q),
-      .q_o   (skip_rd_q),
+      .en_i  (1'b1),
+      .d_i   (port_d),
+      .q_o   (port_q),
       .err_o (w_err[12])
   );
 
@@ -741,7 +782,7 @@ module gs_checkpoint (
   assign ckpt.release_valid = release_out;
   assign ckpt.release_seq = closed_seq;
   assign ckpt.discard = rollback_out;
-  assign ckpt.dev_slot_committed = drain_fire && dev_slot_q;
+  assign ckpt.dev_slot_committed = slot_q.device;
   assign ckpt.rollback = rollback_out;
   assign ckpt.target = target;
   assign ckpt.restore_busy = restore_busy_q;

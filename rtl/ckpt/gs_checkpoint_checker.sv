@@ -20,8 +20,11 @@ module gs_checkpoint_checker (
     input logic                        bare_end,
     input logic                        end_at_commit,
     input logic                        restore_busy_q,
-    input logic                        skip_valid_q,
-    input logic                 [ 4:0] skip_rd_q,
+    input logic                 [ 4:0] dev_rd_q,
+    input logic                        slot_device,
+    input logic                        slot_ends,
+    input logic                        slot_rollback,
+    input logic                        decode_fire,
     input logic                        quiesce_i,
     input logic                        idle_o,
     input logic                 [63:0] reported_q,
@@ -72,17 +75,27 @@ module gs_checkpoint_checker (
   journal_bounded :
   assert property (fill_q <= 4'(JOURNAL_DEPTH));
   device_slot_in_journal :
-  assert property (dev_slot_q |-> fill_q != '0 && closed_q && closed_dev_q);
+  assert property (dev_slot_q |-> (fill_q != '0 || slot_device) && closed_q && closed_dev_q);
   quiesced_means_empty :
   assert property (ckpt.quiesced |-> fill_q == '0);
-  release_not_in_rollback :
-  assert property (ckpt.rollback |-> !ckpt.release_valid);
+  // A release meets a rollback only from W, and then the released interval
+  // is the target
+  release_not_in_journal_rollback :
+  assert property (slot_rollback |-> !ckpt.release_valid);
+  release_in_rollback_targets_it :
+  assert property (ckpt.release_valid && ckpt.rollback |-> ckpt.rollback_req);
+  decisions_from_slot :
+  assert property (ckpt.release_valid == slot_ends && (!slot_rollback || ckpt.rollback));
+  slot_only_after_decode :
+  assert property (slot_ends || slot_rollback || slot_device |-> $past(decode_fire));
   discard_with_rollback :
   assert property (ckpt.discard == ckpt.rollback);
   slot_committed_releases :
   assert property (ckpt.dev_slot_committed |-> ckpt.release_valid);
   device_interval_kept :
-  assert property (ckpt.rollback && dev_slot_q |=> closed_q && dev_slot_q);
+  assert property (ckpt.rollback && dev_slot_q && !slot_device |=> closed_q && dev_slot_q);
+  device_slot_applied :
+  assert property (ckpt.rollback && slot_device |-> ckpt.release_valid && ckpt.dev_slot_committed);
   head_select_follows_pointer :
   assert property (head_sel_q == 8'(1) << head_q);
 
@@ -104,11 +117,11 @@ module gs_checkpoint_checker (
   restore_busy_matches :
   assert property (ckpt.restore_busy == restore_busy_q);
   restore_copies_every_register :
-  assert property (rf.restore_en == (restore_busy_q && !(skip_valid_q && skip_rd_q == rf.restore_addr)));
+  assert property (rf.restore_en == (restore_busy_q && !(dev_slot_q && dev_rd_q == rf.restore_addr)));
   no_rollback_during_restore :
   assert property (ckpt.restore_busy |-> !ckpt.rollback);
   restore_journal_holds_device_entry :
-  assert property (ckpt.restore_busy |-> fill_q == '0 || (fill_q == 4'd1 && dev_slot_q));
+  assert property (ckpt.restore_busy |-> fill_q == '0 || (fill_q == 4'd1 && dev_slot_q && !slot_device));
   wait_needs_slot :
   assert property (dev_wait_q |-> dev_slot_q);
   restore_select_follows_index :
@@ -124,8 +137,8 @@ module gs_checkpoint_checker (
     assert property (event_o[slot].valid |-> event_o[slot].addr < 32'h0000_0200);
   end
 
-  // A device load entry is reported when it drains, never in a rollback
-  // cycle that keeps it. Only a double-bit error leaves a bank word marked.
+  // A device load entry is reported when it is applied. Only a double-bit
+  // error leaves a bank word marked.
   logic        slot_committed_before;
   logic        double_reported_before;
   logic [63:0] marks_before;
@@ -193,7 +206,13 @@ module gs_checkpoint_checker (
   cover_device_load_rollback :
   cover property (ckpt.rollback && dev_slot_q);
   cover_rollback_at_release :
-  cover property (ckpt.rollback_req && closed_q && !dev_slot_q && fill_q == 4'd1);
+  cover property (ckpt.rollback_req && ckpt.release_valid && !slot_device);
+  cover_rollback_after_release :
+  cover property (ckpt.rollback_req && $past(ckpt.release_valid && !slot_device && !ckpt.rollback));
+  cover_rollback_at_end_decode :
+  cover property (ckpt.rollback_req && decode_fire && closed_q && !dev_slot_q);
+  cover_rollback_at_device_decode :
+  cover property (ckpt.rollback && decode_fire && dev_slot_q && !slot_device);
   cover_full_journal :
   cover property (ckpt.journal_full);
   cover_fatal :
@@ -227,8 +246,11 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .bare_end       (bare_end),
     .end_at_commit  (end_at_commit),
     .restore_busy_q (restore_busy_q),
-    .skip_valid_q   (skip_valid_q),
-    .skip_rd_q      (skip_rd_q),
+    .dev_rd_q       (dev_rd_q),
+    .slot_device    (slot_q.device),
+    .slot_ends      (slot_q.ends),
+    .slot_rollback  (slot_q.rollback),
+    .decode_fire    (decode_fire),
     .quiesce_i      (quiesce_i),
     .idle_o         (idle_o),
     .reported_q     (reported_q),

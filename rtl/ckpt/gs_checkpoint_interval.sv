@@ -17,7 +17,6 @@ module gs_checkpoint_interval (
     output logic              close_now_o,
     output logic              closed_o,
     output logic              closed_dev_o,
-    output logic              keep_closed_o,      // closed interval is a device load
     output logic              quiesced_o,
     output gs_pkg::seq_t      open_seq_o,
     output gs_pkg::seq_t      closed_seq_o,
@@ -111,6 +110,8 @@ module gs_checkpoint_interval (
   // ---------------------------------------------------------------------------
   // The closed snapshot is taken one cycle after the close, when arch_state
   // includes the closing commit. A drain or rollback in that cycle bypasses it.
+  // A rollback in the cycle the end entry is applied targets the closed
+  // interval, because its release goes ahead in that cycle.
   snapshot_t closed_snapshot;
 
   assign closed_snapshot = capture_q ? arch_state_i : pending_snapshot_q;
@@ -231,11 +232,10 @@ module gs_checkpoint_interval (
   assign close_now_o     = close_now;
   assign closed_o        = closed_q;
   assign closed_dev_o    = closed_dev_q;
-  assign keep_closed_o   = keep_closed;
   assign quiesced_o      = (open_count_q == '0) && !closed_q;
   assign open_seq_o      = open_seq_q;
   assign closed_seq_o    = closed_seq_q;
-  assign target_o        = keep_closed ? closed_snapshot : committed_snapshot_q;
+  assign target_o        = (keep_closed || drain_end_i) ? closed_snapshot : committed_snapshot_q;
   assign tmr_err_o       = |w_err;
 
 endmodule

@@ -93,6 +93,9 @@ module tb_checkpoint;
   int unsigned p_fence;
   int unsigned p_rollback;
   int unsigned p_rollback_at_release;
+  int unsigned p_rollback_at_decode;
+  int unsigned p_rollback_after_release;
+  int unsigned p_rollback_at_device_slot;
   int unsigned p_journal_upset;
   int unsigned p_double_at_release;
   int unsigned p_bank_upset;
@@ -119,6 +122,9 @@ module tb_checkpoint;
   snapshot_t m_committed_snapshot;
   entry_t m_journal[$];
   int m_head;
+  logic m_slot_valid;  // head entry decoded in the cycle before
+  entry_t m_slot;
+  int m_slot_index;
   word_t m_committed[NUM_REGS];
   word_t m_pending_value[NUM_REGS];
   logic m_pending[NUM_REGS];
@@ -127,8 +133,6 @@ module tb_checkpoint;
   reg_addr_t m_dev_rd;
   logic m_busy;
   int m_restore_index;
-  logic m_skip;
-  reg_addr_t m_skip_rd;
   err_event_t m_event;
 
   // ---------------------------------------------------------------------------
@@ -177,6 +181,10 @@ module tb_checkpoint;
   int device_rollbacks;
   int double_at_release;
   int rollback_at_release;
+  int rollback_at_decode;
+  int rollback_after_release;
+  int device_slot_rollbacks;
+  logic released_before;  // a release without a rollback in the cycle before
   int journal_corrected;
   int bank_fatal;
   int bank_corrected;
@@ -189,6 +197,8 @@ module tb_checkpoint;
   int reupsets;
   int meets_reached;
   logic three_armed;  // three bad words read in the previous cycle
+  logic three_pending;  // device load entry decoded, applied in the next cycle
+  logic three_now;
   int three_overwrite_word;
   int three_walk_word;
   int three_words[3];
@@ -224,6 +234,8 @@ module tb_checkpoint;
     m_committed_snapshot = reset_snapshot();
     m_journal.delete();
     m_head = 0;
+    m_slot_valid = 1'b0;
+    released_before = 1'b0;
     for (int index = 0; index < NUM_REGS; index++) begin
       m_committed[index] = '0;
       m_pending[index] = 1'b0;
@@ -237,8 +249,6 @@ module tb_checkpoint;
     m_dev_rd = '0;
     m_busy = 1'b0;
     m_restore_index = 0;
-    m_skip = 1'b0;
-    m_skip_rd = '0;
     m_event = '0;
     arch = reset_snapshot();
     sb_seq.delete();
@@ -328,12 +338,13 @@ module tb_checkpoint;
     logic       close_due;
     logic       end_at_commit;
     logic       bare_end;
-    logic       drain_valid;
-    logic       drain_double;
+    logic       decode_valid;
+    logic       decode_fire;
+    logic       head_double;
+    logic       slot_double;
     logic       dev_lost;
     logic       rollback;
     logic       keep;
-    logic       drain_fire;
     logic       drain_end;
     logic       journal_full;
     snapshot_t  target;
@@ -345,20 +356,25 @@ module tb_checkpoint;
     has_write = ckpt.commit_rd_we && ckpt.commit_rd != '0 && !ckpt.commit_dev_load;
     close_due = m_owed || ckpt.sb_full || ckpt.close_req || m_open_count >= INTERVAL_COMMITS;
 
-    drain_valid = m_journal.size() != 0 && m_journal[0].filled;
-    if (drain_valid) head = m_journal[0];
-    drain_double = drain_valid && head.upset == UPSET_DOUBLE;
-    dev_lost = drain_double && head.dev;
-    rollback = ckpt.rollback_req || (drain_double && !head.dev);
+    // The slot holds the entry decoded in the cycle before, and every
+    // decision about it is taken now
+    slot_double = m_slot_valid && m_slot.upset == UPSET_DOUBLE;
+    dev_lost = slot_double && m_slot.dev;
+    rollback = ckpt.rollback_req || (slot_double && !m_slot.dev);
+    drain_end = m_slot_valid && (m_slot.dev || (m_slot.last && !slot_double));
     keep = m_closed && m_closed_dev;
-    drain_fire = drain_valid && !rollback;
-    drain_end = drain_fire && (head.last || dev_lost);
+
+    decode_valid = m_journal.size() != 0 && m_journal[0].filled;
+    if (decode_valid) head = m_journal[0];
+    head_double = decode_valid && head.upset == UPSET_DOUBLE;
+    decode_fire = decode_valid && (!rollback || head.dev);
+
     end_at_commit = commit && !m_closed &&
         (close_due || ckpt.commit_close || ckpt.commit_dev_load || m_open_count == INTERVAL_COMMITS - 1);
     bare_end = !commit && !rollback && close_due && m_open_count != 0 && !m_closed && !journal_full &&
                !quiesce;
-    target = keep ? m_closed_snapshot : m_committed_snapshot;
-    restore_en = m_busy && !(m_skip && m_skip_rd == reg_addr_t'(m_restore_index));
+    target = (keep || drain_end) ? m_closed_snapshot : m_committed_snapshot;
+    restore_en = m_busy && !(m_dev_slot && m_dev_rd == reg_addr_t'(m_restore_index));
 
     // OUTPUT CHECKS
     if (ckpt.journal_full !== journal_full) fail($sformatf("journal_full %0b", ckpt.journal_full));
@@ -372,7 +388,7 @@ module tb_checkpoint;
     if (ckpt.rollback !== rollback) fail("rollback");
     if (rollback && ckpt.target !== target)
       fail($sformatf("target pc %h, expected %h", ckpt.target.pc, target.pc));
-    if (ckpt.dev_slot_committed !== (drain_fire && head.dev)) fail("dev_slot_committed");
+    if (ckpt.dev_slot_committed !== (m_slot_valid && m_slot.dev)) fail("dev_slot_committed");
     if (ckpt.restore_busy !== m_busy) fail("restore_busy");
     if (rf.restore_en !== restore_en) fail($sformatf("restore_en at index %0d", m_restore_index));
     if (restore_en) begin
@@ -426,19 +442,20 @@ module tb_checkpoint;
     end
 
     // NEXT EVENT
+    // The applied entry is reported in the cycle after
     event_next = '0;
     event_next.unit = UNIT_CHECKPOINT;
     if (dev_lost) begin
-      event_next.valid = drain_fire;
+      event_next.valid = 1'b1;
       event_next.err_class = ERR_FATAL;
-    end else if (drain_double) begin
+    end else if (slot_double) begin
       event_next.valid = 1'b1;
       event_next.err_class = ERR_ROLLED_BACK;
-    end else if (drain_fire && head.upset == UPSET_SINGLE) begin
+    end else if (m_slot_valid && m_slot.upset == UPSET_SINGLE) begin
       event_next.valid = 1'b1;
       event_next.err_class = ERR_CORRECTED;
     end
-    event_next.addr = event_next.valid ? JOURNAL_ADDR_BASE | 32'(m_head) : '0;
+    event_next.addr = event_next.valid ? JOURNAL_ADDR_BASE | 32'(m_slot_index) : '0;
     if (!event_next.valid) event_next = '0;
     m_event = event_next;
 
@@ -450,18 +467,16 @@ module tb_checkpoint;
       restore_length++;
     end
 
-    // DRAIN AND FLIP
-    if (drain_fire) begin
-      if (!head.dev || !dev_lost) begin
-        if (head.rd != '0) begin
-          m_pending[head.rd] = 1'b1;
-          m_pending_value[head.rd] = head.value;
-          bank_poisoned[!m_select[head.rd]][head.rd] = 1'b0;
-        end
+    // APPLY AND FLIP
+    if (m_slot_valid) begin
+      if (!slot_double && m_slot.rd != '0) begin
+        m_pending[m_slot.rd] = 1'b1;
+        m_pending_value[m_slot.rd] = m_slot.value;
+        bank_poisoned[!m_select[m_slot.rd]][m_slot.rd] = 1'b0;
       end
-      if (dev_lost && head.rd != '0) begin
-        arch_regs[head.rd]   = m_committed[head.rd];
-        closed_regs[head.rd] = m_committed[head.rd];
+      if (dev_lost && m_slot.rd != '0) begin
+        arch_regs[m_slot.rd]   = m_committed[m_slot.rd];
+        closed_regs[m_slot.rd] = m_committed[m_slot.rd];
       end
       if (drain_end) begin
         if (!m_closed) fail("end entry without a closed interval");
@@ -488,10 +503,17 @@ module tb_checkpoint;
           if (sb_seq[index] == m_closed_seq && !sb_released[index]) sb_released[index] = 1'b1;
         end
       end
-      if (head.dev) begin
+      if (m_slot.dev) begin
         m_dev_slot = 1'b0;
         scoreboard = 1'b0;
       end
+    end
+
+    // DECODE AHEAD
+    m_slot_valid = decode_fire;
+    if (decode_fire) begin
+      m_slot = head;
+      m_slot_index = m_head;
       void'(m_journal.pop_front());
       m_head = (m_head + 1) % JOURNAL_DEPTH;
     end
@@ -551,15 +573,15 @@ module tb_checkpoint;
       rollbacks++;
       if (!ckpt.rollback_req) drain_rollbacks++;
       if (keep) device_rollbacks++;
-      while (m_journal.size() > (keep ? 1 : 0)) void'(m_journal.pop_back());
+      if (keep && m_slot_valid && m_slot.dev) device_slot_rollbacks++;
+      while (m_journal.size() > ((m_journal.size() != 0 && m_journal[0].dev) ? 1 : 0))
+      void'(m_journal.pop_back());
       for (int index = 0; index < NUM_REGS; index++) m_pending[index] = 1'b0;
       if (!keep) m_closed = 1'b0;
       m_open_count = 0;
       m_owed = 1'b0;
       m_busy = 1'b1;
       m_restore_index = 0;
-      m_skip = m_dev_slot;
-      m_skip_rd = m_dev_rd;
       restore_length = 0;
       for (int index = sb_seq.size() - 1; index >= 0; index--) begin
         if (!sb_released[index]) begin
@@ -649,15 +671,22 @@ module tb_checkpoint;
         fail("drained entry with a single-bit error not reported beside the two bank reports");
     end
     if (event_o[0].valid && event_o[1].valid && event_o[2].valid) three_reports++;
+    three_now = three_pending;
+    three_pending = 1'b0;
     if (p_three_readers != 0 && bank_watches == 0 && m_busy && m_journal.size() == 1 &&
         m_journal[0].dev && m_journal[0].filled && m_journal[0].upset == UPSET_NONE &&
-        m_journal[0].rd != '0 && !(m_skip && m_skip_rd == reg_addr_t'(m_restore_index)) &&
-        chance(
+        m_journal[0].rd != '0 && chance(
             p_three_readers
         )) begin
-      int overwrite_word = int'(!dut.select_q[m_journal[0].rd]) * NUM_REGS + int'(m_journal[0].rd);
-      int restore_word = int'(dut.select_q[m_restore_index]) * NUM_REGS + m_restore_index;
-      int walk_word = int'(dut.walk_q);
+      // The entry is decoded in this cycle and applied in the next
+      three_pending = 1'b1;
+      if (three_journal) flip_journal(0, UPSET_SINGLE);
+    end else if (three_now && m_busy && m_slot_valid && m_slot.dev &&
+                 m_slot.upset != UPSET_DOUBLE &&
+                 !(m_dev_slot && m_dev_rd == reg_addr_t'(m_restore_index))) begin
+      int   overwrite_word = int'(!dut.select_q[m_slot.rd]) * NUM_REGS + int'(m_slot.rd);
+      int   restore_word = int'(dut.select_q[m_restore_index]) * NUM_REGS + m_restore_index;
+      int   walk_word = int'(dut.walk_q);
       logic words_clean = 1'b1;
       // A poisoned or marked word takes no second upset, as elsewhere in the bench
       three_words[0] = overwrite_word;
@@ -676,7 +705,6 @@ module tb_checkpoint;
                   ) ? UPSET_DOUBLE : UPSET_SINGLE);
         flip_bank(walk_word / NUM_REGS, walk_word % NUM_REGS, chance(500
                   ) ? UPSET_DOUBLE : UPSET_SINGLE);
-        if (three_journal) flip_journal(0, UPSET_SINGLE);
         three_armed = 1'b1;
         three_overwrite_word = overwrite_word;
         three_walk_word = walk_word;
@@ -743,14 +771,33 @@ module tb_checkpoint;
 
     if (!m_busy && !quiesce && (want || w_device_load || w_fence)) begin
       if (chance(p_rollback)) ckpt.rollback_req = 1'b1;
-      if (m_closed && !m_closed_dev && m_journal.size() == 1 && m_journal[0].last &&
-          m_journal[0].upset == UPSET_NONE && chance(
+      // Around a clean end entry: in its decode cycle the interval is still
+      // dropped, in the cycle it is applied and after it it is the target
+      if (m_closed && !m_closed_dev && m_journal.size() != 0 && m_journal[0].last &&
+          m_journal[0].filled && m_journal[0].upset == UPSET_NONE &&
+          !(m_slot_valid && m_slot.upset == UPSET_DOUBLE) && chance(
+              p_rollback_at_decode
+          )) begin
+        ckpt.rollback_req = 1'b1;
+        rollback_at_decode++;
+      end
+      if (m_slot_valid && m_slot.last && !m_slot.dev && m_slot.upset != UPSET_DOUBLE && chance(
               p_rollback_at_release
           )) begin
         ckpt.rollback_req = 1'b1;
         rollback_at_release++;
       end
+      if (released_before && chance(p_rollback_after_release)) begin
+        ckpt.rollback_req = 1'b1;
+        rollback_after_release++;
+      end
     end
+    // The device load entry in its decode cycle, which must move on
+    if (!m_busy && !quiesce && m_journal.size() != 0 && m_journal[0].dev && m_journal[0].filled &&
+        chance(
+            p_rollback_at_device_slot
+        ))
+      ckpt.rollback_req = 1'b1;
     if (dev_upset_rollback) begin
       ckpt.rollback_req = 1'b1;
       dev_upsets_at_rollback++;
@@ -811,6 +858,7 @@ module tb_checkpoint;
         arch_regs[ckpt.commit_rd] = ckpt.commit_rd_data;
     end
     reference_cycle(arch_next);
+    released_before = ckpt.release_valid && !ckpt.rollback;
     if (ckpt.rollback) arch = ckpt.target;
     else arch = arch_next;
   endtask
@@ -867,6 +915,9 @@ module tb_checkpoint;
     p_fence = 2;
     p_rollback = 2;
     p_rollback_at_release = 0;
+    p_rollback_at_decode = 0;
+    p_rollback_after_release = 0;
+    p_rollback_at_device_slot = 0;
     p_journal_upset = 0;
     p_double_at_release = 0;
     p_bank_upset = 0;
@@ -892,6 +943,16 @@ module tb_checkpoint;
         p_sb_drain = 100;
         p_dev_upset = 150;
         p_dev_upset_rollback = 500;
+        p_rollback_at_device_slot = 200;
+      end
+      "end-decode-rollback": begin
+        p_store = 400;
+        p_close = 100;
+        p_sb_drain = 200;
+        p_rollback = 0;
+        p_rollback_at_decode = 100;
+        p_rollback_at_release = 100;
+        p_rollback_after_release = 100;
       end
       "close-storm": begin
         p_close = 150;
@@ -955,6 +1016,7 @@ module tb_checkpoint;
     meets = 0;
     meets_reached = 0;
     three_armed = 1'b0;
+    three_pending = 1'b0;
     three_cases = 0;
     three_reached = 0;
     three_reports = 0;
@@ -975,6 +1037,9 @@ module tb_checkpoint;
         "bank fatal %0d, bank corrected %0d (%0d in the restore slot), worst bank report latency %0d cycles, journal full %0d cycles",
         bank_fatal, bank_corrected, restore_reports, worst_fatal_latency, full_cycles);
     $display("controlled resets %0d", ctrl_resets);
+    $display(
+        "rollback requests at an end entry decode %0d, at its release %0d, after its release %0d, at a device entry decode %0d",
+        rollback_at_decode, rollback_at_release, rollback_after_release, device_slot_rollbacks);
     $display("bank walker read a double-bit word beside an overwrite report %0d times (%0d set up)",
              meets_reached, meets);
     $display(
@@ -989,6 +1054,11 @@ module tb_checkpoint;
       fail("no rollback with a device load outstanding");
     if (seed_name == "journal-upset" && (double_at_release == 0 || drain_rollbacks == 0))
       fail("no double error at release");
+    if (seed_name == "end-decode-rollback" &&
+        (rollback_at_decode == 0 || rollback_at_release == 0 || rollback_after_release == 0))
+      fail("no rollback request in each cycle around an end entry");
+    if (seed_name == "device-load-rollback" && device_slot_rollbacks == 0)
+      fail("no rollback in the decode cycle of a device load entry");
     if (seed_name == "close-storm" && (rollback_at_release == 0 || owed_closes == 0))
       fail("no rollback at release or owed close");
     if (seed_name == "bank-upset" && (bank_fatal == 0 || bank_corrected == 0))

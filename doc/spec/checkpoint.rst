@@ -18,9 +18,18 @@ register, because it always equals the head plus the fill count. Every journal
 entry has its own SEC-DED decoder, and ``head_sel_q`` picks the head among the
 decoded entries, so the array reads start from flops.
 
-``ckpt.rollback``, ``ckpt.discard`` and ``ckpt.release_valid`` are driven by
-copies of the internal rollback and interval end that are kept apart from the
-unit's own wide fanout. Each copy equals its internal signal in every cycle,
+The drain is two stages. In the decode stage the head entry is corrected and
+its decisions are worked out, and at the clock edge it moves into a voted slot
+register (``slot_q``). In the next cycle the slot is applied: the bank write,
+the bank flip, the release and a journal rollback all come from that register.
+The SEC-DED decode of the head is therefore never on the path of
+``ckpt.rollback``, which the writeback stage fans out to the flush of every
+stage.
+
+``ckpt.rollback`` is ``ckpt.rollback_req`` or the rollback bit of a second
+voted copy of the slot decisions (``port_q``), and ``ckpt.discard`` equals it.
+``ckpt.release_valid`` is the release bit of that copy. The copy is kept apart
+from the unit's own wide fanout. It equals the slot register in every cycle,
 which the checker asserts and the restore proof proves.
 
 Intervals
@@ -48,7 +57,7 @@ cycle after the closed interval commits. W is never stalled for this. The
 count saturates at 64 and closes the interval as soon as it can.
 
 ``ckpt.quiesced`` is high when the open interval holds no commit and no closed
-interval is pending. It implies an empty journal. After reset interval 0 is
+interval is pending. It implies an empty journal and slot. After reset interval 0 is
 committed, its snapshot is the reset state (``RESET_PC``, M mode, every other
 field zero) and the open interval is 1.
 
@@ -62,47 +71,104 @@ register. The value field always takes ``ckpt.commit_rd_data`` and is read only
 from an entry that writes a register, so the field is undefined in the other
 entries until a device load entry is filled. ``ckpt.journal_full`` is high
 while all 8 entries are in use and W must not commit then. The journal fills
-only while the drain waits at a device load slot.
+only while the decode stage waits at a device load slot.
 
-The drain takes the oldest entry in every cycle in which one is present and
-filled, and no rollback starts. It writes the corrected value into the bank not
-selected for that register and sets the register's pending bit. At an entry with
-the end flag the select bit of every pending register is inverted in the same
-cycle, the pending bits clear, the closed snapshot becomes the committed
-snapshot and ``ckpt.release_valid`` is high with ``ckpt.release_seq`` naming
-the interval. An interval that closes at cycle *t* into an empty journal is
-released in cycle *t+1*. The closed snapshot is ``ckpt.arch_state`` sampled in
-the cycle after the close, which is the state after the last commit of the
-interval because the writeback unit registers that state.
+The decode stage takes the oldest entry in every cycle in which one is present
+and filled, unless a rollback starts in that cycle and the entry is not a
+device load entry. In the next cycle the slot writes the corrected value into
+the bank not selected for that register and sets the register's pending bit.
+When the slot holds a clean entry with the end flag, the select bit of every
+pending register is inverted in the same cycle, the pending bits clear, the
+closed snapshot becomes the committed snapshot and ``ckpt.release_valid`` is
+high with ``ckpt.release_seq`` naming the interval. An interval that closes at
+cycle *t* into an empty journal is released in cycle *t+2*. The closed snapshot
+is ``ckpt.arch_state`` sampled in the cycle after the close, which is the state
+after the last commit of the interval because the writeback unit registers
+that state.
 
-A single-bit error in a drained entry is corrected and reported. A double-bit
-error starts a rollback in the same cycle and the entry is not drained.
+A single-bit error in a decoded entry is corrected and reported. An entry
+found uncorrectable writes no bank word, releases no store and ends no
+interval. It starts a rollback in the cycle it is applied, which is the cycle
+after its decode.
+
+The journal error latency is counted from the cycle in which the error is
+first present in the stored entry, which is the cycle after the edge of the
+entry's write or of the upset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry position in that cycle
+     - decode
+     - ``ckpt.rollback``
+   * - head (*p* = 0)
+     - the same cycle
+     - the next cycle
+   * - *p* older entries ahead of it in the journal
+     - *p* cycles later
+     - *p* + 1 cycles later
+
+Because the journal holds at most 8 entries, *p* is at most 7 and the rollback
+comes at most 8 cycles after the first cycle of the error, unless the head is
+a device load entry still waiting for its data, which holds every younger
+entry until the data returns. An entry written in cycle *w* is first present
+in cycle *w+1*, so an entry written into an empty journal with an error rolls
+back in cycle *w+2*. An upset of the slot register itself is masked by its
+voting and starts nothing.
 
 Device loads
 ~~~~~~~~~~~~
 
 A device load commits only while ``ckpt.quiesced`` is high, and it forms its
 own interval. Its entry is reserved at the head of the empty journal. Younger
-entries queue behind it and the drain waits at it. ``ckpt.dev_ret_valid``
-fills it with ``ckpt.dev_ret_data``, and the drain takes it in the next cycle
-at the earliest. ``ckpt.dev_slot_committed`` is high in the cycle that entry is
-drained, together with ``release_valid``. A rollback never drops this interval,
-and it becomes the rollback target. A double-bit error in its filled entry is
-fatal, because a rollback past it would issue the load again. The entry is
-then consumed without a register write and the interval is released. When a
-rollback starts in the cycle the drain finds that error, the entry stays and
-is reported when it drains in a later cycle.
+entries queue behind it and the decode stage waits at it.
+``ckpt.dev_ret_valid`` fills it with ``ckpt.dev_ret_data``. The entry is
+decoded in the next cycle at the earliest and applied in the cycle after, and
+``ckpt.dev_slot_committed`` is high in the cycle it is applied, together with
+``release_valid``. The returned value reaches the committed bank only through
+this entry.
+
+A rollback never drops this interval, and it becomes the rollback target. The
+entry moves on through the decode stage and the slot in a rollback cycle as in
+any other, so a rollback that meets it in either stage keeps it. A double-bit
+error in its filled entry is fatal, because a rollback past it would issue the
+load again. This is the one uncorrectable entry that does not start a
+rollback. It is applied without a bank write, the interval (which holds no
+store) is released so that the core can go on until ``fatal_o`` is acted on,
+and the entry is reported in the cycle after.
 
 Rollback and restore
 ~~~~~~~~~~~~~~~~~~~~
 
-``ckpt.rollback`` and ``ckpt.discard`` are high in the cycle ``ckpt.rollback_req``
-is high or the drain finds a double-bit error. In that cycle W must not commit
-and the drain does nothing. The unit drops the open interval and the closed one,
-unless the closed one is an issued device load, together with their journal
-entries and every pending bit. ``ckpt.target`` is the committed snapshot, or the
-device load's snapshot when that interval is kept. ``ckpt.open_seq`` does not
-change, because the store buffer drops every unreleased entry at the same edge.
+``ckpt.rollback`` and ``ckpt.discard`` are high in the cycle
+``ckpt.rollback_req`` is high or the slot holds an uncorrectable entry. In that
+cycle W must not commit and no entry is decoded, except a device load entry.
+The unit drops the open interval and the closed one, unless the closed one is
+an issued device load or commits in that cycle, together with their journal
+entries and every pending bit.
+
+A closed interval commits in the cycle its clean end entry is in the slot,
+whatever else happens in that cycle. A rollback request from W in that cycle
+therefore takes the interval as its target: its stores are released and kept
+by the store buffer, its bank flip goes ahead and the restore copies the
+flipped bank. A request in the cycle after finds the interval committed
+already. A request in the cycle the end entry is decoded drops the interval,
+which has released nothing yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - closed interval at the rollback
+     - ``ckpt.target``
+   * - an issued device load
+     - its snapshot
+   * - its end entry applied in the rollback cycle
+     - its snapshot
+   * - any other, or none
+     - the committed snapshot
+
+``ckpt.open_seq`` does not change, because the store buffer drops every
+unreleased entry at the same edge. No case adds a cycle to the restore.
 
 The register copy takes a constant time:
 
@@ -123,7 +189,12 @@ The register copy takes a constant time:
      - 0
 
 ``rf.restore_en`` is high in each of those 32 cycles, except for the register
-of a device load whose entry had not been drained at cycle *t*. The data comes
+of a device load while its entry has not been applied to the bank. That
+register gets the returned value from the writeback stage instead, and a
+younger write to it waits on the scoreboard until the entry is applied. A
+copy step that reads the register in the cycle its entry is applied is
+skipped as well, because the bank is written at the end of that cycle. The
+data comes
 from the committed bank, corrected in line. The copy never waits for AXI, so
 every rollback takes 33 cycles including the rollback cycle, and decode may
 issue in cycle *t+33*. No rollback request may arrive while ``restore_busy`` is
@@ -141,7 +212,7 @@ applied after edge *c* is present in the cycle that ends at edge *c+1*, so
 
 A walker reads one bank word per cycle. Its index is ``{b, r}``, starts at 0
 after reset and advances every cycle, so every word is read once in 64 cycles.
-It corrects a single-bit error by writing the word back. The drain also checks
+It corrects a single-bit error by writing the word back. The slot also checks
 the word it overwrites. The restore copy decodes every word it copies and
 writes a corrected word back to the bank, as the walker does.
 
@@ -156,12 +227,12 @@ seen. It has three slots, and each report is counted on its own:
      - class
      - ``addr``
    * - 0
-     - drained journal entry: single-bit error, double-bit error (rollback),
+     - applied journal entry: single-bit error, double-bit error (rollback),
        double-bit error in a device load entry
      - ``ERR_CORRECTED``, ``ERR_ROLLED_BACK``, ``ERR_FATAL``
      - ``0x100 + e``
    * - 1
-     - word overwritten by the drain, else the walker
+     - word overwritten by the slot, else the walker
      - ``ERR_CORRECTED`` for a single-bit error, ``ERR_FATAL`` for a
        double-bit error
      - ``{b, r}``
@@ -179,7 +250,9 @@ reported by writeback.
 
 One fault is one event. We count it as follows:
 
-- A journal entry is reported once, when it drains.
+- A journal entry is reported once, in the cycle after it is applied. An
+  entry that a rollback drops at its decode is never applied and never
+  reported, whatever its state.
 - A bank word is reported once per error. A single-bit error is repaired by
   the reader that reports it. A word whose double-bit error was reported is
   marked, and it is not reported again until the drain writes it or the
@@ -223,7 +296,8 @@ Models
 ~~~~~~
 
 Two Murphi models were run with rumur before the RTL was written (``make
-model``). Both finish in about a second.
+model``), and ``wstage.m`` was brought up to the two-stage drain. Both finish
+in about a second.
 
 .. list-table::
    :header-rows: 1
@@ -237,8 +311,9 @@ model``). Both finish in about a second.
        store, 2 faults
      - 149,968
    * - ``wstage.m``, one rule per clock cycle
-     - the same, with a device return latency of 1 to 3 cycles
-     - 46,473
+     - the same, with a device return latency of 1 to 3 cycles, the decode
+       stage and the slot
+     - 97,300
 
 Both check that a store leaves the buffer only after its interval commits and
 at most once, that the device load and the device store are issued exactly once
@@ -246,7 +321,10 @@ by the end of the program, that the committed bank equals the register state at
 the committed snapshot, and that the restored registers equal the target
 snapshot. ``protocol.m`` reports a deadlock as a state with no enabled rule
 before the program ends. ``wstage.m`` bounds the cycles W may wait at 12 and
-checks that no second interval closes.
+checks that no second interval closes. In ``wstage.m`` a journal double-bit
+error lands on the head before its decode, and a W rollback request may fall
+in any cycle, with any entry in the decode stage or the slot, a journal
+rollback included.
 
 They leave out the CSR contents (a snapshot is the program position), register
 values (a register holds the position of its last writer), the bank walker and
@@ -268,10 +346,22 @@ The models settled these rules:
   take effect at the edge they are asserted, and the RTL uses 4-bit numbers.
 - W must not commit in a rollback cycle, so that no store enters the buffer at
   the edge of a discard.
+- A clean end entry in the slot commits its interval even in the cycle of a
+  W request, and the rollback must then target it. With the committed
+  snapshot as target, a program whose interval ends with a device store and a
+  W request for the next instruction in that cycle restored the registers of
+  the interval before while the store had been released, so the store would
+  have been issued again.
+- A rollback must keep a device load entry that is in the decode stage or the
+  slot. Dropping it from the slot in the cycle after its data returned left
+  the issued load without an entry.
+- The restore copy must skip the device load register until the entry is
+  applied, counting the cycle it is applied. A copy step in that window
+  wrote the stale bank word over the returned value.
 
 Each counterexample is a check in the unit testbench (``make
 test-checkpoint``), which compares every output of the unit with a cycle
-reference written from these rules on ten named seeds, as listed below.
+reference written from these rules on eleven named seeds, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -283,9 +373,14 @@ reference written from these rules on ten named seeds, as listed below.
    * - ``device-load-rollback``
      - rollbacks with a device load outstanding and a busy store buffer, full
        journal, double-bit errors in a filled device load entry, half of them
-       in a rollback cycle
+       in a rollback cycle, and rollback requests in the decode cycle of the
+       device load entry
    * - ``close-storm``
      - owed closes, fences, rollback requests in the cycle an interval commits
+   * - ``end-decode-rollback``
+     - rollback requests in the decode cycle of a clean end entry (the
+       interval is dropped), in the cycle it is applied and in the cycle after
+       (the interval is the target and its stores stay released)
    * - ``journal-upset``
      - journal single- and double-bit errors, a double-bit error in the end
        entry in the cycle its interval commits
@@ -328,18 +423,22 @@ Formal proofs
   k-induction (depth 4) that after every rollback ``restore_busy`` is high in
   exactly the next 32 cycles, ``rf.restore_addr`` counts from 0 to 31,
   ``rf.restore_en`` is high in each of them except for the skipped device
-  load register, and no rollback starts during the copy. The induction needs
-  these invariants, which are proved with it: the journal holds at most the
-  kept device load entry during the copy, the open interval is empty then,
-  a reserved slot belongs to a closed device load interval, the fill never
+  load register while its entry is not applied, and no rollback starts
+  during the copy. The induction needs these invariants, which are proved
+  with it: the journal and the slot hold at most the kept device load entry
+  during the copy, the open interval is empty then, a reserved entry belongs
+  to a closed device load interval and sits at the journal head or in the
+  slot, an uncorrectable slot neither writes nor releases, the fill never
   exceeds 8, ``head_sel_q`` is ``head_q`` decoded and ``restore_sel_q`` is
   ``{select_q[restore_index_q], restore_index_q}`` decoded. The same proof
-  shows that ``ckpt.rollback``, ``ckpt.discard`` and ``ckpt.release_valid``
-  equal the internal rollback and interval end. For that it also proves that
-  the journal holds an end entry exactly while an interval is closed, never
-  more than one, at the head while a device load slot is reserved, and as the
-  youngest entry while the open interval holds no commit. The
-  ``early_request`` task drops the rule on ``rollback_req`` and must fail.
+  shows that ``port_q`` equals the decisions in ``slot_q`` and that
+  ``ckpt.rollback``, ``ckpt.discard`` and ``ckpt.release_valid`` equal the
+  internal rollback and interval end. For that it also proves that an end
+  entry is in the journal or the slot exactly while an interval is closed,
+  never more than one, at the journal head while a device load entry waits
+  there, and as the youngest journal entry while the open interval holds no
+  commit. The ``early_request`` task drops the rule on ``rollback_req`` and
+  must fail.
 - The timebase cone. Yosys flattens ``gs_subsystem``, turns the five local
   device request nets into free inputs and follows the input cone of the 188
   flops of the timebase through every flop and gate. The cone holds no other

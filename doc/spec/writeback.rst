@@ -215,12 +215,23 @@ Rollback
 ~~~~~~~~
 
 An instruction whose ``rf_uncorr`` or ``dtcm_uncorr`` flag is set never
-commits and never traps. W holds it and raises ``ckpt.rollback_req`` until
-the checkpoint unit answers with ``ckpt.rollback``. At a rollback, from W or
-from the journal drain, W redirects to ``ckpt.target.pc`` and loads every
-field of ``snapshot_t`` from ``ckpt.target``. ``mcycle`` and the bus error
+commits and never traps. W holds it and raises ``ckpt.rollback_req`` from its
+flags alone, and the checkpoint unit answers with ``ckpt.rollback`` in the
+same cycle. A rollback from the journal arrives on the same port from a
+register of the checkpoint unit, in the cycle after the bad entry was decoded,
+and may meet an instruction that W is about to commit, which is then killed.
+At a rollback, from either source, W redirects to ``ckpt.target.pc`` and
+loads every field of ``snapshot_t`` from ``ckpt.target``. W does not choose
+the target. When the interval before the requesting instruction commits in
+the rollback cycle, ``ckpt.target`` is already that interval's snapshot, so a
+device store that ended it is not issued twice. ``mcycle`` and the bus error
 pending bit and address are not restored. ``ckpt.arch_state`` always holds the
 state after every commit so far, with ``pc`` the next PC to commit.
+
+Every rollback gives the redirect in the rollback cycle, a register copy of
+33 cycles counted from that cycle, and the first commit at the earliest 36
+cycles after it, whichever unit started it. An interrupt sampled before or
+during a rollback is taken at its usual distance.
 
 A rollback that W requested is one ``ERR_ROLLED_BACK`` event on ``event_o``,
 reported in the rollback cycle under the unit whose error caused it. The

@@ -67,15 +67,16 @@ var
   bank: array [reg_t] of val_t;     -- committed bank word
   shadow: array [reg_t] of val_t;   -- other bank word
   pend: array [reg_t] of boolean;
-  dev_slot: boolean;                -- reserved slot not yet drained
+  dev_slot: boolean;                -- reserved slot not yet applied to the bank
   dev_wait: boolean;                -- reserved slot not yet filled
   dev_age: 0..MAX_LATENCY;
   scoreboard: boolean;
+  slot_valid: boolean;              -- head decoded in the cycle before, applied now
+  slot: entry_t;
 
   -- RESTORE
   busy: boolean;
   restore_index: restore_t;
-  skip_reg: rsel_t;
   target_pc: pos_t;
 
   -- STORE BUFFER
@@ -136,7 +137,8 @@ end;
 
 function work_left(): boolean;
 begin
-  return pc < PROG_LEN | journal_count > 0 | sb_count > 0 | closed_pending | open_count > 0 | busy;
+  return pc < PROG_LEN | journal_count > 0 | slot_valid | sb_count > 0 | closed_pending | open_count > 0
+         | busy;
 end;
 
 ruleset load_at: inst_t; store_at: inst_t do
@@ -165,9 +167,10 @@ ruleset load_at: inst_t; store_at: inst_t do
     dev_wait := false;
     dev_age := 0;
     scoreboard := false;
+    slot_valid := false;
+    undefine slot;
     busy := false;
     restore_index := 0;
-    skip_reg := 0;
     undefine target_pc;
     undefine sb;
     sb_count := 0;
@@ -180,18 +183,18 @@ endruleset;
 
 -- One clock cycle. The parameters are the environment for this cycle: an
 -- instruction is ready in W, it carries an uncorrectable error flag, the
--- journal head takes a double-bit error, the device load data returns.
+-- journal head takes a double-bit error before it is decoded, the device
+-- load data returns. A W request may meet any content of the slot.
 ruleset w_valid: boolean; rollback_req: boolean; corrupt_head: boolean; ret: boolean do
 rule "cycle"
   dev_load_pos != dev_store_pos
   & work_left()
-  & (!rollback_req | (w_valid & faults < MAX_FAULTS))
-  & (!corrupt_head | (faults < MAX_FAULTS & journal_count > 0 & journal[0].filled
-                      & !journal[0].dev & !journal[0].corrupt))
+  & (!rollback_req | w_valid)
+  & faults + (rollback_req ? 1 : 0) + (corrupt_head ? 1 : 0) <= MAX_FAULTS
+  & (!corrupt_head | (journal_count > 0 & journal[0].filled & !journal[0].dev & !journal[0].corrupt))
   & (!ret | (dev_wait & dev_age >= 1))
   & !(dev_wait & dev_age = MAX_LATENCY & !ret)
   & !(w_valid & (pc = PROG_LEN | busy))
-  & !(rollback_req & corrupt_head)
 ==>
 var
   kind: kind_t;
@@ -199,12 +202,13 @@ var
   journal_full: boolean;
   close_due: boolean;
   close_req: boolean;
-  drain_valid: boolean;
-  drain_dbe: boolean;
+  decode_valid: boolean;
+  decode_fire: boolean;
+  slot_dbe: boolean;
   rollback: boolean;
   keep: boolean;
-  drain_fire: boolean;
   drain_end: boolean;
+  old_dev_slot: boolean;
   commit: boolean;
   end_at_commit: boolean;
   bare_end: boolean;
@@ -216,10 +220,16 @@ var
   old_capture: boolean;
   released_seq: seq_t;
   kept: sbcount_t;
+  kept_entry: boolean;
 begin
   if w_valid then kind := kind_of(pc); endif;
   old_pc := pc;
   old_capture := capture;
+  old_dev_slot := dev_slot;
+  if corrupt_head then
+    journal[0].corrupt := true;
+    faults := faults + 1;
+  endif;
 
   -- STATUS FROM REGISTERED STATE
   quiesced := open_count = 0 & !closed_pending;
@@ -229,14 +239,17 @@ begin
   dev_store_waiting := exists i: sbidx_t do i < sb_count & sb[i].dev endexists;
 
   -- DRAIN DECISION
-  if journal_count > 0 then head := journal[0]; endif;
-  if corrupt_head then head.corrupt := true; endif;
-  drain_valid := journal_count > 0 & head.filled;
-  drain_dbe := drain_valid & head.corrupt;
-  rollback := rollback_req | drain_dbe;
+  -- The slot decides from registers: a double-bit entry rolls back, a clean
+  -- end entry commits its interval even in a rollback cycle. The head is
+  -- decoded into the slot unless a rollback drops it, and the device load
+  -- entry is never dropped.
+  slot_dbe := slot_valid & slot.corrupt;
+  rollback := rollback_req | slot_dbe;
+  drain_end := slot_valid & slot.last & !slot.corrupt;
   keep := closed_pending & closed_dev;
-  drain_fire := drain_valid & !rollback;
-  drain_end := drain_fire & head.last;
+  if journal_count > 0 then head := journal[0]; endif;
+  decode_valid := journal_count > 0 & head.filled;
+  decode_fire := decode_valid & (!rollback | head.dev);
 
   -- COMMIT DECISION
   commit := w_valid & !rollback & !journal_full & !busy;
@@ -273,13 +286,42 @@ begin
     undefine sb[sb_count];
   endif;
 
-  -- DRAIN AND BANK FLIP
-  if drain_fire then
-    if head.reg != 0 then
-      shadow[head.reg] := head.val;
-      pend[head.reg] := true;
+  -- RESTORE COPY, ONE REGISTER PER CYCLE
+  -- It reads the bank before this cycle's apply, and skips the device load
+  -- register while its entry has not been applied.
+  if busy then
+    restore_index := restore_index + 1;
+    if !(old_dev_slot & restore_index = reg_of(dev_load_pos)) then
+      rf[restore_index] := bank[restore_index];
     endif;
-    if dev_slot then
+    if restore_index = NUM_REGS then
+      busy := false;
+      for r: reg_t do
+        if !(scoreboard & r = reg_of(dev_load_pos)) & rf[r] != golden(r, target_pc) then
+          error "restored register differs from the target snapshot";
+        endif;
+      endfor;
+      restore_index := 0;
+    endif;
+  endif;
+
+  -- ROLLBACK TARGET
+  -- The closed interval is the target when it is kept or commits now
+  if rollback then
+    if keep | drain_end then
+      if old_capture then target := old_pc; else target := pending_pc; endif;
+    else
+      target := committed_pc;
+    endif;
+  endif;
+
+  -- APPLY AND BANK FLIP
+  if slot_valid then
+    if !slot.corrupt & slot.reg != 0 then
+      shadow[slot.reg] := slot.val;
+      pend[slot.reg] := true;
+    endif;
+    if slot.dev then
       dev_slot := false;
       scoreboard := false;
     endif;
@@ -305,7 +347,16 @@ begin
       undefine closed_seq;
       closed_dev := false;
     endif;
+  endif;
+
+  -- DECODE AHEAD
+  if decode_fire then
+    slot := head;
+    slot_valid := true;
     pop_entry();
+  else
+    slot_valid := false;
+    undefine slot;
   endif;
 
   -- SNAPSHOT CAPTURE
@@ -366,38 +417,16 @@ begin
     if kind = DEV_STORE then owed_close := true; endif;
   endif;
 
-  -- RESTORE COPY, ONE REGISTER PER CYCLE
-  if busy then
-    restore_index := restore_index + 1;
-    if restore_index != skip_reg then
-      rf[restore_index] := bank[restore_index];
-    endif;
-    if restore_index = NUM_REGS then
-      busy := false;
-      for r: reg_t do
-        if r != skip_reg & rf[r] != golden(r, target_pc) then
-          error "restored register differs from the target snapshot";
-        endif;
-      endfor;
-      restore_index := 0;
-      skip_reg := 0;
-    endif;
-  endif;
-
   -- ROLLBACK
   if rollback then
-    faults := faults + 1;
-    if keep then
-      if old_capture then target := old_pc; else target := pending_pc; endif;
-    else
-      target := committed_pc;
-    endif;
+    if rollback_req then faults := faults + 1; endif;
+    kept_entry := journal_count > 0 & journal[0].dev;
     for i: jidx_t do
-      if !(keep & i = 0) then undefine journal[i]; endif;
+      if !(kept_entry & i = 0) then undefine journal[i]; endif;
     endfor;
-    if keep then journal_count := 1; else journal_count := 0; endif;
+    if kept_entry then journal_count := 1; else journal_count := 0; endif;
     for r: reg_t do pend[r] := false; endfor;
-    if !keep then
+    if !(keep & closed_pending) then
       closed_pending := false;
       undefine closed_seq;
       closed_dev := false;
@@ -415,7 +444,6 @@ begin
     sb_count := kept;
     busy := true;
     restore_index := 0;
-    if keep then skip_reg := reg_of(dev_load_pos); else skip_reg := 0; endif;
     target_pc := target;
     pc := target;
   endif;
@@ -441,5 +469,5 @@ invariant "released stores are the oldest"
     i + 1 >= sb_count | sb[i].released | !sb[i + 1].released
   endforall;
 
-invariant "the device load slot is the journal head"
-  !dev_slot | (journal_count > 0 & journal[0].dev);
+invariant "the device load entry is the journal head or the slot"
+  !dev_slot | (journal_count > 0 & journal[0].dev) | (slot_valid & slot.dev);

@@ -86,7 +86,7 @@ module gs_checkpoint_fv
 
   assign checked = started_q && rst_ni;
   assign in_copy = since_q >= SINCE_W'(1) && since_q <= SINCE_W'(RESTORE_CYCLES);
-  assign skipped = dut.skip_valid_q && dut.skip_rd_q == rf.restore_addr;
+  assign skipped = dut.dev_slot_q && dut.dev_rd_q == rf.restore_addr;
 
   // The copy runs for 32 cycles after the rollback cycle, one register a cycle
   always @(*) if (checked) assert (ckpt.restore_busy == in_copy);
@@ -97,22 +97,28 @@ module gs_checkpoint_fv
   always @(*) if (checked && ckpt.restore_busy) assert (!ckpt.rollback);
 
   // INDUCTION INVARIANTS
-  // During the copy the journal holds at most the kept device load entry,
-  // and the open interval is empty, so no entry can be appended or drained
-  // into a rollback.
+  // During the copy the journal and the slot hold at most the kept device
+  // load entry, and the open interval is empty, so no entry can be appended
+  // or applied into a rollback.
   always @(*)
     if (checked && ckpt.restore_busy)
-      assert (dut.fill_q == '0 || (dut.fill_q == 4'd1 && dut.dev_slot_q));
+      assert (dut.fill_q == '0 || (dut.fill_q == 4'd1 && dut.dev_slot_q && !dut.slot_q.device));
+  always @(*)
+    if (checked && ckpt.restore_busy && !dut.slot_q.device)
+      assert (!dut.slot_q.ends && !dut.slot_q.rollback && !dut.slot_q.write);
   always @(*) if (checked && ckpt.restore_busy) assert (dut.u_interval.open_count_q == '0);
   always @(*) if (checked) assert (dut.fill_q <= 4'd8 && dut.u_interval.open_count_q <= 7'd64);
-  always @(*) if (checked && dut.dev_wait_q) assert (dut.dev_slot_q);
+  always @(*) if (checked && dut.dev_wait_q) assert (dut.dev_slot_q && !dut.slot_q.device);
+  always @(*) if (checked && dut.slot_q.device) assert (dut.dev_slot_q && dut.slot_q.ends);
+  always @(*) if (checked && dut.slot_q.rollback) assert (!dut.slot_q.ends && !dut.slot_q.write);
   always @(*) if (checked && dut.closed_q && dut.closed_dev_q) assert (dut.dev_slot_q);
   always @(*)
     if (checked && dut.dev_slot_q)
-      assert (dut.fill_q != '0 && dut.closed_q && dut.closed_dev_q);
+      assert ((dut.fill_q != '0 || dut.slot_q.device) && dut.closed_q && dut.closed_dev_q);
 
-  // The closed interval and only it has its end entry in the journal, and
-  // with no commit in the open interval the youngest entry is that end entry
+  // The closed interval and only it has its end entry in the journal or the
+  // slot, and with no commit in the open interval the youngest journal entry
+  // is that end entry
   logic [7:0] held_end;
   logic [2:0] youngest;
 
@@ -122,14 +128,20 @@ module gs_checkpoint_fv
 
   assign youngest = dut.head_q + 3'(dut.fill_q) - 3'd1;
 
-  always @(*) if (checked) assert (dut.closed_q == (held_end != '0));
+  always @(*) if (checked) assert (dut.closed_q == (held_end != '0 || dut.slot_q.ends));
   always @(*) if (checked) assert ((held_end & (held_end - 1'b1)) == '0);
-  always @(*) if (checked && dut.dev_slot_q) assert (held_end == dut.head_sel_q);
+  always @(*) if (checked && dut.slot_q.ends) assert (held_end == '0);
+  always @(*)
+    if (checked && dut.dev_slot_q && !dut.slot_q.device)
+      assert (held_end == dut.head_sel_q);
   always @(*)
     if (checked && dut.u_interval.open_count_q == '0 && dut.fill_q != '0)
       assert (held_end[youngest]);
 
   // Port copies
+  always @(*)
+    if (checked)
+      assert (dut.port_q.rollback == dut.slot_q.rollback && dut.port_q.ends == dut.slot_q.ends);
 `ifndef REQUEST_DURING_COPY
   always @(*) if (checked) assert (ckpt.rollback == dut.rollback && ckpt.discard == dut.rollback);
   always @(*) if (checked) assert (ckpt.release_valid == dut.drain_end);

@@ -11,19 +11,20 @@ module tb_wb_commit;
   localparam logic [11:0] ADDR_PMPCFG0 = 12'h3A0;
   localparam logic [11:0] ADDR_PMPADDR0 = 12'h3B0;
   localparam logic [11:0] ADDR_MINSTRET = 12'hB02;
+  localparam logic [11:0] ADDR_MSCRATCH = 12'h340;
   localparam logic [11:0] ADDR_MHARTID = 12'hF14;
 
   logic clk;
   logic rst_n;
 
-  gs_pipe_if  pipe ();
-  gs_wb_if    wb ();
-  gs_rf_if    rf ();
-  gs_fwd_if   fwd ();
-  gs_lsu_if   lsu ();
-  gs_ckpt_if  ckpt ();
+  gs_pipe_if pipe ();
+  gs_wb_if wb ();
+  gs_rf_if rf ();
+  gs_fwd_if fwd ();
+  gs_lsu_if lsu ();
+  gs_ckpt_if ckpt ();
   gs_timer_if timer ();
-  gs_pmp_if   pmp ();
+  gs_pmp_if pmp ();
   gs_trace_if trace ();
 
   logic         stall;
@@ -84,8 +85,9 @@ module tb_wb_commit;
 
   // The testbench plays the checkpoint unit
   logic answer_rollback;
+  logic journal_rollback;  // rollback from the slot register of the drain
 
-  assign ckpt.rollback     = ckpt.rollback_req && answer_rollback;
+  assign ckpt.rollback     = (ckpt.rollback_req && answer_rollback) || journal_rollback;
   assign ckpt.restore_busy = 1'b0;
 
   initial clk = 1'b0;
@@ -174,8 +176,8 @@ module tb_wb_commit;
 
   task automatic csr_expect(input logic [11:0] address, input word_t expected, input string label);
     present(1'b1, csr_packet(model_pc, address, CSR_RS, 5'd0, 32'd0, 5'd6));
-    expect_true(trace.commit && rf.wen && rf.waddr == 5'd6 && rf.wdata == expected,
-                $sformatf("%s: read %h expected %h", label, rf.wdata, expected));
+    expect_true(trace.commit && rf.wen && rf.waddr == 5'd6 && rf.wdata == expected, $sformatf(
+                "%s: read %h expected %h", label, rf.wdata, expected));
     model_pc = model_pc + 4;
   endtask
 
@@ -183,12 +185,12 @@ module tb_wb_commit;
   task automatic expect_trap(input exec_pkt_t packet, input exc_cause_e cause, input word_t tval,
                              input string label);
     present(1'b1, packet);
-    expect_true(trace.trap && !trace.trap_interrupt && redirect && !trace.commit && !stall,
-                {label, ": traps"});
-    expect_true(trace.trap_cause == 32'(cause), $sformatf("%s: cause %h expected %0d", label,
-                                                           trace.trap_cause, cause));
-    expect_true(trace.trap_tval == tval, $sformatf("%s: tval %h expected %h", label,
-                                                    trace.trap_tval, tval));
+    expect_true(trace.trap && !trace.trap_interrupt && redirect && !trace.commit && !stall, {
+                label, ": traps"});
+    expect_true(trace.trap_cause == 32'(cause), $sformatf(
+                "%s: cause %h expected %0d", label, trace.trap_cause, cause));
+    expect_true(trace.trap_tval == tval, $sformatf(
+                "%s: tval %h expected %h", label, trace.trap_tval, tval));
     expect_true(trace.trap_epc == packet.pc && redirect_pc == HANDLER, {label, ": epc, handler"});
     model_pc = HANDLER;
   endtask
@@ -211,6 +213,7 @@ module tb_wb_commit;
     ckpt.quiesced      = 1'b1;
     ckpt.target        = '0;
     answer_rollback    = 1'b1;
+    journal_rollback   = 1'b0;
     timer.mtime        = 64'd1234;
     timer.timer_irq    = 1'b0;
     model_pc           = RESET_PC;
@@ -303,9 +306,10 @@ module tb_wb_commit;
     expect_true(fwd.w.valid && !fwd.w.ready, "device load never forwards");
     ckpt.quiesced = 1'b1;
     #1;
-    expect_true(trace.commit && lsu.w_commit && ckpt.commit_dev_load && ckpt.commit_close
+    expect_true(
+        trace.commit && lsu.w_commit && ckpt.commit_dev_load && ckpt.commit_close
                 && ckpt.commit_dev_rd == 5'd14 && !rf.wen && !ckpt.commit_rd_we,
-                "device load issues at commit");
+        "device load issues at commit");
     model_pc = packet.npc;
     settle();
 
@@ -332,8 +336,8 @@ module tb_wb_commit;
   task automatic exceptions();
     exec_pkt_t packet;
 
-    packet           = nop_packet(model_pc);
-    packet.exc       = '{valid: 1'b1, cause: EXC_INSTR_ACCESS, tval: model_pc};
+    packet            = nop_packet(model_pc);
+    packet.exc        = '{valid: 1'b1, cause: EXC_INSTR_ACCESS, tval: model_pc};
     packet.ctrl.ecall = 1'b1;
     expect_trap(packet, EXC_INSTR_ACCESS, packet.pc, "fetch fault over ecall");
     csr_expect(ADDR_MCAUSE, 32'd1, "mcause fetch fault");
@@ -349,7 +353,7 @@ module tb_wb_commit;
     expect_trap(packet, EXC_ECALL_M, 32'd0, "ecall in M mode");
     csr_expect(ADDR_MEPC, HANDLER, "mepc of ecall");
     csr_expect(ADDR_MTVAL, 32'd0, "mtval of ecall");
-    lsu.w_exc = '0;
+    lsu.w_exc          = '0;
 
     packet             = nop_packet(model_pc);
     packet.compressed  = 1'b1;
@@ -359,10 +363,10 @@ module tb_wb_commit;
     expect_trap(packet, EXC_BREAKPOINT, packet.pc, "c.ebreak");
 
     // Write to a read-only CSR and an unknown address
-    expect_trap(csr_packet(model_pc, ADDR_MHARTID, CSR_RW, 5'd2, 32'd0, 5'd1), EXC_ILLEGAL,
-                {ADDR_MHARTID, 5'd2, 1'b0, CSR_RW, 5'd1, 7'b1110011}, "write to mhartid");
-    expect_trap(csr_packet(model_pc, 12'h7FF, CSR_RS, 5'd0, 32'd0, 5'd1), EXC_ILLEGAL,
-                {12'h7FF, 5'd0, 1'b0, CSR_RS, 5'd1, 7'b1110011}, "unknown CSR");
+    expect_trap(csr_packet(model_pc, ADDR_MHARTID, CSR_RW, 5'd2, 32'd0, 5'd1), EXC_ILLEGAL, {
+                ADDR_MHARTID, 5'd2, 1'b0, CSR_RW, 5'd1, 7'b1110011}, "write to mhartid");
+    expect_trap(csr_packet(model_pc, 12'h7FF, CSR_RS, 5'd0, 32'd0, 5'd1), EXC_ILLEGAL, {
+                12'h7FF, 5'd0, 1'b0, CSR_RS, 5'd1, 7'b1110011}, "unknown CSR");
     csr_expect(ADDR_MTVAL, {12'h7FF, 5'd0, 1'b0, CSR_RS, 5'd1, 7'b1110011}, "mtval holds bits");
 
     // Misaligned store recorded by M
@@ -399,8 +403,8 @@ module tb_wb_commit;
     present(1'b0, nop_packet(model_pc));
     expect_true(pmp.fetch_priv == PRIV_U && pmp.data_priv == PRIV_U, "U mode after mret");
 
-    expect_trap(csr_packet(model_pc, ADDR_MSTATUS, CSR_RS, 5'd0, 32'd0, 5'd1), EXC_ILLEGAL,
-                {ADDR_MSTATUS, 5'd0, 1'b0, CSR_RS, 5'd1, 7'b1110011}, "mstatus from U mode");
+    expect_trap(csr_packet(model_pc, ADDR_MSTATUS, CSR_RS, 5'd0, 32'd0, 5'd1), EXC_ILLEGAL, {
+                ADDR_MSTATUS, 5'd0, 1'b0, CSR_RS, 5'd1, 7'b1110011}, "mstatus from U mode");
     csr_expect(ADDR_MCAUSE, 32'd2, "back in M mode");
 
     packet            = nop_packet(model_pc);
@@ -480,7 +484,7 @@ module tb_wb_commit;
     ckpt.target.pc    = 32'h1000_0040;
     ckpt.target.priv  = PRIV_M;
     ckpt.target.mtvec = HANDLER;
-    packet = csr_packet(model_pc, ADDR_PMPADDR0, CSR_RW, 5'd1, 32'h0800_0000, 5'd0);
+    packet            = csr_packet(model_pc, ADDR_PMPADDR0, CSR_RW, 5'd1, 32'h0800_0000, 5'd0);
     present(1'b1, packet);
     expect_true(trace.commit, "second PMP write commits");
     model_pc = packet.npc;
@@ -495,9 +499,10 @@ module tb_wb_commit;
     #1;
     expect_true(trace.rollback && redirect && redirect_pc == 32'h1000_0040 && !trace.commit,
                 "rollback redirects to the target");
-    expect_true(event_report.valid && event_report.err_class == ERR_ROLLED_BACK
+    expect_true(
+        event_report.valid && event_report.err_class == ERR_ROLLED_BACK
                 && event_report.unit == UNIT_DECODE && event_report.addr == packet.pc,
-                "register file rollback reported under decode with its PC");
+        "register file rollback reported under decode with its PC");
     model_pc = 32'h1000_0040;
     settle();
     ckpt.quiesced = 1'b1;
@@ -564,14 +569,105 @@ module tb_wb_commit;
     present(1'b1, packet);
     expect_true(trace.rollback && redirect && redirect_pc == 32'h1000_0080 && !trace.commit,
                 "rollback goes ahead under quiesce");
-    expect_true(event_report.valid && event_report.err_class == ERR_ROLLED_BACK
+    expect_true(
+        event_report.valid && event_report.err_class == ERR_ROLLED_BACK
                 && event_report.unit == UNIT_LSU && event_report.addr == 32'h2000_0124,
-                "DTCM rollback reported under the LSU with the load address");
+        "DTCM rollback reported under the LSU with the load address");
     model_pc = 32'h1000_0080;
     settle();
     quiesce = 1'b0;
     present(1'b0, nop_packet(model_pc));
     expect_true(!event_report.valid, "one report per rollback");
+  endtask
+
+  // ROLLBACK SOURCES
+  // A journal rollback comes from a register of the checkpoint unit and can
+  // meet an instruction that is about to commit. The target is whatever the
+  // checkpoint unit shows in the rollback cycle, which is the interval that
+  // commits in that very cycle when W requests at its end entry. A device
+  // return in a rollback cycle still writes the register file, because the
+  // restore copy skips that register.
+  function automatic snapshot_t target_at(input word_t pc, input word_t scratch);
+    snapshot_t value;
+    value          = '0;
+    value.pc       = pc;
+    value.priv     = PRIV_M;
+    value.mtvec    = HANDLER;
+    value.mscratch = scratch;
+    return value;
+  endfunction
+
+  task automatic rollback_sources();
+    exec_pkt_t packet;
+
+    // Decode-ahead rollback from the journal kills a ready commit
+    ckpt.target = target_at(32'h1000_0100, 32'h5a5a_0001);
+    packet = alu_packet(model_pc, 5'd8, 32'h0808_0808);
+    m_valid = 1'b1;
+    m_packet = packet;
+    @(posedge clk);
+    #1;
+    m_valid = 1'b0;
+    journal_rollback = 1'b1;
+    #1;
+    expect_true(trace.rollback && redirect && redirect_pc == 32'h1000_0100,
+                "journal rollback redirects to the target");
+    expect_true(!trace.commit && !ckpt.commit && !rf.wen && !lsu.w_commit,
+                "journal rollback kills the instruction ready to commit");
+    expect_true(!event_report.valid, "journal rollback not reported by writeback");
+    model_pc = 32'h1000_0100;
+    settle();
+    journal_rollback = 1'b0;
+    #1;
+    csr_expect(ADDR_MSCRATCH, 32'h5a5a_0001, "journal rollback restores the target CSRs");
+
+    // W request in the cycle the closed interval commits: the target shown
+    // in that cycle is taken
+    packet = alu_packet(model_pc, 5'd9, 32'h0909_0909);
+    packet.rf_uncorr = 1'b1;
+    ckpt.target = target_at(32'h1000_0140, 32'h5a5a_0002);
+    present(1'b1, packet);
+    expect_true(
+        trace.rollback && redirect_pc == 32'h1000_0140 && trace.rollback_pc == 32'h1000_0140,
+        "request at an end entry takes the interval committing now");
+    model_pc = 32'h1000_0140;
+    settle();
+    ckpt.target = target_at(32'h1000_0180, 32'h5a5a_0003);
+    csr_expect(ADDR_MSCRATCH, 32'h5a5a_0002, "target of the rollback cycle restored");
+
+    // W request in the cycle after: the new target is taken
+    packet = alu_packet(model_pc, 5'd9, 32'h0909_0909);
+    packet.rf_uncorr = 1'b1;
+    present(1'b1, packet);
+    expect_true(trace.rollback && redirect_pc == 32'h1000_0180,
+                "request after the release takes the committed interval");
+    model_pc = 32'h1000_0180;
+    settle();
+    csr_expect(ADDR_MSCRATCH, 32'h5a5a_0003, "committed target restored");
+
+    // Device load data returning in a rollback cycle is still written
+    packet = alu_packet(model_pc, 5'd10, 32'h0a0a_0a0a);
+    packet.rf_uncorr = 1'b1;
+    ckpt.target = target_at(32'h1000_01c0, 32'h5a5a_0004);
+    m_valid = 1'b1;
+    m_packet = packet;
+    @(posedge clk);
+    #1;
+    m_valid = 1'b0;
+    lsu.dev_ret_valid = 1'b1;
+    lsu.dev_ret_rd = 5'd11;
+    lsu.dev_ret_data = 32'hd00d_0011;
+    #1;
+    expect_true(trace.rollback && rf.wen && rf.waddr == 5'd11 && rf.wdata == 32'hd00d_0011,
+                "device return in the rollback cycle writes the register file");
+    model_pc = 32'h1000_01c0;
+    settle();
+    lsu.dev_ret_valid = 1'b0;
+    #1;
+    present(1'b1, alu_packet(model_pc, 5'd1, 32'd1));
+    expect_true(trace.commit && trace.pc == 32'h1000_01c0, "commits resume at the target");
+    model_pc = model_pc + 4;
+    settle();
   endtask
 
   initial begin
@@ -585,6 +681,7 @@ module tb_wb_commit;
     privilege();
     pmp_write();
     quiesce_hold();
+    rollback_sources();
     if (errors == 0 && checks > 50) begin
       $display("PASS tb_wb_commit: %0d checks", checks);
     end else begin

@@ -419,7 +419,9 @@ Formal proofs
   the writeback rules: no commit while ``journal_full``, ``rollback`` or
   ``restore_busy`` is high, a device load only while ``quiesced`` with no
   reserved slot, no ``rollback_req`` while ``restore_busy`` is high and
-  ``dev_ret_valid`` only while the data is owed. SymbiYosys proves by
+  ``dev_ret_valid`` only while the data is owed. It flips no journal bit, so
+  every rollback in it comes from ``rollback_req``, and the journal rollback
+  shares the rest of that path. SymbiYosys proves by
   k-induction (depth 4) that after every rollback ``restore_busy`` is high in
   exactly the next 32 cycles, ``rf.restore_addr`` counts from 0 to 31,
   ``rf.restore_en`` is high in each of them except for the skipped device
@@ -428,7 +430,7 @@ Formal proofs
   with it: the journal and the slot hold at most the kept device load entry
   during the copy, the open interval is empty then, a reserved entry belongs
   to a closed device load interval and sits at the journal head or in the
-  slot, an uncorrectable slot neither writes nor releases, the fill never
+  slot, every entry in use decodes without a double-bit error, the fill never
   exceeds 8, ``head_sel_q`` is ``head_q`` decoded and ``restore_sel_q`` is
   ``{select_q[restore_index_q], restore_index_q}`` decoded. The same proof
   shows that ``port_q`` equals the decisions in ``slot_q`` and that

@@ -128,6 +128,15 @@ module gs_checkpoint_fv
 
   assign youngest = dut.head_q + 3'(dut.fill_q) - 3'd1;
 
+  // The harness flips no journal bit, so every entry in use decodes clean and
+  // the slot never holds an uncorrectable entry
+  for (genvar entry = 0; entry < 8; entry++) begin : g_clean_entry
+    always @(*)
+      if (checked && (4'(3'(entry - dut.head_q)) < dut.fill_q))
+        assert (!dut.entry_double[entry]);
+  end
+  always @(*) if (checked) assert (!dut.slot_q.rollback && !dut.slot_q.fatal);
+
   always @(*) if (checked) assert (dut.closed_q == (held_end != '0 || dut.slot_q.ends));
   always @(*) if (checked) assert ((held_end & (held_end - 1'b1)) == '0);
   always @(*) if (checked && dut.slot_q.ends) assert (held_end == '0);

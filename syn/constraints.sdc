@@ -305,11 +305,6 @@ if {[current_design] eq "gs_execute"} {
 #   the capture register of gs_checkpoint (make pnr-sta UNIT=gs_checkpoint).
 # - The quiesce request of gs_safety (330.6 ps), which gs_core passes on
 #   without logic. gs_lsu and gs_checkpoint take the same split.
-# ckpt.rollback keeps the block budget, because gs_checkpoint forms it from
-# the decoded journal head within the cycle. Note that the two sides of that
-# budget do not meet. The port arrives at 1049.3 ps in the synthesized
-# gs_checkpoint (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth), while
-# gs_writeback is timed with it at 941.2 ps.
 set wb_packet_share [expr {331.1 + 200}]
 set lsu_w_share [expr {542.6 + 100}]
 set ckpt_status_share [expr {302.3 + 100}]
@@ -343,6 +338,39 @@ if {[current_design] eq "gs_checkpoint"} {
 }
 if {[current_design] eq "gs_safety"} {
   set_output_delay -clock clk_ports -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
+}
+
+# CHECKPOINT ROLLBACK
+# gs_writeback raises ckpt.rollback_req from its voted W flags, and
+# gs_checkpoint ORs it with the rollback bit of its drain slot register into
+# ckpt.rollback and ckpt.discard, which gs_writeback fans out into its commit,
+# stall and redirect, and gs_decode and gs_lsu into their flushes, within the
+# same cycle. The journal decode sits a cycle earlier, in front of the slot
+# register, so only the request and one gate lie ahead of the port.
+# - ckpt.rollback_req leaves gs_writeback at 181.0 ps (make
+#   pnr-ports UNIT=gs_writeback PNR_STAGE=synth), plus 100 ps for its
+#   placement.
+# - gs_checkpoint passes it on to ckpt.rollback and ckpt.discard in 56.5 ps
+#   (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth, with the request at
+#   the block budget), plus another 100 ps for its placement.
+# ckpt.release_valid, ckpt.release_seq and ckpt.dev_slot_committed leave
+# registers of gs_checkpoint and keep the block budget.
+set rollback_req_share [expr {181.0 + 100}]
+set rollback_share [expr {$rollback_req_share + 56.5 + 100}]
+if {[current_design] eq "gs_writeback"} {
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $rollback_req_share}] [get_ports {ckpt.rollback_req}]
+  set_input_delay -clock clk_ports -max $rollback_share [get_ports {ckpt.rollback}]
+}
+if {[current_design] eq "gs_checkpoint"} {
+  set_input_delay -clock clk_ports -max $rollback_req_share [get_ports {ckpt.rollback_req}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $rollback_share}] \
+      [get_ports {ckpt.rollback ckpt.discard}]
+}
+if {[current_design] eq "gs_decode"} {
+  set_input_delay -clock clk_ports -max $rollback_share [get_ports {ckpt.rollback}]
+}
+if {[current_design] eq "gs_lsu"} {
+  set_input_delay -clock clk_ports -max $rollback_share [get_ports {ckpt.rollback ckpt.discard}]
 }
 
 # PACKET LEAVING M

@@ -466,3 +466,11 @@ budgets the same netlist meets every path, with a worst slack of 76.9 ps.
 ``ckpt.arch_state`` is the state after the last event, formed from the event
 register, the state register and the rollback target, so the rollback select
 and the ``minstret`` increment sit in front of the port.
+
+The rollback request leaves the W flags at 181.0 ps, and the checkpoint unit
+passes it on to ``ckpt.rollback`` through one gate, because its journal
+decode sits a cycle earlier. With the budgets of that split (the request by
+281.0 ps, ``ckpt.rollback`` at 437.5 ps) the same netlist keeps 1237.8 ps
+on its worst path from ``ckpt.rollback`` (``make pnr-sta
+UNIT=gs_writeback``), and the rest of the unit is unchanged, with a worst
+slack of 76.9 ps from ``irq_i`` to ``rf.wdata``.

@@ -200,6 +200,35 @@ every rollback takes 33 cycles including the rollback cycle, and decode may
 issue in cycle *t+33*. No rollback request may arrive while ``restore_busy`` is
 high.
 
+Timing of the rollback port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures come from the synthesized netlist at the slow corner, before
+placement, counted from the port clock (``make pnr-synth UNIT=gs_checkpoint``,
+then ``make pnr-sta UNIT=gs_checkpoint`` with the current SDC).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - arrival (ps)
+     - required (ps)
+     - latest path
+   * - ``ckpt.rollback``
+     - 337.5
+     - 437.5
+     - ``ckpt.rollback_req`` at its budget of 281.0 ps, then one gate
+   * - ``ckpt.rollback`` from the slot
+     - 194.3
+     - 437.5
+     - ``port_q``
+   * - ``ckpt.release_valid``
+     - 135.5
+     - 1411.8
+     - ``port_q``
+
+The worst slack of the unit is 91.0 ps, on ``ckpt.quiesced``.
+
 Error reports and the fatal bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -10,7 +10,9 @@ early_request: depth 40
 early_request: expect fail
 
 [engines]
-smtbmc yices
+# Bitwuzla closes the induction in under a minute. Yices found no proof in
+# 40 minutes once the drain slot registers were part of the state.
+smtbmc bitwuzla
 
 [script]
 prove: read_slang gs_pkg.sv gs_ckpt_if.sv gs_rf_if.sv gs_tmr_reg.sv gs_secded_enc.sv gs_secded_dec.sv gs_checkpoint_interval.sv gs_checkpoint.sv gs_checkpoint_fv.sv --top gs_checkpoint_fv

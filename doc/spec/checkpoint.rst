@@ -194,10 +194,9 @@ register gets the returned value from the writeback stage instead, and a
 younger write to it waits on the scoreboard until the entry is applied. A
 copy step that reads the register in the cycle its entry is applied is
 skipped as well, because the bank is written at the end of that cycle. The
-data comes
-from the committed bank, corrected in line. The copy never waits for AXI, so
-every rollback takes 33 cycles including the rollback cycle, and decode may
-issue in cycle *t+33*. No rollback request may arrive while ``restore_busy`` is
+data comes from the committed bank, corrected in line. The copy never waits
+for AXI, so every rollback takes 33 cycles including the rollback cycle, and
+decode may issue in cycle *t+33*. No rollback request may arrive while ``restore_busy`` is
 high.
 
 Timing of the rollback port

@@ -281,9 +281,9 @@ if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
 # arrival in the synthesized gs_lsu (make pnr-ports UNIT=gs_lsu
 # PNR_STAGE=synth, with the TCM read data at its split above) plus 100 ps for
 # its placement, and gs_execute takes the same split. lsu.m_region leaves a
-# voted register at 149.3 ps. The valid bit of lsu.m_exc (1550.0 ps) and
-# lsu.m_dtcm_uncorr (1505.9 ps) wait for the double-error flag of the DTCM
-# read.
+# voted register at 187.4 ps (149.3 ps when measured for this budget). The
+# valid bit of lsu.m_exc (1652.5 ps) and lsu.m_dtcm_uncorr (1652.3 ps) wait
+# for the double-error flag of the DTCM read.
 # The load data (lsu.m_load_data) and its select (lsu.m_data_ready) end in the
 # M-to-W register too, because a DTCM load is no longer forwarded from M into
 # gs_decode. Its consumer takes the value from that register in X. They take
@@ -409,10 +409,8 @@ if {[current_design] eq "gs_lsu"} {
 # bits from lsu.m_region, 276.1 ps at most in its synthesized netlist (make
 # pnr-ports UNIT=gs_execute PNR_STAGE=synth, with the M flags at their split
 # above), and the packet takes that figure plus 100 ps. The exception valid
-# bit and dtcm_uncorr follow the late M flags of gs_lsu through at most two
-# gates of gs_execute (1676.8 ps) and take that figure plus 100 ps, which
-# leaves gs_writeback 349.1 ps before placement (make pnr-ports
-# UNIT=gs_writeback PNR_STAGE=synth). wb.m_take follows pipe.hold_w through
+# bit and dtcm_uncorr follow the late M flags of gs_lsu through gs_execute
+# (1786.9 ps) and take that figure plus 100 ps. wb.m_take follows pipe.hold_w through
 # gs_execute (1500.8 ps) and also takes 100 ps more.
 # The result, the exception cause and the exception value have no load in
 # gs_writeback, and the load data and the exception select reach them late, so

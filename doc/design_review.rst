@@ -9,7 +9,9 @@ case yet. Rows 16 to 18 come from a second reading of the plan. Rows 19 to 27 ar
 cases where requests meet on the state of the timebase, the scrubber and the
 safety manager, worked through when those units were designed. The plan held
 for each of them, and the row names the rule that decides the outcome. Row 28
-was found later, in the RTL, and rows 29 to 32 in the built design.
+was found later, in the RTL, and rows 29 to 32 in the built design. Rows 33
+to 38 come from the review of the timing redesign, after synthesis and layout
+of the units showed two paths that no split of the cycle between units closes.
 
 .. list-table::
    :header-rows: 1
@@ -249,3 +251,64 @@ was found later, in the RTL, and rows 29 to 32 in the built design.
      - decode raises no exception of its own for a packet with ``itcm_fatal``,
        and the decode checker asserts it
      - ``test-top-itcm-fatal-mtval``
+   * - 33
+     - a DTCM load in M forwards into the operand select of D: the macro read,
+       SEC-DED correction, store buffer merge and alignment leave too little of
+       the cycle for ``gs_execute`` and ``gs_decode``, and ``gs_lsu`` misses
+       before placement on ``lsu.m_load_data``
+     - high
+     - DTCM load data reaches the X operands from the result of the packet
+       entering the M-to-W register, kept in a voted copy of that field while
+       X holds, and load-use stays one bubble for every consumer
+     - ``make pnr-sta`` of ``gs_lsu``, ``gs_execute`` and ``gs_decode``,
+       ``test-top-load-use``, ``test-decode``, ``test-execute``
+   * - 34
+     - ``ckpt.rollback`` is formed in the cycle from the decoded journal head
+       and leaves ``gs_checkpoint`` at about 1,049 ps, after the writeback
+       stage needs it for the flush of every stage
+     - high
+     - the drain decodes its head into a voted slot register a cycle ahead,
+       and the rollback, discard and release decisions leave the unit from
+       voted registers
+     - ``make pnr-sta`` of ``gs_checkpoint`` and ``gs_writeback``,
+       ``test-checkpoint``, ``test-top-journal-positions``,
+       ``test-top-restore-time``
+   * - 35
+     - device load waiting in W, DTCM load L in M, marked consumer C in D: W
+       holds, C enters the empty X while L is still in M and takes the device
+       load's packet from the M-to-W register
+     - high
+     - D issues a marked consumer only in a cycle in which M passes its load
+       to W, and the execute checker asserts that X takes the bypass only from
+       its producer
+     - ``test-decode`` (wait while M or W holds with X empty),
+       ``test-top-load-use`` (device load, full store buffer, full journal and
+       PMP write ahead of the load)
+   * - 36
+     - interval k ends with a device store, and its end marker has been decoded
+       clean when W requests a rollback for the first instruction of k+1: the
+       target is still k-1 while the bank has flipped to k, so k runs again and
+       the device store appears twice
+     - high
+     - a closed interval commits in the cycle its clean end entry is in the
+       slot, and a rollback requested in that cycle takes it as the target
+       with its release standing
+     - ``make model``, ``test-checkpoint`` (``end-decode-rollback``),
+       ``test-writeback``, ``test-top-end-marker``,
+       ``test-top-end-marker-target``
+   * - 37
+     - a device load's data has returned and its journal slot is filled but
+       not yet in the bank: a rollback to its interval copies the stale bank
+       word over the returned value, and clearing the decoded-ahead slot loses
+       it
+     - high
+     - the restore skips that register until its entry has been applied, and
+       a rollback never drops an issued device load's entry in the decode
+       stage or the slot
+     - ``make model``, ``test-writeback``, ``test-top-device-return``
+   * - 38
+     - ``lw a1; lw a2; add a3,a1,a2``: the plan's wording excluded DTCM load
+       data from forwarding at W as well
+     - low
+     - only forwarding from M is excluded, and W forwards every result
+     - ``test-decode``, ``test-top-load-use``

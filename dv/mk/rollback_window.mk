@@ -14,4 +14,3 @@ $(ROLLBACK_WINDOW_TESTS): test-top-%: $$(HARNESS_BIN) $$(MODEL_BIN) $$(ROLLBACK_
 	    --nm $(RV_PREFIX)nm --out $(ROLLBACK_WINDOW_RUNS)/$* --seed $* --latency 12:12 --max-cycles 60000 --jobs $(JOBS)
 
 TOP_TESTS += $(ROLLBACK_WINDOW_TESTS)
-KNOWN_ISSUE_TESTS += test-top-end-marker-target

@@ -2589,19 +2589,24 @@ BANK_CHECK_UPSET = 40  # cycles from the replay's first commit to the upset of t
 DEVICE_LOAD_RD = 12  # a2
 JOURNAL_SLOTS, RETURN_PROBE_LATENCY = 8, 16
 
-# Checkpoint specification, "Intervals" and "Journal and drain": the device
-# store closes its interval into an empty journal, so the end marker drains
-# in the next cycle. "Rollback and restore": the rollback starts in the cycle
-# W requests it, the copy takes 33 cycles with the rollback cycle, decode
-# issues in the last of them and a plain instruction commits three stages
-# later. A journal entry written at an edge into an empty journal drains, and
-# rolls back, in the cycle after that edge.
-END_MARKER_DRAIN, REQUEST_TO_ROLLBACK, JOURNAL_TO_ROLLBACK = 1, 0, 1
+# Checkpoint specification, "Journal and drain": the device store closes its
+# interval into an empty journal, so its end entry is decoded in the next
+# cycle and sits in the slot in the cycle after. "A closed interval commits in
+# the cycle its clean end entry is in the slot", and a request in the decode
+# cycle drops it. An entry written in cycle w is first present in w+1 and,
+# written into an empty journal with an error, rolls back in w+2. Any other
+# journal error rolls back 1 to 8 cycles after it is first present.
+# "Rollback and restore": the rollback starts in the cycle W requests it, the
+# copy takes 33 cycles with the rollback cycle, decode issues in the last of
+# them and a plain instruction commits three stages later.
+END_MARKER_DECODE, END_MARKER_SLOT = 1, 2
+REQUEST_TO_ROLLBACK, JOURNAL_TO_ROLLBACK = 0, 2
+JOURNAL_LATENCY = range(1, 9)
 
-# Checkpoint specification, "Device loads": the drain takes a filled device
-# load entry into the bank in the cycle after devret at the earliest, and it
-# waits at that entry, so no later.
-BANK_WRITE_AFTER_DEVRET = 1
+# "Device loads": a filled device load entry is decoded in the cycle after
+# devret at the earliest and applied, with its bank write, in the cycle
+# after that. The decode stage waits at that entry, so no later.
+BANK_WRITE_AFTER_DEVRET = 2
 RESTORE_CYCLES, DECODE_TO_COMMIT = 33, 3
 FIRST_COMMIT = RESTORE_CYCLES + DECODE_TO_COMMIT
 RESTORE_LIMIT = 128
@@ -2687,6 +2692,12 @@ def journal_positions(args, tally, label, commits):
             if rollback - injected[0]["cycle"] != JOURNAL_TO_ROLLBACK:
                 problems.append(f"rollback {rollback - injected[0]['cycle']} cycles after the upset edge, expected "
                                 f"{JOURNAL_TO_ROLLBACK}")
+
+        # The error is first present in the cycle after the upset edge
+        if name.startswith(("end_marker", "around")) and rollback is not None and injected and \
+                rollback - injected[0]["cycle"] - 1 not in JOURNAL_LATENCY:
+            problems.append(f"rollback {rollback - injected[0]['cycle'] - 1} cycles after the error is first "
+                            f"present, expected {JOURNAL_LATENCY.start} to {JOURNAL_LATENCY.stop - 1}")
         if name.startswith("behind"):
             returned = next((e["cycle"] for e in events if e["kind"] == "devret"), None)
             behind[name] = slot
@@ -2696,6 +2707,8 @@ def journal_positions(args, tally, label, commits):
                 problems.append(f"rollback to 0x{target:08x}, expected the device load's interval at "
                                 f"0x{after_load:08x}")
         where = f"slot {slot}, rollback at {rollback} to 0x{target:08x}" if rollback else f"slot {slot}, no rollback"
+        if rollback and injected:
+            where += f", {rollback - injected[0]['cycle']} cycles after the upset edge"
         tally(f"journal-{name}", problems, where)
     tally("journal-slots-at-head", [f"slots {sorted(set(range(JOURNAL_SLOTS)) - slots)} never hit at the head"]
           if slots != set(range(JOURNAL_SLOTS)) else [], f"slots {sorted(slots)}")
@@ -2711,9 +2724,9 @@ def journal_positions(args, tally, label, commits):
             lambda folder: model_problems(args.elf, folder))
 
 
-def reader_cases(args, label, commits, drain_offsets=None):
+def reader_cases(args, label, commits, slot_offsets=None):
     """The device store's commit cycle and one case a reader of the window, for the readers whose rollback at W
-    falls at the given offsets from the end marker drain"""
+    falls at the given offsets from the cycle the end entry is in the slot"""
     store = next(e["cycle"] for e in commits if int(e["pc"], 16) == label["device_store"])
     readers = commits_between(commits, label["readers_before"], label["readers_after"] + 2 * len(AFTER_STORE))
     registers = BEFORE_STORE + (STORE_DATA,) + AFTER_STORE
@@ -2724,7 +2737,7 @@ def reader_cases(args, label, commits, drain_offsets=None):
     cases = [(reader, (f"x{register}_at_{reader['cycle'] - store:+d}",
                        double(reader["cycle"] - 8, REGFILE.format(register)), args.latency))
              for register, reader in zip(registers, readers)
-             if drain_offsets is None or reader["cycle"] - store - END_MARKER_DRAIN in drain_offsets]
+             if slot_offsets is None or reader["cycle"] - store - END_MARKER_SLOT in slot_offsets]
     return store, cases, []
 
 
@@ -2744,15 +2757,16 @@ def end_marker(args, tally, label, commits):
             problems.append(f"rollback at {rollback}, expected {REQUEST_TO_ROLLBACK} cycles after the reader reaches W "
                             f"in {reader['cycle']}")
         if rollback is not None:
-            offsets.add(rollback - store - END_MARKER_DRAIN)
+            offsets.add(rollback - store - END_MARKER_SLOT)
         replayed = rollback is not None and device_store_replayed(events, label, rollback)
         tally(f"end-marker-{os.path.basename(folder)}", problems,
-              f"rollback {rollback - store - END_MARKER_DRAIN:+d} from the end marker drain, to 0x{target:08x}, "
+              f"rollback {rollback - store - END_MARKER_SLOT:+d} from the end entry in the slot, to 0x{target:08x}, "
               f"device store {'replayed' if replayed else 'released'}" if rollback else "no rollback")
-    wanted = set(range(-2, 4))
+    # From two cycles before the decode of the end entry to three after the slot
+    wanted = set(range(END_MARKER_DECODE - END_MARKER_SLOT - 2, 4))
     missing = sorted(wanted - offsets)
-    tally("end-marker-window", [f"no rollback at {missing} from the drain"] if missing else [],
-          f"offsets from the drain {sorted(offsets)}")
+    tally("end-marker-window", [f"no rollback at {missing} from the slot cycle"] if missing else [],
+          f"offsets from the slot cycle {sorted(offsets)}")
 
     # PLANTED CONTROL
     def store_twice(lines):
@@ -2766,10 +2780,10 @@ def end_marker(args, tally, label, commits):
 
 
 def end_marker_target(args, tally, label, commits):
-    """The plan's rule in "Checkpoints and ordering": once the end marker has been decoded clean, a rollback that W
-    requests takes its interval as the target and the device store's release stands. A request before that cycle
-    drops the interval, so the store is replayed."""
-    store, cases, problems = reader_cases(args, label, commits, range(-2, 4))
+    """Checkpoint specification, "Rollback and restore": a closed interval commits in the cycle its clean end entry
+    is in the slot, so a rollback that W requests in that cycle or later takes it as the target and the device
+    store's release stands. A request in the decode cycle or before drops the interval, so the store is replayed."""
+    store, cases, problems = reader_cases(args, label, commits, range(END_MARKER_DECODE - END_MARKER_SLOT - 2, 4))
     if problems:
         return tally("end-marker-target readers", problems, "")
 
@@ -2778,7 +2792,7 @@ def end_marker_target(args, tally, label, commits):
         rollback, target = rollback_of(events)
         if rollback is None:
             return ["no rollback"]
-        committed = rollback >= store + END_MARKER_DRAIN
+        committed = rollback >= store + END_MARKER_SLOT
         replayed = device_store_replayed(events, label, rollback)
         problems = []
         if committed != (target > label["device_store"]):
@@ -2793,7 +2807,7 @@ def end_marker_target(args, tally, label, commits):
         rollback, target = rollback_of(events)
         problems += target_problems(folder)
         tally(f"end-marker-target-{os.path.basename(folder)}", problems,
-              f"rollback {rollback - store - END_MARKER_DRAIN:+d} from the end marker decode, to 0x{target:08x}"
+              f"rollback {rollback - store - END_MARKER_SLOT:+d} from the end entry in the slot, to 0x{target:08x}"
               if rollback else "no rollback")
 
     # PLANTED CONTROL
@@ -2910,8 +2924,8 @@ def restore_time(args, tally, label, commits):
              ("journal_behind_device_load", double(fill[3]["cycle"] - 1, JOURNAL), args.latency),
              ("regfile_before_store", double(before["cycle"] - 8, REGFILE.format(BEFORE_STORE[-1])), args.latency),
              ("regfile_device_store", double(store["cycle"] - 8, REGFILE.format(STORE_DATA)), args.latency),
-             ("regfile_in_drain", double(after[0]["cycle"] - 8, REGFILE.format(AFTER_STORE[0])), args.latency),
-             ("regfile_after_drain", double(after[1]["cycle"] - 8, REGFILE.format(AFTER_STORE[1])), args.latency),
+             ("regfile_end_decode", double(after[0]["cycle"] - 8, REGFILE.format(AFTER_STORE[0])), args.latency),
+             ("regfile_end_slot", double(after[1]["cycle"] - 8, REGFILE.format(AFTER_STORE[1])), args.latency),
              ("device_load_kept", double(stream[0]["cycle"], REGFILE.format(WAITING_DATA)),
               f"{RETURN_PROBE_LATENCY}:{RETURN_PROBE_LATENCY}")]
     times = set()

@@ -47,6 +47,10 @@ poison_load:
     addi    s4, s4, 0x123
     addi    s1, s1, 4
     addi    s2, s2, -1
+
+    # The nop sets the loop length so that the rollbacks of the sweep meet
+    # the read, merge and write cycles of the drains
+    nop
     bnez    s2, loop
 
     # SIGNATURE

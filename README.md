@@ -380,15 +380,6 @@ with ideal clocks.
   its internal signals. The restore proof shows they are equal under the
   rule that the writeback stage never requests a rollback during a restore,
   which only the checker and the proof's assumption cover.
-- `test-top-end-marker-target` fails and is run as a known issue. A
-  rollback that W requests in the cycle after a device store commits into an
-  empty journal, the cycle in which the checkpoint specification drains the
-  store's end marker, takes the interval before it as the target and replays
-  the store, while the plan counts an interval as committed from the cycle
-  its end marker is decoded clean, so its release should stand. The store
-  still reaches AXI exactly once. The checkpoint specification does not yet
-  state in which cycle the drain that decodes its head a cycle ahead counts
-  an end marker as decoded, and the test takes the drain cycle.
 - `make ckpt-split-equiv` was retired. It compared the checkpoint unit with
   the unit as one module before its split, and the journal select rework
   changed its registers and journal fields by design, so the two can no

@@ -322,10 +322,12 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        across a window write
    * - ``test-top-rollback-drain``
      - ``rollback_drain.S`` with a double-bit error in the word of one of 20
-       loads, present only while that load reads it, so that the rollbacks
-       meet sub-word drains in their read, merge and write cycles
+       loads, present only while that load reads it. The loop takes 25
+       instructions, so that the rollbacks meet sub-word drains in their
+       read, merge and write cycles
      - every run rolls back once, matches Spike and the model, and writes
-       exactly the kept stores to the DTCM
+       exactly the kept stores to the DTCM, and the rollbacks meet each of
+       the three cycles
    * - ``test-top-load-use``
      - ``dv/tests/cases/load_use/load_use.S`` at AXI latencies 0, 0 to 6,
        4 to 30 and 30 to 40. Byte, halfword and word loads, signed and
@@ -358,11 +360,12 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        error in the journal entry written next: eight entries of a run of
        register writes, each at the head of an empty journal, the seven
        entries that fill the journal behind a device load slot while the read
-       is owed, the end entry of a device store interval and the entries that
-       drain in the two cycles before and the three after it
+       is owed, the end entry of a device store interval and the entries
+       written two commits before and three after it
      - every run rolls back once, matches Spike and the model, and makes
        each device access exactly once. The head cases hit all eight slots
-       and roll back in the cycle after the upset edge, and the seven cases
+       and roll back two cycles after the upset edge, the end entry cases
+       1 to 8 cycles after the error is first present, and the seven cases
        behind the device load hit seven slots and roll back to the device
        load's interval. A copy of a run without its upsets must be rejected
        by the model
@@ -370,19 +373,21 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - the same program with a double-bit error in the register read by one
        instruction, swept over the thirteen commits around the device store
        that ends an interval, so that W requests the rollback in each cycle
-       from five before to seven after the end marker drain
+       from six before to six after the cycle the end entry is in the slot
      - every run rolls back in the cycle its reader reaches W, matches Spike
        and the model, and writes the device store to AXI exactly once, and
-       the rollbacks cover every cycle from two before the drain to three
-       after. A copy with the device store written twice must be caught
+       the rollbacks cover every cycle from two before the decode of the end
+       entry to three after the slot cycle. A copy with the device store
+       written twice must be caught
    * - ``test-top-end-marker-target``
-     - the six runs of ``test-top-end-marker`` whose rollback falls from two
-       cycles before the end marker drain to three after it
-     - a rollback before the drain cycle takes a target before the device
-       store, which is replayed, and one in the drain cycle or later takes a
-       target after it, whose release stands (the rule of the plan for an
-       end marker decoded clean). A copy in which the store's replay is
-       missing must be caught
+     - the seven runs of ``test-top-end-marker`` whose rollback falls from two
+       cycles before the decode of the end entry to three after the slot
+       cycle
+     - a rollback up to the decode cycle takes a target before the device
+       store, which is replayed, and one in the slot cycle or later takes a
+       target after it, whose release stands, because the interval commits
+       in the cycle its clean end entry is in the slot. A copy in which the
+       store's replay is missing must be caught
    * - ``test-top-device-return``
      - the same program with a double-bit error in the data of the store
        that waits in W behind sixteen held stores while a device read is
@@ -396,7 +401,7 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        device access exactly once, the first reader of the load's register
        after the first restore sees the returned value, and the program
        finds it in the register after the second. The first rollbacks cover
-       every cycle from the return handshake to the bank write one cycle
+       every cycle from the return handshake to the bank write two cycles
        after ``devret``, and each of those finds the buffer full and rolls
        back to the device load's interval. A copy whose reader sees another
        value must be caught
@@ -408,8 +413,17 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - the first commit after every rollback comes 36 cycles after it (the
        33-cycle restore of the checkpoint specification and three stages
        from decode to W), and a journal error in an empty journal rolls back
-       in the cycle after its upset edge. A copy with the rollback moved one
+       two cycles after its upset edge. A copy with the rollback moved one
        cycle earlier must be caught
+
+The rollback window tests follow the two-stage journal drain of the
+checkpoint specification. An interval commits in the cycle its clean end
+entry is in the slot, two cycles after a device store closes it into an
+empty journal, and a request in the decode cycle before drops it. A journal
+error now rolls back one cycle later than with the old drain, and a device
+load entry reaches the bank two cycles after ``devret``. Because the drains
+also start one cycle later against the rollbacks, ``rollback_drain.S`` has
+one more instruction in its loop.
 
 ``check_safety_counts.py`` predicts every event the safety manager takes from
 the run's injection record, its ``error`` events, the watchdog writes and the
@@ -946,12 +960,17 @@ part:
 - The end marker drain and the bank write of a device load entry are not
   visible at the ports either. ``test-top-end-marker`` and
   ``test-top-device-return`` place them by the timing of the checkpoint
-  specification, one cycle after the device store commits into an empty
-  journal and one cycle after ``devret``. They check the outcome (device
+  specification. The end entry is in the slot two cycles after the device
+  store commits into an empty journal, and the bank write comes two cycles
+  after ``devret``. They check the outcome (device
   accesses exactly once, Spike, the model and the returned value), not which
   interval the rollback took as its target. ``test-top-end-marker-target``
-  checks the target and the release, taking the drain cycle as the cycle in
-  which the end marker is decoded.
+  checks the target and the release against the slot cycle.
+- ``check_safety_counts.py`` predicts no report from a journal upset, so a
+  double-bit entry that a rollback drops at its decode is not expected, as
+  the checkpoint specification states. It accepts every checkpoint report
+  once a checkpoint word has been upset, however, so a report of a dropped
+  entry would not be caught at the top level.
 - ``test-top-restore-time`` has no DTCM rollback, whose restore time
   ``test-top-rollback`` measures.
 - Branch target buffer size, counters and return stack depth change timing

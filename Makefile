@@ -14,13 +14,17 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 JOBS      ?= $(shell nproc)
 
+# Under make test the bench builds run side by side on the job server, so
+# each Verilator build of a bench gets one job there
+BENCH_JOBS ?= $(JOBS)
+
 RTL_F     := rtl/gs_subsystem.f
 SIM_F     := rtl/gs_sim.f
 COMMON_F  := rtl/gs_common.f
 TOP       := gs_subsystem
 
 # Verilator options shared by every simulation build
-VSIM      := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
+VSIM      := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(BENCH_JOBS) \
              -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 
 # Each test fragment appends its targets to UNIT_TESTS or TOP_TESTS, and
@@ -43,15 +47,18 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# The unit benches and the harness share no build, so the two streams run
-# side by side. Every test runs to its end after a failure, so that the
-# coverage data of the others is still written.
+# The unit and top-level tests share one job server. The harness build comes
+# first, because every top-level test waits for it, and keeps its own JOBS
+# compilers, so a bench build takes one job slot and one compiler. Every test
+# runs to its end after a failure, so that the coverage data of the others is
+# still written.
 test:
 	@rm -rf $(COVERAGE_DATA) && mkdir -p $(addprefix $(COVERAGE_DATA)/,$(COVERAGE_TESTS))
 	@touch $(COVERAGE_DATA)/started
-	@$(MAKE) --no-print-directory --keep-going COVERAGE=1 unit-tests & unit=$$!; \
-	status=0; $(MAKE) --no-print-directory --keep-going COVERAGE=1 top-tests || status=1; \
-	wait $$unit || status=1; \
+	@status=0; \
+	$(MAKE) --no-print-directory --keep-going --output-sync=target -j $(JOBS) COVERAGE=1 BENCH_JOBS=1 \
+	  $(HARNESS_BIN) top-tests unit-tests \
+	  || status=1; \
 	for known in $(KNOWN_ISSUE_TESTS); do \
 	  $(MAKE) --no-print-directory COVERAGE=1 $$known || echo "KNOWN ISSUE $$known failed, listed in the README"; \
 	done; \
@@ -60,6 +67,8 @@ test:
 unit-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(UNIT_TESTS))
 
 top-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS))
+
+$(TOP_TESTS): | $(SPIKE_PLUGIN)
 
 # Each test writes its coverage files into a folder of its own. A test that
 # another one needs first keeps its own folder.

@@ -9,7 +9,7 @@ COVERAGE_VFLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
 VSIM            += $(COVERAGE_VFLAGS)
 
 # Unit tests of the shared pieces: voted register and SEC-DED code.
-VUNIT := $(VERILATOR) --cc --exe --build --assert -Wall -Wno-fatal -j $(JOBS) -O2 \
+VUNIT := $(VERILATOR) --cc --exe --build --assert -Wall -Wno-fatal -j $(BENCH_JOBS) -O2 \
          -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --x-initial unique --x-assign unique $(COVERAGE_VFLAGS)
 
 .PHONY: test-tmr test-secded
@@ -33,7 +33,7 @@ UNIT_TESTS += test-tmr test-secded
 # MUTATION TABLE
 # Every row runs on a copy of the tree against its unit test, in a build
 # without coverage.
-MUTANT_PARALLEL := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) * 3 / 4 : 1 )))
+MUTANT_PARALLEL := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) * 3 / 4 : $(JOBS) )))
 
 # A row's wall-clock limit covers its bench build on a loaded machine
 MUTANT_TIMEOUT  := 1200

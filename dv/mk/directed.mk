@@ -23,14 +23,35 @@ TOP_TESTS += test-top-directed test-top-workloads
 
 .PHONY: test-top-directed test-model-checks test-top-workloads
 
+# Every case runs in a bash of its own, JOBS at a time, and ends its output
+# with PASS or FAIL and its seed. The outputs are then printed in case order.
+define directed_runs
+@mkdir -p $(2) && rm -f $(2)/*.out
+@printf '%s\n' $(1) | xargs -P $(JOBS) -I{} bash -c 'IFS=: read -r program seed low high <<< "{}"; \
+  run=$(2)/$$seed; ok=1; \
+  { dv/scripts/run_top_test.sh $(BUILD)/harness/obj/gs_harness $(BUILD)/programs/$(3)$$program.elf $$run \
+      +seed=$$seed +axi_latency=$$low:$$high +max_cycles=$(4) || ok=0; \
+    for check in $(DIRECTED_EVENT_CHECKS); do \
+      IFS=: read -r name kind count <<< "$$check"; \
+      [ "$$name" = "$$program" ] || continue; \
+      $(CHECK_EVENTS) $$kind $$run/events.log --min-count $$count || ok=0; \
+    done; \
+    [ $$ok -eq 1 ] && echo "PASS $$seed" || echo "FAIL $$seed"; } > $$run.out 2>&1' || true
+endef
+
+# Prints the outputs of the cases and counts the passes
+define directed_tally
+for case in $(1); do \
+  seed=$$(echo $$case | cut -d: -f2); sed '$$d' $(2)/$$seed.out 2> /dev/null; \
+  if [ "$$(tail -n 1 $(2)/$$seed.out 2> /dev/null)" = "PASS $$seed" ]; then passed=$$((passed + 1)); \
+  else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
+done
+endef
+
 test-top-workloads: $(BUILD)/harness/obj/gs_harness $(BUILD)/model-ref/gs_ref_model programs
+	$(call directed_runs,$(WORKLOAD_CASES),$(BUILD)/harness/runs/workloads,,2000000)
 	@passed=0; failed=0; \
-	for case in $(WORKLOAD_CASES); do \
-	  IFS=: read -r program seed low high <<< "$$case"; \
-	  if dv/scripts/run_top_test.sh $(BUILD)/harness/obj/gs_harness $(BUILD)/programs/$$program.elf \
-	      $(BUILD)/harness/runs/workloads/$$seed +seed=$$seed +axi_latency=$$low:$$high +max_cycles=2000000; \
-	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	done; \
+	$(call directed_tally,$(WORKLOAD_CASES),$(BUILD)/harness/runs/workloads); \
 	if python3 dv/scripts/dct.py check --elf $(BUILD)/programs/dct.elf \
 	    --commits $(BUILD)/harness/runs/workloads/dct-short/commits.log; \
 	then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
@@ -39,20 +60,9 @@ test-top-workloads: $(BUILD)/harness/obj/gs_harness $(BUILD)/model-ref/gs_ref_mo
 
 # This file is read before top.mk and model.mk, so the binaries are named here in full
 test-top-directed: $(BUILD)/harness/obj/gs_harness $(BUILD)/model-ref/gs_ref_model programs
+	$(call directed_runs,$(DIRECTED_CASES),$(DIRECTED_RUNS),directed_,500000)
 	@passed=0; failed=0; \
-	for case in $(DIRECTED_CASES); do \
-	  IFS=: read -r program seed low high <<< "$$case"; \
-	  run=$(DIRECTED_RUNS)/$$seed; \
-	  if dv/scripts/run_top_test.sh $(BUILD)/harness/obj/gs_harness $(BUILD)/programs/directed_$$program.elf $$run \
-	      +seed=$$seed +axi_latency=$$low:$$high +max_cycles=500000; \
-	  then ok=1; else ok=0; fi; \
-	  for check in $(DIRECTED_EVENT_CHECKS); do \
-	    IFS=: read -r name kind count <<< "$$check"; \
-	    [ "$$name" = "$$program" ] || continue; \
-	    $(CHECK_EVENTS) $$kind $$run/events.log --min-count $$count || ok=0; \
-	  done; \
-	  if [ $$ok -eq 1 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
-	done; \
+	$(call directed_tally,$(DIRECTED_CASES),$(DIRECTED_RUNS)); \
 	echo "test-top-directed: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

@@ -12,10 +12,13 @@ HARNESS_LATENCY ?= 0:6
 HARNESS_RTL     := rtl/lint/waivers.vlt -f $(SIM_F)
 HARNESS_DEPS    := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt')
 
-# Random initial state and assertions on, no host-specific code generation
+# Random initial state and assertions on, no host-specific code generation.
+# The level goes in OPT_FAST and OPT_GLOBAL, not CFLAGS, so the code that runs
+# once at start-up (__Slow files, 40% of the C++) keeps the compiler's -O0.
 HARNESS_VFLAGS  := --cc --exe --build -j $(JOBS) -O2 --x-initial unique --x-assign unique --assert \
                    -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) \
-                   -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/harness" $(COVERAGE_VFLAGS)
+                   -CFLAGS "-std=c++17 -I$(CURDIR)/dv/harness" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" \
+                   $(COVERAGE_VFLAGS)
 
 SMOKE_ELF       := $(HARNESS_BUILD)/programs/smoke.elf
 ISA_ELFS         = $(sort $(wildcard $(BUILD)/programs/isa_*.elf))
@@ -42,6 +45,15 @@ $(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_MON) dv/harness/public.vlt $(HARNESS_D
 	    $(HARNESS_RTL) dv/harness/public.vlt $(HARNESS_MON) $(call coverage_hook,$(TOP)) $(HARNESS_CPP) > $(@D)/build.log 2>&1 || \
 	    { grep -m 20 -E '%Error|error:' $(@D)/build.log; exit 1; }
 
+# The Spike runner builds its device plugin and device tree on first use. A
+# smoke run here builds them once, before the top-level tests, because runs in
+# parallel would each write them.
+SPIKE_PLUGIN    := $(SPIKE_BUILD)/libgs_spike_devices.so
+
+$(SPIKE_PLUGIN): $(SMOKE_ELF) $(wildcard dv/spike/*) dv/harness/gs_test_devices.cpp dv/harness/gs_test_devices.h
+	dv/spike/run_spike.sh $(SMOKE_ELF) $(SPIKE_BUILD)/smoke
+	touch $@
+
 $(SMOKE_ELF): dv/tests/cases/smoke/smoke.S
 	@mkdir -p $(@D)
 	$(RV_PREFIX)gcc -march=rv32imc_zicsr -mabi=ilp32 -nostdlib -Wl,-N -Wl,--no-warn-rwx-segments \
@@ -57,12 +69,15 @@ test-top-smoke: $(HARNESS_BIN) $(SMOKE_ELF)
 	    +seed=smoke +axi_latency=$(HARNESS_LATENCY) +max_cycles=20000
 
 test-top-isa: $(HARNESS_BIN) programs
+	@mkdir -p $(HARNESS_RUNS) && rm -f $(foreach elf,$(ISA_ELFS),$(HARNESS_RUNS)/$(notdir $(elf:.elf=.out)))
+	@printf '%s\n' $(ISA_ELFS) | xargs -P $(JOBS) -I{} sh -c 'name=$$(basename {} .elf); \
+	  $(RUN_TOP_TEST) $(HARNESS_BIN) {} $(HARNESS_RUNS)/$$name +seed=$$name +axi_latency=$(HARNESS_LATENCY) \
+	    +max_cycles=500000 > $(HARNESS_RUNS)/$$name.out 2>&1' || true
 	@passed=0; failed=0; \
 	for elf in $(ISA_ELFS); do \
-	  name=$$(basename $$elf .elf); \
-	  if $(RUN_TOP_TEST) $(HARNESS_BIN) $$elf $(HARNESS_RUNS)/$$name \
-	      +seed=$$name +axi_latency=$(HARNESS_LATENCY) +max_cycles=500000; \
-	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  name=$$(basename $$elf .elf); sed 's/^/    /' $(HARNESS_RUNS)/$$name.out 2> /dev/null; \
+	  if [ "$$(tail -n 1 $(HARNESS_RUNS)/$$name.out 2> /dev/null)" = "PASS $$name" ]; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$name"; fi; \
 	done; \
 	[ $$((passed + failed)) -gt 0 ] || { echo "FAIL no ISA program in $(BUILD)/programs"; failed=1; }; \
 	echo "test-top-isa: $$passed passed, $$failed failed"; \

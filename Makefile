@@ -47,26 +47,34 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# The unit and top-level tests share one job server. The harness build comes
-# first, because every top-level test waits for it, and keeps its own JOBS
-# compilers, so a bench build takes one job slot and one compiler. Every test
-# runs to its end after a failure, so that the coverage data of the others is
-# still written.
+# The unit and top-level tests share one job server. The harness and the
+# programs are built first, the harness with its own JOBS compilers. Then the
+# top-level tests start, the longest first, and the bench builds fill the
+# slots they leave, with one compiler each. Every test runs to its end after
+# a failure, so that the coverage data of the others is still written.
 test:
 	@rm -rf $(COVERAGE_DATA) && mkdir -p $(addprefix $(COVERAGE_DATA)/,$(COVERAGE_TESTS))
 	@touch $(COVERAGE_DATA)/started
 	@status=0; \
 	$(MAKE) --no-print-directory --keep-going --output-sync=target -j $(JOBS) COVERAGE=1 BENCH_JOBS=1 \
-	  $(HARNESS_BIN) top-tests unit-tests \
+	  test-streams \
 	  || status=1; \
 	for known in $(KNOWN_ISSUE_TESTS); do \
 	  $(MAKE) --no-print-directory COVERAGE=1 $$known || echo "KNOWN ISSUE $$known failed, listed in the README"; \
 	done; \
 	if [ $$status -eq 0 ]; then touch $(COVERAGE_DATA)/finished; else echo "test: FAIL"; fi; exit $$status
 
+# Top-level tests that take longest on two cores, longest first
+TOP_FIRST := test-top-timetag-corner test-top-window-write test-top-upset-slice test-top-scrub-slice \
+             test-top-rollback test-top-random test-top-timetag-rollback test-top-reset test-top-directed \
+             test-top-isa
+
 unit-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(UNIT_TESTS))
 
-top-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS))
+top-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(filter $(TOP_TESTS),$(TOP_FIRST)) $(TOP_TESTS))
+
+.PHONY: test-streams
+test-streams: $(HARNESS_BIN) $(MODEL_BIN) $(SPIKE_PLUGIN) programs random-programs .WAIT top-tests unit-tests
 
 $(TOP_TESTS): | $(SPIKE_PLUGIN)
 

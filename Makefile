@@ -65,9 +65,9 @@ test:
 	if [ $$status -eq 0 ]; then touch $(COVERAGE_DATA)/finished; else echo "test: FAIL"; fi; exit $$status
 
 # Top-level tests that take longest on two cores, longest first
-TOP_FIRST := test-top-timetag-corner test-top-window-write test-top-upset-slice test-top-scrub-slice \
-             test-top-rollback test-top-random test-top-timetag-rollback test-top-reset test-top-directed \
-             test-top-isa
+TOP_FIRST := test-top-timetag-corner test-top-window-write test-top-upset-slice test-top-random \
+             test-top-rollback test-top-reset test-top-timetag-rollback test-top-directed test-top-timetag \
+             test-spec-reset
 
 unit-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(UNIT_TESTS))
 

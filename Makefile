@@ -23,9 +23,11 @@ SIM_F     := rtl/gs_sim.f
 COMMON_F  := rtl/gs_common.f
 TOP       := gs_subsystem
 
-# Verilator options shared by every simulation build
+# Verilator options shared by every simulation build. The benches are mostly
+# testbench code, which gcc builds at -O0 in half the time of the default -Os,
+# while every bench still runs in seconds.
 VSIM      := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(BENCH_JOBS) \
-             -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+             -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 # Each test fragment appends its targets to UNIT_TESTS or TOP_TESTS, and
 # each proof to the prerequisites of formal. A test in KNOWN_ISSUE_TESTS

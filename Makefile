@@ -14,14 +14,20 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 JOBS      ?= $(shell nproc)
 
+# Under make test the bench builds run side by side on the job server, so
+# each Verilator build of a bench gets one job there
+BENCH_JOBS ?= $(JOBS)
+
 RTL_F     := rtl/gs_subsystem.f
 SIM_F     := rtl/gs_sim.f
 COMMON_F  := rtl/gs_common.f
 TOP       := gs_subsystem
 
-# Verilator options shared by every simulation build
-VSIM      := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
-             -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+# Verilator options shared by every simulation build. The benches are mostly
+# testbench code, which gcc builds at -O0 in half the time of the default -Os,
+# while every bench still runs in seconds.
+VSIM      := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(BENCH_JOBS) \
+             -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 # Each test fragment appends its targets to UNIT_TESTS or TOP_TESTS, and
 # each proof to the prerequisites of formal. A test in KNOWN_ISSUE_TESTS
@@ -43,23 +49,36 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# The unit benches and the harness share no build, so the two streams run
-# side by side. Every test runs to its end after a failure, so that the
-# coverage data of the others is still written.
+# The unit and top-level tests share one job server. The harness and the
+# programs are built first, the harness with its own JOBS compilers. Then the
+# top-level tests start, the longest first, and the bench builds fill the
+# slots they leave, with one compiler each. Every test runs to its end after
+# a failure, so that the coverage data of the others is still written.
 test:
 	@rm -rf $(COVERAGE_DATA) && mkdir -p $(addprefix $(COVERAGE_DATA)/,$(COVERAGE_TESTS))
 	@touch $(COVERAGE_DATA)/started
-	@$(MAKE) --no-print-directory --keep-going COVERAGE=1 unit-tests & unit=$$!; \
-	status=0; $(MAKE) --no-print-directory --keep-going COVERAGE=1 top-tests || status=1; \
-	wait $$unit || status=1; \
+	@status=0; \
+	$(MAKE) --no-print-directory --keep-going --output-sync=target -j $(JOBS) COVERAGE=1 BENCH_JOBS=1 \
+	  test-streams \
+	  || status=1; \
 	for known in $(KNOWN_ISSUE_TESTS); do \
 	  $(MAKE) --no-print-directory COVERAGE=1 $$known || echo "KNOWN ISSUE $$known failed, listed in the README"; \
 	done; \
 	if [ $$status -eq 0 ]; then touch $(COVERAGE_DATA)/finished; else echo "test: FAIL"; fi; exit $$status
 
+# Top-level tests that take longest on two cores, longest first
+TOP_FIRST := test-top-timetag-corner test-top-window-write test-top-upset-slice test-top-random \
+             test-top-rollback test-top-reset test-top-timetag-rollback test-top-directed test-top-timetag \
+             test-spec-reset
+
 unit-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(UNIT_TESTS))
 
-top-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS))
+top-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(filter $(TOP_TESTS),$(TOP_FIRST)) $(TOP_TESTS))
+
+.PHONY: test-streams
+test-streams: $(HARNESS_BIN) $(MODEL_BIN) $(SPIKE_PLUGIN) programs random-programs .WAIT top-tests unit-tests
+
+$(TOP_TESTS): | $(SPIKE_PLUGIN)
 
 # Each test writes its coverage files into a folder of its own. A test that
 # another one needs first keeps its own folder.

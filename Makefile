@@ -68,8 +68,8 @@ test:
 
 # Top-level tests that take longest on two cores, longest first
 TOP_FIRST := test-top-timetag-corner test-top-window-write test-top-upset-slice test-top-random \
-             test-top-rollback test-top-reset test-top-timetag-rollback test-top-directed test-top-timetag \
-             test-spec-reset
+             test-top-rollback test-top-device-return test-top-reset test-top-timetag-rollback test-top-load-use \
+             test-top-directed test-top-timetag test-spec-reset
 
 unit-tests: $(filter-out $(KNOWN_ISSUE_TESTS),$(UNIT_TESTS))
 

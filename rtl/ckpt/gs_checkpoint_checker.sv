@@ -25,6 +25,8 @@ module gs_checkpoint_checker (
     input logic                        slot_ends,
     input logic                        slot_rollback,
     input logic                        decode_fire,
+    input logic                        decode_valid,
+    input logic                        head_last,
     input logic                        quiesce_i,
     input logic                        idle_o,
     input logic                 [63:0] reported_q,
@@ -210,7 +212,7 @@ module gs_checkpoint_checker (
   cover_rollback_after_release :
   cover property (ckpt.rollback_req && $past(ckpt.release_valid && !slot_device && !ckpt.rollback));
   cover_rollback_at_end_decode :
-  cover property (ckpt.rollback_req && decode_fire && closed_q && !dev_slot_q);
+  cover property (ckpt.rollback_req && !restore_busy_q && decode_valid && head_last && closed_q && !dev_slot_q);
   cover_rollback_at_device_decode :
   cover property (ckpt.rollback && decode_fire && dev_slot_q && !slot_device);
   cover_full_journal :
@@ -251,6 +253,8 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .slot_ends      (slot_q.ends),
     .slot_rollback  (slot_q.rollback),
     .decode_fire    (decode_fire),
+    .decode_valid   (decode_valid),
+    .head_last      (head_entry.last && !head_double),
     .quiesce_i      (quiesce_i),
     .idle_o         (idle_o),
     .reported_q     (reported_q),

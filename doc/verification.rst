@@ -131,10 +131,11 @@ checker is compiled in, so its assertions and cover properties count.
      - PMP against a reference with directed and random regions, interrupt
        priority and entry with random lines and enables, and commit cases
    * - ``test-checkpoint``
-     - ten seeds: store bursts, device load rollback, interval closes,
+     - eleven seeds: store bursts, device load rollback, interval closes,
        journal, bank and restore upsets, controlled reset, a walker read
-       beside an overwrite report, three readers of bad bank words, and three
-       reports in one cycle
+       beside an overwrite report, three readers of bad bank words, three
+       reports in one cycle, and a W rollback request in the cycle the end
+       entry of the closed interval is decoded
    * - ``test-scrubber``
      - power-up, full pass, slots under busy owners, write-back races, reports
        of both TCMs, double errors listed once, window loads, and the port

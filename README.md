@@ -34,7 +34,9 @@ This version is not yet a release. Every feature is built and tested, but
 Built and tested:
 
 - Seven-stage in-order RV32IMC pipeline with Zicsr, M and U modes, precise
-  traps, `mret`, `wfi`, `fence` and `fence.i`.
+  traps, `mret`, `wfi`, `fence` and `fence.i`. DTCM load data reaches the
+  X operands from the M-to-W register, so a load costs its consumer one
+  bubble whatever the consumer is.
 - Voted register `gs_tmr_reg` for every pipeline and architectural flop, with
   per-stage and per-unit disagreement flags. The replicas survive synthesis
   (keep attributes on the registers and their processes).
@@ -51,7 +53,9 @@ Built and tested:
   error interrupt and a constant interrupt entry latency.
 - Checkpoint unit: intervals of at most 64 commits, a SEC-DED journal, a
   two-bank checkpoint register file, snapshots of PC, mode and the restorable
-  CSRs, and a rollback that always takes 33 cycles.
+  CSRs, and a rollback that always takes 33 cycles. The journal drain decodes
+  its head a cycle ahead, so the rollback, discard and release decisions
+  leave the unit from voted registers.
 - 64-bit voted mission timebase, phase-stepped at a synchronized PPS edge,
   with the PPS capture and edge count, `mtime` and `mtimecmp` with the timer
   interrupt, and eight time-tagged outputs with 4-deep queues, late and
@@ -96,16 +100,21 @@ make lint elab test coverage formal mutants
 `.ci/run` installs the packages the tests use and runs it. The Python
 packages (`spike`, whose wheel is built for CPython 3.11 only, and `numpy`)
 go into a virtual environment in `build/venv`, made with `python3.11 -m
-venv`, which the Makefile puts first on the PATH. The last run of `.ci/run` on a
-clean clone with an empty home folder (4af380b) took 50 minutes on an 8-core
-machine that also ran a unit layout, the double-bit error campaign and the
-scrub measurements: about 43 minutes for the installs, `lint`, `elab`, `test`
-and `coverage`, 3 minutes for `formal` and 4 minutes for `mutants`. A run
-at 77acd3b on the same machine with no other job took 36 minutes, so the
-half-hour aim is not met.
+venv`, which the Makefile puts first on the PATH.
+
+On two cores (`taskset -c 0,1`, so that `make` runs two jobs), `.ci/run` on
+a clean clone with an empty home folder passed in 43.8 minutes at 36970d8
+(28 minutes of `test`, 12 of `mutants`, 3 of `formal`), inside the
+100-minute aim. That commit predates the load-use and rollback window tests,
+which add about three minutes of runs on three cores. On eight cores with no
+other job, `.ci/run` at f4e35ee passed in 11 minutes, inside the 30-minute
+aim.
+
 `make test` runs
-the unit and top-level tests in coverage-instrumented builds, and `make
-coverage` merges the data those runs wrote, so no test runs twice. Every
+the unit and top-level tests in coverage-instrumented builds on one job
+server: the harness, the reference model and the programs first, then the
+longest top-level tests, with the unit bench builds filling the free jobs.
+`make coverage` merges the data those runs wrote, so no test runs twice. Every
 Verilator build goes through `ccache`, and each mutation bench is built and
 passed unmodified before its rows, so a row compiles only the files that its
 mutation changes. The tools are Verilator 5, slang, Yosys with `read_slang`,
@@ -134,6 +143,7 @@ the ports, so every program except the time-tag programs is checked by Spike.
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
 | `make pnr-ports UNIT=<module>` | port arrival times and required times of a laid-out unit at the slow corner, or of its synthesized netlist with `PNR_STAGE=synth`, for the budgets of its neighbours (outside CI) |
 | `make pnr-sta UNIT=<module>` | setup timing of a unit's synthesized netlist (`make pnr-synth`) before placement with the current SDC, register and port paths listed apart (outside CI) |
+| `make block-sta` | setup timing at the slow corner and hold timing at the fast corner of the whole block, from every unit's routed netlist and parasitics with the synthesized glue of `gs_core` and `gs_subsystem`, or with `BLOCK_STAGE=synth` from the `make pnr-synth` netlists before placement (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit through the OpenROAD flow, its figures and its replica count on the routed netlist (outside CI); `make pnr-all` lays out every unit one after another, `make pnr-table` prints the figures |
 | `make gls` | Icarus run of the `make synth` netlist with the ASAP7 cell models from unknown state through reset, an APB program load and the gate-level program, which runs the smoke program's steps and stores thirteen result words that the testbench checks (outside CI); `gls-rtl` runs the same testbench on the RTL, `gls-controls` its planted programs and `gls-xcontrol` planted netlist copies |
 
@@ -160,12 +170,49 @@ PC, writeback results, fetch packet, TCM read data, PMP configuration, the
 M-stage flags into `gs_execute`, the W-stage inputs of `gs_writeback`, the
 packet leaving M into the W flags, the W stall and redirect, the X request into the load-store unit, the
 architectural state and restore target, the checkpoint status and commit ports, the scrubber's `init_done`,
-the core run control). The maximum port delays count from a virtual port
-clock 230 ps after the edge, the insertion delay of the clock tree in the
-`gs_execute` layout, so that a laid-out unit's outputs do not lose the
-insertion delay that its inputs gain. `make pnr-sta UNIT=<module>` times a unit's
+the core run control). The maximum and minimum port delays count from a
+virtual port clock 230 ps after the edge, the insertion delay of the clock
+tree in the `gs_execute` layout, so that a laid-out unit's outputs do not
+lose the insertion delay that its inputs gain, and both neighbours of a port
+take their hold budgets from the same edge. `make pnr-sta UNIT=<module>` times a unit's
 synthesized netlist with the current SDC before placement, which is how a
 unit is checked before it is queued for a layout.
+
+Before placement, with the SDC and RTL of d0f0dd6, every unit whose timing
+the DTCM load bypass or the checkpoint drain changed meets its budgets:
+
+| unit | worst setup slack before placement (ps) | worst path |
+| --- | --- | --- |
+| `gs_lsu` | +61.9 | `lsu.m_region` from its voted register |
+| `gs_execute` | +19.7 | the voted bypass copy to `lsu.x_addr` |
+| `gs_decode` | +36.2 | the issue packet |
+| `gs_checkpoint` | +91.0 | `ckpt.quiesced` |
+| `gs_writeback` | +76.9 | `irq_i` to the register file write data |
+
+`ckpt.rollback` now leaves `gs_checkpoint` at 337.5 ps from the W request
+and 194.3 ps from the voted slot copy, against 437.5 ps required, where it
+left at 1,049.3 ps before the drain decoded its head a cycle ahead.
+
+Once every unit is routed, `make block-sta` times the whole block in OpenSTA.
+It links the routed netlist of each unit with the glue of `gs_core` and
+`gs_subsystem`, which the flow synthesizes with the units as black boxes,
+reads each unit's parasitics onto its instance and applies the SDC of
+`gs_subsystem`. The report lists the worst setup paths at the slow corner and
+the worst hold paths at the fast corner with the units each one crosses and
+the commit each unit was laid out from. Two assumptions are made. The clock
+pins of the units and the flag registers of the glue sit at one ideal clock
+root, with each unit's own tree propagated below its pin, and the wires
+between units have no parasitics, because the glue is not laid out. A unit
+without a routed result fails the run with its name. With
+`BLOCK_STAGE=synth` the run takes the netlists of `make pnr-synth` instead,
+without parasitics and with ideal clocks, and marks its summary as a
+pre-placement run. Before placement, the RTL of a01a930 (before the load
+bypass and the drain change) met across the whole block with +196.9 ps of
+setup slack at the slow corner and +34.8 ps of hold slack at the fast corner.
+Its worst setup path ran from the checkpoint journal head through
+`ckpt.rollback`, the W stall and `gs_pipe_ctrl` into a BTB entry, with the
+W stall 71.6 ps past its budget, which the drain change removes. The routed
+run has not been made, because not every unit has a layout.
 
 | unit | cells after synthesis (`make pnr-synth`) | commit |
 | --- | --- | --- |
@@ -189,28 +236,27 @@ unit is checked before it is queued for a layout.
 | `gs_scrubber` | 8ae739e | 7,378 | 1,200 | 50.0% | +62.1 | +31.2 | +271.6 | +17.6 | 0 | 0 | 571 bits, three flops each | met |
 | `gs_timebase` | 8c3cda1 | 36,678 | 6,058 | 46.9% | +31.7 | +100.0 | +765.0 | +49.4 | 0 | 0 | 2,709 bits, three flops each | met |
 | `gs_execute` | ddae796 | 23,340 | 3,289 | 49.0% | -153.9 | +10.0 | +134.2 | +10.0 | 0 | 0 | 1,042 bits, three flops each | missed, first attempt |
+| `gs_frontend` | a01a930 | 43,442 | 6,667 | 48.3% | -48.0 | +62.5 | +52.3 | -37.1 | 0 | 0 | 2,619 bits, three flops each | missed |
+| `gs_decode` | a01a930 | 6,715 | 985 | 52.6% | -1.5 | +32.1 | +72.2 | -108.6 | 0 | 0 | 381 bits, three flops each | missed |
 
 Each row is the output of `make pnr UNIT=<unit>` (figures by
 `syn/pnr_figures.py`). The RTL of `gs_decode` and `gs_regfile` has not
 changed since ddae796, and that of `gs_scrubber` and `gs_timebase` since
 their rows, apart from package types they do not use. `gs_execute` has
 gained two output ports since its row (the packet leaving M and its load
-strobe, for the W flags). Every row was laid out with the SDC of its commit,
-before the port clock, so the rows that met show the units against the
-budgets of that time. They are laid out again with the current SDC before a
-release. The detailed routing of `gs_timebase` was resumed
-from the global routing of its run and converged in eight passes. A layout
-of `gs_frontend` with the current SDC (604818b) did not finish: its detailed
-router was stopped by the machine's memory limit at 16.3 GB while other runs
-shared the machine. After global routing and repair it stood at -7.6 ps
-worst setup slack at the slow corner (`fetch.pkt`), and 186 hold endpoints
-could not be repaired, the worst at -191.3 ps from `ctrl.redirect_pc` into
-the fetch PC register (see the known issues on the hold budgets). Before
-placement (`make pnr-sta` with the current SDC), `gs_checkpoint` (RTL of
-2db17ff) and `gs_frontend` (2ea3db8) meet their budgets with +100.0 ps,
-`gs_safety` (2ea3db8) with +126.7 ps and `gs_writeback` (1470928) with
-+76.9 ps, and `gs_lsu` (77af2ee) misses on `lsu.m_load_data` (see the known
-issues).
+strobe, for the W flags). The rows down to `gs_execute` were laid out with
+the SDC of their commits, before the port clock, so the rows that met show
+the units against the budgets of that time. They are laid out again with the
+current SDC before a release. The detailed routing of `gs_timebase` was
+resumed from the global routing of its run and converged in eight passes.
+The last two rows were laid out at a01a930, with the maximum and minimum
+port delays on the port clock. In `gs_frontend` the worst setup path runs
+from `ctrl.update_pc` (the BTB training from X, at the block's budget of
+941.2 ps) into a BTB entry, and the worst hold paths are `fetch.pkt`
+outputs, which leave the unit 212.9 ps after the root at the fast corner
+against the 250 ps that the port clock asks. The `gs_decode` run predates
+the load bypass, and its hold misses on 24 outputs of the issue packet for
+the same reason (see the known issues on the hold budgets).
 
 ## Measured results
 
@@ -220,8 +266,10 @@ at a036b0d. The RTL has changed since then (the register file report from a
 voted register, branch targets and compares formed in decode, the load-store
 unit's access checks in X and its sub-word drains through a merge register,
 the W-stage rework, the checkpoint journal select, the TCM wrapper's read
-select and the registered boot strap), so those rows are not yet figures of
-the current RTL. The tests behind the rows whose make target is a `test-`
+select, the registered boot strap, the DTCM load bypass into X and the
+checkpoint drain that decodes its head a cycle ahead), so those rows are not
+yet figures of the current RTL. Rows that name 4af380b predate the last two
+changes. The tests behind the rows whose make target is a `test-`
 target pass on the current RTL in CI. The synthesis
 figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on the synthesized netlist, before placement,
 with ideal clocks.
@@ -234,7 +282,7 @@ with ideal clocks.
 | stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (4af380b) | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback`, `test-top-restore-time` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
-| checkpoint stalls on the DCT program (4af380b) | 0 of 46,165 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
+| checkpoint stalls on the DCT program (d0f0dd6) | 0 of 46,202 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
 | divider latency for every operand | 34 cycles between back-to-back divides in 52 of 52, with zero, overflow and extreme operands | one latency | `test-top-div-latency` |
 | single-bit errors in the register file, journal and checkpoint banks | 134 of 134 upsets with traces identical to the fault-free run and one correction report each | corrected, no cycle lost | `test-top-ecc-single` |
 | uncorrectable ITCM word | `fatal_o` one cycle after the first fatal report, nothing from the word commits, `FATAL_CAUSE` from the reports, and the trap carries the fetch address in `mtval`, for a fetched word, a second parcel and a word found by the walk | | `test-top-itcm-fatal`, `test-top-itcm-fatal-mtval` |
@@ -252,8 +300,8 @@ with ideal clocks.
 | cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner | +125.7 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
-| coverage of the design files from the runs of `make test` (4af380b) | 538 of 538 line points and 646 of 646 branch points after 16 excluded line points (97.1% of lines without them), 52 of the 55 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
-| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (4af380b) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 236 s for the whole table on a shared machine | every row killed or proved equivalent, at most two waived | `mutants` |
+| coverage of the design files from the runs of `make test` (f4e35ee) | 539 of 539 line points and 650 of 650 branch points after 16 excluded line points (97.1% of lines without them), 59 of the 62 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
+| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (f4e35ee) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 192 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 | TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed; k-induction at depth 20, three must-fail tasks fail | | `test-formal-tcm` |
 | store buffer and AXI path proofs | bounded: store buffer at 4 entries to depth 7 and at 2 entries to depth 10 (release after commit, program order, rollback keeps exactly the released stores, nothing lost or duplicated), load-store bus with a 4-entry buffer to depth 11 (valid and payload held until ready, one device access outstanding, each issued once, across rollbacks and controlled resets); three must-fail tasks fail | | `test-formal-lsu` |
@@ -266,38 +314,60 @@ with ideal clocks.
 - `make pnr` has not passed on every unit, so the block is not yet released.
   `gs_decode`, `gs_regfile`, `gs_tcm`, `gs_scrubber` and `gs_timebase` met
   every criterion at 425 MHz with the SDC of their commits, which counted
-  the port budgets from the clock root. The first attempt of `gs_execute`
-  (ddae796) missed at -153.9 ps, every failing path running from the voted
-  M-to-W register to `wb.pkt`, whose budget then left the unit 430.5 ps after
-  the clock root while the launching flops saw about 230 ps of clock
-  insertion delay. The SDC now counts the budgets from a port clock at that
-  insertion delay and gives `wb.pkt` 200 ps of margin instead of 100, and no
-  unit has been laid out with it yet.
-  Before placement, `gs_lsu` misses at -121.5 ps on `lsu.m_load_data`. The
-  load data runs on through `gs_execute` into the operand select of
-  `gs_decode` in the same cycle, and after the LSU's 1,533.3 ps and the
-  82.2 ps through `gs_execute`, `gs_decode` needs about 648.8 ps, which
-  leaves 88.7 ps for three placements. No split of the cycle closes it, so
-  DTCM loads must either stop being forwarded from M (load-use latency two
-  cycles instead of one) or be forwarded into the X operands from the M-to-W
-  register. The checkpoint rollback leaves `gs_checkpoint` at 1,049.3 ps,
-  most of it the journal's SEC-DED decode, and `gs_writeback` can take it no
-  later than 1,049.7 ps, so that budget has no margin for placement on
-  either side.
-  `gs_checkpoint`, `gs_frontend`, `gs_safety` and `gs_writeback` meet their
-  budgets before placement and have no layout yet. Timing of the whole block is known only
-  from the synthesized netlist before placement, with ideal clocks, at
-  a036b0d.
+  the port budgets from the clock root, and must be laid out again with the
+  current SDC. The first attempt of `gs_execute` (ddae796) missed at -153.9
+  ps with the budgets on the clock root. With the current SDC, `gs_frontend`
+  (a01a930) routed with no DRC violation and every replica kept, but missed
+  by -48.0 ps of setup at the slow corner from `ctrl.update_pc` into the BTB
+  entries and by -37.1 ps of hold at the fast corner on the `fetch.pkt`
+  outputs. Training the BTB from a register a cycle after X would close the
+  first, and the hold budgets below the second. A layout of `gs_decode` at
+  a01a930, before the load bypass, missed by -1.5 ps of setup inside the
+  unit at the slow corner and by -108.6 ps of hold at the fast corner on 24
+  outputs of the issue packet. The DTCM load
+  bypass and the checkpoint drain close the two paths that no split of the
+  cycle closed (`lsu.m_load_data` and `ckpt.rollback`), and `gs_lsu`,
+  `gs_execute`, `gs_decode`, `gs_checkpoint` and `gs_writeback` now meet
+  their budgets before placement (see Layout), but none of them has been
+  laid out since, and `gs_safety` has no layout. Timing of the whole block is
+  known only before placement, from `make synth` at a036b0d and from `make
+  block-sta BLOCK_STAGE=synth` at a01a930.
+- `test-top-window-write` fails in 3 of its 182 runs and runs as a known
+  issue, because a window write accepted after a fatal error can be
+  overwritten by a store of the core. The three runs write word 193 with the
+  watchdog kick at edges 19471, 19473 and 19475 and the window write listed
+  at 19477. The fatal error comes at edge 19474, 19476 or 19478, the window
+  write is accepted and reaches the DTCM at 19482, and a store to the same
+  word, committed at 19469, drains over it at 19490. Its interval was still
+  open when the window opened and was closed by the full store buffer while
+  the instructions already in the pipeline went on committing after the
+  fatal error. `stores_idle` counts released stores and a closed interval,
+  but not an open interval that the pipeline can still close, so the window
+  opens too early. The runs passed before the checkpoint drain moved every
+  release one cycle later, which shifted the drains against the sweep's
+  listed starts, but the race does not depend on the drain. The window must
+  stay closed until the pipeline is empty after a fatal error.
 - The neighbour budgets of the unit layouts come from one layout or
-  synthesized netlist of the neighbour and go stale when it changes, and
-  nothing flags a stale figure. The redirect PC and checkpoint commit budgets
-  come from netlists before placement with 100 ps added.
-  The port clock uses one insertion delay (230 ps) for every unit, so a
-  unit with a deeper clock tree loses the difference (the front end's tree
-  reached 326 ps at its packet register). The hold budgets still count
-  from the clock root, so input hold is pessimistic and output hold
-  optimistic by the fast corner's insertion delay. In the `gs_frontend`
-  layout this left 186 input hold endpoints that repair could not fix.
+  synthesized netlist of the neighbour and go stale when it changes. `make
+  block-sta` shows a budget that does not compose once every unit is routed,
+  and it has not been run on routed units yet. The redirect PC and
+  checkpoint commit budgets come from netlists before placement with 100 ps
+  added.
+- The port clock uses one insertion delay (230 ps) for every unit and at both
+  corners. A unit with a deeper clock tree loses the difference on its
+  output setup (the front end's tree reached 326 ps at its packet register).
+  The minimum port delays now count from the same port clock, so an input no
+  longer assumes a launch at the clock root, and the 20 worst hold paths of
+  the `gs_frontend` layout are all `fetch.pkt` outputs (before, 186 input
+  endpoints stayed unrepaired). But a shallow unit's
+  tree at the fast corner is far shorter than 230 ps (about 66 ps in the
+  `gs_decode` layout), and its outputs must then hold until 250 ps after the
+  root, which repair cannot give without breaking setup at the slow corner
+  (-108.6 ps in `gs_decode`, -37.1 ps on the `fetch.pkt` outputs of
+  `gs_frontend`).
+  One SDC serves both corners, so it cannot give a hold figure per corner.
+  Budgets that model a top-level tree balanced to one insertion delay at
+  each corner would close this.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a
@@ -387,12 +457,44 @@ with ideal clocks.
 - The reference model prints its count of device accesses only for runs it
   follows to the end. A run that diverges still fails, but adds nothing to
   the duplicated-access figure of `campaign-rollback`.
-- `dv/scripts` still holds about 7,000 lines of Python. The AXI order,
+- `dv/scripts` still holds about 7,100 lines of Python. The AXI order,
   interrupt wait, fetch-scrub and APB register map checks still read the
   logs in Python (each with its own minimum counts), the upset and rollback
   campaigns do not share their fault-free set-up, the checks of the
-  drain, access and branch tests add 551 lines, and the rollback window
-  tests add 380.
+  drain, access and branch tests add 551 lines, the rollback window
+  tests about 400 and the load-use test about 150.
+- `make test` runs the top-level tests on one job server of `$(JOBS)` jobs,
+  and several of them start `$(JOBS)` runs of their own, so up to the square
+  of the job count of harness processes can run at once. Memory stayed
+  within the machine on two and eight cores, but it is not bounded.
+  `test-top-counter-csr` keeps a fixed 90-second wall-clock limit, which a
+  heavily loaded machine could reach.
+- A marked consumer waits in D while M or W holds. With the current pipeline
+  control every hold of M or W also holds X, so at the top level this wait
+  never changes a cycle, and only `test-decode` drives it apart from the X
+  hold.
+- An AXI memory load whose bytes all come from the store buffer is no longer
+  forwarded from M, so its consumer waits until the load reaches W, one cycle
+  more than before. The hazard table allows it.
+- `lsu.x_addr` keeps 19.7 ps of the 100 ps that its budget allows for the
+  placement of `gs_execute` (`make pnr-sta UNIT=gs_execute`), because the
+  bypassed operand has an adder of its own in front of the address select.
+- A journal entry with a double-bit error that a rollback requested by W
+  drops at its decode is not reported, as the checkpoint specification
+  states. `check_safety_counts.py` accepts any checkpoint report once a
+  checkpoint word has been upset, so it would not catch a report of such an
+  entry, and no top-level test places one at its decode in a W rollback
+  cycle, because the decode cycle is not seen at the ports.
+- A journal error can now be reported 10 cycles after its upset, which is the
+  whole journal window that `test-top-safety-counts` and `test-top-ecc-single`
+  allow.
+- The checkpoint restore proof injects no journal errors, so it covers the
+  rollbacks that W requests. A rollback started by the drain is covered by the
+  unit and top-level tests only.
+- `make block-sta` has run only before placement. Parasitics read onto the
+  wrong instance give only warnings, the glue's flag registers sit at the
+  clock root without the insertion delay of any unit, and a misnamed unit
+  output that drives nothing in the glue gives only a warning in its log.
 - `test-top-scrub-drain` counts walk reads that meet a drain coarsely:
   moving the walk by one window still gives 36 meetings, and only a shift of
   two windows is caught.

@@ -208,11 +208,17 @@ without a routed result fails the run with its name. With
 without parasitics and with ideal clocks, and marks its summary as a
 pre-placement run. Before placement, the RTL of a01a930 (before the load
 bypass and the drain change) met across the whole block with +196.9 ps of
-setup slack at the slow corner and +34.8 ps of hold slack at the fast corner.
-Its worst setup path ran from the checkpoint journal head through
-`ckpt.rollback`, the W stall and `gs_pipe_ctrl` into a BTB entry, with the
-W stall 71.6 ps past its budget, which the drain change removes. The routed
-run has not been made, because not every unit has a layout.
+setup slack at the slow corner. Its worst setup path ran from the checkpoint
+journal head through `ckpt.rollback`, the W stall and `gs_pipe_ctrl` into a
+BTB entry, with the W stall 71.6 ps past its budget. With the RTL of 4281338
+the whole block meets before placement with +238.0 ps of setup slack at the
+slow corner (from `boot_run_i` through the safety manager to
+`s_apb_pslverr`) and +34.8 ps of hold slack at the fast corner (from
+`s_apb_pwdata` into the safety manager's write strobe register). Its worst
+register-to-register path, from the voted bypass copy of `gs_execute`
+through `gs_lsu`, the glue and `gs_execute` again into a BTB entry of
+`gs_frontend`, has +380.9 ps. The routed run has not been made, because not every
+unit has a layout.
 
 | unit | cells after synthesis (`make pnr-synth`) | commit |
 | --- | --- | --- |
@@ -331,7 +337,7 @@ with ideal clocks.
   their budgets before placement (see Layout), but none of them has been
   laid out since, and `gs_safety` has no layout. Timing of the whole block is
   known only before placement, from `make synth` at a036b0d and from `make
-  block-sta BLOCK_STAGE=synth` at a01a930.
+  block-sta BLOCK_STAGE=synth` at 4281338.
 - `test-top-window-write` fails in 3 of its 182 runs and runs as a known
   issue, because a window write accepted after a fatal error can be
   overwritten by a store of the core. The three runs write word 193 with the

@@ -9,7 +9,9 @@ the DTCM load data or the journal rolls the core back to its last committed
 checkpoint in a constant number of cycles.
 
 This version is not yet a release. Every feature is built and tested, but
-`make pnr` has not yet passed on every unit (see the known issues).
+`make pnr` has not yet passed on every unit, and a TCM window write after a
+fatal error can still be overwritten by a store that the core commits after
+the error (see the known issues).
 
 ```
                 +--------------------------------------------------------------+

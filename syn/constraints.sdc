@@ -534,14 +534,20 @@ if {[current_design] eq "gs_frontend"} {
 }
 
 # MINIMUM PORT DELAYS
-# The hold figures count from the port clock too. On clk_i they credited an
-# input with no insertion delay while the capturing flops saw the whole tree,
-# which made input hold pessimistic by the insertion delay (the gs_frontend
-# layout kept 186 input endpoints that repair could not fix) and output hold
-# optimistic by as much. On the port clock both neighbours of a port count
-# from the same edge, so what one side's tree gains at the fast corner the
-# other side's budget loses, and the two budgets still compose. They are set
-# last and added, because a set_input_delay or set_output_delay without
-# -add_delay removes the delays of every clock on its ports.
-set_input_delay  -clock clk_ports -min $input_hold -add_delay [all_inputs -no_clocks]
-set_output_delay -clock clk_ports -min [expr {-$output_hold}] -add_delay [all_outputs]
+# The hold figures count from the clock at one register of the unit, which
+# after CTS arrives at the unit's own insertion delay of each corner. A
+# neighbour is assumed to see the edge at its own reference register at the
+# same time, which is what a top-level tree balanced per corner gives. The
+# fixed port clock of the maximum delays sits at the slow corner's insertion
+# in both corners, so at the fast corner it asked outputs to hold up to 160 ps
+# past the unit's own tree (the gs_frontend and gs_decode layouts at a01a930)
+# and credited inputs as much. On clk_i at the root, input hold was
+# pessimistic by the whole insertion delay instead (an earlier gs_frontend
+# layout kept 186 input endpoints that repair could not fix). Before CTS
+# the reference register sits at the ideal latency, as the port clock does.
+# The delays are set last and added, because a set_input_delay or
+# set_output_delay without -add_delay removes the delays of every clock on
+# its ports.
+set hold_reference [lindex [all_registers -clock_pins] 0]
+set_input_delay  -clock clk -reference_pin $hold_reference -min $input_hold -add_delay [all_inputs -no_clocks]
+set_output_delay -clock clk -reference_pin $hold_reference -min [expr {-$output_hold}] -add_delay [all_outputs]

@@ -172,11 +172,14 @@ PC, writeback results, fetch packet, TCM read data, PMP configuration, the
 M-stage flags into `gs_execute`, the W-stage inputs of `gs_writeback`, the
 packet leaving M into the W flags, the W stall and redirect, the X request into the load-store unit, the
 architectural state and restore target, the checkpoint status and commit ports, the scrubber's `init_done`,
-the core run control). The maximum and minimum port delays count from a
-virtual port clock 230 ps after the edge, the insertion delay of the clock
-tree in the `gs_execute` layout, so that a laid-out unit's outputs do not
-lose the insertion delay that its inputs gain, and both neighbours of a port
-take their hold budgets from the same edge. `make pnr-sta UNIT=<module>` times a unit's
+the core run control). The maximum port delays count from a virtual port
+clock 230 ps after the edge, the insertion delay of the clock tree in the
+`gs_execute` layout, so that a laid-out unit's outputs do not lose the
+insertion delay that its inputs gain. The minimum port delays count from the
+clock at one register of the unit, which after CTS arrives at the unit's own
+insertion delay at each corner. A unit's hold budget then assumes that its
+neighbour's reference register sees the edge at the same time, which a
+top-level clock tree balanced at each corner gives. `make pnr-sta UNIT=<module>` times a unit's
 synthesized netlist with the current SDC before placement, which is how a
 unit is checked before it is queued for a layout.
 
@@ -361,21 +364,15 @@ with ideal clocks.
   and it has not been run on routed units yet. The redirect PC and
   checkpoint commit budgets come from netlists before placement with 100 ps
   added.
-- The port clock uses one insertion delay (230 ps) for every unit and at both
-  corners. A unit with a deeper clock tree loses the difference on its
-  output setup (the front end's tree reached 326 ps at its packet register).
-  The minimum port delays now count from the same port clock, so an input no
-  longer assumes a launch at the clock root, and the 20 worst hold paths of
-  the `gs_frontend` layout are all `fetch.pkt` outputs (before, 186 input
-  endpoints stayed unrepaired). But a shallow unit's
-  tree at the fast corner is far shorter than 230 ps (about 66 ps in the
-  `gs_decode` layout), and its outputs must then hold until 250 ps after the
-  root, which repair cannot give without breaking setup at the slow corner
-  (-108.6 ps in `gs_decode`, -37.1 ps on the `fetch.pkt` outputs of
-  `gs_frontend`).
-  One SDC serves both corners, so it cannot give a hold figure per corner.
-  Budgets that model a top-level tree balanced to one insertion delay at
-  each corner would close this.
+- The maximum port delays use one insertion delay (230 ps) for every unit
+  and at both corners, so a unit with a deeper clock tree loses the
+  difference on its output setup (the front end's tree reached 326 ps at its
+  packet register). The minimum port delays count from a register of the
+  unit instead, which closed the output hold misses of the earlier port
+  clock model (see Layout), but they assume a top-level clock tree that
+  balances the units' reference registers at each corner. No such tree
+  exists yet, and `make block-sta` puts every unit's clock pin at one ideal
+  root.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a

@@ -495,6 +495,29 @@ if {[current_design] eq "gs_frontend"} {
   set_input_delay -clock clk_ports -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
 }
 
+# DECODE STALL
+# A consumer of a DTCM load waits in D while M or W holds, so stall_o of
+# gs_decode runs on from pipe.hold_m and pipe.hold_w in the same cycle.
+# gs_pipe_ctrl turns it into pipe.hold_d and pipe.bubble_x, which return to
+# gs_decode for its D-to-X register and fetch.ready, and fetch.ready runs on
+# to the fetch packet register of gs_frontend. With the block budget on
+# stall_o, gs_decode kept 44.0 ps on that path before placement and lost it to
+# its port buffers at placement (-7.8 ps in its layout at bca19da). The chain
+# is split instead: gs_decode gets 200 ps after the W stall for stall_o, the
+# glue 100 ps, gs_decode another 100 ps from pipe.hold_d to fetch.ready, and
+# the receivers take the rest of the cycle.
+set decode_stall_arrival [expr {$wb_stall_arrival + $pipe_glue + 200}]
+set decode_hold_arrival [expr {$decode_stall_arrival + $pipe_glue}]
+set fetch_ready_arrival [expr {$decode_hold_arrival + 100}]
+if {[current_design] eq "gs_decode"} {
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $decode_stall_arrival}] [get_ports {stall_o}]
+  set_input_delay -clock clk_ports -max $decode_hold_arrival [get_ports {pipe.hold_d pipe.bubble_x}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $fetch_ready_arrival}] [get_ports {fetch.ready}]
+}
+if {[current_design] eq "gs_frontend"} {
+  set_input_delay -clock clk_ports -max $fetch_ready_arrival [get_ports {fetch.ready}]
+}
+
 # SCRUBBER INIT DONE
 # init_done leaves a voted register of gs_scrubber and steers the TCM port
 # owners in gs_frontend and gs_lsu and the APB answers of gs_safety within the

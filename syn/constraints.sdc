@@ -2,24 +2,27 @@
 set clock_period 2353
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# PORT CLOCK
-# The maximum port delays are set on a virtual clock (clk_ports) whose source
-# latency is the insertion delay of the clock tree, and clk carries the same
-# figure as ideal latency until the tree is built. A port budget then counts
-# from the clock at the flops on both sides. With the delays on clk_i itself,
-# the propagated clock after CTS takes the insertion delay from every output
-# of a laid-out unit and gives it to every input, while the neighbour on the
-# other side gets it the other way round. 230 ps is the insertion delay of the
-# M-to-W register in the gs_execute layout at CTS. Before CTS both clocks sit
-# 230 ps late, so the figures of a synthesized netlist do not change.
-# Figures below that were read from a routed netlist before the port clock
-# count from clk_i and include the insertion delay of that unit. They are
-# taken 230 ps earlier for an output and 230 ps later for an input, which is
-# what make pnr-ports now reports for the same layout.
+# PORT REFERENCE
+# Every port delay counts from the clock at one register of the unit
+# (port_reference), which after CTS sees the unit's own insertion delay at
+# each corner. The neighbour on the other side of a port is assumed to see the
+# edge at its own reference register at the same time, which is what a
+# top-level tree balanced at each corner gives, so a unit is charged only for
+# the skew of its own tree. With the delays on clk_i at the root, the
+# propagated clock took the insertion delay from every output and gave it to
+# every input. With a virtual port clock fixed at 230 ps (the insertion delay
+# of the gs_execute layout), a shallow unit lost the difference on its inputs
+# (-12.4 ps in the gs_decode layout at 96b5f02, with a 116 ps tree) and on
+# its output hold at the fast corner, and a deep unit lost it on its outputs.
+# Before CTS clk carries 230 ps of ideal latency, so the reference register
+# sits there and the figures of a synthesized netlist do not change.
+# Figures below that were read from a routed netlist before the port budgets
+# left the clock root count from clk_i and include the insertion delay of that
+# unit. They are taken 230 ps earlier for an output and 230 ps later for an
+# input.
 set clock_insertion 230
-create_clock -name clk_ports -period $clock_period
 set_clock_latency $clock_insertion [get_clocks clk]
-set_clock_latency -source $clock_insertion [get_clocks clk_ports]
+set port_reference [lindex [all_registers -clock_pins] 0]
 
 # PORT BUDGETS
 # The SoC fabric registers both sides of every port, the straps, irq_i and
@@ -31,8 +34,8 @@ set fabric_share [expr {0.40 * $clock_period}]
 set input_hold 30
 set output_hold 20
 
-set_input_delay  -clock clk_ports -max $fabric_share [all_inputs -no_clocks]
-set_output_delay -clock clk_ports -max $fabric_share [all_outputs]
+set_input_delay  -clock clk -reference_pin $port_reference -max $fabric_share [all_inputs -no_clocks]
+set_output_delay -clock clk -reference_pin $port_reference -max $fabric_share [all_outputs]
 
 # ASYNCHRONOUS INPUT
 # pps_i is not timed into the first flops of its synchronizer (meta_q in
@@ -59,8 +62,8 @@ if {[llength $pps_first_flops] > 0} {
 set regfile_address_arrival 500
 set regfile_data_required 350
 if {[current_design] eq "gs_regfile"} {
-  set_input_delay -clock clk_ports -max $regfile_address_arrival [get_ports {rf.raddr_a* rf.raddr_b*}]
-  set_output_delay -clock clk_ports -max $regfile_data_required \
+  set_input_delay -clock clk -reference_pin $port_reference -max $regfile_address_arrival [get_ports {rf.raddr_a* rf.raddr_b*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max $regfile_data_required \
       [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
 }
 
@@ -72,24 +75,25 @@ if {[current_design] eq "gs_regfile"} {
 # take that figure plus 100 ps for the front end's placement.
 set fetch_packet_share [expr {140.8 + 100}]
 if {[current_design] eq "gs_frontend"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $fetch_packet_share}] \
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $fetch_packet_share}] \
       [get_ports {fetch.pkt* fetch.valid}]
 }
 if {[current_design] eq "gs_decode"} {
-  set_input_delay -clock clk_ports -max $fetch_packet_share [get_ports {fetch.pkt* fetch.valid}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $fetch_packet_share [get_ports {fetch.pkt* fetch.valid}]
 }
 
 # DECODE SIDE OF ITS NEIGHBOUR BUDGETS
 # gs_decode is held to the register file split above, and to the figures of
-# its routed netlist at a036b0d that the execute and writeback budgets below
-# take: the issue packet out by 178.5 ps, the forwarded X and W values in
-# 698.8 ps and 696.6 ps before the edge.
+# its routed netlists that the execute and writeback budgets below take: the
+# issue packet out by 221.3 ps, the forwarded X and W values in 648.8 ps and
+# 646.6 ps before the edge.
+set decode_issue_arrival [expr {201.3 + 20}]
 if {[current_design] eq "gs_decode"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $regfile_address_arrival}] \
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $regfile_address_arrival}] \
       [get_ports {rf.raddr_a* rf.raddr_b*}]
-  set_input_delay -clock clk_ports -max [expr {$clock_period - $regfile_data_required}] \
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $regfile_data_required}] \
       [get_ports {rf.rdata_a* rf.rdata_b* rf.uncorr_a rf.uncorr_b rf.corr_a rf.corr_b}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - (358.5 - $clock_insertion + 50)}] \
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $decode_issue_arrival}] \
       [get_ports {issue.valid issue.pkt*}]
   set decode_forward_x {}
   set decode_forward_w {}
@@ -97,33 +101,34 @@ if {[current_design] eq "gs_decode"} {
     lappend decode_forward_x [get_ports "fwd.x\[$bit\]"]
     lappend decode_forward_w [get_ports "fwd.w\[$bit\]"]
   }
-  set_input_delay -clock clk_ports -max [expr {$clock_period - (418.8 + $clock_insertion + 50)}] $decode_forward_x
-  set_input_delay -clock clk_ports -max [expr {$clock_period - (416.6 + $clock_insertion + 50)}] $decode_forward_w
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - (418.8 + $clock_insertion + 50)}] $decode_forward_x
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - (416.6 + $clock_insertion + 50)}] $decode_forward_w
 }
 
 # EXECUTE STAGE
 # The D-to-X register sits in gs_decode, so the whole X stage of gs_execute
 # hangs between its issue inputs and its outputs. The issue packet takes
-# gs_decode's routed arrival (358.5 ps from clk_i, make pnr-ports
-# UNIT=gs_decode) plus the 50 ps neighbour margin used for the register file.
+# gs_decode's routed arrival (201.3 ps after its own clock at the slow corner,
+# in its layout at 96b5f02 timed with the port reference) plus 20 ps for a
+# new layout of gs_decode. That packet leaves a voted register whose replicas
+# each drive three voters and the port, so the clock-to-output of the
+# register alone takes 109 ps there.
 # The forwarded X value (fwd.x bits 31 to 0) goes straight into the operand
 # select in front of the D-to-X register, and takes gs_decode's figure for
 # that input (418.8 ps before the edge of clk_i) plus the same margin. The
 # valid, rd and ready bits of fwd.x feed the stall logic and keep the block
 # budget.
 if {[current_design] eq "gs_execute"} {
-  set decode_issue_arrival [expr {358.5 - $clock_insertion}]
   set decode_forward_required [expr {418.8 + $clock_insertion}]
   set neighbour_margin 50
 
-  set_input_delay -clock clk_ports -max [expr {$decode_issue_arrival + $neighbour_margin}] \
-      [get_ports {issue.valid issue.pkt*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $decode_issue_arrival [get_ports {issue.valid issue.pkt*}]
 
   set forward_value {}
   for {set bit 0} {$bit < 32} {incr bit} {
     lappend forward_value [get_ports "fwd.x\[$bit\]"]
   }
-  set_output_delay -clock clk_ports -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$decode_forward_required + $neighbour_margin}] $forward_value
 }
 
 # M FORWARDING
@@ -135,10 +140,10 @@ if {[current_design] eq "gs_execute"} {
 # select and stall, and both sides use the same split.
 set m_forward_arrival [expr {299.3 + 100}]
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_forward_arrival}] [get_ports {fwd.m*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_forward_arrival}] [get_ports {fwd.m*}]
 }
 if {[current_design] eq "gs_decode"} {
-  set_input_delay -clock clk_ports -max $m_forward_arrival [get_ports {fwd.m*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $m_forward_arrival [get_ports {fwd.m*}]
 }
 
 # X REQUEST
@@ -156,10 +161,10 @@ set x_request_arrival [expr {574.3 + 100}]
 set x_request_ports {lsu.x_valid lsu.x_load lsu.x_store lsu.x_addr* lsu.x_size* lsu.x_unsigned
                      lsu.x_store_data* lsu.x_uncorr}
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $x_request_arrival}] [get_ports $x_request_ports]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $x_request_arrival}] [get_ports $x_request_ports]
 }
 if {[current_design] eq "gs_lsu"} {
-  set_input_delay -clock clk_ports -max $x_request_arrival [get_ports $x_request_ports]
+  set_input_delay -clock clk -reference_pin $port_reference -max $x_request_arrival [get_ports $x_request_ports]
 }
 
 # REDIRECT PC
@@ -174,10 +179,10 @@ if {[current_design] eq "gs_lsu"} {
 # the share given to it.
 set redirect_pc_share [expr {125.5 + 100}]
 if {[current_design] eq "gs_execute" || [current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk_ports -max $redirect_pc_share [get_ports {redirect_pc_o*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max $redirect_pc_share [get_ports {redirect_pc_o*}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk_ports -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
 }
 
 # COMMIT TRACE
@@ -213,16 +218,16 @@ if {[current_design] eq "gs_writeback"} {
   for {set bit 0} {$bit < 32} {incr bit} {
     lappend forward_value [get_ports "fwd.w\[$bit\]"]
   }
-  set_output_delay -clock clk_ports -max $writeback_forward_share $forward_value
-  set_output_delay -clock clk_ports -max $writeback_regfile_share [get_ports {rf.wen rf.waddr* rf.wdata*}]
-  set_output_delay -clock clk_ports -max $writeback_commit_share [get_ports $writeback_commit_ports]
+  set_output_delay -clock clk -reference_pin $port_reference -max $writeback_forward_share $forward_value
+  set_output_delay -clock clk -reference_pin $port_reference -max $writeback_regfile_share [get_ports {rf.wen rf.waddr* rf.wdata*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max $writeback_commit_share [get_ports $writeback_commit_ports]
 }
 if {[current_design] eq "gs_regfile"} {
-  set_input_delay -clock clk_ports -max [expr {$clock_period - $writeback_regfile_share}] \
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $writeback_regfile_share}] \
       [get_ports {rf.wen rf.waddr* rf.wdata*}]
 }
 if {[current_design] eq "gs_checkpoint"} {
-  set_input_delay -clock clk_ports -max [expr {$clock_period - $writeback_commit_share}] \
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $writeback_commit_share}] \
       [get_ports $writeback_commit_ports]
 }
 
@@ -234,10 +239,10 @@ if {[current_design] eq "gs_checkpoint"} {
 # both sides use the same split.
 set restore_share [expr {611.6 + $clock_insertion + 50}]
 if {[current_design] eq "gs_checkpoint"} {
-  set_output_delay -clock clk_ports -max $restore_share [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max $restore_share [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }
 if {[current_design] eq "gs_regfile"} {
-  set_input_delay -clock clk_ports -max [expr {$clock_period - $restore_share}] \
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $restore_share}] \
       [get_ports {rf.restore_en rf.restore_addr* rf.restore_data*}]
 }
 
@@ -249,13 +254,13 @@ if {[current_design] eq "gs_regfile"} {
 # gs_tcm is held to the same split.
 set tcm_read_share [expr {972.7 - $clock_insertion + 50}]
 if {[current_design] eq "gs_tcm"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $tcm_read_share}] [get_ports {port.rdata*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $tcm_read_share}] [get_ports {port.rdata*}]
 }
 if {[current_design] eq "gs_lsu"} {
-  set_input_delay -clock clk_ports -max $tcm_read_share [get_ports {dtcm.rdata*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $tcm_read_share [get_ports {dtcm.rdata*}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk_ports -max $tcm_read_share [get_ports {itcm.rdata*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $tcm_read_share [get_ports {itcm.rdata*}]
 }
 
 # PMP CONFIGURATION
@@ -268,10 +273,10 @@ if {[current_design] eq "gs_frontend"} {
 # inputs and gs_frontend 940.1 ps.
 set pmp_share [expr {410.3 + 100}]
 if {[current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $pmp_share}] [get_ports {pmp.*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $pmp_share}] [get_ports {pmp.*}]
 }
 if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk_ports -max $pmp_share [get_ports {pmp.*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $pmp_share [get_ports {pmp.*}]
 }
 
 # M STAGE FLAGS
@@ -296,18 +301,18 @@ set m_uncorr_arrival [expr {1652.3 + 100}]
 set m_load_data_arrival [expr {1558.3 + 100}]
 set m_data_ready_arrival [expr {975.5 + 100}]
 if {[current_design] eq "gs_lsu"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_exc_arrival}] [get_ports {lsu.m_exc*}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_uncorr_arrival}] [get_ports {lsu.m_dtcm_uncorr}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_region_arrival}] [get_ports {lsu.m_region*}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_load_data_arrival}] [get_ports {lsu.m_load_data*}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_data_ready_arrival}] [get_ports {lsu.m_data_ready}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_exc_arrival}] [get_ports {lsu.m_exc*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_uncorr_arrival}] [get_ports {lsu.m_dtcm_uncorr}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_region_arrival}] [get_ports {lsu.m_region*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_load_data_arrival}] [get_ports {lsu.m_load_data*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_data_ready_arrival}] [get_ports {lsu.m_data_ready}]
 }
 if {[current_design] eq "gs_execute"} {
-  set_input_delay -clock clk_ports -max $m_exc_arrival [get_ports {lsu.m_exc*}]
-  set_input_delay -clock clk_ports -max $m_uncorr_arrival [get_ports {lsu.m_dtcm_uncorr}]
-  set_input_delay -clock clk_ports -max $m_region_arrival [get_ports {lsu.m_region*}]
-  set_input_delay -clock clk_ports -max $m_load_data_arrival [get_ports {lsu.m_load_data*}]
-  set_input_delay -clock clk_ports -max $m_data_ready_arrival [get_ports {lsu.m_data_ready}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $m_exc_arrival [get_ports {lsu.m_exc*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $m_uncorr_arrival [get_ports {lsu.m_dtcm_uncorr}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $m_region_arrival [get_ports {lsu.m_region*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $m_load_data_arrival [get_ports {lsu.m_load_data*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $m_data_ready_arrival [get_ports {lsu.m_data_ready}]
 }
 
 # W STAGE INPUTS
@@ -344,29 +349,29 @@ set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.de
                  lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
 
 if {[current_design] eq "gs_writeback"} {
-  set_input_delay -clock clk_ports -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
-  set_input_delay -clock clk_ports -max $lsu_w_share [get_ports $lsu_w_ports]
-  set_input_delay -clock clk_ports -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
-  set_input_delay -clock clk_ports -max $ckpt_target_share [get_ports {ckpt.target*}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $lsu_w_share [get_ports $lsu_w_ports]
+  set_input_delay -clock clk -reference_pin $port_reference -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $ckpt_target_share [get_ports {ckpt.target*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
 }
 if {[current_design] in {gs_writeback gs_lsu gs_checkpoint}} {
-  set_input_delay -clock clk_ports -max $quiesce_share [get_ports quiesce_i]
+  set_input_delay -clock clk -reference_pin $port_reference -max $quiesce_share [get_ports quiesce_i]
 }
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $wb_packet_share}] [get_ports {wb.valid wb.pkt*}]
 }
 if {[current_design] eq "gs_lsu"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
 }
 if {[current_design] eq "gs_checkpoint"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $ckpt_status_share}] \
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $ckpt_status_share}] \
       [get_ports {ckpt.journal_full ckpt.quiesced}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $ckpt_target_share}] [get_ports {ckpt.target*}]
-  set_input_delay -clock clk_ports -max $arch_state_share [get_ports {ckpt.arch_state*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $ckpt_target_share}] [get_ports {ckpt.target*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $arch_state_share [get_ports {ckpt.arch_state*}]
 }
 if {[current_design] eq "gs_safety"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $quiesce_share}] [get_ports {safety.quiesce}]
 }
 
 # CHECKPOINT ROLLBACK
@@ -387,19 +392,19 @@ if {[current_design] eq "gs_safety"} {
 set rollback_req_share [expr {181.0 + 100}]
 set rollback_share [expr {$rollback_req_share + 56.5 + 100}]
 if {[current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $rollback_req_share}] [get_ports {ckpt.rollback_req}]
-  set_input_delay -clock clk_ports -max $rollback_share [get_ports {ckpt.rollback}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $rollback_req_share}] [get_ports {ckpt.rollback_req}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $rollback_share [get_ports {ckpt.rollback}]
 }
 if {[current_design] eq "gs_checkpoint"} {
-  set_input_delay -clock clk_ports -max $rollback_req_share [get_ports {ckpt.rollback_req}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $rollback_share}] \
+  set_input_delay -clock clk -reference_pin $port_reference -max $rollback_req_share [get_ports {ckpt.rollback_req}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $rollback_share}] \
       [get_ports {ckpt.rollback ckpt.discard}]
 }
 if {[current_design] eq "gs_decode"} {
-  set_input_delay -clock clk_ports -max $rollback_share [get_ports {ckpt.rollback}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $rollback_share [get_ports {ckpt.rollback}]
 }
 if {[current_design] eq "gs_lsu"} {
-  set_input_delay -clock clk_ports -max $rollback_share [get_ports {ckpt.rollback ckpt.discard}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $rollback_share [get_ports {ckpt.rollback ckpt.discard}]
 }
 
 # PACKET LEAVING M
@@ -453,16 +458,16 @@ if {[current_design] in {gs_execute gs_writeback}} {
   set m_unloaded_ports [m_packet_ports $m_packet_fields {result exc_cause exc_value}]
 }
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_packet_arrival}] [get_ports {wb.m_pkt*}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_flag_arrival}] $m_flag_ports
-  set_output_delay -clock clk_ports -max 0 $m_unloaded_ports
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $m_take_arrival}] [get_ports {wb.m_take}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_packet_arrival}] [get_ports {wb.m_pkt*}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_flag_arrival}] $m_flag_ports
+  set_output_delay -clock clk -reference_pin $port_reference -max 0 $m_unloaded_ports
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_take_arrival}] [get_ports {wb.m_take}]
 }
 if {[current_design] eq "gs_writeback"} {
-  set_input_delay -clock clk_ports -max $m_packet_arrival [get_ports {wb.m_pkt*}]
-  set_input_delay -clock clk_ports -max $m_flag_arrival $m_flag_ports
-  set_input_delay -clock clk_ports -max $clock_period $m_unloaded_ports
-  set_input_delay -clock clk_ports -max $m_take_arrival [get_ports {wb.m_take}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $m_packet_arrival [get_ports {wb.m_pkt*}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $m_flag_arrival $m_flag_ports
+  set_input_delay -clock clk -reference_pin $port_reference -max $clock_period $m_unloaded_ports
+  set_input_delay -clock clk -reference_pin $port_reference -max $m_take_arrival [get_ports {wb.m_take}]
 }
 
 # W STALL AND REDIRECT
@@ -482,17 +487,17 @@ set wb_stall_arrival 1200
 set pipe_glue 100
 set update_valid_share [expr {677.2 + 100}]
 if {[current_design] eq "gs_writeback"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
 }
 if {[current_design] in {gs_decode gs_execute gs_lsu}} {
-  set_input_delay -clock clk_ports -max [expr {$wb_stall_arrival + $pipe_glue}] \
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$wb_stall_arrival + $pipe_glue}] \
       [get_ports {pipe.hold_w pipe.hold_m pipe.flush}]
 }
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk_ports -max $update_valid_share [get_ports {fe.update_valid}]
+  set_output_delay -clock clk -reference_pin $port_reference -max $update_valid_share [get_ports {fe.update_valid}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk_ports -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
 }
 
 # DECODE STALL
@@ -510,12 +515,12 @@ set decode_stall_arrival [expr {$wb_stall_arrival + $pipe_glue + 200}]
 set decode_hold_arrival [expr {$decode_stall_arrival + $pipe_glue}]
 set fetch_ready_arrival [expr {$decode_hold_arrival + 100}]
 if {[current_design] eq "gs_decode"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $decode_stall_arrival}] [get_ports {stall_o}]
-  set_input_delay -clock clk_ports -max $decode_hold_arrival [get_ports {pipe.hold_d pipe.bubble_x}]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $fetch_ready_arrival}] [get_ports {fetch.ready}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $decode_stall_arrival}] [get_ports {stall_o}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $decode_hold_arrival [get_ports {pipe.hold_d pipe.bubble_x}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $fetch_ready_arrival}] [get_ports {fetch.ready}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk_ports -max $fetch_ready_arrival [get_ports {fetch.ready}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $fetch_ready_arrival [get_ports {fetch.ready}]
 }
 
 # SCRUBBER INIT DONE
@@ -526,14 +531,14 @@ if {[current_design] eq "gs_frontend"} {
 # scrubber is held to the same split.
 set init_done_share [expr {407.8 - $clock_insertion + 50}]
 if {[current_design] eq "gs_scrubber"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $init_done_share}] \
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $init_done_share}] \
       [get_ports {itcm_scrub.init_done dtcm_scrub.init_done itcm_window.init_done dtcm_window.init_done}]
 }
 if {[current_design] eq "gs_frontend" || [current_design] eq "gs_lsu"} {
-  set_input_delay -clock clk_ports -max $init_done_share [get_ports {scrub.init_done}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $init_done_share [get_ports {scrub.init_done}]
 }
 if {[current_design] eq "gs_safety"} {
-  set_input_delay -clock clk_ports -max $init_done_share \
+  set_input_delay -clock clk -reference_pin $port_reference -max $init_done_share \
       [get_ports {safety.init_done itcm_window.init_done dtcm_window.init_done}]
 }
 
@@ -549,28 +554,17 @@ if {[current_design] eq "gs_safety"} {
 # request plus the 100 ps allowed for the gates of gs_core.
 set core_run_share [expr {489.4 + 100}]
 if {[current_design] eq "gs_safety"} {
-  set_output_delay -clock clk_ports -max [expr {$clock_period - $core_run_share}] [get_ports {safety.core_run}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $core_run_share}] [get_ports {safety.core_run}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk_ports -max [expr {max($core_run_share, $quiesce_share) + $pipe_glue}] \
+  set_input_delay -clock clk -reference_pin $port_reference -max [expr {max($core_run_share, $quiesce_share) + $pipe_glue}] \
       [get_ports {ctrl.fetch_enable}]
 }
 
 # MINIMUM PORT DELAYS
-# The hold figures count from the clock at one register of the unit, which
-# after CTS arrives at the unit's own insertion delay of each corner. A
-# neighbour is assumed to see the edge at its own reference register at the
-# same time, which is what a top-level tree balanced per corner gives. The
-# fixed port clock of the maximum delays sits at the slow corner's insertion
-# in both corners, so at the fast corner it asked outputs to hold up to 160 ps
-# past the unit's own tree (the gs_frontend and gs_decode layouts at a01a930)
-# and credited inputs as much. On clk_i at the root, input hold was
-# pessimistic by the whole insertion delay instead (an earlier gs_frontend
-# layout kept 186 input endpoints that repair could not fix). Before CTS
-# the reference register sits at the ideal latency, as the port clock does.
-# The delays are set last and added, because a set_input_delay or
-# set_output_delay without -add_delay removes the delays of every clock on
-# its ports.
-set hold_reference [lindex [all_registers -clock_pins] 0]
-set_input_delay  -clock clk -reference_pin $hold_reference -min $input_hold -add_delay [all_inputs -no_clocks]
-set_output_delay -clock clk -reference_pin $hold_reference -min [expr {-$output_hold}] -add_delay [all_outputs]
+# The hold figures count from the same reference register, so at the fast
+# corner a unit's outputs hold against its own short tree. They are set last
+# and added, because a set_input_delay or set_output_delay without -add_delay
+# removes the delays of every clock on its ports.
+set_input_delay  -clock clk -reference_pin $port_reference -min $input_hold -add_delay [all_inputs -no_clocks]
+set_output_delay -clock clk -reference_pin $port_reference -min [expr {-$output_hold}] -add_delay [all_outputs]

@@ -172,14 +172,14 @@ PC, writeback results, fetch packet, TCM read data, PMP configuration, the
 M-stage flags into `gs_execute`, the W-stage inputs of `gs_writeback`, the
 packet leaving M into the W flags, the W stall and redirect, the X request into the load-store unit, the
 architectural state and restore target, the checkpoint status and commit ports, the scrubber's `init_done`,
-the core run control). The maximum port delays count from a virtual port
-clock 230 ps after the edge, the insertion delay of the clock tree in the
-`gs_execute` layout, so that a laid-out unit's outputs do not lose the
-insertion delay that its inputs gain. The minimum port delays count from the
-clock at one register of the unit, which after CTS arrives at the unit's own
-insertion delay at each corner. A unit's hold budget then assumes that its
-neighbour's reference register sees the edge at the same time, which a
-top-level clock tree balanced at each corner gives. `make pnr-sta UNIT=<module>` times a unit's
+the core run control). Every port delay counts from the clock at one
+register of the unit, which after CTS arrives at the unit's own insertion
+delay at each corner. A unit's budgets then assume that its neighbour's
+reference register sees the edge at the same time, which a top-level clock
+tree balanced at each corner gives, so each unit is charged only for the skew
+of its own tree. Before CTS the clock carries 230 ps of ideal latency, the
+insertion delay of the `gs_execute` layout, and the reference register sits
+there. `make pnr-sta UNIT=<module>` times a unit's
 synthesized netlist with the current SDC before placement, which is how a
 unit is checked before it is queued for a layout.
 
@@ -364,15 +364,16 @@ with ideal clocks.
   and it has not been run on routed units yet. The redirect PC and
   checkpoint commit budgets come from netlists before placement with 100 ps
   added.
-- The maximum port delays use one insertion delay (230 ps) for every unit
-  and at both corners, so a unit with a deeper clock tree loses the
-  difference on its output setup (the front end's tree reached 326 ps at its
-  packet register). The minimum port delays count from a register of the
-  unit instead, which closed the output hold misses of the earlier port
-  clock model (see Layout), but they assume a top-level clock tree that
-  balances the units' reference registers at each corner. No such tree
-  exists yet, and `make block-sta` puts every unit's clock pin at one ideal
-  root.
+- The port budgets assume a top-level clock tree that balances the units'
+  reference registers at each corner. No such tree exists yet, and `make
+  block-sta` puts every unit's clock pin at one ideal root. Earlier models
+  hid real delay: with a virtual port clock fixed at 230 ps, the shallow
+  tree of `gs_decode` (116 ps) gave its issue packet 114 ps that it does not
+  have, and the packet in fact leaves the unit 201.3 ps after its own clock
+  (a voted register whose replicas each drive three voters and the port).
+  With that figure the X address path from the issue packet through
+  `gs_execute` into `lsu.x_addr` misses its split by -20.6 ps before
+  placement of `gs_execute`.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a

@@ -22,29 +22,31 @@ module gs_tcm_monitor
     input tcm_addr_t dtcm_scrub_addr,
     input logic      quiesce,
     input logic      ctrl_reset,
-    input logic      core_run
+    input logic      core_run,
+    input logic      stores_idle
 );
   import "DPI-C" function void gs_check_fail(input string message);
 
   int     trace_file;
   logic   tracing;
   longint cycle_q;  // edges since the start of the simulation
-  logic quiesce_q, ctrl_reset_q, core_run_q;
+  logic quiesce_q, ctrl_reset_q, core_run_q, stores_idle_q;
   tcm_addr_t dtcm_scrub_read_q;  // word of the last DTCM scrub read
   logic      dtcm_scrub_stale_q;  // that word written since, by anything but a walk write-back
   logic      dtcm_drop_ok;
-  string folder;
+  string     folder;
 
   // Testbench state, so it starts known even with random initial state.
   initial begin
-    cycle_q      = 0;
-    quiesce_q    = 1'b0;
-    ctrl_reset_q = 1'b0;
-    core_run_q   = 1'b0;
-    tracing      = 1'b0;
+    cycle_q            = 0;
+    quiesce_q          = 1'b0;
+    ctrl_reset_q       = 1'b0;
+    core_run_q         = 1'b0;
+    stores_idle_q      = 1'b0;
+    tracing            = 1'b0;
     dtcm_scrub_read_q  = '0;
     dtcm_scrub_stale_q = 1'b0;
-    trace_file   = 0;
+    trace_file         = 0;
     if ($test$plusargs("tcm_trace")) begin
       if (!$value$plusargs("out=%s", folder)) folder = "build/harness/run";
       trace_file = $fopen({folder, "/tcm.log"}, "w");
@@ -91,6 +93,8 @@ module gs_tcm_monitor
           $fwrite(trace_file, "%0d c ctrl_reset %0d -\n", cycle_q + 1, ctrl_reset);
         if (core_run != core_run_q)
           $fwrite(trace_file, "%0d c core_run %0d -\n", cycle_q + 1, core_run);
+        if (stores_idle != stores_idle_q)
+          $fwrite(trace_file, "%0d c stores_idle %0d -\n", cycle_q + 1, stores_idle);
       end
 
       // PORT TRACE AFTER THE INITIALIZATION
@@ -122,29 +126,31 @@ module gs_tcm_monitor
     quiesce_q    <= rst_ni && quiesce;
     ctrl_reset_q <= rst_ni && ctrl_reset;
     core_run_q   <= rst_ni && core_run;
+    stores_idle_q <= rst_ni && stores_idle;
   end
 endmodule
 
 bind gs_subsystem gs_tcm_monitor u_tcm_monitor (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .itcm_req       (itcm.req),
-    .itcm_we        (itcm.we),
-    .itcm_addr      (itcm.addr),
-    .dtcm_req       (dtcm.req),
-    .dtcm_we        (dtcm.we),
-    .dtcm_addr      (dtcm.addr),
-    .itcm_scrub_req (itcm_scrub.req),
-    .itcm_scrub_gnt (itcm_scrub.gnt),
-    .itcm_scrub_we  (itcm_scrub.we),
-    .itcm_scrub_addr(itcm_scrub.addr),
-    .itcm_init_done (itcm_scrub.init_done),
-    .dtcm_scrub_req (dtcm_scrub.req),
-    .dtcm_scrub_gnt (dtcm_scrub.gnt),
-    .dtcm_scrub_we  (dtcm_scrub.we),
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .itcm_req         (itcm.req),
+    .itcm_we          (itcm.we),
+    .itcm_addr        (itcm.addr),
+    .dtcm_req         (dtcm.req),
+    .dtcm_we          (dtcm.we),
+    .dtcm_addr        (dtcm.addr),
+    .itcm_scrub_req   (itcm_scrub.req),
+    .itcm_scrub_gnt   (itcm_scrub.gnt),
+    .itcm_scrub_we    (itcm_scrub.we),
+    .itcm_scrub_addr  (itcm_scrub.addr),
+    .itcm_init_done   (itcm_scrub.init_done),
+    .dtcm_scrub_req   (dtcm_scrub.req),
+    .dtcm_scrub_gnt   (dtcm_scrub.gnt),
+    .dtcm_scrub_we    (dtcm_scrub.we),
     .dtcm_scrub_window(dtcm_scrub.window),
-    .dtcm_scrub_addr(dtcm_scrub.addr),
-    .quiesce        (safety.quiesce),
-    .ctrl_reset     (safety.ctrl_reset),
-    .core_run       (safety.core_run)
+    .dtcm_scrub_addr  (dtcm_scrub.addr),
+    .quiesce          (safety.quiesce),
+    .ctrl_reset       (safety.ctrl_reset),
+    .core_run         (safety.core_run),
+    .stores_idle      (safety.stores_idle)
 );

@@ -246,6 +246,27 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        the scrub read and the end of the first write, and every first write
        starts at its own listed edge. A planted kick one edge after a listed
        start makes two writes start at one edge, which must be reported
+   * - ``test-top-window-race``
+     - ``dv/tests/cases/window_race`` built as five store patterns on DTCM
+       word 200 and its neighbours (a full buffer, a few stores per interval,
+       one store per interval, device and AXI stores under write latencies of
+       30 to 40 cycles, and a ``wfi`` with stores behind it that line 5 wakes
+       300 cycles after it is asked for, or never). An early watchdog kick
+       puts the fatal error on each cycle around a store commit to the word
+       (or across the ``wfi`` wait), and six runs take it from a double-bit
+       ITCM word of the loop instead. Window writes and reads of the word run
+       back to back from before the kick until the stores have drained, then
+       one write and reads of all three words. The window write program is
+       also run with the three kicks of the known failing runs on word 193
+     - every window access is answered by the rule of the load window on
+       the setup cycle (``stores_idle`` from the TCM trace), no commit, store
+       drain or AXI write follows the setup cycle of the first accepted
+       access, ``core_run`` falls with ``fatal_o`` and no fetch follows,
+       ``stores_idle`` is high from 12 cycles after the last commit, drain or
+       AXI handshake, and every accepted read returns the last write to reach
+       the word (the k-th drain being its k-th committed store). A drain and a
+       commit planted after the first accepted access in copies of a passing
+       run must be reported
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)

@@ -3197,5 +3197,332 @@ def tallied(args, function):
     return tally.finish()
 
 
+
+# WINDOW RACE TEST
+
+# A fault in cycle p of the kick that completes at edge p raises fatal_o from
+# p + 1 (safety manager specification), and a transfer started at edge e sets
+# up in the cycle ending at e + 1 and is first in its access phase at e + 2.
+KICK_TO_FATAL = 3
+# The journal holds 8 entries and drains one a cycle through a decode and an
+# apply stage, so the closed interval is released at most 10 cycles after the
+# last commit. Its last drain frees its entry in the next cycle, and we allow
+# one more for the idle flag.
+RACE_JOURNAL_ENTRIES = 8
+RACE_IDLE_BOUND = RACE_JOURNAL_ENTRIES + 2 + 2
+RACE_PROBES_BEFORE, RACE_PROBES_AFTER = 4, 150  # write and read pairs before and after the kick
+RACE_LATE = 2000  # edges from the kick to the final write and reads
+RACE_VALUE, RACE_FINAL = 0xC0DE0000, 0xF17A1000
+RACE_WORDS = (199, 200, 201)
+README_WORDS = (192, 193, 194)
+README_KICKS = (19471, 19473, 19475)  # the three known failing runs of the window write sweep
+README_WRITE = 19477
+
+
+class RaceCase:
+    def __init__(self, name, elf, seed, latency, words, schedule, fatal, upsets=()):
+        self.name, self.elf, self.seed, self.latency, self.words = name, elf, seed, latency, words
+        self.schedule, self.fatal, self.upsets = schedule, fatal, list(upsets)
+
+
+def race_train(words, first, count):
+    # Back-to-back window writes of the first word, each followed by a read of it
+    address = DTCM_WINDOW + 4 * words[1]
+    train = []
+    for number in range(first, first + count):
+        train += [(None, True, address, RACE_VALUE | number), (None, False, address, 0)]
+    return train
+
+
+def race_schedule(words, kick, start, gap):
+    # Probes before the kick must be refused, the kick sets fatal_o, and the
+    # probes after it run on until well after the stores have drained
+    before = [(start, write, address, data) for _, write, address, data in race_train(words, 0, RACE_PROBES_BEFORE)]
+    after = [(kick + gap, write, address, data)
+             for _, write, address, data in race_train(words, RACE_PROBES_BEFORE, RACE_PROBES_AFTER)]
+    late = [(kick + RACE_LATE, True, DTCM_WINDOW + 4 * words[1], RACE_FINAL)]
+    late += [(kick + RACE_LATE, False, DTCM_WINDOW + 4 * word, 0) for word in words]
+    return WATCHDOG_SETUP + before + [(kick, True, WDT_KICK, WDT_KEY)] + after + late
+
+
+def race_run(args, case):
+    folder = os.path.join(args.out, case.name)
+    last = max(edge for edge, _, _, _ in case.schedule)
+    # The end-of-run dump waits behind the listed transfers and ends the run after them
+    options = [f"+seed={case.seed}", f"+axi_latency={case.latency}", f"+max_cycles={last + 4000}",
+               f"+apb={write_schedule(folder + '.apb', case.schedule)}", f"+apb_dump_at={last + 1}", "+tcm_trace"]
+    if case.upsets:
+        options.append(f"+inject={write_upsets(folder, case.upsets)}")
+    return run_harness(args.harness, folder, case.elf, *options)
+
+
+def level_at(changes, edge):
+    level = 0
+    for cycle, value in changes:
+        if cycle > edge:
+            break
+        level = value
+    return level
+
+
+def race_problems(folder, case):
+    """Every window access against the refusal rules, and every accepted one
+    against the stores and commits of the core"""
+    events = folder_events(folder)
+    problems = [line for line in text_of(folder, "harness.out").splitlines() if line.startswith("FAIL cycle")]
+    tcm = read_tcm(folder)
+    control = tcm_control(tcm)
+    idle = [(cycle, level) for cycle, name, level in control if name == "stores_idle"]
+    port = [(int(parts[0]), parts[2], parts[3], int(parts[4])) for parts in tcm if parts[1] == "d"]
+    commits = [(cycle, item) for cycle, kind, item in events if kind == "commit"]
+    rises = [cycle for cycle, kind, item in events if kind == "fatal" and item["level"] == "1"]
+    if len(rises) != 1:
+        return problems + [f"fatal_o rose at {rises}, expected once"], ""
+    fatal = rises[0]
+
+    # TRANSFERS
+    # The harness starts a listed transfer at its edge or at the completion of the one before
+    done = [(cycle, item) for cycle, kind, item in events if kind == "apb"][:len(case.schedule)]
+    if len(done) != len(case.schedule) or "status=dumped" not in events[-1][2]["text"]:
+        return problems + [f"{len(done)} APB transfers completed, {len(case.schedule)} listed"], f"fatal_o at {fatal}"
+    transfers, previous = [], 0
+    for (listed, write, address, data), (cycle, item) in zip(case.schedule, done):
+        started = max(listed, previous)
+        previous = cycle
+        if int(item["addr"], 16) != address or (item["write"] == "1") != write:
+            return problems + [f"APB completion at edge {cycle} is not the listed transfer to 0x{address:05x}"], \
+                f"fatal_o at {fatal}"
+        transfers.append((started, cycle, write, address, data, item))
+    if case.fatal == "kick":
+        kick = next(cycle for started, cycle, _, address, _, _ in transfers if address == WDT_KICK)
+        if fatal != kick + 1:
+            problems.append(f"fatal_o rose at edge {fatal}, the early kick completed at {kick}")
+    falls = [cycle for cycle, name, level in control if name == "core_run" and level == 0 and cycle > 8]
+    if falls != [fatal]:
+        problems.append(f"core_run fell at {falls}, expected at the fatal_o edge {fatal}")
+    fetches = [int(parts[0]) for parts in tcm if parts[1:4] == ["i", "core", "r"] and int(parts[0]) >= fatal]
+    if fetches:
+        problems.append(f"{len(fetches)} ITCM fetches with core_run low, the first at edge {fetches[0]}")
+
+    # REFUSALS
+    # The load window states its refusal on the first access cycle: the core
+    # released without a fatal error, or stores_idle low
+    window = [transfer for transfer in transfers if transfer[3] >= DTCM_WINDOW]
+    accepted = []
+    for started, cycle, write, address, data, item in window:
+        first = started + 2
+        refused = first < fatal or not level_at(idle, first)
+        seen = item["slverr"] == "1"
+        if seen != refused:
+            problems.append(f"window {'write' if write else 'read'} in its first access cycle at edge {first}, "
+                            f"completed at {cycle}: {'refused' if seen else 'accepted'}, expected "
+                            f"{'refused' if refused else 'accepted'} (fatal_o from {fatal}, stores_idle "
+                            f"{level_at(idle, first)})")
+        if not seen:
+            accepted.append((first, cycle, write, (address - DTCM_WINDOW) // 4, data, item))
+
+    # ORDER
+    # Once a window access is accepted the core has stopped for good, so no
+    # commit, store drain or AXI write comes in its first access cycle or later
+    if accepted:
+        opened = accepted[0][0]
+        late_commits = [cycle for cycle, _ in commits if cycle >= opened]
+        late_drains = [(cycle, word) for cycle, owner, kind, word in port if owner == "core" and kind == "w"
+                       and cycle >= opened]
+        late_axi = [cycle for cycle, kind, item in events if kind == "axi" and item["ch"] in ("aw", "w")
+                    and cycle >= opened]
+        where = f"the window access accepted in its first access cycle at edge {opened}"
+        if late_commits:
+            problems.append(f"{len(late_commits)} commits from {where}, the first at edge {late_commits[0]}")
+        if late_drains:
+            problems.append(f"store drains to DTCM words {sorted({word for _, word in late_drains})} from {where}, "
+                            f"the first at edge {late_drains[0][0]}")
+        if late_axi:
+            problems.append(f"AXI writes from {where}, the first at edge {late_axi[0]}")
+    else:
+        problems.append("no window access accepted")
+
+    # WINDOW OPEN AFTER THE DRAIN
+    activity = [cycle for cycle, _ in commits] + [cycle for cycle, owner, _, _ in port if owner == "core"] + \
+        [cycle for cycle, kind, _ in events if kind == "axi"]
+    drained = max([fatal] + [cycle for cycle in activity if cycle >= fatal])
+    end = max(cycle for cycle, _, _ in events)
+    closed = [cycle for cycle in range(drained + RACE_IDLE_BOUND, end) if not level_at(idle, cycle)]
+    if closed:
+        problems.append(f"stores_idle low at edge {closed[0]}, {closed[0] - drained} edges after the last commit, "
+                        f"drain or AXI handshake at {drained} (bound {RACE_IDLE_BOUND})")
+
+    # WORD CONTENTS
+    # A word holds the last write that reached it: the k-th core drain to it
+    # is its k-th committed store, and a window write reaches it at its grant
+    stores = {word: [int(item["data"], 16) for _, item in commits if "addr" in item
+                     and int(item["addr"], 16) == DTCM_BASE + 4 * word] for word in case.words}
+    grants = {(cycle - 1, word): data for _, cycle, write, word, data, _ in accepted if write}
+    for _, cycle, write, word, _, item in accepted:
+        if write:
+            if not any(edge == cycle - 1 and owner == "scrub" and kind == "w" and number == word
+                       for edge, owner, kind, number in port):
+                problems.append(f"window write of word {word} completed at edge {cycle} without reaching the port")
+            continue
+        reads = [edge for edge, owner, kind, number in port if owner == "scrub" and kind == "r" and number == word
+                 and edge < cycle]
+        if not reads:
+            problems.append(f"window read of word {word} completed at edge {cycle} without a port read")
+            continue
+        value, drains = 0, 0
+        for edge, owner, kind, number in port:
+            if edge >= reads[-1] or number != word or kind != "w":
+                continue
+            if owner == "core":
+                value = stores[word][drains] if drains < len(stores[word]) else None
+                drains += 1
+            elif (edge, word) in grants:
+                value = grants[edge, word]
+        seen = int(item["data"], 16)
+        if value is None:
+            problems.append(f"word {word}: {drains} core drains, {len(stores[word])} committed stores")
+        elif seen != value:
+            problems.append(f"window read of word {word} completed at edge {cycle} returns 0x{seen:08x}, expected "
+                            f"0x{value:08x} after {drains} drains of its stores and the accepted window writes")
+    final = [item for _, cycle, write, word, _, item in accepted
+             if not write and word == case.words[1] and cycle > fatal + RACE_LATE - 300]
+    if not final or int(final[-1]["data"], 16) != RACE_FINAL:
+        problems.append(f"final read of word {case.words[1]}: {final[-1:]}, expected 0x{RACE_FINAL:08x}")
+    detail = f"fatal_o at {fatal}, {len(accepted)} of {len(window)} window accesses accepted"
+    detail += f", the first at edge {accepted[0][0]}" if accepted else ""
+    return problems, f"{detail}, core drained at {drained}"
+
+
+def race_probe(args, elf, seed, latency, name):
+    # A run without the kick gives the store commits to the word and the edge of the wfi
+    case = RaceCase(name, elf, seed, latency, RACE_WORDS, WATCHDOG_SETUP, None)
+    run = run_harness(args.harness, os.path.join(args.out, name), elf, f"+seed={seed}", f"+axi_latency={latency}",
+                      "+max_cycles=19500", f"+apb={write_schedule(os.path.join(args.out, name + '.apb'), case.schedule)}")
+    return run.kind("commit")
+
+
+def race_cases(args):
+    elfs = dict(item.split("=", 1) for item in args.elfs)
+    cases = []
+
+    # STORE PATTERNS
+    # The fatal error moves over the store commits to the word and the commits
+    # around them, so it meets every fill of the buffer and an interval still open
+    for pattern, latency, span in (("full", "0:0", range(-12, 12)), ("part", "0:0", range(-32, 32, 4)),
+                                   ("sparse", "0:0", range(-7, 7)), ("device", "30:40", range(-24, 24, 3))):
+        seed = f"window-race-{pattern}"
+        commits = race_probe(args, elfs[pattern], seed, latency, f"probe_{pattern}")
+        anchor = next(cycle for cycle, item in commits if cycle > 17500 and
+                      int(item.get("addr", "0"), 16) == DTCM_BASE + 4 * RACE_WORDS[1])
+        for offset in span:
+            kick = anchor + offset - KICK_TO_FATAL
+            cases.append(RaceCase(f"{pattern}_fatal_{offset:+d}".replace("+", "p").replace("-", "m"), elfs[pattern],
+                                  seed, latency, RACE_WORDS,
+                                  race_schedule(RACE_WORDS, kick, kick - 40, 2 + (offset & 1)), "kick"))
+
+    # WFI IN W
+    # The line wakes the wfi after the fatal error, or never
+    for pattern in ("sleep", "still"):
+        seed = f"window-race-{pattern}"
+        commits = race_probe(args, elfs[pattern], seed, "0:0", f"probe_{pattern}")
+        wfi = [cycle for cycle, item in commits if int(item["instr"], 16) == 0x10500073]
+        sets = [cycle for cycle, item in commits if int(item.get("addr", "0"), 16) == 0x80000008]
+        first = sets[0] if sets else None
+        if first is None:
+            raise ValueError(f"{pattern}: the program writes no IRQ_SET")
+        offsets = (12, 80, 160, 240, 290, 300, 305, 310) if pattern == "sleep" else (12, 200, 900)
+        for offset in offsets:
+            kick = first + offset - KICK_TO_FATAL
+            cases.append(RaceCase(f"{pattern}_fatal_{offset}", elfs[pattern], seed, "0:0", RACE_WORDS,
+                                  race_schedule(RACE_WORDS, kick, kick - 40, 2 + (offset & 1)), "kick"))
+        if pattern == "sleep" and not wfi:
+            raise ValueError("the sleep program's wfi never commits without the fatal error")
+
+    # UNCORRECTABLE ITCM WORD
+    # The word is fetched again in the next pass of the loop, and the older
+    # instructions still in the pipeline commit after the fatal error
+    commits = race_probe(args, elfs["full"], "window-race-full", "0:0", "probe_itcm")
+    loop = sorted({int(item["pc"], 16) for cycle, item in commits if 17500 < cycle < 17700})
+    for index in range(0, len(loop), max(1, len(loop) // 6)):
+        address = loop[index] & ~3
+        word = (address - ITCM_BASE) // 4
+        upset = 17600 + 7 * index
+        schedule = WATCHDOG_SETUP + [(upset - 10, write, target, data)
+                                     for _, write, target, data in race_train(RACE_WORDS, 0, RACE_PROBES_AFTER)]
+        schedule += [(upset + RACE_LATE, True, DTCM_WINDOW + 4 * RACE_WORDS[1], RACE_FINAL)]
+        schedule += [(upset + RACE_LATE, False, DTCM_WINDOW + 4 * number, 0) for number in RACE_WORDS]
+        cases.append(RaceCase(f"itcm_word_0x{address:08x}", elfs["full"], "window-race-full", "0:0", RACE_WORDS,
+                              schedule, "itcm", double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF),
+                                                       (3, 20))))
+
+    # KNOWN CASE
+    # The window write program, seed and kicks of the three failing runs of
+    # test-top-window-write, with the probes on word 193
+    for kick in README_KICKS:
+        cases.append(RaceCase(f"readme_word_193_kick_{kick}", args.window_write_elf, "window-write", "0:0",
+                              README_WORDS, race_schedule(README_WORDS, kick, kick - 40, README_WRITE - kick),
+                              "kick"))
+    return cases
+
+
+def race_case(args, case):
+    run = race_run(args, case)
+    if run.status not in (0, 1) or not os.path.isfile(os.path.join(run.folder, "tcm.log")):
+        return case, [f"harness exit {run.status}: {run.text[-1:]}"], ""
+    try:
+        problems, detail = race_problems(run.folder, case)
+    except (OSError, ValueError, KeyError, IndexError) as error:
+        problems, detail = [f"check did not run: {error!r}"], ""
+    return case, problems, detail
+
+
+def test_window_race(args):
+    tally = Tally("test-top-window-race")
+    fresh(args.out)
+    cases = race_cases(args)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda case: race_case(args, case), cases))
+    for case, problems, detail in results:
+        tally(case.name, problems, detail)
+
+    # CONTROLS
+    # Copies of a passing run with the known failure planted: a store of the
+    # core that commits or drains to the word after the first accepted access
+    source = next((case for case, problems, detail in results if case.fatal == "kick" and not problems), None)
+    if source is None:
+        tally("controls", ["no passing run to plant the failure into"])
+        return tally.finish()
+    folder = os.path.join(args.out, source.name)
+    opened = next(cycle for cycle, kind, item in folder_events(folder) if kind == "apb"
+                  and int(item["addr"], 16) >= DTCM_WINDOW and item["slverr"] == "0")
+
+    def late_drain(lines):
+        lines = lines + [f"{opened + 8} d core w {source.words[1]}\n"]
+        return sorted(lines, key=lambda line: int(line.split()[0])), f"drain to word {source.words[1]} at {opened + 8}"
+
+    def late_commit(lines):
+        # The last store to the word commits again in the access cycle that completed
+        store = [line for line in lines if " commit " in line and f"addr=0x{DTCM_BASE + 4 * source.words[1]:08x}" in line]
+        at = next(index for index, line in enumerate(lines) if int(line.split()[0]) > opened + 1)
+        line = f"{opened + 1} commit" + store[-1].split(" commit", 1)[1]
+        return lines[:at] + [line] + lines[at:], f"store commit at edge {opened + 1}"
+
+    control(args, tally, "late-drain", folder, late_drain, lambda copy: race_problems(copy, source)[0], "tcm.log")
+    control(args, tally, "late-commit", folder, late_commit, lambda copy: race_problems(copy, source)[0])
+    return tally.finish()
+
+
+def window_race_main(argv):
+    parser = argparse.ArgumentParser(description="TCM window accesses against the core around a fatal error")
+    parser.add_argument("--harness", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--window-write-elf", required=True, help="program of test-top-window-write")
+    parser.add_argument("elfs", nargs="+", help="<pattern>=<elf> for full, part, sparse, device, sleep and still")
+    return test_window_race(parser.parse_args(argv))
+
+
 if __name__ == "__main__":
+    if sys.argv[1:2] == ["window-race"]:
+        sys.exit(window_race_main(sys.argv[2:]))
     sys.exit(main())

@@ -259,14 +259,15 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        one write and reads of all three words. The window write program is
        also run with the three kicks of the known failing runs on word 193
      - every window access is answered by the rule of the load window on
-       the setup cycle (``stores_idle`` from the TCM trace), no commit, store
-       drain or AXI write follows the setup cycle of the first accepted
-       access, ``core_run`` falls with ``fatal_o`` and no fetch follows,
-       ``stores_idle`` is high from 12 cycles after the last commit, drain or
-       AXI handshake, and every accepted read returns the last write to reach
-       the word (the k-th drain being its k-th committed store). A drain and a
-       commit planted after the first accepted access in copies of a passing
-       run must be reported
+       its first access cycle (``stores_idle`` from the TCM trace), no
+       commit, store drain or AXI write comes in or after the first access
+       cycle of the first accepted access, ``core_run`` falls with
+       ``fatal_o`` and no fetch follows, ``stores_idle`` is high from 12
+       cycles after the last commit, drain or AXI handshake, and every
+       accepted read returns the last accepted window write, or else the
+       store of its last drain (the k-th drain being the k-th committed
+       store to the word). A drain and a commit planted after the first
+       accepted access in copies of a passing run must be reported
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)

@@ -3214,9 +3214,10 @@ RACE_PROBES_BEFORE, RACE_PROBES_AFTER = 4, 150  # write and read pairs before an
 RACE_LATE = 2000  # edges from the kick to the final write and reads
 RACE_VALUE, RACE_FINAL = 0xC0DE0000, 0xF17A1000
 RACE_WORDS = (199, 200, 201)
-README_WORDS = (192, 193, 194)
-README_KICKS = (19471, 19473, 19475)  # the three known failing runs of the window write sweep
-README_WRITE = 19477
+WFI = 0x10500073
+WRITE_TEST_WORDS = (192, 193, 194)
+WRITE_TEST_KICKS = (19471, 19473, 19475)  # the three failing runs of test-top-window-write
+WRITE_TEST_START = 19477
 
 
 class RaceCase:
@@ -3225,24 +3226,25 @@ class RaceCase:
         self.schedule, self.fatal, self.upsets = schedule, fatal, list(upsets)
 
 
-def race_train(words, first, count):
-    # Back-to-back window writes of the first word, each followed by a read of it
+def race_train(words, edge, first, count):
+    # Window writes of the middle word from one edge on, back to back, each followed by a read of it
     address = DTCM_WINDOW + 4 * words[1]
     train = []
     for number in range(first, first + count):
-        train += [(None, True, address, RACE_VALUE | number), (None, False, address, 0)]
+        train += [(edge, True, address, RACE_VALUE | number), (edge, False, address, 0)]
     return train
+
+
+def race_late(words, edge):
+    return [(edge, True, DTCM_WINDOW + 4 * words[1], RACE_FINAL)] + \
+        [(edge, False, DTCM_WINDOW + 4 * word, 0) for word in words]
 
 
 def race_schedule(words, kick, start, gap):
     # Probes before the kick must be refused, the kick sets fatal_o, and the
     # probes after it run on until well after the stores have drained
-    before = [(start, write, address, data) for _, write, address, data in race_train(words, 0, RACE_PROBES_BEFORE)]
-    after = [(kick + gap, write, address, data)
-             for _, write, address, data in race_train(words, RACE_PROBES_BEFORE, RACE_PROBES_AFTER)]
-    late = [(kick + RACE_LATE, True, DTCM_WINDOW + 4 * words[1], RACE_FINAL)]
-    late += [(kick + RACE_LATE, False, DTCM_WINDOW + 4 * word, 0) for word in words]
-    return WATCHDOG_SETUP + before + [(kick, True, WDT_KICK, WDT_KEY)] + after + late
+    return WATCHDOG_SETUP + race_train(words, start, 0, RACE_PROBES_BEFORE) + [(kick, True, WDT_KICK, WDT_KEY)] + \
+        race_train(words, kick + gap, RACE_PROBES_BEFORE, RACE_PROBES_AFTER) + race_late(words, kick + RACE_LATE)
 
 
 def race_run(args, case):
@@ -3353,8 +3355,9 @@ def race_problems(folder, case):
                         f"drain or AXI handshake at {drained} (bound {RACE_IDLE_BOUND})")
 
     # WORD CONTENTS
-    # A word holds the last write that reached it: the k-th core drain to it
-    # is its k-th committed store, and a window write reaches it at its grant
+    # Every accepted window write is newer than every store of the core, so a
+    # word written over the window holds the last such write. Otherwise the
+    # k-th core drain to it is its k-th committed store.
     stores = {word: [int(item["data"], 16) for _, item in commits if "addr" in item
                      and int(item["addr"], 16) == DTCM_BASE + 4 * word] for word in case.words}
     grants = {(cycle - 1, word): data for _, cycle, write, word, data, _ in accepted if write}
@@ -3369,7 +3372,7 @@ def race_problems(folder, case):
         if not reads:
             problems.append(f"window read of word {word} completed at edge {cycle} without a port read")
             continue
-        value, drains = 0, 0
+        value, drains, written = 0, 0, None
         for edge, owner, kind, number in port:
             if edge >= reads[-1] or number != word or kind != "w":
                 continue
@@ -3377,13 +3380,16 @@ def race_problems(folder, case):
                 value = stores[word][drains] if drains < len(stores[word]) else None
                 drains += 1
             elif (edge, word) in grants:
-                value = grants[edge, word]
+                written = grants[edge, word]
         seen = int(item["data"], 16)
         if value is None:
             problems.append(f"word {word}: {drains} core drains, {len(stores[word])} committed stores")
-        elif seen != value:
+            continue
+        value = value if written is None else written
+        if seen != value:
             problems.append(f"window read of word {word} completed at edge {cycle} returns 0x{seen:08x}, expected "
-                            f"0x{value:08x} after {drains} drains of its stores and the accepted window writes")
+                            f"0x{value:08x} " + ("from the last accepted window write" if written is not None else
+                                                 f"from the last of {drains} drains of its stores"))
     final = [item for _, cycle, write, word, _, item in accepted
              if not write and word == case.words[1] and cycle > fatal + RACE_LATE - 300]
     if not final or int(final[-1]["data"], 16) != RACE_FINAL:
@@ -3395,9 +3401,9 @@ def race_problems(folder, case):
 
 def race_probe(args, elf, seed, latency, name):
     # A run without the kick gives the store commits to the word and the edge of the wfi
-    case = RaceCase(name, elf, seed, latency, RACE_WORDS, WATCHDOG_SETUP, None)
-    run = run_harness(args.harness, os.path.join(args.out, name), elf, f"+seed={seed}", f"+axi_latency={latency}",
-                      "+max_cycles=19500", f"+apb={write_schedule(os.path.join(args.out, name + '.apb'), case.schedule)}")
+    folder = os.path.join(args.out, name)
+    run = run_harness(args.harness, folder, elf, f"+seed={seed}", f"+axi_latency={latency}", "+max_cycles=19500",
+                      f"+apb={write_schedule(folder + '.apb', WATCHDOG_SETUP)}")
     return run.kind("commit")
 
 
@@ -3425,11 +3431,11 @@ def race_cases(args):
     for pattern in ("sleep", "still"):
         seed = f"window-race-{pattern}"
         commits = race_probe(args, elfs[pattern], seed, "0:0", f"probe_{pattern}")
-        wfi = [cycle for cycle, item in commits if int(item["instr"], 16) == 0x10500073]
-        sets = [cycle for cycle, item in commits if int(item.get("addr", "0"), 16) == 0x80000008]
-        first = sets[0] if sets else None
-        if first is None:
+        wfi = [cycle for cycle, item in commits if int(item["instr"], 16) == WFI]
+        sets = [cycle for cycle, item in commits if int(item.get("addr", "0"), 16) == IRQ_SET]
+        if not sets:
             raise ValueError(f"{pattern}: the program writes no IRQ_SET")
+        first = sets[0]
         offsets = (12, 80, 160, 240, 290, 300, 305, 310) if pattern == "sleep" else (12, 200, 900)
         for offset in offsets:
             kick = first + offset - KICK_TO_FATAL
@@ -3447,10 +3453,8 @@ def race_cases(args):
         address = loop[index] & ~3
         word = (address - ITCM_BASE) // 4
         upset = 17600 + 7 * index
-        schedule = WATCHDOG_SETUP + [(upset - 10, write, target, data)
-                                     for _, write, target, data in race_train(RACE_WORDS, 0, RACE_PROBES_AFTER)]
-        schedule += [(upset + RACE_LATE, True, DTCM_WINDOW + 4 * RACE_WORDS[1], RACE_FINAL)]
-        schedule += [(upset + RACE_LATE, False, DTCM_WINDOW + 4 * number, 0) for number in RACE_WORDS]
+        schedule = WATCHDOG_SETUP + race_train(RACE_WORDS, upset - 10, 0, RACE_PROBES_AFTER) + \
+            race_late(RACE_WORDS, upset + RACE_LATE)
         cases.append(RaceCase(f"itcm_word_0x{address:08x}", elfs["full"], "window-race-full", "0:0", RACE_WORDS,
                               schedule, "itcm", double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF),
                                                        (3, 20))))
@@ -3458,10 +3462,10 @@ def race_cases(args):
     # KNOWN CASE
     # The window write program, seed and kicks of the three failing runs of
     # test-top-window-write, with the probes on word 193
-    for kick in README_KICKS:
-        cases.append(RaceCase(f"readme_word_193_kick_{kick}", args.window_write_elf, "window-write", "0:0",
-                              README_WORDS, race_schedule(README_WORDS, kick, kick - 40, README_WRITE - kick),
-                              "kick"))
+    for kick in WRITE_TEST_KICKS:
+        schedule = race_schedule(WRITE_TEST_WORDS, kick, kick - 40, WRITE_TEST_START - kick)
+        cases.append(RaceCase(f"window_write_word_193_kick_{kick}", args.window_write_elf, "window-write", "0:0",
+                              WRITE_TEST_WORDS, schedule, "kick"))
     return cases
 
 
@@ -3501,8 +3505,9 @@ def test_window_race(args):
         return sorted(lines, key=lambda line: int(line.split()[0])), f"drain to word {source.words[1]} at {opened + 8}"
 
     def late_commit(lines):
-        # The last store to the word commits again in the access cycle that completed
-        store = [line for line in lines if " commit " in line and f"addr=0x{DTCM_BASE + 4 * source.words[1]:08x}" in line]
+        # The last store to the word commits again right after the first accepted access completes
+        address = f"addr=0x{DTCM_BASE + 4 * source.words[1]:08x}"
+        store = [line for line in lines if " commit " in line and address in line]
         at = next(index for index, line in enumerate(lines) if int(line.split()[0]) > opened + 1)
         line = f"{opened + 1} commit" + store[-1].split(" commit", 1)[1]
         return lines[:at] + [line] + lines[at:], f"store commit at edge {opened + 1}"

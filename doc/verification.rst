@@ -256,7 +256,8 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        (or across the ``wfi`` wait), and six runs take it from a double-bit
        ITCM word of the loop instead. Window writes and reads of the word run
        back to back from before the kick until the stores have drained, then
-       one write and reads of all three words. The window write program is
+       one write and reads of all three words, and an unaligned write and
+       read. The window write program is
        also run with the three kicks of the known failing runs on word 193
      - every window access is answered by the rule of the load window on
        its first access cycle (``stores_idle`` from the TCM trace), no

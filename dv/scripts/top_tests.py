@@ -3236,8 +3236,10 @@ def race_train(words, edge, first, count):
 
 
 def race_late(words, edge):
-    return [(edge, True, DTCM_WINDOW + 4 * words[1], RACE_FINAL)] + \
-        [(edge, False, DTCM_WINDOW + 4 * word, 0) for word in words]
+    # An unaligned write and read, which the open window must still refuse
+    address = DTCM_WINDOW + 4 * words[1]
+    return [(edge, True, address, RACE_FINAL), (edge, True, address + 2, ~RACE_FINAL & 0xFFFFFFFF),
+            (edge, False, address + 1, 0)] + [(edge, False, DTCM_WINDOW + 4 * word, 0) for word in words]
 
 
 def race_schedule(words, kick, start, gap):
@@ -3308,18 +3310,18 @@ def race_problems(folder, case):
 
     # REFUSALS
     # The load window states its refusal on the first access cycle: the core
-    # released without a fatal error, or stores_idle low
+    # released without a fatal error, stores_idle low, or an unaligned address
     window = [transfer for transfer in transfers if transfer[3] >= DTCM_WINDOW]
     accepted = []
     for started, cycle, write, address, data, item in window:
         first = started + 2
-        refused = first < fatal or not level_at(idle, first)
+        refused = first < fatal or not level_at(idle, first) or address & 3 != 0
         seen = item["slverr"] == "1"
         if seen != refused:
             problems.append(f"window {'write' if write else 'read'} in its first access cycle at edge {first}, "
                             f"completed at {cycle}: {'refused' if seen else 'accepted'}, expected "
-                            f"{'refused' if refused else 'accepted'} (fatal_o from {fatal}, stores_idle "
-                            f"{level_at(idle, first)})")
+                            f"{'refused' if refused else 'accepted'} at 0x{address:05x} (fatal_o from {fatal}, "
+                            f"stores_idle {level_at(idle, first)})")
         if not seen:
             accepted.append((first, cycle, write, (address - DTCM_WINDOW) // 4, data, item))
 

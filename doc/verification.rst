@@ -61,7 +61,9 @@ every run are:
 The AXI slave answers ``0x4000_0000`` with 1 MiB of memory and the test
 devices at ``0x8000_0000`` (TOHOST, CONSOLE, IRQ_SET, IRQ_CLEAR, FIFO,
 SCRATCH, ACCESS_COUNT), as ``dv/tests/cases/common/gs_test.h`` lists them.
-The ranges ``0x7FF0_0000`` and ``0x8FFF_F000`` answer SLVERR. With
+The ranges ``0x7FF0_0000`` and ``0x8FFF_F000`` answer SLVERR. A write to
+``0x7FE0_0000`` to ``0x7FEF_FFFF`` is accepted and never answered, so every
+later write response waits behind it. With
 ``+axi_latency=<min>:<max>`` each response waits a uniform number of cycles,
 and every ready and response valid is also held low on one cycle in four.
 Every random choice comes from a generator seeded with the hash of the run
@@ -250,8 +252,9 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - ``dv/tests/cases/window_race`` built as five store patterns on DTCM
        word 200 and its neighbours (a full buffer, a few stores per interval,
        one store per interval, device and AXI stores under write latencies of
-       30 to 40 cycles, and a ``wfi`` with stores behind it that line 5 wakes
-       300 cycles after it is asked for, or never). An early watchdog kick
+       30 to 40 cycles, a ``wfi`` with stores behind it that line 5 wakes
+       300 cycles after it is asked for, or never, and a full buffer behind
+       an AXI write that is never answered). An early watchdog kick
        puts the fatal error on each cycle around a store commit to the word
        (or across the ``wfi`` wait), and six runs take it from a double-bit
        ITCM word of the loop instead. Window writes and reads of the word run
@@ -267,8 +270,10 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        cycles after the last commit, drain or AXI handshake, and every
        accepted read returns the last accepted window write, or else the
        store of its last drain (the k-th drain being the k-th committed
-       store to the word). A drain and a commit planted after the first
-       accepted access in copies of a passing run must be reported
+       store to the word). Behind the unanswered AXI write every access is
+       refused and ``stores_idle`` stays low. A drain and a commit planted
+       after the first accepted access in copies of a passing run must be
+       reported
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)

@@ -65,7 +65,10 @@ const AxiResponse &AxiSlave::step(uint64_t cycle, const AxiRequest &request) {
     } else {
       resp = memory_write(address, data, strobe);
     }
-    write_responses_.push_back({cycle + draw_latency(), 0, resp});
+
+    // A silent write holds back every later response, because they share one ID
+    const bool silent = address >= kAxiSilentBase && address <= kAxiSilentLast;
+    write_responses_.push_back({silent ? ~uint64_t{0} : cycle + draw_latency(), 0, resp});
   }
 
   if (request.arvalid && out_.arready) {

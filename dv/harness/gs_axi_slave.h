@@ -13,6 +13,8 @@ constexpr uint32_t kAxiMemoryBase = 0x40000000u;
 constexpr uint32_t kAxiMemorySize = 0x00100000u;
 constexpr uint32_t kAxiSlverrBase = 0x7FF00000u;
 constexpr uint32_t kAxiSlverrLast = 0x7FFFFFFFu;
+constexpr uint32_t kAxiSilentBase = 0x7FE00000u;  // writes accepted and never answered
+constexpr uint32_t kAxiSilentLast = 0x7FEFFFFFu;
 
 // Master outputs as seen before a rising edge.
 struct AxiRequest {

@@ -1,17 +1,19 @@
 # Window accesses against the commits and store drains of the core around a fatal error
 WINDOW_RACE_BUILD    = $(BUILD)/harness/programs/window_race
 WINDOW_RACE_SOURCE   = dv/tests/cases/window_race/window_race.S
-WINDOW_RACE_PATTERNS = full part sparse device sleep still
+WINDOW_RACE_PATTERNS = full part sparse device sleep still silent
 WINDOW_RACE_ELFS     = $(foreach pattern,$(WINDOW_RACE_PATTERNS),$(WINDOW_RACE_BUILD)/$(pattern).elf)
 WINDOW_RACE_RUNS     = $(BUILD)/harness/runs/window_race
 
-# The sleep program is woken 300 cycles after it asks for the line, the still one never
+# The sleep program is woken 300 cycles after it asks for the line, the still one
+# never, and the silent one first writes an AXI address that the harness never answers
 WINDOW_RACE_DEFINES_full   = -DFULL
 WINDOW_RACE_DEFINES_part   = -DPART
 WINDOW_RACE_DEFINES_sparse = -DSPARSE
 WINDOW_RACE_DEFINES_device = -DDEVICE
 WINDOW_RACE_DEFINES_sleep  = -DSLEEP -DWAKE_DELAY=300
 WINDOW_RACE_DEFINES_still  = -DSLEEP -DWAKE_DELAY=0xFFFFFF
+WINDOW_RACE_DEFINES_silent = -DFULL -DSILENT
 
 .PHONY: test-top-window-race
 

@@ -3221,9 +3221,10 @@ WRITE_TEST_START = 19477
 
 
 class RaceCase:
-    def __init__(self, name, elf, seed, latency, words, schedule, fatal, upsets=()):
+    def __init__(self, name, elf, seed, latency, words, schedule, fatal, upsets=(), silent=False):
         self.name, self.elf, self.seed, self.latency, self.words = name, elf, seed, latency, words
         self.schedule, self.fatal, self.upsets = schedule, fatal, list(upsets)
+        self.silent = silent  # an AXI write is never answered, so the window must stay closed
 
 
 def race_train(words, edge, first, count):
@@ -3328,6 +3329,12 @@ def race_problems(folder, case):
     # ORDER
     # Once a window access is accepted the core has stopped for good, so no
     # commit, store drain or AXI write comes in its first access cycle or later
+    if case.silent:
+        opened_idle = [cycle for cycle, level in idle if level and cycle >= fatal]
+        if opened_idle or accepted:
+            problems.append(f"with an AXI write never answered, stores_idle rose at {opened_idle[:1]} and "
+                            f"{len(accepted)} window accesses were accepted after the fatal error")
+        return problems, f"fatal_o at {fatal}, {len(window)} window accesses refused"
     if accepted:
         opened = accepted[0][0]
         late_commits = [cycle for cycle, _ in commits if cycle >= opened]
@@ -3461,6 +3468,16 @@ def race_cases(args):
                               schedule, "itcm", double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF),
                                                        (3, 20))))
 
+    # AXI WRITE NEVER ANSWERED
+    # The buffer stops draining at the silent write and the core stalls on
+    # the full buffer. Only rst_ni opens the window after a fatal error then.
+    commits = race_probe(args, elfs["silent"], "window-race-silent", "0:0", "probe_silent")
+    anchor = commits[-1][0]
+    for offset in (10, 100, 400):
+        kick = anchor + offset - KICK_TO_FATAL
+        cases.append(RaceCase(f"silent_fatal_{offset}", elfs["silent"], "window-race-silent", "0:0", RACE_WORDS,
+                              race_schedule(RACE_WORDS, kick, kick - 40, 2), "kick", silent=True))
+
     # KNOWN CASE
     # The window write program, seed and kicks of the three failing runs of
     # test-top-window-write, with the probes on word 193
@@ -3525,7 +3542,7 @@ def window_race_main(argv):
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--window-write-elf", required=True, help="program of test-top-window-write")
-    parser.add_argument("elfs", nargs="+", help="<pattern>=<elf> for full, part, sparse, device, sleep and still")
+    parser.add_argument("elfs", nargs="+", help="<pattern>=<elf> for every store pattern")
     return test_window_race(parser.parse_args(argv))
 
 

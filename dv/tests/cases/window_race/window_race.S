@@ -1,5 +1,6 @@
     .equ TARGET, 0x20000000 + 4 * 200
     .equ AXI_WORD, 0x40000100
+    .equ SILENT_WORD, 0x7FE00000
     .equ SCRATCH, 0x80000014
     .equ IRQ_SET, 0x80000008
     .equ IRQ_CLEAR, 0x8000000C
@@ -27,6 +28,12 @@ _start:
     li   s2, SCRATCH
     li   s3, AXI_WORD
 
+#if defined(SILENT)
+    # The harness never answers this write, so released stores are never all drained
+    li   t0, SILENT_WORD
+    sw   s1, 0(t0)
+#endif
+
 #if defined(SLEEP)
     # Line 5 wakes the wfi, and mstatus.MIE stays clear, so no trap is taken
     # and the stores behind the wfi commit once it wakes.
@@ -41,7 +48,8 @@ _start:
 #endif
 
 # STORE PATTERN
-# One of FULL, PART, SPARSE, DEVICE or SLEEP is defined by the build
+# One of FULL, PART, SPARSE, DEVICE or SLEEP is defined by the build, and
+# SILENT may be added
 loop:
 #if defined(FULL)
     # Eighteen stores in a row, so the full buffer closes each interval

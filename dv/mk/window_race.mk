@@ -28,6 +28,5 @@ test-top-window-race: $(HARNESS_BIN) $(WINDOW_RACE_ELFS) $(BUILD)/harness/progra
 	    $(foreach pattern,$(WINDOW_RACE_PATTERNS),$(pattern)=$(WINDOW_RACE_BUILD)/$(pattern).elf)
 TOP_TESTS += test-top-window-race
 
-# After a fatal error the window opens while instructions still in the
-# pipeline can commit and drain a store over an accepted window write (README known issues)
+# The window opens after a fatal error while the pipeline or a woken wfi can still commit stores that drain over it
 KNOWN_ISSUE_TESTS += test-top-window-race

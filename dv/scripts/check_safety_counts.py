@@ -20,6 +20,16 @@ REVISIT_BOUND = 1 << 19
 REPORT_QUEUE_EDGES = 8  # four queued bus errors leave within this many edges
 REGFILE_REPORT_EDGES = 2  # a register file word upset after edge n is reported at edge n + 2 at the earliest
 
+# Checkpoint specification. An upset after edge c is present from cycle c + 1.
+# A journal entry is applied at most JOURNAL_ENTRIES cycles later, unless a
+# device load entry waiting for its data holds the drain, and is reported in
+# the cycle after. The walker reads a bank word within WALKER_CYCLES cycles.
+JOURNAL_ENTRIES = 8
+WALKER_CYCLES = 64
+JOURNAL_REPORT_EDGES = 1 + JOURNAL_ENTRIES + 1
+BANK_REPORT_EDGES = 1 + WALKER_CYCLES
+JOURNAL_REPORT_ADDR = 0x100  # plus the journal slot
+
 # Unit flag of a voted register, by instance path. The writeback stage owns
 # the CSRs, so its registers report under the CSR unit. The three flag
 # registers report their own disagreement under the safety manager.
@@ -42,7 +52,8 @@ UNIT_OF_PATH = (
 
 TCM_WORD = re.compile(r"^gs_subsystem\.u_([id])tcm\.g_bank\[(\d+)\]\.u_ram\.mem\[(\d+)\]$")
 REGFILE_WORD = re.compile(r"^gs_subsystem\.u_core\.u_regfile\.word_q\[(\d+)\]$")
-CKPT_WORD = re.compile(r"^gs_subsystem\.u_core\.u_checkpoint\.(bank_q|journal_q)\[")
+JOURNAL_WORD = re.compile(r"^gs_subsystem\.u_core\.u_checkpoint\.journal_q\[(\d+)\]$")
+BANK_WORD = re.compile(r"^gs_subsystem\.u_core\.u_checkpoint\.bank_q\[(\d+)\]\[(\d+)\]$")
 
 
 def unit_of(path):
@@ -253,12 +264,14 @@ class Expectation:
                     self.problems.append(f"report at {cycle} for register x{address} sooner than "
                                          f"{REGFILE_REPORT_EDGES} edges after its upset at {upsets[0]}")
                 continue
-            if unit == UNIT_CHECKPOINT and any(CKPT_WORD.match(path) for path in injected):
+            if unit == UNIT_CHECKPOINT:
                 continue
             if error_class == ROLLED_BACK and injected:
                 continue
             self.problems.append(f"report at {cycle} (unit {UNITS[unit]}, class {CLASSES[error_class]}, "
                                  f"addr 0x{address:08x}) has no upset or AXI error behind it")
+
+        self.problems += checkpoint_report_problems(live)
 
         # A response in the last cycles of the trace can still wait in the report queue
         settled = sum(1 for cycle in bus_errors if cycle <= self.end - REPORT_QUEUE_EDGES)
@@ -297,6 +310,60 @@ class Expectation:
         if self.drain_timeout is not None and self.drain_timeout < cycle:
             cause |= FATAL_DRAIN
         return cause
+
+
+def held_cycles(events):
+    """Cycles from each device load commit to its data return, in which its entry holds the journal drain"""
+    issues = [cycle for cycle, kind, item in events if kind == "commit" and item.get("devload") == "1"]
+    returns = [cycle for cycle, kind, _ in events if kind == "devret"]
+    end = max(cycle for cycle, _, _ in events)
+    return [(issue, returns[index] if index < len(returns) else end) for index, issue in enumerate(issues)]
+
+
+def checkpoint_report_problems(events):
+    """Checkpoint unit reports against the journal and bank upsets behind them. A journal report must come
+    within JOURNAL_REPORT_EDGES of its upset, and none may come for an entry that a rollback requested by W
+    drops before its decode."""
+    journal, bank = {}, {}
+    for cycle, kind, item in events:
+        if kind != "inject" or item.get("replica") != "-":
+            continue
+        entry, word = JOURNAL_WORD.match(item["path"]), BANK_WORD.match(item["path"])
+        if entry:
+            journal.setdefault(JOURNAL_REPORT_ADDR + int(entry.group(1)), []).append(cycle)
+        elif word:
+            bank.setdefault(int(word.group(1)) << 5 | int(word.group(2)), []).append(cycle)
+    w_rollbacks = [cycle for cycle, kind, item in events if kind == "error" and int(item["class"]) == ROLLED_BACK
+                   and int(item["unit"]) != UNIT_CHECKPOINT]
+    waits = held_cycles(events)
+    problems = []
+    for cycle, kind, item in events:
+        if kind != "error" or int(item["unit"]) != UNIT_CHECKPOINT:
+            continue
+        address, error_class = int(item["addr"], 16), int(item["class"])
+        what = f"checkpoint report at {cycle} (class {CLASSES[error_class]}, addr 0x{address:03x})"
+        if address in bank:
+            if not any(upset < cycle for upset in bank[address]):
+                problems.append(f"{what} comes before any upset of its bank word")
+            continue
+        if address not in journal:
+            problems.append(f"{what} has no upset of its journal entry or bank word")
+            continue
+
+        # The entry is decoded two cycles before its report. A W rollback from
+        # its first present cycle to that decode drops it unreported, except a
+        # device load entry, whose double-bit error is fatal.
+        upsets = [upset for upset in journal[address] if upset < cycle <= upset + JOURNAL_REPORT_EDGES +
+                  sum(max(0, min(data + 1, cycle) - max(issue, upset)) for issue, data in waits)]
+        if not upsets:
+            problems.append(f"{what} comes more than {JOURNAL_REPORT_EDGES} cycles after every upset of the entry "
+                            f"{journal[address][:3]}")
+            continue
+        dropped = [rollback for rollback in w_rollbacks if upsets[-1] < rollback <= cycle - 2]
+        if dropped and error_class != FATAL:
+            problems.append(f"{what} is for an entry upset after edge {upsets[-1]} that the W rollback at "
+                            f"{dropped[0]} dropped before its decode")
+    return problems
 
 
 def register_name(address):

@@ -837,11 +837,9 @@ def test_window_write(args):
 
 # CHECKPOINT FATAL BOUND TEST
 
-# A bank word with two bad bits is reported at most 64 cycles after the first
-# cycle it is present (checkpoint specification), and the report sets fatal_o
-# in the next cycle (safety manager specification). The upset is applied
-# after edge c, so it is present in the cycle ending at edge c + 1.
-FATAL_BOUND = 1 + 64 + 1
+# The report of a bank word with two bad bits sets fatal_o in the next cycle
+# (safety manager specification)
+FATAL_BOUND = BANK_REPORT_EDGES + 1
 NUM_REGS, BANK_WORDS = 32, 64
 T0 = 5
 PHASE_WORD = 31  # never written by the program
@@ -2132,11 +2130,6 @@ def symbol_address(args, name):
 CONSTANT_REGISTERS = list(range(18, 28))
 LOOP_REGISTERS = [5, 6, 7, 11, 12, 13, 14, 28, 29, 30]
 
-# Report windows after the upset edge. The walker reads a bank word within 64
-# cycles of its upset, a journal entry drains behind at most 8 others, and
-# each report follows one cycle later (checkpoint specification).
-BANK_WINDOW, JOURNAL_WINDOW = 1 + 64, 1 + 8 + 1
-
 
 def draw_array_upsets(rng, first, last, spacing):
     upsets, last_bit = [], {}
@@ -2159,9 +2152,9 @@ def expected_report(path, spacing):
     if path.startswith(REGFILE_PREFIX):
         return UNIT_DECODE, index, spacing - 1
     if path.startswith(BANK_PREFIX):
-        return UNIT_CHECKPOINT, int(path[len(BANK_PREFIX)]) << 5 | index, BANK_WINDOW
+        return UNIT_CHECKPOINT, int(path[len(BANK_PREFIX)]) << 5 | index, BANK_REPORT_EDGES
     if path.startswith(JOURNAL_PREFIX):
-        return UNIT_CHECKPOINT, 0x100 + index, JOURNAL_WINDOW
+        return UNIT_CHECKPOINT, JOURNAL_REPORT_ADDR + index, JOURNAL_REPORT_EDGES
     raise ValueError(f"no report rule for {path}")
 
 
@@ -2183,7 +2176,7 @@ def correction_problems(folder, spacing):
         matched.update(found)
     problems += [f"report at edge {at} (unit {unit}, class {error_class}, address 0x{address:x}) has no upset"
                  for index, (at, unit, error_class, address) in enumerate(reports) if index not in matched]
-    return problems
+    return problems + checkpoint_report_problems(events)
 
 
 def ecc_single(args, tally):
@@ -2226,6 +2219,33 @@ def ecc_single(args, tally):
         return lines[:index] + lines[index + 1:], f"report '{lines[index].strip()}' deleted"
 
     control(args, tally, "unreported", folder, delete_report, lambda folder: correction_problems(folder, args.spacing))
+
+    # A journal report moved past its window, and a W rollback report placed
+    # between a journal upset and its report, which drops the entry unreported
+    def journal_report(lines):
+        index = next(index for index, line in enumerate(lines)
+                     if f" error unit={UNIT_CHECKPOINT} " in line and " addr=0x0000010" in line)
+        return index, int(lines[index].split()[0])
+
+    def late_report(lines):
+        index, cycle = journal_report(lines)
+        upset = max(int(line.split()[0]) for line in lines[:index] if " inject " in line and "journal_q" in line)
+        moved = f"{upset + JOURNAL_REPORT_EDGES + 1} " + lines[index].split(" ", 1)[1]
+        rest = lines[:index] + lines[index + 1:]
+        at = next(number for number, line in enumerate(rest) if int(line.split()[0]) > upset + JOURNAL_REPORT_EDGES + 1)
+        return rest[:at] + [moved] + rest[at:], f"report '{lines[index].strip()}' moved to edge {moved.split()[0]}"
+
+    def dropped_report(lines):
+        index, cycle = journal_report(lines)
+        inserted = f"{cycle - 2} error unit={UNIT_DECODE} class={ROLLED_BACK} addr=0x{RESET_PC:08x}\n"
+        at = next(number for number, line in enumerate(lines) if int(line.split()[0]) > cycle - 2)
+        return lines[:at] + [inserted] + lines[at:], f"W rollback report '{inserted.strip()}' before '{lines[index].strip()}'"
+
+    def journal_rules(folder):
+        return checkpoint_report_problems(folder_events(folder))
+
+    control(args, tally, "late-journal-report", folder, late_report, journal_rules)
+    control(args, tally, "dropped-journal-report", folder, dropped_report, journal_rules)
 
 
 # WINDOWED WATCHDOG

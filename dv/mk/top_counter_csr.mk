@@ -17,12 +17,13 @@ $(COUNTER_HALVES_ELF): $(PROG_DIR)/counter_halves/counter_halves.S $(PROG_COMMON
 
 # Each run is checked against Spike and the model, then each planted counter
 # read fault must be reported at its own PC by the model or by the Spike
-# comparison. A time-out fails the test.
+# comparison. A run that does not reach TOHOST within +max_cycles fails on the
+# harness's cycle watchdog.
 test-top-counter-csr: $(HARNESS_BIN) $(MODEL_BIN) $(COUNTER_CSR_ELF) $(COUNTER_HALVES_ELF)
 	@status=0; \
-	timeout 90 $(RUN_TOP_TEST) $(HARNESS_BIN) $(COUNTER_CSR_ELF) $(COUNTER_CSR_RUN) \
+	$(RUN_TOP_TEST) $(HARNESS_BIN) $(COUNTER_CSR_ELF) $(COUNTER_CSR_RUN) \
 	    +seed=counter-csr +axi_latency=$(HARNESS_LATENCY) +max_cycles=50000 || status=1; \
-	timeout 90 $(RUN_TOP_TEST) $(HARNESS_BIN) $(COUNTER_HALVES_ELF) $(COUNTER_HALVES_RUN) \
+	$(RUN_TOP_TEST) $(HARNESS_BIN) $(COUNTER_HALVES_ELF) $(COUNTER_HALVES_RUN) \
 	    +seed=counter-halves +axi_latency=$(HARNESS_LATENCY) +max_cycles=50000 || status=1; \
 	python3 dv/model/edited_logs.py --model $(MODEL_BIN) \
 	    --run counter-csr:$(COUNTER_CSR_ELF):$(COUNTER_CSR_RUN) \

@@ -43,7 +43,7 @@ BANK_PATH = "gs_subsystem.u_core.u_checkpoint.bank_q[{}][{}]"
 # SAFETY MANAGER
 UNITS = ("frontend", "decode", "execute", "lsu", "csr", "checkpoint", "scrubber", "timebase", "safety")
 CLASSES = ("corrected", "rolled_back", "fatal", "bus")
-UNIT_FRONTEND, UNIT_DECODE, UNIT_CHECKPOINT, UNIT_SCRUBBER, UNIT_SAFETY = 0, 1, 5, 6, 8
+UNIT_FRONTEND, UNIT_DECODE, UNIT_LSU, UNIT_CHECKPOINT, UNIT_SCRUBBER, UNIT_SAFETY = 0, 1, 3, 5, 6, 8
 CORRECTED, ROLLED_BACK, FATAL, BUS = 0, 1, 2, 3
 ID, STATUS, COMMAND, FATAL_CAUSE, DRAIN_LIMIT = 0x00, 0x04, 0x08, 0x0C, 0x10
 WDT_OPEN, WDT_CLOSE, WDT_CTRL, WDT_KICK, WDT_COUNT = 0x20, 0x24, 0x28, 0x2C, 0x30
@@ -852,6 +852,11 @@ def verdict(name, problems, summary, limit=10):
     return 1 if problems else 0
 
 
+def caught(tally, name, found, what):
+    tally(f"control-{name}", [] if found else ["the planted fault was not caught"],
+          f"{what}: {found[0] if found else 'nothing found'}")
+
+
 def control(args, tally, name, source, edit, check, log="events.log"):
     """A copy of a run with one log edited by the planted fault, which the check must catch."""
     folder = os.path.join(args.out, "control_" + name.replace("-", "_"))
@@ -860,9 +865,7 @@ def control(args, tally, name, source, edit, check, log="events.log"):
     lines, what = edit(read_lines(source, log))
     with open(os.path.join(folder, log), "w") as file:
         file.writelines(lines)
-    found = check(folder)
-    tally(f"control-{name}", [] if found else ["the planted fault was not caught"],
-          f"{what}: {found[0] if found else 'nothing found'}")
+    caught(tally, name, check(folder), what)
 
 
 def main():

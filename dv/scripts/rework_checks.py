@@ -3,78 +3,37 @@
 import argparse
 import os
 import re
-import shutil
 import subprocess
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import compare_commits as checks  # noqa: E402
-from campaign import dtcm_path  # noqa: E402
-from check_safety_counts import CORRECTED, read_tcm  # noqa: E402
+from compare_commits import (CORRECTED, DTCM_BASE, REGFILE, STROBE_WORD, TCM_WORDS, UNIT_DECODE,  # noqa: E402
+                             UNIT_LSU, UNIT_SCRUBBER, Tally, caught, control, dtcm_path, events_of, fresh, read_lines,
+                             read_tcm, symbols, write_upsets)
 from top_tests import DIVIDE_CYCLES, is_divide  # noqa: E402
 
-REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
-UNIT_DECODE, UNIT_LSU, UNIT_SCRUBBER = 1, 3, 6
-DTCM_BASE, TCM_BYTES = 0x20000000, 0x10000
-FULL_WORD = 0xF
+TCM_BYTES = 4 * TCM_WORDS
 
 
 # RUNS
 
-class Tally:
-    def __init__(self):
-        self.passed = self.failed = 0
-
-    def __call__(self, name, problems, detail):
-        print(f"{'FAIL' if problems else 'PASS'} {name}: {detail}")
-        for problem in problems[:6]:
-            print(f"  {problem}")
-        if problems:
-            self.failed += 1
-        else:
-            self.passed += 1
-
-
-def fresh(folder):
-    if os.path.isdir(folder):
-        shutil.rmtree(folder)
-    os.makedirs(folder)
-
-
-def symbols(nm, elf):
-    output = subprocess.run([nm, elf], capture_output=True, text=True, check=True).stdout
-    return {parts[2]: int(parts[0], 16) for parts in map(str.split, output.splitlines()) if len(parts) == 3}
-
-
-def events_of(folder):
-    return checks.read_events(os.path.join(folder, "events.log"))
-
-
 def run_checked(args, elf, folder, seed, latency, *extra):
-    """A run checked by the harness, the reference model and Spike"""
-    command = [os.path.join(HERE, "run_top_test.sh"), args.harness, elf, folder, f"+seed={seed}",
-               f"+axi_latency={latency}", f"+max_cycles={args.max_cycles}", *extra]
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    lines = result.stdout.strip().splitlines()
-    return [] if result.returncode == 0 else [line for line in lines if line.startswith(("FAIL", "MISMATCH"))][:3] \
+    """Problems of a run checked by the harness, the reference model and Spike"""
+    status, output = checks.run_checked(args.harness, elf, folder, f"+seed={seed}", f"+axi_latency={latency}",
+                                        f"+max_cycles={args.max_cycles}", *extra)
+    lines = output.strip().splitlines()
+    return [] if status == 0 else [line for line in lines if line.startswith(("FAIL", "MISMATCH"))][:3] \
         or ["run failed"]
 
 
 def run_harness(args, elf, folder, seed, latency, *extra):
-    fresh(folder)
-    with open(os.path.join(folder, "harness.out"), "w") as out:
-        status = subprocess.run([args.harness, f"+elf={elf}", f"+out={folder}", f"+seed={seed}",
-                                 f"+axi_latency={latency}", f"+max_cycles={args.max_cycles}", *extra],
-                                stdout=out, stderr=subprocess.STDOUT).returncode
-    return status
+    return checks.run_harness(args.harness, folder, elf, f"+seed={seed}", f"+axi_latency={latency}",
+                              f"+max_cycles={args.max_cycles}", *extra).status
 
 
 def inject_option(folder, upsets):
-    path = folder + ".inject"
-    with open(path, "w") as file:
-        file.writelines(f"{cycle} {where} - {bit}\n" for cycle, where, bit in upsets)
-    return f"+inject={path}"
+    return f"+inject={write_upsets(folder, [(cycle, where, '-', bit) for cycle, where, bit in upsets])}"
 
 
 def ended_with_pass(folder):
@@ -106,11 +65,6 @@ def planted_program(args, source, old, new, name):
     return elf, None
 
 
-def control(tally, name, caught, detail):
-    tally(f"control-{name}", [] if caught else ["the planted fault was not caught"],
-          f"{detail}: {caught[0] if caught else 'nothing found'}")
-
-
 # CHECKED PROGRAMS
 
 PROGRAM_SEEDS = (("calm", "0:0"), ("short", "0:6"), ("slow", "4:30"))
@@ -136,7 +90,7 @@ def planted_run(args, tally, name, source):
         return tally(f"control-{name}", [problem], "not run")
     folder = os.path.join(args.out, "planted_" + name, "run")
     run_harness(args, elf, folder, f"{name.replace('_', '-')}-planted", "0:6")
-    control(tally, name, program_failures(folder), what)
+    caught(tally, name, program_failures(folder), what)
 
 
 def program(args, tally):
@@ -158,7 +112,7 @@ def dtcm_stores(events):
         if e["kind"] == "commit" and "strb" in e:
             address = int(e["addr"], 16)
             if DTCM_BASE <= address < DTCM_BASE + TCM_BYTES:
-                stores.append(((address - DTCM_BASE) >> 2, int(e["strb"], 16) != FULL_WORD, e["cycle"]))
+                stores.append(((address - DTCM_BASE) >> 2, int(e["strb"], 16) != STROBE_WORD, e["cycle"]))
     return stores
 
 
@@ -222,24 +176,16 @@ def drains(args, tally):
     # three cycles after its read, and two swapped writes for a drain out of
     # program order.
     def edit_copy(name, edit):
-        copy = os.path.join(args.out, "control_" + name)
-        fresh(copy)
-        shutil.copy(os.path.join(folder, "events.log"), copy)
-        lines = open(os.path.join(folder, "tcm.log")).readlines()
-        what = edit(lines)
-        with open(os.path.join(copy, "tcm.log"), "w") as file:
-            file.writelines(lines)
-        control(tally, name, drain_problems(copy, stores)[0], what)
+        control(args, tally, name, folder, edit, lambda copy: drain_problems(copy, stores)[0], log="tcm.log")
 
-    core_writes = [i for i, line in enumerate(open(os.path.join(folder, "tcm.log")))
-                   if line.split()[1:4] == ["d", "core", "w"]]
+    core_writes = [i for i, line in enumerate(read_lines(folder, "tcm.log")) if line.split()[1:4] == ["d", "core", "w"]]
     subword_lines = [i for i, store in zip(core_writes, stores) if store[1]]
 
     def late_write(lines):
         at = subword_lines[len(subword_lines) // 2]
         cycle = int(lines[at].split()[0])
         lines[at] = lines[at].replace(f"{cycle} ", f"{cycle + 1} ", 1)
-        return f"write half at edge {cycle} moved to {cycle + 1}"
+        return lines, f"write half at edge {cycle} moved to {cycle + 1}"
 
     def swapped(lines):
         pairs = [(a, b) for a, b in zip(core_writes, core_writes[1:]) if lines[a].split()[4] != lines[b].split()[4]]
@@ -247,7 +193,7 @@ def drains(args, tally):
         words = lines[a].split()[4], lines[b].split()[4]
         lines[a] = lines[a].rsplit(" ", 1)[0] + f" {words[1]}\n"
         lines[b] = lines[b].rsplit(" ", 1)[0] + f" {words[0]}\n"
-        return f"writes of words {words[0]} and {words[1]} swapped"
+        return lines, f"writes of words {words[0]} and {words[1]} swapped"
 
     if subword_lines:
         edit_copy("late-write-half", late_write)
@@ -298,11 +244,6 @@ def report_problems(events, expected):
     return problems
 
 
-def commit_lines(folder):
-    with open(os.path.join(folder, "commits.log")) as file:
-        return file.readlines()
-
-
 def regfile(args, tally):
     label = symbols(args.nm, args.elf)
     seed = "regfile-reads"
@@ -321,7 +262,7 @@ def regfile(args, tally):
         problems.append(f"upset run failed (status {status}), see {folder}")
     if applied != len(upsets):
         problems.append(f"{applied} upsets applied of {len(upsets)}")
-    if commit_lines(folder) != commit_lines(golden):
+    if read_lines(folder, "commits.log") != read_lines(golden, "commits.log"):
         problems.append("the commit trace differs from the fault-free run")
     problems += report_problems(seen, expected)
     tally("regfile-reads", problems, f"{len(upsets)} single-bit upsets in {len(REGFILE_CASES)} cases, "
@@ -331,24 +272,19 @@ def regfile(args, tally):
     # A report one edge late stands for a report two cycles after the read,
     # and a second report of the marked word for a write-back that reports.
     def edited(name, edit):
-        lines = open(os.path.join(folder, "events.log")).readlines()
-        what = edit(lines)
-        path = os.path.join(args.out, f"control_{name}.log")
-        with open(path, "w") as file:
-            file.writelines(lines)
-        control(tally, name, report_problems(checks.read_events(path), expected), what)
+        control(args, tally, name, folder, edit, lambda copy: report_problems(events_of(copy), expected))
 
     def late(lines):
         at = next(i for i, line in enumerate(lines) if " error unit=1 " in line)
         cycle = int(lines[at].split()[0])
         lines[at] = lines[at].replace(f"{cycle} ", f"{cycle + 1} ", 1)
-        return f"report at edge {cycle} moved to {cycle + 1}"
+        return lines, f"report at edge {cycle} moved to {cycle + 1}"
 
     def again(lines):
         at = next(i for i, line in enumerate(lines) if " error unit=1 " in line and "addr=0x00000015" in line)
         cycle = int(lines[at].split()[0])
         lines.insert(at + 1, lines[at].replace(f"{cycle} ", f"{cycle + 1} ", 1))
-        return f"x21 reported again at edge {cycle + 1}"
+        return lines, f"x21 reported again at edge {cycle + 1}"
 
     edited("late-report", late)
     edited("marked-word-reported", again)
@@ -499,28 +435,23 @@ def scrub(args, tally):
     # dropped, and the walk moved two windows later for a chase that lost it.
     if chosen:
         cycle, word = chosen[0]
-        source = os.path.join(args.out, f"scrub-drain-word-{word}")
-        copy = os.path.join(args.out, "control_performed_write_back")
-        fresh(copy)
-        shutil.copy(os.path.join(source, "events.log"), copy)
-        lines = open(os.path.join(source, "tcm.log")).readlines()
-        lines.append(f"{cycle + 16} d scrub w {word}\n")
-        with open(os.path.join(copy, "tcm.log"), "w") as file:
-            file.writelines(sorted(lines, key=lambda line: int(line.split()[0])))
-        control(tally, "performed-write-back", walk_upset_problems(copy, word),
-                f"walk write-back of word {word} added at edge {cycle + 16}")
+        def performed(lines):
+            return sorted(lines + [f"{cycle + 16} d scrub w {word}\n"], key=lambda line: int(line.split()[0])), \
+                f"walk write-back of word {word} added at edge {cycle + 16}"
 
-    copy = os.path.join(args.out, "control_lost_walk")
-    fresh(copy)
-    with open(os.path.join(golden, "tcm.log")) as source, open(os.path.join(copy, "tcm.log"), "w") as target:
-        for line in source:
-            parts = line.split()
-            if parts[1:3] == ["d", "scrub"]:
-                parts[0] = str(int(parts[0]) + 32)
-            target.write(" ".join(parts) + "\n")
-    found = scrub_meetings(copy)
-    control(tally, "lost-walk", [f"{len(found)} meetings"] if len(found) < SCRUB_MEETINGS else [],
-            "walk reads moved two windows later")
+        control(args, tally, "performed-write-back", os.path.join(args.out, f"scrub-drain-word-{word}"), performed,
+                lambda copy: walk_upset_problems(copy, word), log="tcm.log")
+
+    def later_walk(lines):
+        parts = [line.split() for line in lines]
+        return [" ".join([str(int(part[0]) + 32)] + part[1:] if part[1:3] == ["d", "scrub"] else part) + "\n"
+                for part in parts], "walk reads moved two windows later"
+
+    def too_few(copy):
+        found = scrub_meetings(copy)
+        return [f"{len(found)} meetings"] if len(found) < SCRUB_MEETINGS else []
+
+    control(args, tally, "lost-walk", golden, later_walk, too_few, log="tcm.log")
     planted_run(args, tally, "scrub_drain", args.source)
 
 
@@ -613,7 +544,7 @@ def load_use_rollback(args, tally, label, golden, name, register, arm, reader):
     problems = list(result["problems"])
     if result["rollbacks"] != (reader is not None):
         problems.append(f"{result['rollbacks']} rollbacks, expected {int(reader is not None)}")
-    if reader is None and commit_lines(folder) != commit_lines(golden):
+    if reader is None and read_lines(folder, "commits.log") != read_lines(golden, "commits.log"):
         problems.append("the commit trace differs from the fault-free run")
 
     # The reader of the bad word is in W at the rollback, the consumer behind it
@@ -663,13 +594,13 @@ def load_use(args, tally):
         folder = os.path.join(args.out, "planted_" + name, "run")
         run_harness(args, elf, folder, f"load-use-planted-{name}", "0:6")
         if pair is None:
-            caught = program_failures(folder)
+            found = program_failures(folder)
         elif ended_with_pass(folder):
-            caught = [problem for problem in pair_problems(events_of(folder), marked_pairs(symbols(args.nm, elf)))
-                      if problem.startswith(f"pair {pair}:")]
+            found = [problem for problem in pair_problems(events_of(folder), marked_pairs(symbols(args.nm, elf)))
+                     if problem.startswith(f"pair {pair}:")]
         else:
-            caught = []
-        control(tally, name, caught, what)
+            found = []
+        caught(tally, name, found, what)
 
 
 # ENTRY
@@ -690,12 +621,11 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    tally = Tally()
+    tally = Tally(args.check)
     checks_by_name = {"program": program, "drains": drains, "regfile": regfile, "rollback": rollback, "scrub": scrub,
                       "load-use": load_use}
     checks_by_name[args.check](args, tally)
-    print(f"{args.check}: {tally.passed} passed, {tally.failed} failed")
-    return 1 if tally.failed or not tally.passed else 0
+    return tally.finish()
 
 
 if __name__ == "__main__":

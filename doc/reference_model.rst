@@ -414,13 +414,21 @@ for.
   the edge the line was driven after, and every rise gets its trap. This is
   the constant of the specification (trap in the cycle after the line is
   first sampled high).
+- ``axi-order``: no AXI memory read of a word is sent while an older store to
+  that word is on AW and waits for its write response. Its count is the reads
+  whose youngest older store to the word is already on the bus.
+- ``irq-wait``: the instruction that an interrupt meets waiting in W commits
+  after the handler, from ``mepc``. Its count is the interrupts that met a
+  waiting store, and ``--min-pmp`` asks for a count of waiting PMP writes.
 
 ``make test-model-checks`` edits copies of clean runs and requires each check
 to fail on them: a register value, a store's data, strobes and address, the
 PC, the instruction, the mode, a device load value, a dropped device read, a
 missing end event, a cleared interrupt bit, a line driven one edge early or
 late, a trap one edge late, a write response moved past the wake line and
-one moved past a device write.
+one moved past a device write, an AXI memory read moved back to the write
+response of an older store to its word, and an interrupt whose ``mepc``
+never commits.
 
 ``make test-top-workloads`` runs the DCT, the control loop and the device
 exerciser whole in the same way.

@@ -75,4 +75,5 @@ TOP_TESTS += test-model-checks
 
 test-model-checks: test-top-directed
 	python3 dv/model/edited_logs.py --model $(BUILD)/model-ref/gs_ref_model \
-	    $(foreach run,$(EDITED_RUNS),--run $(word 1,$(subst :, ,$(run))):$(BUILD)/programs/directed_$(word 2,$(subst :, ,$(run))).elf:$(DIRECTED_RUNS)/$(word 3,$(subst :, ,$(run))))
+	    $(foreach run,$(EDITED_RUNS),--run $(word 1,$(subst :, ,$(run))):$(BUILD)/programs/directed_$(word 2,$(subst :, ,$(run))).elf:$(DIRECTED_RUNS)/$(word 3,$(subst :, ,$(run)))) \
+	    $(EDITED_SPEC_RUNS)

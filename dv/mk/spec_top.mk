@@ -41,14 +41,14 @@ test-spec-reset: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_SMOKE) $(RESET_TRAFFIC_ELF
 	    --traffic $(RESET_TRAFFIC_ELF) --timebase $(SPEC_TIMEBASE_ELF) \
 	    --first-interval $(SPEC_INTERVAL_ELF) --out $(SPEC_RUNS)/reset
 
-test-spec-axi-order: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_ORDER_ELF) programs dv/scripts/top_tests.py
+test-spec-axi-order: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_ORDER_ELF) programs dv/model/check_events.py
 	@passed=0; failed=0; \
 	for case in $(SPEC_ORDER_CASES); do \
 	  IFS=: read -r program seed low high <<< "$$case"; \
 	  run=$(SPEC_RUNS)/axi_order/$$seed; \
 	  if dv/scripts/run_top_test.sh $(SPEC_HARNESS) $(PROG_BUILD)/$$program.elf $$run \
 	      +seed=$$seed +axi_latency=$$low:$$high +max_cycles=300000 && \
-	    python3 dv/scripts/top_tests.py axi-order --min-met 24 $$run/events.log; \
+	    python3 dv/model/check_events.py axi-order $$run/events.log --min-count 24; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
 	done; \
 	echo "test-spec-axi-order: $$passed passed, $$failed failed"; \
@@ -70,7 +70,7 @@ test-spec-fetch-scrub: $(SPEC_HARNESS) $(SPEC_MODEL) programs dv/scripts/top_tes
 	echo "test-spec-fetch-scrub: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-test-spec-irq-wait: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_IRQ_ELF) dv/scripts/top_tests.py
+test-spec-irq-wait: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_IRQ_ELF) dv/model/check_events.py
 	@passed=0; failed=0; \
 	for case in $(SPEC_IRQ_CASES); do \
 	  IFS=: read -r seed low high <<< "$$case"; \
@@ -78,10 +78,15 @@ test-spec-irq-wait: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_IRQ_ELF) dv/scripts/top
 	  if dv/scripts/run_top_test.sh $(SPEC_HARNESS) $(SPEC_IRQ_ELF) $$run \
 	      +seed=$$seed +axi_latency=$$low:$$high +max_cycles=500000 && \
 	    python3 dv/model/check_events.py irq-latency $$run/events.log --min-count 144 && \
-	    python3 dv/scripts/top_tests.py irq-wait $$run/events.log --min-store 10 --min-pmp 4; \
+	    python3 dv/model/check_events.py irq-wait $$run/events.log --min-count 10 --min-pmp 4; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
 	done; \
 	echo "test-spec-irq-wait: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# The order checks must also fail on edited copies of one run each
+EDITED_SPEC_RUNS = --run axi-order:$(SPEC_ORDER_ELF):$(SPEC_RUNS)/axi_order/axi-order-short \
+                   --run irq-wait:$(SPEC_IRQ_ELF):$(SPEC_RUNS)/irq_wait/irq-wait-short
+test-model-checks: test-spec-axi-order test-spec-irq-wait
 
 TOP_TESTS += test-spec-reset test-spec-axi-order test-spec-fetch-scrub test-spec-irq-wait

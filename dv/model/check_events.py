@@ -104,6 +104,75 @@ def check_fence_order(events, minimum):
     return errors, checked
 
 
+def check_axi_order(events, minimum):
+    writes = AxiWrites(events)
+    errors = list(writes.errors)
+
+    # The run ends when the TOHOST write reaches the slave, before its response
+    errors += [f"store to 0x{w['addr']:08x} committed at cycle {w['commit']} has no write response"
+               for w in writes.writes if w["b"] is None and w["addr"] != TOHOST]
+    reads = met = unissued = 0
+    for cycle, kind, f in events:
+        if kind != "axi" or f.get("ch") != "ar" or not AXI_MEM_BASE <= number(f, "addr") < AXI_DEV_BASE:
+            continue
+        reads += 1
+        address = number(f, "addr")
+
+        # A store committed by the edge after the AR is older than the load,
+        # because a load commits only after its read data. Only a store already
+        # on AW waits for its response. A store still in the buffer gives its
+        # bytes by forwarding, and the read may go.
+        older = [w for w in writes.writes if w["addr"] & ~3 == address & ~3 and w["commit"] <= cycle + 1]
+        issued = [w for w in older if w["aw"] is not None and w["aw"] < cycle]
+        unissued += len(issued) < len(older)
+        for w in issued:
+            if w["b"] is None or w["b"] >= cycle:
+                errors.append(f"AR to 0x{address:08x} at cycle {cycle}, the older store committed at cycle "
+                              f"{w['commit']} was on AW at cycle {w['aw']} and got its write response at cycle "
+                              f"{w['b']}")
+        met += bool(older) and max(older, key=lambda w: w["commit"]) in issued
+    print(f"{reads} AXI memory reads, {met} behind a store to their word on the bus, {unissued} with an older store "
+          "to their word not yet on AW (not checked)")
+    return errors, met
+
+
+def instruction_kind(instr):
+    if instr & 3 != 3:
+        return "other"
+    opcode, funct3 = instr & 0x7F, (instr >> 12) & 7
+    if opcode == 0x23:
+        return "store"
+    if opcode == 0x73 and funct3 in (1, 5) and 0x3B0 <= instr >> 20 <= 0x3BF:
+        return "pmp"
+    return "other"
+
+
+def check_irq_wait(events, minimum, min_pmp):
+    """An instruction that an interrupt meets waiting in W commits after the handler, from mepc"""
+    errors, met = [], {"store": 0, "pmp": 0, "other": 0}
+    commits = [(cycle, f) for cycle, kind, f in events if kind == "commit"]
+    position = 0
+    for cycle, kind, f in events:
+        if kind != "trap" or f.get("interrupt") != "1":
+            continue
+        while position < len(commits) and commits[position][0] <= cycle:
+            position += 1
+        before = commits[position - 1][0] if position else 0
+        after = next((entry for entry in commits[position:] if entry[1]["pc"] == f["epc"]), None)
+        if after is None:
+            errors.append(f"trap at cycle {cycle}: the instruction at mepc {f['epc']} never commits")
+            continue
+
+        # W held the instruction for at least two edges when the line won
+        if cycle - before >= 2:
+            met[instruction_kind(number(after[1], "instr"))] += 1
+    print(f"interrupts met a waiting store {met['store']} times, a waiting PMP write {met['pmp']} times, other "
+          f"instructions {met['other']} times")
+    if met["pmp"] < min_pmp:
+        errors.append(f"interrupts on a waiting PMP write {met['pmp']}, at least {min_pmp} needed")
+    return errors, met["store"]
+
+
 def check_irq_latency(events, minimum, edges):
     errors = []
     latencies = {}
@@ -140,9 +209,12 @@ def check_irq_latency(events, minimum, edges):
 
 def main():
     parser = argparse.ArgumentParser(description="ordering and timing checks on a harness events.log")
-    parser.add_argument("check", choices=["wfi-order", "fence-order", "irq-latency"])
+    parser.add_argument("check", choices=["wfi-order", "fence-order", "irq-latency", "axi-order", "irq-wait"])
     parser.add_argument("events")
-    parser.add_argument("--min-count", type=int, default=1, help="fewest WFIs, FENCEs or traps checked for a pass")
+    parser.add_argument("--min-count", type=int, default=1,
+                        help="fewest WFIs, FENCEs, traps, AXI memory reads behind a store to their word on the bus, "
+                             "or interrupts on a waiting store checked for a pass")
+    parser.add_argument("--min-pmp", type=int, default=0, help="irq-wait: fewest interrupts on a waiting PMP write")
     parser.add_argument("--edges", type=int, default=2, help="irq-latency: trap edge minus the edge the line was driven after")
     options = parser.parse_args()
 
@@ -159,6 +231,10 @@ def main():
         errors, checked = check_wfi_order(events, options.min_count)
     elif options.check == "fence-order":
         errors, checked = check_fence_order(events, options.min_count)
+    elif options.check == "axi-order":
+        errors, checked = check_axi_order(events, options.min_count)
+    elif options.check == "irq-wait":
+        errors, checked = check_irq_wait(events, options.min_count, options.min_pmp)
     else:
         errors, checked = check_irq_latency(events, options.min_count, options.edges)
 

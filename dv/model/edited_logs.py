@@ -8,6 +8,8 @@ import sys
 import tempfile
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+from check_events import AXI_DEV_BASE, AXI_MEM_BASE, AxiWrites  # noqa: E402
 
 
 def set_field(line, key, value):
@@ -116,6 +118,26 @@ def edit_response_after_doorbell(lines):
                     if " axi ch=aw " in lines[i] and int(field(lines[i], "addr"), 0) >= 0x80000000)
     at = responses[-1] if responses else next(i for i in range(fence, len(lines)) if " axi ch=b " in lines[i])
     lines[at] = with_cycle(lines[at], cycle(lines[doorbell]))
+
+
+def edit_read_before_response(lines):
+    """Move an AXI memory read back to the write response of an older store to its word that was already on AW."""
+    events = [(cycle(l), l.split()[1], dict(w.split("=", 1) for w in l.split()[2:] if "=" in w)) for l in lines]
+    writes = AxiWrites(events).writes
+    for index, (at, kind, f) in enumerate(events):
+        if kind != "axi" or f.get("ch") != "ar" or not AXI_MEM_BASE <= int(f["addr"], 0) < AXI_DEV_BASE:
+            continue
+        older = [w for w in writes if w["addr"] & ~3 == int(f["addr"], 0) & ~3 and w["aw"] is not None and
+                 w["b"] is not None and w["aw"] < w["b"] < at]
+        if older:
+            moved = with_cycle(lines.pop(index), older[-1]["b"])
+            lines.insert(first(lines, lambda l: cycle(l) > older[-1]["b"]), moved)
+            return None
+
+
+def edit_trap_epc(lines):
+    at = first(lines, lambda l: " trap " in l and "interrupt=1" in l)
+    lines[at] = set_field(lines[at], "epc", "0x00000000")
 
 
 def edit_late_trap(lines):
@@ -275,6 +297,8 @@ EVENT_EDITS = {
     "wfi-order": [edit_late_response],
     "fence-order": [edit_response_after_doorbell],
     "irq-latency": [edit_late_trap],
+    "axi-order": [edit_read_before_response],
+    "irq-wait": [edit_trap_epc],
 }
 
 
@@ -282,8 +306,8 @@ def main():
     parser = argparse.ArgumentParser(description="every check must fail on a deliberately edited events.log")
     parser.add_argument("--model", required=True)
     parser.add_argument("--run", action="append", default=[], metavar="KIND:ELF:FOLDER",
-                        help="a clean run: store-load, device, irq-latency, wfi-order, fence-order, timetag, "
-                             "pps, timer, counter-csr or counter-halves")
+                        help="a clean run: store-load, device, irq-latency, wfi-order, fence-order, axi-order, "
+                             "irq-wait, timetag, pps, timer, counter-csr or counter-halves")
     options = parser.parse_args()
 
     failures = 0

@@ -1179,118 +1179,6 @@ def test_apb_load(args):
 WINDOW_CYCLES = 16
 
 
-# AXI ORDER
-
-def axi_stores(events):
-    # Committed AXI stores in order, paired with their AW and B handshakes
-    stores = [{"commit": cycle, "addr": int(item["addr"], 16)} for cycle, kind, item in events
-              if kind == "commit" and "addr" in item and int(item["addr"], 16) >= AXI_MEMORY_BASE]
-    handshakes = {"aw": [], "w": [], "b": []}
-    for cycle, kind, item in events:
-        if kind == "axi" and item.get("ch") in handshakes:
-            handshakes[item["ch"]].append((cycle, item))
-    problems = []
-    if len(handshakes["aw"]) != len(stores):
-        problems.append(f"{len(stores)} AXI stores committed, {len(handshakes['aw'])} AW handshakes")
-    for store, (cycle, item) in zip(stores, handshakes["aw"]):
-        if int(item["addr"], 16) & ~3 != store["addr"] & ~3:
-            problems.append(f"AW at edge {cycle} to {item['addr']}, the store committed at edge "
-                            f"{store['commit']} is to 0x{store['addr']:08x}")
-            break
-        store["aw"] = cycle
-    for store, (cycle, _) in zip(stores, handshakes["b"]):
-        store["b"] = cycle
-
-    # The run ends when the TOHOST write reaches the slave, before its response
-    for store in stores:
-        if "b" not in store and store["addr"] != TOHOST:
-            problems.append(f"store to 0x{store['addr']:08x} committed at edge {store['commit']} has no write "
-                            "response")
-    return stores, problems
-
-
-def axi_order(events):
-    stores, problems = axi_stores(events)
-    reads = [(cycle, int(item["addr"], 16)) for cycle, kind, item in events
-             if kind == "axi" and item.get("ch") == "ar" and AXI_MEMORY_BASE <= int(item["addr"], 16) < AXI_DEVICE_BASE]
-    met = unissued = 0
-    for cycle, address in reads:
-        # A store committed by the edge after the AR is older than the load,
-        # because a load commits only after its read data.
-        older = [store for store in stores if store["addr"] & ~3 == address & ~3 and store["commit"] <= cycle + 1]
-
-        # Only a store already on AW waits for its response. A store still in
-        # the buffer gives its bytes by forwarding, and the read may go.
-        issued = [store for store in older if store.get("aw", cycle) < cycle]
-        unissued += any(store.get("aw", cycle) >= cycle for store in older)
-        for store in issued:
-            if store.get("b", cycle) >= cycle:
-                problems.append(f"AR to 0x{address:08x} at edge {cycle}, the older store committed at edge "
-                                f"{store['commit']} was on AW at edge {store['aw']} and got its write response "
-                                f"at edge {store.get('b', 'never')}")
-        if older and max(older, key=lambda store: store["commit"]).get("aw", cycle) < cycle:
-            met += 1
-    return problems, met, unissued, len(reads)
-
-
-def check_axi_order(args):
-    failed = 0
-    for path in args.events:
-        try:
-            problems, met, unissued, reads = axi_order(event_tuples(path))
-        except (OSError, ValueError, KeyError) as error:
-            problems, met, unissued, reads = [f"{error}"], 0, 0, 0
-        if met < args.min_met:
-            problems.append(f"only {met} reads behind a store to their word on the bus, {args.min_met} needed")
-        failed |= verdict(path, problems, f"{reads} AXI memory reads, {met} behind a store to their word on the "
-                          f"bus, {unissued} with an older store to their word not yet on AW (not checked)")
-    return failed
-
-
-# INTERRUPT ON A WAITING INSTRUCTION
-
-def instruction_kind(instr):
-    word = int(instr, 16)
-    if word & 3 != 3:
-        return "other"
-    opcode, funct3 = word & 0x7F, (word >> 12) & 7
-    if opcode == 0x23:
-        return "store"
-    if opcode == 0x73 and funct3 in (1, 5) and 0x3B0 <= word >> 20 <= 0x3BF:
-        return "pmp"
-    return "other"
-
-
-def check_irq_wait(args):
-    # An instruction that an interrupt meets waiting in W commits after the handler, from mepc
-    try:
-        events = event_tuples(args.events)
-    except (OSError, ValueError) as error:
-        return verdict(args.events, [str(error)], "unreadable")
-    commits = [(cycle, item) for cycle, kind, item in events if kind == "commit"]
-    problems, met = [], {"store": 0, "pmp": 0, "other": 0}
-    position = 0
-    for cycle, kind, item in events:
-        if kind != "trap" or item.get("interrupt") != "1":
-            continue
-        while position < len(commits) and commits[position][0] <= cycle:
-            position += 1
-        before = commits[position - 1][0] if position else 0
-        after = next((entry for entry in commits[position:] if entry[1]["pc"] == item["epc"]), None)
-        if after is None:
-            problems.append(f"trap at edge {cycle}: the instruction at mepc {item['epc']} never commits")
-            continue
-
-        # W held the instruction for at least two edges when the line won
-        if cycle - before >= 2:
-            met[instruction_kind(after[1]["instr"])] += 1
-    if met["store"] < args.min_store or met["pmp"] < args.min_pmp:
-        problems.append(f"interrupts on a waiting store {met['store']} (need {args.min_store}), on a waiting PMP "
-                        f"write {met['pmp']} (need {args.min_pmp})")
-    return verdict(args.events, problems, f"interrupts met a waiting store {met['store']} times, a waiting PMP write "
-                   f"{met['pmp']} times, other instructions {met['other']} times")
-
-
 # ITCM WALK SLOTS AGAINST FETCHES
 
 def check_fetch_scrub(args):
@@ -3139,16 +3027,6 @@ def main():
     rollback.add_argument("--irq-elf", required=True, help="program for the interrupt during a restore")
     rollback.add_argument("--model", required=True)
     rollback.add_argument("--nm", default=os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm")
-    order = commands.add_parser("axi-order", help="AXI memory reads against the write responses of older stores")
-    order.set_defaults(function=check_axi_order)
-    order.add_argument("--min-met", type=int, required=True,
-                       help="fewest reads whose youngest older store to their word is already on AW")
-    order.add_argument("events", nargs="+")
-    irq = commands.add_parser("irq-wait", help="interrupts that met an instruction waiting in W")
-    irq.set_defaults(function=check_irq_wait)
-    irq.add_argument("events")
-    irq.add_argument("--min-store", type=int, required=True)
-    irq.add_argument("--min-pmp", type=int, required=True)
     fetch = commands.add_parser("fetch-scrub", help="ITCM walk slots against core fetches")
     fetch.set_defaults(function=check_fetch_scrub)
     fetch.add_argument("--run", required=True, help="run folder with events.log and tcm.log")

@@ -433,6 +433,18 @@ compares the prediction with the APB dump. Its watchdog model is the one
 that ``test-top-watchdog`` and ``test-top-apb-regs`` use. With action fatal
 it stops at the first fault, early or late, and later kicks change nothing.
 
+It also ties every checkpoint unit report to an upset of its own word. A bank
+word report must follow an upset of that word. A journal report must follow
+an upset of its entry within 10 cycles, which is the checkpoint
+specification's figure: the error is present one cycle after the upset, the
+entry is applied at most 8 cycles later and reported in the cycle after. The
+window grows by the cycles in which a device load entry holds the drain. A
+corrected or rolled-back journal report is refused when a rollback requested
+by W came between the upset and the entry's decode, two cycles before the
+report, because that rollback drops the entry unreported.
+``test-top-ecc-single`` takes its report windows from the same figures and
+runs both rules on planted copies of its upset run.
+
 Campaigns
 ---------
 
@@ -967,11 +979,10 @@ part:
   accesses exactly once, Spike, the model and the returned value), not which
   interval the rollback took as its target. ``test-top-end-marker-target``
   checks the target and the release against the slot cycle.
-- ``check_safety_counts.py`` predicts no report from a journal upset, so a
-  double-bit entry that a rollback drops at its decode is not expected, as
-  the checkpoint specification states. It accepts every checkpoint report
-  once a checkpoint word has been upset, however, so a report of a dropped
-  entry would not be caught at the top level.
+- No top-level test places a journal double-bit entry at its decode in the
+  cycle of a W rollback, because the decode cycle is not seen at the ports.
+  ``check_safety_counts.py`` would refuse a report of such an entry, which
+  the planted control of ``test-top-ecc-single`` shows.
 - ``test-top-restore-time`` has no DTCM rollback, whose restore time
   ``test-top-rollback`` measures.
 - Branch target buffer size, counters and return stack depth change timing

@@ -410,10 +410,9 @@ for.
 - ``wfi-order``: the write response of every AXI memory store committed
   before the line that wakes a ``wfi`` rises is at or before the edge after
   which the line is driven.
-- ``irq-latency``: every line interrupt is trapped exactly two edges after
-  the edge the line was driven after, and every rise gets its trap. This is
-  the constant of the specification (trap in the cycle after the line is
-  first sampled high).
+- ``irq-latency``: every rise of a line gets its trap, and the edges from
+  the drive to the trap are counted for the latency figure. The model
+  checks the entry cycle of every trap.
 - ``axi-order``: no AXI memory read of a word is sent while an older store to
   that word is on AW and waits for its write response. Its count is the reads
   whose youngest older store to the word is already on the bus.

@@ -282,7 +282,7 @@ MODEL_EDITS = {
     "store-load": [edit_register_data, edit_store_data, edit_store_strobe, edit_store_address, edit_pc, edit_instr,
                    edit_priv, edit_drop_end],
     "device": [edit_devret_data, edit_drop_device_read],
-    "irq-latency": [edit_interrupt_bit, edit_early_line, edit_late_line],
+    "irq-latency": [edit_interrupt_bit, edit_early_line, edit_late_line, edit_late_trap],
     "timetag": [edit_tt_late, edit_tt_extra, edit_tt_dropped, edit_read_data, edit_response_late, edit_push_dropped],
     "pps": [edit_pps_early],
     "timer": [edit_timer_trap_late],
@@ -296,7 +296,6 @@ SPIKE_EDITS = {
 EVENT_EDITS = {
     "wfi-order": [edit_late_response],
     "fence-order": [edit_response_after_doorbell],
-    "irq-latency": [edit_late_trap],
     "axi-order": [edit_read_before_response],
     "irq-wait": [edit_trap_epc],
 }

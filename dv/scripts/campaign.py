@@ -118,8 +118,8 @@ def unit_name(path):
 
 
 class Program:
-    def __init__(self, name, elf, out):
-        self.name, self.elf, self.seed = name, os.path.abspath(elf), f"upset/{name}"
+    def __init__(self, name, elf, out, seed):
+        self.name, self.elf, self.seed = name, os.path.abspath(elf), seed
         self.folder = os.path.join(out, name)
         self.golden = os.path.join(self.folder, "golden")
         self.release = self.end = 0
@@ -132,7 +132,9 @@ def timebase_view(folder):
     return lines, text_of(folder, "tt.log")
 
 
-def prepare(program, args):
+def prepare(program, args, spike=False):
+    """Fault-free run of a campaign program, checked against Spike and the model with spike set, its APB counters
+    and log, and the PPS controls"""
     def rerun(folder, train):
         return harness(args.harness, folder, program.elf, program.seed, args.latency, args.max_cycles,
                        f"+pps={train}", *(["+apb_dump"] if args.apb_dump else []))
@@ -145,7 +147,9 @@ def prepare(program, args):
     if golden is None:
         return f"fault-free run left no trace files in {program.golden}"
     program.events, program.commits, program.tt = golden
-    problem = safety_counts(program.golden) if args.apb_dump else ""
+    problems = checks.check(program.golden, program.elf, spike=True, model=args.model, train=args.pps)["problems"] \
+        if spike else []
+    problem = problems[0] if problems else safety_counts(program.golden) if args.apb_dump else ""
     if problem:
         return f"fault-free run, {problem}"
     events = events_of(program.golden)
@@ -156,9 +160,9 @@ def prepare(program, args):
     program.steps = step_edges(events, args.pps)
     reads = ""
     if args.apb_dump:
-        dump = text_of(program.golden, "apb_dump.log").splitlines()
-        program.dump_start = int(dump[0].split("=", 1)[1])
-        reads = f", {len(dump) - 2} APB reads checked"
+        dump = os.path.join(program.golden, "apb_dump.log")
+        program.dump_start = dump_start(dump)
+        reads = f", {len(read_dump(dump))} APB reads checked"
     print(f"{program.name}: fault-free run of {program.end} cycles, "
           f"{sum(' commit ' in line for line in program.events)} commits, "
           f"{sum(' axi ' in line for line in program.events)} AXI events, {len(program.tt)} time-tag "
@@ -350,7 +354,7 @@ def separate_run(job, args):
 
 
 def upsets(args):
-    programs = [Program(*item.split("=", 1), args.out) for item in args.program]
+    programs = [Program(*item.split("=", 1), args.out, f"upset/{item.split('=', 1)[0]}") for item in args.program]
     failed = []
     for program in programs:
         problem = prepare(program, args)
@@ -569,47 +573,33 @@ def check_double(job):
 
 
 def rollback(args):
-    binary = args.harness
     rng = random.Random(sha_seed(args.seed))
-    programs = [item.split("=", 1) for item in args.program]
+    programs = [Program(*item.split("=", 1), args.out, item.split("=", 1)[0]) for item in args.program]
     kinds = ("regfile", "dtcm", "journal")
+    options = ["+apb_dump"] if args.apb_dump else []
     jobs, failures = [], []
 
-    for index, (name, elf) in enumerate(programs):
-        base = os.path.join(args.out, name)
-        options = ["+apb_dump"] if args.apb_dump else []
-
-        def rerun(folder, train):
-            return harness(binary, folder, elf, name, args.latency, 2000000, *options, f"+pps={train}")
-
-        plain = os.path.join(base, "fault_free")
-        if rerun(plain, args.pps) != 0:
-            failures.append(f"{name}: fault-free run fails")
-            continue
-        problems = checks.check(plain, elf, spike=True, model=args.model, train=args.pps)["problems"]
-        problem = problems[0] if problems else safety_counts(plain) if args.apb_dump else ""
+    for index, program in enumerate(programs):
+        problem = prepare(program, args, spike=True)
         if problem:
-            failures.append(f"{name}: fault-free run, {problem}")
+            failures.append(f"{program.name}: {problem}")
             continue
-        problem = pps_controls(name, plain, elf, args.model, args.pps, rerun)
-        if problem:
-            failures.append(problem)
-            continue
-        reads, loads, journal = targets(events_of(plain))
+        reads, loads, journal = targets(events_of(program.golden))
         count = args.runs // len(programs) + (index < args.runs % len(programs))
         lines = []
         for number in range(count):
             kind = kinds[number % 3]
             if kind == "dtcm" and not loads:
                 kind = "regfile"
-            folder = os.path.join(base, f"run{number:04d}_{kind}")
+            folder = os.path.join(program.folder, f"run{number:04d}_{kind}")
             lines.append(fork_line(folder, draw_error(kind, rng, reads, loads, journal)))
-            jobs.append((folder, args.model, elf, kind, args.apb_dump, args.pps))
-        with open(os.path.join(base, "fork_list.txt"), "w") as file:
+            jobs.append((folder, args.model, program.elf, kind, args.apb_dump, args.pps))
+        fork_list = os.path.join(program.folder, "fork_list.txt")
+        with open(fork_list, "w") as file:
             file.write("\n".join(lines) + "\n")
-        harness(binary, os.path.join(base, "fork_parent"), elf, name, args.latency, 2000000, *options,
-                f"+pps={args.pps}", f"+fork_list={os.path.join(base, 'fork_list.txt')}", f"+fork_jobs={args.jobs}")
-        print(f"{name}: {count} runs done", flush=True)
+        harness(args.harness, os.path.join(program.folder, "fork_parent"), program.elf, program.seed, args.latency,
+                args.max_cycles, *options, f"+pps={args.pps}", f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}")
+        print(f"{program.name}: {count} runs done", flush=True)
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
         results = list(pool.map(check_double, jobs, chunksize=4))
     return rollback_summary(results, failures, args)

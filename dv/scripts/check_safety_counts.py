@@ -63,11 +63,19 @@ def unit_of(path):
     return None
 
 
-def count_problems(folder):
+def predicted_problems(folder, expected=None):
+    """Count check problems of a run folder and the number of events predicted, which must equal expected if given"""
     try:
-        return check(folder, quiet=True)[0]
+        problems, total = check(folder, quiet=True)
     except (OSError, ValueError, KeyError) as error:
-        return [f"count check: {error}"]
+        return [f"count check: {error}"], None
+    if expected is not None and total != expected:
+        problems.append(f"{total} events predicted, expected {expected}")
+    return problems, total
+
+
+def count_problems(folder):
+    return predicted_problems(folder)[0]
 
 
 # WINDOWED WATCHDOG

@@ -969,16 +969,6 @@ def dumped(run, register):
     return [read["data"] for read in (read_dump(path) if os.path.isfile(path) else []) if read["reg"] == register]
 
 
-def predicted_problems(folder, expected=None):
-    try:
-        problems, total = check(folder, quiet=True)
-    except (OSError, ValueError, KeyError) as error:
-        return [f"count check: {error}"], None
-    if expected is not None and total != expected:
-        problems.append(f"{total} events predicted, expected {expected}")
-    return problems, total
-
-
 def test_safety_counts(args):
     tally = Tally("test-top-safety-counts")
     fresh(args.out)

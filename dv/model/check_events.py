@@ -1,24 +1,16 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+from compare_commits import event_tuples  # noqa: E402
 
 AXI_MEM_BASE = 0x40000000
 AXI_DEV_BASE = 0x80000000
 TOHOST = 0x80000000
 WFI = 0x10500073
 LINE_CAUSE = 0x80000010
-
-
-def read_events(path):
-    events = []
-    with open(path) as file:
-        for text in file:
-            words = text.split()
-            if len(words) < 2:
-                continue
-            fields = dict(word.split("=", 1) for word in words[2:] if "=" in word)
-            events.append((int(words[0]), words[1], fields))
-    return events
 
 
 def number(fields, key):
@@ -217,8 +209,8 @@ def main():
     options = parser.parse_args()
 
     try:
-        events = read_events(options.events)
-    except OSError as error:
+        events = event_tuples(options.events)
+    except (OSError, ValueError) as error:
         print(f"FAIL {options.check}: {error}")
         return 1
     if not any(kind == "end" for _, kind, _ in events):

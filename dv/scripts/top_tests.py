@@ -837,11 +837,9 @@ def test_window_write(args):
 
 # CHECKPOINT FATAL BOUND TEST
 
-# A bank word with two bad bits is reported at most 64 cycles after the first
-# cycle it is present (checkpoint specification), and the report sets fatal_o
-# in the next cycle (safety manager specification). The upset is applied
-# after edge c, so it is present in the cycle ending at edge c + 1.
-FATAL_BOUND = 1 + 64 + 1
+# The report of a bank word with two bad bits sets fatal_o in the next cycle
+# (safety manager specification)
+FATAL_BOUND = BANK_REPORT_EDGES + 1
 NUM_REGS, BANK_WORDS = 32, 64
 T0 = 5
 PHASE_WORD = 31  # never written by the program
@@ -969,16 +967,6 @@ def counts_run(args, name, *extra):
 def dumped(run, register):
     path = os.path.join(run.folder, "apb_dump.log")
     return [read["data"] for read in (read_dump(path) if os.path.isfile(path) else []) if read["reg"] == register]
-
-
-def predicted_problems(folder, expected=None):
-    try:
-        problems, total = check(folder, quiet=True)
-    except (OSError, ValueError, KeyError) as error:
-        return [f"count check: {error}"], None
-    if expected is not None and total != expected:
-        problems.append(f"{total} events predicted, expected {expected}")
-    return problems, total
 
 
 def test_safety_counts(args):
@@ -1179,118 +1167,6 @@ def test_apb_load(args):
 # LOG CHECKS OF ONE RUN
 
 WINDOW_CYCLES = 16
-
-
-# AXI ORDER
-
-def axi_stores(events):
-    # Committed AXI stores in order, paired with their AW and B handshakes
-    stores = [{"commit": cycle, "addr": int(item["addr"], 16)} for cycle, kind, item in events
-              if kind == "commit" and "addr" in item and int(item["addr"], 16) >= AXI_MEMORY_BASE]
-    handshakes = {"aw": [], "w": [], "b": []}
-    for cycle, kind, item in events:
-        if kind == "axi" and item.get("ch") in handshakes:
-            handshakes[item["ch"]].append((cycle, item))
-    problems = []
-    if len(handshakes["aw"]) != len(stores):
-        problems.append(f"{len(stores)} AXI stores committed, {len(handshakes['aw'])} AW handshakes")
-    for store, (cycle, item) in zip(stores, handshakes["aw"]):
-        if int(item["addr"], 16) & ~3 != store["addr"] & ~3:
-            problems.append(f"AW at edge {cycle} to {item['addr']}, the store committed at edge "
-                            f"{store['commit']} is to 0x{store['addr']:08x}")
-            break
-        store["aw"] = cycle
-    for store, (cycle, _) in zip(stores, handshakes["b"]):
-        store["b"] = cycle
-
-    # The run ends when the TOHOST write reaches the slave, before its response
-    for store in stores:
-        if "b" not in store and store["addr"] != TOHOST:
-            problems.append(f"store to 0x{store['addr']:08x} committed at edge {store['commit']} has no write "
-                            "response")
-    return stores, problems
-
-
-def axi_order(events):
-    stores, problems = axi_stores(events)
-    reads = [(cycle, int(item["addr"], 16)) for cycle, kind, item in events
-             if kind == "axi" and item.get("ch") == "ar" and AXI_MEMORY_BASE <= int(item["addr"], 16) < AXI_DEVICE_BASE]
-    met = unissued = 0
-    for cycle, address in reads:
-        # A store committed by the edge after the AR is older than the load,
-        # because a load commits only after its read data.
-        older = [store for store in stores if store["addr"] & ~3 == address & ~3 and store["commit"] <= cycle + 1]
-
-        # Only a store already on AW waits for its response. A store still in
-        # the buffer gives its bytes by forwarding, and the read may go.
-        issued = [store for store in older if store.get("aw", cycle) < cycle]
-        unissued += any(store.get("aw", cycle) >= cycle for store in older)
-        for store in issued:
-            if store.get("b", cycle) >= cycle:
-                problems.append(f"AR to 0x{address:08x} at edge {cycle}, the older store committed at edge "
-                                f"{store['commit']} was on AW at edge {store['aw']} and got its write response "
-                                f"at edge {store.get('b', 'never')}")
-        if older and max(older, key=lambda store: store["commit"]).get("aw", cycle) < cycle:
-            met += 1
-    return problems, met, unissued, len(reads)
-
-
-def check_axi_order(args):
-    failed = 0
-    for path in args.events:
-        try:
-            problems, met, unissued, reads = axi_order(event_tuples(path))
-        except (OSError, ValueError, KeyError) as error:
-            problems, met, unissued, reads = [f"{error}"], 0, 0, 0
-        if met < args.min_met:
-            problems.append(f"only {met} reads behind a store to their word on the bus, {args.min_met} needed")
-        failed |= verdict(path, problems, f"{reads} AXI memory reads, {met} behind a store to their word on the "
-                          f"bus, {unissued} with an older store to their word not yet on AW (not checked)")
-    return failed
-
-
-# INTERRUPT ON A WAITING INSTRUCTION
-
-def instruction_kind(instr):
-    word = int(instr, 16)
-    if word & 3 != 3:
-        return "other"
-    opcode, funct3 = word & 0x7F, (word >> 12) & 7
-    if opcode == 0x23:
-        return "store"
-    if opcode == 0x73 and funct3 in (1, 5) and 0x3B0 <= word >> 20 <= 0x3BF:
-        return "pmp"
-    return "other"
-
-
-def check_irq_wait(args):
-    # An instruction that an interrupt meets waiting in W commits after the handler, from mepc
-    try:
-        events = event_tuples(args.events)
-    except (OSError, ValueError) as error:
-        return verdict(args.events, [str(error)], "unreadable")
-    commits = [(cycle, item) for cycle, kind, item in events if kind == "commit"]
-    problems, met = [], {"store": 0, "pmp": 0, "other": 0}
-    position = 0
-    for cycle, kind, item in events:
-        if kind != "trap" or item.get("interrupt") != "1":
-            continue
-        while position < len(commits) and commits[position][0] <= cycle:
-            position += 1
-        before = commits[position - 1][0] if position else 0
-        after = next((entry for entry in commits[position:] if entry[1]["pc"] == item["epc"]), None)
-        if after is None:
-            problems.append(f"trap at edge {cycle}: the instruction at mepc {item['epc']} never commits")
-            continue
-
-        # W held the instruction for at least two edges when the line won
-        if cycle - before >= 2:
-            met[instruction_kind(after[1]["instr"])] += 1
-    if met["store"] < args.min_store or met["pmp"] < args.min_pmp:
-        problems.append(f"interrupts on a waiting store {met['store']} (need {args.min_store}), on a waiting PMP "
-                        f"write {met['pmp']} (need {args.min_pmp})")
-    return verdict(args.events, problems, f"interrupts met a waiting store {met['store']} times, a waiting PMP write "
-                   f"{met['pmp']} times, other instructions {met['other']} times")
 
 
 # ITCM WALK SLOTS AGAINST FETCHES
@@ -2132,11 +2008,6 @@ def symbol_address(args, name):
 CONSTANT_REGISTERS = list(range(18, 28))
 LOOP_REGISTERS = [5, 6, 7, 11, 12, 13, 14, 28, 29, 30]
 
-# Report windows after the upset edge. The walker reads a bank word within 64
-# cycles of its upset, a journal entry drains behind at most 8 others, and
-# each report follows one cycle later (checkpoint specification).
-BANK_WINDOW, JOURNAL_WINDOW = 1 + 64, 1 + 8 + 1
-
 
 def draw_array_upsets(rng, first, last, spacing):
     upsets, last_bit = [], {}
@@ -2159,9 +2030,9 @@ def expected_report(path, spacing):
     if path.startswith(REGFILE_PREFIX):
         return UNIT_DECODE, index, spacing - 1
     if path.startswith(BANK_PREFIX):
-        return UNIT_CHECKPOINT, int(path[len(BANK_PREFIX)]) << 5 | index, BANK_WINDOW
+        return UNIT_CHECKPOINT, int(path[len(BANK_PREFIX)]) << 5 | index, BANK_REPORT_EDGES
     if path.startswith(JOURNAL_PREFIX):
-        return UNIT_CHECKPOINT, 0x100 + index, JOURNAL_WINDOW
+        return UNIT_CHECKPOINT, JOURNAL_REPORT_ADDR + index, JOURNAL_REPORT_EDGES
     raise ValueError(f"no report rule for {path}")
 
 
@@ -2183,7 +2054,7 @@ def correction_problems(folder, spacing):
         matched.update(found)
     problems += [f"report at edge {at} (unit {unit}, class {error_class}, address 0x{address:x}) has no upset"
                  for index, (at, unit, error_class, address) in enumerate(reports) if index not in matched]
-    return problems
+    return problems + checkpoint_report_problems(events)
 
 
 def ecc_single(args, tally):
@@ -2226,6 +2097,33 @@ def ecc_single(args, tally):
         return lines[:index] + lines[index + 1:], f"report '{lines[index].strip()}' deleted"
 
     control(args, tally, "unreported", folder, delete_report, lambda folder: correction_problems(folder, args.spacing))
+
+    # A journal report moved past its window, and a W rollback report placed
+    # between a journal upset and its report, which drops the entry unreported
+    def journal_report(lines):
+        index = next(index for index, line in enumerate(lines)
+                     if f" error unit={UNIT_CHECKPOINT} " in line and " addr=0x0000010" in line)
+        return index, int(lines[index].split()[0])
+
+    def late_report(lines):
+        index, cycle = journal_report(lines)
+        upset = max(int(line.split()[0]) for line in lines[:index] if " inject " in line and "journal_q" in line)
+        moved = f"{upset + JOURNAL_REPORT_EDGES + 1} " + lines[index].split(" ", 1)[1]
+        rest = lines[:index] + lines[index + 1:]
+        at = next(number for number, line in enumerate(rest) if int(line.split()[0]) > upset + JOURNAL_REPORT_EDGES + 1)
+        return rest[:at] + [moved] + rest[at:], f"report '{lines[index].strip()}' moved to edge {moved.split()[0]}"
+
+    def dropped_report(lines):
+        index, cycle = journal_report(lines)
+        inserted = f"{cycle - 2} error unit={UNIT_DECODE} class={ROLLED_BACK} addr=0x{RESET_PC:08x}\n"
+        at = next(number for number, line in enumerate(lines) if int(line.split()[0]) > cycle - 2)
+        return lines[:at] + [inserted] + lines[at:], f"W rollback report '{inserted.strip()}' before '{lines[index].strip()}'"
+
+    def journal_rules(folder):
+        return checkpoint_report_problems(folder_events(folder))
+
+    control(args, tally, "late-journal-report", folder, late_report, journal_rules)
+    control(args, tally, "dropped-journal-report", folder, dropped_report, journal_rules)
 
 
 # WINDOWED WATCHDOG
@@ -3119,16 +3017,6 @@ def main():
     rollback.add_argument("--irq-elf", required=True, help="program for the interrupt during a restore")
     rollback.add_argument("--model", required=True)
     rollback.add_argument("--nm", default=os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm")
-    order = commands.add_parser("axi-order", help="AXI memory reads against the write responses of older stores")
-    order.set_defaults(function=check_axi_order)
-    order.add_argument("--min-met", type=int, required=True,
-                       help="fewest reads whose youngest older store to their word is already on AW")
-    order.add_argument("events", nargs="+")
-    irq = commands.add_parser("irq-wait", help="interrupts that met an instruction waiting in W")
-    irq.set_defaults(function=check_irq_wait)
-    irq.add_argument("events")
-    irq.add_argument("--min-store", type=int, required=True)
-    irq.add_argument("--min-pmp", type=int, required=True)
     fetch = commands.add_parser("fetch-scrub", help="ITCM walk slots against core fetches")
     fetch.set_defaults(function=check_fetch_scrub)
     fetch.add_argument("--run", required=True, help="run folder with events.log and tcm.log")

@@ -463,18 +463,16 @@ with ideal clocks.
 - The reference model prints its count of device accesses only for runs it
   follows to the end. A run that diverges still fails, but adds nothing to
   the duplicated-access figure of `campaign-rollback`.
-- `dv/scripts` still holds about 7,100 lines of Python. The AXI order,
-  interrupt wait, fetch-scrub and APB register map checks still read the
-  logs in Python (each with its own minimum counts), the upset and rollback
-  campaigns do not share their fault-free set-up, the checks of the
-  drain, access and branch tests add 551 lines, the rollback window
-  tests about 400 and the load-use test about 150.
+- `dv/scripts` still holds about 7,100 lines of Python. The fetch-scrub and
+  APB register map checks still read the logs in `top_tests.py`, the checks
+  of the drain, access and branch tests add about 480 lines, the rollback
+  window tests about 400, the load-use test about 150 and the window race
+  test about 350, and a plain run, a run with rollbacks and the reset
+  segments are compared with Spike by three functions of their own.
 - `make test` runs the top-level tests on one job server of `$(JOBS)` jobs,
   and several of them start `$(JOBS)` runs of their own, so up to the square
   of the job count of harness processes can run at once. Memory stayed
   within the machine on two and eight cores, but it is not bounded.
-  `test-top-counter-csr` keeps a fixed 90-second wall-clock limit, which a
-  heavily loaded machine could reach.
 - A marked consumer waits in D while M or W holds. With the current pipeline
   control every hold of M or W also holds X, so at the top level this wait
   never changes a cycle, and only `test-decode` drives it apart from the X
@@ -487,13 +485,12 @@ with ideal clocks.
   bypassed operand has an adder of its own in front of the address select.
 - A journal entry with a double-bit error that a rollback requested by W
   drops at its decode is not reported, as the checkpoint specification
-  states. `check_safety_counts.py` accepts any checkpoint report once a
-  checkpoint word has been upset, so it would not catch a report of such an
-  entry, and no top-level test places one at its decode in a W rollback
-  cycle, because the decode cycle is not seen at the ports.
-- A journal error can now be reported 10 cycles after its upset, which is the
-  whole journal window that `test-top-safety-counts` and `test-top-ecc-single`
-  allow.
+  states. No top-level test places such an entry at its decode in a W
+  rollback cycle, because the decode cycle is not seen at the ports.
+  `check_safety_counts.py` refuses a checkpoint report of an entry that such
+  a rollback dropped, and a journal report later than the checkpoint
+  specification's window, which only the planted controls of
+  `test-top-ecc-single` show.
 - The checkpoint restore proof injects no journal errors, so it covers the
   rollbacks that W requests. A rollback started by the drain is covered by the
   unit and top-level tests only.

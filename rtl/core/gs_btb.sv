@@ -14,7 +14,7 @@ module gs_btb #(
     output gs_pkg::bp_kind_e         lookup_kind_o,
     output logic                     lookup_taken_o,   // counter in a taken state
 
-    // Training from X
+    // Training, a cycle after X resolved the transfer
     input logic                     update_valid_i,
     input gs_pkg::tcm_addr_t        update_word_i,
     input logic                     update_offset_i,
@@ -54,6 +54,7 @@ module gs_btb #(
   logic   [INDEX_W-1:0] lookup_index;
   logic   [INDEX_W-1:0] update_index;
   logic   [INDEX_W-1:0] invalidate_index;
+  logic                 lookup_write;
   entry_t               lookup_entry;
   entry_t               update_entry;
   entry_t               invalidate_entry;
@@ -64,8 +65,12 @@ module gs_btb #(
   entry_t               entry_d;
 
   // LOOKUP
+  // The lookup takes the entry as this cycle's write leaves it. Training
+  // reaches the array a cycle after X, so the array alone is one request old.
   assign lookup_index = lookup_word_i[INDEX_W-1:0];
-  assign lookup_entry = entry_q[lookup_index];
+  assign lookup_write = (update_write && (update_index == lookup_index))
+      || (invalidate_write && (invalidate_index == lookup_index));
+  assign lookup_entry = lookup_write ? entry_d : entry_q[lookup_index];
 
   assign lookup_hit_o = lookup_entry.valid && (lookup_entry.tag == lookup_word_i[TCM_ADDR_W-1:INDEX_W]);
   assign lookup_offset_o = lookup_entry.offset;

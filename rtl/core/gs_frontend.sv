@@ -62,6 +62,17 @@ module gs_frontend (
 
   localparam int unsigned F2_W = $bits(f2_t);
 
+  // BTB training and removal, written into the array in the next cycle
+  typedef struct packed {
+    logic       update_valid;
+    half_addr_t update_half;       // halfword of the last parcel
+    logic       update_taken;
+    half_addr_t update_target;
+    bp_kind_e   update_kind;
+    logic       invalidate_valid;
+    half_addr_t invalidate_half;
+  } btb_write_t;
+
   // Predictor metadata carried with every instruction
   typedef struct packed {
     logic [3:0] reserved;
@@ -106,6 +117,8 @@ module gs_frontend (
   half_addr_t                  ras_push_addr;
   logic                        update_valid;
   word_t                       update_last;
+  btb_write_t                  btb_write_q;
+  btb_write_t                  btb_write_d;
 
   // F2
   f2_t                         f2_q;
@@ -183,7 +196,9 @@ module gs_frontend (
   logic                        redirect_first_err;
   logic                        held_err;
   logic                        btb_err;
+  logic                        btb_write_err;
   logic                        ras_err;
+  logic                        predictor_err;
   logic                        f2_err;
   logic                        queue_err;
   logic         [         4:0] f3_err;
@@ -216,15 +231,15 @@ module gs_frontend (
       .lookup_target_o    (btb_target),
       .lookup_kind_o      (btb_kind),
       .lookup_taken_o     (btb_taken),
-      .update_valid_i     (update_valid),
-      .update_word_i      (update_last[TCM_ADDR_W+1:2]),
-      .update_offset_i    (update_last[1]),
-      .update_taken_i     (ctrl.update_taken),
-      .update_target_i    (ctrl.update_target[HALF_W:1]),
-      .update_kind_i      (ctrl.update_kind),
-      .invalidate_valid_i (fix),
-      .invalidate_word_i  (f3_mark_half[HALF_W-1:1]),
-      .invalidate_offset_i(f3_mark_half[0]),
+      .update_valid_i     (btb_write_q.update_valid),
+      .update_word_i      (btb_write_q.update_half[HALF_W-1:1]),
+      .update_offset_i    (btb_write_q.update_half[0]),
+      .update_taken_i     (btb_write_q.update_taken),
+      .update_target_i    (btb_write_q.update_target),
+      .update_kind_i      (btb_write_q.update_kind),
+      .invalidate_valid_i (btb_write_q.invalidate_valid),
+      .invalidate_word_i  (btb_write_q.invalidate_half[HALF_W-1:1]),
+      .invalidate_offset_i(btb_write_q.invalidate_half[0]),
       .err_o              (btb_err)
   );
 
@@ -283,6 +298,34 @@ module gs_frontend (
   assign update_valid = ctrl.update_valid
       && ((update_last & ITCM_MASK) == ITCM_BASE)
       && (!ctrl.update_taken || ((ctrl.update_target & ITCM_MASK) == ITCM_BASE));
+
+  // ---------------------------------------------------------------------------
+  // BTB WRITE REGISTER
+  // ---------------------------------------------------------------------------
+  // Training from X reaches the BTB a cycle late, because it arrives too late
+  // in the cycle for the entries. Removals from F3 wait with it, so the two
+  // keep their order, and the lookup sees the pending write.
+  always_comb begin
+    btb_write_d                  = '0;
+    btb_write_d.update_valid     = update_valid;
+    btb_write_d.update_half      = update_last[HALF_W:1];
+    btb_write_d.update_taken     = ctrl.update_taken;
+    btb_write_d.update_target    = ctrl.update_target[HALF_W:1];
+    btb_write_d.update_kind      = ctrl.update_kind;
+    btb_write_d.invalidate_valid = fix;
+    btb_write_d.invalidate_half  = f3_mark_half;
+  end
+
+  gs_tmr_reg #(
+      .WIDTH($bits(btb_write_t))
+  ) u_btb_write_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (btb_write_d),
+      .q_o   (btb_write_q),
+      .err_o (btb_write_err)
+  );
 
   // ---------------------------------------------------------------------------
   // RETURN STACK
@@ -647,10 +690,12 @@ module gs_frontend (
   // ---------------------------------------------------------------------------
   always_comb begin
     tmr_err_o           = '0;
-    tmr_err_o[STAGE_F1] = pc_err || redirect_first_err || held_err || btb_err || ras_err;
+    tmr_err_o[STAGE_F1] = pc_err || redirect_first_err || held_err || predictor_err;
     tmr_err_o[STAGE_F2] = f2_err;
     tmr_err_o[STAGE_F3] = queue_err || (|f3_err);
     tmr_err_o[STAGE_D]  = |d_err;
   end
+
+  assign predictor_err = btb_err || btb_write_err || ras_err;
 
 endmodule

@@ -1,6 +1,9 @@
 // Assertions on the front end, bound into gs_frontend.
 `ifndef SYNTHESIS
-module gs_frontend_checker (
+module gs_frontend_checker #(
+    parameter int unsigned BTB_ENTRIES = 64,
+    parameter int unsigned BTB_ENTRY_W = 1 + 8 + 1 + 15 + $bits(gs_pkg::bp_kind_e) + 2
+) (
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic                     redirect_valid,
@@ -26,11 +29,37 @@ module gs_frontend_checker (
     input logic               [1:0] push_count,
     input logic               [1:0] pop_count,
     input logic                     halted,
-    input gs_pkg::err_event_t       event_o
+    input gs_pkg::err_event_t       event_o,
+
+    // BTB lookup and the write pending for its array
+    input gs_pkg::tcm_addr_t                   btb_lookup_word,
+    input logic                                btb_hit,
+    input logic                                btb_offset,
+    input logic              [           14:0] btb_target,
+    input gs_pkg::bp_kind_e                    btb_kind,
+    input logic                                btb_taken,
+    input logic                                btb_update_valid,
+    input gs_pkg::tcm_addr_t                   btb_update_word,
+    input logic                                btb_invalidate_valid,
+    input gs_pkg::tcm_addr_t                   btb_invalidate_word,
+    input logic              [BTB_ENTRY_W-1:0] btb_entry           [BTB_ENTRIES]
 );
   import gs_pkg::*;
 
   localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned BTB_INDEX_W = $clog2(BTB_ENTRIES);
+  localparam int unsigned BTB_TAG_W = TCM_ADDR_W - BTB_INDEX_W;
+  localparam int unsigned BTB_OUT_W = 3 + 15 + $bits(bp_kind_e);  // hit offset target kind taken
+
+  // Entry layout of gs_btb
+  typedef struct packed {
+    logic                 valid;
+    logic [BTB_TAG_W-1:0] tag;
+    logic                 offset;
+    logic [14:0]          target;
+    bp_kind_e             kind;
+    logic [1:0]           counter;
+  } btb_entry_t;
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -135,6 +164,31 @@ module gs_frontend_checker (
       && ((event_o.addr & ITCM_MASK) == ITCM_BASE) && (event_o.addr[1:0] == 2'b00));
 
   // ---------------------------------------------------------------------------
+  // BTB LOOKUP
+  // ---------------------------------------------------------------------------
+  // The array is written a cycle after a training request or a removal, so
+  // every lookup must give what the entry holds once the pending write is in.
+  btb_entry_t                 btb_written;
+  tcm_addr_t                  btb_written_word;
+  logic       [BTB_OUT_W-1:0] btb_lookup;
+  logic       [BTB_OUT_W-1:0] btb_expected;
+
+  assign btb_lookup = {btb_hit, btb_offset, btb_target, btb_kind, btb_taken};
+
+  assign btb_written_word = $past(btb_lookup_word);
+  assign btb_written = btb_entry_t'(btb_entry[btb_written_word[BTB_INDEX_W-1:0]]);
+  assign btb_expected = {
+    btb_written.valid && (btb_written.tag == btb_written_word[TCM_ADDR_W-1:BTB_INDEX_W]),
+    btb_written.offset,
+    btb_written.target,
+    btb_written.kind,
+    btb_written.counter[1]
+  };
+
+  btb_lookup_sees_pending_write :
+  assert property (1'b1 |=> btb_expected == $past(btb_lookup));
+
+  // ---------------------------------------------------------------------------
   // COVERAGE
   // ---------------------------------------------------------------------------
   cover_predicted_taken :
@@ -155,34 +209,51 @@ module gs_frontend_checker (
   cover_queue_full :
   cover property (queue_count == 4'(QUEUE_DEPTH));
 
+  cover_btb_lookup_pending_update :
+  cover property (btb_update_valid && (btb_update_word == btb_lookup_word));
+
+  cover_btb_lookup_pending_removal :
+  cover property (btb_invalidate_valid && (btb_invalidate_word == btb_lookup_word));
+
 endmodule
 
 bind gs_frontend gs_frontend_checker u_checker (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .redirect_valid(ctrl.redirect_valid),
-    .redirect_pc   (ctrl.redirect_pc),
-    .fetch_enable  (ctrl.fetch_enable),
-    .init_done     (scrub.init_done),
-    .itcm_req      (itcm.req),
-    .itcm_we       (itcm.we),
-    .itcm_addr     (itcm.addr),
-    .itcm_wdata    (itcm.wdata),
-    .scrub_req     (scrub.req),
-    .scrub_gnt     (scrub.gnt),
-    .scrub_we      (scrub.we),
-    .scrub_window  (scrub.window),
-    .scrub_addr    (scrub.addr),
-    .scrub_wdata   (scrub.wdata),
-    .fetch_port    (fetch_port),
-    .wb_fire       (wb_fire),
-    .fetch_valid   (fetch.valid),
-    .fetch_ready   (fetch.ready),
-    .fetch_pkt     (fetch.pkt),
-    .queue_count   (queue_count),
-    .push_count    (push_count),
-    .pop_count     (pop_count),
-    .halted        (halted_q),
-    .event_o       (event_o)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .redirect_valid      (ctrl.redirect_valid),
+    .redirect_pc         (ctrl.redirect_pc),
+    .fetch_enable        (ctrl.fetch_enable),
+    .init_done           (scrub.init_done),
+    .itcm_req            (itcm.req),
+    .itcm_we             (itcm.we),
+    .itcm_addr           (itcm.addr),
+    .itcm_wdata          (itcm.wdata),
+    .scrub_req           (scrub.req),
+    .scrub_gnt           (scrub.gnt),
+    .scrub_we            (scrub.we),
+    .scrub_window        (scrub.window),
+    .scrub_addr          (scrub.addr),
+    .scrub_wdata         (scrub.wdata),
+    .fetch_port          (fetch_port),
+    .wb_fire             (wb_fire),
+    .fetch_valid         (fetch.valid),
+    .fetch_ready         (fetch.ready),
+    .fetch_pkt           (fetch.pkt),
+    .queue_count         (queue_count),
+    .push_count          (push_count),
+    .pop_count           (pop_count),
+    .halted              (halted_q),
+    .event_o             (event_o),
+    .btb_lookup_word     (pc_q[TCM_ADDR_W+1:2]),
+    .btb_hit             (btb_hit),
+    .btb_offset          (btb_offset),
+    .btb_target          (btb_target),
+    .btb_kind            (btb_kind),
+    .btb_taken           (btb_taken),
+    .btb_update_valid    (btb_write_q.update_valid),
+    .btb_update_word     (btb_write_q.update_half[HALF_W-1:1]),
+    .btb_invalidate_valid(btb_write_q.invalidate_valid),
+    .btb_invalidate_word (btb_write_q.invalidate_half[HALF_W-1:1]),
+    .btb_entry           (u_btb.entry_q)
 );
 `endif

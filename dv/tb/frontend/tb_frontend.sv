@@ -736,10 +736,15 @@ module tb_frontend;
   // ---------------------------------------------------------------------------
   // A flip is chosen at a rising edge and made at the falling edge after it.
   // The F1 flag alone must be raised at the next rising edge, and the
-  // feedback vote must have cleared it one edge later.
+  // feedback vote must have cleared it one edge later. One flip in four hits
+  // the register that holds the BTB write of the next edge.
   localparam int BTB_ENTRY_W = 1 + 8 + 1 + 15 + $bits(
       bp_kind_e
   ) + 2;  // valid tag offset target kind counter
+  localparam int BTB_WRITE_W = 1 + 15 + 1 + 15 + $bits(
+      bp_kind_e
+  ) + 1 + 15;  // training request and removal
+  localparam int BTB_WRITE_REGISTER = 64;
 
   int unsigned upset_state;  // kept apart from the stream generator
   int          btb_flip_entry;
@@ -749,6 +754,7 @@ module tb_frontend;
   bit          btb_repair_check;
   int          btb_flips;
   int          btb_flagged;
+  int          btb_write_flips;  // made while a training request was pending
 
   function automatic int unsigned upset_range(input int unsigned low, input int unsigned high);
     upset_state ^= upset_state << 13;
@@ -766,6 +772,17 @@ module tb_frontend;
           default: u_dut.u_btb.g_entry[entry].u_entry_q.rep_c_q[btb_flip_bit] ^= 1'b1;
         endcase
       end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (btb_flip_armed && btb_flip_entry == BTB_WRITE_REGISTER) begin
+      if (u_dut.btb_write_q.update_valid) btb_write_flips++;
+      case (btb_flip_replica)
+        0: u_dut.u_btb_write_q.rep_a_q[btb_flip_bit] ^= 1'b1;
+        1: u_dut.u_btb_write_q.rep_b_q[btb_flip_bit] ^= 1'b1;
+        default: u_dut.u_btb_write_q.rep_c_q[btb_flip_bit] ^= 1'b1;
+      endcase
     end
   end
 
@@ -788,9 +805,14 @@ module tb_frontend;
       btb_flip_armed   = 1'b0;
       btb_repair_check = 1'b1;
     end else if (cfg.btb_upsets && running && rst_n && count_events && upset_range(0, 3) == 0) begin
-      btb_flip_entry   = upset_range(0, 63);
+      if (upset_range(0, 3) == 0) begin
+        btb_flip_entry = BTB_WRITE_REGISTER;
+        btb_flip_bit   = upset_range(0, BTB_WRITE_W - 1);
+      end else begin
+        btb_flip_entry = upset_range(0, 63);
+        btb_flip_bit   = upset_range(0, BTB_ENTRY_W - 1);
+      end
       btb_flip_replica = upset_range(0, 2);
-      btb_flip_bit     = upset_range(0, BTB_ENTRY_W - 1);
       btb_flip_armed   = 1'b1;
     end
   end
@@ -1023,6 +1045,7 @@ module tb_frontend;
     upset_state = seed_of({settings.name, seed_suffix, "/upsets"});
     btb_flips = 0;
     btb_flagged = 0;
+    btb_write_flips = 0;
     btb_flip_armed = 1'b0;
     btb_repair_check = 1'b0;
     if (program_kind == "chain") build_call_chain(min_gap);
@@ -1131,10 +1154,15 @@ module tb_frontend;
       errors++;
     end
     if (settings.btb_upsets) begin
-      $display("BTB upsets: %0d flips, %0d flagged on F1", btb_flips, btb_flagged);
+      $display("BTB upsets: %0d flips, %0d flagged on F1, %0d with a training request pending",
+               btb_flips, btb_flagged, btb_write_flips);
     end
     if (settings.btb_upsets && (btb_flips == 0 || btb_flagged != btb_flips)) begin
       $display("ERROR: %0d BTB replica flips, %0d flagged on F1", btb_flips, btb_flagged);
+      errors++;
+    end
+    if (settings.btb_upsets && btb_write_flips == 0) begin
+      $display("ERROR: no flip while a BTB training request was pending");
       errors++;
     end
     if (settings.scrub_traffic && scrub_grants == 0) begin

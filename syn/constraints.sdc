@@ -180,6 +180,26 @@ if {[current_design] eq "gs_frontend"} {
   set_input_delay -clock clk_ports -max [expr {$clock_period - $redirect_pc_share}] [get_ports {ctrl.redirect_pc*}]
 }
 
+# BTB TRAINING
+# gs_execute forms the BTB training request in X, and gs_frontend captures it
+# in a voted register and writes the BTB from there in the next cycle, so
+# within the cycle the request only reaches that register. Each field takes its
+# arrival in the synthesized gs_execute (make pnr-ports UNIT=gs_execute
+# PNR_STAGE=synth) plus 100 ps for its placement, and both sides use the same
+# split. update_pc and update_compressed come from the issue packet, and
+# update_taken waits for the branch compare. update_valid keeps the split of
+# the W stall below, and update_bp_meta has no load in the front end.
+set update_arrivals {update_pc 199.9 update_compressed 199.9 update_kind 355.6
+                     update_target 716.0 update_taken 1172.9}
+foreach {field arrival} $update_arrivals {
+  if {[current_design] eq "gs_execute"} {
+    set_output_delay -clock clk_ports -max [expr {$clock_period - ($arrival + 100)}] [get_ports "fe.$field*"]
+  }
+  if {[current_design] eq "gs_frontend"} {
+    set_input_delay -clock clk_ports -max [expr {$arrival + 100}] [get_ports "ctrl.$field*"]
+  }
+}
+
 # COMMIT TRACE
 # The trace port of gs_writeback is read only by the commit monitor that the
 # testbench binds into the core. Nothing in gs_core loads it, so in the block

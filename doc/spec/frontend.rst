@@ -108,8 +108,8 @@ jump, call or return, or a branch whose counter is 2 or 3. A taken prediction
 fetches the entry target next, or the return stack top for a return, and the
 parcels after the predicted one are dropped.
 
-Training comes from X (``ctrl.update_*``). An update is written at the clock
-edge, so a lookup in the next cycle sees it.
+Training comes from X (``ctrl.update_*``). A lookup in the cycle after the
+update sees it, as if the entry had been written at that clock edge.
 
 .. list-table::
    :header-rows: 1
@@ -130,13 +130,34 @@ edge, so a lookup in the next cycle sees it.
 Updates for a transfer outside the ITCM, or taken to a target outside it,
 are ignored.
 
+The front end captures each update in a voted register (``u_btb_write_q``)
+and writes the entry one cycle later, because the request reaches the unit
+too late in its cycle for the 64 entries. While the write is pending, F1 takes
+the entry as the write will leave it, so no prediction changes. The cases
+around the pending write behave as follows:
+
+- The entry of a pending update is computed from the array in the cycle of
+  the write, which already holds the update before it, so two updates of one
+  entry in consecutive cycles both take effect, in order.
+- A lookup in the cycle of an update does not see that update, and every
+  later lookup does.
+- Redirects and flushes do not gate training, so a redirect in the cycle of
+  the capture or of the write changes nothing.
+- A reset clears the pending update with the entries.
+- A single replica upset of the pending update is masked like any other.
+
+``gs_frontend_checker`` asserts that every lookup equals the entry that the
+array holds after the pending write (``btb_lookup_sees_pending_write``).
+
 F3 checks every prediction against the instruction it ends on. When the
 predicted parcel is not the last parcel of a transfer of the entry's class
 (branch against jump), F3 drops the BTB entry, undoes the return stack
 change of that prediction and refetches from the instruction's own address.
 This costs three bubbles, or four when the refetched instruction is a 32-bit
 instruction at an address with bit 1 set. It is only seen after code in the
-ITCM changes, or when a jump lands inside a 32-bit instruction.
+ITCM changes, or when a jump lands inside a 32-bit instruction. The entry is
+removed through the BTB write register, one cycle later like an update, and
+an update wins when both reach one entry in the same cycle.
 
 Return stack
 ~~~~~~~~~~~~
@@ -252,7 +273,8 @@ Replica disagreement
    * - ``tmr_err_o`` bit
      - registers
    * - ``STAGE_F1``
-     - fetch address, redirect and hold flags, BTB, return stack
+     - fetch address, redirect and hold flags, BTB and its write register,
+       return stack
    * - ``STAGE_F2``
      - word in F2
    * - ``STAGE_F3``
@@ -301,8 +323,10 @@ binary takes ``+seed=NAME`` to run every scenario on other seeds.
        within its window, and the grant follows the stated priority in
        every cycle
    * - ``btb-upsets``
-     - a single replica flip in a random BTB entry raises only the F1 bit of
-       ``tmr_err_o``, clears one cycle later and leaves the trace identical
+     - a single replica flip in a random BTB entry, or in one flip of four in
+       the BTB write register, raises only the F1 bit of ``tmr_err_o``,
+       clears one cycle later and leaves the trace identical. At least one
+       flip must hit the write register while an update is pending.
    * - ``stale-entry``
      - a trained branch overwritten by a non-branch, and a trained compressed
        branch overwritten by a 32-bit instruction, each refetched by F3 at

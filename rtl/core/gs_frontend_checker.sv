@@ -33,11 +33,7 @@ module gs_frontend_checker #(
 
     // BTB lookup and the write pending for its array
     input gs_pkg::tcm_addr_t                   btb_lookup_word,
-    input logic                                btb_hit,
-    input logic                                btb_offset,
-    input logic              [           14:0] btb_target,
-    input gs_pkg::bp_kind_e                    btb_kind,
-    input logic                                btb_taken,
+    input logic              [BTB_ENTRY_W-1:0] btb_lookup_entry,
     input logic                                btb_update_valid,
     input gs_pkg::tcm_addr_t                   btb_update_word,
     input logic                                btb_invalidate_valid,
@@ -48,18 +44,6 @@ module gs_frontend_checker #(
 
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned BTB_INDEX_W = $clog2(BTB_ENTRIES);
-  localparam int unsigned BTB_TAG_W = TCM_ADDR_W - BTB_INDEX_W;
-  localparam int unsigned BTB_OUT_W = 3 + 15 + $bits(bp_kind_e);  // hit offset target kind taken
-
-  // Entry layout of gs_btb
-  typedef struct packed {
-    logic                 valid;
-    logic [BTB_TAG_W-1:0] tag;
-    logic                 offset;
-    logic [14:0]          target;
-    bp_kind_e             kind;
-    logic [1:0]           counter;
-  } btb_entry_t;
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -167,26 +151,13 @@ module gs_frontend_checker #(
   // BTB LOOKUP
   // ---------------------------------------------------------------------------
   // The array is written a cycle after a training request or a removal, so
-  // every lookup must give what the entry holds once the pending write is in.
-  btb_entry_t                 btb_written;
-  tcm_addr_t                  btb_written_word;
-  logic       [BTB_OUT_W-1:0] btb_lookup;
-  logic       [BTB_OUT_W-1:0] btb_expected;
+  // every lookup must read the entry as it stands once the pending write is in.
+  logic [BTB_INDEX_W-1:0] btb_written_index;
 
-  assign btb_lookup = {btb_hit, btb_offset, btb_target, btb_kind, btb_taken};
-
-  assign btb_written_word = $past(btb_lookup_word);
-  assign btb_written = btb_entry_t'(btb_entry[btb_written_word[BTB_INDEX_W-1:0]]);
-  assign btb_expected = {
-    btb_written.valid && (btb_written.tag == btb_written_word[TCM_ADDR_W-1:BTB_INDEX_W]),
-    btb_written.offset,
-    btb_written.target,
-    btb_written.kind,
-    btb_written.counter[1]
-  };
+  assign btb_written_index = $past(btb_lookup_word[BTB_INDEX_W-1:0]);
 
   btb_lookup_sees_pending_write :
-  assert property (1'b1 |=> btb_expected == $past(btb_lookup));
+  assert property (1'b1 |=> btb_entry[btb_written_index] == $past(btb_lookup_entry));
 
   // ---------------------------------------------------------------------------
   // COVERAGE
@@ -245,11 +216,7 @@ bind gs_frontend gs_frontend_checker u_checker (
     .halted              (halted_q),
     .event_o             (event_o),
     .btb_lookup_word     (pc_q[TCM_ADDR_W+1:2]),
-    .btb_hit             (btb_hit),
-    .btb_offset          (btb_offset),
-    .btb_target          (btb_target),
-    .btb_kind            (btb_kind),
-    .btb_taken           (btb_taken),
+    .btb_lookup_entry    (u_btb.lookup_entry),
     .btb_update_valid    (btb_write_q.update_valid),
     .btb_update_word     (btb_write_q.update_half[HALF_W-1:1]),
     .btb_invalidate_valid(btb_write_q.invalidate_valid),

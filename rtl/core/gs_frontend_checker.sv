@@ -36,14 +36,17 @@ module gs_frontend_checker #(
     input logic              [BTB_ENTRY_W-1:0] btb_lookup_entry,
     input logic                                btb_update_valid,
     input gs_pkg::tcm_addr_t                   btb_update_word,
+    input logic                                btb_next_update_valid,
+    input gs_pkg::tcm_addr_t                   btb_next_update_word,
     input logic                                btb_invalidate_valid,
     input gs_pkg::tcm_addr_t                   btb_invalidate_word,
-    input logic              [BTB_ENTRY_W-1:0] btb_entry           [BTB_ENTRIES]
+    input logic              [BTB_ENTRY_W-1:0] btb_entry            [BTB_ENTRIES]
 );
   import gs_pkg::*;
 
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned BTB_INDEX_W = $clog2(BTB_ENTRIES);
+  localparam tcm_addr_t BTB_INDEX_MASK = tcm_addr_t'(BTB_ENTRIES - 1);
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -183,44 +186,50 @@ module gs_frontend_checker #(
   cover_btb_lookup_pending_update :
   cover property (btb_update_valid && (btb_update_word == btb_lookup_word));
 
+  cover_btb_update_behind_pending :
+  cover property (btb_update_valid && btb_next_update_valid
+      && (((btb_next_update_word ^ btb_update_word) & BTB_INDEX_MASK) == '0));
+
   cover_btb_lookup_pending_removal :
   cover property (btb_invalidate_valid && (btb_invalidate_word == btb_lookup_word));
 
 endmodule
 
 bind gs_frontend gs_frontend_checker u_checker (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .redirect_valid      (ctrl.redirect_valid),
-    .redirect_pc         (ctrl.redirect_pc),
-    .fetch_enable        (ctrl.fetch_enable),
-    .init_done           (scrub.init_done),
-    .itcm_req            (itcm.req),
-    .itcm_we             (itcm.we),
-    .itcm_addr           (itcm.addr),
-    .itcm_wdata          (itcm.wdata),
-    .scrub_req           (scrub.req),
-    .scrub_gnt           (scrub.gnt),
-    .scrub_we            (scrub.we),
-    .scrub_window        (scrub.window),
-    .scrub_addr          (scrub.addr),
-    .scrub_wdata         (scrub.wdata),
-    .fetch_port          (fetch_port),
-    .wb_fire             (wb_fire),
-    .fetch_valid         (fetch.valid),
-    .fetch_ready         (fetch.ready),
-    .fetch_pkt           (fetch.pkt),
-    .queue_count         (queue_count),
-    .push_count          (push_count),
-    .pop_count           (pop_count),
-    .halted              (halted_q),
-    .event_o             (event_o),
-    .btb_lookup_word     (pc_q[TCM_ADDR_W+1:2]),
-    .btb_lookup_entry    (u_btb.lookup_entry),
-    .btb_update_valid    (btb_write_q.update_valid),
-    .btb_update_word     (btb_write_q.update_half[HALF_W-1:1]),
-    .btb_invalidate_valid(btb_write_q.invalidate_valid),
-    .btb_invalidate_word (btb_write_q.invalidate_half[HALF_W-1:1]),
-    .btb_entry           (u_btb.entry_q)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .redirect_valid       (ctrl.redirect_valid),
+    .redirect_pc          (ctrl.redirect_pc),
+    .fetch_enable         (ctrl.fetch_enable),
+    .init_done            (scrub.init_done),
+    .itcm_req             (itcm.req),
+    .itcm_we              (itcm.we),
+    .itcm_addr            (itcm.addr),
+    .itcm_wdata           (itcm.wdata),
+    .scrub_req            (scrub.req),
+    .scrub_gnt            (scrub.gnt),
+    .scrub_we             (scrub.we),
+    .scrub_window         (scrub.window),
+    .scrub_addr           (scrub.addr),
+    .scrub_wdata          (scrub.wdata),
+    .fetch_port           (fetch_port),
+    .wb_fire              (wb_fire),
+    .fetch_valid          (fetch.valid),
+    .fetch_ready          (fetch.ready),
+    .fetch_pkt            (fetch.pkt),
+    .queue_count          (queue_count),
+    .push_count           (push_count),
+    .pop_count            (pop_count),
+    .halted               (halted_q),
+    .event_o              (event_o),
+    .btb_lookup_word      (pc_q[TCM_ADDR_W+1:2]),
+    .btb_lookup_entry     (u_btb.lookup_entry),
+    .btb_update_valid     (btb_write_q.update_valid),
+    .btb_update_word      (btb_write_q.update_half[HALF_W-1:1]),
+    .btb_next_update_valid(btb_write_d.update_valid),
+    .btb_next_update_word (btb_write_d.update_half[HALF_W-1:1]),
+    .btb_invalidate_valid (btb_write_q.invalidate_valid),
+    .btb_invalidate_word  (btb_write_q.invalidate_half[HALF_W-1:1]),
+    .btb_entry            (u_btb.entry_q)
 );
 `endif

@@ -147,7 +147,11 @@ around the pending write behave as follows:
 - A single replica upset of the pending update is masked like any other.
 
 ``gs_frontend_checker`` asserts that every lookup equals the entry that the
-array holds after the pending write (``btb_lookup_sees_pending_write``).
+array holds after the pending write (``btb_lookup_sees_pending_write``). Its
+cover properties reach a lookup of a word whose update or removal is pending
+(``cover_btb_lookup_pending_update``, ``cover_btb_lookup_pending_removal``)
+and an update that follows a pending one to the same entry
+(``cover_btb_update_behind_pending``).
 
 F3 checks every prediction against the instruction it ends on. When the
 predicted parcel is not the last parcel of a transfer of the entry's class

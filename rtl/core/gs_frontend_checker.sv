@@ -2,6 +2,7 @@
 `ifndef SYNTHESIS
 module gs_frontend_checker #(
     parameter int unsigned BTB_ENTRIES = 64,
+    // Entry width of gs_btb
     parameter int unsigned BTB_ENTRY_W = 1 + 8 + 1 + 15 + $bits(gs_pkg::bp_kind_e) + 2
 ) (
     input logic                     clk_i,

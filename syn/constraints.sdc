@@ -192,16 +192,21 @@ if {[current_design] eq "gs_frontend"} {
 # arrival in the synthesized gs_execute (make pnr-ports UNIT=gs_execute
 # PNR_STAGE=synth) plus 100 ps for its placement, and both sides use the same
 # split. update_pc and update_compressed come from the issue packet, and
-# update_taken waits for the branch compare. update_valid keeps the split of
-# the W stall below, and update_bp_meta has no load in the front end.
+# update_taken waits for the branch compare. The figures were read with the
+# issue packet at 178.5 ps, so each takes the later packet arrival above on
+# top. update_valid keeps the split of the W stall below, and update_bp_meta
+# has no load in the front end.
 set update_arrivals {update_pc 199.9 update_compressed 199.9 update_kind 355.6
                      update_target 716.0 update_taken 1172.9}
+set update_packet_shift [expr {$decode_issue_arrival - 178.5}]
 foreach {field arrival} $update_arrivals {
+  set update_share [expr {$arrival + $update_packet_shift + 100}]
   if {[current_design] eq "gs_execute"} {
-    set_output_delay -clock clk_ports -max [expr {$clock_period - ($arrival + 100)}] [get_ports "fe.$field*"]
+    set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $update_share}] \
+        [get_ports "fe.$field*"]
   }
   if {[current_design] eq "gs_frontend"} {
-    set_input_delay -clock clk_ports -max [expr {$arrival + 100}] [get_ports "ctrl.$field*"]
+    set_input_delay -clock clk -reference_pin $port_reference -max $update_share [get_ports "ctrl.$field*"]
   }
 }
 

@@ -312,3 +312,14 @@ of the units showed two paths that no split of the cycle between units closes.
      - low
      - only forwarding from M is excluded, and W forwards every result
      - ``test-decode``, ``test-top-load-use``
+   * - 39
+     - ``ctrl.update_pc`` from X trains the 64 BTB entries in the same cycle,
+       and the ``gs_frontend`` layout misses setup by -48.0 ps at the slow
+       corner
+     - medium
+     - the training request and the F3 removal are captured in a voted
+       register and written a cycle later, and the lookup takes the pending
+       write, so no prediction changes
+     - ``make pnr-sta UNIT=gs_frontend``, ``test-frontend``
+       (``btb_lookup_sees_pending_write``, ``btb-upsets``), the top-level
+       programs with cycle-identical traces

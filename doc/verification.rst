@@ -620,7 +620,10 @@ be reached by a test or carry a waiver.
    * - ``gs_frontend_checker``
      - ``cover_predicted_taken``, ``cover_scrub_refused``,
        ``cover_scrub_refused_on_restart``, ``cover_write_back``,
-       ``cover_queue_full``
+       ``cover_window_write``, ``cover_queue_full``,
+       ``cover_btb_lookup_pending_update``,
+       ``cover_btb_lookup_pending_removal``,
+       ``cover_btb_update_behind_pending``
      - ``test-frontend``, top-level programs
    * - ``gs_decode_checker``
      - ``cover_forward_x``, ``cover_load_use_stall``,

@@ -170,7 +170,7 @@ same split. Each such budget and its reason are in the SDC (register file read
 and write ports, restore port, execute issue and forwarding ports, redirect
 PC, writeback results, fetch packet, TCM read data, PMP configuration, the
 M-stage flags into `gs_execute`, the W-stage inputs of `gs_writeback`, the
-packet leaving M into the W flags, the W stall and redirect, the X request into the load-store unit, the
+packet leaving M into the W flags, the W stall and redirect, the decode stall, the BTB training, the X request into the load-store unit, the
 architectural state and restore target, the checkpoint status and commit ports, the scrubber's `init_done`,
 the core run control). Every port delay counts from the clock at one
 register of the unit, which after CTS arrives at the unit's own insertion
@@ -193,6 +193,7 @@ the DTCM load bypass or the checkpoint drain changed meets its budgets:
 | `gs_decode` | +36.2 | the issue packet |
 | `gs_checkpoint` | +91.0 | `ckpt.quiesced` |
 | `gs_writeback` | +76.9 | `irq_i` to the register file write data |
+| `gs_frontend` (dd4b6c8) | +86.5 | `ctrl.redirect_pc` into the voted PC register |
 
 `ckpt.rollback` now leaves `gs_checkpoint` at 337.5 ps from the W request
 and 194.3 ps from the voted slot copy, against 437.5 ps required, where it
@@ -229,7 +230,7 @@ unit has a layout.
 | --- | --- | --- |
 | `gs_safety` | 47,218 | 2ea3db8 |
 | `gs_checkpoint` | 43,713 | 2db17ff |
-| `gs_frontend` | 41,876 | 2ea3db8 |
+| `gs_frontend` | 43,446 | dd4b6c8 |
 | `gs_lsu` | 38,793 | 0d49e71 |
 | `gs_timebase` | 37,190 | 4124aa7 |
 | `gs_execute` | 21,272 | ddae796 |

@@ -185,13 +185,15 @@ Where requests meet
    * - an APB window access and the core
      - cannot meet, because the window answers with ``pslverr`` while the core
        is released, and opens after a fatal error only once the core has
-       stopped fetching and committing for good
+       drained and can commit nothing more
    * - an APB window write and a released store draining to the same DTCM
        word after a fatal error or a hold, with the scrubber having read that
        word last
-     - cannot meet, because the window answers with ``pslverr`` until every
-       released store has drained (``stores_idle``). A window write is either
-       performed or refused with ``pslverr``, and is never completed with
+     - cannot meet, because the window answers with ``pslverr`` until the
+       core has drained (``core_quiet``). Nothing can then commit or close an
+       interval any more, and every released store has reached the DTCM. A
+       window write is either performed or refused with ``pslverr``, and is
+       never completed with
        ``pready`` without reaching the TCM, so a window read that completes
        after an accepted window write returns the written data
 
@@ -231,7 +233,7 @@ reaches them.
      - the timebase value TB, 64 bits
    * - ``safety``
      - the safety manager's core controls (``gs_safety_if``): ``core_run``,
-       ``quiesce``, ``ctrl_reset``, ``stores_idle``
+       ``quiesce``, ``ctrl_reset``, ``stores_idle``, ``core_quiet``
 
 Paths are relative to ``gs_subsystem``. A monitor binds into ``gs_core`` and
 reads ``trace``.

@@ -318,6 +318,43 @@ Writeback then redirects to ``ckpt.target.pc`` and loads the CSRs from
 ``ckpt.target``, the store buffer drops every entry not yet released, and
 decode holds while ``ckpt.restore_busy`` is high.
 
+Stopping the core
+-----------------
+
+The safety manager stops fetch by dropping ``core_run`` (``fetch_enable_i``
+of ``gs_core``), after a fatal error until ``rst_ni``, while a controlled
+reset runs, and while the core is held by the boot strap. The instructions
+already in the front end, D, X, M and W still commit, except a ``wfi``, which
+W holds while fetch is stopped (writeback specification). ``gs_core`` reports
+two idle signals to the safety manager.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - high when
+     - used by
+   * - ``stores_idle_o``
+     - the load-store unit has no released store, AXI transfer or device
+       access left (``stores_idle_o`` of ``gs_lsu``) and the checkpoint unit
+       has no closed interval left to commit (``idle_o``)
+     - the controlled reset, which holds W with ``quiesce_i``
+   * - ``quiet_o``
+     - ``stores_idle_o`` is high, ``fetch_enable_i`` is low, and either D, X
+       and W hold no instruction or W holds a ``wfi``
+     - the load window (``safety.core_quiet``)
+
+``quiet_o`` leaves out M and the front end, and it can be high in the cycle
+before the checkpoint unit closes the open interval without a commit. The
+safety manager therefore takes the core as drained only when ``quiet_o`` has
+been high for two cycles with fetch stopped for four (safety manager
+specification, TCM load window). With X and W empty in the cycle before, M is
+empty, and the front end loads D at most three cycles after its last ITCM
+request. A close without a commit depends only on state that no longer
+changes once nothing commits and nothing is released, so an interval that
+does not close in the first such cycle never closes. Its stores stay in the
+buffer unreleased until a reset or a rollback drops them.
+
 TCM wrapper
 -----------
 

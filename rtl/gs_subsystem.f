@@ -10,4 +10,5 @@
 -f rtl/safety/safety.f
 rtl/core/gs_pipe_ctrl.sv
 rtl/core/gs_core.sv
+rtl/core/gs_core_checker.sv
 rtl/top/gs_subsystem.sv

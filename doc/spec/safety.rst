@@ -45,8 +45,8 @@ Ports
      - APB4 register and window access
    * - ``safety``
      - safety
-     - ``event_report``, ``tmr_flag``, ``stores_idle`` and ``init_done`` in,
-       ``core_run``, ``quiesce`` and ``ctrl_reset`` out
+     - ``event_report``, ``tmr_flag``, ``stores_idle``, ``core_quiet`` and
+       ``init_done`` in, ``core_run``, ``quiesce`` and ``ctrl_reset`` out
    * - ``itcm_window``, ``dtcm_window``
      - master
      - load window into each TCM through the scrubber
@@ -314,7 +314,7 @@ After a fatal error ``core_run`` is low from cycle n+1 and stays low until
 ``rst_ni``, so the core stops fetching and is never released again. What
 the core does with a dropped ``core_run`` is stated in the core
 specification. APB keeps working, the counters and the log keep counting, and
-the load window opens, because the core is stopped for good.
+the load window opens once the core has drained (see the load window).
 
 Watchdog
 ~~~~~~~~
@@ -369,15 +369,31 @@ TCM load window
 
 The windows map each TCM as 16,384 data words. A window access is refused
 with ``pslverr`` in its first access cycle when the core is released and no
-fatal error was raised, while ``stores_idle`` is low, when ``init_done`` is low, when ``paddr[1:0]`` is not
-zero, or for a write with ``pstrb`` other than ``4'hF``. The window therefore
-also stays closed while a released core sits in a controlled reset, because
-the core restarts when the sequence ends and the request could still be
-waiting for its grant then. Stores released before a fatal error or a hold
-still drain to the DTCM after it, so the window stays closed until
-``stores_idle`` is high, and every accepted window write is newer than every
-store of the core. After a fatal error with an AXI write that never completes
-the window stays closed, and only ``rst_ni`` opens it.
+fatal error was raised, when the core is not drained, when ``init_done`` is
+low, when ``paddr[1:0]`` is not zero, or for a write with ``pstrb`` other
+than ``4'hF``. The window therefore also stays closed while a released core
+sits in a controlled reset, because the core restarts when the sequence ends
+and the request could still be waiting for its grant then.
+
+The core is drained in a cycle when ``safety.core_quiet`` is high in that
+cycle and in the cycle before, and ``core_run`` is low in that cycle and in
+the three before it. The core raises ``core_quiet`` while its fetch is
+stopped, no instruction in D, X or W can still commit, no released store is
+left to drain and no closed interval is waiting to commit (core
+specification, stopping the core). The two cycles of ``core_quiet`` cover the
+instruction in M and an interval that the checkpoint unit closes in the first
+cycle without commits. The four cycles of ``core_run`` cover the front end,
+which loads D up to three cycles after its last ITCM request. Once the core
+is drained with ``core_run`` low for good, nothing commits and no interval is
+released any more, so every accepted window write is newer than every store
+of the core.
+
+Instructions that the core fetched before a fatal error still commit after
+it, and stores released before it still drain, so the window opens some
+cycles after the fatal error. It stays closed for good, until ``rst_ni``,
+only while an AXI transfer or a device access of the core never completes.
+A ``wfi`` waiting in W does not keep it closed, because the core holds it
+there once fetch has stopped.
 
 An accepted access raises ``req`` of its window in the cycle after its first
 access cycle and holds it, with ``we``, ``addr`` and ``wdata``, until
@@ -466,12 +482,16 @@ this specification. It predicts the response and read data of every APB
 transfer, and ``fatal_o``, ``core_run``, ``quiesce``, ``ctrl_reset`` and
 ``tmr_err_o`` in every cycle. Window stand-ins grant after a random wait,
 return reads two cycles after the grant and keep a copy of every word
-written, with some words marked uncorrectable. The bound checker
+written, with some words marked uncorrectable. The bench drives
+``core_quiet`` only while ``stores_idle`` is high and ``core_run`` low. The
+bound checker
 (``gs_safety_checker``) asserts the APB handshake, the window requests and
 their grants and read data, the log pointers and counts, that an offered
 event is dropped only when no entry is free, the LOG_LOST step, that every
 ERR_CORRECTED counter steps by exactly the raised flag and the corrected
-reports of its unit, the reset pulse and the watchdog lock. It also states
+reports of its unit, the reset pulse, the watchdog lock and that a window
+request rises only after a first access cycle that found the core drained.
+It also states
 the properties of the formal proof below as concurrent SVA. A property that looks back one cycle starts in
 the second cycle after ``rst_ni`` rises, because a reset can last a single
 cycle.
@@ -519,6 +539,10 @@ cycle.
        unaligned and partial writes, uncorrectable words, watchdog faults with
        action controlled reset while transfers wait for their grants, a
        refused access after RUN
+   * - ``window_drain`` (window-drain)
+     - window writes back to back from a fatal error on, with ``core_quiet``
+       high at once, high one cycle in three, and never high until it is
+       held high for good
    * - ``replica_upsets`` (replica-flips)
      - random traffic with one replica bit of a voted register flipped in one
        cycle of ten, ``tmr_err_o`` and every read checked

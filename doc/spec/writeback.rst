@@ -263,6 +263,17 @@ interrupt waits. A rollback still goes ahead. When ``quiesce_i`` drops with
 an interrupt still sampled, the trap is taken in that cycle. The front end
 stops fetching at the same time.
 
+While ``fetch_enable_i`` of ``gs_core`` is low, a ``wfi`` in W is held as
+under ``quiesce_i``. It does not wake and no interrupt trap is taken while it
+waits, but a rollback still goes ahead. Every other instruction commits and
+traps as usual. After a fatal error fetch stays stopped until ``rst_ni``, so
+a ``wfi`` that reaches W then never commits, and the instructions fetched
+behind it never commit either. Without the hold, an interrupt that wakes the
+``wfi`` with ``mstatus.MIE`` clear would let them commit and release their
+stores after the safety manager has opened its load window. An interrupt
+trap taken after a fatal error in any other case only flushes the pipeline,
+because the handler is never fetched.
+
 A controlled reset (``core_rst_ni`` low) resets every register of W and the
 CSR unit, as the system reset does. Afterwards W is empty, the mode is M,
 ``mstatus.MIE`` is clear and the next PC to commit is ``RESET_PC``. The core

@@ -13,7 +13,3 @@ test-top-window-write: $(HARNESS_BIN) $(WINDOW_WRITE_ELF)
 	python3 dv/scripts/top_tests.py window-write --harness $(HARNESS_BIN) --elf $(WINDOW_WRITE_ELF) \
 	    --out $(WINDOW_WRITE_RUNS) --jobs $(JOBS)
 TOP_TESTS += test-top-window-write
-
-# Three runs of word 193 let a store that the pipeline commits after the fatal
-# error drain over an accepted window write (README known issues)
-KNOWN_ISSUE_TESTS += test-top-window-write

@@ -17,7 +17,8 @@ module gs_core (
     output gs_pkg::unit_events_t [gs_pkg::NUM_UNITS-1:0] event_o,
     output gs_pkg::stage_flags_t              stage_flag_o,  // registered, per stage
     output gs_pkg::unit_flags_t               unit_flag_o,   // registered, per unit
-    output logic                              stores_idle_o
+    output logic                              stores_idle_o,
+    output logic                              quiet_o        // fetch stopped, nothing can commit or drain
 );
   import gs_pkg::*;
 
@@ -54,6 +55,7 @@ module gs_core (
   logic         regfile_err;
   logic         lsu_stores_idle;
   logic         checkpoint_idle;
+  logic         wfi_parked;
 
   // ---------------------------------------------------------------------------
   // PIPELINE CONTROL
@@ -73,6 +75,10 @@ module gs_core (
   assign fe_ctrl.redirect_from_x  = !pipe.redirect_w;
   assign fe_ctrl.redirect_bp_meta = execute_redirect_bp_meta;
   assign fe_ctrl.fetch_enable     = fetch_enable_i && !quiesce_i;
+
+  // A wfi is held in W while fetch is stopped, because a wake without a trap
+  // would let the instructions fetched behind it commit after a fatal error
+  assign wfi_parked = !fetch_enable_i && wb.valid && wb.pkt.ctrl.wfi;
 
   // ---------------------------------------------------------------------------
   // UNITS
@@ -150,7 +156,7 @@ module gs_core (
       .rst_ni       (core_rst_ni),
       .hart_id_i    (hart_id_i),
       .irq_i        (irq_i),
-      .quiesce_i    (quiesce_i),
+      .quiesce_i    (quiesce_i || wfi_parked),
       .pipe         (pipe),
       .wb           (wb),
       .rf           (rf),
@@ -194,6 +200,11 @@ module gs_core (
   assign event_o[UNIT_SAFETY]   = '0;
 
   assign stores_idle_o          = lsu_stores_idle && checkpoint_idle;
+
+  // M and the front end are left out. The safety manager waits for two quiet
+  // cycles, which leave M empty, with fetch stopped for four.
+  assign quiet_o = !fetch_enable_i && stores_idle_o
+      && (wfi_parked || (!fetch.valid && !issue.valid && !wb.valid));
 
   // ---------------------------------------------------------------------------
   // DISAGREEMENT FLAGS

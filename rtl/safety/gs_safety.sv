@@ -20,6 +20,8 @@ module gs_safety
   localparam int unsigned CAUSE_W = 18;
   localparam int unsigned CAUSE_WATCHDOG = 16;
   localparam int unsigned CAUSE_DRAIN = 17;
+  localparam int unsigned STOP_W = 2;
+  localparam logic [STOP_W-1:0] STOP_CYCLES = 2'd3;  // before this one, so fetch is stopped for 4
 
   // APB STROBES
   logic [31:0] wdata;
@@ -60,7 +62,10 @@ module gs_safety
   logic [CAUSE_W-1:0] cause_q;
   logic released;
   logic core_run;
-  logic [8:0] err;
+  logic [STOP_W-1:0] stopped_q;
+  logic quiet_q;
+  logic core_drained;
+  logic [10:0] err;
 
   // INTAKE AND COUNTERS
   gs_safety_intake #(
@@ -213,17 +218,47 @@ module gs_safety
   assign safety.core_run = core_run;
   assign fatal_o         = fatal_q;
 
+  // CORE DRAINED
+  // The front end can still load D up to three cycles after its last ITCM
+  // request, and an interval can still close in the cycle after D, X and W
+  // empty out, so the core counts as drained only when its quiet signal held
+  // in this cycle and the one before, with fetch stopped for four cycles.
+  gs_tmr_reg #(
+      .WIDTH(STOP_W)
+  ) u_stopped_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (core_run || (stopped_q != STOP_CYCLES)),
+      .d_i   (core_run ? '0 : stopped_q + 1'b1),
+      .q_o   (stopped_q),
+      .err_o (err[9])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_quiet_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (safety.core_quiet),
+      .q_o   (quiet_q),
+      .err_o (err[10])
+  );
+
+  assign core_drained = safety.core_quiet && quiet_q && !core_run && (stopped_q == STOP_CYCLES);
+
   // APB
   // The window also stays closed while a released core sits in a controlled
   // reset, because the core restarts when the sequence ends and a window
   // request could still be waiting for its grant then.
   logic apb_err;
 
-  // The window waits for the released stores as well, so a window write can
-  // never be overwritten by an older store draining after it
+  // The window waits until the core can commit nothing more and every store
+  // released before has drained, so no store of the core can overwrite a
+  // window write
   logic window_closed;
 
-  assign window_closed = (released && !fatal_q) || !safety.stores_idle;
+  assign window_closed = (released && !fatal_q) || !core_drained;
 
   gs_safety_apb u_apb (
       .clk_i           (clk_i),

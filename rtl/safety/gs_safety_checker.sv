@@ -50,6 +50,8 @@ module gs_safety_checker
     input logic                          quiesce,
     input logic                          ctrl_reset,
     input logic                          stores_idle,
+    input logic                          core_quiet,
+    input logic                          core_drained,
     input logic                          reset_start,
     input logic                          drain_timeout,
     input logic                          core_run,
@@ -216,6 +218,15 @@ module gs_safety_checker
   window_never_while_running :
   assert property ((itcm_req || dtcm_req) |-> !core_run);
 
+  // A window request rises in the cycle after its first access cycle, and
+  // that cycle must have found the core drained, so no store of the core can
+  // reach a TCM after the request
+  window_only_after_drain :
+  assert property ($past(rst_ni) && $rose(itcm_req || dtcm_req) |-> $past(core_drained));
+
+  drained_needs_quiet_core :
+  assert property (core_drained |-> core_quiet && !core_run);
+
   // ---------------------------------------------------------------------------
   // ERROR INTAKE AND LOG
   // ---------------------------------------------------------------------------
@@ -369,6 +380,8 @@ module gs_safety_checker
   cover property ($rose(ctrl_reset));
   cover_window_read :
   cover property (window_busy && !pwrite && pready);
+  cover_window_after_fatal :
+  cover property (fatal && $rose(dtcm_req && dtcm_we));
 
 endmodule
 
@@ -419,6 +432,8 @@ bind gs_safety gs_safety_checker #(
     .quiesce       (quiesce),
     .ctrl_reset    (safety.ctrl_reset),
     .stores_idle   (safety.stores_idle),
+    .core_quiet    (safety.core_quiet),
+    .core_drained  (core_drained),
     .reset_start   (u_reset.start_i),
     .drain_timeout (drain_timeout),
     .core_run      (core_run),

@@ -84,6 +84,7 @@ module gs_subsystem
   unit_flags_t                  system_err;
   unit_flags_t                  system_flag;
   logic                         stores_idle;
+  logic                         core_quiet;
   logic                         core_rst_n;
   logic [63:0]                  timebase;
   logic                         itcm_err;
@@ -117,7 +118,8 @@ module gs_subsystem
       .event_o       (core_event),
       .stage_flag_o  (stage_flag),
       .unit_flag_o   (core_flag),
-      .stores_idle_o (stores_idle)
+      .stores_idle_o (stores_idle),
+      .quiet_o       (core_quiet)
   );
 
   gs_tcm u_itcm (
@@ -194,6 +196,7 @@ module gs_subsystem
 
   assign safety.tmr_flag    = core_flag | system_flag;
   assign safety.stores_idle = stores_idle;
+  assign safety.core_quiet  = core_quiet;
   assign safety.init_done   = itcm_scrub.init_done;
 
   assign apb.psel      = s_apb_psel;

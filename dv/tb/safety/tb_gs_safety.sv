@@ -165,6 +165,8 @@ module tb_gs_safety;
   int idle_mode;  // 0 idle at once, 1 after idle_delay quiesce cycles, 2 never, 3 random
   int idle_delay;
   int quiesce_cycles;
+  int quiet_mode;  // 0 quiet whenever idle and stopped, 1 one cycle in three, 2 never, 3 random
+  int quiet_phase;
 
   always @(negedge clk) begin
     #1;
@@ -178,6 +180,16 @@ module tb_gs_safety;
       2: safety.stores_idle = 1'b0;
       default: safety.stores_idle = $urandom_range(0, 3) == 0;
     endcase
+
+    // The core is quiet only while its fetch is stopped and its stores idle
+    quiet_phase = (quiet_phase + 1) % 3;
+    case (quiet_mode)
+      0: safety.core_quiet = 1'b1;
+      1: safety.core_quiet = quiet_phase == 0;
+      2: safety.core_quiet = 1'b0;
+      default: safety.core_quiet = $urandom_range(0, 3) != 0;
+    endcase
+    safety.core_quiet = safety.core_quiet && safety.stores_idle && !safety.core_run;
   end
 
   // ---------------------------------------------------------------------------
@@ -245,6 +257,8 @@ module tb_gs_safety;
   word_t m_limit;
   bit m_in_xfer;
   bit m_reset_seen;
+  bit m_quiet_q;  // core_quiet in the cycle before
+  int m_fetch_stopped;  // cycles before this one with core_run low, up to 3
 
   // Statistics
   int apb_done;
@@ -275,6 +289,8 @@ module tb_gs_safety;
     m_seq_count = 0;
     m_limit = SM_DRAIN_LIMIT_RESET;
     m_in_xfer = 0;
+    m_quiet_q = 0;
+    m_fetch_stopped = 0;
     tcm_mem[0].delete();
     tcm_mem[1].delete();
     tcm_poison[0].delete();
@@ -297,6 +313,11 @@ module tb_gs_safety;
 
   function automatic bit m_core_run();
     return safety.init_done && (m_run_seen || m_boot_run_q) && !m_fatal && (m_seq == SEQ_IDLE);
+  endfunction
+
+  // Quiet in this cycle and the one before, with fetch stopped for four cycles
+  function automatic bit m_drained();
+    return safety.core_quiet && m_quiet_q && !m_core_run() && (m_fetch_stopped == 3);
   endfunction
 
   function automatic bit is_window(input logic [19:0] addr);
@@ -369,7 +390,7 @@ module tb_gs_safety;
 
   function automatic bit window_error(input bit write, input logic [19:0] addr,
                                       input logic [3:0] strb);
-    return (write && strb != 4'hF) || (m_released() && !m_fatal) || !safety.stores_idle
+    return (write && strb != 4'hF) || (m_released() && !m_fatal) || !m_drained()
         || !safety.init_done || addr[1:0] != 0;
   endfunction
 
@@ -428,6 +449,9 @@ module tb_gs_safety;
     bit report_fatal;
     logic [17:0] cause_now;
     word_t limit;
+    bit run_before;
+
+    run_before = m_core_run();
 
     // A DRAIN_LIMIT write is compared from the cycle after its access
     limit = m_limit;
@@ -607,6 +631,10 @@ module tb_gs_safety;
     if (timeout) cause_now[17] = 1'b1;
     if (report_fatal || cause_now[16] || timeout) m_fatal = 1;
     m_cause |= cause_now;
+
+    // Drain history
+    m_fetch_stopped = run_before ? 0 : (m_fetch_stopped < 3) ? m_fetch_stopped + 1 : 3;
+    m_quiet_q = safety.core_quiet;
   endtask
 
   // Output checks, every cycle before the edge takes effect
@@ -674,7 +702,7 @@ module tb_gs_safety;
     if (flip_permille > 0 && rst_ni && m_reset_seen && $urandom_range(0, 999) < flip_permille) begin
       int unsigned pick;
       int unsigned index;
-      pick  = $urandom_range(0, 23);
+      pick  = $urandom_range(0, 25);
       index = $urandom_range(0, 1023);
       if (flag_flip_percent > 0 && $urandom_range(0, 99) < flag_flip_percent) begin
         case (index % 3)
@@ -709,6 +737,8 @@ module tb_gs_safety;
           20: dut.u_wdt.u_at_close_q.rep_b_q[0] ^= 1'b1;
           21: dut.u_reset.u_reached_q.rep_c_q[0] ^= 1'b1;
           22: dut.u_boot_run_q.rep_c_q[0] ^= 1'b1;
+          23: dut.u_stopped_q.rep_a_q[index%2] ^= 1'b1;
+          24: dut.u_quiet_q.rep_b_q[0] ^= 1'b1;
           default: dut.u_run_seen_q.rep_b_q[0] ^= 1'b1;
         endcase
         flip_now = 1;
@@ -1295,6 +1325,7 @@ module tb_gs_safety;
     // wait for their grants, which leaves the held core held. The window is
     // refused while stores_idle is low, so more transfers are needed.
     idle_mode = 3;
+    quiet_mode = 3;
     wdt_setup(0, 25, 1);
     for (int i = 0; i < 150; i++) begin
       gnt_percent = 4;
@@ -1313,6 +1344,55 @@ module tb_gs_safety;
            window_read_errors
            ));
     end
+    dump_all();
+  endtask
+
+  // Window writes back to back from the fatal error on, first with the core
+  // quiet at once, then quiet only one cycle in three, then never and again
+  // for good. The model refuses every access until the core has been quiet
+  // for two cycles with core_run low for four.
+  task automatic test_window_drain();
+    int refused;
+    int accepted;
+    int first_accept;
+    system_reset(1, 10);
+    step(40);
+    idle_mode = 0;
+    quiet_mode = 0;
+    for (int round = 0; round < 3; round++) begin
+      if (round > 0) begin
+        system_reset(1, 10);
+        step(40);
+        quiet_mode = (round == 1) ? 1 : 2;
+      end
+      gap_max = 0;
+      gnt_percent = 100;
+      step($urandom_range(0, 3));
+      report_next(UNIT_CHECKPOINT, ERR_FATAL);
+      fatal_allowed = 1;
+      refused = apb_errors;
+      accepted = window_writes;
+      first_accept = 0;
+      for (int i = 0; i < 12; i++) begin
+        window_access(1, 1, i, 4'hF, 0);
+        if (first_accept == 0 && window_writes > accepted) first_accept = i + 1;
+      end
+      if (round == 0 && (apb_errors == refused || first_accept == 0)) begin
+        fail($sformatf("quiet core after fatal: %0d refused, first accepted write %0d",
+                       apb_errors - refused, first_accept));
+      end
+      if (round > 0 && window_writes != accepted) begin
+        fail($sformatf("%0d window writes accepted with the core never quiet for two cycles",
+                       window_writes - accepted));
+      end
+      if (round == 2) begin
+        quiet_mode = 0;
+        accepted = window_writes;
+        for (int i = 0; i < 4; i++) window_access(1, 1, i, 4'hF, 0);
+        if (window_writes == accepted) fail("window still refused with the core quiet for good");
+      end
+    end
+    window_access(0, 1, 3, 4'hF, 0);
     dump_all();
   endtask
 
@@ -1512,6 +1592,7 @@ module tb_gs_safety;
     flag_permille = $urandom_range(0, 20);
     fatal_allowed = $urandom_range(0, 3) == 0;
     idle_mode = 3;
+    quiet_mode = 3;
     for (int round = 0; round < 4; round++) begin
       random_traffic(400);
 
@@ -1588,6 +1669,7 @@ module tb_gs_safety;
     init_delay = 10;
     idle_mode = 0;
     idle_delay = 0;
+    quiet_mode = 0;
     gnt_percent = 60;
     gap_max = 2;
     flip_permille = 0;
@@ -1619,6 +1701,7 @@ module tb_gs_safety;
       "run_boot_low": test_run_control(0);
       "run_boot_high": test_run_control(1);
       "window": test_window();
+      "window_drain": test_window_drain();
       "replica_upsets": test_replica_upsets();
       "flag_upsets": test_flag_upsets();
       "meetings": test_meetings();

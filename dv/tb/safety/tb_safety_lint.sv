@@ -19,6 +19,7 @@ module tb_safety_lint
     input  unit_events_t [ NUM_UNITS-1:0] event_report_i,
     input  unit_flags_t                   tmr_flag_i,
     input  logic                          stores_idle_i,
+    input  logic                          core_quiet_i,
     input  logic                          init_done_i,
     output logic                          core_run_o,
     output logic                          quiesce_o,
@@ -54,6 +55,7 @@ module tb_safety_lint
   assign safety.event_report = event_report_i;
   assign safety.tmr_flag = tmr_flag_i;
   assign safety.stores_idle = stores_idle_i;
+  assign safety.core_quiet  = core_quiet_i;
   assign safety.init_done = init_done_i;
   assign core_run_o = safety.core_run;
   assign quiesce_o = safety.quiesce;

@@ -246,6 +246,13 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        the scrub read and the end of the first write, and every first write
        starts at its own listed edge. A planted kick one edge after a listed
        start makes two writes start at one edge, which must be reported
+   * - ``test-top-window-wfi``
+     - a ``wfi`` in W with two stores to one DTCM word and a ``fence`` behind
+       it when an early watchdog kick raises the fatal error, a window write
+       of the word, then an interrupt with ``mstatus.MIE`` clear and a window
+       read
+     - the window write is accepted, the read returns it, and the run reaches
+       its cycle limit, so the ``wfi`` never commits and no assertion fires
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)
@@ -882,7 +889,8 @@ commit, AXI and time-tag traces, cycle for cycle.
      - ``test-top-reset``, ``test-spec-reset``, ``test-top-apb-regs``
      - Spike per segment and the reset rules of the interface specification
    * - TCM load window
-     - ``test-top-apb-load``, ``test-top-window-write``
+     - ``test-top-apb-load``, ``test-top-window-write``,
+       ``test-top-window-wfi``
      - probe answers, Spike on the loaded program, window write rules
 
 Requirement tests

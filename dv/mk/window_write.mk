@@ -13,3 +13,31 @@ test-top-window-write: $(HARNESS_BIN) $(WINDOW_WRITE_ELF)
 	python3 dv/scripts/top_tests.py window-write --harness $(HARNESS_BIN) --elf $(WINDOW_WRITE_ELF) \
 	    --out $(WINDOW_WRITE_RUNS) --jobs $(JOBS)
 TOP_TESTS += test-top-window-write
+
+# A wfi held in W after the fatal error, with an interrupt that would wake it
+# without a trap. The window write must survive the interrupt, the program
+# must never finish, and no assertion may stop the run.
+WINDOW_WFI_ELF  = $(PROG_BUILD)/window_wfi_hold.elf
+WINDOW_WFI_APB  = dv/tests/cases/window_write/wfi_hold.apb
+WINDOW_WFI_RUN  = $(BUILD)/harness/runs/window_wfi_hold
+
+.PHONY: test-top-window-wfi
+
+$(WINDOW_WFI_ELF): dv/tests/cases/window_write/wfi_hold.S $(PROG_COMMON) $(PROG_HEADERS) | programs-toolchain
+	@mkdir -p $(@D)
+	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $@ $(PROG_COMMON) $<
+
+test-top-window-wfi: $(HARNESS_BIN) $(WINDOW_WFI_ELF) $(WINDOW_WFI_APB)
+	@rm -rf $(WINDOW_WFI_RUN) && mkdir -p $(WINDOW_WFI_RUN)
+	@$(HARNESS_BIN) +elf=$(WINDOW_WFI_ELF) +out=$(WINDOW_WFI_RUN) +seed=window-wfi-hold +axi_latency=0:0 \
+	    +max_cycles=20000 +apb=$(WINDOW_WFI_APB) > $(WINDOW_WFI_RUN)/harness.out 2>&1 || true
+	@cd $(WINDOW_WFI_RUN) && failed=0; \
+	grep -q '^[0-9]* fatal level=1' events.log || { echo "FAIL test-top-window-wfi: no fatal error"; failed=1; }; \
+	grep -q 'apb write=1 addr=0x50320 data=0xc0ffee00 strb=0xf slverr=0' events.log \
+	  || { echo "FAIL test-top-window-wfi: window write refused or missing"; failed=1; }; \
+	grep -q 'apb write=0 addr=0x50320 data=0xc0ffee00 strb=0x0 slverr=0' events.log \
+	  || { echo "FAIL test-top-window-wfi: window read does not return the window write"; failed=1; }; \
+	grep -q 'watchdog expired after 20000 cycles' harness.out \
+	  || { echo "FAIL test-top-window-wfi: the run ended early, the wfi committed or an assertion fired"; failed=1; }; \
+	test $$failed -eq 0 && echo "PASS test-top-window-wfi"
+TOP_TESTS += test-top-window-wfi

@@ -378,9 +378,9 @@ and the request could still be waiting for its grant then.
 The core is drained in a cycle when ``safety.core_quiet`` is high in that
 cycle and in the cycle before, and ``core_run`` is low in that cycle and in
 the three before it. The core raises ``core_quiet`` while its fetch is
-stopped, no instruction in D, X or W can still commit, no released store is
-left to drain and no closed interval is waiting to commit (core
-specification, stopping the core). The two cycles of ``core_quiet`` cover the
+stopped, D, X and W hold no instruction or W holds a ``wfi``, no released
+store is left to drain and no closed interval is waiting to commit
+(microarchitecture, stopping the core). The two cycles of ``core_quiet`` cover the
 instruction in M and an interval that the checkpoint unit closes in the first
 cycle without commits. The four cycles of ``core_run`` cover the front end,
 which loads D up to three cycles after its last ITCM request. Once the core

@@ -21,7 +21,7 @@ module gs_safety
   localparam int unsigned CAUSE_WATCHDOG = 16;
   localparam int unsigned CAUSE_DRAIN = 17;
   localparam int unsigned STOP_W = 2;
-  localparam logic [STOP_W-1:0] STOP_CYCLES = 2'd3;  // before this one, so fetch is stopped for 4
+  localparam logic [STOP_W-1:0] STOP_CYCLES = 2'd3;  // stopped cycles before this one
 
   // APB STROBES
   logic [31:0] wdata;

@@ -323,10 +323,11 @@ Stopping the core
 
 The safety manager stops fetch by dropping ``core_run`` (``fetch_enable_i``
 of ``gs_core``), after a fatal error until ``rst_ni``, while a controlled
-reset runs, and while the core is held by the boot strap. The instructions
-already in the front end, D, X, M and W still commit, except a ``wfi``, which
-W holds while fetch is stopped (writeback specification). ``gs_core`` reports
-two idle signals to the safety manager.
+reset runs, and while the core is held by the boot strap. Unless
+``quiesce_i`` holds W for a controlled reset, the instructions already in the
+front end, D, X, M and W still commit, except a ``wfi``, which W holds while
+fetch is stopped (writeback specification). ``gs_core`` reports two idle
+signals to the safety manager.
 
 .. list-table::
    :header-rows: 1

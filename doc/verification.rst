@@ -632,8 +632,11 @@ be reached by a test or carry a waiver.
      - ``test-scrubber``
    * - ``gs_safety_checker``
      - ``cover_log_full``, ``cover_timeout``, ``cover_reset_pulse``,
-       ``cover_window_read``
+       ``cover_window_read``, ``cover_window_after_fatal``
      - ``test-safety``
+   * - ``gs_core_checker``
+     - ``cover_drained``, ``cover_parked_wfi_drained``
+     - ``test-top-window-write``, ``test-top-window-wfi``
 
 ``gs_lsu_checker`` is listed in ``rtl/lsu/lsu.f``, so it is bound in
 ``test-lsu`` and in every top-level test. Two cases of ``test-lsu`` and one

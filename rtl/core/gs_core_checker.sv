@@ -9,6 +9,7 @@ module gs_core_checker (
     input logic commit,
     input logic release_valid,
     input logic store_write,  // a store drain writes the DTCM
+    input logic window_write,  // an APB window write reaches the DTCM
     input logic stores_idle_o
 );
 
@@ -22,16 +23,19 @@ module gs_core_checker (
   logic quiet_q;
   logic drained;
   logic drained_q;
+  logic window_written_q;
 
   assign drained = quiet_o && quiet_q && !fetch_enable_i && (stopped >= STOP_CYCLES - 1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || fetch_enable_i) begin
-      stopped   <= 0;
-      drained_q <= 1'b0;
+      stopped          <= 0;
+      drained_q        <= 1'b0;
+      window_written_q <= 1'b0;
     end else begin
-      stopped   <= (stopped < STOP_CYCLES) ? stopped + 1 : stopped;
-      drained_q <= drained_q || drained;
+      stopped          <= (stopped < STOP_CYCLES) ? stopped + 1 : stopped;
+      drained_q        <= drained_q || drained;
+      window_written_q <= window_written_q || window_write;
     end
     quiet_q <= rst_ni && quiet_o;
   end
@@ -52,6 +56,12 @@ module gs_core_checker (
 
   stores_stay_idle_after_drain :
   assert property (drained_q && !fetch_enable_i |-> stores_idle_o);
+
+  no_store_write_after_window_write :
+  assert property (window_written_q && !fetch_enable_i |-> !store_write);
+
+  window_write_only_after_drain :
+  assert property (window_write && !fetch_enable_i |-> drained_q || drained);
 
   // QUIET SIGNAL
   quiet_only_while_stopped :
@@ -76,6 +86,7 @@ bind gs_core gs_core_checker u_core_checker (
     .commit        (ckpt.commit),
     .release_valid (ckpt.release_valid),
     .store_write   (u_lsu.u_dtcm.store_write_o),
+    .window_write  (u_lsu.u_dtcm.window_write_o),
     .stores_idle_o (stores_idle_o)
 );
 `endif

@@ -33,6 +33,9 @@ test-top-window-wfi: $(HARNESS_BIN) $(WINDOW_WFI_ELF) $(WINDOW_WFI_APB)
 	    +max_cycles=20000 +apb=$(WINDOW_WFI_APB) > $(WINDOW_WFI_RUN)/harness.out 2>&1 || true
 	@cd $(WINDOW_WFI_RUN) && failed=0; \
 	grep -q '^[0-9]* fatal level=1' events.log || { echo "FAIL test-top-window-wfi: no fatal error"; failed=1; }; \
+	awk '$$2 == "fatal" && $$3 == "level=1" && !fatal { fatal = $$1 } \
+	     $$2 == "irq" && $$4 == "level=1" && !irq { irq = $$1 } END { exit !(fatal && irq > fatal) }' events.log \
+	  || { echo "FAIL test-top-window-wfi: the interrupt did not rise after the fatal error"; failed=1; }; \
 	grep -q 'apb write=1 addr=0x50320 data=0xc0ffee00 strb=0xf slverr=0' events.log \
 	  || { echo "FAIL test-top-window-wfi: window write refused or missing"; failed=1; }; \
 	grep -q 'apb write=0 addr=0x50320 data=0xc0ffee00 strb=0x0 slverr=0' events.log \

@@ -274,6 +274,13 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        refused and ``stores_idle`` stays low. A drain and a commit planted
        after the first accepted access in copies of a passing run must be
        reported
+   * - ``test-top-window-wfi``
+     - a ``wfi`` in W with two stores to one DTCM word and a ``fence`` behind
+       it when an early watchdog kick raises the fatal error, a window write
+       of the word, then an interrupt with ``mstatus.MIE`` clear and a window
+       read
+     - the window write is accepted, the read returns it, and the run reaches
+       its cycle limit, so the ``wfi`` never commits and no assertion fires
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)
@@ -668,8 +675,11 @@ be reached by a test or carry a waiver.
      - ``test-scrubber``
    * - ``gs_safety_checker``
      - ``cover_log_full``, ``cover_timeout``, ``cover_reset_pulse``,
-       ``cover_window_read``
+       ``cover_window_read``, ``cover_window_after_fatal``
      - ``test-safety``
+   * - ``gs_core_checker``
+     - ``cover_drained``, ``cover_parked_wfi_drained``
+     - ``test-top-window-write``, ``test-top-window-wfi``
 
 ``gs_lsu_checker`` is listed in ``rtl/lsu/lsu.f``, so it is bound in
 ``test-lsu`` and in every top-level test. Two cases of ``test-lsu`` and one
@@ -925,7 +935,8 @@ commit, AXI and time-tag traces, cycle for cycle.
      - ``test-top-reset``, ``test-spec-reset``, ``test-top-apb-regs``
      - Spike per segment and the reset rules of the interface specification
    * - TCM load window
-     - ``test-top-apb-load``, ``test-top-window-write``
+     - ``test-top-apb-load``, ``test-top-window-write``,
+       ``test-top-window-wfi``
      - probe answers, Spike on the loaded program, window write rules
 
 Requirement tests

@@ -363,7 +363,8 @@ if {[current_design] eq "gs_execute"} {
 #   that path plus another 100 ps because it is later than the 377.1 ps of
 #   the capture register of gs_checkpoint (make pnr-sta UNIT=gs_checkpoint).
 # - The quiesce request of gs_safety (330.6 ps), which gs_core passes on
-#   without logic. gs_lsu and gs_checkpoint take the same split.
+#   without logic to gs_lsu and gs_checkpoint. gs_writeback takes it through
+#   the wfi hold of gs_core (see the run control below).
 set wb_packet_share [expr {331.1 + 200}]
 set lsu_w_share [expr {542.6 + 100}]
 set ckpt_status_share [expr {302.3 + 100}]
@@ -380,7 +381,7 @@ if {[current_design] eq "gs_writeback"} {
   set_input_delay -clock clk -reference_pin $port_reference -max $ckpt_target_share [get_ports {ckpt.target*}]
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
 }
-if {[current_design] in {gs_writeback gs_lsu gs_checkpoint}} {
+if {[current_design] in {gs_lsu gs_checkpoint}} {
   set_input_delay -clock clk -reference_pin $port_reference -max $quiesce_share [get_ports quiesce_i]
 }
 if {[current_design] eq "gs_execute"} {
@@ -584,6 +585,15 @@ if {[current_design] eq "gs_safety"} {
 if {[current_design] eq "gs_frontend"} {
   set_input_delay -clock clk -reference_pin $port_reference -max [expr {max($core_run_share, $quiesce_share) + $pipe_glue}] \
       [get_ports {ctrl.fetch_enable}]
+}
+
+# gs_core also holds a wfi in W while fetch is stopped, through quiesce_i of
+# gs_writeback, so that input follows core_run, the M-to-W register and the
+# quiesce request, plus the gates of gs_core. Before placement gs_writeback
+# keeps 310.3 ps from quiesce_i at 700 ps (make pnr-sta UNIT=gs_writeback).
+if {[current_design] eq "gs_writeback"} {
+  set_input_delay -clock clk -reference_pin $port_reference \
+      -max [expr {max($core_run_share, $wb_packet_share, $quiesce_share) + $pipe_glue}] [get_ports quiesce_i]
 }
 
 # MINIMUM PORT DELAYS

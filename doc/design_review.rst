@@ -12,6 +12,8 @@ for each of them, and the row names the rule that decides the outcome. Row 28
 was found later, in the RTL, and rows 29 to 32 in the built design. Rows 33
 to 38 come from the review of the timing redesign, after synthesis and layout
 of the units showed two paths that no split of the cycle between units closes.
+Row 39 comes from the layout of the front end, and row 40 was found in the
+built design by a top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -323,3 +325,15 @@ of the units showed two paths that no split of the cycle between units closes.
      - ``make pnr-sta UNIT=gs_frontend``, ``test-frontend``
        (``btb_lookup_sees_pending_write``, ``btb-upsets``), the top-level
        programs with cycle-identical traces
+   * - 40
+     - after a fatal error the instructions already fetched still commit, and
+       a full store buffer closes an interval that was open when the window
+       opened, so its store drains over an accepted window write (word 193,
+       3 of 182 runs). A ``wfi`` in W woken with ``mstatus.MIE`` clear lets
+       the instructions behind it do the same
+     - high
+     - the core reports ``core_quiet``, the window opens only after two quiet
+       cycles with ``core_run`` low for four, and W holds a ``wfi`` while
+       fetch is stopped
+     - ``test-safety`` (``window_drain``), ``test-top-window-write``,
+       ``test-top-window-wfi``, ``test-top-window-race``

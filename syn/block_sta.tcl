@@ -3,20 +3,23 @@ set stage $::env(BLOCK_STAGE)
 set units $::env(BLOCK_UNITS)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
-if {$stage ni {final synth}} {
-  error "BLOCK_STAGE is $stage, not final or synth"
+if {$stage ni {final mixed synth}} {
+  error "BLOCK_STAGE is $stage, not final, mixed or synth"
 }
 
 # INPUTS
 # Every unit must have a result, so a unit that is not laid out fails the run
-# instead of leaving its paths out
+# instead of leaving its paths out. The mixed stage takes a unit's layout
+# where it has one and its make pnr-synth netlist elsewhere.
 set missing {}
+set routed {}
 foreach unit $units {
   set results $::env(PNR_ROOT)/$unit/results/asap7/$unit/base
-  if {$stage eq "synth"} {
-    set inputs($unit) [list $results/1_2_yosys.v]
+  if {$stage eq "final" || ($stage eq "mixed" && [file exists $results/6_final.v])} {
+    set inputs($unit) [list $results/6_final.v $results/6_final.spef $results/6_final.sdc]
+    lappend routed $unit
   } else {
-    set inputs($unit) [list $results/6_final.v $results/6_final.spef]
+    set inputs($unit) [list $results/1_2_yosys.v]
   }
   set absent [lmap file $inputs($unit) {expr {[file exists $file] ? [continue] : [file tail $file]}}]
   if {[llength $absent] > 0} {
@@ -34,8 +37,8 @@ if {[llength $missing] > 0} {
 
 # A layout records the commit it was run from, which shows a unit laid out
 # from older RTL or budgets than its neighbours
-if {$stage eq "final"} {
-  foreach unit $units {
+foreach unit $units {
+  if {$unit in $routed} {
     set record $::env(PNR_ROOT)/$unit/commit.txt
     if {[file exists $record]} {
       set channel [open $record]
@@ -44,6 +47,8 @@ if {$stage eq "final"} {
     } else {
       puts "$unit laid out at an unrecorded commit"
     }
+  } else {
+    puts "$unit synthesized only"
   }
 }
 
@@ -59,14 +64,31 @@ foreach {corner process} {WC SS BC FF} {
 }
 
 # NETLISTS
+# OpenSTA only warns of a port, pin or net name that it cannot match, which
+# leaves the pin unconnected or the net without parasitics, so a warning of the
+# link or of a SPEF read fails the run
+proc without_warnings {what command} {
+  sta::redirect_string_begin
+  set status [catch {uplevel 1 $command} message]
+  set text [sta::redirect_string_end]
+  if {$status} {
+    error "$what: $message"
+  }
+  set warnings [lsearch -all -inline [split $text "\n"] "Warning*"]
+  if {[llength $warnings] > 0} {
+    puts "FAIL $what: [llength $warnings] warnings"
+    puts "  [join [lrange $warnings 0 9] "\n  "]"
+    exit 1
+  }
+}
+
 foreach unit $units {
   read_verilog [lindex $inputs($unit) 0]
 }
 read_verilog $::env(GLUE)
-link_design gs_subsystem
+without_warnings "linking the glue with the unit netlists" {link_design gs_subsystem}
 
-# Each unit instance must hold its netlist and see every input driven, because
-# a port name that does not match leaves a pin unconnected with only a warning
+# Each unit instance must hold its netlist and see every input driven
 proc driven {net} {
   foreach pin [get_pins -quiet -of_objects $net] {
     if {[get_property $pin direction] in {output bidirect}} {
@@ -105,24 +127,161 @@ foreach unit $units {
 }
 
 # PARASITICS
-if {$stage eq "final"} {
-  foreach name [lsort [array names unit_of]] {
-    read_spef -path $name [lindex $inputs($unit_of($name)) 1]
+# Every driver inside a routed instance must have parasitics after the reads
+set routed_names [lsort [lmap name [array names unit_of] {expr {$unit_of($name) in $routed ? $name : [continue]}}]]
+foreach name $routed_names {
+  without_warnings "parasitics of $name ($unit_of($name))" {read_spef -path $name [lindex $inputs($unit_of($name)) 1]}
+}
+if {[llength $routed_names] > 0} {
+  sta::redirect_string_begin
+  report_parasitic_annotation -report_unannotated
+  set unannotated [lrange [split [sta::redirect_string_end] "\n"] 1 end]
+  foreach name $routed_names {
+    set bare [lsearch -all -inline -glob $unannotated " $name/*"]
+    if {[llength $bare] > 0} {
+      puts "FAIL parasitics of $name ($unit_of($name)): [llength $bare] drivers without parasitics"
+      puts "  [join [lrange $bare 0 9] "\n  "]"
+      exit 1
+    }
   }
 }
 
 # CONSTRAINTS
 # The SDC of gs_subsystem applies, so only its clock and top-level port
-# budgets take effect. After layout each unit's own tree is propagated below
-# its clock pin, and every unit's clock pin and the glue flops sit at one
-# ideal root, because the glue and its wires are not laid out.
+# budgets take effect
 read_sdc $::env(SDC)
-if {$stage eq "final"} {
-  set_propagated_clock [get_clocks clk]
-} else {
+if {$stage ne "final"} {
   # The reset nets have no buffer trees before placement, so the reset is left
   # out and only the data paths are timed, as in make synth
   set_false_path -from [get_ports rst_ni] -comment "reset trees are built at placement"
+}
+if {$stage eq "synth"} {
+  # OpenSTA gives a -reference_pin no ideal latency, so the minimum port delays
+  # would count from the root while the flops sit at the ideal latency. Both
+  # clocks lose their latency instead, which keeps the maximum budgets.
+  set_clock_latency 0 [get_clocks clk]
+  set_clock_latency -source 0 [get_clocks clk_ports]
+} else {
+  set_propagated_clock [get_clocks clk]
+}
+
+# CLOCK BALANCE
+# The top-level tree is taken as balanced per corner. At each corner the clock
+# input of every unit instance is delayed so that its reference register (the
+# -reference_pin of its routed SDC, from which its minimum port delays count)
+# sees the edge when the latest reference register does, and the delay takes
+# the place of the wire from the unit's clock port to its first clock buffer.
+# The flag registers of the glue are not laid out and sit on that balanced
+# edge. A synthesized unit of the mixed stage has no tree, so all of its flops
+# see the balanced edge.
+proc reference_pins {sdc_file} {
+  set channel [open $sdc_file]
+  set text [read $channel]
+  close $channel
+  set pins {}
+  foreach {match braced bare} [regexp -all -inline {\-reference_pin \[get_pins (?:\{([^\}]*)\}|([^\]\s]+))\]} $text] {
+    lappend pins [expr {$braced ne "" ? $braced : $bare}]
+  }
+  return [lsort -unique $pins]
+}
+
+proc clock_loads {net} {
+  set loads {}
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] ne "input"} {
+      continue
+    }
+    if {[get_property $pin is_hierarchical]} {
+      set inner [get_nets -quiet [get_full_name $pin]]
+      if {[llength $inner] != 1} {
+        error "no net inside [get_full_name $pin]"
+      }
+      lappend loads {*}[clock_loads $inner]
+    } else {
+      lappend loads $pin
+    }
+  }
+  return $loads
+}
+
+# Clock arrival at a register at one corner, in picoseconds
+proc clock_arrival {pin corner} {
+  set path_end [lindex [find_timing_paths -path_delay max -corner $corner -to [get_cells -of_objects $pin]] 0]
+  if {$path_end eq ""} {
+    error "no timed path into the register of [get_full_name $pin] at $corner"
+  }
+  sta::format_time [$path_end target_clk_delay] 3
+}
+
+if {$stage ne "synth"} {
+  set clock_port [get_ports clk_i]
+  foreach pin [clock_loads [get_nets -of_objects $clock_port]] {
+    set top [lindex [split [get_full_name $pin] /] 0]
+    lappend clock_loads_of([expr {[info exists unit_of($top)] ? $top : "glue"}]) $pin
+  }
+
+  foreach name [lsort [array names unit_of]] {
+    set unit $unit_of($name)
+    if {![info exists clock_loads_of($name)]} {
+      error "$name ($unit) has no clock load"
+    }
+    if {$unit ni $routed} {
+      set reference($name) [lindex $clock_loads_of($name) 0]
+      continue
+    }
+    set pins [reference_pins [lindex $inputs($unit) 2]]
+    if {[llength $pins] != 1} {
+      error "$unit: [llength $pins] reference pins in [lindex $inputs($unit) 2], where its minimum port delays need one"
+    }
+    set reference($name) [get_pins -quiet $name/[lindex $pins 0]]
+    if {[llength $reference($name)] != 1} {
+      error "$unit: no reference pin [lindex $pins 0] in $name"
+    }
+  }
+
+  foreach corner {WC BC} {
+    foreach region [array names clock_loads_of] {
+      set_assigned_delay -net -scene $corner -from $clock_port -to $clock_loads_of($region) 0
+    }
+  }
+  foreach corner {WC BC} {
+    set edge($corner) 0
+    foreach name [array names unit_of] {
+      set tree($name,$corner) [clock_arrival $reference($name) $corner]
+      set edge($corner) [expr {max($edge($corner), $tree($name,$corner))}]
+    }
+  }
+  foreach corner {WC BC} {
+    foreach name [array names unit_of] {
+      set added($name,$corner) [expr {$edge($corner) - $tree($name,$corner)}]
+      set_assigned_delay -net -scene $corner -from $clock_port -to $clock_loads_of($name) $added($name,$corner)
+    }
+    if {[info exists clock_loads_of(glue)]} {
+      set_assigned_delay -net -scene $corner -from $clock_port -to $clock_loads_of(glue) $edge($corner)
+    }
+  }
+
+  puts "\nCLOCK BALANCE"
+  puts [format "%-24s %-14s %8s %8s %8s %8s  %s" instance unit "WC tree" "WC added" "BC tree" "BC added" "reference register"]
+  foreach name [lsort [array names unit_of]] {
+    foreach corner {WC BC} {
+      set arrival [clock_arrival $reference($name) $corner]
+      if {abs($arrival - $edge($corner)) > 0.05} {
+        error "$name reaches $arrival ps at $corner after the balance, not $edge($corner) ps"
+      }
+    }
+    puts [format "%-24s %-14s %8.1f %8.1f %8.1f %8.1f  %s" $name $unit_of($name) $tree($name,WC) $added($name,WC) \
+              $tree($name,BC) $added($name,BC) [expr {$unit_of($name) in $routed ? [get_full_name $reference($name)] : "synthesized, no tree"}]]
+  }
+  puts [format "balanced edge %.1f ps at WC and %.1f ps at BC, port clock of the maximum delays at %.1f ps" \
+            $edge(WC) $edge(BC) [sta::format_time [get_property [get_clocks clk_ports] source_latency] 3]]
+  if {[info exists clock_loads_of(glue)]} {
+    puts "[llength $clock_loads_of(glue)] glue registers on the balanced edge"
+  }
+  foreach corner {WC BC} {
+    puts [format "top-level minimum delays count from %s at %.1f ps at %s" [get_full_name $::hold_reference] \
+              [clock_arrival $::hold_reference $corner] $corner]
+  }
 }
 
 # PATH REPORTS
@@ -188,11 +347,20 @@ foreach {corner delay check} {WC max setup BC min hold} {
 }
 
 # SUMMARY
-# One line per corner and check, for the layout table
-if {$stage eq "final"} {
-  set stage_text "routed units with their parasitics and propagated clock trees"
-} else {
-  set stage_text "pre-placement run: synthesized units, no parasitics, ideal clocks"
+# One line per corner and check, for the layout table, which takes only a run
+# of the final stage
+set synthesized [lmap unit $units {expr {$unit in $routed ? [continue] : $unit}}]
+switch $stage {
+  final {
+    set stage_text "routed units with their parasitics and propagated clock trees, balanced per corner"
+  }
+  mixed {
+    set stage_text "not for the layout table: routed [expr {[llength $routed] > 0 ? [join $routed ", "] : "none"}],\
+                    not routed [expr {[llength $synthesized] > 0 ? [join $synthesized ", "] : "none"}]"
+  }
+  synth {
+    set stage_text "pre-placement run: synthesized units, no parasitics, ideal clocks"
+  }
 }
 puts "\nSUMMARY"
 puts "stage $stage ($stage_text)"

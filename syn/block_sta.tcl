@@ -127,7 +127,10 @@ foreach unit $units {
 }
 
 # PARASITICS
-# Every driver inside a routed instance must have parasitics after the reads
+# Every net inside a routed instance must have parasitics after the reads. A
+# net that leaves the instance is annotated on neither side, because OpenSTA
+# keys parasitics by the flat net, so the unit's own wire from its output
+# buffer to its port is dropped with the wires of the glue.
 set routed_names [lsort [lmap name [array names unit_of] {expr {$unit_of($name) in $routed ? $name : [continue]}}]]
 foreach name $routed_names {
   without_warnings "parasitics of $name ($unit_of($name))" {read_spef -path $name [lindex $inputs($unit_of($name)) 1]}
@@ -136,13 +139,23 @@ if {[llength $routed_names] > 0} {
   sta::redirect_string_begin
   report_parasitic_annotation -report_unannotated
   set unannotated [lrange [split [sta::redirect_string_end] "\n"] 1 end]
-  foreach name $routed_names {
-    set bare [lsearch -all -inline -glob $unannotated " $name/*"]
-    if {[llength $bare] > 0} {
-      puts "FAIL parasitics of $name ($unit_of($name)): [llength $bare] drivers without parasitics"
-      puts "  [join [lrange $bare 0 9] "\n  "]"
-      exit 1
+}
+foreach name $routed_names {
+  set bare {}
+  foreach line [lsearch -all -inline -glob $unannotated " $name/*"] {
+    set pin [get_pins -quiet [string trim $line]]
+    if {[llength $pin] != 1} {
+      error "no pin [string trim $line] of the parasitic annotation report"
     }
+    set net [$pin net]
+    if {$net ne "NULL" && [llength [get_pins -quiet -of_objects $net]] > 1} {
+      lappend bare [string trim $line]
+    }
+  }
+  if {[llength $bare] > 0} {
+    puts "FAIL parasitics of $name ($unit_of($name)): [llength $bare] drivers without parasitics"
+    puts "  [join [lrange $bare 0 9] "\n  "]"
+    exit 1
   }
 }
 
@@ -172,8 +185,10 @@ if {$stage eq "synth"} {
 # sees the edge when the latest reference register does, and the delay takes
 # the place of the wire from the unit's clock port to its first clock buffer.
 # The flag registers of the glue are not laid out and sit on that balanced
-# edge. A synthesized unit of the mixed stage has no tree, so all of its flops
-# see the balanced edge.
+# edge. A synthesized unit of the mixed stage has no tree, and annotating each
+# of its flops would take hours, so that stage balances at the root instead.
+# Each routed unit is then pulled back by its own insertion delay, and the port
+# clock loses its latency as before placement.
 proc reference_pins {sdc_file} {
   set channel [open $sdc_file]
   set text [read $channel]
@@ -215,7 +230,7 @@ proc clock_arrival {pin corner} {
 
 if {$stage ne "synth"} {
   set clock_port [get_ports clk_i]
-  foreach pin [clock_loads [get_nets -of_objects $clock_port]] {
+  foreach pin [clock_loads [get_nets [get_full_name $clock_port]]] {
     set top [lindex [split [get_full_name $pin] /] 0]
     lappend clock_loads_of([expr {[info exists unit_of($top)] ? $top : "glue"}]) $pin
   }
@@ -230,7 +245,10 @@ if {$stage ne "synth"} {
       continue
     }
     set pins [reference_pins [lindex $inputs($unit) 2]]
-    if {[llength $pins] != 1} {
+    if {[llength $pins] == 0} {
+      error "$unit: no -reference_pin in [lindex $inputs($unit) 2]"
+    }
+    if {[llength $pins] > 1} {
       error "$unit: [llength $pins] reference pins in [lindex $inputs($unit) 2], where its minimum port delays need one"
     }
     set reference($name) [get_pins -quiet $name/[lindex $pins 0]]
@@ -240,19 +258,21 @@ if {$stage ne "synth"} {
   }
 
   foreach corner {WC BC} {
-    foreach region [array names clock_loads_of] {
-      set_assigned_delay -net -scene $corner -from $clock_port -to $clock_loads_of($region) 0
+    foreach name $routed_names {
+      set_assigned_delay -net -scene $corner -from $clock_port -to $clock_loads_of($name) 0
     }
   }
   foreach corner {WC BC} {
     set edge($corner) 0
     foreach name [array names unit_of] {
       set tree($name,$corner) [clock_arrival $reference($name) $corner]
-      set edge($corner) [expr {max($edge($corner), $tree($name,$corner))}]
+      if {$stage eq "final"} {
+        set edge($corner) [expr {max($edge($corner), $tree($name,$corner))}]
+      }
     }
   }
   foreach corner {WC BC} {
-    foreach name [array names unit_of] {
+    foreach name $routed_names {
       set added($name,$corner) [expr {$edge($corner) - $tree($name,$corner)}]
       set_assigned_delay -net -scene $corner -from $clock_port -to $clock_loads_of($name) $added($name,$corner)
     }
@@ -260,22 +280,36 @@ if {$stage ne "synth"} {
       set_assigned_delay -net -scene $corner -from $clock_port -to $clock_loads_of(glue) $edge($corner)
     }
   }
+  if {$stage eq "mixed"} {
+    set_clock_latency -source 0 [get_clocks clk_ports]
+  }
+
+  proc check_edge {pin corner edge} {
+    set arrival [clock_arrival $pin $corner]
+    if {abs($arrival - $edge) > 0.05} {
+      error "[get_full_name $pin] sees the edge at $arrival ps at $corner after the balance, not at $edge ps"
+    }
+  }
 
   puts "\nCLOCK BALANCE"
   puts [format "%-24s %-14s %8s %8s %8s %8s  %s" instance unit "WC tree" "WC added" "BC tree" "BC added" "reference register"]
   foreach name [lsort [array names unit_of]] {
     foreach corner {WC BC} {
-      set arrival [clock_arrival $reference($name) $corner]
-      if {abs($arrival - $edge($corner)) > 0.05} {
-        error "$name reaches $arrival ps at $corner after the balance, not $edge($corner) ps"
-      }
+      check_edge $reference($name) $corner $edge($corner)
     }
-    puts [format "%-24s %-14s %8.1f %8.1f %8.1f %8.1f  %s" $name $unit_of($name) $tree($name,WC) $added($name,WC) \
-              $tree($name,BC) $added($name,BC) [expr {$unit_of($name) in $routed ? [get_full_name $reference($name)] : "synthesized, no tree"}]]
+    if {$unit_of($name) in $routed} {
+      puts [format "%-24s %-14s %8.1f %8.1f %8.1f %8.1f  %s" $name $unit_of($name) $tree($name,WC) $added($name,WC) \
+                $tree($name,BC) $added($name,BC) [get_full_name $reference($name)]]
+    } else {
+      puts [format "%-24s %-14s %8s %8s %8s %8s  %s" $name $unit_of($name) - - - - "synthesized, at the root"]
+    }
   }
   puts [format "balanced edge %.1f ps at WC and %.1f ps at BC, port clock of the maximum delays at %.1f ps" \
-            $edge(WC) $edge(BC) [sta::format_time [get_property [get_clocks clk_ports] source_latency] 3]]
+            $edge(WC) $edge(BC) [expr {$stage eq "final" ? $::clock_insertion : 0}]]
   if {[info exists clock_loads_of(glue)]} {
+    foreach corner {WC BC} {
+      check_edge [lindex $clock_loads_of(glue) 0] $corner $edge($corner)
+    }
     puts "[llength $clock_loads_of(glue)] glue registers on the balanced edge"
   }
   foreach corner {WC BC} {

@@ -76,7 +76,7 @@ proc without_warnings {what command} {
   }
   set warnings [lsearch -all -inline [split $text "\n"] "Warning*"]
   if {[llength $warnings] > 0} {
-    puts "FAIL $what: [llength $warnings] warnings"
+    puts "FAIL $what: OpenSTA warned [llength $warnings] times"
     puts "  [join [lrange $warnings 0 9] "\n  "]"
     exit 1
   }
@@ -164,8 +164,8 @@ foreach name $routed_names {
 # budgets take effect
 read_sdc $::env(SDC)
 if {$stage ne "final"} {
-  # The reset nets have no buffer trees before placement, so the reset is left
-  # out and only the data paths are timed, as in make synth
+  # A synthesized unit has no reset buffer tree, so the reset is left out and
+  # only the data paths are timed, as in make synth
   set_false_path -from [get_ports rst_ni] -comment "reset trees are built at placement"
 }
 if {$stage eq "synth"} {
@@ -353,10 +353,10 @@ proc failing_count {corner delay} {
 
 # One path is listed for each pair of registers, because the replicas and
 # bits of one voted register mostly end the same path
-proc list_paths {corner delay count} {
+proc list_paths {corner delay count args} {
   set listed {}
   foreach path_end [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack \
-                        -group_path_count 20000 -endpoint_path_count 1] {
+                        -group_path_count 20000 -endpoint_path_count 1 {*}$args] {
     set start [get_full_name [get_property $path_end startpoint]]
     set end [get_full_name [get_property $path_end endpoint]]
     set key [regsub -all {\[[0-9]+\]} [regsub -all {rep_[abc]_q} "$start $end" {rep_q}] {}]
@@ -378,6 +378,10 @@ foreach {corner delay check} {WC max setup BC min hold} {
   }
   puts "\nWORST $check PATHS BY REGISTER, $corner"
   list_paths $corner $delay $count
+  if {$stage eq "mixed" && [llength $routed_names] > 0} {
+    puts "\nWORST $check PATHS BY REGISTER THROUGH THE PORTS OF ROUTED UNITS, $corner"
+    list_paths $corner $delay $count -through [get_pins [lmap name $routed_names {string cat $name /*}]]
+  }
 }
 
 # SUMMARY

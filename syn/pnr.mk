@@ -60,9 +60,11 @@ pnr-sta: pnr-check-unit
 	UNIT=$(UNIT) RESULTS_DIR=$(PNR_RESULTS) PNR_SDC=$(PNR_SDC) sta -no_init -exit syn/pnr_sta.tcl 2>&1 | \
 	    grep -v '^Warning'; test $${PIPESTATUS[0]} -eq 0
 
-# Whole-block timing of the routed units (6_final.v and 6_final.spef) with the
-# synthesized glue of gs_core and gs_subsystem, or with BLOCK_STAGE=synth of
-# the units from make pnr-synth, before placement
+# Whole-block timing of the routed units (6_final.v, 6_final.spef and
+# 6_final.sdc) with the synthesized glue of gs_core and gs_subsystem, with
+# BLOCK_STAGE=synth of the units from make pnr-synth before placement, or with
+# BLOCK_STAGE=mixed of the routed units where they exist and the synthesized
+# ones elsewhere
 BLOCK_STAGE ?= final
 BLOCK_DIR   := $(BUILD)/block
 BLOCK_GLUE  := results/asap7/gs_subsystem/glue/1_2_yosys.v

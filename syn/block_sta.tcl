@@ -127,10 +127,9 @@ foreach unit $units {
 }
 
 # PARASITICS
-# Every net inside a routed instance must have parasitics after the reads. A
-# net that leaves the instance is annotated on neither side, because OpenSTA
-# keys parasitics by the flat net, so the unit's own wire from its output
-# buffer to its port is dropped with the wires of the glue.
+# Every net inside a routed instance must have parasitics after the reads.
+# OpenSTA finds none for a net that leaves the instance, so the unit's own wire
+# between its port buffer and its port is dropped with the wires of the glue.
 set routed_names [lsort [lmap name [array names unit_of] {expr {$unit_of($name) in $routed ? $name : [continue]}}]]
 foreach name $routed_names {
   without_warnings "parasitics of $name ($unit_of($name))" {read_spef -path $name [lindex $inputs($unit_of($name)) 1]}

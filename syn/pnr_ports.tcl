@@ -1,14 +1,18 @@
-# Port timing of a unit at the slow corner, for the budget of the unit on the
+# Port timing of a unit, for the budget of the unit on the
 # other side of each port.
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set unit $::env(UNIT)
 set results $::env(RESULTS_DIR)
 
-foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
-               SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz} {
-  read_liberty $lib_dir/asap7sc7p5t_$group
+define_corners WC BC
+foreach {corner process} {WC SS BC FF} {
+  foreach group [list AO_RVT_${process}_nldm_211120.lib.gz INVBUF_RVT_${process}_nldm_220122.lib.gz \
+                     OA_RVT_${process}_nldm_211120.lib.gz SEQ_RVT_${process}_nldm_220123.lib \
+                     SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
+    read_liberty -corner $corner $lib_dir/asap7sc7p5t_$group
+  }
+  read_liberty -corner $corner $lib_dir/fakeram7_2048x39.lib
 }
-read_liberty $lib_dir/fakeram7_2048x39.lib
 # The synthesized netlist has ideal clocks and no wires, so its figures are
 # only an estimate for a unit that has no layout yet
 if {$::env(PNR_STAGE) eq "synth"} {
@@ -28,7 +32,7 @@ set period [get_property [get_clocks clk] period]
 # delay of the SDC, so a routed unit is charged only for the insertion delay of
 # its own tree beyond that figure
 set port_latency 0
-set output_path [lindex [find_timing_paths -path_delay max -to [all_outputs]] 0]
+set output_path [lindex [find_timing_paths -path_delay max -corner WC -to [all_outputs]] 0]
 if {$output_path ne ""} {
   set port_latency [sta::format_time [$output_path target_clk_delay] 3]
 }
@@ -49,8 +53,20 @@ proc end_arrival {path_end} {
 # OUTPUTS
 # The latest arrival is the input delay the receiving unit can take. A bus
 # whose worst path starts at an input port is a through path of this unit.
+# After CTS the earliest arrival at the fast corner counts from the unit's
+# reference register, as the minimum port delays do, and the receiving unit
+# takes the input hold figure of the SDC from that edge.
 foreach port [all_outputs] {
-  set path_end [lindex [find_timing_paths -path_delay max -to $port] 0]
+  set early_end [lindex [find_timing_paths -path_delay min -corner BC -to $port] 0]
+  if {$::env(PNR_STAGE) ne "synth" && $early_end ne ""} {
+    set name [bus_name $port]
+    set earliest [expr {[end_arrival $early_end] - [sta::format_time [$early_end target_clk_delay] 3]}]
+    if {![info exists output_earliest($name)] || $earliest < $output_earliest($name)} {
+      set output_earliest($name) $earliest
+    }
+  }
+
+  set path_end [lindex [find_timing_paths -path_delay max -corner WC -to $port] 0]
   if {$path_end eq ""} {
     continue
   }
@@ -62,9 +78,10 @@ foreach port [all_outputs] {
   }
 }
 
-puts "output                                    latest arrival (ps)  worst path from"
+puts "output                                    latest arrival (ps)  earliest at BC (ps)  worst path from"
 foreach name [lsort [array names output_arrival]] {
-  puts [format "%-40s  %19.1f  %s" $name $output_arrival($name) $output_start($name)]
+  set earliest [expr {[info exists output_earliest($name)] ? [format %.1f $output_earliest($name)] : "-"}]
+  puts [format "%-40s  %19.1f  %19s  %s" $name $output_arrival($name) $earliest $output_start($name)]
 }
 
 # INPUTS
@@ -75,14 +92,14 @@ foreach name [lsort [array names output_arrival]] {
 set flops [all_registers -data_pins]
 foreach port [all_inputs -no_clocks] {
   set name [bus_name $port]
-  set path_end [lindex [find_timing_paths -path_delay max -from $port -to $flops] 0]
+  set path_end [lindex [find_timing_paths -path_delay max -corner WC -from $port -to $flops] 0]
   if {$path_end ne ""} {
     set latest [expr {[start_arrival $path_end] + [get_property $path_end slack] - $port_latency}]
     if {![info exists input_latest($name)] || $latest < $input_latest($name)} {
       set input_latest($name) $latest
     }
   }
-  if {[llength [find_timing_paths -path_delay max -from $port -to [all_outputs]]] > 0} {
+  if {[llength [find_timing_paths -path_delay max -corner WC -from $port -to [all_outputs]]] > 0} {
     set input_through($name) 1
   }
   set input_seen($name) 1

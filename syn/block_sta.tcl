@@ -396,7 +396,7 @@ switch $stage {
                     not routed [expr {[llength $synthesized] > 0 ? [join $synthesized ", "] : "none"}]"
   }
   synth {
-    set stage_text "pre-placement run: synthesized units, no parasitics, ideal clocks"
+    set stage_text "pre-placement run: synthesized units, no parasitics, ideal clocks at zero latency"
   }
 }
 puts "\nSUMMARY"

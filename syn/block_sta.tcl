@@ -167,13 +167,7 @@ if {$stage ne "final"} {
   # only the data paths are timed, as in make synth
   set_false_path -from [get_ports rst_ni] -comment "reset trees are built at placement"
 }
-if {$stage eq "synth"} {
-  # OpenSTA gives a -reference_pin no ideal latency, so the minimum port delays
-  # would count from the root while the flops sit at the ideal latency. Both
-  # clocks lose their latency instead, which keeps the maximum budgets.
-  set_clock_latency 0 [get_clocks clk]
-  set_clock_latency -source 0 [get_clocks clk_ports]
-} else {
+if {$stage ne "synth"} {
   set_propagated_clock [get_clocks clk]
 }
 
@@ -186,8 +180,7 @@ if {$stage eq "synth"} {
 # The flag registers of the glue are not laid out and sit on that balanced
 # edge. A synthesized unit of the mixed stage has no tree, and annotating each
 # of its flops would take hours, so that stage balances at the root instead.
-# Each routed unit is then pulled back by its own insertion delay, and the port
-# clock loses its latency as before placement.
+# Each routed unit is then pulled back by its own insertion delay.
 proc reference_pins {sdc_file} {
   set channel [open $sdc_file]
   set text [read $channel]
@@ -279,10 +272,6 @@ if {$stage ne "synth"} {
       set_assigned_delay -net -scene $corner -from $clock_port -to $clock_loads_of(glue) $edge($corner)
     }
   }
-  if {$stage eq "mixed"} {
-    set_clock_latency -source 0 [get_clocks clk_ports]
-  }
-
   proc check_edge {pin corner edge} {
     set arrival [clock_arrival $pin $corner]
     if {abs($arrival - $edge) > 0.05} {

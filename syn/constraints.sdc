@@ -14,14 +14,14 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # of the gs_execute layout), a shallow unit lost the difference on its inputs
 # (-12.4 ps in the gs_decode layout at 96b5f02, with a 116 ps tree) and on
 # its output hold at the fast corner, and a deep unit lost it on its outputs.
-# Before CTS clk carries 230 ps of ideal latency, so the reference register
-# sits there and the figures of a synthesized netlist do not change.
+# Before CTS the clock is ideal with no latency, because OpenSTA gives a
+# reference pin no ideal latency, so the reference register and every other
+# register see the edge at zero.
 # Figures below that were read from a routed netlist before the port budgets
 # left the clock root count from clk_i and include the insertion delay of that
-# unit. They are taken 230 ps earlier for an output and 230 ps later for an
-# input.
+# unit. They are taken 230 ps (clock_insertion, the tree of the gs_execute
+# layout) earlier for an output and 230 ps later for an input.
 set clock_insertion 230
-set_clock_latency $clock_insertion [get_clocks clk]
 set port_reference [lindex [all_registers -clock_pins] 0]
 
 # PORT BUDGETS

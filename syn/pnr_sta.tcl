@@ -10,14 +10,6 @@ read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
 link_design $::env(UNIT)
 read_sdc $::env(PNR_SDC)
 
-# The ideal clock and the port clock carry the same latency before placement,
-# so both are set to zero to read the arrivals from the edge
-set_clock_latency 0 [get_clocks clk]
-set port_clock [get_clocks -quiet clk_ports]
-if {[llength $port_clock] > 0} {
-  set_clock_latency -source 0 $port_clock
-}
-
 # The reset nets get their buffer trees only in placement, so before it the
 # reset ports are left out and only the data paths are timed
 set reset_ports [get_ports -quiet {rst_ni core_rst_ni}]

@@ -143,9 +143,9 @@ the ports, so every program except the time-tag programs is checked by Spike.
 | `make measure-scrub` | longest scrub revisit interval and scrubber port share from the TCM port trace (outside CI) |
 | `make campaign-scrub` | single-bit TCM errors every 1,000 cycles for two million cycles (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the whole block, replica count and timing (outside CI) |
-| `make pnr-ports UNIT=<module>` | port arrival times and required times of a laid-out unit at the slow corner, or of its synthesized netlist with `PNR_STAGE=synth`, for the budgets of its neighbours (outside CI) |
+| `make pnr-ports UNIT=<module>` | port arrival times and required times of a laid-out unit at the slow corner, or of its synthesized netlist with `PNR_STAGE=synth`, for the budgets of its neighbours, with the earliest output arrival at the fast corner from the unit's reference register (outside CI) |
 | `make pnr-sta UNIT=<module>` | setup timing of a unit's synthesized netlist (`make pnr-synth`) before placement with the current SDC, register and port paths listed apart (outside CI) |
-| `make block-sta` | setup timing at the slow corner and hold timing at the fast corner of the whole block, from every unit's routed netlist and parasitics with the synthesized glue of `gs_core` and `gs_subsystem`, or with `BLOCK_STAGE=synth` from the `make pnr-synth` netlists before placement (outside CI) |
+| `make block-sta` | setup timing at the slow corner and hold timing at the fast corner of the whole block, from every unit's routed netlist and parasitics with the synthesized glue of `gs_core` and `gs_subsystem` and a top-level clock tree balanced at each corner, with `BLOCK_STAGE=mixed` from the routed units that exist and the `make pnr-synth` netlists of the others, or with `BLOCK_STAGE=synth` from the `make pnr-synth` netlists before placement (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit through the OpenROAD flow, its figures and its replica count on the routed netlist (outside CI); `make pnr-all` lays out every unit one after another, `make pnr-table` prints the figures |
 | `make gls` | Icarus run of the `make synth` netlist with the ASAP7 cell models from unknown state through reset, an APB program load and the gate-level program, which runs the smoke program's steps and stores thirteen result words that the testbench checks (outside CI); `gls-rtl` runs the same testbench on the RTL, `gls-controls` its planted programs and `gls-xcontrol` planted netlist copies |
 
@@ -205,14 +205,23 @@ It links the routed netlist of each unit with the glue of `gs_core` and
 reads each unit's parasitics onto its instance and applies the SDC of
 `gs_subsystem`. The report lists the worst setup paths at the slow corner and
 the worst hold paths at the fast corner with the units each one crosses and
-the commit each unit was laid out from. Two assumptions are made. The clock
-pins of the units and the flag registers of the glue sit at one ideal clock
-root, with each unit's own tree propagated below its pin, and the wires
-between units have no parasitics, because the glue is not laid out. A unit
-without a routed result fails the run with its name. With
-`BLOCK_STAGE=synth` the run takes the netlists of `make pnr-synth` instead,
-without parasitics and with ideal clocks, and marks its summary as a
-pre-placement run. Before placement, the RTL of a01a930 (before the load
+the commit each unit was laid out from. The top-level clock tree is
+modelled as balanced at each corner. At each corner the clock input of every
+unit is delayed so that its reference register (the `-reference_pin` of its
+routed SDC) sees the edge together with the latest one, and the flag
+registers of the glue see that same edge. The report lists the delay added
+to each unit at each corner. The wires between units have no parasitics,
+because the glue is not laid out, and neither has a unit's own wire between
+its port buffer and its port. A unit without a routed result or reference
+register fails the run with its name, and so do a link warning (a glue port
+that a unit netlist lacks) and a warning or an unannotated net of a SPEF
+read. With `BLOCK_STAGE=mixed` the run takes the routed units that exist and
+the `make pnr-synth` netlists of the others. Its synthesized units have no
+tree, so the edge is balanced at the clock root, and its summary names the
+routed and the synthesized units and never goes into the layout table. With
+`BLOCK_STAGE=synth` the run takes the `make pnr-synth` netlists without
+parasitics and with ideal clocks, and marks its summary as a pre-placement
+run. Before placement, the RTL of a01a930 (before the load
 bypass and the drain change) met across the whole block with +196.9 ps of
 setup slack at the slow corner. Its worst setup path ran from the checkpoint
 journal head through `ckpt.rollback`, the W stall and `gs_pipe_ctrl` into a
@@ -366,12 +375,14 @@ with ideal clocks.
   checkpoint commit budgets come from netlists before placement with 100 ps
   added.
 - The port budgets assume a top-level clock tree that balances the units'
-  reference registers at each corner. No such tree exists yet, and `make
-  block-sta` puts every unit's clock pin at one ideal root. Earlier models
-  hid real delay: with a virtual port clock fixed at 230 ps, the shallow
-  tree of `gs_decode` (116 ps) gave its issue packet 114 ps that it does not
-  have, and the packet in fact leaves the unit 201.3 ps after its own clock
-  (a voted register whose replicas each drive three voters and the port).
+  reference registers at each corner, which `make block-sta` models but no
+  layout builds yet. The reference register is whichever register comes
+  first in the unit (a RAM macro clock pin in `gs_tcm`, a checkpoint bank
+  flop at the top level). Earlier models hid real delay: with a virtual port
+  clock fixed at 230 ps, the shallow tree of `gs_decode` (116 ps) gave its
+  issue packet 114 ps that it does not have, and the packet in fact leaves
+  the unit 201.3 ps after its own clock (a voted register whose replicas
+  each drive three voters and the port).
   With that figure the X address path from the issue packet through
   `gs_execute` into `lsu.x_addr` misses its split by -20.6 ps before
   placement of `gs_execute`.
@@ -495,10 +506,14 @@ with ideal clocks.
 - The checkpoint restore proof injects no journal errors, so it covers the
   rollbacks that W requests. A rollback started by the drain is covered by the
   unit and top-level tests only.
-- `make block-sta` has run only before placement. Parasitics read onto the
-  wrong instance give only warnings, the glue's flag registers sit at the
-  clock root without the insertion delay of any unit, and a misnamed unit
-  output that drives nothing in the glue gives only a warning in its log.
+- `make block-sta` has run on routed units only in its mixed stage. The
+  balance aligns only the reference registers, assumes equal early and late
+  arrivals at a corner, and replaces each unit's wire from its clock port to
+  its first clock buffer.
+- A unit asks its outputs to hold 20 ps past its reference edge, while its
+  neighbours assume 30 ps, so the two hold budgets of a port differ by 10
+  ps. The routed outputs arrive at least 51.6 ps after the edge at the fast
+  corner (`make pnr-ports`).
 - `test-top-scrub-drain` counts walk reads that meet a drain coarsely:
   moving the walk by one window still gives 36 meetings, and only a shift of
   two windows is caught.

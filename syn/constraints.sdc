@@ -149,22 +149,44 @@ if {[current_design] eq "gs_decode"} {
 # X REQUEST
 # gs_lsu checks the X address against its regions and drives the DTCM request
 # from it within the cycle, and at the block budget its DTCM port paths were
-# up to 127.6 ps short before placement. gs_execute forms the address and the
-# other request fields from the issue packet by 574.3 ps in its synthesized
-# netlist (make pnr-ports UNIT=gs_execute PNR_STAGE=synth, with the issue
-# packet at its split above). The request takes that figure plus 100 ps for
-# its placement, and gs_lsu takes the same split. Note that since the DTCM
-# load bypass the address leaves gs_execute at 654.6 ps, after the select
-# between the sums on the packet operand and on the bypassed load value, so
-# only 19.7 ps of that margin is left before placement.
-set x_request_arrival [expr {574.3 + 100}]
-set x_request_ports {lsu.x_valid lsu.x_load lsu.x_store lsu.x_addr* lsu.x_size* lsu.x_unsigned
-                     lsu.x_store_data* lsu.x_uncorr}
+# up to 127.6 ps short before placement. The two units need their time on
+# different bits of the address, so the request is split in two groups. The
+# adder of gs_execute (rs1 + imm and the select against the bypass sum)
+# delivers the region bits last, while gs_lsu runs the word address on
+# through the held-load compare to the port address and only compares the
+# region bits with the DTCM base.
+# - The word and byte address (x_addr bits 15 to 0) and the request controls
+#   leave gs_execute by 628.5 ps, and gs_lsu needs 555.7 ps from them.
+# - The region bits (x_addr bits 31 to 16) leave by 694.9 ps, and gs_lsu needs
+#   456.2 ps from them. x_store_data leaves by 632.0 ps and only enters
+#   registers of gs_lsu, so it goes with this group.
+# Each group takes the gs_execute figure plus 100 ps for its placement (make
+# pnr-sta UNIT=gs_execute, with the issue packet at its split above), and
+# gs_lsu takes the same split, which leaves it 127.6 ps and 160.7 ps before
+# placement (make pnr-sta UNIT=gs_lsu). One split for the whole request does
+# not fit, because it adds the latest bits of gs_execute to the longest paths
+# of gs_lsu, which start at other bits. At 794.9 ps for every port, gs_lsu
+# would keep only 61.2 ps.
+set x_word_arrival [expr {628.5 + 100}]
+set x_region_arrival [expr {694.9 + 100}]
+if {[current_design] in {gs_execute gs_lsu}} {
+  set x_word_ports [get_ports {lsu.x_valid lsu.x_load lsu.x_store lsu.x_size* lsu.x_unsigned lsu.x_uncorr}]
+  set x_region_ports [get_ports {lsu.x_store_data*}]
+  for {set bit 0} {$bit < 32} {incr bit} {
+    if {$bit < 16} {
+      lappend x_word_ports [get_ports "lsu.x_addr\[$bit\]"]
+    } else {
+      lappend x_region_ports [get_ports "lsu.x_addr\[$bit\]"]
+    }
+  }
+}
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $x_request_arrival}] [get_ports $x_request_ports]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $x_word_arrival}] $x_word_ports
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $x_region_arrival}] $x_region_ports
 }
 if {[current_design] eq "gs_lsu"} {
-  set_input_delay -clock clk -reference_pin $port_reference -max $x_request_arrival [get_ports $x_request_ports]
+  set_input_delay -clock clk -reference_pin $port_reference -max $x_word_arrival $x_word_ports
+  set_input_delay -clock clk -reference_pin $port_reference -max $x_region_arrival $x_region_ports
 }
 
 # REDIRECT PC

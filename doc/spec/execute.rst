@@ -185,6 +185,9 @@ receivers need early in the cycle. We keep every carry chain off these paths:
 - ``rs1 + imm`` (the ``jalr`` target, ``update_target`` and ``lsu.x_addr``) and
   the ALU adder are Kogge-Stone adders (``gs_prefix_adder``). The carry of the
   branch condition comes from the same kind of tree.
+- The upper half of ``lsu.x_addr`` settles last. The load-store unit only
+  compares it with the DTCM base within the cycle, so the port budgets give
+  it a later arrival than the word address.
 
 The three modules keep their own hierarchy through synthesis. The mapper
 cannot see that the operands arrive late at the unit ports, so inside the

@@ -417,6 +417,11 @@ The unit is laid out on its own against the port budgets of
 - The sign of a sub-word load is picked from the port word and from the
   other lanes separately, with the early half in kept wires, so that its
   fan-out to the upper bytes starts right after the decoder.
+- Within the cycle the upper half of ``lsu.x_addr`` (bits 31 to 16) only
+  reaches the DTCM region compare, while the word address runs on through
+  the held-load compare to the port address. The execute adder delivers the
+  upper half last, so the SDC gives it and the store data a later arrival
+  than the word address and the request controls.
 
 The SEC-DED correction of a load stays in line, because a single upset must
 not cost a cycle. ``lsu.m_load_data``, ``lsu.m_exc`` (the persistent word
@@ -430,11 +435,22 @@ from ``lsu.m_region`` alone, so ``lsu.m_data_ready`` must be high for every
 load from the DTCM region in M, which ``gs_lsu_checker`` asserts.
 
 Before placement, with the budgets of the current SDC, the synthesized unit
-(``make pnr-synth UNIT=gs_lsu``, then ``make pnr-sta UNIT=gs_lsu``) meets on
-``lsu.m_load_data`` with 100.0 ps, the margin that the split leaves for
-placement. It misses on ``lsu.m_dtcm_uncorr`` by 46.4 ps and on ``lsu.m_exc``
-by 2.5 ps, whose budgets were measured on an earlier netlist and have not been
-split again.
+(``make pnr-synth UNIT=gs_lsu``, then ``make pnr-sta UNIT=gs_lsu``) meets
+every port budget:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - worst setup slack before placement (ps)
+   * - ``lsu.m_load_data``, ``lsu.m_exc``, ``lsu.m_dtcm_uncorr``
+     - 100.0
+   * - ``lsu.x_addr`` bits 15 to 0 to the DTCM port
+     - 127.6
+   * - ``lsu.x_addr`` bits 31 to 16 to the DTCM port
+     - 160.7
+   * - ``lsu.m_region``, from its voted register
+     - 61.9
 
 Verification
 ~~~~~~~~~~~~

@@ -170,7 +170,7 @@ same split. Each such budget and its reason are in the SDC (register file read
 and write ports, restore port, execute issue and forwarding ports, redirect
 PC, writeback results, fetch packet, TCM read data, PMP configuration, the
 M-stage flags into `gs_execute`, the W-stage inputs of `gs_writeback`, the
-packet leaving M into the W flags, the W stall and redirect, the decode stall, the BTB training, the X request into the load-store unit, the
+packet leaving M into the W flags, the W stall and redirect, the decode stall, the BTB training, the X request into the load-store unit (split between the word address and the region bits), the
 architectural state and restore target, the checkpoint status and commit ports, the scrubber's `init_done`,
 the core run control). Every port delay counts from the clock at one
 register of the unit, which after CTS arrives at the unit's own insertion
@@ -183,17 +183,23 @@ there. `make pnr-sta UNIT=<module>` times a unit's
 synthesized netlist with the current SDC before placement, which is how a
 unit is checked before it is queued for a layout.
 
-Before placement, with the SDC and RTL of d0f0dd6, every unit whose timing
-the DTCM load bypass or the checkpoint drain changed meets its budgets:
+Before placement, with the SDC of e0bd9de, every unit whose timing the DTCM
+load bypass, the checkpoint drain, the BTB training register or the window
+rule changed meets its budgets (`make pnr-sta UNIT=<module>`, on the RTL of
+the commit given):
 
-| unit | worst setup slack before placement (ps) | worst path |
-| --- | --- | --- |
-| `gs_lsu` | +61.9 | `lsu.m_region` from its voted register |
-| `gs_execute` | +19.7 | the voted bypass copy to `lsu.x_addr` |
-| `gs_decode` | +36.2 | the issue packet |
-| `gs_checkpoint` | +91.0 | `ckpt.quiesced` |
-| `gs_writeback` | +76.9 | `irq_i` to the register file write data |
-| `gs_frontend` (dd4b6c8) | +86.5 | `ctrl.redirect_pc` into the voted PC register |
+| unit | RTL | worst setup slack before placement (ps) | worst path |
+| --- | --- | --- | --- |
+| `gs_lsu` | 3a69b52 | +61.9 | `lsu.m_region` from its voted register |
+| `gs_execute` | 3a69b52 | +95.1 | `pipe.hold_w` to `wb.m_take` |
+| `gs_decode` | 3a69b52 | +36.2 | the issue packet |
+| `gs_checkpoint` | d0f0dd6 | +91.0 | `ckpt.quiesced` |
+| `gs_writeback` | 2d11b24 | +76.9 | `irq_i` to the register file write data |
+| `gs_frontend` | dd4b6c8 | +86.5 | `ctrl.redirect_pc` into the voted PC register |
+| `gs_safety` | 2d11b24 | +211.5 | the reset sequencer to `safety.quiesce` |
+
+The X request keeps +100.0 ps in `gs_execute`, and +127.6 ps (word address)
+and +160.7 ps (region bits) in `gs_lsu`.
 
 `ckpt.rollback` now leaves `gs_checkpoint` at 337.5 ps from the W request
 and 194.3 ps from the voted slot copy, against 437.5 ps required, where it
@@ -382,10 +388,12 @@ with ideal clocks.
   clock fixed at 230 ps, the shallow tree of `gs_decode` (116 ps) gave its
   issue packet 114 ps that it does not have, and the packet in fact leaves
   the unit 201.3 ps after its own clock (a voted register whose replicas
-  each drive three voters and the port).
-  With that figure the X address path from the issue packet through
-  `gs_execute` into `lsu.x_addr` misses its split by -20.6 ps before
-  placement of `gs_execute`.
+  each drive three voters and the port). With that figure no single
+  arrival of the X request left both `gs_execute` and `gs_lsu` their
+  placement margin, so the request is split between the word address with
+  the request controls (728.5 ps) and the region bits with the store data
+  (794.9 ps). The split relies on `gs_lsu` using `x_addr[31:16]` only for
+  the DTCM base compare within the cycle.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a
@@ -492,9 +500,6 @@ with ideal clocks.
 - An AXI memory load whose bytes all come from the store buffer is no longer
   forwarded from M, so its consumer waits until the load reaches W, one cycle
   more than before. The hazard table allows it.
-- `lsu.x_addr` keeps 19.7 ps of the 100 ps that its budget allows for the
-  placement of `gs_execute` (`make pnr-sta UNIT=gs_execute`), because the
-  bypassed operand has an adder of its own in front of the address select.
 - A journal entry with a double-bit error that a rollback requested by W
   drops at its decode is not reported, as the checkpoint specification
   states. No top-level test places such an entry at its decode in a W

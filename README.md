@@ -183,10 +183,11 @@ there. `make pnr-sta UNIT=<module>` times a unit's
 synthesized netlist with the current SDC before placement, which is how a
 unit is checked before it is queued for a layout.
 
-Before placement, with the SDC of e0bd9de, every unit whose timing the DTCM
-load bypass, the checkpoint drain, the BTB training register or the window
-rule changed meets its budgets (`make pnr-sta UNIT=<module>`, on the RTL of
-the commit given):
+Before placement every unit whose timing the DTCM load bypass, the
+checkpoint drain, the BTB training register or the window rule changed
+meets its budgets (`make pnr-sta UNIT=<module>`, on the netlist synthesized
+from the RTL of the commit given). The budgets of `gs_checkpoint` have not
+changed since its run, and the others were timed with the SDC of e0bd9de.
 
 | unit | RTL | worst setup slack before placement (ps) | worst path |
 | --- | --- | --- | --- |

@@ -9,9 +9,7 @@ the DTCM load data or the journal rolls the core back to its last committed
 checkpoint in a constant number of cycles.
 
 This version is not yet a release. Every feature is built and tested, but
-`make pnr` has not yet passed on every unit, and a TCM window write after a
-fatal error can still be overwritten by a store that the core commits after
-the error (see the known issues).
+`make pnr` has not yet passed on every unit (see the known issues).
 
 ```
                 +--------------------------------------------------------------+
@@ -244,7 +242,7 @@ unit has a layout.
 
 | unit | cells after synthesis (`make pnr-synth`) | commit |
 | --- | --- | --- |
-| `gs_safety` | 47,218 | 2ea3db8 |
+| `gs_safety` | 46,573 | 2d11b24 |
 | `gs_checkpoint` | 43,713 | 2db17ff |
 | `gs_frontend` | 43,446 | dd4b6c8 |
 | `gs_lsu` | 38,793 | 0d49e71 |
@@ -322,7 +320,8 @@ with ideal clocks.
 | single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected into the DCT and control loop program of 56 rounds with the PPS train 2500:1000; commit, AXI, trap, interrupt and time-tag traces identical to the fault-free run up to TOHOST, 1,998 corrected reports (scrubber 1,925, front end 39, load-store unit 34, some words reported by both a read and the scrubber), 14 errors without a report, all in DTCM stack words between 0x2000fc88 and 0x2000ff5c (a store rewrites a word with new check bits; the stores were not traced), no rollback or fatal error, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
-| APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 60 first writes accepted and 120 refused while released stores drain, 32 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
+| APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 57 first writes accepted and 123 refused until the core has drained, 72 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
+| APB window write after a fatal error with a `wfi` in W and a later interrupt with `mstatus.MIE` clear | fatal at edge 17013, write accepted at 17105, interrupt at 18439, read at 19507 returns the write, the `wfi` never commits | performed, never overwritten | `test-top-window-wfi` |
 | gate-level run of the synthesized netlist (a036b0d, with the smoke program, before the gate-level program replaced it; the gate-level program has passed on the RTL only, `gls-rtl` at cycle 17,489) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known, and the AXI valids and `pready` are low, from the fourth reset cycle to the end; initialization seen at cycle 16,431, 46-word APB load, smoke program passed at cycle 17,156 with its expected device accesses and AXI memory, the same cycle as the RTL run (`gls-rtl`); 17,156 cycles in 1,731 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies without reset or with a fatal register without its reset (`gls-xcontrol`) all fail | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis | 14,144 of 14,447 protected bits survive, each as three flops; the other 303 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and six flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
@@ -360,21 +359,15 @@ with ideal clocks.
   laid out since, and `gs_safety` has no layout. Timing of the whole block is
   known only before placement, from `make synth` at a036b0d and from `make
   block-sta BLOCK_STAGE=synth` at 4281338.
-- `test-top-window-write` fails in 3 of its 182 runs and runs as a known
-  issue, because a window write accepted after a fatal error can be
-  overwritten by a store of the core. The three runs write word 193 with the
-  watchdog kick at edges 19471, 19473 and 19475 and the window write listed
-  at 19477. The fatal error comes at edge 19474, 19476 or 19478, the window
-  write is accepted and reaches the DTCM at 19482, and a store to the same
-  word, committed at 19469, drains over it at 19490. Its interval was still
-  open when the window opened and was closed by the full store buffer while
-  the instructions already in the pipeline went on committing after the
-  fatal error. `stores_idle` counts released stores and a closed interval,
-  but not an open interval that the pipeline can still close, so the window
-  opens too early. The runs passed before the checkpoint drain moved every
-  release one cycle later, which shifted the drains against the sweep's
-  listed starts, but the race does not depend on the drain. The window must
-  stay closed until the pipeline is empty after a fatal error.
+- `test-top-window-race` runs as a known issue. It was written against the
+  earlier window rule, under which the window opened after a fatal error as
+  soon as `stores_idle` was high, and on that RTL it found stores that the
+  pipeline committed after the error draining over accepted window writes.
+  The window now opens only once the core has drained, and on the current
+  RTL no commit, drain or AXI write follows an accepted access in any of its
+  96 runs, but its prediction of which accesses are refused still follows
+  the earlier rule, so 82 runs fail on accesses refused between
+  `stores_idle` rising and the core draining.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes. `make
   block-sta` shows a budget that does not compose once every unit is routed,

@@ -48,16 +48,18 @@ module gs_btb #(
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
   entry_t               entry_q          [ENTRIES];
+  entry_t               entry_data       [ENTRIES];
   logic   [ENTRIES-1:0] entry_err;
   logic   [ENTRIES-1:0] entry_en;
+  logic   [ENTRIES-1:0] entry_removed;
 
   logic   [INDEX_W-1:0] lookup_index;
   logic   [INDEX_W-1:0] update_index;
   logic   [INDEX_W-1:0] invalidate_index;
   logic                 lookup_write;
+  logic                 lookup_removed;
   entry_t               lookup_entry;
   entry_t               update_entry;
-  entry_t               invalidate_entry;
   logic                 update_hit;
   logic                 update_write;
   logic                 invalidate_hit;
@@ -67,10 +69,14 @@ module gs_btb #(
   // LOOKUP
   // The lookup takes the entry as this cycle's write leaves it. Training
   // reaches the array a cycle after X, so the array alone is one request old.
-  assign lookup_index = lookup_word_i[INDEX_W-1:0];
-  assign lookup_write = (update_write && (update_index == lookup_index))
-      || (invalidate_write && (invalidate_index == lookup_index));
-  assign lookup_entry = lookup_write ? entry_d : entry_q[lookup_index];
+  assign lookup_index   = lookup_word_i[INDEX_W-1:0];
+  assign lookup_removed = invalidate_write && (invalidate_index == lookup_index);
+  assign lookup_write   = (update_write && (update_index == lookup_index)) || lookup_removed;
+
+  always_comb begin
+    lookup_entry = lookup_write ? entry_d : entry_q[lookup_index];
+    if (lookup_removed) lookup_entry.valid = 1'b0;
+  end
 
   assign lookup_hit_o = lookup_entry.valid && (lookup_entry.tag == lookup_word_i[TCM_ADDR_W-1:INDEX_W]);
   assign lookup_offset_o = lookup_entry.offset;
@@ -89,10 +95,9 @@ module gs_btb #(
   assign update_write = update_valid_i && (update_hit || update_taken_i);
 
   assign invalidate_index = invalidate_word_i[INDEX_W-1:0];
-  assign invalidate_entry = entry_q[invalidate_index];
-  assign invalidate_hit = invalidate_entry.valid
-      && (invalidate_entry.tag == invalidate_word_i[TCM_ADDR_W-1:INDEX_W])
-      && (invalidate_entry.offset == invalidate_offset_i);
+  assign invalidate_hit = entry_q[invalidate_index].valid
+      && (entry_q[invalidate_index].tag == invalidate_word_i[TCM_ADDR_W-1:INDEX_W])
+      && (entry_q[invalidate_index].offset == invalidate_offset_i);
 
   // Training wins when both touch one entry
   assign invalidate_write = invalidate_valid_i && invalidate_hit
@@ -120,16 +125,22 @@ module gs_btb #(
         entry_d.kind    = update_kind_i;
         entry_d.counter = COUNTER_ALLOCATE;
       end
-    end else begin
-      entry_d = invalidate_entry;
-      entry_d.valid = 1'b0;
     end
   end
 
   // ENTRIES
+  // A removed entry loads the training entry with its valid bit cleared, so
+  // a removal and a training of different entries in one cycle both take
+  // effect. The other fields of an invalid entry are never read.
   for (genvar index = 0; index < ENTRIES; index++) begin : g_entry
+    assign entry_removed[index] = invalidate_write && (invalidate_index == INDEX_W'(index));
     assign entry_en[index] = (update_write && (update_index == INDEX_W'(index)))
-        || (invalidate_write && (invalidate_index == INDEX_W'(index)));
+        || entry_removed[index];
+
+    always_comb begin
+      entry_data[index] = entry_d;
+      if (entry_removed[index]) entry_data[index].valid = 1'b0;
+    end
 
     gs_tmr_reg #(
         .WIDTH(ENTRY_W)
@@ -137,7 +148,7 @@ module gs_btb #(
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (entry_en[index]),
-        .d_i   (entry_d),
+        .d_i   (entry_data[index]),
         .q_o   (entry_q[index]),
         .err_o (entry_err[index])
     );

@@ -41,6 +41,9 @@ module gs_frontend_checker #(
     input gs_pkg::tcm_addr_t                   btb_next_update_word,
     input logic                                btb_invalidate_valid,
     input gs_pkg::tcm_addr_t                   btb_invalidate_word,
+    input logic                                btb_invalidate_offset,
+    input logic                                btb_update_write,
+    input logic                                btb_invalidate_write,
     input logic              [BTB_ENTRY_W-1:0] btb_entry            [BTB_ENTRIES]
 );
   import gs_pkg::*;
@@ -48,6 +51,7 @@ module gs_frontend_checker #(
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned BTB_INDEX_W = $clog2(BTB_ENTRIES);
   localparam tcm_addr_t BTB_INDEX_MASK = tcm_addr_t'(BTB_ENTRIES - 1);
+  localparam int unsigned BTB_TAG_W = TCM_ADDR_W - BTB_INDEX_W;
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -163,6 +167,27 @@ module gs_frontend_checker #(
   btb_lookup_sees_pending_write :
   assert property (1'b1 |=> btb_entry[btb_written_index] == $past(btb_lookup_entry));
 
+  // A removal leaves its entry unable to hit the removed halfword, unless an
+  // update of the same entry wins. Valid, tag and offset are the top bits.
+  logic [BTB_INDEX_W-1:0] btb_removed_index;
+  logic [    BTB_TAG_W:0] btb_removed_key;  // tag and offset
+  logic [BTB_ENTRY_W-1:0] btb_removed_entry;
+  logic                   btb_removed_hit;
+  logic                   btb_removal_alone;
+
+  assign btb_removed_index = $past(btb_invalidate_word[BTB_INDEX_W-1:0]);
+  assign btb_removed_key = $past(
+      {btb_invalidate_word[TCM_ADDR_W-1:BTB_INDEX_W], btb_invalidate_offset}
+  );
+  assign btb_removed_entry = btb_entry[btb_removed_index];
+  assign btb_removed_hit = btb_removed_entry[BTB_ENTRY_W-1]
+      && (btb_removed_entry[BTB_ENTRY_W-2-:BTB_TAG_W+1] == btb_removed_key);
+  assign btb_removal_alone = btb_invalidate_valid && !(btb_update_valid
+      && (((btb_update_word ^ btb_invalidate_word) & BTB_INDEX_MASK) == '0));
+
+  btb_removal_takes_effect :
+  assert property (btb_removal_alone |=> !btb_removed_hit);
+
   // ---------------------------------------------------------------------------
   // COVERAGE
   // ---------------------------------------------------------------------------
@@ -193,6 +218,10 @@ module gs_frontend_checker #(
 
   cover_btb_lookup_pending_removal :
   cover property (btb_invalidate_valid && (btb_invalidate_word == btb_lookup_word));
+
+  cover_btb_removal_beside_update :
+  cover property (btb_update_write && btb_invalidate_write
+      && (((btb_update_word ^ btb_invalidate_word) & BTB_INDEX_MASK) != '0));
 
 endmodule
 
@@ -231,6 +260,9 @@ bind gs_frontend gs_frontend_checker u_checker (
     .btb_next_update_word (btb_write_d.update_half[HALF_W-1:1]),
     .btb_invalidate_valid (btb_write_q.invalidate_valid),
     .btb_invalidate_word  (btb_write_q.invalidate_half[HALF_W-1:1]),
+    .btb_invalidate_offset(btb_write_q.invalidate_half[0]),
+    .btb_update_write     (u_btb.update_write),
+    .btb_invalidate_write (u_btb.invalidate_write),
     .btb_entry            (u_btb.entry_q)
 );
 `endif

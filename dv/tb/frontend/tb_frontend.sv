@@ -98,6 +98,7 @@ module tb_frontend;
     bit    scrub_traffic;
     bit    stale_code;     // a trained branch is overwritten
     bit    btb_upsets;     // single replica flips in BTB entries
+    bit    removal_pair;   // F3 removal in the cycle X trains another entry
   } scenario_t;
 
   scenario_t cfg;
@@ -157,6 +158,16 @@ module tb_frontend;
     hit = ref_valid[index] && (ref_tag[index] == (last_half >> 7)) && (ref_offset[index] == (last_half & 1));
     taken = hit && ((ref_kind[index] != BP_BRANCH) || (ref_counter[index] >= 2));
     target = (ref_kind[index] == BP_RETURN) ? ref_ras[ref_ras_ptr] : ref_target[index];
+
+    // F3 drops a taken prediction that ends on no transfer of the entry's
+    // class, and the instruction reaches X unpredicted. Only code written
+    // over a trained transfer gets here.
+    if (taken && ((ref_kind[index] == BP_BRANCH) ? (record.cti != CTI_BRANCH)
+        : (record.cti inside {CTI_NONE, CTI_BRANCH}))) begin
+      ref_valid[index] = 1'b0;
+      hit = 1'b0;
+      taken = 1'b0;
+    end
 
     if (taken && ref_kind[index] == BP_CALL) begin
       ref_ras_ptr = (ref_ras_ptr + 1) & 3;
@@ -240,6 +251,17 @@ module tb_frontend;
   int         wide_runs;
   int         wide_gap;
   int         misparse_fixes;
+  int         pair_head;
+  int         pair_half;
+  int         pair_body;
+  int         pair_branch;
+  int         pair_visits;
+  bit         pair_stale;
+  int         pair_overwrites;
+  int         pair_runs;
+  int         pair_events;
+  int         pair_checks;
+  bit         pair_check;
 
   function automatic void stage_reset();
     expected.delete();
@@ -418,6 +440,16 @@ module tb_frontend;
         ctrl.redirect_bp_meta = '0;
         ctrl.update_valid     = 1'b0;
         x_redirected          = 1'b0;
+      end
+    end
+
+    // The jump at the loop head alternates with a no-op. Verilator calls a
+    // function that returns a struct even when the && before it is false, so
+    // the guard is an outer if.
+    if (cfg.removal_pair && x_valid && expected.size() == next_index) begin
+      if (expect_at(x_index).pc_half == pair_body) begin
+        pair_visits++;
+        if (pair_visits % 6 == 0) pair_toggle();
       end
     end
 
@@ -626,6 +658,18 @@ module tb_frontend;
       end
       stale_runs++;
     end
+    if (cfg.removal_pair && pair_stale && record.pc_half == pair_half) begin
+      // F3 drops the stale entry once, three bubbles, and the refetch is not predicted
+      if (!last_redirected && !last_taken && !first_after_reset) begin
+        gap = edge_count - last_enter_edge;
+        if (gap != 4) begin
+          $display("ERROR: %0d bubbles before the no-op over the jump, expected 3", gap - 1);
+          errors++;
+        end
+        pair_runs++;
+      end
+      pair_stale = 1'b0;
+    end
     if (wide_half >= 0 && record.pc_half == wide_half) begin
       if (wide_runs == 0 && !last_redirected && !last_taken && !first_after_reset) begin
         wide_gap = edge_count - last_enter_edge;
@@ -814,6 +858,119 @@ module tb_frontend;
       end
       btb_flip_replica = upset_range(0, 2);
       btb_flip_armed   = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REMOVAL BESIDE A TRAINING
+  // ---------------------------------------------------------------------------
+  // A 32-bit jump sits one instruction after the head of a loop. While it is a
+  // no-op with its entry still valid, F3 drops that entry in the cycle the
+  // loop branch, two instructions before it, trains its own entry from X.
+  logic [15:0] pair_jump[2];
+  logic [31:0] pair_jump_expect;
+
+  function automatic void build_removal_pair();
+    image_clear();
+    emit_fillers(12, 50);
+    if (cursor % 2 != 0) emit16(16'h0001, enc_i(0, 0, 0, 0, OPC_IMM));
+    pair_head = cursor;
+    emit_filler(0);
+    pair_half = cursor;
+    emit_direct(CTI_JUMP, 1, 0);
+    emit_fillers(3, 50);
+    labels[1] = cursor;
+    pair_body = cursor;
+    emit_fillers(16, 0);
+    pair_branch = cursor;
+    emit_branch(pair_head, 40, rand_range(0, 1) == 1);
+    emit_fillers(4, 50);
+    labels[10] = 0;
+    emit_direct(CTI_JUMP, 10, 0);
+    emit_fillers(2, 50);
+    foreach (fixups[index]) patch_direct(fixups[index].position, labels[fixups[index].label]);
+    pair_jump[0] = image[pair_half];
+    pair_jump[1] = image[pair_half+1];
+    pair_jump_expect = ins_expect[pair_half];
+  endfunction
+
+  // X is at the start of the loop body, so no parcel of the jump is in flight
+  function automatic void pair_toggle();
+    int word;
+    word = pair_half >> 1;
+    if (ins_cti[pair_half] == CTI_JUMP) begin
+      ins_cti[pair_half]    = CTI_NONE;
+      ins_expect[pair_half] = enc_i(0, 0, 0, 0, OPC_IMM);
+      image[pair_half]      = 16'h0013;
+      image[pair_half+1]    = 16'h0000;
+      pair_stale            = 1'b1;
+      pair_overwrites++;
+    end else begin
+      ins_cti[pair_half]    = CTI_JUMP;
+      ins_expect[pair_half] = pair_jump_expect;
+      image[pair_half]      = pair_jump[0];
+      image[pair_half+1]    = pair_jump[1];
+      pair_stale            = 1'b0;
+    end
+    itcm_golden[word] = encode({image[2*word+1], image[2*word]});
+    itcm_mem[word] = itcm_golden[word];
+  endfunction
+
+  function automatic int last_half_of(input int half);
+    return half + ins_len[half] / 2 - 1;
+  endfunction
+
+  // The pair is pending in the BTB write register at one falling edge, and
+  // the entries are compared at the next, after the write.
+  always @(negedge clk) begin
+    if (pair_check) begin
+      int branch_index;
+      int removed_index;
+      branch_index  = (last_half_of(pair_branch) >> 1) & 63;
+      removed_index = (last_half_of(pair_half) >> 1) & 63;
+      pair_checks++;
+      if (u_dut.u_btb.entry_q[removed_index].valid) begin
+        $display("ERROR: removed entry %0d still valid with tag %0d target %h", removed_index,
+                 u_dut.u_btb.entry_q[removed_index].tag, u_dut.u_btb.entry_q[removed_index].target);
+        errors++;
+      end
+      if (!u_dut.u_btb.entry_q[branch_index].valid
+          || (int'(u_dut.u_btb.entry_q[branch_index].tag) != ref_tag[branch_index])
+          || (int'(u_dut.u_btb.entry_q[branch_index].offset) != ref_offset[branch_index])
+          || (int'(u_dut.u_btb.entry_q[branch_index].target) != ref_target[branch_index])
+          || (u_dut.u_btb.entry_q[branch_index].kind != ref_kind[branch_index])
+          || (int'(u_dut.u_btb.entry_q[branch_index].counter) != ref_counter[branch_index])
+          || !ref_valid[branch_index]) begin
+        $display(
+            "ERROR: trained entry %0d is %0b/%0d/%0d/%h/%0d/%0d, reference %0b/%0d/%0d/%h/%0d/%0d",
+            branch_index, u_dut.u_btb.entry_q[branch_index].valid,
+            u_dut.u_btb.entry_q[branch_index].tag, u_dut.u_btb.entry_q[branch_index].offset,
+            u_dut.u_btb.entry_q[branch_index].target, u_dut.u_btb.entry_q[branch_index].kind,
+            u_dut.u_btb.entry_q[branch_index].counter, ref_valid[branch_index],
+            ref_tag[branch_index], ref_offset[branch_index], ref_target[branch_index],
+            ref_kind[branch_index], ref_counter[branch_index]);
+        errors++;
+      end
+      pair_check = 1'b0;
+    end
+    if (cfg.removal_pair && running && rst_n && u_dut.btb_write_q.update_valid
+        && u_dut.btb_write_q.invalidate_valid) begin
+      int trained_half;
+      int removed_half;
+      trained_half = int'(u_dut.btb_write_q.update_half);
+      removed_half = int'(u_dut.btb_write_q.invalidate_half);
+      if (trained_half != last_half_of(
+              pair_branch
+          ) || removed_half != last_half_of(
+              pair_half
+          )) begin
+        $display("ERROR: removal of half %0d beside training of half %0d", removed_half,
+                 trained_half);
+        errors++;
+      end else begin
+        pair_check = 1'b1;
+        pair_events++;
+      end
     end
   end
 
@@ -1051,6 +1208,7 @@ module tb_frontend;
     if (program_kind == "chain") build_call_chain(min_gap);
     else if (program_kind == "ras") build_ras_repair();
     else if (program_kind == "stale") build_stale();
+    else if (program_kind == "pair") build_removal_pair();
     else build_random(program_kind == "long" ? 30 : 24, program_kind == "wide" ? 10 : 55, min_gap);
     load_image();
 
@@ -1082,6 +1240,13 @@ module tb_frontend;
     wide_runs = 0;
     wide_gap = 0;
     misparse_fixes = 0;
+    pair_visits = 0;
+    pair_stale = 1'b0;
+    pair_overwrites = 0;
+    pair_runs = 0;
+    pair_events = 0;
+    pair_checks = 0;
+    pair_check = 1'b0;
     w_gap = 0;
     w_wait = 20;
     wb_writes = 0;
@@ -1165,6 +1330,14 @@ module tb_frontend;
       $display("ERROR: no flip while a BTB training request was pending");
       errors++;
     end
+    if (settings.removal_pair) begin
+      $display("removal beside training: %0d no-ops written, %0d run, %0d pairs, %0d checked",
+               pair_overwrites, pair_runs, pair_events, pair_checks);
+    end
+    if (settings.removal_pair && (pair_events == 0 || pair_checks != pair_events)) begin
+      $display("ERROR: no removal met a training of another entry");
+      errors++;
+    end
     if (settings.scrub_traffic && scrub_grants == 0) begin
       $display("ERROR: the scrubber was never granted");
       errors++;
@@ -1233,6 +1406,7 @@ module tb_frontend;
     settings.scrub_traffic = 1'b0;
     settings.stale_code    = 1'b0;
     settings.btb_upsets    = 1'b0;
+    settings.removal_pair  = 1'b0;
     return settings;
   endfunction
 
@@ -1324,6 +1498,13 @@ module tb_frontend;
     settings.timing_check = 1'b0;
     settings.stale_code = 1'b1;
     run(settings, "stale", 0);
+
+    // F3 removal and X training of different entries in one cycle
+    settings = plain("removal-pair");
+    settings.timing_check = 1'b0;
+    settings.pred_check = 1'b1;
+    settings.removal_pair = 1'b1;
+    run(settings, "pair", 0);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

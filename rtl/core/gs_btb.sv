@@ -129,9 +129,9 @@ module gs_btb #(
   end
 
   // ENTRIES
-  // A removed entry loads the training entry with its valid bit cleared, so
-  // a removal and a training of different entries in one cycle both take
-  // effect. The other fields of an invalid entry are never read.
+  // A removed entry loads the shared data word with its valid bit cleared, so
+  // a removal beside a training of another entry still takes effect. The
+  // other fields of an invalid entry are never used.
   for (genvar index = 0; index < ENTRIES; index++) begin : g_entry
     assign entry_removed[index] = invalidate_write && (invalidate_index == INDEX_W'(index));
     assign entry_en[index] = (update_write && (update_index == INDEX_W'(index)))

@@ -147,11 +147,14 @@ around the pending write behave as follows:
 - A single replica upset of the pending update is masked like any other.
 
 ``gs_frontend_checker`` asserts that every lookup equals the entry that the
-array holds after the pending write (``btb_lookup_sees_pending_write``). Its
-cover properties reach a lookup of a word whose update or removal is pending
-(``cover_btb_lookup_pending_update``, ``cover_btb_lookup_pending_removal``)
-and an update that follows a pending one to the same entry
-(``cover_btb_update_behind_pending``).
+array holds after the pending write (``btb_lookup_sees_pending_write``), and
+that a removal leaves its entry unable to hit the removed halfword unless an
+update of the same entry wins (``btb_removal_takes_effect``). Its cover
+properties reach a lookup of a word whose update or removal is pending
+(``cover_btb_lookup_pending_update``, ``cover_btb_lookup_pending_removal``),
+an update that follows a pending one to the same entry
+(``cover_btb_update_behind_pending``) and a removal written in the same cycle
+as an update of another entry (``cover_btb_removal_beside_update``).
 
 F3 checks every prediction against the instruction it ends on. When the
 predicted parcel is not the last parcel of a transfer of the entry's class
@@ -161,7 +164,8 @@ This costs three bubbles, or four when the refetched instruction is a 32-bit
 instruction at an address with bit 1 set. It is only seen after code in the
 ITCM changes, or when a jump lands inside a 32-bit instruction. The entry is
 removed through the BTB write register, one cycle later like an update, and
-an update wins when both reach one entry in the same cycle.
+an update wins when both reach one entry in the same cycle. A removal and an
+update of different entries in the same cycle both take effect.
 
 Return stack
 ~~~~~~~~~~~~
@@ -335,6 +339,12 @@ binary takes ``+seed=NAME`` to run every scenario on other seeds.
      - a trained branch overwritten by a non-branch, and a trained compressed
        branch overwritten by a 32-bit instruction, each refetched by F3 at
        the stated cost
+   * - ``removal-pair``
+     - a trained jump one instruction after a loop head, replaced by a no-op
+       and restored in turn, so that F3 drops its entry in the cycle X trains
+       the loop branch. After each such write the removed entry is invalid
+       and the trained entry equals the program-order model, the no-op costs
+       three bubbles once, and every prediction equals the model.
 
 Formal proof of the ITCM port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -659,7 +659,7 @@ module tb_frontend;
       stale_runs++;
     end
     if (cfg.removal_pair && pair_stale && record.pc_half == pair_half) begin
-      // F3 drops the stale entry once, three bubbles, and the refetch is not predicted
+      // The first run costs three bubbles for the one F3 refetch
       if (!last_redirected && !last_taken && !first_after_reset) begin
         gap = edge_count - last_enter_edge;
         if (gap != 4) begin

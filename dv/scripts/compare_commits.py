@@ -309,9 +309,7 @@ def spike_log(elf, folder):
     """Spike's commits from the reset PC, None when Spike fails"""
     if run_spike(elf, folder).returncode != 0:
         return None
-    commits = parse(os.path.join(folder, "spike_commits.log"))
-    start = next((index for index, commit in enumerate(commits) if commit["pc"] == RESET_PC), None)
-    return None if start is None else commits[start:]
+    return commit_stream(os.path.join(folder, "spike_commits.log"), from_reset=True) or None
 
 
 # COMMIT LOGS
@@ -349,99 +347,95 @@ def parse(path):
     return commits
 
 
+def commit_stream(path, from_reset=False):
+    """Commits of a --log-commits file in the form of the rollback stream. Spike's boot ROM runs first, so its
+    log is taken from the reset PC."""
+    commits = parse(path) if os.path.exists(path) else []
+    start = next((i for i, c in enumerate(commits) if c["pc"] == RESET_PC), len(commits)) if from_reset else 0
+    return [{"pc": c["pc"], "instr": int(c["instr"], 16), "priv": c["priv"], "line": c["line"],
+             "pending": c["pending"], "rd": next(iter(c["registers"].items()), None),
+             "store": next(((a, int(v, 16), (len(v) - 2) // 2) for a, v in c["stores"]), None)}
+            for c in commits[start:]]
+
+
 def reads_csr(instr, csrs):
     return instr & 3 == 3 and instr & 0x7F == 0x73 and (instr >> 12) & 7 != 0 and (instr >> 20) in csrs
-
-
-def masked(commit):
-    return len(commit["instr"]) == 8 and reads_csr(int(commit["instr"], 16), MASKED_CSRS)
 
 
 def describe(commit):
     if commit is None:
         return "nothing"
-    regs = " ".join(f"x{r}=0x{v:08x}" for r, v in sorted(commit["registers"].items()))
-    stores = " ".join(f"mem 0x{a:08x} {v}" for a, v in commit["stores"])
-    return f"priv {commit['priv']} pc 0x{commit['pc']:08x} (0x{commit['instr']}) {regs} {stores}".rstrip()
+    register = f" x{commit['rd'][0]}=0x{commit['rd'][1]:08x}" if commit["rd"] else ""
+    store = " mem 0x{:08x} 0x{:0{}x}".format(commit["store"][0], commit["store"][1], 2 * commit["store"][2]) \
+        if commit["store"] else ""
+    return f"priv {commit['priv']} pc 0x{commit['pc']:08x} (0x{commit['instr']:0{8 if commit['instr'] & 3 == 3 else 4}x})" \
+        f"{register}{store}"
+
+
+def tohost_index(commits):
+    return next((i for i, c in enumerate(commits) if c["store"] and c["store"][0] == TOHOST), None)
+
+
+def differences(mine, theirs, masked=MASKED_CSRS, whole=False, markers=None, limit=1):
+    """Commits of a stream, up to its TOHOST store, that differ from Spike's, as (index, what differs, commit, Spike's
+    commit). A read of a masked CSR is compared by its register only. With whole, Spike must end where the stream
+    does. A run marker (markers maps its PC to its value) writes the run count in place of Spike's value."""
+    mine = mine[:tohost_index(mine)]
+    found = []
+    for index in range(max(len(mine), len(theirs)) if whole else len(mine)):
+        commit = mine[index] if index < len(mine) else None
+        expected = theirs[index] if index < len(theirs) else None
+        if commit is None or expected is None:
+            return found + [(index, ["missing commit"], commit, expected)]
+        problems = [field for field in ("priv", "pc", "instr") if commit[field] != expected[field]]
+        if commit.get("pending"):
+            problems.append("device load value never returned")
+        if markers and commit["pc"] in markers:
+            seen = [value for value in ((commit["rd"] or (0, None))[1], (commit["store"] or (0, None))[1])
+                    if value is not None]
+            if seen != [markers[commit["pc"]]]:
+                problems.append(f"run marker {seen}, expected {markers[commit['pc']]}")
+        else:
+            if not reads_csr(expected["instr"], masked) and commit["rd"] != expected["rd"]:
+                problems.append("register write")
+            if reads_csr(expected["instr"], masked) and (commit["rd"] or (0,))[0] != (expected["rd"] or (0,))[0]:
+                problems.append("register written")
+            if commit["store"] != expected["store"]:
+                problems.append("store")
+        if problems:
+            found.append((index, problems, commit, expected))
+            if len(found) >= limit:
+                break
+    return found
+
+
+def spike_mismatch(commits, spike, tohost=True, **options):
+    """The first difference from Spike as one line, None when there is none. Without tohost a stream that stops
+    early is compared up to its last commit."""
+    if tohost and tohost_index(commits) is None:
+        return "no committed store to TOHOST"
+    for index, problems, commit, expected in differences(commits, spike, **options):
+        where = f" (cycle {commit['cycle']})" if commit and "cycle" in commit else ""
+        return f"commit {index}{where}: {', '.join(problems)}, expected {describe(expected)}, seen {describe(commit)}"
+    return None
 
 
 def compare(harness_log, spike_log, max_report=10):
     """Report lines of a harness commit log against Spike's, and whether they match"""
-    dut, ref = parse(harness_log), parse(spike_log)
-
-    # Spike's boot ROM runs first, and Spike stops before it logs the TOHOST store
-    start = next((i for i, c in enumerate(ref) if c["pc"] == RESET_PC), None)
-    if start is None:
+    dut, ref = commit_stream(harness_log), commit_stream(spike_log, from_reset=True)
+    if not ref:
         return [f"FAIL {spike_log}: no commit at the reset PC"], False
-    ref = ref[start:]
-    end = next((i for i, c in enumerate(dut) if any(a == TOHOST for a, _ in c["stores"])), None)
+    end = tohost_index(dut)
     if end is None:
         return [f"FAIL {harness_log}: no committed store to TOHOST"], False
-    tohost = dut[end]
-    dut = dut[:end]
-
-    errors = []
-    for index in range(max(len(dut), len(ref))):
-        mine = dut[index] if index < len(dut) else None
-        theirs = ref[index] if index < len(ref) else None
-        problems = []
-        if mine is None or theirs is None:
-            problems.append("missing commit")
-        else:
-            problems += [field for field in ("priv", "pc", "instr") if mine[field] != theirs[field]]
-            if mine["pending"]:
-                problems.append("device load value never returned")
-            if not masked(theirs) and mine["registers"] != theirs["registers"]:
-                problems.append("register write")
-            if masked(theirs) and mine["registers"].keys() != theirs["registers"].keys():
-                problems.append("register written")
-            if [(a, int(v, 16), len(v)) for a, v in mine["stores"]] != \
-               [(a, int(v, 16), len(v)) for a, v in theirs["stores"]]:
-                problems.append("store")
-        if problems:
-            errors.append((index, problems, mine, theirs))
-            if len(errors) >= max_report or mine is None or theirs is None:
-                break
     report = []
-    for index, problems, mine, theirs in errors:
+    for index, problems, mine, theirs in differences(dut, ref, whole=True, limit=max_report):
         where = f"harness line {mine['line']}" if mine else "harness end"
         report += [f"FAIL commit {index} ({where}): {', '.join(problems)}", f"  expected {describe(theirs)}",
                    f"  seen     {describe(mine)}"]
-    if errors:
+    if report:
         return report, False
-    return [f"PASS {len(dut)} commits match, TOHOST store at harness line {tohost['line']}"], True
-
-
-def spike_stream(path):
-    """Spike commits from the reset PC, in the form of the rollback check"""
-    commits = parse(path) if os.path.exists(path) else []
-    start = next((i for i, c in enumerate(commits) if c["pc"] == RESET_PC), len(commits))
-    return [{"pc": c["pc"], "instr": int(c["instr"], 16), "priv": c["priv"],
-             "rd": next(iter(c["registers"].items()), None),
-             "store": next(((a, int(v, 16), (len(v) - 2) // 2) for a, v in c["stores"]), None)}
-            for c in commits[start:]]
-
-
-def compare_from(commits, spike, marker_pcs=(), marker=None):
-    # The marker lines carry the run count instead of the Spike value
-    for index, commit in enumerate(commits):
-        if any(address == AXI_DEVICE_BASE for address, _ in commit["stores"]):
-            return None
-        if index >= len(spike):
-            return f"commit {index} beyond the end of the Spike log"
-        expected = spike[index]
-        if commit["pc"] != expected["pc"] or commit["instr"] != expected["instr"]:
-            return f"commit {index}: pc 0x{commit['pc']:08x}, Spike 0x{expected['pc']:08x}"
-        if marker is not None and commit["pc"] in marker_pcs:
-            value = marker + (0 if commit["pc"] == marker_pcs[0] else 1)
-            seen = list(commit["registers"].values()) + [int(v, 16) for _, v in commit["stores"]]
-            if seen != [value]:
-                return f"run marker at 0x{commit['pc']:08x} is {seen}, expected {value}"
-            continue
-        if commit["registers"] != expected["registers"] or commit["stores"] != expected["stores"]:
-            return (f"commit {index} at 0x{commit['pc']:08x}: {describe(commit)}, "
-                    f"Spike {describe(expected)}")
-    return None
+    return [f"PASS {end} commits match, TOHOST store at harness line {dut[end]['line']}"], True
 
 
 # ROLLBACK STREAM
@@ -655,21 +649,6 @@ class Run:
                     out.write(event["text"] + "\n")
 
 
-def compare_spike(commits, spike, until_tohost=True):
-    end = next((i for i, c in enumerate(commits) if c["store"] and c["store"][0] == TOHOST), None)
-    if end is None and until_tohost:
-        return "no committed store to TOHOST"
-    for index, mine in enumerate(commits[:end]):
-        theirs = spike[index] if index < len(spike) else None
-        if theirs is None:
-            return f"commit {index} at 0x{mine['pc']:08x}: Spike ended"
-        if commit_key(mine) != commit_key(theirs):
-            return (f"commit {index} (cycle {mine['cycle']}): expected pc 0x{theirs['pc']:08x} "
-                    f"instr 0x{theirs['instr']:x} rd {theirs['rd']} store {theirs['store']}, seen pc "
-                    f"0x{mine['pc']:08x} instr 0x{mine['instr']:x} rd {mine['rd']} store {mine['store']}")
-    return None
-
-
 def spike_difference(run, folder, elf, limit=None):
     """First difference between the edited stream and Spike following it, None when they match"""
     trace = os.path.join(folder, "events.spike.log")
@@ -680,15 +659,15 @@ def spike_difference(run, folder, elf, limit=None):
     if os.path.exists(os.path.join(out, "spike.out")):
         with open(os.path.join(out, "spike.out")) as file:
             notes = [line.strip() for line in file if any(word in line for word in ("FAIL", "TOHOST", "error"))]
-    spike = spike_stream(os.path.join(out, "spike_commits.log"))
+    spike = commit_stream(os.path.join(out, "spike_commits.log"), from_reset=True)
     if limit:
         # A run that stops without TOHOST is compared up to its last commit
         failed = next((note for note in notes if "GS_SPIKE FAIL" in note), None)
         commits = run.commits()
         if failed or len(spike) < len(commits):
             return failed or f"Spike made {len(spike)} commits, the run {len(commits)}"
-        return compare_spike(commits, spike, until_tohost=False)
-    difference = compare_spike(run.commits(), spike)
+        return spike_mismatch(commits, spike, tohost=False, masked=ROLLBACK_CSRS)
+    difference = spike_mismatch(run.commits(), spike, masked=ROLLBACK_CSRS)
     if status.returncode == 0:
         # A campaign keeps thousands of run folders, so only a mismatch keeps the Spike files
         if difference is None:

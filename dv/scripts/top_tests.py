@@ -13,12 +13,17 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import compare_commits as checks  # noqa: E402
 from check_safety_counts import *  # noqa: E402,F401,F403
 
-# Run marker load, increment and store of the traffic program
-MARKER_PCS = (0x10000004, 0x10000006, 0x10000008)
+# Run marker load, increment and store of the traffic program, with the values of its second run
+RUN_MARKERS = {0x10000004: 1, 0x10000006: 2, 0x10000008: 2}
 UPSET_REGISTER = "gs_subsystem.u_core.u_execute.u_xm_valid_q"
 STATUS_READS = 160  # back-to-back STATUS reads from the start of a controlled reset
 RESET_DRAIN_LIMIT = 4
 TRAFFIC_LATENCY = "30:40"
+
+
+def segment_mismatch(commits, spike, markers=None):
+    # A segment ends at a reset, and its CSR reads are compared in full
+    return spike_mismatch(commits, spike, tohost=False, masked=(), markers=markers)
 
 
 def failed_run(run):
@@ -221,11 +226,11 @@ def reset_case(args, tally, reset, condition, context):
     run = run_harness(args.harness, folder, context["elf"], context["seed"], f"+axi_latency={TRAFFIC_LATENCY}",
                       "+max_cycles=400000", *extra)
     problems = failed_run(run)
-    commits = parse(os.path.join(folder, "commits.log"))
+    commits = commit_stream(os.path.join(folder, "commits.log"))
     detail = f"reset at edge {edge}, seed {args.seed}"
 
     if reset == "system":
-        mismatch = compare_from(commits, context["spike"])
+        mismatch = segment_mismatch(commits, context["spike"])
         if mismatch:
             problems.append(f"after the reset: {mismatch}")
         if condition == "apb_access":
@@ -248,7 +253,7 @@ def reset_case(args, tally, reset, condition, context):
             problems.append("the core never runs again from the reset PC")
         else:
             restart = run.kind("commit")[index][0]
-            mismatch = compare_from(commits[index:], context["spike"], MARKER_PCS, marker=1)
+            mismatch = segment_mismatch(commits[index:], context["spike"], RUN_MARKERS)
             if mismatch:
                 problems.append(f"after the reset: {mismatch}")
             status_problems, end = status_trace(run, start)
@@ -348,7 +353,7 @@ def test_reset(args):
         run = run_harness(args.harness, folder, args.elf, seed, f"+axi_latency={args.latency}", "+max_cycles=400000",
                           f"+reset_at={edge}:{length}", f"+apb={schedule}")
         problems = failed_run(run)
-        mismatch = compare_from(parse(os.path.join(folder, "commits.log")), smoke_spike)
+        mismatch = segment_mismatch(commit_stream(os.path.join(folder, "commits.log")), smoke_spike)
         if mismatch:
             problems.append(mismatch)
         first_read_after(run, edge + length, problems)
@@ -425,9 +430,9 @@ class Case:
         logs = sorted(name for name in os.listdir(self.folder) if name.startswith("commits.") and name.endswith(".log"))
         for name in logs:
             # A device load still owed its value when rst_ni fell ends the log
-            commits = [commit for commit in parse(os.path.join(self.folder, name))
+            commits = [commit for commit in commit_stream(os.path.join(self.folder, name))
                        if not commit["pending"]]
-            mismatch = compare_from(commits, spike_logs[elf])
+            mismatch = segment_mismatch(commits, spike_logs[elf])
             if mismatch:
                 self.problems.append(f"{name} against Spike: {mismatch}")
         self.detail += f" {len(logs)} commit logs against Spike;"
@@ -1644,7 +1649,7 @@ def test_rollback(args):
     if run_spike(args.elf, spike_folder).returncode != 0:
         print("FAIL rollback: Spike run failed")
         return 1
-    spike = checks.spike_stream(os.path.join(spike_folder, "spike_commits.log"))
+    spike = checks.commit_stream(os.path.join(spike_folder, "spike_commits.log"), from_reset=True)
     restore = set()
     report = Tally("test-top-rollback")
 

@@ -13,8 +13,8 @@ APB_REGS_RUNS    = $(BUILD)/harness/runs/apb_regs
 apb_regs_run = dv/scripts/run_top_test.sh $(APB_REGS_HARNESS) $(2) $(APB_REGS_RUNS)/$(1) \
     +seed=apb-regs-$(subst _,-,$(1)) +axi_latency=$(HARNESS_LATENCY) +max_cycles=100000 \
     +load=$(if $(filter 1,$(3)),access,apb) +apb=$(APB_REGS_CASES)/$(1).apb +apb_dump $(4) && \
-    python3 dv/scripts/top_tests.py apb-regs --name $(1) --schedule $(APB_REGS_CASES)/$(1).apb \
-    --events $(APB_REGS_RUNS)/$(1)/events.log --boot-run $(3)
+    python3 dv/model/check_events.py apb-regs $(APB_REGS_RUNS)/$(1)/events.log \
+    --schedule $(APB_REGS_CASES)/$(1).apb --boot-run $(3)
 
 # Two system resets, the first one meeting a write in its access phase
 APB_REGS_RESETS := +reset_at=3000:4,5000:4
@@ -22,7 +22,7 @@ APB_REGS_RESETS := +reset_at=3000:4,5000:4
 .PHONY: test-top-apb-regs
 
 test-top-apb-regs: $(APB_REGS_HARNESS) $(APB_REGS_MODEL) $(APB_REGS_SMOKE) $(APB_REGS_DCT) \
-    $(wildcard $(APB_REGS_CASES)/*.apb) dv/scripts/top_tests.py
+    $(wildcard $(APB_REGS_CASES)/*.apb) dv/model/check_events.py
 	@passed=0; failed=0; \
 	if $(call apb_regs_run,core_held,$(APB_REGS_SMOKE),0); \
 	then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \

@@ -58,13 +58,13 @@ test-spec-axi-order: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_ORDER_ELF) programs dv
 # fetches after a redirect. Each run must see at least 10 such meetings.
 SPEC_FETCH_CASES := isa_branch ctrl_loop
 
-test-spec-fetch-scrub: $(SPEC_HARNESS) $(SPEC_MODEL) programs dv/scripts/top_tests.py
+test-spec-fetch-scrub: $(SPEC_HARNESS) $(SPEC_MODEL) programs dv/model/check_events.py
 	@passed=0; failed=0; \
 	for program in $(SPEC_FETCH_CASES); do \
 	  run=$(SPEC_RUNS)/fetch_scrub/$$program; \
 	  if dv/scripts/run_top_test.sh $(SPEC_HARNESS) $(PROG_BUILD)/$$program.elf $$run \
 	      +seed=spec-fetch-scrub +axi_latency=0:6 +max_cycles=2000000 +tcm_trace && \
-	    python3 dv/scripts/top_tests.py fetch-scrub --run $$run --min-moved 10; \
+	    python3 dv/model/check_events.py fetch-scrub $$run/events.log --min-count 10; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$program"; fi; \
 	done; \
 	echo "test-spec-fetch-scrub: $$passed passed, $$failed failed"; \

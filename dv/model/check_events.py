@@ -1,10 +1,16 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import os
+import re
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from compare_commits import event_tuples  # noqa: E402
+from check_safety_counts import WATCHDOG_REGISTERS, Watchdog  # noqa: E402
+from compare_commits import (CLASSES, COMMAND, COUNTERS, DRAIN_LIMIT, DRAIN_LIMIT_RESET, DTCM_WINDOW,  # noqa: E402
+                             FATAL_CAUSE, ID, ID_VALUE, INIT_CYCLES, ITCM_WINDOW, LOG_POP, LOG_REGISTERS, STATUS,
+                             STATUS_INIT, STATUS_LOCK, STATUS_RESETTING, STATUS_RUN, STROBE_WORD, UNITS, WDT_CLOSE,
+                             WDT_COUNT, WDT_CTRL, WDT_KICK, WDT_OPEN, event_tuples, read_tcm)
 
 AXI_MEM_BASE = 0x40000000
 AXI_DEV_BASE = 0x80000000
@@ -198,35 +204,354 @@ def check_irq_latency(events, minimum):
     return errors, traps
 
 
+# ITCM WALK SLOTS AGAINST FETCHES
+
+WINDOW_CYCLES = 16
+
+
+def check_fetch_scrub(events, folder):
+    """The walk slot gives way to a fetch and to nothing else"""
+    releases = [cycle for cycle, kind, f in events if kind == "reset" and f["level"] == "1"]
+    scrub, core = {}, set()
+    for parts in read_tcm(folder):
+        if parts[1] == "i" and parts[2] == "scrub":
+            scrub.setdefault(int(parts[0]), parts[3])
+        elif parts[1] == "i" and parts[3] == "r":
+            core.add(int(parts[0]))
+    if len(releases) != 1 or not scrub:
+        return [f"{len(releases)} releases and {len(scrub)} ITCM walk slots, expected one release and a walk"], 0
+
+    # The first window starts in cycle 16,384 after the release, which the
+    # trace numbers as the edge that ends it.
+    start = releases[0] + 1 + INIT_CYCLES
+    last = max(max(scrub), max(core, default=0))
+    errors, windows, moved, offsets = [], 0, 0, collections.Counter()
+    for window in range(start, last - WINDOW_CYCLES, WINDOW_CYCLES):
+        slots = [cycle for cycle in range(window, window + WINDOW_CYCLES) if cycle in scrub]
+        windows += 1
+        if len(slots) != 1:
+            errors.append(f"window from edge {window}: {len(slots)} walk slots")
+            continue
+        offset = slots[0] - window
+        offsets[offset] += 1
+        moved += offset != 0
+        waited = [cycle for cycle in range(window, slots[0]) if cycle not in core]
+        if waited:
+            errors.append(f"window from edge {window}: walk slot at +{offset}, but no fetch held the port at "
+                          f"edges {waited[:4]}")
+    spread = ", ".join(f"+{offset}: {count}" for offset, count in sorted(offsets.items()))
+    print(f"{windows} ITCM walk windows, {moved} slots moved by a fetch ({spread})")
+    return errors, moved
+
+
+# APB REGISTER MAP
+
+WINDOW_BYTES = 0x10000
+COMMAND_KEY, CMD_RUN, CMD_RESET = 0xA5C3, 1, 2
+QUIESCE_CYCLES = 5  # shortest controlled reset, stores_idle high in drain cycle 1
+REGISTER_NAMES = {ID: "ID", STATUS: "STATUS", COMMAND: "COMMAND", FATAL_CAUSE: "FATAL_CAUSE",
+                  DRAIN_LIMIT: "DRAIN_LIMIT", WDT_OPEN: "WDT_OPEN", WDT_CLOSE: "WDT_CLOSE", WDT_CTRL: "WDT_CTRL",
+                  WDT_KICK: "WDT_KICK", WDT_COUNT: "WDT_COUNT", LOG_POP: "LOG_POP", **LOG_REGISTERS}
+REGISTER_NAMES.update({COUNTERS + 16 * unit + 4 * error_class: f"COUNTER({unit},{error_class})"
+                       for unit in range(len(UNITS)) for error_class in range(len(CLASSES))})
+WRITE_ONLY = {COMMAND, WDT_KICK, LOG_POP}
+READ_WRITE = {DRAIN_LIMIT, WDT_OPEN, WDT_CLOSE, WDT_CTRL}
+READ_ONLY = set(REGISTER_NAMES) - WRITE_ONLY - READ_WRITE
+OUTSIDE_MODEL = ("error", "inject", "rollback")
+Line = collections.namedtuple("Line", "number case cycle write address data strb")
+
+
+class OutsideModel(Exception):
+    pass
+
+
+def in_window(address):
+    return ITCM_WINDOW <= address < DTCM_WINDOW + WINDOW_BYTES
+
+
+def name_of(address):
+    if in_window(address):
+        return f"{'ITCM' if address < DTCM_WINDOW else 'DTCM'}_WINDOW+0x{address & (WINDOW_BYTES - 1):04x}"
+    return REGISTER_NAMES.get(address, f"unmapped 0x{address:05x}")
+
+
+# S(e) is the state after edge e. The harness logs a transfer at the edge R
+# that sampled pready. A register read returns S(R - 2), because prdata and
+# pslverr are registered at the end of the setup cycle, and a write takes
+# effect at R itself.
+class SafetyManager:
+    def __init__(self, boot_run):
+        self.boot_run = boot_run
+        self.reset(None)
+
+    def reset(self, release):
+        self.release = release
+        self.run_seen = False
+        self.drain_limit = DRAIN_LIMIT_RESET
+        self.watchdog = Watchdog()
+        self.sequence_start = None  # edge of an accepted controlled-reset command
+
+        # Only the window writes the TCMs while the core is held, so a word
+        # it has not written reads zero after the initialization.
+        self.tcm = {}
+
+    def init_done(self, edge):
+        return self.release is not None and edge - self.release >= INIT_CYCLES
+
+    def resetting(self, edge):
+        return self.sequence_start is not None and 0 <= edge - self.sequence_start < QUIESCE_CYCLES
+
+    def released(self):
+        return self.boot_run or self.run_seen
+
+    def enabled(self):
+        return self.watchdog.enabled()
+
+    def status(self, edge):
+        return ((STATUS_RUN if self.released() else 0) | (STATUS_INIT if self.init_done(edge) else 0) |
+                (STATUS_RESETTING if self.resetting(edge) else 0) | (STATUS_LOCK if self.enabled() else 0))
+
+    def late_fault_before(self, edge):
+        self.watchdog.advance(edge + 1)
+        return bool(self.watchdog.faults)
+
+    def window_refused(self, edge, address, strb):
+        return self.released() or not self.init_done(edge) or address & 3 != 0 or strb != STROBE_WORD
+
+    def read(self, edge_done, address):
+        # pslverr, and prdata or None where the specification leaves it free
+        edge = edge_done - 2
+        if in_window(address):
+            refused = self.window_refused(edge, address, STROBE_WORD)
+            return (True, None) if refused else (False, self.tcm.get(address, 0))
+        if address not in REGISTER_NAMES:
+            return True, None
+        if address in WATCHDOG_REGISTERS:
+            return False, self.watchdog.transfer(edge_done, False, address, 0)[1]
+        values = {ID: ID_VALUE, STATUS: self.status(edge), DRAIN_LIMIT: self.drain_limit}
+
+        # The log and every counter stay empty in a run without error reports
+        return False, values.get(address, 0)
+
+    def write(self, edge_done, address, data, strb):
+        # pslverr, with the write applied when it is accepted
+        edge = edge_done - 2
+        if in_window(address):
+            if self.window_refused(edge, address, strb):
+                return True
+            self.tcm[address] = data
+            return False
+        if address not in REGISTER_NAMES or strb != STROBE_WORD or address in READ_ONLY:
+            return True
+
+        # COMMAND
+        if address == COMMAND:
+            key, middle, command = data >> 16, (data >> 2) & 0x3FFF, data & 3
+            if key != COMMAND_KEY or middle != 0 or command not in (CMD_RUN, CMD_RESET):
+                return True
+            if command == CMD_RESET and self.resetting(edge):
+                return True
+            if command == CMD_RUN:
+                self.run_seen = True
+            else:
+                self.sequence_start = edge_done
+            return False
+
+        # WATCHDOG
+        if address in WATCHDOG_REGISTERS:
+            error, _ = self.watchdog.transfer(edge_done, True, address, data)
+            if self.watchdog.faults:
+                raise OutsideModel(f"early kick at WDT_COUNT {self.watchdog.kicks[-1][1]}, the fault is not modelled")
+            return bool(error)
+        if address == DRAIN_LIMIT:
+            self.drain_limit = data
+        return False
+
+
+def read_schedule(path):
+    lines, case = [], "start"
+    with open(path) as file:
+        for number, text in enumerate(file, 1):
+            heading = re.match(r"^#\s*([A-Z][A-Z0-9 ,-]*)$", text.strip())
+            if heading:
+                case = "-".join(heading.group(1).lower().replace(",", " ").split())
+                continue
+            words = text.split("#", 1)[0].split()
+            if not words:
+                continue
+            strb = None
+            if len(words) == 5 and words[4].startswith("strb="):
+                strb = int(words.pop()[5:], 0)
+            if not (len(words) == 3 and words[1] == "read" and strb is None or
+                    len(words) == 4 and words[1] == "write"):
+                raise ValueError(f"{path}:{number}: expected <edge> read <addr> or <edge> write <addr> <data> "
+                                 "[strb=<mask>]")
+            lines.append(Line(number, case, int(words[0], 0), words[1] == "write", int(words[2], 0),
+                              int(words[3], 0) if len(words) == 4 else 0, strb))
+    return lines
+
+
+def apb_regs(name, schedule, events, boot_run):
+    model = SafetyManager(boot_run)
+    problems, notes = [], []
+    next_line = 0
+    idle_from = None  # edge whose step may start the next transfer
+    previous_done = 0  # edge of the last schedule transfer
+    first_after_reset = in_reset = True
+    reset_edge = None  # edge after which rst_ni went low
+    checked = {"schedule": 0, "other": 0}
+    back_to_back = gaps = 0
+    delayed = []
+
+    def where(line, edge):
+        case = f"case {line.case} (line {line.number})" if line else "loader or dump transfer"
+        return f"{name} {case} edge {edge}"
+
+    for cycle, kind, item in events:
+        if kind in OUTSIDE_MODEL:
+            problems.append(f"{name} edge {cycle}: '{kind}' event, the run must be free of error reports")
+            break
+        if kind == "fatal" and item.get("level") == "1":
+            problems.append(f"{name} edge {cycle}: fatal_o rose, no fatal error is expected")
+            continue
+        if kind == "reset":
+            in_reset = item.get("level") == "0"
+            if in_reset:
+                reset_edge = cycle
+            else:
+                model.reset(cycle)
+                idle_from = cycle
+                first_after_reset = True
+            continue
+        if kind != "apb":
+            continue
+        if not {"write", "addr", "data", "strb", "slverr"} <= item.keys():
+            problems.append(f"{name} edge {cycle}: unparsed APB event {item}")
+            continue
+        write, address = item["write"] == "1", int(item["addr"], 16)
+        data, strb, slverr = int(item["data"], 16), int(item["strb"], 16), item["slverr"] == "1"
+        if in_reset and cycle != reset_edge or idle_from is None:
+            problems.append(f"{name} edge {cycle}: transfer completed with rst_ni low")
+            continue
+        held_over_reset = not in_reset and cycle - 2 < model.release
+
+        # OWNER AND TIMING
+        line = None
+        if next_line < len(schedule):
+            candidate = schedule[next_line]
+            if (candidate.write, candidate.address) == (write, address) and \
+                    (not write or candidate.data == data) and candidate.cycle <= cycle - 2:
+                line = candidate
+                next_line += 1
+
+        # Writes without a strb token and the loader and dump writes drive 4'hF, reads drive zero
+        driven = line.strb if line and line.strb is not None else STROBE_WORD if write else 0
+        if strb != driven:
+            problems.append(f"{where(line, cycle)}: pstrb 0x{strb:x} driven, expected 0x{driven:x}")
+        if held_over_reset:
+            if cycle != model.release + 1:
+                problems.append(f"{where(line, cycle)}: {name_of(address)} held over the reset completed "
+                                f"{cycle - model.release} edges after the release, expected 1")
+        elif line:
+            start = max(line.cycle, idle_from)
+            if not in_window(address) and cycle != start + 2:
+                problems.append(f"{where(line, cycle)}: {name_of(address)} took {cycle - start} edges from its "
+                                f"setup step {start}, expected 2")
+            if start > idle_from:
+                gaps += 1
+            elif not first_after_reset:
+                back_to_back += 1
+            if start > max(line.cycle, previous_done, model.release):
+                delayed.append(str(line.number))
+        if line:
+            previous_done = cycle
+        checked["schedule" if line else "other"] += 1
+        idle_from = cycle
+        first_after_reset = False
+
+        # EXPECTED ANSWER
+        try:
+            if model.late_fault_before(cycle - 1):
+                raise OutsideModel("WDT_COUNT reached WDT_CLOSE, the late fault is not modelled")
+            if held_over_reset:
+                expected_error, expected_data = True, None
+            elif write:
+                expected_error, expected_data = model.write(cycle, address, data, strb), None
+            else:
+                expected_error, expected_data = model.read(cycle, address)
+        except OutsideModel as error:
+            problems.append(f"{where(line, cycle)}: {name_of(address)}: outside the model: {error}")
+            break
+        access = f"write 0x{data:08x}" if write else "read"
+        if slverr != expected_error:
+            problems.append(f"{where(line, cycle)}: {access} {name_of(address)}: pslverr expected "
+                            f"{int(expected_error)}, seen {int(slverr)}")
+        elif expected_data is not None and not slverr and data != expected_data:
+            problems.append(f"{where(line, cycle)}: {access} {name_of(address)}: prdata expected "
+                            f"0x{expected_data:08x}, seen 0x{data:08x}")
+
+    # COMPLETENESS
+    last = max((cycle for cycle, _, _ in events), default=0)
+    if model.late_fault_before(last):
+        problems.append(f"{name}: WDT_COUNT reached WDT_CLOSE before edge {last}, the late fault is not modelled")
+    for line in schedule[next_line:next_line + 5]:
+        problems.append(f"{name} case {line.case} (line {line.number}): {'write' if line.write else 'read'} "
+                        f"{name_of(line.address)} due at edge {line.cycle} never completed")
+    if not back_to_back or not gaps:
+        problems.append(f"{name}: {back_to_back} back-to-back transfers and {gaps} after an idle gap, the schedule "
+                        "needs both")
+    if delayed:
+        notes.append(f"schedule lines {', '.join(delayed)} started late behind loader or dump transfers")
+    summary = (f"{checked['schedule']} of {len(schedule)} schedule transfers and {checked['other']} loader and "
+               f"dump transfers checked, {back_to_back} back to back, {gaps} after an idle gap")
+    return problems, notes, summary, checked["schedule"]
+
+
+def check_apb_regs(events, schedule_path, boot_run):
+    schedule = read_schedule(schedule_path)
+    if not schedule:
+        return [f"empty schedule {schedule_path}"], 0
+    problems, notes, summary, checked = apb_regs(os.path.splitext(os.path.basename(schedule_path))[0], schedule, events, boot_run)
+    for note in notes:
+        print(f"note: {note}")
+    print(summary)
+    return problems, checked
+
+
 def main():
-    parser = argparse.ArgumentParser(description="ordering and timing checks on a harness events.log")
-    parser.add_argument("check", choices=["wfi-order", "fence-order", "irq-latency", "axi-order", "irq-wait"])
+    parser = argparse.ArgumentParser(description="ordering, timing and register map checks on a harness events.log")
+    parser.add_argument("check", choices=["wfi-order", "fence-order", "irq-latency", "axi-order", "irq-wait",
+                                          "fetch-scrub", "apb-regs"])
     parser.add_argument("events")
     parser.add_argument("--min-count", type=int, default=1,
                         help="fewest WFIs, FENCEs, traps, AXI memory reads behind a store to their word on the bus, "
-                             "or interrupts on a waiting store checked for a pass")
+                             "interrupts on a waiting store, ITCM walk slots moved by a fetch or schedule transfers "
+                             "checked for a pass")
     parser.add_argument("--min-pmp", type=int, default=0, help="irq-wait: fewest interrupts on a waiting PMP write")
+    parser.add_argument("--schedule", help="apb-regs: the APB schedule of the run")
+    parser.add_argument("--boot-run", type=int, choices=(0, 1), help="apb-regs: the boot_run_i strap of the run")
     options = parser.parse_args()
 
+    checks = {
+        "wfi-order": lambda events: check_wfi_order(events, options.min_count),
+        "fence-order": lambda events: check_fence_order(events, options.min_count),
+        "axi-order": lambda events: check_axi_order(events, options.min_count),
+        "irq-wait": lambda events: check_irq_wait(events, options.min_count, options.min_pmp),
+        "irq-latency": lambda events: check_irq_latency(events, options.min_count),
+        "fetch-scrub": lambda events: check_fetch_scrub(events, os.path.dirname(options.events) or "."),
+        "apb-regs": lambda events: check_apb_regs(events, options.schedule, bool(options.boot_run)),
+    }
+    if options.check == "apb-regs" and (options.schedule is None or options.boot_run is None):
+        parser.error("apb-regs needs --schedule and --boot-run")
     try:
         events = event_tuples(options.events)
-    except (OSError, ValueError) as error:
+        if not any(kind == "end" for _, kind, _ in events):
+            print(f"FAIL {options.check}: the run has no end event")
+            return 1
+        errors, checked = checks[options.check](events)
+    except (OSError, ValueError, KeyError, IndexError) as error:
         print(f"FAIL {options.check}: {error}")
         return 1
-    if not any(kind == "end" for _, kind, _ in events):
-        print(f"FAIL {options.check}: the run has no end event")
-        return 1
-
-    if options.check == "wfi-order":
-        errors, checked = check_wfi_order(events, options.min_count)
-    elif options.check == "fence-order":
-        errors, checked = check_fence_order(events, options.min_count)
-    elif options.check == "axi-order":
-        errors, checked = check_axi_order(events, options.min_count)
-    elif options.check == "irq-wait":
-        errors, checked = check_irq_wait(events, options.min_count, options.min_pmp)
-    else:
-        errors, checked = check_irq_latency(events, options.min_count)
 
     for error in errors[:10]:
         print(f"MISMATCH {error}")

@@ -11,7 +11,7 @@ import compare_commits as checks  # noqa: E402
 from compare_commits import (CORRECTED, DTCM_BASE, REGFILE, STROBE_WORD, TCM_WORDS, UNIT_DECODE,  # noqa: E402
                              UNIT_LSU, UNIT_SCRUBBER, Tally, caught, control, dtcm_path, events_of, fresh, read_lines,
                              read_tcm, symbols, write_upsets)
-from top_tests import DIVIDE_CYCLES, is_divide  # noqa: E402
+from top_tests import DIVIDE_CYCLES, harness, is_divide  # noqa: E402
 
 TCM_BYTES = 4 * TCM_WORDS
 
@@ -20,16 +20,13 @@ TCM_BYTES = 4 * TCM_WORDS
 
 def run_checked(args, elf, folder, seed, latency, *extra):
     """Problems of a run checked by the harness, the reference model and Spike"""
-    status, output = checks.run_checked(args.harness, elf, folder, f"+seed={seed}", f"+axi_latency={latency}",
-                                        f"+max_cycles={args.max_cycles}", *extra)
-    lines = output.strip().splitlines()
-    return [] if status == 0 else [line for line in lines if line.startswith(("FAIL", "MISMATCH"))][:3] \
+    run = harness(args, folder, elf, *extra, checked=True, seed=seed, latency=latency)
+    return [] if run.status == 0 else [line for line in run.text if line.startswith(("FAIL", "MISMATCH"))][:3] \
         or ["run failed"]
 
 
 def run_harness(args, elf, folder, seed, latency, *extra):
-    return checks.run_harness(args.harness, folder, elf, f"+seed={seed}", f"+axi_latency={latency}",
-                              f"+max_cycles={args.max_cycles}", *extra).status
+    return harness(args, folder, elf, *extra, seed=seed, latency=latency).status
 
 
 def inject_option(folder, upsets):

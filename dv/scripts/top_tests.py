@@ -20,6 +20,25 @@ RESET_DRAIN_LIMIT = 4
 TRAFFIC_LATENCY = "30:40"
 
 
+# RUNS
+
+def harness(args, folder, elf=None, *options, upsets=(), schedule=(), checked=False, **settings):
+    """A run under the test's seed, AXI latency and cycle limit, which settings can override. A checked run goes
+    through the common runner, which adds the reference model and Spike."""
+    seed, latency, max_cycles = (settings[key] if key in settings else getattr(args, key)
+                                 for key in ("seed", "latency", "max_cycles"))
+    fresh(folder)
+    if upsets:
+        options += (f"+inject={write_upsets(folder, upsets)}",)
+    if schedule:
+        options += (f"+apb={write_schedule(folder + '.apb', sorted(schedule, key=lambda line: line[0]))}",)
+    options = (f"+seed={seed}", f"+axi_latency={latency}", f"+max_cycles={max_cycles}", *options)
+    if not checked:
+        return run_harness(args.harness, folder, elf or args.elf, *options)
+    status, output = run_checked(args.harness, elf or args.elf, folder, *options)
+    return HarnessRun(folder, status, output.strip().splitlines())
+
+
 def segment_mismatch(commits, spike, markers=None):
     # A segment ends at a reset, and its CSR reads are compared in full
     return spike_mismatch(commits, spike, tohost=False, masked=(), markers=markers)
@@ -220,10 +239,8 @@ def reset_case(args, tally, reset, condition, context):
         start = edge - 1
     if reset != "system":
         schedule += [(start + 1 + 2 * k, False, STATUS, 0) for k in range(STATUS_READS)]
-    extra += [f"+apb={write_schedule(folder + '.apb', sorted(schedule, key=lambda line: line[0]))}",
-              f"+inject={write_upsets(folder, upsets)}", "+apb_dump", "+tcm_trace"]
-    run = run_harness(args.harness, folder, context["elf"], context["seed"], f"+axi_latency={TRAFFIC_LATENCY}",
-                      "+max_cycles=400000", *extra)
+    run = harness(args, folder, context["elf"], "+apb_dump", "+tcm_trace", *extra, upsets=upsets, schedule=schedule,
+                  latency=TRAFFIC_LATENCY)
     problems = failed_run(run)
     commits = commit_stream(os.path.join(folder, "commits.log"))
     detail = f"reset at edge {edge}, seed {args.seed}"
@@ -288,9 +305,8 @@ def drain_timeout_case(args, tally, traffic, elf, release):
         return tally(name, ["no AXI write response more than 24 cycles after its address"], "not run")
     edge = late[len(late) // 2][0] + 2
     schedule = [(release + 100, True, DRAIN_LIMIT, RESET_DRAIN_LIMIT), (edge - 2, True, COMMAND, COMMAND_RESET)]
-    run = run_harness(args.harness, folder, elf, f"+seed={args.seed}", f"+axi_latency={TRAFFIC_LATENCY}",
-                      "+max_cycles=400000", f"+apb={write_schedule(folder + '.apb', schedule)}",
-                      f"+apb_dump_at={edge + 300}", "+tcm_trace")
+    run = harness(args, folder, elf, f"+apb_dump_at={edge + 300}", "+tcm_trace", schedule=schedule,
+                  latency=TRAFFIC_LATENCY)
     problems = run.failures()
     if run.rises() != [edge + RESET_DRAIN_LIMIT + 1]:
         problems.append(f"fatal_o rose at {run.rises()}, expected edge {edge + RESET_DRAIN_LIMIT + 1}")
@@ -318,13 +334,10 @@ def test_reset(args):
     if smoke_spike is None or traffic_spike is None:
         print("FAIL reset: Spike run failed")
         return 1
-    seed = f"+seed={args.seed}"
 
     # RUNS WITHOUT RESET
-    plain = run_harness(args.harness, os.path.join(args.out, "plain"), args.elf, seed,
-                        f"+axi_latency={args.latency}", "+max_cycles=400000")
-    traffic = run_harness(args.harness, os.path.join(args.out, "traffic_plain"), traffic_elf, seed,
-                          f"+axi_latency={TRAFFIC_LATENCY}", "+max_cycles=400000", "+tcm_trace")
+    plain = harness(args, os.path.join(args.out, "plain"))
+    traffic = harness(args, os.path.join(args.out, "traffic_plain"), traffic_elf, "+tcm_trace", latency=TRAFFIC_LATENCY)
     for run, name in ((plain, "smoke"), (traffic, "traffic")):
         if run.status != 0:
             print(f"FAIL reset: {name} run without reset does not pass\n  " + "\n  ".join(run.text[-5:]))
@@ -334,7 +347,7 @@ def test_reset(args):
         return 1
     busy = sorted({cycle for cycle, _ in plain.kind("axi")})
     release = max(traffic.releases())
-    context = {"points": traffic_points(traffic), "scrub": scrub_point(traffic), "release": release, "seed": seed,
+    context = {"points": traffic_points(traffic), "scrub": scrub_point(traffic), "release": release,
                "first_commit": min(cycle for cycle, _ in traffic.kind("commit")) - release, "elf": traffic_elf,
                "spike": traffic_spike, "latencies": [], "restarts": []}
     for name, cycles in context["points"].items():
@@ -348,9 +361,7 @@ def test_reset(args):
         edge = rng.choice(busy) - rng.randint(0, 2)
         length = rng.randint(1, 6)
         folder = os.path.join(args.out, f"system_{number}")
-        schedule = write_schedule(folder + ".apb", [(edge + length, False, ID, 0)])
-        run = run_harness(args.harness, folder, args.elf, seed, f"+axi_latency={args.latency}", "+max_cycles=400000",
-                          f"+reset_at={edge}:{length}", f"+apb={schedule}")
+        run = harness(args, folder, args.elf, f"+reset_at={edge}:{length}", schedule=[(edge + length, False, ID, 0)])
         problems = failed_run(run)
         mismatch = segment_mismatch(commit_stream(os.path.join(folder, "commits.log")), smoke_spike)
         if mismatch:
@@ -360,8 +371,8 @@ def test_reset(args):
               f"{edge + length}, seed {args.seed}")
 
     # MID-TRAFFIC CASES OF THE TRAFFIC PROGRAM
-    context["window_load"] = run_harness(args.harness, os.path.join(args.out, "traffic_apb_load"), traffic_elf, seed,
-                                         f"+axi_latency={TRAFFIC_LATENCY}", "+max_cycles=400000", "+load=apb")
+    context["window_load"] = harness(args, os.path.join(args.out, "traffic_apb_load"), traffic_elf, "+load=apb",
+                                     latency=TRAFFIC_LATENCY)
     for reset in ("system", "command", "watchdog"):
         for condition in ("quiet", "axi_outstanding", "buffer_full", "device_read", "apb_access", "scrub_writeback"):
             reset_case(args, tally, reset, condition, context)
@@ -397,20 +408,11 @@ class Case:
         self.problems = []
         self.detail = ""
 
-    def run(self, args, elf, seed, latency, schedule, *extra, checked=False):
-        # A checked run goes through the common runner (harness, model, Spike)
-        fresh(self.folder)
-        options = [f"+seed={seed}", f"+axi_latency={latency}", "+max_cycles=200000", "+tcm_trace", *extra]
-        if schedule:
-            options.append(f"+apb={write_schedule(self.folder + '.apb', sorted(schedule, key=lambda line: line[0]))}")
-        if checked:
-            command = [RUN_TOP_TEST, args.harness, elf, self.folder, *options]
-        else:
-            command = [args.harness, f"+elf={elf}", f"+out={self.folder}", *options]
-        result = subprocess.run(command, capture_output=True, text=True)
-        if result.returncode != 0:
-            self.problems.append("run failed: " + " | ".join(result.stdout.strip().splitlines()[-4:]))
-        self.run_result = HarnessRun(self.folder, result.returncode, [])
+    def run(self, args, elf, seed, latency, schedule, *extra, **settings):
+        self.run_result = harness(args, self.folder, elf, "+tcm_trace", *extra, schedule=schedule, seed=seed,
+                                  latency=latency, **settings)
+        if self.run_result.status != 0:
+            self.problems.append("run failed: " + " | ".join(self.run_result.text[-4:]))
         self.control = tcm_control(read_tcm(self.folder)) if os.path.isfile(
             os.path.join(self.folder, "tcm.log")) else []
         return self.run_result
@@ -634,8 +636,8 @@ def case_first_interval(args, kind, seed):
         restart = reset_edge + 6
         extra, schedule = [], [(reset_edge - 2, True, COMMAND, COMMAND_RESET)]
     inject_at = restart + 24
-    upsets = write_upsets(case.folder, [(inject_at, REGFILE_X31, "-", bit) for bit in (3, 17)])
-    run = case.run(args, args.first_interval, seed, "0:6", schedule, f"+inject={upsets}", *extra)
+    run = case.run(args, args.first_interval, seed, "0:6", schedule, *extra,
+                   upsets=[(inject_at, REGFILE_X31, "-", bit) for bit in (3, 17)])
     rollbacks = [(cycle, item["pc"]) for cycle, item in run.kind("rollback")]
     readers = [(cycle, item.get("data")) for cycle, item in run.kind("commit")
                if item["pc"] == X31_READ_PC and cycle > reset_edge]
@@ -854,12 +856,8 @@ def bank_path(word):
 
 
 def bank_run(args, name, upsets):
-    folder = os.path.join(args.out, name)
-    extra = []
-    if upsets:
-        extra = [f"+inject={write_upsets(folder, upsets)}", f"+apb_dump_at={max(upset[0] for upset in upsets) + 200}"]
-    return run_harness(args.harness, folder, args.elf, f"+seed={args.seed}", "+axi_latency=0:6",
-                       "+max_cycles=100000", *extra)
+    dump = [f"+apb_dump_at={max(upset[0] for upset in upsets) + 200}"] if upsets else []
+    return harness(args, os.path.join(args.out, name), None, *dump, upsets=upsets)
 
 
 def checkpoint_reports(run, error_class, word):
@@ -963,11 +961,6 @@ def test_ckpt_fatal_bound(args):
 
 # SAFETY COUNTS TEST
 
-def counts_run(args, name, *extra):
-    return run_harness(args.harness, os.path.join(args.out, name), args.elf, f"+seed={args.seed}",
-                       "+axi_latency=0:6", "+max_cycles=100000", *extra)
-
-
 def dumped(run, register):
     path = os.path.join(run.folder, "apb_dump.log")
     return [read["data"] for read in (read_dump(path) if os.path.isfile(path) else []) if read["reg"] == register]
@@ -979,7 +972,7 @@ def test_safety_counts(args):
     rng = random.Random(seed_number(args.seed))
 
     # RUN WITHOUT UPSETS
-    plain = counts_run(args, "plain", "+apb_dump")
+    plain = harness(args, os.path.join(args.out, "plain"), None, "+apb_dump")
     if plain.status != 0:
         print("FAIL safety counts: run without upsets does not pass\n  " + "\n  ".join(plain.text[-5:]))
         return 1
@@ -1014,7 +1007,7 @@ def test_safety_counts(args):
         upsets.append((cycle, path, rng.choice("abc"), rng.randrange(width)))
         expected.add((cycle, unit))
     folder = os.path.join(args.out, "flags")
-    run = counts_run(args, "flags", f"+inject={write_upsets(folder, upsets)}", "+apb_dump")
+    run = harness(args, folder, None, "+apb_dump", upsets=upsets)
     problems = [] if run.status == 0 else ["harness run failed"] + run.text[-3:]
     problems += predicted_problems(folder, len(expected))[0]
     tally("flags", problems, f"{len(upsets)} replica upsets in {len(expected)} unit flag cycles over units {units}, "
@@ -1026,7 +1019,7 @@ def test_safety_counts(args):
     upsets = [(walk + 2, TCM_PATH.format(side, word >> 11, word & 0x7FF), "-", rng.randrange(39))
               for side, word in words]
     folder = os.path.join(args.out, "tcm_single")
-    run = counts_run(args, "tcm_single", f"+inject={write_upsets(folder, upsets)}", "+apb_dump")
+    run = harness(args, folder, None, "+apb_dump", upsets=upsets)
     problems = [] if run.status == 0 else ["harness run failed"] + run.text[-3:]
     for side, word in words:
         address = (ITCM_BASE if side == "i" else DTCM_BASE) + 4 * word
@@ -1042,8 +1035,8 @@ def test_safety_counts(args):
     close = 150
     schedule = [(first, True, WDT_OPEN, 0), (first + 2, True, WDT_CLOSE, close), (first + 4, True, WDT_CTRL, 1)]
     schedule += [(kick, True, WDT_KICK, WDT_KEY) for kick in range(first + close + 60, first + close + 400, 50)]
-    schedule = write_schedule(os.path.join(args.out, "watchdog_fatal.apb"), schedule)
-    run = counts_run(args, "watchdog_fatal", f"+apb={schedule}", f"+apb_dump_at={first + close + 500}")
+    run = harness(args, os.path.join(args.out, "watchdog_fatal"), None, f"+apb_dump_at={first + close + 500}",
+                  schedule=schedule)
     problems = run.failures()
     enabled = [at for at, item in run.kind("apb") if item.get("addr") == "0x00028"]
     if not enabled or run.rises() != [enabled[0] + 1 + close + 1]:
@@ -1061,8 +1054,8 @@ def test_safety_counts(args):
         cycle = rng.randrange(first, last)
         bits = rng.sample(range(39), 2)
         folder = os.path.join(args.out, f"bank_{number}")
-        upsets = write_upsets(folder, [(cycle, BANK_PATH.format(bank, register), "-", bit) for bit in bits])
-        run = counts_run(args, f"bank_{number}", f"+inject={upsets}", f"+apb_dump_at={cycle + 200}")
+        run = harness(args, folder, None, f"+apb_dump_at={cycle + 200}",
+                      upsets=[(cycle, BANK_PATH.format(bank, register), "-", bit) for bit in bits])
         problems = run.failures()
         latency = fatal_after_bank_error(run, cycle, bank << 5 | register, problems)
         if latency is not None:
@@ -1085,9 +1078,8 @@ def test_safety_counts(args):
 
 # APB LOAD TEST
 
-def load_run(args, name, elf, *extra):
-    run = run_harness(args.harness, os.path.join(args.out, name), elf, f"+seed={args.seed}",
-                      f"+axi_latency={args.latency}", "+max_cycles=200000", "+load=apb", *extra)
+def load_run(args, name, elf, *extra, **settings):
+    run = harness(args, os.path.join(args.out, name), elf, "+load=apb", *extra, **settings)
     problems = [] if run.status == 0 else ["harness run failed"] + run.text[-4:]
     spike = os.path.join(run.folder, "spike")
     if run_spike(elf, spike).returncode:
@@ -1103,8 +1095,7 @@ def test_apb_load(args):
     fresh(args.out)
 
     # FIRST RUN GIVES THE CYCLE OF THE RUN COMMAND
-    probe = run_harness(args.harness, os.path.join(args.out, "timing"), args.elf, f"+seed={args.seed}",
-                        f"+axi_latency={args.latency}", "+max_cycles=200000", "+load=apb")
+    probe = harness(args, os.path.join(args.out, "timing"), None, "+load=apb")
     loads = [item for _, item in probe.kind("load")]
     if probe.status != 0 or not loads:
         tally("apb_load timing run", ["harness run failed or no load over the window"] + probe.text[-4:])
@@ -1117,7 +1108,6 @@ def test_apb_load(args):
     # initialization and long before the walk reaches them.
     upset_cycle = release + INIT_CYCLES + 20
     upsets = [(upset_cycle, TCM_PATH.format("d", 6, word), "-", bit) for word, bit in ((0, 3), (0, 17), (1, 9))]
-    upsets = write_upsets(os.path.join(args.out, "window_errors"), upsets)
 
     # PROGRAM WITH WINDOW PROBES
     # Each probe has a known answer, placed before the initialization ends,
@@ -1138,8 +1128,8 @@ def test_apb_load(args):
         (run_edge + 210, False, ITCM_WINDOW, 0, "window read while the core runs", True, 0),
         (run_edge + 220, False, STATUS, 0, "STATUS while running", False, STATUS_RUN | STATUS_INIT),
     ]
-    schedule = write_schedule(os.path.join(args.out, "probes.txt"), [probe[:4] for probe in probes])
-    run, problems = load_run(args, "apb_load", args.elf, f"+apb={schedule}", f"+inject={upsets}", "+apb_dump")
+    run, problems = load_run(args, "apb_load", args.elf, "+apb_dump", upsets=upsets,
+                             schedule=[probe[:4] for probe in probes])
 
     # PROBE ANSWERS
     results = [(cycle, item) for cycle, item in run.kind("apb") if "aborted" not in item]
@@ -1326,10 +1316,8 @@ def test_rollback(args):
     restore = set()
     report = Tally("test-top-rollback")
 
-    def run(folder, seed, latency, upsets=(), elf=None, max_cycles=100000):
-        inject = [f"+inject={write_upsets(folder, upsets)}"] if upsets else []
-        run_harness(args.harness, folder, elf or args.elf, f"+seed={seed}", f"+axi_latency={latency}",
-                    f"+max_cycles={max_cycles}", *inject)
+    def run(folder, seed, latency, upsets=(), elf=None, **settings):
+        harness(args, folder, elf, upsets=upsets, seed=seed, latency=latency, **settings)
         return events_of(folder)
 
     def model_problems(elf, events_path):
@@ -1647,25 +1635,27 @@ def dump_values(folder):
     return values, dump_start(path)
 
 
-def harness_run(args, elf, folder, *extra):
-    run = run_harness(args.harness, folder, elf, f"+seed={args.seed}", f"+axi_latency={args.latency}",
-                      f"+max_cycles={args.max_cycles}", *extra)
+def run_problems(args, folder, elf=None, *options, **settings):
+    run = harness(args, folder, elf, *options, **settings)
 
     # The harness exits with status 1 when a run ends at its APB dump. Only the
     # FAIL lines of such a run count.
-    dumped = any(option.startswith("+apb_dump_at=") for option in extra)
+    dumped = any(option.startswith("+apb_dump_at=") for option in options)
     return run.failures() + ([] if run.status == 0 or dumped else [f"harness run failed, see {folder}"])
 
 
-def checked_run(args, elf, folder):
-    status, output = run_checked(args.harness, elf, folder, f"+seed={args.seed}", f"+axi_latency={args.latency}",
-                                 f"+max_cycles={args.max_cycles}")
-    print(output.rstrip())
-    return status == 0
+def checked(args, folder, elf=None):
+    run = harness(args, folder, elf, checked=True)
+    print("\n".join(run.text))
+    return run.status == 0
 
 
-def upset_run(args, elf, folder, upsets, *extra):
-    return harness_run(args, elf, folder, f"+inject={write_upsets(folder, upsets)}", *extra)
+def fault_free(args, tally, name):
+    """Folder of the checked run that the upset runs are compared with, None when it fails"""
+    folder = os.path.join(args.out, "fault_free")
+    if checked(args, folder):
+        return folder
+    tally(name, ["fault-free run failed"], "no upset run")
 
 
 def first_commit(events, pc):
@@ -1736,9 +1726,9 @@ def correction_problems(folder, spacing):
 
 
 def ecc_single(args, tally):
-    golden_folder = os.path.join(args.out, "fault_free")
-    if not checked_run(args, args.elf, golden_folder):
-        return tally("ecc-single", ["fault-free run failed"], "no upset run")
+    golden_folder = fault_free(args, tally, "ecc-single")
+    if not golden_folder:
+        return
     golden = traces(golden_folder)
     loop = symbol_address(args, "loop")
     loop_commits = [cycle for cycle, kind, item in folder_events(golden_folder)
@@ -1752,7 +1742,7 @@ def ecc_single(args, tally):
             trace_difference(golden, traces(folder)) + correction_problems(folder, args.spacing)
 
     folder = os.path.join(args.out, "upsets")
-    problems = upset_run(args, args.elf, folder, upsets) + problems_of(folder, len(upsets))
+    problems = run_problems(args, folder, upsets=upsets) + problems_of(folder, len(upsets))
     counts = [sum(1 for _, path, _, _ in upsets if path.startswith(prefix))
               for prefix in (REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX)]
     tally("ecc-single", problems, f"{len(upsets)} single-bit upsets (register file {counts[0]}, "
@@ -1764,7 +1754,7 @@ def ecc_single(args, tally):
     cycle, path, _, bit = upsets[0]
     doubled = sorted(upsets + [(cycle, path, "-", (bit + 11) % WORD_BITS)])
     folder_doubled = os.path.join(args.out, "control_double_bit")
-    upset_run(args, args.elf, folder_doubled, doubled)
+    run_problems(args, folder_doubled, upsets=doubled)
     found = problems_of(folder_doubled, len(doubled))
     tally("control-double-bit", [] if found else ["the planted fault was not caught"],
           f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}: "
@@ -1874,7 +1864,7 @@ def watchdog(args, tally):
              ("window_reset", False, {("good", 250), ("early", 150), ("good", 350)}, True))
     for name, fatal_action, required, late_required in cases:
         folder = os.path.join(args.out, name)
-        problems = harness_run(args, args.elf, folder, f"+apb={os.path.join(args.cases, name + '.apb')}",
+        problems = run_problems(args, folder, args.elf, f"+apb={os.path.join(args.cases, name + '.apb')}",
                                f"+apb_dump_at={args.dump_at}")
         if not any(kind == "end" and item.get("status") == "dumped" for _, kind, item in folder_events(folder)):
             tally(name, problems + ["the run did not end with the APB dump"], "no verdict")
@@ -1897,41 +1887,33 @@ def watchdog(args, tally):
 
 # PMP REGIONS, INTERRUPT PRIORITY AND DIVIDER LATENCY
 
-def pmp_regions(args, tally):
-    folder = os.path.join(args.out, "pmp_regions")
-    tally("pmp-regions", [] if checked_run(args, args.elf, folder) else ["run failed"],
-          "harness, reference model and Spike")
-
-    # PLANTED CONTROL
-    # The load that region 12 refuses is shown as committed, as if the
-    # higher-numbered region 13 had decided.
-    def grant(lines):
-        index = next(index for index, line in enumerate(lines) if " trap " in line and
-                     f"tval=0x{args.refused:08x}" in line and "cause=0x00000005" in line)
-        pc = lines[index].split("epc=")[1].split()[0]
-        instruction = next(line.split()[3] for line in lines if f" commit pc={pc} " in line)
-        lines[index] = f"{lines[index].split()[0]} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
-        return lines, f"load of 0x{args.refused:08x} at {pc} shown as committed"
-
-    control(args, tally, "priority", folder, grant, lambda folder: model_problems(args.elf, folder))
+# The load that region 12 refuses is shown as committed, as if the
+# higher-numbered region 13 had decided.
+def grant_refused_load(args, lines):
+    index = next(index for index, line in enumerate(lines) if " trap " in line and
+                 f"tval=0x{args.refused:08x}" in line and "cause=0x00000005" in line)
+    pc = lines[index].split("epc=")[1].split()[0]
+    instruction = next(line.split()[3] for line in lines if f" commit pc={pc} " in line)
+    lines[index] = f"{lines[index].split()[0]} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
+    return lines, f"load of 0x{args.refused:08x} at {pc} shown as committed"
 
 
-def irq_priority(args, tally):
-    folder = os.path.join(args.out, "irq_priority")
-    problems = [] if checked_run(args, args.elf, folder) else ["run failed"]
-    causes = [line.split()[3] for line in read_lines(folder) if " trap interrupt=1 " in line]
+def interrupt_causes(folder):
+    return [line.split()[3] for line in read_lines(folder) if " trap interrupt=1 " in line]
+
+
+def priority_problems(args, folder):
+    causes = interrupt_causes(folder)
     if causes != [f"cause=0x{0x80000010 + line:08x}" for line in range(32)]:
-        problems.append(f"interrupt causes {causes[:4]}..., expected lines 0 to 31 in order")
-    tally("irq-priority", problems, f"{len(causes)} interrupts with every line pending")
+        return [f"interrupt causes {causes[:4]}..., expected lines 0 to 31 in order"]
+    return []
 
-    # PLANTED CONTROL
-    def swap(lines):
-        traps = [index for index, line in enumerate(lines) if " trap interrupt=1 " in line]
-        first, second = lines[traps[3]], lines[traps[4]]
-        lines[traps[3]], lines[traps[4]] = first.replace(causes[3], causes[4]), second.replace(causes[4], causes[3])
-        return lines, "lines 3 and 4 taken in the other order"
 
-    control(args, tally, "order", folder, swap, lambda folder: model_problems(args.elf, folder))
+def swap_lines(args, lines):
+    traps = [index for index, line in enumerate(lines) if " trap interrupt=1 " in line]
+    causes = [lines[index].split()[3] for index in traps[3:5]]
+    lines[traps[3]], lines[traps[4]] = lines[traps[3]].replace(*causes), lines[traps[4]].replace(*causes[::-1])
+    return lines, "lines 3 and 4 taken in the other order"
 
 
 # A divide occupies X for this many cycles for every operand (execute specification)
@@ -1942,7 +1924,7 @@ def is_divide(instruction):
     return instruction & 0x7F == 0x33 and instruction >> 25 == 1 and (instruction >> 12) & 7 >= 4
 
 
-def divide_problems(folder, count):
+def divide_problems(args, folder):
     """Every divide that directly follows another must commit DIVIDE_CYCLES after it."""
     gaps, previous = [], (None, False)
     for cycle, kind, item in folder_events(folder):
@@ -1953,27 +1935,42 @@ def divide_problems(folder, count):
             previous = (cycle, divide)
     problems = [f"divide at edge {cycle} commits {gap} cycles after the one before it, expected {DIVIDE_CYCLES}"
                 for cycle, gap in gaps if gap != DIVIDE_CYCLES]
+    count = args.divides - 1
     return problems + ([] if len(gaps) == count else [f"{len(gaps)} divides behind a divide, expected {count}"])
 
 
-def div_latency(args, tally):
-    folder = os.path.join(args.out, "div_latency")
-    problems = ([] if checked_run(args, args.elf, folder) else ["run failed"]) + \
-        divide_problems(folder, args.divides - 1)
-    tally("div-latency", problems, f"{args.divides} divides, each {DIVIDE_CYCLES} cycles behind the last")
+# A divide in the middle of the chain one cycle late stands for an
+# operand-dependent latency.
+def delay_divide(args, lines):
+    divides = [index for index, line in enumerate(lines)
+               if " commit " in line and is_divide(int(line.split("instr=")[1].split()[0], 16))]
+    index = divides[len(divides) // 2]
+    cycle = int(lines[index].split()[0])
+    lines[index] = lines[index].replace(f"{cycle} ", f"{cycle + 1} ", 1)
+    return lines, f"divide at edge {cycle} moved one cycle later"
 
-    # PLANTED CONTROL
-    # A divide in the middle of the chain one cycle late stands for an
-    # operand-dependent latency.
-    def delay(lines):
-        divides = [index for index, line in enumerate(lines)
-                   if " commit " in line and is_divide(int(line.split("instr=")[1].split()[0], 16))]
-        index = divides[len(divides) // 2]
-        cycle = int(lines[index].split()[0])
-        lines[index] = lines[index].replace(f"{cycle} ", f"{cycle + 1} ", 1)
-        return lines, f"divide at edge {cycle} moved one cycle later"
 
-    control(args, tally, "late-divide", folder, delay, lambda folder: divide_problems(folder, args.divides - 1))
+# Rule of the run beside the harness, model and Spike, summary, planted
+# control, and whether the rule or the model must catch it
+ONE_RUN_TESTS = {
+    "pmp-regions": (lambda args, folder: [], lambda args, folder: "harness, reference model and Spike",
+                    "priority", grant_refused_load, False),
+    "irq-priority": (priority_problems,
+                     lambda args, folder: f"{len(interrupt_causes(folder))} interrupts with every line pending",
+                     "order", swap_lines, False),
+    "div-latency": (divide_problems,
+                    lambda args, folder: f"{args.divides} divides, each {DIVIDE_CYCLES} cycles behind the last",
+                    "late-divide", delay_divide, True),
+}
+
+
+def one_run(args, tally):
+    rule, summary, name, edit, by_rule = ONE_RUN_TESTS[args.test]
+    folder = os.path.join(args.out, args.test.replace("-", "_"))
+    problems = [] if checked(args, folder) else ["run failed"]
+    tally(args.test, problems + rule(args, folder), summary(args, folder))
+    control(args, tally, name, folder, lambda lines: edit(args, lines),
+            lambda copy: rule(args, copy) if by_rule else model_problems(args.elf, copy))
 
 
 # UNCORRECTABLE ITCM WORDS
@@ -2035,7 +2032,7 @@ def itcm_fatal(args, tally):
     for elf, dump_at in ((args.elf, fetch_dump), (args.spin, walk_dump)):
         folder = os.path.join(args.out, "fault_free_" + os.path.basename(elf).split(".")[0])
         golden_problems[elf] = [f"fault-free run: {problem}"
-                                for problem in harness_run(args, elf, folder, f"+apb_dump_at={dump_at}")]
+                                for problem in run_problems(args, folder, elf, f"+apb_dump_at={dump_at}")]
         goldens[elf] = [line for line in read_lines(folder) if " commit " in line]
 
     # WORDS OF THE LOOP
@@ -2055,8 +2052,8 @@ def itcm_fatal(args, tally):
                                                ("walked_word", args.spin, args.walked, args.spin_upset_at, walk_dump)):
         word = (address - ITCM_BASE) // 4
         folder = os.path.join(args.out, name)
-        problems = upset_run(args, elf, folder, double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF), (3, 20)),
-                             f"+apb_dump_at={dump_at}")
+        problems = run_problems(args, folder, elf, f"+apb_dump_at={dump_at}",
+                                upsets=double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF), (3, 20)))
         found, first = itcm_fatal_problems(folder, goldens[elf], address, upset, args.mtval)
         tally(name, golden_problems[elf] + problems + found,
               f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
@@ -2122,14 +2119,14 @@ def rollback_full_problems(folder, golden, device_pc):
 
 
 def rollback_full(args, tally):
-    golden_folder = os.path.join(args.out, "fault_free")
-    if not checked_run(args, args.elf, golden_folder):
-        return tally("rollback-full", ["fault-free run failed"], "no upset run")
+    golden_folder = fault_free(args, tally, "rollback-full")
+    if not golden_folder:
+        return
     golden = read_lines(golden_folder)
     device_pc = symbol_address(args, "device_read")
     upset = first_commit(folder_events(golden_folder), device_pc) + 2
     folder = os.path.join(args.out, "upsets")
-    problems = upset_run(args, args.elf, folder, double(upset, REGFILE.format(24)))
+    problems = run_problems(args, folder, upsets=double(upset, REGFILE.format(24)))
     problems += model_problems(args.elf, folder) + rollback_full_problems(folder, golden, device_pc)
     tally("rollback-full", problems, f"x24 with two bad bits after edge {upset}, rollback with the device "
           f"read outstanding and {STORE_BUFFER_ENTRIES} stores held")
@@ -2211,8 +2208,7 @@ def window_runs(args, cases, rollbacks=1):
     def one(case):
         name, upsets, latency, seed = (*case, args.seed)[:4]
         folder = os.path.join(args.out, name)
-        run_harness(args.harness, folder, args.elf, f"+seed={seed}", f"+axi_latency={latency}",
-                    f"+max_cycles={args.max_cycles}", f"+inject={write_upsets(folder, upsets)}")
+        harness(args, folder, upsets=upsets, seed=seed, latency=latency)
         return (folder, *window_problems(folder, args.elf, rollbacks))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         return list(pool.map(one, cases))
@@ -2222,10 +2218,9 @@ def windowed(function):
     """The test after a checked fault-free run, given the program's symbols and the commits of that run"""
     def test(args, tally):
         folder = os.path.join(args.out, "fault_free")
-        status, output = run_checked(args.harness, args.elf, folder, f"+seed={args.seed}",
-                                     f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}")
-        if status != 0:
-            print(output.rstrip())
+        run = harness(args, folder, checked=True)
+        if run.status != 0:
+            print("\n".join(run.text))
             return tally("fault-free run", ["run failed"], f"seed {args.seed}, latency {args.latency}")
         function(args, tally, symbols(args.nm, args.elf), [e for e in events_of(folder) if e["kind"] == "commit"])
     return test
@@ -2578,9 +2573,9 @@ def interval_problems(folder, block, device_pc):
 
 
 def intervals(args, tally):
-    golden_folder = os.path.join(args.out, "fault_free")
-    if not checked_run(args, args.elf, golden_folder):
-        return tally("intervals", ["fault-free run failed"], "no upset run")
+    golden_folder = fault_free(args, tally, "intervals")
+    if not golden_folder:
+        return
     device_pc = symbol_address(args, "device_read")
     golden = folder_events(golden_folder)
     load = first_commit(golden, device_pc)
@@ -2588,7 +2583,7 @@ def intervals(args, tally):
              for cycle, kind, item in golden if kind == "commit" and cycle > load]
     for delay in args.delays:
         folder = os.path.join(args.out, f"delay_{delay}")
-        problems = upset_run(args, args.elf, folder, double(load + delay, REGFILE.format(24)))
+        problems = run_problems(args, folder, upsets=double(load + delay, REGFILE.format(24)))
         found, counts = interval_problems(folder, block, device_pc)
         problems += model_problems(args.elf, folder) + found
         tally(f"interval-{delay}", problems, f"x24 with two bad bits {delay} cycles after the device load" +
@@ -2648,7 +2643,7 @@ def log_overflow(args, tally):
     upsets = [(args.start + args.spacing * index, UNIT_REGISTERS[index % len(UNIT_REGISTERS)], "abc"[index % 3], 0)
               for index in range(args.upsets)]
     folder = os.path.join(args.out, "log_overflow")
-    problems = upset_run(args, args.elf, folder, upsets, f"+apb_dump_at={upsets[-1][0] + 200}")
+    problems = run_problems(args, folder, None, f"+apb_dump_at={upsets[-1][0] + 200}", upsets=upsets)
     tally("log-overflow", problems + log_overflow_problems(folder, upsets),
           f"{len(upsets)} replica upsets, one unit after the other, {min(len(upsets), LOG_DEPTH)} logged")
 
@@ -2664,94 +2659,84 @@ def log_overflow(args, tally):
             "apb_dump.log")
 
 
+def tallied(function):
+    def test(args):
+        os.makedirs(args.out, exist_ok=True)
+        tally = Tally(f"test-top-{args.test}" + ("-mtval" if getattr(args, "mtval", False) else ""))
+        function(args, tally)
+        return tally.finish()
+    return test
+
+
+ELF = ("--elf", {"required": True})
+JOBS = ("--jobs", {"type": int, "default": 3})
+ADDRESS = {"type": lambda text: int(text, 0)}
+
+# Command, test, seed, AXI latency and cycle limit of its runs, further arguments
+TESTS = (
+    ("reset", test_reset, "reset-traffic", "0:6", 400000,
+     [ELF, ("--traffic-elf", {"help": "traffic program, next to the smoke program by default"}),
+      ("--cases", {"type": int, "default": 6})]),
+    ("spec-reset", test_spec_reset, None, "0:6", 200000,
+     [(name, {"required": True}) for name in ("--smoke", "--traffic", "--timebase", "--first-interval")]),
+    ("window-write", test_window_write, "window-write", "0:0", None, [ELF, JOBS]),
+    ("ckpt-fatal-bound", test_ckpt_fatal_bound, "ckpt-fatal-bound", "0:6", 100000,
+     [ELF, ("--points", {"type": int, "default": 4})]),
+    ("safety-counts", test_safety_counts, "safety-counts", "0:6", 100000,
+     [ELF, ("--bank-runs", {"type": int, "default": 8})]),
+    ("apb-load", test_apb_load, "apb-load", "0:6", 200000, [ELF, ("--smoke", {"required": True})]),
+    ("rollback", test_rollback, None, "0:6", 100000,
+     [ELF, ("--irq-elf", {"required": True, "help": "program for the interrupt during a restore"}),
+      ("--model", {"required": True})]),
+    ("ecc-single", tallied(ecc_single), "ecc-single", "0:6", 1000000,
+     [ELF, ("--spacing", {"type": int, "default": 300, "help": "cycles between two upsets"})]),
+    ("watchdog", tallied(watchdog), "watchdog", "0:6", 1000000,
+     [ELF, ("--cases", {"required": True, "help": "folder of the APB schedules"}),
+      ("--dump-at", {"type": int, "default": 19000, "help": "edge of the APB dump that ends each run"})]),
+    ("pmp-regions", tallied(one_run), "pmp-regions", "0:6", 1000000,
+     [ELF, ("--refused", {**ADDRESS, "default": 0x2000A040,
+                          "help": "address that region 12 refuses and region 13 would grant"})]),
+    ("irq-priority", tallied(one_run), "irq-priority", "0:6", 1000000, [ELF]),
+    ("div-latency", tallied(one_run), "div-latency", "0:6", 1000000,
+     [ELF, ("--divides", {"type": int, "default": 52, "help": "divide instructions in the program"})]),
+    ("itcm-fatal", tallied(itcm_fatal), "itcm-fatal", "0:6", 1000000,
+     [ELF, ("--spin", {"required": True, "help": "program that never fetches the walked word"}),
+      ("--walked", {**ADDRESS, "default": 0x10001000}), ("--upset-at", {"type": int, "default": 30000}),
+      ("--spin-upset-at", {"type": int, "default": 17000}),
+      ("--fetch-window", {"type": int, "default": 2000, "help": "cycles from the upset to the APB dump"}),
+      ("--walk-window", {"type": int, "default": 1 << 15, "help": "the same for the walked word"}),
+      ("--mtval", {"action": "store_true", "help": "also check mtval of the trap"})]),
+    ("rollback-full", tallied(rollback_full), "rollback-full", "0:6", 1000000, [ELF]),
+    ("journal-positions", tallied(windowed(journal_positions)), "journal-positions", "0:6", 1000000, [ELF, JOBS]),
+    ("end-marker", tallied(windowed(end_marker)), "end-marker", "0:6", 1000000, [ELF, JOBS]),
+    ("end-marker-target", tallied(windowed(end_marker_target)), "end-marker-target", "0:6", 1000000, [ELF, JOBS]),
+    ("device-return", tallied(windowed(device_return)), "device-return", "0:6", 1000000, [ELF, JOBS]),
+    ("restore-time", tallied(windowed(restore_time)), "restore-time", "0:6", 1000000, [ELF, JOBS]),
+    ("intervals", tallied(intervals), "intervals", "0:6", 1000000,
+     [ELF, ("--delays", {"type": int, "nargs": "+", "default": [40, 90, 130, 200, 280, 360],
+                         "help": "cycles from the device load to the upset"})]),
+    ("log-overflow", tallied(log_overflow), "log-overflow", "0:6", 1000000,
+     [ELF, ("--upsets", {"type": int, "default": 20}), ("--start", {"type": int, "default": 17000}),
+      ("--spacing", {"type": int, "default": 20, "help": "cycles between two upsets"})]),
+)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Top-level tests run by run")
     commands = parser.add_subparsers(dest="test", required=True)
-
-    def command(name, function, seed, elf=True):
+    for name, function, seed, latency, max_cycles, arguments in TESTS:
         sub = commands.add_parser(name)
         sub.set_defaults(function=function)
         sub.add_argument("--harness", required=True)
         sub.add_argument("--out", required=True)
         sub.add_argument("--seed", default=seed)
-        if elf:
-            sub.add_argument("--elf", required=True)
-        return sub
-
-    reset = command("reset", test_reset, "reset-traffic")
-    reset.add_argument("--traffic-elf", help="traffic program, next to the smoke program by default")
-    reset.add_argument("--latency", default="0:6")
-    reset.add_argument("--cases", type=int, default=6)
-    spec = command("spec-reset", test_spec_reset, None, elf=False)
-    for name in ("--smoke", "--traffic", "--timebase", "--first-interval"):
-        spec.add_argument(name, required=True)
-    command("window-write", test_window_write, "window-write").add_argument("--jobs", type=int, default=3)
-    command("ckpt-fatal-bound", test_ckpt_fatal_bound, "ckpt-fatal-bound").add_argument("--points", type=int, default=4)
-    command("safety-counts", test_safety_counts, "safety-counts").add_argument("--bank-runs", type=int, default=8)
-    load = command("apb-load", test_apb_load, "apb-load")
-    load.add_argument("--smoke", required=True)
-    load.add_argument("--latency", default="0:6")
-    rollback = command("rollback", test_rollback, None)
-    rollback.add_argument("--irq-elf", required=True, help="program for the interrupt during a restore")
-    rollback.add_argument("--model", required=True)
-    rollback.add_argument("--nm", default=os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm")
-
-    def requirement(name, function, summary):
-        sub = commands.add_parser(name, help=summary)
-        sub.set_defaults(function=lambda args: tallied(args, function))
-        sub.add_argument("--harness", required=True)
-        sub.add_argument("--elf", required=True)
-        sub.add_argument("--nm", default="riscv64-unknown-elf-nm")
-        sub.add_argument("--out", required=True)
-        sub.add_argument("--seed", required=True)
-        sub.add_argument("--latency", default="0:6")
-        sub.add_argument("--max-cycles", type=int, default=1000000)
-        return sub
-
-    ecc = requirement("ecc-single", ecc_single, "single-bit errors in the register file, journal and banks")
-    ecc.add_argument("--spacing", type=int, default=300, help="cycles between two upsets")
-    wdt = requirement("watchdog", watchdog, "windowed watchdog schedules on a running core")
-    wdt.add_argument("--cases", required=True, help="folder of the APB schedules")
-    wdt.add_argument("--dump-at", type=int, default=19000, help="edge of the APB dump that ends each run")
-    pmp = requirement("pmp-regions", pmp_regions, "PMP regions 0 to 15 and the memory map edges")
-    pmp.add_argument("--refused", type=lambda text: int(text, 0), default=0x2000A040,
-                     help="address that region 12 refuses and region 13 would grant")
-    requirement("irq-priority", irq_priority, "every interrupt line pending at once")
-    div = requirement("div-latency", div_latency, "divides with corner operands back to back")
-    div.add_argument("--divides", type=int, default=52, help="divide instructions in the program")
-    itcm = requirement("itcm-fatal", itcm_fatal, "double-bit errors in ITCM words")
-    itcm.add_argument("--spin", required=True, help="program that never fetches the walked word")
-    itcm.add_argument("--walked", type=lambda text: int(text, 0), default=0x10001000)
-    itcm.add_argument("--upset-at", type=int, default=30000)
-    itcm.add_argument("--spin-upset-at", type=int, default=17000)
-    itcm.add_argument("--fetch-window", type=int, default=2000, help="cycles from the upset to the APB dump")
-    itcm.add_argument("--walk-window", type=int, default=1 << 15, help="the same for the walked word")
-    itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
-    requirement("rollback-full", rollback_full, "rollback with a device read outstanding and a full buffer")
-    for name, function, summary in (
-            ("journal-positions", journal_positions, "journal double-bit errors at every slot and position"),
-            ("end-marker", end_marker, "register file rollbacks around the end marker of a device store interval"),
-            ("end-marker-target", end_marker_target, "rollback target and release around that end marker"),
-            ("device-return", device_return, "rollbacks from a device load's return to its bank write"),
-            ("restore-time", restore_time, "restore time of every kind of rollback against the specification")):
-        requirement(name, windowed(function), summary).add_argument("--jobs", type=int, default=3)
-    interval = requirement("intervals", intervals, "rollback targets in a block without early closes")
-    interval.add_argument("--delays", type=int, nargs="+", default=[40, 90, 130, 200, 280, 360],
-                          help="cycles from the device load to the upset")
-    log = requirement("log-overflow", log_overflow, "more events than log entries")
-    log.add_argument("--upsets", type=int, default=20)
-    log.add_argument("--start", type=int, default=17000)
-    log.add_argument("--spacing", type=int, default=20, help="cycles between two upsets")
+        sub.add_argument("--latency", default=latency)
+        sub.add_argument("--max-cycles", type=int, default=max_cycles)
+        sub.add_argument("--nm", default=os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm")
+        for flag, options in arguments:
+            sub.add_argument(flag, **options)
     args = parser.parse_args()
     return args.function(args)
-
-
-def tallied(args, function):
-    os.makedirs(args.out, exist_ok=True)
-    tally = Tally(f"test-top-{args.test}" + ("-mtval" if getattr(args, "mtval", False) else ""))
-    function(args, tally)
-    return tally.finish()
-
 
 
 # WINDOW RACE TEST

@@ -419,6 +419,15 @@ for.
 - ``irq-wait``: the instruction that an interrupt meets waiting in W commits
   after the handler, from ``mepc``. Its count is the interrupts that met a
   waiting store, and ``--min-pmp`` asks for a count of waiting PMP writes.
+- ``fetch-scrub``: every 16-cycle window from the end of the power-on
+  initialization holds exactly one ITCM walk slot, and a slot that is not in
+  the first cycle of its window has an ITCM fetch in every cycle before it.
+  It reads ``tcm.log`` beside the events, and its count is the slots moved by
+  a fetch.
+- ``apb-regs``: every APB transfer, from the schedule given with
+  ``--schedule``, the loader and the dump, is answered as a model of the
+  safety manager's register map predicts, at its timing, with the strap given
+  with ``--boot-run``. Its count is the schedule transfers checked.
 
 ``make test-model-checks`` edits copies of clean runs and requires each check
 to fail on them: a register value, a store's data, strobes and address, the

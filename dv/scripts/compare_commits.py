@@ -836,14 +836,20 @@ def caught(tally, name, found, what):
           f"{what}: {found[0] if found else 'nothing found'}")
 
 
-def control(args, tally, name, source, edit, check, log="events.log"):
-    """A copy of a run with one log edited by the planted fault, which the check must catch."""
-    folder = os.path.join(args.out, "control_" + name.replace("-", "_"))
+def planted_copy(source, folder, edit, log="events.log"):
+    """A copy of a run folder with one log edited, and what the edit says it planted"""
     fresh(folder)
     shutil.copytree(source, folder, dirs_exist_ok=True)
     lines, what = edit(read_lines(source, log))
     with open(os.path.join(folder, log), "w") as file:
         file.writelines(lines)
+    return what
+
+
+def control(args, tally, name, source, edit, check, log="events.log"):
+    """A copy of a run with one log edited by the planted fault, which the check must catch."""
+    folder = os.path.join(args.out, "control_" + name.replace("-", "_"))
+    what = planted_copy(source, folder, edit, log)
     caught(tally, name, check(folder), what)
 
 

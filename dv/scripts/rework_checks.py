@@ -43,14 +43,14 @@ def program_failures(folder):
     return [f"TOHOST failure code {ends[0]['code']}"] if ends else []
 
 
-def planted_program(args, source, old, new, name):
-    """Copy of a test program with one line changed, which its own checks must reject"""
+def planted_run(args, tally, name, seed, source, old, new, what, rejects):
+    """Copy of a test program with one line changed and run once, which rejects(folder, elf) must reject"""
     folder = os.path.join(args.out, "planted_" + name)
     fresh(folder)
     with open(source) as file:
         text = file.read()
     if text.count(old) != 1:
-        return None, f"the planted line '{old.strip()}' is not found once in {source}"
+        return tally(f"control-{name}", [f"the planted line '{old.strip()}' is not found once in {source}"], "not run")
     copy = os.path.join(folder, os.path.basename(source))
     with open(copy, "w") as file:
         file.write(text.replace(old, new))
@@ -58,8 +58,10 @@ def planted_program(args, source, old, new, name):
     build = subprocess.run([args.cc, *args.cflags.split(), "-I" + os.path.dirname(source), "-o", elf,
                             args.crt0, copy], capture_output=True, text=True)
     if build.returncode != 0:
-        return None, "planted copy does not build: " + build.stderr.strip().splitlines()[-1]
-    return elf, None
+        return tally(f"control-{name}", ["planted copy does not build: " + build.stderr.strip().splitlines()[-1]],
+                     "not run")
+    run_harness(args, elf, os.path.join(folder, "run"), seed, "0:6")
+    caught(tally, name, rejects(os.path.join(folder, "run"), elf), what)
 
 
 # CHECKED PROGRAMS
@@ -80,14 +82,8 @@ PLANTS = {
 }
 
 
-def planted_run(args, tally, name, source):
-    old, new, what = PLANTS[name]
-    elf, problem = planted_program(args, source, old, new, name)
-    if problem:
-        return tally(f"control-{name}", [problem], "not run")
-    folder = os.path.join(args.out, "planted_" + name, "run")
-    run_harness(args, elf, folder, f"{name.replace('_', '-')}-planted", "0:6")
-    caught(tally, name, program_failures(folder), what)
+def program_rejects(folder, elf):
+    return program_failures(folder)
 
 
 def program(args, tally):
@@ -97,7 +93,7 @@ def program(args, tally):
         folder = os.path.join(args.out, seed)
         tally(seed, run_checked(args, args.elf, folder, seed, latency), f"AXI latency {latency}")
 
-    planted_run(args, tally, name, args.source)
+    planted_run(args, tally, name, f"{name.replace('_', '-')}-planted", args.source, *PLANTS[name], program_rejects)
 
 
 # SUB-WORD DRAINS ON THE DTCM PORT
@@ -449,7 +445,8 @@ def scrub(args, tally):
         return [f"{len(found)} meetings"] if len(found) < SCRUB_MEETINGS else []
 
     control(args, tally, "lost-walk", golden, later_walk, too_few, log="tcm.log")
-    planted_run(args, tally, "scrub_drain", args.source)
+    planted_run(args, tally, "scrub_drain", "scrub-drain-planted", args.source, *PLANTS["scrub_drain"],
+                program_rejects)
 
 
 # LOAD-USE DISTANCE
@@ -584,20 +581,15 @@ def load_use(args, tally):
     # PLANTED COPIES
     # A retimed copy must still pass its own checks, so that only the cycle check can catch it
     for name, old, new, pair, what in LOAD_USE_PLANTS:
-        elf, problem = planted_program(args, args.source, old, new, name)
-        if problem:
-            tally(f"control-{name}", [problem], "not run")
-            continue
-        folder = os.path.join(args.out, "planted_" + name, "run")
-        run_harness(args, elf, folder, f"load-use-planted-{name}", "0:6")
-        if pair is None:
-            found = program_failures(folder)
-        elif ended_with_pass(folder):
-            found = [problem for problem in pair_problems(events_of(folder), marked_pairs(symbols(args.nm, elf)))
-                     if problem.startswith(f"pair {pair}:")]
-        else:
-            found = []
-        caught(tally, name, found, what)
+        def rejects(folder, elf, pair=pair):
+            if pair is None:
+                return program_failures(folder)
+            if not ended_with_pass(folder):
+                return []
+            return [problem for problem in pair_problems(events_of(folder), marked_pairs(symbols(args.nm, elf)))
+                    if problem.startswith(f"pair {pair}:")]
+
+        planted_run(args, tally, name, f"load-use-planted-{name}", args.source, old, new, what, rejects)
 
 
 # ENTRY

@@ -1349,12 +1349,14 @@ def test_rollback(args):
         return check
 
     def planted_copy(source, edit):
+        # These edits change the lines in place and need no account of themselves
+        def apply(lines):
+            lines = [line.rstrip("\n") for line in lines]
+            edit(lines)
+            return [line + "\n" for line in lines], edit.__name__
+
         folder = os.path.join(args.out, "planted", edit.__name__)
-        os.makedirs(folder, exist_ok=True)
-        lines = text_of(source, "events.log").splitlines()
-        edit(lines)
-        with open(os.path.join(folder, "events.log"), "w") as file:
-            file.write("\n".join(lines) + "\n")
+        checks.planted_copy(source, folder, apply)
         return folder
 
     # REGISTER FILE OPERAND
@@ -1755,10 +1757,8 @@ def ecc_single(args, tally):
     doubled = sorted(upsets + [(cycle, path, "-", (bit + 11) % WORD_BITS)])
     folder_doubled = os.path.join(args.out, "control_double_bit")
     run_problems(args, folder_doubled, upsets=doubled)
-    found = problems_of(folder_doubled, len(doubled))
-    tally("control-double-bit", [] if found else ["the planted fault was not caught"],
-          f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}: "
-          f"{found[0] if found else 'nothing found'}")
+    caught(tally, "double-bit", problems_of(folder_doubled, len(doubled)),
+           f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}")
 
     def delete_report(lines):
         index = next(index for index, line in enumerate(lines) if f" error unit={UNIT_DECODE} " in line)

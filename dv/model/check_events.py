@@ -511,10 +511,11 @@ def check_apb_regs(events, schedule_path, boot_run):
     schedule = read_schedule(schedule_path)
     if not schedule:
         return [f"empty schedule {schedule_path}"], 0
-    problems, notes, summary, checked = apb_regs(os.path.splitext(os.path.basename(schedule_path))[0], schedule, events, boot_run)
+    name = os.path.splitext(os.path.basename(schedule_path))[0]
+    problems, notes, summary, checked = apb_regs(name, schedule, events, boot_run)
     for note in notes:
-        print(f"note: {note}")
-    print(summary)
+        print(f"note {name}: {note}")
+    print(f"{name}: {summary}")
     return problems, checked
 
 

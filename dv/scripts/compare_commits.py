@@ -368,8 +368,8 @@ def describe(commit):
     register = f" x{commit['rd'][0]}=0x{commit['rd'][1]:08x}" if commit["rd"] else ""
     store = " mem 0x{:08x} 0x{:0{}x}".format(commit["store"][0], commit["store"][1], 2 * commit["store"][2]) \
         if commit["store"] else ""
-    return f"priv {commit['priv']} pc 0x{commit['pc']:08x} (0x{commit['instr']:0{8 if commit['instr'] & 3 == 3 else 4}x})" \
-        f"{register}{store}"
+    width = 8 if commit["instr"] & 3 == 3 else 4
+    return f"priv {commit['priv']} pc 0x{commit['pc']:08x} (0x{commit['instr']:0{width}x}){register}{store}"
 
 
 def tohost_index(commits):

@@ -325,26 +325,22 @@ def drain_timeout_case(args, tally, traffic, elf, release):
           f"COMMAND reset completing at edge {edge} with DRAIN_LIMIT {RESET_DRAIN_LIMIT}, seed {args.seed}")
 
 
-def test_reset(args):
-    tally = Tally("test-top-reset")
+def test_reset(args, tally):
     traffic_elf = args.traffic_elf or os.path.join(os.path.dirname(args.elf), "reset_traffic.elf")
     fresh(args.out)
     smoke_spike = spike_log(args.elf, os.path.join(args.out, "spike_smoke"))
     traffic_spike = spike_log(traffic_elf, os.path.join(args.out, "spike_traffic"))
     if smoke_spike is None or traffic_spike is None:
-        print("FAIL reset: Spike run failed")
-        return 1
+        return tally("spike", ["Spike run failed"])
 
     # RUNS WITHOUT RESET
     plain = harness(args, os.path.join(args.out, "plain"))
     traffic = harness(args, os.path.join(args.out, "traffic_plain"), traffic_elf, "+tcm_trace", latency=TRAFFIC_LATENCY)
     for run, name in ((plain, "smoke"), (traffic, "traffic")):
         if run.status != 0:
-            print(f"FAIL reset: {name} run without reset does not pass\n  " + "\n  ".join(run.text[-5:]))
-            return 1
+            return tally(f"{name}_plain", ["run without reset does not pass"] + run.text[-5:])
     if not traffic.kind("load"):
-        print("FAIL reset: the build has no power-on initialization, so no scrubber or safety manager")
-        return 1
+        return tally("power_on", ["the build has no power-on initialization, so no scrubber or safety manager"])
     busy = sorted({cycle for cycle, _ in plain.kind("axi")})
     release = max(traffic.releases())
     context = {"points": traffic_points(traffic), "scrub": scrub_point(traffic), "release": release,
@@ -352,8 +348,7 @@ def test_reset(args):
                "spike": traffic_spike, "latencies": [], "restarts": []}
     for name, cycles in context["points"].items():
         if not cycles:
-            print(f"FAIL reset: the traffic program never reaches the condition {name}")
-            return 1
+            return tally(name, ["the traffic program never reaches the condition"])
     rng = random.Random(seed_number("reset-points"))
 
     # SYSTEM RESET IN MID-TRAFFIC OF THE SMOKE PROGRAM
@@ -388,7 +383,6 @@ def test_reset(args):
         spread = sorted(set(latencies))
         tally("controlled_restart_latency", [] if len(spread) == 1 else [f"latencies {spread}"],
               f"reset PC commits {spread} cycles after quiesce falls, {len(latencies)} controlled resets")
-    return tally.finish()
 
 
 # SPEC RESET TEST
@@ -655,7 +649,7 @@ def case_first_interval(args, kind, seed):
     return case
 
 
-def test_spec_reset(args):
+def test_spec_reset(args, tally):
     fresh(args.out)
 
     # RUNS WITHOUT RESET
@@ -664,8 +658,7 @@ def test_spec_reset(args):
     traffic_plain = traffic_case.run(args, args.traffic, "spec-reset-ctrl", TRAFFIC_LATENCY, [])
     for case in (smoke_case, traffic_case):
         if case.problems:
-            print(f"FAIL {case.name}: " + "; ".join(case.problems))
-            return 1
+            return tally(case.name, case.problems)
 
     cases = [case_strap(args, smoke_plain), case_run_command(args), case_fatal(args, smoke_plain)]
     cases += [case_timebase(args, "spec-reset-timebase"), case_timebase(args, "spec-reset-timebase-late")]
@@ -674,10 +667,8 @@ def test_spec_reset(args):
               case_first_interval(args, "controlled", "spec-first-interval-controlled")]
     cases += [case_ctrl_reset(args, traffic_plain, condition)
               for condition in ("axi_outstanding", "device_read", "buffer_full")]
-    tally = Tally("test-spec-reset")
     for case in cases:
         tally(case.name, case.problems, case.detail.strip())
-    return tally.finish()
 
 
 # WINDOW WRITE TEST
@@ -882,16 +873,14 @@ def fatal_after_bank_error(run, upset, word, problems):
     return rises[0] - upset
 
 
-def test_ckpt_fatal_bound(args):
-    tally = Tally("test-top-ckpt-fatal-bound")
+def test_ckpt_fatal_bound(args, tally):
     fresh(args.out)
 
     # RUN WITHOUT UPSETS
     # The drain writes t0 in every cycle of the run of commits below
     plain = bank_run(args, "plain", [])
     if plain.status != 0:
-        print("FAIL ckpt fatal bound: run without upsets does not pass\n  " + "\n  ".join(plain.text[-5:]))
-        return 1
+        return tally("plain", ["run without upsets does not pass"] + plain.text[-5:])
     writes = sorted(cycle for cycle, item in plain.kind("commit") if item.get("rd") == str(T0))
     stretch = []
     for cycle in writes:
@@ -899,8 +888,7 @@ def test_ckpt_fatal_bound(args):
         if len(stretch) >= 1000:
             break
     if len(stretch) < 1000:
-        print("FAIL ckpt fatal bound: no run of 1,000 cycles with a t0 write in each")
-        return 1
+        return tally("plain", ["no run of 1,000 cycles with a t0 write in each"])
 
     # WALKER PHASE
     # The walker reports word w in report cycles congruent to w + phase
@@ -908,8 +896,7 @@ def test_ckpt_fatal_bound(args):
     phase_run = bank_run(args, "phase", [(start, bank_path(PHASE_WORD), "-", bit) for bit in (3, 17)])
     found = checkpoint_reports(phase_run, FATAL, PHASE_WORD)
     if not found:
-        print(f"FAIL ckpt fatal bound: no report of word {PHASE_WORD} for the walker phase")
-        return 1
+        return tally("phase", [f"no report of word {PHASE_WORD} for the walker phase"])
     phase = (found[0] - PHASE_WORD) % BANK_WORDS
 
     worst = 0
@@ -956,7 +943,6 @@ def test_ckpt_fatal_bound(args):
 
     print(f"checkpoint bank double-bit error to fatal_o with the walker beside an overwrite report: worst "
           f"{worst} cycles over {args.points} points, bound {FATAL_BOUND}")
-    return tally.finish()
 
 
 # SAFETY COUNTS TEST
@@ -966,16 +952,14 @@ def dumped(run, register):
     return [read["data"] for read in (read_dump(path) if os.path.isfile(path) else []) if read["reg"] == register]
 
 
-def test_safety_counts(args):
-    tally = Tally("test-top-safety-counts")
+def test_safety_counts(args, tally):
     fresh(args.out)
     rng = random.Random(seed_number(args.seed))
 
     # RUN WITHOUT UPSETS
     plain = harness(args, os.path.join(args.out, "plain"), None, "+apb_dump")
     if plain.status != 0:
-        print("FAIL safety counts: run without upsets does not pass\n  " + "\n  ".join(plain.text[-5:]))
-        return 1
+        return tally("plain", ["run without upsets does not pass"] + plain.text[-5:])
     commits = [cycle for cycle, _ in plain.kind("commit")]
     tohost = min(cycle for cycle, item in plain.kind("axi")
                  if item.get("ch") == "aw" and item.get("addr") == "0x80000000")
@@ -989,8 +973,7 @@ def test_safety_counts(args):
         if len(parts) == 2 and unit_of(parts[0]) is not None:
             by_unit.setdefault(unit_of(parts[0]), []).append((parts[0], int(parts[1])))
     if not by_unit:
-        print("FAIL safety counts: no voted register with a unit rule in +list_tmr")
-        return 1
+        return tally("flags", ["no voted register with a unit rule in +list_tmr"])
 
     # REPLICA UPSETS, MORE EVENTS THAN THE LOG HOLDS
     # Distinct cycles give one flag each. Two upsets of one unit in one cycle
@@ -1073,7 +1056,6 @@ def test_safety_counts(args):
     if latencies:
         print(f"checkpoint bank double-bit error to fatal_o: {min(latencies)} to {max(latencies)} cycles over "
               f"{len(latencies)} runs, bound {FATAL_BOUND}")
-    return tally.finish()
 
 
 # APB LOAD TEST
@@ -1090,16 +1072,14 @@ def load_run(args, name, elf, *extra, **settings):
     return run, problems
 
 
-def test_apb_load(args):
-    tally = Tally("test-top-apb-load")
+def test_apb_load(args, tally):
     fresh(args.out)
 
     # FIRST RUN GIVES THE CYCLE OF THE RUN COMMAND
     probe = harness(args, os.path.join(args.out, "timing"), None, "+load=apb")
     loads = [item for _, item in probe.kind("load")]
     if probe.status != 0 or not loads:
-        tally("apb_load timing run", ["harness run failed or no load over the window"] + probe.text[-4:])
-        return tally.finish()
+        return tally("apb_load timing run", ["harness run failed or no load over the window"] + probe.text[-4:])
     release, run_edge = int(loads[-1]["release"]), int(loads[-1]["run"])
     first_word = next(int(item["data"], 16) for _, item in probe.kind("apb")
                       if "aborted" not in item and item["write"] == "1" and int(item["addr"], 16) == ITCM_WINDOW)
@@ -1155,7 +1135,6 @@ def test_apb_load(args):
         if len(run.kind("load")) != 2:
             problems.append(f"{len(run.kind('load'))} loads over the window, expected 2")
         tally("apb_load_reset", problems, f"system reset after edge {edge} for 4 cycles")
-    return tally.finish()
 
 
 # ROLLBACK TEST
@@ -1305,16 +1284,14 @@ def successor_misses(events):
     return count, misses
 
 
-def test_rollback(args):
+def test_rollback(args, report):
     fresh(args.out)
     label = symbols(args.nm, args.elf)
     spike_folder = os.path.join(args.out, "spike")
     if run_spike(args.elf, spike_folder).returncode != 0:
-        print("FAIL rollback: Spike run failed")
-        return 1
+        return report("spike", ["Spike run failed"])
     spike = checks.commit_stream(os.path.join(spike_folder, "spike_commits.log"), from_reset=True)
     restore = set()
-    report = Tally("test-top-rollback")
 
     def run(folder, seed, latency, upsets=(), elf=None, **settings):
         harness(args, folder, elf, upsets=upsets, seed=seed, latency=latency, **settings)
@@ -1616,7 +1593,6 @@ def test_rollback(args):
     print(f"rollback to first commit, cycles: {sorted(restore)}")
     if len(restore) != 1:
         report("restore time", ["restore time is not one value"], "")
-    return report.finish()
 
 
 # REQUIREMENT CHECKS
@@ -2659,63 +2635,62 @@ def log_overflow(args, tally):
             "apb_dump.log")
 
 
-def tallied(function):
-    def test(args):
-        os.makedirs(args.out, exist_ok=True)
-        tally = Tally(f"test-top-{args.test}" + ("-mtval" if getattr(args, "mtval", False) else ""))
-        function(args, tally)
-        return tally.finish()
-    return test
+def tallied(args):
+    os.makedirs(args.out, exist_ok=True)
+    tally = Tally(args.target + ("-mtval" if getattr(args, "mtval", False) else ""))
+    args.function(args, tally)
+    return tally.finish()
 
 
 ELF = ("--elf", {"required": True})
 JOBS = ("--jobs", {"type": int, "default": 3})
 ADDRESS = {"type": lambda text: int(text, 0)}
 
-# Command, test, seed, AXI latency and cycle limit of its runs, further arguments
+# Command, make target (none for a test that keeps its own tally), test, seed, AXI latency and cycle
+# limit of its runs, further arguments
 TESTS = (
-    ("reset", test_reset, "reset-traffic", "0:6", 400000,
+    ("reset", "test-top-reset", test_reset, "reset-traffic", "0:6", 400000,
      [ELF, ("--traffic-elf", {"help": "traffic program, next to the smoke program by default"}),
       ("--cases", {"type": int, "default": 6})]),
-    ("spec-reset", test_spec_reset, None, "0:6", 200000,
+    ("spec-reset", "test-spec-reset", test_spec_reset, None, "0:6", 200000,
      [(name, {"required": True}) for name in ("--smoke", "--traffic", "--timebase", "--first-interval")]),
-    ("window-write", test_window_write, "window-write", "0:0", None, [ELF, JOBS]),
-    ("ckpt-fatal-bound", test_ckpt_fatal_bound, "ckpt-fatal-bound", "0:6", 100000,
+    ("window-write", None, test_window_write, "window-write", "0:0", None, [ELF, JOBS]),
+    ("ckpt-fatal-bound", "test-top-ckpt-fatal-bound", test_ckpt_fatal_bound, "ckpt-fatal-bound", "0:6", 100000,
      [ELF, ("--points", {"type": int, "default": 4})]),
-    ("safety-counts", test_safety_counts, "safety-counts", "0:6", 100000,
+    ("safety-counts", "test-top-safety-counts", test_safety_counts, "safety-counts", "0:6", 100000,
      [ELF, ("--bank-runs", {"type": int, "default": 8})]),
-    ("apb-load", test_apb_load, "apb-load", "0:6", 200000, [ELF, ("--smoke", {"required": True})]),
-    ("rollback", test_rollback, None, "0:6", 100000,
+    ("apb-load", "test-top-apb-load", test_apb_load, "apb-load", "0:6", 200000,
+     [ELF, ("--smoke", {"required": True})]),
+    ("rollback", "test-top-rollback", test_rollback, None, "0:6", 100000,
      [ELF, ("--irq-elf", {"required": True, "help": "program for the interrupt during a restore"}),
       ("--model", {"required": True})]),
-    ("ecc-single", tallied(ecc_single), "ecc-single", "0:6", 1000000,
+    ("ecc-single", "test-top-ecc-single", ecc_single, "ecc-single", "0:6", 1000000,
      [ELF, ("--spacing", {"type": int, "default": 300, "help": "cycles between two upsets"})]),
-    ("watchdog", tallied(watchdog), "watchdog", "0:6", 1000000,
+    ("watchdog", "test-top-watchdog", watchdog, "watchdog", "0:6", 1000000,
      [ELF, ("--cases", {"required": True, "help": "folder of the APB schedules"}),
       ("--dump-at", {"type": int, "default": 19000, "help": "edge of the APB dump that ends each run"})]),
-    ("pmp-regions", tallied(one_run), "pmp-regions", "0:6", 1000000,
+    ("pmp-regions", "test-top-pmp-regions", one_run, "pmp-regions", "0:6", 1000000,
      [ELF, ("--refused", {**ADDRESS, "default": 0x2000A040,
                           "help": "address that region 12 refuses and region 13 would grant"})]),
-    ("irq-priority", tallied(one_run), "irq-priority", "0:6", 1000000, [ELF]),
-    ("div-latency", tallied(one_run), "div-latency", "0:6", 1000000,
+    ("irq-priority", "test-top-irq-priority", one_run, "irq-priority", "0:6", 1000000, [ELF]),
+    ("div-latency", "test-top-div-latency", one_run, "div-latency", "0:6", 1000000,
      [ELF, ("--divides", {"type": int, "default": 52, "help": "divide instructions in the program"})]),
-    ("itcm-fatal", tallied(itcm_fatal), "itcm-fatal", "0:6", 1000000,
+    ("itcm-fatal", "test-top-itcm-fatal", itcm_fatal, "itcm-fatal", "0:6", 1000000,
      [ELF, ("--spin", {"required": True, "help": "program that never fetches the walked word"}),
       ("--walked", {**ADDRESS, "default": 0x10001000}), ("--upset-at", {"type": int, "default": 30000}),
       ("--spin-upset-at", {"type": int, "default": 17000}),
       ("--fetch-window", {"type": int, "default": 2000, "help": "cycles from the upset to the APB dump"}),
       ("--walk-window", {"type": int, "default": 1 << 15, "help": "the same for the walked word"}),
       ("--mtval", {"action": "store_true", "help": "also check mtval of the trap"})]),
-    ("rollback-full", tallied(rollback_full), "rollback-full", "0:6", 1000000, [ELF]),
-    ("journal-positions", tallied(windowed(journal_positions)), "journal-positions", "0:6", 1000000, [ELF, JOBS]),
-    ("end-marker", tallied(windowed(end_marker)), "end-marker", "0:6", 1000000, [ELF, JOBS]),
-    ("end-marker-target", tallied(windowed(end_marker_target)), "end-marker-target", "0:6", 1000000, [ELF, JOBS]),
-    ("device-return", tallied(windowed(device_return)), "device-return", "0:6", 1000000, [ELF, JOBS]),
-    ("restore-time", tallied(windowed(restore_time)), "restore-time", "0:6", 1000000, [ELF, JOBS]),
-    ("intervals", tallied(intervals), "intervals", "0:6", 1000000,
+    ("rollback-full", "test-top-rollback-full", rollback_full, "rollback-full", "0:6", 1000000, [ELF]),
+    *((name, f"test-top-{name}", windowed(function), name, "0:6", 1000000, [ELF, JOBS])
+      for name, function in (("journal-positions", journal_positions), ("end-marker", end_marker),
+                             ("end-marker-target", end_marker_target), ("device-return", device_return),
+                             ("restore-time", restore_time))),
+    ("intervals", "test-top-intervals", intervals, "intervals", "0:6", 1000000,
      [ELF, ("--delays", {"type": int, "nargs": "+", "default": [40, 90, 130, 200, 280, 360],
                          "help": "cycles from the device load to the upset"})]),
-    ("log-overflow", tallied(log_overflow), "log-overflow", "0:6", 1000000,
+    ("log-overflow", "test-top-log-overflow", log_overflow, "log-overflow", "0:6", 1000000,
      [ELF, ("--upsets", {"type": int, "default": 20}), ("--start", {"type": int, "default": 17000}),
       ("--spacing", {"type": int, "default": 20, "help": "cycles between two upsets"})]),
 )
@@ -2724,9 +2699,9 @@ TESTS = (
 def main():
     parser = argparse.ArgumentParser(description="Top-level tests run by run")
     commands = parser.add_subparsers(dest="test", required=True)
-    for name, function, seed, latency, max_cycles, arguments in TESTS:
+    for name, target, function, seed, latency, max_cycles, arguments in TESTS:
         sub = commands.add_parser(name)
-        sub.set_defaults(function=function)
+        sub.set_defaults(function=function, target=target)
         sub.add_argument("--harness", required=True)
         sub.add_argument("--out", required=True)
         sub.add_argument("--seed", default=seed)
@@ -2736,7 +2711,7 @@ def main():
         for flag, options in arguments:
             sub.add_argument(flag, **options)
     args = parser.parse_args()
-    return args.function(args)
+    return tallied(args) if args.target else args.function(args)
 
 
 # WINDOW RACE TEST

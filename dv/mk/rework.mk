@@ -38,28 +38,9 @@ test-top-scrub-drain: $(REWORK_HARNESS) $(MODEL_BIN) $(PROG_BUILD)/rework_scrub_
 
 # Loaded over the DTCM window with the core held, under three AXI latencies.
 # The planted copy expects another first window word and must stop with code 1.
-WINDOW_HELD_RUNS     = $(REWORK_RUNS)/window_held
-WINDOW_HELD_PLANTED  = $(WINDOW_HELD_RUNS)/planted
-WINDOW_HELD_CASES   := calm:0:0 short:0:6 slow:4:30
-
 test-top-window-held: $(REWORK_HARNESS) $(MODEL_BIN) $(PROG_BUILD)/rework_window_held.elf
-	@set -e; for case in $(WINDOW_HELD_CASES); do \
-	  IFS=: read -r label low high <<< "$$case"; \
-	  dv/scripts/run_top_test.sh $(REWORK_HARNESS) $(PROG_BUILD)/rework_window_held.elf \
-	    $(WINDOW_HELD_RUNS)/$$label +seed=window-held-$$label +axi_latency=$$low:$$high \
-	    +max_cycles=200000 +load=apb; \
-	done
-	@rm -rf $(WINDOW_HELD_PLANTED) && mkdir -p $(WINDOW_HELD_PLANTED)
-	sed 's/li      t1, 0x1F2E3D4C/li      t1, 0x1F2E3D4D/' $(REWORK_DIR)/window_held.S \
-	  > $(WINDOW_HELD_PLANTED)/window_held.S
-	$(RV_CC) $(PROG_CFLAGS) $(PROG_LDFLAGS) -o $(WINDOW_HELD_PLANTED)/window_held.elf \
-	  $(PROG_COMMON) $(WINDOW_HELD_PLANTED)/window_held.S
-	@if $(REWORK_HARNESS) +elf=$(WINDOW_HELD_PLANTED)/window_held.elf +out=$(WINDOW_HELD_PLANTED) \
-	    +seed=window-held-planted +axi_latency=0:6 +max_cycles=200000 +load=apb \
-	    > $(WINDOW_HELD_PLANTED)/harness.out 2>&1; then \
-	  echo "FAIL test-top-window-held: planted copy passed"; exit 1; fi
-	@grep -q 'status=fail code=1$$' $(WINDOW_HELD_PLANTED)/events.log || \
-	  { echo "FAIL test-top-window-held: planted copy did not stop with code 1"; exit 1; }
-	@echo "PASS test-top-window-held: 3 runs, planted copy caught"
+	$(REWORK_CHECK) program --harness $(REWORK_HARNESS) --elf $(PROG_BUILD)/rework_window_held.elf \
+	    --source $(REWORK_DIR)/window_held.S --out $(REWORK_RUNS)/window_held --load apb --max-cycles 200000 \
+	    $(REWORK_CC)
 
 TOP_TESTS += $(REWORK_TESTS)

@@ -43,7 +43,7 @@ def program_failures(folder):
     return [f"TOHOST failure code {ends[0]['code']}"] if ends else []
 
 
-def planted_run(args, tally, name, seed, source, old, new, what, rejects):
+def planted_run(args, tally, name, seed, source, old, new, what, rejects, *extra):
     """Copy of a test program with one line changed and run once, which rejects(folder, elf) must reject"""
     folder = os.path.join(args.out, "planted_" + name)
     fresh(folder)
@@ -60,7 +60,7 @@ def planted_run(args, tally, name, seed, source, old, new, what, rejects):
     if build.returncode != 0:
         return tally(f"control-{name}", ["planted copy does not build: " + build.stderr.strip().splitlines()[-1]],
                      "not run")
-    run_harness(args, elf, os.path.join(folder, "run"), seed, "0:6")
+    run_harness(args, elf, os.path.join(folder, "run"), seed, "0:6", *extra)
     caught(tally, name, rejects(os.path.join(folder, "run"), elf), what)
 
 
@@ -69,31 +69,42 @@ def planted_run(args, tally, name, seed, source, old, new, what, rejects):
 PROGRAM_SEEDS = (("calm", "0:0"), ("short", "0:6"), ("slow", "4:30"))
 
 # The planted copy changes one expected value, or one step of the
-# program's own reference, so the program's check must fail.
+# program's own reference, so the program's check must fail, with the
+# TOHOST code given or any failure code.
 PLANTS = {
     "branch_operands": ("    slt     t3, \\a, \\b\n    xori    t3, t3, 1\n", "    slt     t3, \\a, \\b\n",
-                        "bge expected as blt"),
+                        "bge expected as blt", None),
     "access_x": ("    FAULT 4, DATA + 3, lw a3, 3(s0)\n", "    FAULT 4, DATA + 2, lw a3, 3(s0)\n",
-                 "mtval of one misaligned load expected one byte low"),
+                 "mtval of one misaligned load expected one byte low", None),
     "subword_drain": ("    SHADOW_STORE 0xFF, t1, s8\n    SHADOW_STORE 0xFFFF, t2, s1\n",
                       "    SHADOW_STORE 0xFF, t1, s8\n    SHADOW_STORE 0xFF, t2, s1\n",
-                      "halfword store merged as a byte in the shadow"),
-    "scrub_drain": ("    slli    a4, t5, 16\n", "    slli    a4, t5, 8\n", "upper half expected in the middle lanes"),
+                      "halfword store merged as a byte in the shadow", None),
+    "scrub_drain": ("    slli    a4, t5, 16\n", "    slli    a4, t5, 8\n", "upper half expected in the middle lanes",
+                    None),
+    "window_held": ("    li      t1, 0x1F2E3D4C\n", "    li      t1, 0x1F2E3D4D\n", "another first window word expected",
+                    1),
 }
 
 
-def program_rejects(folder, elf):
-    return program_failures(folder)
+def planted_program(args, tally, name, *extra):
+    old, new, what, code = PLANTS[name]
+
+    def rejects(folder, elf):
+        failures = program_failures(folder)
+        return failures if code is None or failures == [f"TOHOST failure code {code}"] else []
+
+    planted_run(args, tally, name, f"{name.replace('_', '-')}-planted", args.source, old, new, what, rejects, *extra)
 
 
 def program(args, tally):
     name = os.path.basename(args.elf)[:-4].replace("rework_", "")
+    extra = [f"+load={args.load}"] if args.load else []
     for label, latency in PROGRAM_SEEDS:
         seed = f"{name.replace('_', '-')}-{label}"
         folder = os.path.join(args.out, seed)
-        tally(seed, run_checked(args, args.elf, folder, seed, latency), f"AXI latency {latency}")
+        tally(seed, run_checked(args, args.elf, folder, seed, latency, *extra), f"AXI latency {latency}")
 
-    planted_run(args, tally, name, f"{name.replace('_', '-')}-planted", args.source, *PLANTS[name], program_rejects)
+    planted_program(args, tally, name, *extra)
 
 
 # SUB-WORD DRAINS ON THE DTCM PORT
@@ -445,8 +456,7 @@ def scrub(args, tally):
         return [f"{len(found)} meetings"] if len(found) < SCRUB_MEETINGS else []
 
     control(args, tally, "lost-walk", golden, later_walk, too_few, log="tcm.log")
-    planted_run(args, tally, "scrub_drain", "scrub-drain-planted", args.source, *PLANTS["scrub_drain"],
-                program_rejects)
+    planted_program(args, tally, "scrub_drain")
 
 
 # LOAD-USE DISTANCE
@@ -607,6 +617,7 @@ def main():
     parser.add_argument("--cflags", default="")
     parser.add_argument("--crt0", default="dv/tests/cases/common/crt0.S")
     parser.add_argument("--max-cycles", type=int, default=500000)
+    parser.add_argument("--load", choices=("apb",), help="program: load the program over the APB window")
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)

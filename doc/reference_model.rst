@@ -429,6 +429,12 @@ for.
   safety manager's register map predicts, at its timing, with the strap given
   with ``--boot-run``. Its count is the schedule transfers checked.
 
+With ``--control`` the fetch-scrub and apb-regs checks also check a copy of
+the run with one planted fault. For fetch-scrub a walk slot in mid-run is
+moved one cycle later into a cycle without a fetch, and for apb-regs the
+``pslverr`` of the middle APB transfer is inverted. The run fails unless the
+copy gives an error that the run itself does not have.
+
 ``make test-model-checks`` edits copies of clean runs and requires each check
 to fail on them: a register value, a store's data, strobes and address, the
 PC, the instruction, the mode, a device load value, a dropped device read, a

@@ -214,7 +214,7 @@ no mismatch and the commits match Spike, unless the row says otherwise.
    * - ``test-spec-fetch-scrub``
      - ``isa_branch`` and the control loop with the TCM trace
      - every ITCM walk slot granted within its window, at least 10 delayed by
-       a fetch
+       a fetch, and a walk slot planted one cycle late must be reported
    * - ``test-top-upset-slice``
      - 60 random single upsets, the corner cases and four two-replica controls
      - every single upset gives traces identical to the fault-free run, and
@@ -277,7 +277,8 @@ no mismatch and the commits match Spike, unless the row says otherwise.
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)
-     - every transfer equals the register-map reference
+     - every transfer equals the register-map reference, and an inverted
+       ``pslverr`` planted in a copy of each run must be reported
    * - ``test-top-safety-counts``
      - replica upsets in every unit, TCM errors, a watchdog fatal and eight
        checkpoint bank errors

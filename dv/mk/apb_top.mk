@@ -9,12 +9,13 @@ APB_REGS_RUNS    = $(BUILD)/harness/runs/apb_regs
 
 # One schedule on one program: name, program, boot_run_i strap, further
 # harness options. With the strap low the harness holds the core and loads
-# the program over the window.
+# the program over the window. A copy of the run with one pslverr inverted
+# must fail the check.
 apb_regs_run = dv/scripts/run_top_test.sh $(APB_REGS_HARNESS) $(2) $(APB_REGS_RUNS)/$(1) \
     +seed=apb-regs-$(subst _,-,$(1)) +axi_latency=$(HARNESS_LATENCY) +max_cycles=100000 \
     +load=$(if $(filter 1,$(3)),access,apb) +apb=$(APB_REGS_CASES)/$(1).apb +apb_dump $(4) && \
     python3 dv/model/check_events.py apb-regs $(APB_REGS_RUNS)/$(1)/events.log \
-    --schedule $(APB_REGS_CASES)/$(1).apb --boot-run $(3)
+    --schedule $(APB_REGS_CASES)/$(1).apb --boot-run $(3) --control
 
 # Two system resets, the first one meeting a write in its access phase
 APB_REGS_RESETS := +reset_at=3000:4,5000:4

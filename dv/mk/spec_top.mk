@@ -55,7 +55,8 @@ test-spec-axi-order: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_ORDER_ELF) programs dv
 	[ $$failed -eq 0 ]
 
 # Programs with mispredicted branches and traps, so that walk slots meet
-# fetches after a redirect. Each run must see at least 10 such meetings.
+# fetches after a redirect. Each run must see at least 10 such meetings, and
+# a walk slot planted one cycle late in a copy of its trace must be reported.
 SPEC_FETCH_CASES := isa_branch ctrl_loop
 
 test-spec-fetch-scrub: $(SPEC_HARNESS) $(SPEC_MODEL) programs dv/model/check_events.py
@@ -64,7 +65,7 @@ test-spec-fetch-scrub: $(SPEC_HARNESS) $(SPEC_MODEL) programs dv/model/check_eve
 	  run=$(SPEC_RUNS)/fetch_scrub/$$program; \
 	  if dv/scripts/run_top_test.sh $(SPEC_HARNESS) $(PROG_BUILD)/$$program.elf $$run \
 	      +seed=spec-fetch-scrub +axi_latency=0:6 +max_cycles=2000000 +tcm_trace && \
-	    python3 dv/model/check_events.py fetch-scrub $$run/events.log --min-count 10; \
+	    python3 dv/model/check_events.py fetch-scrub $$run/events.log --min-count 10 --control; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$program"; fi; \
 	done; \
 	echo "test-spec-fetch-scrub: $$passed passed, $$failed failed"; \

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import contextlib
+import io
 import os
 import re
 import sys
@@ -209,15 +211,17 @@ def check_irq_latency(events, minimum):
 WINDOW_CYCLES = 16
 
 
-def check_fetch_scrub(events, folder):
+def itcm_fetches(tcm):
+    return {int(parts[0]) for parts in tcm if parts[1] == "i" and parts[2] != "scrub" and parts[3] == "r"}
+
+
+def check_fetch_scrub(events, tcm):
     """The walk slot gives way to a fetch and to nothing else"""
     releases = [cycle for cycle, kind, f in events if kind == "reset" and f["level"] == "1"]
-    scrub, core = {}, set()
-    for parts in read_tcm(folder):
+    scrub, core = {}, itcm_fetches(tcm)
+    for parts in tcm:
         if parts[1] == "i" and parts[2] == "scrub":
             scrub.setdefault(int(parts[0]), parts[3])
-        elif parts[1] == "i" and parts[3] == "r":
-            core.add(int(parts[0]))
     if len(releases) != 1 or not scrub:
         return [f"{len(releases)} releases and {len(scrub)} ITCM walk slots, expected one release and a walk"], 0
 
@@ -519,6 +523,29 @@ def check_apb_regs(events, schedule_path, boot_run):
     return problems, checked
 
 
+# PLANTED FAULTS
+# Each returns the edited events and TCM trace, and what it planted.
+
+def late_walk_slot(events, tcm):
+    # A walk slot in mid-run moved one cycle later, into a cycle that no fetch holds
+    core = itcm_fetches(tcm)
+    slots = [index for index, parts in enumerate(tcm) if parts[1:3] == ["i", "scrub"] and int(parts[0]) + 1 not in core]
+    index = slots[len(slots) // 2]
+    moved = list(tcm)
+    moved[index] = [str(int(tcm[index][0]) + 1)] + tcm[index][1:]
+    return events, moved, f"walk slot at edge {tcm[index][0]} moved one cycle later"
+
+
+def flipped_slverr(events, tcm):
+    # pslverr of the middle APB transfer inverted
+    transfers = [index for index, (_, kind, _) in enumerate(events) if kind == "apb"]
+    index = transfers[len(transfers) // 2]
+    cycle, kind, f = events[index]
+    edited = list(events)
+    edited[index] = (cycle, kind, {**f, "slverr": "0" if f["slverr"] == "1" else "1"})
+    return edited, tcm, f"pslverr of the transfer at edge {cycle} inverted"
+
+
 def main():
     parser = argparse.ArgumentParser(description="ordering, timing and register map checks on a harness events.log")
     parser.add_argument("check", choices=["wfi-order", "fence-order", "irq-latency", "axi-order", "irq-wait",
@@ -531,25 +558,40 @@ def main():
     parser.add_argument("--min-pmp", type=int, default=0, help="irq-wait: fewest interrupts on a waiting PMP write")
     parser.add_argument("--schedule", help="apb-regs: the APB schedule of the run")
     parser.add_argument("--boot-run", type=int, choices=(0, 1), help="apb-regs: the boot_run_i strap of the run")
+    parser.add_argument("--control", action="store_true",
+                        help="fetch-scrub and apb-regs: also check a copy with a planted fault, which must fail")
     options = parser.parse_args()
 
     checks = {
-        "wfi-order": lambda events: check_wfi_order(events, options.min_count),
-        "fence-order": lambda events: check_fence_order(events, options.min_count),
-        "axi-order": lambda events: check_axi_order(events, options.min_count),
-        "irq-wait": lambda events: check_irq_wait(events, options.min_count, options.min_pmp),
-        "irq-latency": lambda events: check_irq_latency(events, options.min_count),
-        "fetch-scrub": lambda events: check_fetch_scrub(events, os.path.dirname(options.events) or "."),
-        "apb-regs": lambda events: check_apb_regs(events, options.schedule, bool(options.boot_run)),
+        "wfi-order": lambda events, tcm: check_wfi_order(events, options.min_count),
+        "fence-order": lambda events, tcm: check_fence_order(events, options.min_count),
+        "axi-order": lambda events, tcm: check_axi_order(events, options.min_count),
+        "irq-wait": lambda events, tcm: check_irq_wait(events, options.min_count, options.min_pmp),
+        "irq-latency": lambda events, tcm: check_irq_latency(events, options.min_count),
+        "fetch-scrub": check_fetch_scrub,
+        "apb-regs": lambda events, tcm: check_apb_regs(events, options.schedule, bool(options.boot_run)),
     }
+    planted = {"fetch-scrub": late_walk_slot, "apb-regs": flipped_slverr}
     if options.check == "apb-regs" and (options.schedule is None or options.boot_run is None):
         parser.error("apb-regs needs --schedule and --boot-run")
+    if options.control and options.check not in planted:
+        parser.error(f"{options.check} has no planted control")
     try:
         events = event_tuples(options.events)
         if not any(kind == "end" for _, kind, _ in events):
             print(f"FAIL {options.check}: the run has no end event")
             return 1
-        errors, checked = checks[options.check](events)
+        tcm = read_tcm(os.path.dirname(options.events) or ".") if options.check == "fetch-scrub" else None
+        errors, checked = checks[options.check](events, tcm)
+        if options.control:
+            # Only an error that the clean run does not have counts, and the
+            # copy's own summary lines are dropped.
+            *copy, what = planted[options.check](events, tcm)
+            with contextlib.redirect_stdout(io.StringIO()):
+                found = [error for error in checks[options.check](*copy)[0] if error not in errors]
+            print(f"{'PASS' if found else 'FAIL'} control-{options.check}: {what}: "
+                  f"{found[0] if found else 'the planted fault was not caught'}")
+            errors += [] if found else ["planted control not caught"]
     except (OSError, ValueError, KeyError, IndexError) as error:
         print(f"FAIL {options.check}: {error}")
         return 1

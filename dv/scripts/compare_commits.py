@@ -824,13 +824,6 @@ class Tally:
         return 1 if self.failed or not self.passed else 0
 
 
-def verdict(name, problems, summary, limit=10):
-    for problem in problems[:limit]:
-        print(f"  {problem}")
-    print(f"{'FAIL' if problems else 'PASS'} {name}: {summary}")
-    return 1 if problems else 0
-
-
 def caught(tally, name, found, what):
     tally(f"control-{name}", [] if found else ["the planted fault was not caught"],
           f"{what}: {found[0] if found else 'nothing found'}")

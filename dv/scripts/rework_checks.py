@@ -11,7 +11,7 @@ import compare_commits as checks  # noqa: E402
 from compare_commits import (CORRECTED, DTCM_BASE, REGFILE, STROBE_WORD, TCM_WORDS, UNIT_DECODE,  # noqa: E402
                              UNIT_LSU, UNIT_SCRUBBER, Tally, caught, control, dtcm_path, events_of, fresh, read_lines,
                              read_tcm, symbols, write_upsets)
-from top_tests import DIVIDE_CYCLES, is_divide  # noqa: E402
+from top_tests import DIVIDE_CYCLES, harness, is_divide  # noqa: E402
 
 TCM_BYTES = 4 * TCM_WORDS
 
@@ -20,16 +20,13 @@ TCM_BYTES = 4 * TCM_WORDS
 
 def run_checked(args, elf, folder, seed, latency, *extra):
     """Problems of a run checked by the harness, the reference model and Spike"""
-    status, output = checks.run_checked(args.harness, elf, folder, f"+seed={seed}", f"+axi_latency={latency}",
-                                        f"+max_cycles={args.max_cycles}", *extra)
-    lines = output.strip().splitlines()
-    return [] if status == 0 else [line for line in lines if line.startswith(("FAIL", "MISMATCH"))][:3] \
+    run = harness(args, folder, elf, *extra, checked=True, seed=seed, latency=latency)
+    return [] if run.status == 0 else [line for line in run.text if line.startswith(("FAIL", "MISMATCH"))][:3] \
         or ["run failed"]
 
 
 def run_harness(args, elf, folder, seed, latency, *extra):
-    return checks.run_harness(args.harness, folder, elf, f"+seed={seed}", f"+axi_latency={latency}",
-                              f"+max_cycles={args.max_cycles}", *extra).status
+    return harness(args, folder, elf, *extra, seed=seed, latency=latency).status
 
 
 def inject_option(folder, upsets):
@@ -46,14 +43,14 @@ def program_failures(folder):
     return [f"TOHOST failure code {ends[0]['code']}"] if ends else []
 
 
-def planted_program(args, source, old, new, name):
-    """Copy of a test program with one line changed, which its own checks must reject"""
+def planted_run(args, tally, name, seed, source, old, new, what, rejects, *extra):
+    """Copy of a test program with one line changed and run once, which rejects(folder, elf) must reject"""
     folder = os.path.join(args.out, "planted_" + name)
     fresh(folder)
     with open(source) as file:
         text = file.read()
     if text.count(old) != 1:
-        return None, f"the planted line '{old.strip()}' is not found once in {source}"
+        return tally(f"control-{name}", [f"the planted line '{old.strip()}' is not found once in {source}"], "not run")
     copy = os.path.join(folder, os.path.basename(source))
     with open(copy, "w") as file:
         file.write(text.replace(old, new))
@@ -61,8 +58,10 @@ def planted_program(args, source, old, new, name):
     build = subprocess.run([args.cc, *args.cflags.split(), "-I" + os.path.dirname(source), "-o", elf,
                             args.crt0, copy], capture_output=True, text=True)
     if build.returncode != 0:
-        return None, "planted copy does not build: " + build.stderr.strip().splitlines()[-1]
-    return elf, None
+        return tally(f"control-{name}", ["planted copy does not build: " + build.stderr.strip().splitlines()[-1]],
+                     "not run")
+    run_harness(args, elf, os.path.join(folder, "run"), seed, "0:6", *extra)
+    caught(tally, name, rejects(os.path.join(folder, "run"), elf), what)
 
 
 # CHECKED PROGRAMS
@@ -70,37 +69,42 @@ def planted_program(args, source, old, new, name):
 PROGRAM_SEEDS = (("calm", "0:0"), ("short", "0:6"), ("slow", "4:30"))
 
 # The planted copy changes one expected value, or one step of the
-# program's own reference, so the program's check must fail.
+# program's own reference, so the program's check must fail, with the
+# TOHOST code given or any failure code.
 PLANTS = {
     "branch_operands": ("    slt     t3, \\a, \\b\n    xori    t3, t3, 1\n", "    slt     t3, \\a, \\b\n",
-                        "bge expected as blt"),
+                        "bge expected as blt", None),
     "access_x": ("    FAULT 4, DATA + 3, lw a3, 3(s0)\n", "    FAULT 4, DATA + 2, lw a3, 3(s0)\n",
-                 "mtval of one misaligned load expected one byte low"),
+                 "mtval of one misaligned load expected one byte low", None),
     "subword_drain": ("    SHADOW_STORE 0xFF, t1, s8\n    SHADOW_STORE 0xFFFF, t2, s1\n",
                       "    SHADOW_STORE 0xFF, t1, s8\n    SHADOW_STORE 0xFF, t2, s1\n",
-                      "halfword store merged as a byte in the shadow"),
-    "scrub_drain": ("    slli    a4, t5, 16\n", "    slli    a4, t5, 8\n", "upper half expected in the middle lanes"),
+                      "halfword store merged as a byte in the shadow", None),
+    "scrub_drain": ("    slli    a4, t5, 16\n", "    slli    a4, t5, 8\n", "upper half expected in the middle lanes",
+                    None),
+    "window_held": ("    li      t1, 0x1F2E3D4C\n", "    li      t1, 0x1F2E3D4D\n", "another first window word expected",
+                    1),
 }
 
 
-def planted_run(args, tally, name, source):
-    old, new, what = PLANTS[name]
-    elf, problem = planted_program(args, source, old, new, name)
-    if problem:
-        return tally(f"control-{name}", [problem], "not run")
-    folder = os.path.join(args.out, "planted_" + name, "run")
-    run_harness(args, elf, folder, f"{name.replace('_', '-')}-planted", "0:6")
-    caught(tally, name, program_failures(folder), what)
+def planted_program(args, tally, name, *extra):
+    old, new, what, code = PLANTS[name]
+
+    def rejects(folder, elf):
+        failures = program_failures(folder)
+        return failures if code is None or failures == [f"TOHOST failure code {code}"] else []
+
+    planted_run(args, tally, name, f"{name.replace('_', '-')}-planted", args.source, old, new, what, rejects, *extra)
 
 
 def program(args, tally):
     name = os.path.basename(args.elf)[:-4].replace("rework_", "")
+    extra = [f"+load={args.load}"] if args.load else []
     for label, latency in PROGRAM_SEEDS:
         seed = f"{name.replace('_', '-')}-{label}"
         folder = os.path.join(args.out, seed)
-        tally(seed, run_checked(args, args.elf, folder, seed, latency), f"AXI latency {latency}")
+        tally(seed, run_checked(args, args.elf, folder, seed, latency, *extra), f"AXI latency {latency}")
 
-    planted_run(args, tally, name, args.source)
+    planted_program(args, tally, name, *extra)
 
 
 # SUB-WORD DRAINS ON THE DTCM PORT
@@ -452,7 +456,7 @@ def scrub(args, tally):
         return [f"{len(found)} meetings"] if len(found) < SCRUB_MEETINGS else []
 
     control(args, tally, "lost-walk", golden, later_walk, too_few, log="tcm.log")
-    planted_run(args, tally, "scrub_drain", args.source)
+    planted_program(args, tally, "scrub_drain")
 
 
 # LOAD-USE DISTANCE
@@ -587,20 +591,15 @@ def load_use(args, tally):
     # PLANTED COPIES
     # A retimed copy must still pass its own checks, so that only the cycle check can catch it
     for name, old, new, pair, what in LOAD_USE_PLANTS:
-        elf, problem = planted_program(args, args.source, old, new, name)
-        if problem:
-            tally(f"control-{name}", [problem], "not run")
-            continue
-        folder = os.path.join(args.out, "planted_" + name, "run")
-        run_harness(args, elf, folder, f"load-use-planted-{name}", "0:6")
-        if pair is None:
-            found = program_failures(folder)
-        elif ended_with_pass(folder):
-            found = [problem for problem in pair_problems(events_of(folder), marked_pairs(symbols(args.nm, elf)))
-                     if problem.startswith(f"pair {pair}:")]
-        else:
-            found = []
-        caught(tally, name, found, what)
+        def rejects(folder, elf, pair=pair):
+            if pair is None:
+                return program_failures(folder)
+            if not ended_with_pass(folder):
+                return []
+            return [problem for problem in pair_problems(events_of(folder), marked_pairs(symbols(args.nm, elf)))
+                    if problem.startswith(f"pair {pair}:")]
+
+        planted_run(args, tally, name, f"load-use-planted-{name}", args.source, old, new, what, rejects)
 
 
 # ENTRY
@@ -618,6 +617,7 @@ def main():
     parser.add_argument("--cflags", default="")
     parser.add_argument("--crt0", default="dv/tests/cases/common/crt0.S")
     parser.add_argument("--max-cycles", type=int, default=500000)
+    parser.add_argument("--load", choices=("apb",), help="program: load the program over the APB window")
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)

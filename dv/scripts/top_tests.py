@@ -5,7 +5,6 @@ import collections
 import concurrent.futures
 import os
 import random
-import re
 import subprocess
 import sys
 
@@ -13,12 +12,36 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import compare_commits as checks  # noqa: E402
 from check_safety_counts import *  # noqa: E402,F401,F403
 
-# Run marker load, increment and store of the traffic program
-MARKER_PCS = (0x10000004, 0x10000006, 0x10000008)
+# Run marker load, increment and store of the traffic program, with the values of its second run
+RUN_MARKERS = {0x10000004: 1, 0x10000006: 2, 0x10000008: 2}
 UPSET_REGISTER = "gs_subsystem.u_core.u_execute.u_xm_valid_q"
 STATUS_READS = 160  # back-to-back STATUS reads from the start of a controlled reset
 RESET_DRAIN_LIMIT = 4
 TRAFFIC_LATENCY = "30:40"
+
+
+# RUNS
+
+def harness(args, folder, elf=None, *options, upsets=(), schedule=(), checked=False, **settings):
+    """A run under the test's seed, AXI latency and cycle limit, which settings can override. A checked run goes
+    through the common runner, which adds the reference model and Spike."""
+    seed, latency, max_cycles = (settings[key] if key in settings else getattr(args, key)
+                                 for key in ("seed", "latency", "max_cycles"))
+    fresh(folder)
+    if upsets:
+        options += (f"+inject={write_upsets(folder, upsets)}",)
+    if schedule:
+        options += (f"+apb={write_schedule(folder + '.apb', sorted(schedule, key=lambda line: line[0]))}",)
+    options = (f"+seed={seed}", f"+axi_latency={latency}", f"+max_cycles={max_cycles}", *options)
+    if not checked:
+        return run_harness(args.harness, folder, elf or args.elf, *options)
+    status, output = run_checked(args.harness, elf or args.elf, folder, *options)
+    return HarnessRun(folder, status, output.strip().splitlines())
+
+
+def segment_mismatch(commits, spike, markers=None):
+    # A segment ends at a reset, and its CSR reads are compared in full
+    return spike_mismatch(commits, spike, tohost=False, masked=(), markers=markers)
 
 
 def failed_run(run):
@@ -216,16 +239,14 @@ def reset_case(args, tally, reset, condition, context):
         start = edge - 1
     if reset != "system":
         schedule += [(start + 1 + 2 * k, False, STATUS, 0) for k in range(STATUS_READS)]
-    extra += [f"+apb={write_schedule(folder + '.apb', sorted(schedule, key=lambda line: line[0]))}",
-              f"+inject={write_upsets(folder, upsets)}", "+apb_dump", "+tcm_trace"]
-    run = run_harness(args.harness, folder, context["elf"], context["seed"], f"+axi_latency={TRAFFIC_LATENCY}",
-                      "+max_cycles=400000", *extra)
+    run = harness(args, folder, context["elf"], "+apb_dump", "+tcm_trace", *extra, upsets=upsets, schedule=schedule,
+                  latency=TRAFFIC_LATENCY)
     problems = failed_run(run)
-    commits = parse(os.path.join(folder, "commits.log"))
+    commits = commit_stream(os.path.join(folder, "commits.log"))
     detail = f"reset at edge {edge}, seed {args.seed}"
 
     if reset == "system":
-        mismatch = compare_from(commits, context["spike"])
+        mismatch = segment_mismatch(commits, context["spike"])
         if mismatch:
             problems.append(f"after the reset: {mismatch}")
         if condition == "apb_access":
@@ -248,7 +269,7 @@ def reset_case(args, tally, reset, condition, context):
             problems.append("the core never runs again from the reset PC")
         else:
             restart = run.kind("commit")[index][0]
-            mismatch = compare_from(commits[index:], context["spike"], MARKER_PCS, marker=1)
+            mismatch = segment_mismatch(commits[index:], context["spike"], RUN_MARKERS)
             if mismatch:
                 problems.append(f"after the reset: {mismatch}")
             status_problems, end = status_trace(run, start)
@@ -284,9 +305,8 @@ def drain_timeout_case(args, tally, traffic, elf, release):
         return tally(name, ["no AXI write response more than 24 cycles after its address"], "not run")
     edge = late[len(late) // 2][0] + 2
     schedule = [(release + 100, True, DRAIN_LIMIT, RESET_DRAIN_LIMIT), (edge - 2, True, COMMAND, COMMAND_RESET)]
-    run = run_harness(args.harness, folder, elf, f"+seed={args.seed}", f"+axi_latency={TRAFFIC_LATENCY}",
-                      "+max_cycles=400000", f"+apb={write_schedule(folder + '.apb', schedule)}",
-                      f"+apb_dump_at={edge + 300}", "+tcm_trace")
+    run = harness(args, folder, elf, f"+apb_dump_at={edge + 300}", "+tcm_trace", schedule=schedule,
+                  latency=TRAFFIC_LATENCY)
     problems = run.failures()
     if run.rises() != [edge + RESET_DRAIN_LIMIT + 1]:
         problems.append(f"fatal_o rose at {run.rises()}, expected edge {edge + RESET_DRAIN_LIMIT + 1}")
@@ -305,38 +325,30 @@ def drain_timeout_case(args, tally, traffic, elf, release):
           f"COMMAND reset completing at edge {edge} with DRAIN_LIMIT {RESET_DRAIN_LIMIT}, seed {args.seed}")
 
 
-def test_reset(args):
-    tally = Tally("test-top-reset")
+def test_reset(args, tally):
     traffic_elf = args.traffic_elf or os.path.join(os.path.dirname(args.elf), "reset_traffic.elf")
     fresh(args.out)
     smoke_spike = spike_log(args.elf, os.path.join(args.out, "spike_smoke"))
     traffic_spike = spike_log(traffic_elf, os.path.join(args.out, "spike_traffic"))
     if smoke_spike is None or traffic_spike is None:
-        print("FAIL reset: Spike run failed")
-        return 1
-    seed = f"+seed={args.seed}"
+        return tally("spike", ["Spike run failed"])
 
     # RUNS WITHOUT RESET
-    plain = run_harness(args.harness, os.path.join(args.out, "plain"), args.elf, seed,
-                        f"+axi_latency={args.latency}", "+max_cycles=400000")
-    traffic = run_harness(args.harness, os.path.join(args.out, "traffic_plain"), traffic_elf, seed,
-                          f"+axi_latency={TRAFFIC_LATENCY}", "+max_cycles=400000", "+tcm_trace")
+    plain = harness(args, os.path.join(args.out, "plain"))
+    traffic = harness(args, os.path.join(args.out, "traffic_plain"), traffic_elf, "+tcm_trace", latency=TRAFFIC_LATENCY)
     for run, name in ((plain, "smoke"), (traffic, "traffic")):
         if run.status != 0:
-            print(f"FAIL reset: {name} run without reset does not pass\n  " + "\n  ".join(run.text[-5:]))
-            return 1
+            return tally(f"{name}_plain", ["run without reset does not pass"] + run.text[-5:])
     if not traffic.kind("load"):
-        print("FAIL reset: the build has no power-on initialization, so no scrubber or safety manager")
-        return 1
+        return tally("power_on", ["the build has no power-on initialization, so no scrubber or safety manager"])
     busy = sorted({cycle for cycle, _ in plain.kind("axi")})
     release = max(traffic.releases())
-    context = {"points": traffic_points(traffic), "scrub": scrub_point(traffic), "release": release, "seed": seed,
+    context = {"points": traffic_points(traffic), "scrub": scrub_point(traffic), "release": release,
                "first_commit": min(cycle for cycle, _ in traffic.kind("commit")) - release, "elf": traffic_elf,
                "spike": traffic_spike, "latencies": [], "restarts": []}
     for name, cycles in context["points"].items():
         if not cycles:
-            print(f"FAIL reset: the traffic program never reaches the condition {name}")
-            return 1
+            return tally(name, ["the traffic program never reaches the condition"])
     rng = random.Random(seed_number("reset-points"))
 
     # SYSTEM RESET IN MID-TRAFFIC OF THE SMOKE PROGRAM
@@ -344,11 +356,9 @@ def test_reset(args):
         edge = rng.choice(busy) - rng.randint(0, 2)
         length = rng.randint(1, 6)
         folder = os.path.join(args.out, f"system_{number}")
-        schedule = write_schedule(folder + ".apb", [(edge + length, False, ID, 0)])
-        run = run_harness(args.harness, folder, args.elf, seed, f"+axi_latency={args.latency}", "+max_cycles=400000",
-                          f"+reset_at={edge}:{length}", f"+apb={schedule}")
+        run = harness(args, folder, args.elf, f"+reset_at={edge}:{length}", schedule=[(edge + length, False, ID, 0)])
         problems = failed_run(run)
-        mismatch = compare_from(parse(os.path.join(folder, "commits.log")), smoke_spike)
+        mismatch = segment_mismatch(commit_stream(os.path.join(folder, "commits.log")), smoke_spike)
         if mismatch:
             problems.append(mismatch)
         first_read_after(run, edge + length, problems)
@@ -356,8 +366,8 @@ def test_reset(args):
               f"{edge + length}, seed {args.seed}")
 
     # MID-TRAFFIC CASES OF THE TRAFFIC PROGRAM
-    context["window_load"] = run_harness(args.harness, os.path.join(args.out, "traffic_apb_load"), traffic_elf, seed,
-                                         f"+axi_latency={TRAFFIC_LATENCY}", "+max_cycles=400000", "+load=apb")
+    context["window_load"] = harness(args, os.path.join(args.out, "traffic_apb_load"), traffic_elf, "+load=apb",
+                                     latency=TRAFFIC_LATENCY)
     for reset in ("system", "command", "watchdog"):
         for condition in ("quiet", "axi_outstanding", "buffer_full", "device_read", "apb_access", "scrub_writeback"):
             reset_case(args, tally, reset, condition, context)
@@ -373,7 +383,6 @@ def test_reset(args):
         spread = sorted(set(latencies))
         tally("controlled_restart_latency", [] if len(spread) == 1 else [f"latencies {spread}"],
               f"reset PC commits {spread} cycles after quiesce falls, {len(latencies)} controlled resets")
-    return tally.finish()
 
 
 # SPEC RESET TEST
@@ -393,20 +402,11 @@ class Case:
         self.problems = []
         self.detail = ""
 
-    def run(self, args, elf, seed, latency, schedule, *extra, checked=False):
-        # A checked run goes through the common runner (harness, model, Spike)
-        fresh(self.folder)
-        options = [f"+seed={seed}", f"+axi_latency={latency}", "+max_cycles=200000", "+tcm_trace", *extra]
-        if schedule:
-            options.append(f"+apb={write_schedule(self.folder + '.apb', sorted(schedule, key=lambda line: line[0]))}")
-        if checked:
-            command = [RUN_TOP_TEST, args.harness, elf, self.folder, *options]
-        else:
-            command = [args.harness, f"+elf={elf}", f"+out={self.folder}", *options]
-        result = subprocess.run(command, capture_output=True, text=True)
-        if result.returncode != 0:
-            self.problems.append("run failed: " + " | ".join(result.stdout.strip().splitlines()[-4:]))
-        self.run_result = HarnessRun(self.folder, result.returncode, [])
+    def run(self, args, elf, seed, latency, schedule, *extra, **settings):
+        self.run_result = harness(args, self.folder, elf, "+tcm_trace", *extra, schedule=schedule, seed=seed,
+                                  latency=latency, **settings)
+        if self.run_result.status != 0:
+            self.problems.append("run failed: " + " | ".join(self.run_result.text[-4:]))
         self.control = tcm_control(read_tcm(self.folder)) if os.path.isfile(
             os.path.join(self.folder, "tcm.log")) else []
         return self.run_result
@@ -425,9 +425,9 @@ class Case:
         logs = sorted(name for name in os.listdir(self.folder) if name.startswith("commits.") and name.endswith(".log"))
         for name in logs:
             # A device load still owed its value when rst_ni fell ends the log
-            commits = [commit for commit in parse(os.path.join(self.folder, name))
+            commits = [commit for commit in commit_stream(os.path.join(self.folder, name))
                        if not commit["pending"]]
-            mismatch = compare_from(commits, spike_logs[elf])
+            mismatch = segment_mismatch(commits, spike_logs[elf])
             if mismatch:
                 self.problems.append(f"{name} against Spike: {mismatch}")
         self.detail += f" {len(logs)} commit logs against Spike;"
@@ -630,8 +630,8 @@ def case_first_interval(args, kind, seed):
         restart = reset_edge + 6
         extra, schedule = [], [(reset_edge - 2, True, COMMAND, COMMAND_RESET)]
     inject_at = restart + 24
-    upsets = write_upsets(case.folder, [(inject_at, REGFILE_X31, "-", bit) for bit in (3, 17)])
-    run = case.run(args, args.first_interval, seed, "0:6", schedule, f"+inject={upsets}", *extra)
+    run = case.run(args, args.first_interval, seed, "0:6", schedule, *extra,
+                   upsets=[(inject_at, REGFILE_X31, "-", bit) for bit in (3, 17)])
     rollbacks = [(cycle, item["pc"]) for cycle, item in run.kind("rollback")]
     readers = [(cycle, item.get("data")) for cycle, item in run.kind("commit")
                if item["pc"] == X31_READ_PC and cycle > reset_edge]
@@ -649,7 +649,7 @@ def case_first_interval(args, kind, seed):
     return case
 
 
-def test_spec_reset(args):
+def test_spec_reset(args, tally):
     fresh(args.out)
 
     # RUNS WITHOUT RESET
@@ -658,8 +658,7 @@ def test_spec_reset(args):
     traffic_plain = traffic_case.run(args, args.traffic, "spec-reset-ctrl", TRAFFIC_LATENCY, [])
     for case in (smoke_case, traffic_case):
         if case.problems:
-            print(f"FAIL {case.name}: " + "; ".join(case.problems))
-            return 1
+            return tally(case.name, case.problems)
 
     cases = [case_strap(args, smoke_plain), case_run_command(args), case_fatal(args, smoke_plain)]
     cases += [case_timebase(args, "spec-reset-timebase"), case_timebase(args, "spec-reset-timebase-late")]
@@ -668,10 +667,8 @@ def test_spec_reset(args):
               case_first_interval(args, "controlled", "spec-first-interval-controlled")]
     cases += [case_ctrl_reset(args, traffic_plain, condition)
               for condition in ("axi_outstanding", "device_read", "buffer_full")]
-    tally = Tally("test-spec-reset")
     for case in cases:
         tally(case.name, case.problems, case.detail.strip())
-    return tally.finish()
 
 
 # WINDOW WRITE TEST
@@ -850,12 +847,8 @@ def bank_path(word):
 
 
 def bank_run(args, name, upsets):
-    folder = os.path.join(args.out, name)
-    extra = []
-    if upsets:
-        extra = [f"+inject={write_upsets(folder, upsets)}", f"+apb_dump_at={max(upset[0] for upset in upsets) + 200}"]
-    return run_harness(args.harness, folder, args.elf, f"+seed={args.seed}", "+axi_latency=0:6",
-                       "+max_cycles=100000", *extra)
+    dump = [f"+apb_dump_at={max(upset[0] for upset in upsets) + 200}"] if upsets else []
+    return harness(args, os.path.join(args.out, name), None, *dump, upsets=upsets)
 
 
 def checkpoint_reports(run, error_class, word):
@@ -880,16 +873,14 @@ def fatal_after_bank_error(run, upset, word, problems):
     return rises[0] - upset
 
 
-def test_ckpt_fatal_bound(args):
-    tally = Tally("test-top-ckpt-fatal-bound")
+def test_ckpt_fatal_bound(args, tally):
     fresh(args.out)
 
     # RUN WITHOUT UPSETS
     # The drain writes t0 in every cycle of the run of commits below
     plain = bank_run(args, "plain", [])
     if plain.status != 0:
-        print("FAIL ckpt fatal bound: run without upsets does not pass\n  " + "\n  ".join(plain.text[-5:]))
-        return 1
+        return tally("plain", ["run without upsets does not pass"] + plain.text[-5:])
     writes = sorted(cycle for cycle, item in plain.kind("commit") if item.get("rd") == str(T0))
     stretch = []
     for cycle in writes:
@@ -897,8 +888,7 @@ def test_ckpt_fatal_bound(args):
         if len(stretch) >= 1000:
             break
     if len(stretch) < 1000:
-        print("FAIL ckpt fatal bound: no run of 1,000 cycles with a t0 write in each")
-        return 1
+        return tally("plain", ["no run of 1,000 cycles with a t0 write in each"])
 
     # WALKER PHASE
     # The walker reports word w in report cycles congruent to w + phase
@@ -906,8 +896,7 @@ def test_ckpt_fatal_bound(args):
     phase_run = bank_run(args, "phase", [(start, bank_path(PHASE_WORD), "-", bit) for bit in (3, 17)])
     found = checkpoint_reports(phase_run, FATAL, PHASE_WORD)
     if not found:
-        print(f"FAIL ckpt fatal bound: no report of word {PHASE_WORD} for the walker phase")
-        return 1
+        return tally("phase", [f"no report of word {PHASE_WORD} for the walker phase"])
     phase = (found[0] - PHASE_WORD) % BANK_WORDS
 
     worst = 0
@@ -954,31 +943,23 @@ def test_ckpt_fatal_bound(args):
 
     print(f"checkpoint bank double-bit error to fatal_o with the walker beside an overwrite report: worst "
           f"{worst} cycles over {args.points} points, bound {FATAL_BOUND}")
-    return tally.finish()
 
 
 # SAFETY COUNTS TEST
-
-def counts_run(args, name, *extra):
-    return run_harness(args.harness, os.path.join(args.out, name), args.elf, f"+seed={args.seed}",
-                       "+axi_latency=0:6", "+max_cycles=100000", *extra)
-
 
 def dumped(run, register):
     path = os.path.join(run.folder, "apb_dump.log")
     return [read["data"] for read in (read_dump(path) if os.path.isfile(path) else []) if read["reg"] == register]
 
 
-def test_safety_counts(args):
-    tally = Tally("test-top-safety-counts")
+def test_safety_counts(args, tally):
     fresh(args.out)
     rng = random.Random(seed_number(args.seed))
 
     # RUN WITHOUT UPSETS
-    plain = counts_run(args, "plain", "+apb_dump")
+    plain = harness(args, os.path.join(args.out, "plain"), None, "+apb_dump")
     if plain.status != 0:
-        print("FAIL safety counts: run without upsets does not pass\n  " + "\n  ".join(plain.text[-5:]))
-        return 1
+        return tally("plain", ["run without upsets does not pass"] + plain.text[-5:])
     commits = [cycle for cycle, _ in plain.kind("commit")]
     tohost = min(cycle for cycle, item in plain.kind("axi")
                  if item.get("ch") == "aw" and item.get("addr") == "0x80000000")
@@ -992,8 +973,7 @@ def test_safety_counts(args):
         if len(parts) == 2 and unit_of(parts[0]) is not None:
             by_unit.setdefault(unit_of(parts[0]), []).append((parts[0], int(parts[1])))
     if not by_unit:
-        print("FAIL safety counts: no voted register with a unit rule in +list_tmr")
-        return 1
+        return tally("flags", ["no voted register with a unit rule in +list_tmr"])
 
     # REPLICA UPSETS, MORE EVENTS THAN THE LOG HOLDS
     # Distinct cycles give one flag each. Two upsets of one unit in one cycle
@@ -1010,7 +990,7 @@ def test_safety_counts(args):
         upsets.append((cycle, path, rng.choice("abc"), rng.randrange(width)))
         expected.add((cycle, unit))
     folder = os.path.join(args.out, "flags")
-    run = counts_run(args, "flags", f"+inject={write_upsets(folder, upsets)}", "+apb_dump")
+    run = harness(args, folder, None, "+apb_dump", upsets=upsets)
     problems = [] if run.status == 0 else ["harness run failed"] + run.text[-3:]
     problems += predicted_problems(folder, len(expected))[0]
     tally("flags", problems, f"{len(upsets)} replica upsets in {len(expected)} unit flag cycles over units {units}, "
@@ -1022,7 +1002,7 @@ def test_safety_counts(args):
     upsets = [(walk + 2, TCM_PATH.format(side, word >> 11, word & 0x7FF), "-", rng.randrange(39))
               for side, word in words]
     folder = os.path.join(args.out, "tcm_single")
-    run = counts_run(args, "tcm_single", f"+inject={write_upsets(folder, upsets)}", "+apb_dump")
+    run = harness(args, folder, None, "+apb_dump", upsets=upsets)
     problems = [] if run.status == 0 else ["harness run failed"] + run.text[-3:]
     for side, word in words:
         address = (ITCM_BASE if side == "i" else DTCM_BASE) + 4 * word
@@ -1038,8 +1018,8 @@ def test_safety_counts(args):
     close = 150
     schedule = [(first, True, WDT_OPEN, 0), (first + 2, True, WDT_CLOSE, close), (first + 4, True, WDT_CTRL, 1)]
     schedule += [(kick, True, WDT_KICK, WDT_KEY) for kick in range(first + close + 60, first + close + 400, 50)]
-    schedule = write_schedule(os.path.join(args.out, "watchdog_fatal.apb"), schedule)
-    run = counts_run(args, "watchdog_fatal", f"+apb={schedule}", f"+apb_dump_at={first + close + 500}")
+    run = harness(args, os.path.join(args.out, "watchdog_fatal"), None, f"+apb_dump_at={first + close + 500}",
+                  schedule=schedule)
     problems = run.failures()
     enabled = [at for at, item in run.kind("apb") if item.get("addr") == "0x00028"]
     if not enabled or run.rises() != [enabled[0] + 1 + close + 1]:
@@ -1057,8 +1037,8 @@ def test_safety_counts(args):
         cycle = rng.randrange(first, last)
         bits = rng.sample(range(39), 2)
         folder = os.path.join(args.out, f"bank_{number}")
-        upsets = write_upsets(folder, [(cycle, BANK_PATH.format(bank, register), "-", bit) for bit in bits])
-        run = counts_run(args, f"bank_{number}", f"+inject={upsets}", f"+apb_dump_at={cycle + 200}")
+        run = harness(args, folder, None, f"+apb_dump_at={cycle + 200}",
+                      upsets=[(cycle, BANK_PATH.format(bank, register), "-", bit) for bit in bits])
         problems = run.failures()
         latency = fatal_after_bank_error(run, cycle, bank << 5 | register, problems)
         if latency is not None:
@@ -1076,14 +1056,12 @@ def test_safety_counts(args):
     if latencies:
         print(f"checkpoint bank double-bit error to fatal_o: {min(latencies)} to {max(latencies)} cycles over "
               f"{len(latencies)} runs, bound {FATAL_BOUND}")
-    return tally.finish()
 
 
 # APB LOAD TEST
 
-def load_run(args, name, elf, *extra):
-    run = run_harness(args.harness, os.path.join(args.out, name), elf, f"+seed={args.seed}",
-                      f"+axi_latency={args.latency}", "+max_cycles=200000", "+load=apb", *extra)
+def load_run(args, name, elf, *extra, **settings):
+    run = harness(args, os.path.join(args.out, name), elf, "+load=apb", *extra, **settings)
     problems = [] if run.status == 0 else ["harness run failed"] + run.text[-4:]
     spike = os.path.join(run.folder, "spike")
     if run_spike(elf, spike).returncode:
@@ -1094,17 +1072,14 @@ def load_run(args, name, elf, *extra):
     return run, problems
 
 
-def test_apb_load(args):
-    tally = Tally("test-top-apb-load")
+def test_apb_load(args, tally):
     fresh(args.out)
 
     # FIRST RUN GIVES THE CYCLE OF THE RUN COMMAND
-    probe = run_harness(args.harness, os.path.join(args.out, "timing"), args.elf, f"+seed={args.seed}",
-                        f"+axi_latency={args.latency}", "+max_cycles=200000", "+load=apb")
+    probe = harness(args, os.path.join(args.out, "timing"), None, "+load=apb")
     loads = [item for _, item in probe.kind("load")]
     if probe.status != 0 or not loads:
-        tally("apb_load timing run", ["harness run failed or no load over the window"] + probe.text[-4:])
-        return tally.finish()
+        return tally("apb_load timing run", ["harness run failed or no load over the window"] + probe.text[-4:])
     release, run_edge = int(loads[-1]["release"]), int(loads[-1]["run"])
     first_word = next(int(item["data"], 16) for _, item in probe.kind("apb")
                       if "aborted" not in item and item["write"] == "1" and int(item["addr"], 16) == ITCM_WINDOW)
@@ -1113,7 +1088,6 @@ def test_apb_load(args):
     # initialization and long before the walk reaches them.
     upset_cycle = release + INIT_CYCLES + 20
     upsets = [(upset_cycle, TCM_PATH.format("d", 6, word), "-", bit) for word, bit in ((0, 3), (0, 17), (1, 9))]
-    upsets = write_upsets(os.path.join(args.out, "window_errors"), upsets)
 
     # PROGRAM WITH WINDOW PROBES
     # Each probe has a known answer, placed before the initialization ends,
@@ -1134,8 +1108,8 @@ def test_apb_load(args):
         (run_edge + 210, False, ITCM_WINDOW, 0, "window read while the core runs", True, 0),
         (run_edge + 220, False, STATUS, 0, "STATUS while running", False, STATUS_RUN | STATUS_INIT),
     ]
-    schedule = write_schedule(os.path.join(args.out, "probes.txt"), [probe[:4] for probe in probes])
-    run, problems = load_run(args, "apb_load", args.elf, f"+apb={schedule}", f"+inject={upsets}", "+apb_dump")
+    run, problems = load_run(args, "apb_load", args.elf, "+apb_dump", upsets=upsets,
+                             schedule=[probe[:4] for probe in probes])
 
     # PROBE ANSWERS
     results = [(cycle, item) for cycle, item in run.kind("apb") if "aborted" not in item]
@@ -1161,333 +1135,6 @@ def test_apb_load(args):
         if len(run.kind("load")) != 2:
             problems.append(f"{len(run.kind('load'))} loads over the window, expected 2")
         tally("apb_load_reset", problems, f"system reset after edge {edge} for 4 cycles")
-    return tally.finish()
-
-
-# LOG CHECKS OF ONE RUN
-
-WINDOW_CYCLES = 16
-
-
-# ITCM WALK SLOTS AGAINST FETCHES
-
-def check_fetch_scrub(args):
-    # The walk slot gives way to a fetch and to nothing else
-    try:
-        releases = [cycle for cycle, kind, item in event_tuples(os.path.join(args.run, "events.log"))
-                    if kind == "reset" and item["level"] == "1"]
-        scrub, core = {}, set()
-        for parts in read_tcm(args.run):
-            if parts[1] == "i" and parts[2] == "scrub":
-                scrub.setdefault(int(parts[0]), parts[3])
-            elif parts[1] == "i" and parts[3] == "r":
-                core.add(int(parts[0]))
-    except (OSError, ValueError, KeyError, IndexError) as error:
-        return verdict(args.run, [str(error)], "unreadable")
-    if len(releases) != 1 or not scrub:
-        return verdict(args.run, [f"{len(releases)} releases and {len(scrub)} ITCM walk slots"],
-                       "expected one release and a walk")
-
-    # The first window starts in cycle 16,384 after the release, which the
-    # trace numbers as the edge that ends it.
-    start = releases[0] + 1 + INIT_CYCLES
-    last = max(max(scrub), max(core, default=0))
-    problems, windows, moved, offsets = [], 0, 0, collections.Counter()
-    for window in range(start, last - WINDOW_CYCLES, WINDOW_CYCLES):
-        slots = [cycle for cycle in range(window, window + WINDOW_CYCLES) if cycle in scrub]
-        windows += 1
-        if len(slots) != 1:
-            problems.append(f"window from edge {window}: {len(slots)} walk slots")
-            continue
-        offset = slots[0] - window
-        offsets[offset] += 1
-        moved += offset != 0
-        waited = [cycle for cycle in range(window, slots[0]) if cycle not in core]
-        if waited:
-            problems.append(f"window from edge {window}: walk slot at +{offset}, but no fetch held the port at "
-                            f"edges {waited[:4]}")
-    if moved < args.min_moved:
-        problems.append(f"{moved} walk slots gave way to a fetch, {args.min_moved} needed")
-    spread = ", ".join(f"+{offset}: {count}" for offset, count in sorted(offsets.items()))
-    return verdict(args.run, problems, f"{windows} ITCM walk windows, {moved} slots moved by a fetch ({spread})")
-
-
-# APB REGISTER MAP
-
-WINDOW_BYTES = 0x10000
-COMMAND_KEY, CMD_RUN, CMD_RESET = 0xA5C3, 1, 2
-QUIESCE_CYCLES = 5  # shortest controlled reset, stores_idle high in drain cycle 1
-REGISTER_NAMES = {ID: "ID", STATUS: "STATUS", COMMAND: "COMMAND", FATAL_CAUSE: "FATAL_CAUSE",
-                  DRAIN_LIMIT: "DRAIN_LIMIT", WDT_OPEN: "WDT_OPEN", WDT_CLOSE: "WDT_CLOSE", WDT_CTRL: "WDT_CTRL",
-                  WDT_KICK: "WDT_KICK", WDT_COUNT: "WDT_COUNT", LOG_POP: "LOG_POP", **LOG_REGISTERS}
-REGISTER_NAMES.update({COUNTERS + 16 * unit + 4 * error_class: f"COUNTER({unit},{error_class})"
-                       for unit in range(len(UNITS)) for error_class in range(len(CLASSES))})
-WRITE_ONLY = {COMMAND, WDT_KICK, LOG_POP}
-READ_WRITE = {DRAIN_LIMIT, WDT_OPEN, WDT_CLOSE, WDT_CTRL}
-READ_ONLY = set(REGISTER_NAMES) - WRITE_ONLY - READ_WRITE
-OUTSIDE_MODEL = ("error", "inject", "rollback")
-Line = collections.namedtuple("Line", "number case cycle write address data strb")
-
-
-class OutsideModel(Exception):
-    pass
-
-
-def in_window(address):
-    return ITCM_WINDOW <= address < DTCM_WINDOW + WINDOW_BYTES
-
-
-def name_of(address):
-    if in_window(address):
-        return f"{'ITCM' if address < DTCM_WINDOW else 'DTCM'}_WINDOW+0x{address & (WINDOW_BYTES - 1):04x}"
-    return REGISTER_NAMES.get(address, f"unmapped 0x{address:05x}")
-
-
-# S(e) is the state after edge e. The harness logs a transfer at the edge R
-# that sampled pready. A register read returns S(R - 2), because prdata and
-# pslverr are registered at the end of the setup cycle, and a write takes
-# effect at R itself.
-class SafetyManager:
-    def __init__(self, boot_run):
-        self.boot_run = boot_run
-        self.reset(None)
-
-    def reset(self, release):
-        self.release = release
-        self.run_seen = False
-        self.drain_limit = DRAIN_LIMIT_RESET
-        self.watchdog = Watchdog()
-        self.sequence_start = None  # edge of an accepted controlled-reset command
-
-        # Only the window writes the TCMs while the core is held, so a word
-        # it has not written reads zero after the initialization.
-        self.tcm = {}
-
-    def init_done(self, edge):
-        return self.release is not None and edge - self.release >= INIT_CYCLES
-
-    def resetting(self, edge):
-        return self.sequence_start is not None and 0 <= edge - self.sequence_start < QUIESCE_CYCLES
-
-    def released(self):
-        return self.boot_run or self.run_seen
-
-    def enabled(self):
-        return self.watchdog.enabled()
-
-    def status(self, edge):
-        return ((STATUS_RUN if self.released() else 0) | (STATUS_INIT if self.init_done(edge) else 0) |
-                (STATUS_RESETTING if self.resetting(edge) else 0) | (STATUS_LOCK if self.enabled() else 0))
-
-    def late_fault_before(self, edge):
-        self.watchdog.advance(edge + 1)
-        return bool(self.watchdog.faults)
-
-    def window_refused(self, edge, address, strb):
-        return self.released() or not self.init_done(edge) or address & 3 != 0 or strb != STROBE_WORD
-
-    def read(self, edge_done, address):
-        # pslverr, and prdata or None where the specification leaves it free
-        edge = edge_done - 2
-        if in_window(address):
-            refused = self.window_refused(edge, address, STROBE_WORD)
-            return (True, None) if refused else (False, self.tcm.get(address, 0))
-        if address not in REGISTER_NAMES:
-            return True, None
-        if address in WATCHDOG_REGISTERS:
-            return False, self.watchdog.transfer(edge_done, False, address, 0)[1]
-        values = {ID: ID_VALUE, STATUS: self.status(edge), DRAIN_LIMIT: self.drain_limit}
-
-        # The log and every counter stay empty in a run without error reports
-        return False, values.get(address, 0)
-
-    def write(self, edge_done, address, data, strb):
-        # pslverr, with the write applied when it is accepted
-        edge = edge_done - 2
-        if in_window(address):
-            if self.window_refused(edge, address, strb):
-                return True
-            self.tcm[address] = data
-            return False
-        if address not in REGISTER_NAMES or strb != STROBE_WORD or address in READ_ONLY:
-            return True
-
-        # COMMAND
-        if address == COMMAND:
-            key, middle, command = data >> 16, (data >> 2) & 0x3FFF, data & 3
-            if key != COMMAND_KEY or middle != 0 or command not in (CMD_RUN, CMD_RESET):
-                return True
-            if command == CMD_RESET and self.resetting(edge):
-                return True
-            if command == CMD_RUN:
-                self.run_seen = True
-            else:
-                self.sequence_start = edge_done
-            return False
-
-        # WATCHDOG
-        if address in WATCHDOG_REGISTERS:
-            error, _ = self.watchdog.transfer(edge_done, True, address, data)
-            if self.watchdog.faults:
-                raise OutsideModel(f"early kick at WDT_COUNT {self.watchdog.kicks[-1][1]}, the fault is not modelled")
-            return bool(error)
-        if address == DRAIN_LIMIT:
-            self.drain_limit = data
-        return False
-
-
-def read_schedule(path):
-    lines, case = [], "start"
-    with open(path) as file:
-        for number, text in enumerate(file, 1):
-            heading = re.match(r"^#\s*([A-Z][A-Z0-9 ,-]*)$", text.strip())
-            if heading:
-                case = "-".join(heading.group(1).lower().replace(",", " ").split())
-                continue
-            words = text.split("#", 1)[0].split()
-            if not words:
-                continue
-            strb = None
-            if len(words) == 5 and words[4].startswith("strb="):
-                strb = int(words.pop()[5:], 0)
-            if not (len(words) == 3 and words[1] == "read" and strb is None or
-                    len(words) == 4 and words[1] == "write"):
-                raise ValueError(f"{path}:{number}: expected <edge> read <addr> or <edge> write <addr> <data> "
-                                 "[strb=<mask>]")
-            lines.append(Line(number, case, int(words[0], 0), words[1] == "write", int(words[2], 0),
-                              int(words[3], 0) if len(words) == 4 else 0, strb))
-    return lines
-
-
-def apb_regs(name, schedule, events, boot_run):
-    model = SafetyManager(boot_run)
-    problems, notes = [], []
-    next_line = 0
-    idle_from = None  # edge whose step may start the next transfer
-    previous_done = 0  # edge of the last schedule transfer
-    first_after_reset = in_reset = True
-    reset_edge = None  # edge after which rst_ni went low
-    checked = {"schedule": 0, "other": 0}
-    back_to_back = gaps = 0
-    delayed = []
-
-    def where(line, edge):
-        case = f"case {line.case} (line {line.number})" if line else "loader or dump transfer"
-        return f"{name} {case} edge {edge}"
-
-    for cycle, kind, item in events:
-        if kind in OUTSIDE_MODEL:
-            problems.append(f"{name} edge {cycle}: '{kind}' event, the run must be free of error reports")
-            break
-        if kind == "fatal" and item.get("level") == "1":
-            problems.append(f"{name} edge {cycle}: fatal_o rose, no fatal error is expected")
-            continue
-        if kind == "reset":
-            in_reset = item.get("level") == "0"
-            if in_reset:
-                reset_edge = cycle
-            else:
-                model.reset(cycle)
-                idle_from = cycle
-                first_after_reset = True
-            continue
-        if kind != "apb":
-            continue
-        if not {"write", "addr", "data", "strb", "slverr"} <= item.keys():
-            problems.append(f"{name} edge {cycle}: unparsed APB event {item}")
-            continue
-        write, address = item["write"] == "1", int(item["addr"], 16)
-        data, strb, slverr = int(item["data"], 16), int(item["strb"], 16), item["slverr"] == "1"
-        if in_reset and cycle != reset_edge or idle_from is None:
-            problems.append(f"{name} edge {cycle}: transfer completed with rst_ni low")
-            continue
-        held_over_reset = not in_reset and cycle - 2 < model.release
-
-        # OWNER AND TIMING
-        line = None
-        if next_line < len(schedule):
-            candidate = schedule[next_line]
-            if (candidate.write, candidate.address) == (write, address) and \
-                    (not write or candidate.data == data) and candidate.cycle <= cycle - 2:
-                line = candidate
-                next_line += 1
-
-        # Writes without a strb token and the loader and dump writes drive 4'hF, reads drive zero
-        driven = line.strb if line and line.strb is not None else STROBE_WORD if write else 0
-        if strb != driven:
-            problems.append(f"{where(line, cycle)}: pstrb 0x{strb:x} driven, expected 0x{driven:x}")
-        if held_over_reset:
-            if cycle != model.release + 1:
-                problems.append(f"{where(line, cycle)}: {name_of(address)} held over the reset completed "
-                                f"{cycle - model.release} edges after the release, expected 1")
-        elif line:
-            start = max(line.cycle, idle_from)
-            if not in_window(address) and cycle != start + 2:
-                problems.append(f"{where(line, cycle)}: {name_of(address)} took {cycle - start} edges from its "
-                                f"setup step {start}, expected 2")
-            if start > idle_from:
-                gaps += 1
-            elif not first_after_reset:
-                back_to_back += 1
-            if start > max(line.cycle, previous_done, model.release):
-                delayed.append(str(line.number))
-        if line:
-            previous_done = cycle
-        checked["schedule" if line else "other"] += 1
-        idle_from = cycle
-        first_after_reset = False
-
-        # EXPECTED ANSWER
-        try:
-            if model.late_fault_before(cycle - 1):
-                raise OutsideModel("WDT_COUNT reached WDT_CLOSE, the late fault is not modelled")
-            if held_over_reset:
-                expected_error, expected_data = True, None
-            elif write:
-                expected_error, expected_data = model.write(cycle, address, data, strb), None
-            else:
-                expected_error, expected_data = model.read(cycle, address)
-        except OutsideModel as error:
-            problems.append(f"{where(line, cycle)}: {name_of(address)}: outside the model: {error}")
-            break
-        access = f"write 0x{data:08x}" if write else "read"
-        if slverr != expected_error:
-            problems.append(f"{where(line, cycle)}: {access} {name_of(address)}: pslverr expected "
-                            f"{int(expected_error)}, seen {int(slverr)}")
-        elif expected_data is not None and not slverr and data != expected_data:
-            problems.append(f"{where(line, cycle)}: {access} {name_of(address)}: prdata expected "
-                            f"0x{expected_data:08x}, seen 0x{data:08x}")
-
-    # COMPLETENESS
-    last = max((cycle for cycle, _, _ in events), default=0)
-    if model.late_fault_before(last):
-        problems.append(f"{name}: WDT_COUNT reached WDT_CLOSE before edge {last}, the late fault is not modelled")
-    for line in schedule[next_line:next_line + 5]:
-        problems.append(f"{name} case {line.case} (line {line.number}): {'write' if line.write else 'read'} "
-                        f"{name_of(line.address)} due at edge {line.cycle} never completed")
-    if not back_to_back or not gaps:
-        problems.append(f"{name}: {back_to_back} back-to-back transfers and {gaps} after an idle gap, the schedule "
-                        "needs both")
-    if delayed:
-        notes.append(f"schedule lines {', '.join(delayed)} started late behind loader or dump transfers")
-    summary = (f"{checked['schedule']} of {len(schedule)} schedule transfers and {checked['other']} loader and "
-               f"dump transfers checked, {back_to_back} back to back, {gaps} after an idle gap")
-    return problems, notes, summary
-
-
-def check_apb_regs(args):
-    try:
-        schedule = read_schedule(args.schedule)
-        events = event_tuples(args.events)
-    except (OSError, ValueError) as error:
-        return verdict(args.name, [str(error)], "unreadable")
-    if not schedule:
-        return verdict(args.name, [f"empty schedule {args.schedule}"], "nothing checked")
-    problems, notes, summary = apb_regs(args.name, schedule, events, bool(args.boot_run))
-    for note in notes:
-        print(f"note {args.name}: {note}")
-    return verdict(args.name, problems, summary, limit=40)
-
 
 
 # ROLLBACK TEST
@@ -1637,21 +1284,17 @@ def successor_misses(events):
     return count, misses
 
 
-def test_rollback(args):
+def test_rollback(args, report):
     fresh(args.out)
     label = symbols(args.nm, args.elf)
     spike_folder = os.path.join(args.out, "spike")
     if run_spike(args.elf, spike_folder).returncode != 0:
-        print("FAIL rollback: Spike run failed")
-        return 1
-    spike = checks.spike_stream(os.path.join(spike_folder, "spike_commits.log"))
+        return report("spike", ["Spike run failed"])
+    spike = checks.commit_stream(os.path.join(spike_folder, "spike_commits.log"), from_reset=True)
     restore = set()
-    report = Tally("test-top-rollback")
 
-    def run(folder, seed, latency, upsets=(), elf=None, max_cycles=100000):
-        inject = [f"+inject={write_upsets(folder, upsets)}"] if upsets else []
-        run_harness(args.harness, folder, elf or args.elf, f"+seed={seed}", f"+axi_latency={latency}",
-                    f"+max_cycles={max_cycles}", *inject)
+    def run(folder, seed, latency, upsets=(), elf=None, **settings):
+        harness(args, folder, elf, upsets=upsets, seed=seed, latency=latency, **settings)
         return events_of(folder)
 
     def model_problems(elf, events_path):
@@ -1683,12 +1326,14 @@ def test_rollback(args):
         return check
 
     def planted_copy(source, edit):
+        # These edits change the lines in place and need no account of themselves
+        def apply(lines):
+            lines = [line.rstrip("\n") for line in lines]
+            edit(lines)
+            return [line + "\n" for line in lines], edit.__name__
+
         folder = os.path.join(args.out, "planted", edit.__name__)
-        os.makedirs(folder, exist_ok=True)
-        lines = text_of(source, "events.log").splitlines()
-        edit(lines)
-        with open(os.path.join(folder, "events.log"), "w") as file:
-            file.write("\n".join(lines) + "\n")
+        checks.planted_copy(source, folder, apply)
         return folder
 
     # REGISTER FILE OPERAND
@@ -1948,7 +1593,6 @@ def test_rollback(args):
     print(f"rollback to first commit, cycles: {sorted(restore)}")
     if len(restore) != 1:
         report("restore time", ["restore time is not one value"], "")
-    return report.finish()
 
 
 # REQUIREMENT CHECKS
@@ -1969,25 +1613,27 @@ def dump_values(folder):
     return values, dump_start(path)
 
 
-def harness_run(args, elf, folder, *extra):
-    run = run_harness(args.harness, folder, elf, f"+seed={args.seed}", f"+axi_latency={args.latency}",
-                      f"+max_cycles={args.max_cycles}", *extra)
+def run_problems(args, folder, elf=None, *options, **settings):
+    run = harness(args, folder, elf, *options, **settings)
 
     # The harness exits with status 1 when a run ends at its APB dump. Only the
     # FAIL lines of such a run count.
-    dumped = any(option.startswith("+apb_dump_at=") for option in extra)
+    dumped = any(option.startswith("+apb_dump_at=") for option in options)
     return run.failures() + ([] if run.status == 0 or dumped else [f"harness run failed, see {folder}"])
 
 
-def checked_run(args, elf, folder):
-    status, output = run_checked(args.harness, elf, folder, f"+seed={args.seed}", f"+axi_latency={args.latency}",
-                                 f"+max_cycles={args.max_cycles}")
-    print(output.rstrip())
-    return status == 0
+def checked(args, folder, elf=None):
+    run = harness(args, folder, elf, checked=True)
+    print("\n".join(run.text))
+    return run.status == 0
 
 
-def upset_run(args, elf, folder, upsets, *extra):
-    return harness_run(args, elf, folder, f"+inject={write_upsets(folder, upsets)}", *extra)
+def fault_free(args, tally, name):
+    """Folder of the checked run that the upset runs are compared with, None when it fails"""
+    folder = os.path.join(args.out, "fault_free")
+    if checked(args, folder):
+        return folder
+    tally(name, ["fault-free run failed"], "no upset run")
 
 
 def first_commit(events, pc):
@@ -2058,9 +1704,9 @@ def correction_problems(folder, spacing):
 
 
 def ecc_single(args, tally):
-    golden_folder = os.path.join(args.out, "fault_free")
-    if not checked_run(args, args.elf, golden_folder):
-        return tally("ecc-single", ["fault-free run failed"], "no upset run")
+    golden_folder = fault_free(args, tally, "ecc-single")
+    if not golden_folder:
+        return
     golden = traces(golden_folder)
     loop = symbol_address(args, "loop")
     loop_commits = [cycle for cycle, kind, item in folder_events(golden_folder)
@@ -2074,7 +1720,7 @@ def ecc_single(args, tally):
             trace_difference(golden, traces(folder)) + correction_problems(folder, args.spacing)
 
     folder = os.path.join(args.out, "upsets")
-    problems = upset_run(args, args.elf, folder, upsets) + problems_of(folder, len(upsets))
+    problems = run_problems(args, folder, upsets=upsets) + problems_of(folder, len(upsets))
     counts = [sum(1 for _, path, _, _ in upsets if path.startswith(prefix))
               for prefix in (REGFILE_PREFIX, BANK_PREFIX, JOURNAL_PREFIX)]
     tally("ecc-single", problems, f"{len(upsets)} single-bit upsets (register file {counts[0]}, "
@@ -2086,11 +1732,9 @@ def ecc_single(args, tally):
     cycle, path, _, bit = upsets[0]
     doubled = sorted(upsets + [(cycle, path, "-", (bit + 11) % WORD_BITS)])
     folder_doubled = os.path.join(args.out, "control_double_bit")
-    upset_run(args, args.elf, folder_doubled, doubled)
-    found = problems_of(folder_doubled, len(doubled))
-    tally("control-double-bit", [] if found else ["the planted fault was not caught"],
-          f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}: "
-          f"{found[0] if found else 'nothing found'}")
+    run_problems(args, folder_doubled, upsets=doubled)
+    caught(tally, "double-bit", problems_of(folder_doubled, len(doubled)),
+           f"{path} bits {bit} and {(bit + 11) % WORD_BITS} after edge {cycle}")
 
     def delete_report(lines):
         index = next(index for index, line in enumerate(lines) if f" error unit={UNIT_DECODE} " in line)
@@ -2196,7 +1840,7 @@ def watchdog(args, tally):
              ("window_reset", False, {("good", 250), ("early", 150), ("good", 350)}, True))
     for name, fatal_action, required, late_required in cases:
         folder = os.path.join(args.out, name)
-        problems = harness_run(args, args.elf, folder, f"+apb={os.path.join(args.cases, name + '.apb')}",
+        problems = run_problems(args, folder, args.elf, f"+apb={os.path.join(args.cases, name + '.apb')}",
                                f"+apb_dump_at={args.dump_at}")
         if not any(kind == "end" and item.get("status") == "dumped" for _, kind, item in folder_events(folder)):
             tally(name, problems + ["the run did not end with the APB dump"], "no verdict")
@@ -2219,41 +1863,33 @@ def watchdog(args, tally):
 
 # PMP REGIONS, INTERRUPT PRIORITY AND DIVIDER LATENCY
 
-def pmp_regions(args, tally):
-    folder = os.path.join(args.out, "pmp_regions")
-    tally("pmp-regions", [] if checked_run(args, args.elf, folder) else ["run failed"],
-          "harness, reference model and Spike")
-
-    # PLANTED CONTROL
-    # The load that region 12 refuses is shown as committed, as if the
-    # higher-numbered region 13 had decided.
-    def grant(lines):
-        index = next(index for index, line in enumerate(lines) if " trap " in line and
-                     f"tval=0x{args.refused:08x}" in line and "cause=0x00000005" in line)
-        pc = lines[index].split("epc=")[1].split()[0]
-        instruction = next(line.split()[3] for line in lines if f" commit pc={pc} " in line)
-        lines[index] = f"{lines[index].split()[0]} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
-        return lines, f"load of 0x{args.refused:08x} at {pc} shown as committed"
-
-    control(args, tally, "priority", folder, grant, lambda folder: model_problems(args.elf, folder))
+# The load that region 12 refuses is shown as committed, as if the
+# higher-numbered region 13 had decided.
+def grant_refused_load(args, lines):
+    index = next(index for index, line in enumerate(lines) if " trap " in line and
+                 f"tval=0x{args.refused:08x}" in line and "cause=0x00000005" in line)
+    pc = lines[index].split("epc=")[1].split()[0]
+    instruction = next(line.split()[3] for line in lines if f" commit pc={pc} " in line)
+    lines[index] = f"{lines[index].split()[0]} commit pc={pc} {instruction} priv=0 rd=13 data=0x00000000\n"
+    return lines, f"load of 0x{args.refused:08x} at {pc} shown as committed"
 
 
-def irq_priority(args, tally):
-    folder = os.path.join(args.out, "irq_priority")
-    problems = [] if checked_run(args, args.elf, folder) else ["run failed"]
-    causes = [line.split()[3] for line in read_lines(folder) if " trap interrupt=1 " in line]
+def interrupt_causes(folder):
+    return [line.split()[3] for line in read_lines(folder) if " trap interrupt=1 " in line]
+
+
+def priority_problems(args, folder):
+    causes = interrupt_causes(folder)
     if causes != [f"cause=0x{0x80000010 + line:08x}" for line in range(32)]:
-        problems.append(f"interrupt causes {causes[:4]}..., expected lines 0 to 31 in order")
-    tally("irq-priority", problems, f"{len(causes)} interrupts with every line pending")
+        return [f"interrupt causes {causes[:4]}..., expected lines 0 to 31 in order"]
+    return []
 
-    # PLANTED CONTROL
-    def swap(lines):
-        traps = [index for index, line in enumerate(lines) if " trap interrupt=1 " in line]
-        first, second = lines[traps[3]], lines[traps[4]]
-        lines[traps[3]], lines[traps[4]] = first.replace(causes[3], causes[4]), second.replace(causes[4], causes[3])
-        return lines, "lines 3 and 4 taken in the other order"
 
-    control(args, tally, "order", folder, swap, lambda folder: model_problems(args.elf, folder))
+def swap_lines(args, lines):
+    traps = [index for index, line in enumerate(lines) if " trap interrupt=1 " in line]
+    causes = [lines[index].split()[3] for index in traps[3:5]]
+    lines[traps[3]], lines[traps[4]] = lines[traps[3]].replace(*causes), lines[traps[4]].replace(*causes[::-1])
+    return lines, "lines 3 and 4 taken in the other order"
 
 
 # A divide occupies X for this many cycles for every operand (execute specification)
@@ -2264,7 +1900,7 @@ def is_divide(instruction):
     return instruction & 0x7F == 0x33 and instruction >> 25 == 1 and (instruction >> 12) & 7 >= 4
 
 
-def divide_problems(folder, count):
+def divide_problems(args, folder):
     """Every divide that directly follows another must commit DIVIDE_CYCLES after it."""
     gaps, previous = [], (None, False)
     for cycle, kind, item in folder_events(folder):
@@ -2275,27 +1911,42 @@ def divide_problems(folder, count):
             previous = (cycle, divide)
     problems = [f"divide at edge {cycle} commits {gap} cycles after the one before it, expected {DIVIDE_CYCLES}"
                 for cycle, gap in gaps if gap != DIVIDE_CYCLES]
+    count = args.divides - 1
     return problems + ([] if len(gaps) == count else [f"{len(gaps)} divides behind a divide, expected {count}"])
 
 
-def div_latency(args, tally):
-    folder = os.path.join(args.out, "div_latency")
-    problems = ([] if checked_run(args, args.elf, folder) else ["run failed"]) + \
-        divide_problems(folder, args.divides - 1)
-    tally("div-latency", problems, f"{args.divides} divides, each {DIVIDE_CYCLES} cycles behind the last")
+# A divide in the middle of the chain one cycle late stands for an
+# operand-dependent latency.
+def delay_divide(args, lines):
+    divides = [index for index, line in enumerate(lines)
+               if " commit " in line and is_divide(int(line.split("instr=")[1].split()[0], 16))]
+    index = divides[len(divides) // 2]
+    cycle = int(lines[index].split()[0])
+    lines[index] = lines[index].replace(f"{cycle} ", f"{cycle + 1} ", 1)
+    return lines, f"divide at edge {cycle} moved one cycle later"
 
-    # PLANTED CONTROL
-    # A divide in the middle of the chain one cycle late stands for an
-    # operand-dependent latency.
-    def delay(lines):
-        divides = [index for index, line in enumerate(lines)
-                   if " commit " in line and is_divide(int(line.split("instr=")[1].split()[0], 16))]
-        index = divides[len(divides) // 2]
-        cycle = int(lines[index].split()[0])
-        lines[index] = lines[index].replace(f"{cycle} ", f"{cycle + 1} ", 1)
-        return lines, f"divide at edge {cycle} moved one cycle later"
 
-    control(args, tally, "late-divide", folder, delay, lambda folder: divide_problems(folder, args.divides - 1))
+# Rule of the run beside the harness, model and Spike, summary, planted
+# control, and whether the rule or the model must catch it
+ONE_RUN_TESTS = {
+    "pmp-regions": (lambda args, folder: [], lambda args, folder: "harness, reference model and Spike",
+                    "priority", grant_refused_load, False),
+    "irq-priority": (priority_problems,
+                     lambda args, folder: f"{len(interrupt_causes(folder))} interrupts with every line pending",
+                     "order", swap_lines, False),
+    "div-latency": (divide_problems,
+                    lambda args, folder: f"{args.divides} divides, each {DIVIDE_CYCLES} cycles behind the last",
+                    "late-divide", delay_divide, True),
+}
+
+
+def one_run(args, tally):
+    rule, summary, name, edit, by_rule = ONE_RUN_TESTS[args.test]
+    folder = os.path.join(args.out, args.test.replace("-", "_"))
+    problems = [] if checked(args, folder) else ["run failed"]
+    tally(args.test, problems + rule(args, folder), summary(args, folder))
+    control(args, tally, name, folder, lambda lines: edit(args, lines),
+            lambda copy: rule(args, copy) if by_rule else model_problems(args.elf, copy))
 
 
 # UNCORRECTABLE ITCM WORDS
@@ -2357,7 +2008,7 @@ def itcm_fatal(args, tally):
     for elf, dump_at in ((args.elf, fetch_dump), (args.spin, walk_dump)):
         folder = os.path.join(args.out, "fault_free_" + os.path.basename(elf).split(".")[0])
         golden_problems[elf] = [f"fault-free run: {problem}"
-                                for problem in harness_run(args, elf, folder, f"+apb_dump_at={dump_at}")]
+                                for problem in run_problems(args, folder, elf, f"+apb_dump_at={dump_at}")]
         goldens[elf] = [line for line in read_lines(folder) if " commit " in line]
 
     # WORDS OF THE LOOP
@@ -2377,8 +2028,8 @@ def itcm_fatal(args, tally):
                                                ("walked_word", args.spin, args.walked, args.spin_upset_at, walk_dump)):
         word = (address - ITCM_BASE) // 4
         folder = os.path.join(args.out, name)
-        problems = upset_run(args, elf, folder, double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF), (3, 20)),
-                             f"+apb_dump_at={dump_at}")
+        problems = run_problems(args, folder, elf, f"+apb_dump_at={dump_at}",
+                                upsets=double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF), (3, 20)))
         found, first = itcm_fatal_problems(folder, goldens[elf], address, upset, args.mtval)
         tally(name, golden_problems[elf] + problems + found,
               f"ITCM word 0x{address:08x} with two bad bits after edge {upset}" +
@@ -2444,14 +2095,14 @@ def rollback_full_problems(folder, golden, device_pc):
 
 
 def rollback_full(args, tally):
-    golden_folder = os.path.join(args.out, "fault_free")
-    if not checked_run(args, args.elf, golden_folder):
-        return tally("rollback-full", ["fault-free run failed"], "no upset run")
+    golden_folder = fault_free(args, tally, "rollback-full")
+    if not golden_folder:
+        return
     golden = read_lines(golden_folder)
     device_pc = symbol_address(args, "device_read")
     upset = first_commit(folder_events(golden_folder), device_pc) + 2
     folder = os.path.join(args.out, "upsets")
-    problems = upset_run(args, args.elf, folder, double(upset, REGFILE.format(24)))
+    problems = run_problems(args, folder, upsets=double(upset, REGFILE.format(24)))
     problems += model_problems(args.elf, folder) + rollback_full_problems(folder, golden, device_pc)
     tally("rollback-full", problems, f"x24 with two bad bits after edge {upset}, rollback with the device "
           f"read outstanding and {STORE_BUFFER_ENTRIES} stores held")
@@ -2533,8 +2184,7 @@ def window_runs(args, cases, rollbacks=1):
     def one(case):
         name, upsets, latency, seed = (*case, args.seed)[:4]
         folder = os.path.join(args.out, name)
-        run_harness(args.harness, folder, args.elf, f"+seed={seed}", f"+axi_latency={latency}",
-                    f"+max_cycles={args.max_cycles}", f"+inject={write_upsets(folder, upsets)}")
+        harness(args, folder, upsets=upsets, seed=seed, latency=latency)
         return (folder, *window_problems(folder, args.elf, rollbacks))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         return list(pool.map(one, cases))
@@ -2544,10 +2194,9 @@ def windowed(function):
     """The test after a checked fault-free run, given the program's symbols and the commits of that run"""
     def test(args, tally):
         folder = os.path.join(args.out, "fault_free")
-        status, output = run_checked(args.harness, args.elf, folder, f"+seed={args.seed}",
-                                     f"+axi_latency={args.latency}", f"+max_cycles={args.max_cycles}")
-        if status != 0:
-            print(output.rstrip())
+        run = harness(args, folder, checked=True)
+        if run.status != 0:
+            print("\n".join(run.text))
             return tally("fault-free run", ["run failed"], f"seed {args.seed}, latency {args.latency}")
         function(args, tally, symbols(args.nm, args.elf), [e for e in events_of(folder) if e["kind"] == "commit"])
     return test
@@ -2900,9 +2549,9 @@ def interval_problems(folder, block, device_pc):
 
 
 def intervals(args, tally):
-    golden_folder = os.path.join(args.out, "fault_free")
-    if not checked_run(args, args.elf, golden_folder):
-        return tally("intervals", ["fault-free run failed"], "no upset run")
+    golden_folder = fault_free(args, tally, "intervals")
+    if not golden_folder:
+        return
     device_pc = symbol_address(args, "device_read")
     golden = folder_events(golden_folder)
     load = first_commit(golden, device_pc)
@@ -2910,7 +2559,7 @@ def intervals(args, tally):
              for cycle, kind, item in golden if kind == "commit" and cycle > load]
     for delay in args.delays:
         folder = os.path.join(args.out, f"delay_{delay}")
-        problems = upset_run(args, args.elf, folder, double(load + delay, REGFILE.format(24)))
+        problems = run_problems(args, folder, upsets=double(load + delay, REGFILE.format(24)))
         found, counts = interval_problems(folder, block, device_pc)
         problems += model_problems(args.elf, folder) + found
         tally(f"interval-{delay}", problems, f"x24 with two bad bits {delay} cycles after the device load" +
@@ -2970,7 +2619,7 @@ def log_overflow(args, tally):
     upsets = [(args.start + args.spacing * index, UNIT_REGISTERS[index % len(UNIT_REGISTERS)], "abc"[index % 3], 0)
               for index in range(args.upsets)]
     folder = os.path.join(args.out, "log_overflow")
-    problems = upset_run(args, args.elf, folder, upsets, f"+apb_dump_at={upsets[-1][0] + 200}")
+    problems = run_problems(args, folder, None, f"+apb_dump_at={upsets[-1][0] + 200}", upsets=upsets)
     tally("log-overflow", problems + log_overflow_problems(folder, upsets),
           f"{len(upsets)} replica upsets, one unit after the other, {min(len(upsets), LOG_DEPTH)} logged")
 
@@ -2986,104 +2635,83 @@ def log_overflow(args, tally):
             "apb_dump.log")
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Top-level tests run by run, and checks of the logs of one run.")
-    commands = parser.add_subparsers(dest="test", required=True)
+def tallied(args):
+    os.makedirs(args.out, exist_ok=True)
+    tally = Tally(args.target + ("-mtval" if getattr(args, "mtval", False) else ""))
+    args.function(args, tally)
+    return tally.finish()
 
-    def command(name, function, seed, elf=True):
+
+ELF = ("--elf", {"required": True})
+JOBS = ("--jobs", {"type": int, "default": 3})
+ADDRESS = {"type": lambda text: int(text, 0)}
+
+# Command, make target (none for a test that keeps its own tally), test, seed, AXI latency and cycle
+# limit of its runs, further arguments
+TESTS = (
+    ("reset", "test-top-reset", test_reset, "reset-traffic", "0:6", 400000,
+     [ELF, ("--traffic-elf", {"help": "traffic program, next to the smoke program by default"}),
+      ("--cases", {"type": int, "default": 6})]),
+    ("spec-reset", "test-spec-reset", test_spec_reset, None, "0:6", 200000,
+     [(name, {"required": True}) for name in ("--smoke", "--traffic", "--timebase", "--first-interval")]),
+    ("window-write", None, test_window_write, "window-write", "0:0", None, [ELF, JOBS]),
+    ("ckpt-fatal-bound", "test-top-ckpt-fatal-bound", test_ckpt_fatal_bound, "ckpt-fatal-bound", "0:6", 100000,
+     [ELF, ("--points", {"type": int, "default": 4})]),
+    ("safety-counts", "test-top-safety-counts", test_safety_counts, "safety-counts", "0:6", 100000,
+     [ELF, ("--bank-runs", {"type": int, "default": 8})]),
+    ("apb-load", "test-top-apb-load", test_apb_load, "apb-load", "0:6", 200000,
+     [ELF, ("--smoke", {"required": True})]),
+    ("rollback", "test-top-rollback", test_rollback, None, "0:6", 100000,
+     [ELF, ("--irq-elf", {"required": True, "help": "program for the interrupt during a restore"}),
+      ("--model", {"required": True})]),
+    ("ecc-single", "test-top-ecc-single", ecc_single, "ecc-single", "0:6", 1000000,
+     [ELF, ("--spacing", {"type": int, "default": 300, "help": "cycles between two upsets"})]),
+    ("watchdog", "test-top-watchdog", watchdog, "watchdog", "0:6", 1000000,
+     [ELF, ("--cases", {"required": True, "help": "folder of the APB schedules"}),
+      ("--dump-at", {"type": int, "default": 19000, "help": "edge of the APB dump that ends each run"})]),
+    ("pmp-regions", "test-top-pmp-regions", one_run, "pmp-regions", "0:6", 1000000,
+     [ELF, ("--refused", {**ADDRESS, "default": 0x2000A040,
+                          "help": "address that region 12 refuses and region 13 would grant"})]),
+    ("irq-priority", "test-top-irq-priority", one_run, "irq-priority", "0:6", 1000000, [ELF]),
+    ("div-latency", "test-top-div-latency", one_run, "div-latency", "0:6", 1000000,
+     [ELF, ("--divides", {"type": int, "default": 52, "help": "divide instructions in the program"})]),
+    ("itcm-fatal", "test-top-itcm-fatal", itcm_fatal, "itcm-fatal", "0:6", 1000000,
+     [ELF, ("--spin", {"required": True, "help": "program that never fetches the walked word"}),
+      ("--walked", {**ADDRESS, "default": 0x10001000}), ("--upset-at", {"type": int, "default": 30000}),
+      ("--spin-upset-at", {"type": int, "default": 17000}),
+      ("--fetch-window", {"type": int, "default": 2000, "help": "cycles from the upset to the APB dump"}),
+      ("--walk-window", {"type": int, "default": 1 << 15, "help": "the same for the walked word"}),
+      ("--mtval", {"action": "store_true", "help": "also check mtval of the trap"})]),
+    ("rollback-full", "test-top-rollback-full", rollback_full, "rollback-full", "0:6", 1000000, [ELF]),
+    *((name, f"test-top-{name}", windowed(function), name, "0:6", 1000000, [ELF, JOBS])
+      for name, function in (("journal-positions", journal_positions), ("end-marker", end_marker),
+                             ("end-marker-target", end_marker_target), ("device-return", device_return),
+                             ("restore-time", restore_time))),
+    ("intervals", "test-top-intervals", intervals, "intervals", "0:6", 1000000,
+     [ELF, ("--delays", {"type": int, "nargs": "+", "default": [40, 90, 130, 200, 280, 360],
+                         "help": "cycles from the device load to the upset"})]),
+    ("log-overflow", "test-top-log-overflow", log_overflow, "log-overflow", "0:6", 1000000,
+     [ELF, ("--upsets", {"type": int, "default": 20}), ("--start", {"type": int, "default": 17000}),
+      ("--spacing", {"type": int, "default": 20, "help": "cycles between two upsets"})]),
+)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Top-level tests run by run")
+    commands = parser.add_subparsers(dest="test", required=True)
+    for name, target, function, seed, latency, max_cycles, arguments in TESTS:
         sub = commands.add_parser(name)
-        sub.set_defaults(function=function)
+        sub.set_defaults(function=function, target=target)
         sub.add_argument("--harness", required=True)
         sub.add_argument("--out", required=True)
         sub.add_argument("--seed", default=seed)
-        if elf:
-            sub.add_argument("--elf", required=True)
-        return sub
-
-    reset = command("reset", test_reset, "reset-traffic")
-    reset.add_argument("--traffic-elf", help="traffic program, next to the smoke program by default")
-    reset.add_argument("--latency", default="0:6")
-    reset.add_argument("--cases", type=int, default=6)
-    spec = command("spec-reset", test_spec_reset, None, elf=False)
-    for name in ("--smoke", "--traffic", "--timebase", "--first-interval"):
-        spec.add_argument(name, required=True)
-    command("window-write", test_window_write, "window-write").add_argument("--jobs", type=int, default=3)
-    command("ckpt-fatal-bound", test_ckpt_fatal_bound, "ckpt-fatal-bound").add_argument("--points", type=int, default=4)
-    command("safety-counts", test_safety_counts, "safety-counts").add_argument("--bank-runs", type=int, default=8)
-    load = command("apb-load", test_apb_load, "apb-load")
-    load.add_argument("--smoke", required=True)
-    load.add_argument("--latency", default="0:6")
-    rollback = command("rollback", test_rollback, None)
-    rollback.add_argument("--irq-elf", required=True, help="program for the interrupt during a restore")
-    rollback.add_argument("--model", required=True)
-    rollback.add_argument("--nm", default=os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm")
-    fetch = commands.add_parser("fetch-scrub", help="ITCM walk slots against core fetches")
-    fetch.set_defaults(function=check_fetch_scrub)
-    fetch.add_argument("--run", required=True, help="run folder with events.log and tcm.log")
-    fetch.add_argument("--min-moved", type=int, required=True, help="fewest walk slots moved by a fetch")
-    regs = commands.add_parser("apb-regs", help="safety manager register map against a model of it")
-    regs.set_defaults(function=check_apb_regs)
-    regs.add_argument("--name", required=True, help="schedule name in the report")
-    regs.add_argument("--schedule", required=True)
-    regs.add_argument("--events", required=True)
-    regs.add_argument("--boot-run", type=int, choices=(0, 1), required=True)
-
-    def requirement(name, function, summary):
-        sub = commands.add_parser(name, help=summary)
-        sub.set_defaults(function=lambda args: tallied(args, function))
-        sub.add_argument("--harness", required=True)
-        sub.add_argument("--elf", required=True)
-        sub.add_argument("--nm", default="riscv64-unknown-elf-nm")
-        sub.add_argument("--out", required=True)
-        sub.add_argument("--seed", required=True)
-        sub.add_argument("--latency", default="0:6")
-        sub.add_argument("--max-cycles", type=int, default=1000000)
-        return sub
-
-    ecc = requirement("ecc-single", ecc_single, "single-bit errors in the register file, journal and banks")
-    ecc.add_argument("--spacing", type=int, default=300, help="cycles between two upsets")
-    wdt = requirement("watchdog", watchdog, "windowed watchdog schedules on a running core")
-    wdt.add_argument("--cases", required=True, help="folder of the APB schedules")
-    wdt.add_argument("--dump-at", type=int, default=19000, help="edge of the APB dump that ends each run")
-    pmp = requirement("pmp-regions", pmp_regions, "PMP regions 0 to 15 and the memory map edges")
-    pmp.add_argument("--refused", type=lambda text: int(text, 0), default=0x2000A040,
-                     help="address that region 12 refuses and region 13 would grant")
-    requirement("irq-priority", irq_priority, "every interrupt line pending at once")
-    div = requirement("div-latency", div_latency, "divides with corner operands back to back")
-    div.add_argument("--divides", type=int, default=52, help="divide instructions in the program")
-    itcm = requirement("itcm-fatal", itcm_fatal, "double-bit errors in ITCM words")
-    itcm.add_argument("--spin", required=True, help="program that never fetches the walked word")
-    itcm.add_argument("--walked", type=lambda text: int(text, 0), default=0x10001000)
-    itcm.add_argument("--upset-at", type=int, default=30000)
-    itcm.add_argument("--spin-upset-at", type=int, default=17000)
-    itcm.add_argument("--fetch-window", type=int, default=2000, help="cycles from the upset to the APB dump")
-    itcm.add_argument("--walk-window", type=int, default=1 << 15, help="the same for the walked word")
-    itcm.add_argument("--mtval", action="store_true", help="also check mtval of the trap")
-    requirement("rollback-full", rollback_full, "rollback with a device read outstanding and a full buffer")
-    for name, function, summary in (
-            ("journal-positions", journal_positions, "journal double-bit errors at every slot and position"),
-            ("end-marker", end_marker, "register file rollbacks around the end marker of a device store interval"),
-            ("end-marker-target", end_marker_target, "rollback target and release around that end marker"),
-            ("device-return", device_return, "rollbacks from a device load's return to its bank write"),
-            ("restore-time", restore_time, "restore time of every kind of rollback against the specification")):
-        requirement(name, windowed(function), summary).add_argument("--jobs", type=int, default=3)
-    interval = requirement("intervals", intervals, "rollback targets in a block without early closes")
-    interval.add_argument("--delays", type=int, nargs="+", default=[40, 90, 130, 200, 280, 360],
-                          help="cycles from the device load to the upset")
-    log = requirement("log-overflow", log_overflow, "more events than log entries")
-    log.add_argument("--upsets", type=int, default=20)
-    log.add_argument("--start", type=int, default=17000)
-    log.add_argument("--spacing", type=int, default=20, help="cycles between two upsets")
+        sub.add_argument("--latency", default=latency)
+        sub.add_argument("--max-cycles", type=int, default=max_cycles)
+        sub.add_argument("--nm", default=os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm")
+        for flag, options in arguments:
+            sub.add_argument(flag, **options)
     args = parser.parse_args()
-    return args.function(args)
-
-
-def tallied(args, function):
-    os.makedirs(args.out, exist_ok=True)
-    tally = Tally(f"test-top-{args.test}" + ("-mtval" if getattr(args, "mtval", False) else ""))
-    function(args, tally)
-    return tally.finish()
-
+    return tallied(args) if args.target else args.function(args)
 
 
 # WINDOW RACE TEST

@@ -477,12 +477,12 @@ with ideal clocks.
 - The reference model prints its count of device accesses only for runs it
   follows to the end. A run that diverges still fails, but adds nothing to
   the duplicated-access figure of `campaign-rollback`.
-- `dv/scripts` still holds about 7,100 lines of Python. The fetch-scrub and
-  APB register map checks still read the logs in `top_tests.py`, the checks
-  of the drain, access and branch tests add about 480 lines, the rollback
-  window tests about 400, the load-use test about 150 and the window race
-  test about 350, and a plain run, a run with rollbacks and the reset
-  segments are compared with Spike by three functions of their own.
+- `dv/scripts` still holds about 7,000 lines of Python, `top_tests.py`
+  about 3,070 of them. The checks of the drain, access and branch tests add
+  about 480 lines, the rollback window tests about 400, the load-use test
+  about 150 and the window race test about 350. `campaign.py` keeps a
+  harness wrapper and a command parser of its own beside the runner and
+  command table of `top_tests.py`.
 - `make test` runs the top-level tests on one job server of `$(JOBS)` jobs,
   and several of them start `$(JOBS)` runs of their own, so up to the square
   of the job count of harness processes can run at once. Memory stayed

@@ -516,6 +516,129 @@ one upset per bit per cycle, and its ``double_upset`` task must fail, which
 shows the property can. Every other proof adds its target to ``formal`` from
 its own fragment ``dv/mk/formal_<name>.mk``. An undecided proof fails.
 
+Checkpoint journal upsets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkpoint harness (``dv/formal/ckpt/gs_checkpoint_fv.sv``) also runs the
+restore proof with journal upsets. It keeps a flip mask for each of the eight
+journal entries. In any cycle after reset the solver may flip bits of any
+entry, and a flip stays until the entry is written again, as an upset of the
+array would. The error is first present in the cycle after the flip.
+
+The upset tasks cut the outputs of the eight entry decoders and give them the
+decoded value of the stored word with its flips: the stored fields and no flag
+without a flip, the stored fields and the single-bit flag for one flip, and the
+double-bit flag for two. The ``decoder`` task proves that ``gs_secded_dec``
+behaves exactly so for every journal codeword and every one or two flipped
+bits, and the invariants prove that every entry in use is stored as a
+codeword. Without the cut the induction did not finish in four minutes,
+because the solver had to see through the XOR trees of the decoders at every
+step. Memories are mapped to flops in every task of the harness for the same
+reason.
+
+In the ``single`` task a second instance of ``gs_checkpoint`` without upsets
+is compared with the first. The bank encoder and the three bank decoders of
+both instances are cut as well, and they only give equal outputs for equal
+inputs, which covers the real coders. The second instance takes its journal
+words from the coders of the first. No XOR tree is then compared with its
+twin. Before these cuts the comparison did not close in five minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - upsets
+     - method
+     - proved or reached
+   * - ``single``
+     - one bit in any number of entries, each entry at most one
+     - k-induction, depth 3
+     - A second instance without upsets sees the same inputs from the same
+       state. Every output equals its output in every cycle, except that slot
+       0 of ``event_o`` carries ``ERR_CORRECTED`` at ``0x100 + e`` in the
+       cycle after the upset entry *e* is applied.
+   * - ``double``
+     - two bits of one entry, once per trace
+     - k-induction, depth 3
+     - The rollback comes *p* + 1 cycles after the first cycle of the error,
+       where *p* is the number of entries ahead of the upset entry then, not
+       counting cycles in which the head waits for device load data. In that
+       cycle ``release_valid`` and ``dev_slot_committed`` are low and no bank
+       word is written, and in the next the bank selects and the committed
+       snapshot are unchanged and ``ERR_ROLLED_BACK`` is reported at ``0x100
+       + e``. No other journal rollback starts, and an entry that a W rollback
+       drops is never reported. A filled device load entry is applied with
+       its release, no bank write and ``ERR_FATAL`` instead. The restore
+       properties of ``prove`` hold for every rollback.
+   * - ``cover_single``
+     - one bit
+     - cover, depth 8
+     - an upset head entry decoded in its first cycle, an upset in the cycle
+       an interval commits, a corrected end entry that commits its interval,
+       a corrected device load entry, a correction reported during a restore
+   * - ``cover_double``
+     - two bits
+     - cover, depth 14
+     - journal rollbacks from the head entry, from an end entry, with a W
+       request in the same cycle, behind a device load entry that waited and
+       from an upset in the cycle an interval commits, an upset at position
+       7, an upset entry dropped at its decode by a W rollback, and a fatal
+       device load entry
+
+Both proofs are unbounded. Depth 3 is the induction length at which they
+close with the invariants of ``prove``, the relational invariants of
+``single`` and the invariants that tie the tracking registers of the upset
+entry to the journal pointers. The position *p* is read from the pointers in
+the cycle the error is first present, before it can have acted. Bank words are not upset in the proof. Their errors are
+covered by the ``bank-upset``, ``restore-upset``, ``walker-meets-drain`` and
+``three-readers`` seeds of ``test-checkpoint`` and by the checker's fatal
+bound.
+
+Each new assertion was seen to fail on a planted copy of ``gs_checkpoint.sv``.
+The rows of ``dv/formal/ckpt/planted.tsv`` are deliberate test bugs, never
+switches in the product. ``make test-formal-ckpt-planted`` writes each copy
+under ``$(BUILD)/formal/ckpt_planted`` and runs its task as a bounded check to
+depth 10 with every other assertion removed, and the named assertion must
+fail. The target is not part of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - change in ``gs_checkpoint.sv``
+     - assertion that fails
+   * - ``corrected_end_kept_open``
+     - a corrected end entry does not end its interval
+     - ``single_outputs_unchanged``
+   * - ``correction_unreported``
+     - the slot flags a double-bit entry as corrected instead of a single-bit
+       one
+     - ``single_corrected_report``
+   * - ``double_applied_clean``
+     - a double-bit entry does not roll back
+     - ``double_rollback_in_bound``
+   * - ``decode_in_rollback``
+     - the head is decoded in a rollback cycle
+     - ``double_no_other_rollback``
+   * - ``release_on_double``
+     - the release port copy is set by a journal rollback
+     - ``double_no_release``
+   * - ``bank_write_on_double``
+     - a double-bit entry writes the bank
+     - ``double_no_bank_write``
+   * - ``end_on_double``
+     - a journal rollback ends the closed interval
+     - ``double_no_interval_end``
+   * - ``rollback_unreported``
+     - a journal rollback is not reported
+     - ``double_report``
+   * - ``device_entry_rolls_back``
+     - a double-bit device load entry rolls back
+     - ``double_device_fatal``
+   * - ``journal_rollback_without_copy``
+     - only a W rollback starts the register copy
+     - ``restore_length``
+
 Mutation table
 --------------
 

@@ -2,14 +2,14 @@
 # at the top level. The early_request task and the cone check of the planted
 # copy must fail.
 CKPT_FORMAL := $(BUILD)/formal/ckpt_planted
-CKPT_TASKS  := prove early_request decoder double cover_double
+CKPT_TASKS  := prove early_request decoder single double cover_single cover_double
 
 .PHONY: test-formal-ckpt test-formal-ckpt-planted
 formal: test-formal-ckpt
 
 test-formal-ckpt:
 	mkdir -p $(CKPT_FORMAL)
-	sby -f --prefix $(BUILD)/formal/ckpt dv/formal/ckpt/gs_checkpoint.sby $(CKPT_TASKS)
+	sby -f -j $(JOBS) --prefix $(BUILD)/formal/ckpt dv/formal/ckpt/gs_checkpoint.sby $(CKPT_TASKS)
 	CONE_FILES=rtl/gs_subsystem.f yosys -q -l $(BUILD)/formal/ckpt_cone.log -c dv/formal/ckpt/rollback_cone.tcl
 	sed '/gs_timebase u_timebase (/,/);/ s/\.rst_ni   (rst_ni),/.rst_ni   (rst_ni \&\& !u_core.ckpt.rollback),/' \
 	    rtl/top/gs_subsystem.sv > $(CKPT_FORMAL)/gs_subsystem.sv
@@ -22,19 +22,20 @@ test-formal-ckpt:
 	@echo "test-formal-ckpt: restore and journal upsets proved, covers reached, timebase cone clean, planted rollback path found"
 
 # Each row of planted.tsv is a deliberate test bug: one line of a copy of
-# gs_checkpoint.sv is replaced, and the named assertion must be among those
-# that the bounded run of its task reports as failed.
+# gs_checkpoint.sv is replaced, and the bounded run of its task, with every
+# other assertion removed, must report the named assertion as failed.
 test-formal-ckpt-planted:
 	@set -e; tail -n +2 dv/formal/ckpt/planted.tsv | while IFS=$$'\t' read -r copy task assertion old new; do \
 	  folder=$(CKPT_FORMAL)/$$copy; rm -rf $$folder; mkdir -p $$folder; \
+	  [ "$$(grep -cF -- "$$old" rtl/ckpt/gs_checkpoint.sv)" = 1 ] || { echo "FAIL $$copy: line not found once"; exit 1; }; \
 	  OLD="$$old" NEW="$$new" perl -pe 's/\Q$$ENV{OLD}\E/$$ENV{NEW}/' rtl/ckpt/gs_checkpoint.sv > $$folder/gs_checkpoint.sv; \
 	  [ "$$(grep -cF -- "$$new" $$folder/gs_checkpoint.sv)" = 1 ] || { echo "FAIL $$copy: line not replaced"; exit 1; }; \
-	  sed "s#^rtl/ckpt/gs_checkpoint.sv\$$#$(CURDIR)/$$folder/gs_checkpoint.sv#" dv/formal/ckpt/gs_checkpoint.sby > $$folder/planted.sby; \
-	  line=$$(grep -n "^ *$$assertion :" dv/formal/ckpt/gs_checkpoint_fv.sv | cut -d: -f1); \
-	  [ -n "$$line" ] || { echo "FAIL $$copy: no assertion $$assertion"; exit 1; }; \
+	  grep -Eq "\b$$assertion :( |$$)" dv/formal/ckpt/gs_checkpoint_fv.sv || { echo "FAIL $$copy: no assertion $$assertion"; exit 1; }; \
+	  sed -e "s#^rtl/ckpt/gs_checkpoint.sv\$$#$(CURDIR)/$$folder/gs_checkpoint.sv#" -e "s#PLANTED_ASSERTION#$$assertion#" \
+	    dv/formal/ckpt/gs_checkpoint.sby > $$folder/planted.sby; \
 	  sby -f --prefix $$folder/run $$folder/planted.sby $$task > $$folder/sby.log \
 	    || { echo "FAIL $$copy: $$task did not fail"; exit 1; }; \
-	  grep -q "Assert failed in gs_checkpoint_fv: gs_checkpoint_fv.sv:$$((line + 1))\." $$folder/sby.log \
+	  grep -Eq "Assert failed in gs_checkpoint_fv: (g_[a-z]+\.)?$$assertion( |$$)" $$folder/sby.log \
 	    || { echo "FAIL $$copy: $$assertion did not fail"; exit 1; }; \
 	  echo "$$copy: $$assertion failed"; \
 	done

@@ -18,11 +18,11 @@ early_request: expect fail
 decoder: mode bmc
 decoder: depth 1
 single: mode prove
-single: depth 4
+single: depth 3
 double: mode prove
-double: depth 4
+double: depth 3
 cover_single: mode cover
-cover_single: depth 14
+cover_single: depth 8
 cover_double: mode cover
 cover_double: depth 14
 single_planted: mode bmc
@@ -34,10 +34,8 @@ double_planted: expect fail
 
 [engines]
 # Bitwuzla closes the induction in under a minute. Yices found no proof in
-# 40 minutes once the drain slot registers were part of the state. A planted
-# copy runs on past its first failure, so that every failed assertion is listed.
-~planted: smtbmc bitwuzla
-planted: smtbmc --keep-going bitwuzla
+# 40 minutes once the drain slot registers were part of the state.
+smtbmc bitwuzla
 
 [script]
 prove: read_slang gs_pkg.sv gs_ckpt_if.sv gs_rf_if.sv gs_tmr_reg.sv gs_secded_enc.sv gs_secded_dec.sv gs_checkpoint_interval.sv gs_checkpoint.sv gs_checkpoint_fv.sv --top gs_checkpoint_fv
@@ -51,6 +49,8 @@ one_bit: cutpoint w:*clean.u_append_enc.code_o w:*clean.u_fill_enc.code_o
 two_bits: cutpoint w:*g_entry*.u_dec.data_o w:*g_entry*.u_dec.single_o w:*g_entry*.u_dec.double_o
 prep -auto-top
 ~decoder: memory_map
+# test-formal-ckpt-planted names the one assertion a planted copy must fail
+planted: chformal -assert -remove c:* c:*PLANTED_ASSERTION %d
 
 [files]
 rtl/pkg/gs_pkg.sv

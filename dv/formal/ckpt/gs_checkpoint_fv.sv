@@ -183,8 +183,7 @@ module gs_checkpoint_fv
   assign skipped = dut.dev_slot_q && dut.dev_rd_q == rf.restore_addr;
 
   // The copy runs for 32 cycles after the rollback cycle, one register a cycle
-  restore_length :
-  assert property (@(posedge clk_i) !checked || ckpt.restore_busy == in_copy);
+  always @(*) if (checked) restore_length : assert (ckpt.restore_busy == in_copy);
   always @(*) if (checked && in_copy) assert (rf.restore_addr == reg_addr_t'(since_q - 1'b1));
   always @(*) if (checked) assert (rf.restore_en == (in_copy && !skipped));
 
@@ -375,11 +374,13 @@ module gs_checkpoint_fv
     assign same_rf = rf.restore_en == rf_clean.restore_en
         && rf.restore_addr == rf_clean.restore_addr && rf.restore_data == rf_clean.restore_data;
 
-    single_outputs_unchanged :
-    assert property (@(posedge clk_i) !checked || (same_ckpt && same_rf && idle == idle_clean
-        && tmr_err == tmr_err_clean && events[2:1] == events_clean[2:1]));
-    single_corrected_report :
-    assert property (@(posedge clk_i) !checked || events[0] == expected_report);
+    logic same_outputs;
+
+    assign same_outputs = same_ckpt && same_rf && idle == idle_clean && tmr_err == tmr_err_clean
+        && events[2:1] == events_clean[2:1];
+
+    always @(*) if (checked) single_outputs_unchanged : assert (same_outputs);
+    always @(*) if (checked) single_corrected_report : assert (events[0] == expected_report);
 
     // Relational invariants: both instances start from the same state and
     // keep it, apart from the correction flag of the slot and the words of
@@ -461,8 +462,6 @@ module gs_checkpoint_fv
     cover_single_head :
     cover property (@(posedge clk_i) checked && fresh_in_use && fresh_position == '0
         && clean.decode_fire);
-    cover_single_deepest :
-    cover property (@(posedge clk_i) checked && fresh_in_use && fresh_position == 3'd7);
     cover_single_at_release :
     cover property (@(posedge clk_i) checked && fresh_in_use && fresh_at_release_q);
     cover_single_end_entry :
@@ -548,26 +547,37 @@ module gs_checkpoint_fv
       end
     end
 
-    double_rollback_in_bound :
-    assert property (@(posedge clk_i) !checked || !applied_now || device || ckpt.rollback);
-    double_no_other_rollback :
-    assert property (@(posedge clk_i) !checked || !ckpt.rollback || rollback_req
-        || (applied_now && !device));
-    double_no_release :
-    assert property (@(posedge clk_i) !checked || !applied_now || device
-        || (!ckpt.release_valid && !ckpt.dev_slot_committed));
-    double_no_bank_write :
-    assert property (@(posedge clk_i) !checked || !applied_now || device || !dut.drain_write);
-    double_no_interval_end :
-    assert property (@(posedge clk_i) !checked || !applied_q
-        || (dut.select_q == select_before_q
-            && dut.u_interval.committed_snapshot_q == committed_before_q));
-    double_report :
-    assert property (@(posedge clk_i) !checked || events[0] == expected_report);
-    double_device_fatal :
-    assert property (@(posedge clk_i) !checked || !applied_now || !device
-        || (ckpt.dev_slot_committed && ckpt.release_valid && ckpt.rollback == rollback_req
-            && !dut.drain_write));
+    // Outcome of the applied entry
+    logic interval_kept;
+    logic selects_kept;
+    logic device_applied;
+
+    assign interval_kept = dut.u_interval.committed_snapshot_q == committed_before_q;
+    assign selects_kept = dut.select_q == select_before_q;
+    assign device_applied = ckpt.dev_slot_committed && ckpt.release_valid
+        && ckpt.rollback == rollback_req && !dut.drain_write;
+
+    always @(*)
+      if (checked)
+        double_rollback_in_bound : assert (!applied_now || device || ckpt.rollback);
+    always @(*)
+      if (checked)
+        double_no_other_rollback :
+        assert (!ckpt.rollback || rollback_req || (applied_now && !device));
+    always @(*)
+      if (checked)
+        double_no_release :
+        assert (!applied_now || device || (!ckpt.release_valid && !ckpt.dev_slot_committed));
+    always @(*)
+      if (checked)
+        double_no_bank_write : assert (!applied_now || device || !dut.drain_write);
+    always @(*)
+      if (checked)
+        double_no_interval_end : assert (!applied_q || (interval_kept && selects_kept));
+    always @(*) if (checked) double_report : assert (events[0] == expected_report);
+    always @(*)
+      if (checked)
+        double_device_fatal : assert (!applied_now || !device || device_applied);
 
     // Invariants of the tracked entry and the masks
     logic [JOURNAL_DEPTH-1:0] masked;

@@ -589,7 +589,10 @@ Both proofs are unbounded. Depth 3 is the induction length at which they
 close with the invariants of ``prove``, the relational invariants of
 ``single`` and the invariants that tie the tracking registers of the upset
 entry to the journal pointers. The position *p* is read from the pointers in
-the cycle the error is first present, before it can have acted. Bank words are not upset in the proof. Their errors are
+the cycle the error is first present, before it can have acted. With
+``JOBS=2`` on a shared eight-core machine with a load average of about 11,
+``make test-formal-ckpt`` passed in 3 min 54 s of wall time and 6 min 43 s of
+processor time, against 31 s before the upset tasks. Bank words are not upset in the proof. Their errors are
 covered by the ``bank-upset``, ``restore-upset``, ``walker-meets-drain`` and
 ``three-readers`` seeds of ``test-checkpoint`` and by the checker's fatal
 bound.

@@ -2,7 +2,8 @@
 # at the top level. The early_request task and the cone check of the planted
 # copy must fail.
 CKPT_FORMAL := $(BUILD)/formal/ckpt_planted
-CKPT_TASKS  := prove early_request decoder single double cover_single cover_double
+# The single-bit task takes longest, so it is started first
+CKPT_TASKS  := single double cover_double cover_single prove decoder early_request
 
 .PHONY: test-formal-ckpt test-formal-ckpt-planted
 formal: test-formal-ckpt

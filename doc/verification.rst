@@ -597,6 +597,13 @@ covered by the ``bank-upset``, ``restore-upset``, ``walker-meets-drain`` and
 ``three-readers`` seeds of ``test-checkpoint`` and by the checker's fatal
 bound.
 
+The bound checker states the double-bit rule again as concurrent assertions
+(``journal_double_rolls_back`` and ``journal_rollback_reported``), which every
+checkpoint and top-level test runs. The single-bit comparison needs a second
+instance and has no concurrent form. On the ``journal-upset`` seed of the
+checkpoint testbench, the two assertions failed on the
+``bank_write_on_double`` and ``rollback_unreported`` copies below.
+
 Each new assertion was seen to fail on a planted copy of ``gs_checkpoint.sv``.
 The rows of ``dv/formal/ckpt/planted.tsv`` are deliberate test bugs, never
 switches in the product. ``make test-formal-ckpt-planted`` writes each copy

@@ -27,6 +27,8 @@ module gs_checkpoint_checker (
     input logic                        decode_fire,
     input logic                        decode_valid,
     input logic                        head_last,
+    input logic                        head_double,
+    input logic                        drain_write,
     input logic                        quiesce_i,
     input logic                        idle_o,
     input logic                 [63:0] reported_q,
@@ -86,6 +88,13 @@ module gs_checkpoint_checker (
   assert property (slot_rollback |-> !ckpt.release_valid);
   release_in_rollback_targets_it :
   assert property (ckpt.release_valid && ckpt.rollback |-> ckpt.rollback_req);
+  // A double-bit entry rolls back when it is applied, writes no bank word,
+  // releases nothing and is reported in the next cycle
+  journal_double_rolls_back :
+  assert property (decode_fire && head_double && !(dev_slot_q && !slot_device) |=>
+      ckpt.rollback && !ckpt.release_valid && !drain_write);
+  journal_rollback_reported :
+  assert property (slot_rollback |=> event_o[0].valid && event_o[0].err_class == ERR_ROLLED_BACK);
   decisions_from_slot :
   assert property (ckpt.release_valid == slot_ends && (!slot_rollback || ckpt.rollback));
   slot_only_after_decode :
@@ -255,6 +264,8 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .decode_fire    (decode_fire),
     .decode_valid   (decode_valid),
     .head_last      (head_entry.last && !head_double),
+    .head_double    (head_double),
+    .drain_write    (drain_write),
     .quiesce_i      (quiesce_i),
     .idle_o         (idle_o),
     .reported_q     (reported_q),

@@ -33,8 +33,9 @@ double_planted: depth 10
 double_planted: expect fail
 
 [engines]
-# Bitwuzla closes the induction in under a minute. Yices found no proof in
-# 40 minutes once the drain slot registers were part of the state.
+# Bitwuzla closes the restore induction in under a minute and the single-bit
+# upset one in about three. Yices found no proof in 40 minutes once the drain
+# slot registers were part of the state.
 smtbmc bitwuzla
 
 [script]

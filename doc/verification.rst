@@ -585,7 +585,8 @@ twin. Before these cuts the comparison did not close in five minutes.
        7, an upset entry dropped at its decode by a W rollback, and a fatal
        device load entry
 
-Both proofs are unbounded. Depth 3 is the induction length at which they
+Both proofs are unbounded, by k-induction in smtbmc with Bitwuzla, and the
+cover tasks use the same engine. Depth 3 is the induction length at which they
 close with the invariants of ``prove``, the relational invariants of
 ``single`` and the invariants that tie the tracking registers of the upset
 entry to the journal pointers. The position *p* is read from the pointers in

@@ -593,8 +593,10 @@ entry to the journal pointers. The position *p* is read from the pointers in
 the cycle the error is first present, before it can have acted. With
 ``JOBS=2`` on a shared eight-core machine with a load average of about 11,
 ``make test-formal-ckpt`` passed in 3 min 54 s of wall time and 6 min 43 s of
-processor time, against 31 s before the upset tasks. Bank words are not upset in the proof. Their errors are
-covered by the ``bank-upset``, ``restore-upset``, ``walker-meets-drain`` and
+processor time, against 31 s before the upset tasks.
+
+Bank words are not upset in the proof. Their errors are covered by the
+``bank-upset``, ``restore-upset``, ``walker-meets-drain`` and
 ``three-readers`` seeds of ``test-checkpoint`` and by the checker's fatal
 bound.
 

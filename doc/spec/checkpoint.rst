@@ -440,8 +440,9 @@ reference written from these rules on eleven named seeds, as listed below.
 Formal proofs
 ~~~~~~~~~~~~~
 
-``make test-formal-ckpt`` runs two proofs at full size (8 journal entries,
-2 x 32 bank words).
+``make test-formal-ckpt`` runs the restore proof without and with journal
+upsets, the journal decoder contract, two cover tasks and the cone check, at
+full size (8 journal entries, 2 x 32 bank words).
 
 - The restore. A harness drives every input of ``gs_checkpoint`` freely under
   the writeback rules: no commit while ``journal_full``, ``rollback`` or
@@ -469,6 +470,13 @@ Formal proofs
   there, and as the youngest journal entry while the open interval holds no
   commit. The ``early_request`` task drops the rule on ``rollback_req`` and
   must fail.
+- Journal upsets. The solver may flip one or two bits of any journal entry,
+  and the proofs show that a single-bit error changes no output but its
+  correction report, and that a double-bit error rolls back p + 1 cycles
+  after it first appears with no bank write, release or interval end. The
+  verification notes give the harness, its cuts and its depth. The checker
+  asserts the double-bit rule in simulation too (``journal_double_rolls_back``,
+  ``journal_rollback_reported``).
 - The timebase cone. Yosys flattens ``gs_subsystem``, turns the five local
   device request nets into free inputs and follows the input cone of the 188
   flops of the timebase through every flop and gate. The cone holds no other

@@ -82,7 +82,7 @@ Built and tested:
 | `dv/spike/` | Spike runner and its device plugin |
 | `dv/tests/cases/` | test programs written for this block |
 | `dv/murphi/` | Murphi models of the checkpoint protocol and the W stage |
-| `dv/formal/` | SymbiYosys proofs of the voted register, the TCM port owners, the store buffer and AXI path, the checkpoint restore, the time-tag channel, the safety manager's APB slave and the TCM wrapper's read select |
+| `dv/formal/` | SymbiYosys proofs of the voted register, the TCM port owners, the store buffer and AXI path, the checkpoint restore and journal upsets, the time-tag channel, the safety manager's APB slave and the TCM wrapper's read select |
 | `dv/coverage/` | coverage exclusions with their reasons |
 | `dv/mutants/` | mutation table, draw and run scripts |
 | `doc/` | interface specification, microarchitecture, verification and design review notes |
@@ -332,7 +332,7 @@ with ideal clocks.
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 | TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed; k-induction at depth 20, three must-fail tasks fail | | `test-formal-tcm` |
 | store buffer and AXI path proofs | bounded: store buffer at 4 entries to depth 7 and at 2 entries to depth 10 (release after commit, program order, rollback keeps exactly the released stores, nothing lost or duplicated), load-store bus with a 4-entry buffer to depth 11 (valid and payload held until ready, one device access outstanding, each issued once, across rollbacks and controlled resets); three must-fail tasks fail | | `test-formal-lsu` |
-| checkpoint proofs | k-induction at depth 4: the restore takes 33 cycles from every state in which a rollback starts; a cone check of the flattened block finds no path from the rollback into the timebase's registers except the committed device requests, and finds the planted one | | `test-formal-ckpt` |
+| checkpoint proofs | k-induction at depth 4: the restore takes 33 cycles from every state in which a rollback starts. With journal upsets, by k-induction at depth 3: an entry with one flipped bit changes no output against a second instance without upsets, apart from its correction report; an entry with two flipped bits rolls back p + 1 cycles after the error first appears, with no bank write, release or interval end, and is reported once; an entry that a W rollback drops is never reported, a filled device load entry is applied as fatal, and the restore takes 33 cycles after a journal rollback too; 13 covers reached, and ten planted copies of `gs_checkpoint.sv` each fail their assertion (`test-formal-ckpt-planted`). A cone check of the flattened block finds no path from the rollback into the timebase's registers except the committed device requests, and finds the planted one | | `test-formal-ckpt` |
 | time-tag channel proof | k-induction at depth 4: the head fires in exactly the cycle the timebase reaches its time, late only when past, push order, no loss without the overflow flag; a timebase that skips a value fails it | | `test-formal-timetag` |
 | safety manager APB proof | bounded at depth 32: every transfer is answered within 7 access cycles, and a write is performed or refused with `pslverr`, never both and never neither | | `test-formal-safety` |
 
@@ -497,14 +497,19 @@ with ideal clocks.
 - A journal entry with a double-bit error that a rollback requested by W
   drops at its decode is not reported, as the checkpoint specification
   states. No top-level test places such an entry at its decode in a W
-  rollback cycle, because the decode cycle is not seen at the ports.
+  rollback cycle, because the decode cycle is not seen at the ports. The
+  `double` task of `test-formal-ckpt` proves that such an entry is never
+  reported, and `cover_double_dropped_at_decode` reaches one.
   `check_safety_counts.py` refuses a checkpoint report of an entry that such
   a rollback dropped, and a journal report later than the checkpoint
   specification's window, which only the planted controls of
   `test-top-ecc-single` show.
-- The checkpoint restore proof injects no journal errors, so it covers the
-  rollbacks that W requests. A rollback started by the drain is covered by the
-  unit and top-level tests only.
+- The journal upset proofs of `test-formal-ckpt` upset journal entries only,
+  never bank words. They replace the journal entry decoders with a contract
+  that the `decoder` task proves, and the single-bit task also replaces the
+  bank coders of both instances. The double-bit task allows one upset per
+  trace. `test-formal-ckpt` takes about four minutes on two jobs, against
+  31 s before, and `test-formal-ckpt-planted` runs outside `make formal`.
 - `make block-sta` has run on routed units only in its mixed stage. The
   balance aligns only the reference registers, assumes equal early and late
   arrivals at a corner, and replaces each unit's wire from its clock port to

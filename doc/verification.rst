@@ -261,19 +261,33 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        back to back from before the kick until the stores have drained, then
        one write and reads of all three words, and an unaligned write and
        read. The window write program is
-       also run with the three kicks of the known failing runs on word 193
-     - every window access is answered by the rule of the load window on
-       its first access cycle (``stores_idle`` from the TCM trace), no
-       commit, store drain or AXI write comes in or after the first access
-       cycle of the first accepted access, ``core_run`` falls with
-       ``fatal_o`` and no fetch follows, ``stores_idle`` is high from 12
-       cycles after the last commit, drain or AXI handshake, and every
-       accepted read returns the last accepted window write, or else the
-       store of its last drain (the k-th drain being the k-th committed
-       store to the word). Behind the unanswered AXI write every access is
-       refused and ``stores_idle`` stays low. A drain and a commit planted
-       after the first accepted access in copies of a passing run must be
-       reported
+       also run with the three kicks of the known failing runs on word 193.
+       A run of each program without the kick gives the instruction that
+       would commit next
+     - ``core_quiet`` is not traced, so the drained rule of the load window
+       is checked from the ports. An access is refused in its first access
+       cycle unless ``core_run`` is low in it and the three cycles before,
+       ``stores_idle`` is high in it and the cycle before, and neither
+       cycle holds a commit, trap, rollback, core DTCM access, AXI handshake
+       or local device access. A release is seen only through
+       ``stores_idle``. Every aligned access is accepted from the latest of
+       the fatal error plus 3, the last such event plus 2 and the last rise
+       of ``stores_idle`` plus 1. When the next instruction is a ``wfi``, or
+       the run without the kick stalls there, the ports do not show when it
+       reaches W, so the cycles before the last ITCM request plus 7 may go
+       either way, and the message says so. No commit, store drain or AXI
+       write comes in or after the first accepted access, ``core_run``
+       falls with ``fatal_o`` and stays low, no fetch follows, no ``wfi``
+       commits after the fatal error, ``stores_idle`` is high from 12 cycles
+       after the last commit, drain or AXI handshake, and every accepted read
+       returns the last accepted window write, or else the store of its last
+       drain (the k-th drain being the k-th committed store to the word).
+       Behind the unanswered AXI write every access is refused and
+       ``stores_idle`` stays low. Four copies of a passing run without a
+       ``wfi`` must each be reported: a drain and a commit planted after the
+       first accepted access, the accepted accesses up to the opening bound
+       refused, and the last refused access before the first acceptance
+       accepted
    * - ``test-top-window-wfi``
      - a ``wfi`` in W with two stores to one DTCM word and a ``fence`` behind
        it when an early watchdog kick raises the fatal error, a window write

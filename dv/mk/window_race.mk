@@ -27,6 +27,3 @@ test-top-window-race: $(HARNESS_BIN) $(WINDOW_RACE_ELFS) $(BUILD)/harness/progra
 	    --window-write-elf $(BUILD)/harness/programs/window_write.elf \
 	    $(foreach pattern,$(WINDOW_RACE_PATTERNS),$(pattern)=$(WINDOW_RACE_BUILD)/$(pattern).elf)
 TOP_TESTS += test-top-window-race
-
-# The window opens after a fatal error while the pipeline or a woken wfi can still commit stores that drain over it
-KNOWN_ISSUE_TESTS += test-top-window-race

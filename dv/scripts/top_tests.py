@@ -3098,8 +3098,16 @@ KICK_TO_FATAL = 3
 # one more for the idle flag.
 RACE_JOURNAL_ENTRIES = 8
 RACE_IDLE_BOUND = RACE_JOURNAL_ENTRIES + 2 + 2
+# The core is drained in a cycle when core_quiet is high in it and in the
+# cycle before, and core_run is low in it and in the three before
+QUIET_CYCLES, STOPPED_CYCLES = 2, 4
+# The front end loads D up to three cycles after its last ITCM request, and
+# a wfi loaded then reaches W three cycles later
+FETCH_TO_W = 3 + 3
 RACE_PROBES_BEFORE, RACE_PROBES_AFTER = 4, 150  # write and read pairs before and after the kick
 RACE_LATE = 2000  # edges from the kick to the final write and reads
+RACE_PROBE_CYCLES = 20000
+RACE_PROBE_STALL = 500  # cycles without a commit at the end of a probe run that show its core stalled
 RACE_VALUE, RACE_FINAL = 0xC0DE0000, 0xF17A1000
 RACE_WORDS = (199, 200, 201)
 WFI = 0x10500073
@@ -3109,9 +3117,10 @@ WRITE_TEST_START = 19477
 
 
 class RaceCase:
-    def __init__(self, name, elf, seed, latency, words, schedule, fatal, upsets=(), silent=False):
+    def __init__(self, name, elf, seed, latency, words, schedule, fatal, probe, upsets=(), silent=False):
         self.name, self.elf, self.seed, self.latency, self.words = name, elf, seed, latency, words
         self.schedule, self.fatal, self.upsets = schedule, fatal, list(upsets)
+        self.probe = probe  # (edge, pc, instr) of every commit of the same run without the fatal error
         self.silent = silent  # an AXI write is never answered, so the window must stay closed
 
 
@@ -3159,60 +3168,130 @@ def level_at(changes, edge):
 
 
 def race_problems(folder, case):
-    """Every window access against the refusal rules, and every accepted one
-    against the stores and commits of the core"""
+    """Every window access against the drained rule of the load window, and
+    every accepted one against the stores and commits of the core"""
     events = folder_events(folder)
     problems = [line for line in text_of(folder, "harness.out").splitlines() if line.startswith("FAIL cycle")]
     tcm = read_tcm(folder)
     control = tcm_control(tcm)
     idle = [(cycle, level) for cycle, name, level in control if name == "stores_idle"]
+    run = [(cycle, level) for cycle, name, level in control if name == "core_run"]
     port = [(int(parts[0]), parts[2], parts[3], int(parts[4])) for parts in tcm if parts[1] == "d"]
     commits = [(cycle, item) for cycle, kind, item in events if kind == "commit"]
     rises = [cycle for cycle, kind, item in events if kind == "fatal" and item["level"] == "1"]
+    facts = {}
     if len(rises) != 1:
-        return problems + [f"fatal_o rose at {rises}, expected once"], ""
+        return problems + [f"fatal_o rose at {rises}, expected once"], "", facts
     fatal = rises[0]
 
     # TRANSFERS
     # The harness starts a listed transfer at its edge or at the completion of the one before
     done = [(cycle, item) for cycle, kind, item in events if kind == "apb"][:len(case.schedule)]
     if len(done) != len(case.schedule) or "status=dumped" not in events[-1][2]["text"]:
-        return problems + [f"{len(done)} APB transfers completed, {len(case.schedule)} listed"], f"fatal_o at {fatal}"
+        return problems + [f"{len(done)} APB transfers completed, {len(case.schedule)} listed"], \
+            f"fatal_o at {fatal}", facts
     transfers, previous = [], 0
     for (listed, write, address, data), (cycle, item) in zip(case.schedule, done):
         started = max(listed, previous)
         previous = cycle
         if int(item["addr"], 16) != address or (item["write"] == "1") != write:
             return problems + [f"APB completion at edge {cycle} is not the listed transfer to 0x{address:05x}"], \
-                f"fatal_o at {fatal}"
+                f"fatal_o at {fatal}", facts
         transfers.append((started, cycle, write, address, data, item))
     if case.fatal == "kick":
         kick = next(cycle for started, cycle, _, address, _, _ in transfers if address == WDT_KICK)
         if fatal != kick + 1:
             problems.append(f"fatal_o rose at edge {fatal}, the early kick completed at {kick}")
-    falls = [cycle for cycle, name, level in control if name == "core_run" and level == 0 and cycle > 8]
-    if falls != [fatal]:
-        problems.append(f"core_run fell at {falls}, expected at the fatal_o edge {fatal}")
-    fetches = [int(parts[0]) for parts in tcm if parts[1:4] == ["i", "core", "r"] and int(parts[0]) >= fatal]
-    if fetches:
-        problems.append(f"{len(fetches)} ITCM fetches with core_run low, the first at edge {fetches[0]}")
+
+    # CORE STOPPED
+    falls = [cycle for cycle, level in run if level == 0 and cycle > 8]
+    if falls != [fatal] or run[-1][1]:
+        problems.append(f"core_run fell at {falls} and ends at {run[-1][1]}, expected low from the fatal_o edge "
+                        f"{fatal} on")
+    fetches = [cycle for cycle, _ in tcm_fetches(tcm)]
+    late_fetches = [cycle for cycle in fetches if cycle >= fatal]
+    if late_fetches:
+        problems.append(f"{len(late_fetches)} ITCM fetches with core_run low, the first at edge {late_fetches[0]}")
+    woken = [cycle for cycle, item in commits if int(item["instr"], 16) == WFI and cycle >= fatal]
+    if woken:
+        problems.append(f"wfi committed at edge {woken[0]}, after the fatal error at {fatal}")
+
+    # CORE ACTIVITY
+    # core_quiet is not traced. It is low in a cycle in which W commits, traps
+    # or rolls back, and stores_idle is low while the core uses the DTCM, AXI
+    # or the device port.
+    retired = [(cycle, kind) for cycle, kind, _ in events if kind in ("commit", "trap", "rollback")]
+    moving = [cycle for cycle, owner, _, _ in port if owner == "core"] + \
+        [cycle for cycle, kind, _ in events if kind in ("axi", "ldev", "ldevrsp")]
+    busy = sorted({cycle for cycle, _ in retired} | set(moving))
+    settled = idle[-1][0] if idle and idle[-1][1] else None  # stores_idle high from here on
+
+    # A wfi is held in W only if it is the next instruction after the last
+    # commit, and the ports do not show when it got there. Where the run
+    # without the fatal error stalls after the same commit, the instruction
+    # it waits on is not known and is taken as a wfi.
+    held = False
+    if retired and retired[-1][1] == "commit":
+        count = len(commits)
+        differ = [cycle for (cycle, item), (_, pc, _) in zip(commits, case.probe) if item["pc"] != pc]
+        if differ or count > len(case.probe):
+            problems.append(f"the commits differ from the run without the fatal error from edge {differ[:1]}")
+            held = True
+        elif count == len(case.probe):
+            held = True
+            if case.probe[-1][0] > RACE_PROBE_CYCLES - RACE_PROBE_STALL:
+                problems.append(f"the run without the fatal error ends at commit {count}, before the next one")
+        else:
+            held = int(case.probe[count][2], 16) == WFI
+
+    # OPENING BOUND
+    # Drained at the latest once core_run has been low for four cycles, two
+    # cycles have passed without a commit, trap, rollback or port use, and
+    # stores_idle has been high for two. A wfi that may still be on its way to
+    # W leaves the cycles up to its latest arrival undecided.
+    opens = None
+    if settled is not None:
+        opens = max(fatal + STOPPED_CYCLES - 1, busy[-1] + QUIET_CYCLES, settled + QUIET_CYCLES - 1)
+    decided = opens
+    if opens is not None and held:
+        decided = max(opens, max(fetches) + FETCH_TO_W + QUIET_CYCLES - 1)
+    undecided = f", edges {opens} to {decided - 1} undecided because a wfi may still be on its way to W" \
+        if opens is not None and decided > opens else ""
 
     # REFUSALS
-    # The load window states its refusal on the first access cycle: the core
-    # released without a fatal error, stores_idle low, or an unaligned address
+    # Refused in the first access cycle when the core is released without a
+    # fatal error, not drained, or the address is unaligned
     window = [transfer for transfer in transfers if transfer[3] >= DTCM_WINDOW]
-    accepted = []
+    accepted, facts["window"] = [], []
     for started, cycle, write, address, data, item in window:
         first = started + 2
-        refused = first < fatal or not level_at(idle, first) or address & 3 != 0
+        reasons = []
+        if first < fatal:
+            reasons.append("before the fatal error")
+        stopped = range(first - STOPPED_CYCLES + 1, first + 1)
+        if first >= fatal and any(level_at(run, edge) for edge in stopped):
+            reasons.append(f"core_run high in edges {stopped[0]} to {first}")
+        low = [edge for edge in range(first - QUIET_CYCLES + 1, first + 1) if not level_at(idle, edge)]
+        if low:
+            reasons.append(f"stores_idle low at {low}")
+        active = [edge for edge in busy if first - QUIET_CYCLES < edge <= first]
+        if active:
+            reasons.append(f"commit, trap, rollback or port use at {active}")
+        if address & 3:
+            reasons.append("unaligned")
         seen = item["slverr"] == "1"
-        if seen != refused:
-            problems.append(f"window {'write' if write else 'read'} in its first access cycle at edge {first}, "
-                            f"completed at {cycle}: {'refused' if seen else 'accepted'}, expected "
-                            f"{'refused' if refused else 'accepted'} at 0x{address:05x} (fatal_o from {fatal}, "
-                            f"stores_idle {level_at(idle, first)})")
+        what = f"window {'write' if write else 'read'} of 0x{address:05x} in its first access cycle at edge {first}"
+        if seen and cycle != first:
+            problems.append(f"{what} refused at edge {cycle}, after its first access cycle")
+        if not seen and reasons:
+            problems.append(f"{what} accepted, expected refused: {', '.join(reasons)}")
+        elif seen and not reasons and decided is not None and first >= decided:
+            problems.append(f"{what} refused, expected accepted from edge {decided} (fatal_o from {fatal}, last "
+                            f"commit or port use at {busy[-1]}, stores_idle high from {settled}{undecided})")
+        facts["window"].append((first, cycle, address, not seen))
         if not seen:
             accepted.append((first, cycle, write, (address - DTCM_WINDOW) // 4, data, item))
+    facts.update(opens=decided, held=held)
 
     # ORDER
     # Once a window access is accepted the core has stopped for good, so no
@@ -3222,7 +3301,7 @@ def race_problems(folder, case):
         if opened_idle or accepted:
             problems.append(f"with an AXI write never answered, stores_idle rose at {opened_idle[:1]} and "
                             f"{len(accepted)} window accesses were accepted after the fatal error")
-        return problems, f"fatal_o at {fatal}, {len(window)} window accesses refused"
+        return problems, f"fatal_o at {fatal}, {len(window)} window accesses refused", facts
     if accepted:
         opened = accepted[0][0]
         late_commits = [cycle for cycle, _ in commits if cycle >= opened]
@@ -3241,7 +3320,7 @@ def race_problems(folder, case):
     else:
         problems.append("no window access accepted")
 
-    # WINDOW OPEN AFTER THE DRAIN
+    # STORES IDLE AFTER THE DRAIN
     activity = [cycle for cycle, _ in commits] + [cycle for cycle, owner, _, _ in port if owner == "core"] + \
         [cycle for cycle, kind, _ in events if kind == "axi"]
     drained = max([fatal] + [cycle for cycle in activity if cycle >= fatal])
@@ -3293,20 +3372,25 @@ def race_problems(folder, case):
         problems.append(f"final read of word {case.words[1]}: {final[-1:]}, expected 0x{RACE_FINAL:08x}")
     detail = f"fatal_o at {fatal}, {len(accepted)} of {len(window)} window accesses accepted"
     detail += f", the first at edge {accepted[0][0]}" if accepted else ""
-    return problems, f"{detail}, core drained at {drained}"
+    return problems, f"{detail}, open by {decided}{undecided}", facts
 
 
-def race_probe(args, elf, seed, latency, name):
-    # A run without the kick gives the store commits to the word and the edge of the wfi
-    folder = os.path.join(args.out, name)
-    run = run_harness(args.harness, folder, elf, f"+seed={seed}", f"+axi_latency={latency}", "+max_cycles=19500",
-                      f"+apb={write_schedule(folder + '.apb', WATCHDOG_SETUP)}")
-    return run.kind("commit")
+def race_probe(args, probes, elf, seed, latency):
+    # A run without the kick gives the commits that the fatal error cuts short
+    if (elf, seed, latency) not in probes:
+        folder = os.path.join(args.out, f"probe_{seed}_{latency.replace(':', '_')}")
+        run = run_harness(args.harness, folder, elf, f"+seed={seed}", f"+axi_latency={latency}",
+                          f"+max_cycles={RACE_PROBE_CYCLES}", f"+apb={write_schedule(folder + '.apb', WATCHDOG_SETUP)}")
+        probes[elf, seed, latency] = run.kind("commit")
+    return probes[elf, seed, latency]
 
 
 def race_cases(args):
     elfs = dict(item.split("=", 1) for item in args.elfs)
-    cases = []
+    probes, cases = {}, []
+
+    def program(elf, seed, latency):
+        return [(cycle, item["pc"], item["instr"]) for cycle, item in race_probe(args, probes, elf, seed, latency)]
 
     # STORE PATTERNS
     # The fatal error moves over the store commits to the word and the commits
@@ -3314,20 +3398,21 @@ def race_cases(args):
     for pattern, latency, span in (("full", "0:0", range(-12, 12)), ("part", "0:0", range(-32, 32, 4)),
                                    ("sparse", "0:0", range(-7, 7)), ("device", "30:40", range(-24, 24, 3))):
         seed = f"window-race-{pattern}"
-        commits = race_probe(args, elfs[pattern], seed, latency, f"probe_{pattern}")
+        commits = race_probe(args, probes, elfs[pattern], seed, latency)
         anchor = next(cycle for cycle, item in commits if cycle > 17500 and
                       int(item.get("addr", "0"), 16) == DTCM_BASE + 4 * RACE_WORDS[1])
         for offset in span:
             kick = anchor + offset - KICK_TO_FATAL
             cases.append(RaceCase(f"{pattern}_fatal_{offset:+d}".replace("+", "p").replace("-", "m"), elfs[pattern],
                                   seed, latency, RACE_WORDS,
-                                  race_schedule(RACE_WORDS, kick, kick - 40, 2 + (offset & 1)), "kick"))
+                                  race_schedule(RACE_WORDS, kick, kick - 40, 2 + (offset & 1)), "kick",
+                                  program(elfs[pattern], seed, latency)))
 
     # WFI IN W
     # The line wakes the wfi after the fatal error, or never
     for pattern in ("sleep", "still"):
         seed = f"window-race-{pattern}"
-        commits = race_probe(args, elfs[pattern], seed, "0:0", f"probe_{pattern}")
+        commits = race_probe(args, probes, elfs[pattern], seed, "0:0")
         wfi = [cycle for cycle, item in commits if int(item["instr"], 16) == WFI]
         sets = [cycle for cycle, item in commits if int(item.get("addr", "0"), 16) == IRQ_SET]
         if not sets:
@@ -3337,14 +3422,15 @@ def race_cases(args):
         for offset in offsets:
             kick = first + offset - KICK_TO_FATAL
             cases.append(RaceCase(f"{pattern}_fatal_{offset}", elfs[pattern], seed, "0:0", RACE_WORDS,
-                                  race_schedule(RACE_WORDS, kick, kick - 40, 2 + (offset & 1)), "kick"))
+                                  race_schedule(RACE_WORDS, kick, kick - 40, 2 + (offset & 1)), "kick",
+                                  program(elfs[pattern], seed, "0:0")))
         if pattern == "sleep" and not wfi:
             raise ValueError("the sleep program's wfi never commits without the fatal error")
 
     # UNCORRECTABLE ITCM WORD
     # The word is fetched again in the next pass of the loop, and the older
     # instructions still in the pipeline commit after the fatal error
-    commits = race_probe(args, elfs["full"], "window-race-full", "0:0", "probe_itcm")
+    commits = race_probe(args, probes, elfs["full"], "window-race-full", "0:0")
     loop = sorted({int(item["pc"], 16) for cycle, item in commits if 17500 < cycle < 17700})
     for index in range(0, len(loop), max(1, len(loop) // 6)):
         address = loop[index] & ~3
@@ -3353,18 +3439,19 @@ def race_cases(args):
         schedule = WATCHDOG_SETUP + race_train(RACE_WORDS, upset - 10, 0, RACE_PROBES_AFTER) + \
             race_late(RACE_WORDS, upset + RACE_LATE)
         cases.append(RaceCase(f"itcm_word_0x{address:08x}", elfs["full"], "window-race-full", "0:0", RACE_WORDS,
-                              schedule, "itcm", double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF),
-                                                       (3, 20))))
+                              schedule, "itcm", program(elfs["full"], "window-race-full", "0:0"),
+                              double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF), (3, 20))))
 
     # AXI WRITE NEVER ANSWERED
     # The buffer stops draining at the silent write and the core stalls on
     # the full buffer. Only rst_ni opens the window after a fatal error then.
-    commits = race_probe(args, elfs["silent"], "window-race-silent", "0:0", "probe_silent")
+    commits = race_probe(args, probes, elfs["silent"], "window-race-silent", "0:0")
     anchor = commits[-1][0]
     for offset in (10, 100, 400):
         kick = anchor + offset - KICK_TO_FATAL
         cases.append(RaceCase(f"silent_fatal_{offset}", elfs["silent"], "window-race-silent", "0:0", RACE_WORDS,
-                              race_schedule(RACE_WORDS, kick, kick - 40, 2), "kick", silent=True))
+                              race_schedule(RACE_WORDS, kick, kick - 40, 2), "kick",
+                              program(elfs["silent"], "window-race-silent", "0:0"), silent=True))
 
     # KNOWN CASE
     # The window write program, seed and kicks of the three failing runs of
@@ -3372,19 +3459,30 @@ def race_cases(args):
     for kick in WRITE_TEST_KICKS:
         schedule = race_schedule(WRITE_TEST_WORDS, kick, kick - 40, WRITE_TEST_START - kick)
         cases.append(RaceCase(f"window_write_word_193_kick_{kick}", args.window_write_elf, "window-write", "0:0",
-                              WRITE_TEST_WORDS, schedule, "kick"))
+                              WRITE_TEST_WORDS, schedule, "kick",
+                              program(args.window_write_elf, "window-write", "0:0")))
     return cases
 
 
 def race_case(args, case):
     run = race_run(args, case)
     if run.status not in (0, 1) or not os.path.isfile(os.path.join(run.folder, "tcm.log")):
-        return case, [f"harness exit {run.status}: {run.text[-1:]}"], ""
+        return case, [f"harness exit {run.status}: {run.text[-1:]}"], "", {}
     try:
-        problems, detail = race_problems(run.folder, case)
+        problems, detail, facts = race_problems(run.folder, case)
     except (OSError, ValueError, KeyError, IndexError) as error:
-        problems, detail = [f"check did not run: {error!r}"], ""
-    return case, problems, detail
+        problems, detail, facts = [f"check did not run: {error!r}"], "", {}
+    return case, problems, detail, facts
+
+
+def flip_window(lines, accesses, answer):
+    # Give the listed window accesses the other answer in a copy of events.log
+    edited = list(lines)
+    for _, cycle, address, _ in accesses:
+        index = next(index for index, line in enumerate(edited) if line.startswith(f"{cycle} apb ")
+                     and f" addr=0x{address:05x} " in line)
+        edited[index] = edited[index].replace(f" slverr={1 - answer}", f" slverr={answer}")
+    return edited
 
 
 def test_window_race(args):
@@ -3393,19 +3491,23 @@ def test_window_race(args):
     cases = race_cases(args)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda case: race_case(args, case), cases))
-    for case, problems, detail in results:
+    for case, problems, detail, _ in results:
         tally(case.name, problems, detail)
 
     # CONTROLS
-    # Copies of a passing run with the known failure planted: a store of the
-    # core that commits or drains to the word after the first accepted access
-    source = next((case for case, problems, detail in results if case.fatal == "kick" and not problems), None)
+    # Copies of a passing run with a known failure planted: a store that
+    # commits or drains after the first accepted access, and the first
+    # acceptance moved past the opening bound or before the drained cycle
+    source, facts = next(((case, facts) for case, problems, _, facts in results if not problems
+                          and case.fatal == "kick" and not case.silent and not facts["held"]), (None, None))
     if source is None:
-        tally("controls", ["no passing run to plant the failure into"])
+        tally("controls", ["no passing run without a wfi to plant the failures into"])
         return tally.finish()
     folder = os.path.join(args.out, source.name)
-    opened = next(cycle for cycle, kind, item in folder_events(folder) if kind == "apb"
-                  and int(item["addr"], 16) >= DTCM_WINDOW and item["slverr"] == "0")
+    aligned = [access for access in facts["window"] if access[2] & 3 == 0]
+    opened = next(first for first, _, _, accepted in aligned if accepted)
+    bound = next(first for first, _, _, _ in aligned if first >= facts["opens"])
+    refused = [access for access in aligned if access[0] < opened][-1]
 
     def late_drain(lines):
         lines = lines + [f"{opened + 8} d core w {source.words[1]}\n"]
@@ -3419,8 +3521,20 @@ def test_window_race(args):
         line = f"{opened + 1} commit" + store[-1].split(" commit", 1)[1]
         return lines[:at] + [line] + lines[at:], f"store commit at edge {opened + 1}"
 
-    control(args, tally, "late-drain", folder, late_drain, lambda copy: race_problems(copy, source)[0], "tcm.log")
-    control(args, tally, "late-commit", folder, late_commit, lambda copy: race_problems(copy, source)[0])
+    def late_open(lines):
+        late = [access for access in aligned if access[3] and access[0] <= bound]
+        return flip_window(lines, late, 1), f"accesses up to edge {bound} refused, opening bound {facts['opens']}"
+
+    def early_open(lines):
+        return flip_window(lines, [refused], 0), f"access at edge {refused[0]} accepted, first acceptance at {opened}"
+
+    def found(text):
+        return lambda copy: [problem for problem in race_problems(copy, source)[0] if text in problem]
+
+    control(args, tally, "late-drain", folder, late_drain, found("store drains to DTCM words"), "tcm.log")
+    control(args, tally, "late-commit", folder, late_commit, found("commits from the window access accepted"))
+    control(args, tally, "late-open", folder, late_open, found(f"at edge {bound} refused, expected accepted"))
+    control(args, tally, "early-open", folder, early_open, found(f"at edge {refused[0]} accepted, expected refused"))
     return tally.finish()
 
 

@@ -3323,12 +3323,12 @@ def race_problems(folder, case):
     # STORES IDLE AFTER THE DRAIN
     activity = [cycle for cycle, _ in commits] + [cycle for cycle, owner, _, _ in port if owner == "core"] + \
         [cycle for cycle, kind, _ in events if kind == "axi"]
-    drained = max([fatal] + [cycle for cycle in activity if cycle >= fatal])
+    last_activity = max([fatal] + [cycle for cycle in activity if cycle >= fatal])
     end = max(cycle for cycle, _, _ in events)
-    closed = [cycle for cycle in range(drained + RACE_IDLE_BOUND, end) if not level_at(idle, cycle)]
+    closed = [cycle for cycle in range(last_activity + RACE_IDLE_BOUND, end) if not level_at(idle, cycle)]
     if closed:
-        problems.append(f"stores_idle low at edge {closed[0]}, {closed[0] - drained} edges after the last commit, "
-                        f"drain or AXI handshake at {drained} (bound {RACE_IDLE_BOUND})")
+        problems.append(f"stores_idle low at edge {closed[0]}, {closed[0] - last_activity} edges after the last "
+                        f"commit, drain or AXI handshake at {last_activity} (bound {RACE_IDLE_BOUND})")
 
     # WORD CONTENTS
     # Every accepted window write is newer than every store of the core, so a

@@ -322,6 +322,7 @@ with ideal clocks.
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 57 first writes accepted and 123 refused until the core has drained, 72 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
 | APB window write after a fatal error with a `wfi` in W and a later interrupt with `mstatus.MIE` clear | fatal at edge 17013, write accepted at 17105, interrupt at 18439, read at 19507 returns the write, the `wfi` never commits | performed, never overwritten | `test-top-window-wfi` |
+| APB window accesses around a fatal error against the drained-core rule | 94 runs over six store patterns, double-bit ITCM words and the window write kicks: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain or AXI write after the first acceptance, and four planted copies reported | opens only once drained, never late | `test-top-window-race` |
 | gate-level run of the synthesized netlist (a036b0d, with the smoke program, before the gate-level program replaced it; the gate-level program has passed on the RTL only, `gls-rtl` at cycle 17,489) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known, and the AXI valids and `pready` are low, from the fourth reset cycle to the end; initialization seen at cycle 16,431, 46-word APB load, smoke program passed at cycle 17,156 with its expected device accesses and AXI memory, the same cycle as the RTL run (`gls-rtl`); 17,156 cycles in 1,731 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies without reset or with a fatal register without its reset (`gls-xcontrol`) all fail | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis | 14,144 of 14,447 protected bits survive, each as three flops; the other 303 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and six flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
@@ -359,15 +360,16 @@ with ideal clocks.
   laid out since, and `gs_safety` has no layout. Timing of the whole block is
   known only before placement, from `make synth` at a036b0d and from `make
   block-sta BLOCK_STAGE=synth` at 4281338.
-- `test-top-window-race` runs as a known issue. It was written against the
-  earlier window rule, under which the window opened after a fatal error as
-  soon as `stores_idle` was high, and on that RTL it found stores that the
-  pipeline committed after the error draining over accepted window writes.
-  The window now opens only once the core has drained, and on the current
-  RTL no commit, drain or AXI write follows an accepted access in any of its
-  96 runs, but its prediction of which accesses are refused still follows
-  the earlier rule, so 82 runs fail on accesses refused between
-  `stores_idle` rising and the core draining.
+- The load window's opening rule counts on the front end loading D at most
+  three cycles after its last ITCM request. Only the core checker's
+  assertions would show a longer front end, and `STOP_CYCLES` of the safety
+  manager must follow it. A scrub correction write-back after the core has
+  drained is safe only because a DTCM write to the same word drops it, which
+  no assertion covers. `test-top-window-wfi` runs at fixed cycles and does
+  not check that the `wfi` was in W at the fatal error, and
+  `test-top-window-race` never met a run in which a `wfi` reached W after
+  the last fetch, so its allowance for that case has not been exercised. It
+  races only the DTCM window, and sees releases only through `stores_idle`.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes. `make
   block-sta` shows a budget that does not compose once every unit is routed,
@@ -477,10 +479,10 @@ with ideal clocks.
 - The reference model prints its count of device accesses only for runs it
   follows to the end. A run that diverges still fails, but adds nothing to
   the duplicated-access figure of `campaign-rollback`.
-- `dv/scripts` still holds about 7,000 lines of Python, `top_tests.py`
-  about 3,070 of them. The checks of the drain, access and branch tests add
+- `dv/scripts` still holds about 7,100 lines of Python, `top_tests.py`
+  about 3,180 of them. The checks of the drain, access and branch tests add
   about 480 lines, the rollback window tests about 400, the load-use test
-  about 150 and the window race test about 350. `campaign.py` keeps a
+  about 150 and the window race test about 460. `campaign.py` keeps a
   harness wrapper and a command parser of its own beside the runner and
   command table of `top_tests.py`.
 - `make test` runs the top-level tests on one job server of `$(JOBS)` jobs,

@@ -23,14 +23,16 @@ module gs_tcm_monitor
     input logic      quiesce,
     input logic      ctrl_reset,
     input logic      core_run,
-    input logic      stores_idle
+    input logic      stores_idle,
+    input logic      release_valid,
+    input logic      close_req
 );
   import "DPI-C" function void gs_check_fail(input string message);
 
   int     trace_file;
   logic   tracing;
   longint cycle_q;  // edges since the start of the simulation
-  logic quiesce_q, ctrl_reset_q, core_run_q, stores_idle_q;
+  logic quiesce_q, ctrl_reset_q, core_run_q, stores_idle_q, release_valid_q, close_req_q;
   tcm_addr_t dtcm_scrub_read_q;  // word of the last DTCM scrub read
   logic      dtcm_scrub_stale_q;  // that word written since, by anything but a walk write-back
   logic      dtcm_drop_ok;
@@ -43,6 +45,8 @@ module gs_tcm_monitor
     ctrl_reset_q       = 1'b0;
     core_run_q         = 1'b0;
     stores_idle_q      = 1'b0;
+    release_valid_q    = 1'b0;
+    close_req_q        = 1'b0;
     tracing            = 1'b0;
     dtcm_scrub_read_q  = '0;
     dtcm_scrub_stale_q = 1'b0;
@@ -95,6 +99,10 @@ module gs_tcm_monitor
           $fwrite(trace_file, "%0d c core_run %0d -\n", cycle_q + 1, core_run);
         if (stores_idle != stores_idle_q)
           $fwrite(trace_file, "%0d c stores_idle %0d -\n", cycle_q + 1, stores_idle);
+        if (release_valid != release_valid_q)
+          $fwrite(trace_file, "%0d c release_valid %0d -\n", cycle_q + 1, release_valid);
+        if (close_req != close_req_q)
+          $fwrite(trace_file, "%0d c close_req %0d -\n", cycle_q + 1, close_req);
       end
 
       // PORT TRACE AFTER THE INITIALIZATION
@@ -127,6 +135,8 @@ module gs_tcm_monitor
     ctrl_reset_q <= rst_ni && ctrl_reset;
     core_run_q   <= rst_ni && core_run;
     stores_idle_q <= rst_ni && stores_idle;
+    release_valid_q <= rst_ni && release_valid;
+    close_req_q <= rst_ni && close_req;
   end
 endmodule
 
@@ -152,5 +162,7 @@ bind gs_subsystem gs_tcm_monitor u_tcm_monitor (
     .quiesce          (safety.quiesce),
     .ctrl_reset       (safety.ctrl_reset),
     .core_run         (safety.core_run),
-    .stores_idle      (safety.stores_idle)
+    .stores_idle      (safety.stores_idle),
+    .release_valid    (u_core.ckpt.release_valid),
+    .close_req        (u_core.ckpt.close_req)
 );

@@ -2738,6 +2738,11 @@ RACE_PROBE_CYCLES = 20000
 RACE_PROBE_STALL = 500  # cycles without a commit at the end of a probe run that show its core stalled
 RACE_VALUE, RACE_FINAL = 0xC0DE0000, 0xF17A1000
 RACE_WORDS = (199, 200, 201)
+RV_PREFIX = os.environ.get("RV_PREFIX", "riscv64-unknown-elf-")
+# Nap programs and where their sweep must find the wfi at the fatal error
+NAP_PATTERNS = (("nap", ("in W", "in flight")), ("nap_wake", ("in W", "in flight")),
+                ("nap_trap", ("flushed by the trap",)), ("nap_trap_late", ("in W", "in flight")))
+NAP_OFFSETS = range(5, 19)  # fatal_o edges from the first commit of the line request
 WFI = 0x10500073
 WRITE_TEST_WORDS = (192, 193, 194)
 WRITE_TEST_KICKS = (19471, 19473, 19475)  # the three failing runs of test-top-window-write
@@ -2745,34 +2750,43 @@ WRITE_TEST_START = 19477
 
 
 class RaceCase:
-    def __init__(self, name, elf, seed, latency, words, schedule, fatal, probe, upsets=(), silent=False):
+    def __init__(self, name, elf, seed, latency, words, schedule, fatal, probe, upsets=(), silent=False,
+                 side="d", initial=None, wfi=None):
         self.name, self.elf, self.seed, self.latency, self.words = name, elf, seed, latency, words
         self.schedule, self.fatal, self.upsets = schedule, fatal, list(upsets)
         self.probe = probe  # (edge, pc, instr) of every commit of the same run without the fatal error
         self.silent = silent  # an AXI write is never answered, so the window must stay closed
+        self.side = side  # TCM of the raced words, "d" or "i"
+        self.initial = initial or {}  # program word of each raced ITCM word
+        self.wfi = wfi  # (pc of the swept wfi, end of the loop) in the nap programs
 
 
-def race_train(words, edge, first, count):
+def race_train(words, edge, first, count, base=DTCM_WINDOW):
     # Window writes of the middle word from one edge on, back to back, each followed by a read of it
-    address = DTCM_WINDOW + 4 * words[1]
+    address = base + 4 * words[1]
     train = []
     for number in range(first, first + count):
         train += [(edge, True, address, RACE_VALUE | number), (edge, False, address, 0)]
     return train
 
 
-def race_late(words, edge):
+def race_late(words, edge, base=DTCM_WINDOW):
     # An unaligned write and read, which the open window must still refuse
-    address = DTCM_WINDOW + 4 * words[1]
+    address = base + 4 * words[1]
     return [(edge, True, address, RACE_FINAL), (edge, True, address + 2, ~RACE_FINAL & 0xFFFFFFFF),
-            (edge, False, address + 1, 0)] + [(edge, False, DTCM_WINDOW + 4 * word, 0) for word in words]
+            (edge, False, address + 1, 0)] + [(edge, False, base + 4 * word, 0) for word in words]
 
 
-def race_schedule(words, kick, start, gap):
+def race_schedule(words, kick, start, gap, base=DTCM_WINDOW):
     # Probes before the kick must be refused, the kick sets fatal_o, and the
     # probes after it run on until well after the stores have drained
-    return WATCHDOG_SETUP + race_train(words, start, 0, RACE_PROBES_BEFORE) + [(kick, True, WDT_KICK, WDT_KEY)] + \
-        race_train(words, kick + gap, RACE_PROBES_BEFORE, RACE_PROBES_AFTER) + race_late(words, kick + RACE_LATE)
+    return WATCHDOG_SETUP + race_train(words, start, 0, RACE_PROBES_BEFORE, base) + \
+        [(kick, True, WDT_KICK, WDT_KEY)] + race_train(words, kick + gap, RACE_PROBES_BEFORE, RACE_PROBES_AFTER, base) + \
+        race_late(words, kick + RACE_LATE, base)
+
+
+def window_word(address):
+    return ("i", (address - ITCM_WINDOW) // 4) if address < DTCM_WINDOW else ("d", (address - DTCM_WINDOW) // 4)
 
 
 def race_run(args, case):
@@ -2804,7 +2818,10 @@ def race_problems(folder, case):
     control = tcm_control(tcm)
     idle = [(cycle, level) for cycle, name, level in control if name == "stores_idle"]
     run = [(cycle, level) for cycle, name, level in control if name == "core_run"]
+    release = [(cycle, level) for cycle, name, level in control if name == "release_valid"]
+    close = [(cycle, level) for cycle, name, level in control if name == "close_req"]
     port = [(int(parts[0]), parts[2], parts[3], int(parts[4])) for parts in tcm if parts[1] == "d"]
+    ports = {"d": port, "i": [(int(parts[0]), parts[2], parts[3], int(parts[4])) for parts in tcm if parts[1] == "i"]}
     commits = [(cycle, item) for cycle, kind, item in events if kind == "commit"]
     rises = [cycle for cycle, kind, item in events if kind == "fatal" and item["level"] == "1"]
     facts = {}
@@ -2872,24 +2889,62 @@ def race_problems(folder, case):
         else:
             held = int(case.probe[count][2], 16) == WFI
 
+    # WFI ON ITS WAY TO W
+    # W raises close_req while a wfi waits there (microarchitecture,
+    # checkpoints), so its first rise after the last commit is the arrival.
+    # A wfi fetched before the fatal error reaches W unless a trap flushes it.
+    arrival = next((cycle for cycle, level in close if level and commits and cycle >= commits[-1][0]), None) \
+        if held else None
+    traps = [cycle for cycle, kind, _ in events if kind == "trap"]
+    if arrival is not None and fetches and arrival > max(fetches) + FETCH_TO_W:
+        problems.append(f"the wfi reached W at edge {arrival}, after the last ITCM request at {max(fetches)} + "
+                        f"{FETCH_TO_W}")
+    facts["wfi"] = None
+    if case.wfi is not None:
+        pc, end = case.wfi
+        word = (pc + 2 - ITCM_BASE) // 4  # the word that holds its second half
+        fetched = [cycle for cycle, number in tcm_fetches(tcm) if number == word and cycle < fatal]
+        woke = [cycle for cycle, item in commits if int(item["instr"], 16) == WFI]
+        if woke and woke[0] < fatal:
+            facts["wfi"] = "woken before the fatal error"
+        elif [cycle for cycle in traps if cycle < fatal]:
+            facts["wfi"] = "trapped before the fatal error"
+        elif not fetched:
+            facts["wfi"] = "not fetched"
+        elif arrival is None:
+            late_traps = [cycle for cycle in traps if cycle >= fatal]
+            facts["wfi"] = f"flushed by the trap at edge {late_traps[0]}" if late_traps else "lost"
+            if not late_traps:
+                problems.append(f"the wfi fetched at edge {fetched[-1]} never reached W, and no trap flushed it")
+        else:
+            facts["wfi"] = "in W" if arrival <= fatal else f"in flight, in W at +{arrival - fatal}"
+        behind = [cycle for cycle, item in commits if pc < int(item["pc"], 16) < end]
+        if not woke and not traps and behind:
+            problems.append(f"{len(behind)} commits behind the wfi, which never committed, the first at edge "
+                            f"{behind[0]}")
+
     # OPENING BOUND
     # Drained at the latest once core_run has been low for four cycles, two
     # cycles have passed without a commit, trap, rollback or port use, and
     # stores_idle has been high for two. A wfi that may still be on its way to
-    # W leaves the cycles up to its latest arrival undecided.
+    # W leaves the cycles up to its latest arrival undecided. Once close_req
+    # shows it in W, only its arrival edge is, because quiet_o leaves out M.
     opens = None
     if settled is not None:
         opens = max(fatal + STOPPED_CYCLES - 1, busy[-1] + QUIET_CYCLES, settled + QUIET_CYCLES - 1)
     decided = opens
-    if opens is not None and held:
+    if opens is not None and arrival is not None:
+        decided = max(opens, arrival + QUIET_CYCLES - 1)
+    elif opens is not None and held:
         decided = max(opens, max(fetches) + FETCH_TO_W + QUIET_CYCLES - 1)
     undecided = f", edges {opens} to {decided - 1} undecided because a wfi may still be on its way to W" \
-        if opens is not None and decided > opens else ""
+        if opens is not None and decided > opens and arrival is None else ""
+    undecided += f", the wfi in W from edge {arrival}" if arrival is not None else ""
 
     # REFUSALS
     # Refused in the first access cycle when the core is released without a
     # fatal error, not drained, or the address is unaligned
-    window = [transfer for transfer in transfers if transfer[3] >= DTCM_WINDOW]
+    window = [transfer for transfer in transfers if transfer[3] >= ITCM_WINDOW]
     accepted, facts["window"] = [], []
     for started, cycle, write, address, data, item in window:
         first = started + 2
@@ -2907,6 +2962,8 @@ def race_problems(folder, case):
             reasons.append(f"commit, trap, rollback or port use at {active}")
         if address & 3:
             reasons.append("unaligned")
+        if arrival is not None and first < arrival:
+            reasons.append(f"the wfi reached W only at edge {arrival}")
         seen = item["slverr"] == "1"
         what = f"window {'write' if write else 'read'} of 0x{address:05x} in its first access cycle at edge {first}"
         if seen and cycle != first:
@@ -2918,8 +2975,8 @@ def race_problems(folder, case):
                             f"commit or port use at {busy[-1]}, stores_idle high from {settled}{undecided})")
         facts["window"].append((first, cycle, address, not seen))
         if not seen:
-            accepted.append((first, cycle, write, (address - DTCM_WINDOW) // 4, data, item))
-    facts.update(opens=decided, held=held)
+            accepted.append((first, cycle, write, *window_word(address), data, item))
+    facts.update(opens=decided, held=held, arrival=arrival, fatal=fatal)
 
     # ORDER
     # Once a window access is accepted the core has stopped for good, so no
@@ -2937,6 +2994,8 @@ def race_problems(folder, case):
                        and cycle >= opened]
         late_axi = [cycle for cycle, kind, item in events if kind == "axi" and item["ch"] in ("aw", "w")
                     and cycle >= opened]
+        late_releases = [cycle for cycle, level in release if level and cycle >= opened]
+        late_releases = [opened] if level_at(release, opened) else late_releases
         where = f"the window access accepted in its first access cycle at edge {opened}"
         if late_commits:
             problems.append(f"{len(late_commits)} commits from {where}, the first at edge {late_commits[0]}")
@@ -2945,6 +3004,10 @@ def race_problems(folder, case):
                             f"the first at edge {late_drains[0][0]}")
         if late_axi:
             problems.append(f"AXI writes from {where}, the first at edge {late_axi[0]}")
+        if late_releases:
+            problems.append(f"releases from {where}, the first at edge {late_releases[0]}")
+        if not release:
+            problems.append("no release_valid in tcm.log, so releases cannot be ordered")
     else:
         problems.append("no window access accepted")
 
@@ -2962,8 +3025,22 @@ def race_problems(folder, case):
     # Every accepted window write is newer than every store of the core, so a
     # word written over the window holds the last such write. Otherwise the
     # k-th core drain to it is its k-th committed store.
+    # Every core drain has its committed store, so no store behind a held
+    # wfi or in an interval that was never released drains
     stores = {word: [int(item["data"], 16) for _, item in commits if "addr" in item
                      and int(item["addr"], 16) == DTCM_BASE + 4 * word] for word in case.words}
+    for word in case.words if case.side == "d" else ():
+        drains = [edge for edge, owner, kind, number in port if owner == "core" and kind == "w" and number == word]
+        committed = [cycle for cycle, item in commits if "addr" in item
+                     and int(item["addr"], 16) & ~3 == DTCM_BASE + 4 * word]
+        if len(drains) > len(committed):
+            problems.append(f"{len(drains)} core drains to word {word}, only {len(committed)} committed stores")
+        elif arrival is not None and len(drains) < len(committed):
+            problems.append(f"{len(drains)} core drains to word {word} of {len(committed)} committed stores, "
+                            f"though the wfi in W closed their interval")
+    accepted = [(first, cycle, write, word, data, item) for first, cycle, write, side, word, data, item in accepted
+                if side == case.side]
+    port = ports[case.side]
     grants = {(cycle - 1, word): data for _, cycle, write, word, data, _ in accepted if write}
     for _, cycle, write, word, _, item in accepted:
         if write:
@@ -2976,11 +3053,13 @@ def race_problems(folder, case):
         if not reads:
             problems.append(f"window read of word {word} completed at edge {cycle} without a port read")
             continue
-        value, drains, written = 0, 0, None
+        value, drains, written = case.initial.get(word, 0), 0, None
         for edge, owner, kind, number in port:
             if edge >= reads[-1] or number != word or kind != "w":
                 continue
-            if owner == "core":
+            if owner == "core" and case.side == "i":
+                problems.append(f"core write of ITCM word {word} at edge {edge}")
+            elif owner == "core":
                 value = stores[word][drains] if drains < len(stores[word]) else None
                 drains += 1
             elif (edge, word) in grants:
@@ -2999,8 +3078,24 @@ def race_problems(folder, case):
     if not final or int(final[-1]["data"], 16) != RACE_FINAL:
         problems.append(f"final read of word {case.words[1]}: {final[-1:]}, expected 0x{RACE_FINAL:08x}")
     detail = f"fatal_o at {fatal}, {len(accepted)} of {len(window)} window accesses accepted"
+    detail += f", wfi {facts['wfi']}" if facts["wfi"] else ""
     detail += f", the first at edge {accepted[0][0]}" if accepted else ""
     return problems, f"{detail}, open by {decided}{undecided}", facts
+
+
+def nap_ahead(commits, wfi):
+    # First commit of the instruction ahead of the wfi
+    ahead = max(int(item["pc"], 16) for _, item in commits if int(item["pc"], 16) < wfi)
+    return next(cycle for cycle, item in commits if int(item["pc"], 16) == ahead)
+
+
+def elf_words(elf, words):
+    # ITCM words as the program loads them, zero past its end
+    path = elf + ".text.bin"
+    subprocess.run([RV_PREFIX + "objcopy", "-O", "binary", "-j", ".text", elf, path], check=True)
+    with open(path, "rb") as file:
+        image = file.read().ljust(4 * (max(words) + 1), b"\0")
+    return {word: int.from_bytes(image[4 * word:4 * word + 4], "little") for word in words}
 
 
 def race_probe(args, probes, elf, seed, latency):
@@ -3019,6 +3114,9 @@ def race_cases(args):
 
     def program(elf, seed, latency):
         return [(cycle, item["pc"], item["instr"]) for cycle, item in race_probe(args, probes, elf, seed, latency)]
+
+    if args.cases == "nap":
+        return nap_cases(args, elfs, probes, program)
 
     # STORE PATTERNS
     # The fatal error moves over the store commits to the word and the commits
@@ -3070,6 +3168,8 @@ def race_cases(args):
                               schedule, "itcm", program(elfs["full"], "window-race-full", "0:0"),
                               double(upset, TCM_PATH.format("i", word >> 11, word & 0x7FF), (3, 20))))
 
+    cases += itcm_cases(args, elfs, probes, program, "full", "loop", range(-12, 12, 4))
+
     # AXI WRITE NEVER ANSWERED
     # The buffer stops draining at the silent write and the core stalls on
     # the full buffer. Only rst_ni opens the window after a fatal error then.
@@ -3090,6 +3190,49 @@ def race_cases(args):
                               WRITE_TEST_WORDS, schedule, "kick",
                               program(args.window_write_elf, "window-write", "0:0")))
     return cases
+
+
+def itcm_cases(args, elfs, probes, program, pattern, anchor_symbol, offsets):
+    # Writes to the words of the loop that the core may still fetch, from
+    # before the fatal error on. Once drained it fetches and commits nothing.
+    seed = f"window-race-{pattern}"
+    names = symbols(args.nm, elfs[pattern])
+    middle = (names[anchor_symbol] - ITCM_BASE) // 4
+    words = (middle - 1, middle, middle + 1)
+    initial = elf_words(elfs[pattern], words)
+    commits = race_probe(args, probes, elfs[pattern], seed, "0:0")
+    anchor = next(cycle for cycle, item in commits if cycle > 17500 and (int(item["pc"], 16) - ITCM_BASE) // 4
+                  == middle) if pattern == "full" else nap_ahead(commits, names["nap_wfi"])
+    cases = []
+    for offset in offsets:
+        kick = anchor + offset - KICK_TO_FATAL
+        cases.append(RaceCase(f"itcm_{pattern}_fatal_{offset:+d}".replace("+", "p").replace("-", "m"),
+                              elfs[pattern], seed, "0:0", words,
+                              race_schedule(words, kick, kick - 40, 2 + (offset & 1), ITCM_WINDOW), "kick",
+                              program(elfs[pattern], seed, "0:0"), side="i", initial=initial,
+                              wfi=(names["nap_wfi"], names["handler"]) if pattern == "nap" else None))
+    return cases
+
+
+def nap_cases(args, elfs, probes, program):
+    cases = []
+    # WFI ON ITS WAY TO W
+    # The fatal error moves cycle by cycle from before the fetch of the wfi to
+    # after its arrival in W, counted from the commit of the line request,
+    # because a trap of the nap_trap program takes the stores ahead of the wfi
+    for pattern, _ in NAP_PATTERNS:
+        seed = f"window-race-{pattern}"
+        names = symbols(args.nm, elfs[pattern])
+        wfi = (names["nap_wfi"], names["handler"])
+        commits = race_probe(args, probes, elfs[pattern], seed, "0:0")
+        request = next(cycle for cycle, item in commits if int(item.get("addr", "0"), 16) == IRQ_SET)
+        for offset in NAP_OFFSETS:
+            kick = request + offset - KICK_TO_FATAL
+            cases.append(RaceCase(f"{pattern}_fatal_{offset:+d}".replace("+", "p").replace("-", "m"), elfs[pattern],
+                                  seed, "0:0", RACE_WORDS, race_schedule(RACE_WORDS, kick, kick - 40, 2), "kick",
+                                  program(elfs[pattern], seed, "0:0"), wfi=wfi))
+
+    return cases + itcm_cases(args, elfs, probes, program, "nap", "nap_wfi", range(-9, 4, 3))
 
 
 def race_case(args, case):
@@ -3114,13 +3257,16 @@ def flip_window(lines, accesses, answer):
 
 
 def test_window_race(args):
-    tally = Tally("test-top-window-race")
+    tally = Tally(f"test-top-window-{args.cases}")
     fresh(args.out)
     cases = race_cases(args)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda case: race_case(args, case), cases))
     for case, problems, detail, _ in results:
         tally(case.name, problems, detail)
+    if args.cases == "nap":
+        nap_controls(args, tally, results)
+        return tally.finish()
 
     # CONTROLS
     # Copies of a passing run with a known failure planted: a store that
@@ -3163,7 +3309,110 @@ def test_window_race(args):
     control(args, tally, "late-commit", folder, late_commit, found("commits from the window access accepted"))
     control(args, tally, "late-open", folder, late_open, found(f"at edge {bound} refused, expected accepted"))
     control(args, tally, "early-open", folder, early_open, found(f"at edge {refused[0]} accepted, expected refused"))
+
+    def late_release(lines):
+        lines = lines + [f"{opened + 3} c release_valid 1 -\n", f"{opened + 4} c release_valid 0 -\n"]
+        return sorted(lines, key=lambda line: int(line.split()[0])), f"release at edge {opened + 3}"
+
+    control(args, tally, "late-release", folder, late_release, found("releases from the window access"), "tcm.log")
+    itcm_controls(args, tally, results)
     return tally.finish()
+
+
+def wfi_positions(results):
+    # Each nap program must have had its wfi in W at the fatal error in one
+    # run and still on its way there in another
+    problems, lines = [], []
+    for pattern, needed in NAP_PATTERNS:
+        runs = [(case.name.split("_fatal_")[1], facts.get("wfi")) for case, facts in results
+                if case.name.startswith(pattern + "_fatal_")]
+        lines.append(f"{pattern}: " + ", ".join(f"{offset} {where}" for offset, where in runs))
+        problems += [f"{pattern}: no run with the wfi {where} at the fatal error" for where in needed
+                     if not any(seen and where in seen for _, seen in runs)]
+    return problems, lines
+
+
+def nap_controls(args, tally, results):
+    # A nap run with the wfi in W: a drain without its store, the close_req
+    # rise moved past the fetch bound, moved after the first acceptance or
+    # removed, and a commit planted behind the wfi, each of which must be reported
+    naps = [(case, facts) for case, _, _, facts in results if case.wfi is not None and case.side == "d"]
+    problems, lines = wfi_positions(naps)
+    tally("wfi-positions", problems, "; ".join(lines))
+    missing, _ = wfi_positions([(case, dict(facts, wfi="in W")) for case, facts in naps])
+    caught(tally, "wfi-positions", missing, "every nap run marked in W")
+    source, facts = next(((case, facts) for case, problems, _, facts in results if not problems and
+                          case.wfi is not None and case.side == "d" and facts["arrival"] is not None
+                          and any(accepted for _, _, _, accepted in facts["window"])), (None, None))
+    if source is None:
+        tally("nap-controls", ["no passing nap run with the wfi in W to plant the failures into"])
+        return
+    folder = os.path.join(args.out, source.name)
+    arrival = facts["arrival"]
+    rise = f"{arrival} c close_req 1 -\n"
+    last_fetch = max(cycle for cycle, _ in tcm_fetches(read_tcm(folder)))
+    opened = next(first for first, _, _, accepted in facts["window"] if accepted)
+
+    def moved(edge):
+        def edit(lines):
+            lines = [line for line in lines if line != rise] + ([f"{edge} c close_req 1 -\n"] if edge else [])
+            return sorted(lines, key=lambda line: int(line.split()[0])), \
+                f"close_req rise moved from edge {arrival} to {edge}" if edge else f"close_req rise at {arrival} removed"
+        return edit
+
+    def behind(lines):
+        store = next(line for line in lines if " commit " in line and " addr=" in line)
+        pc = f"pc=0x{source.wfi[0] + 4:08x}"
+        line = f"{facts['fatal'] + 2} commit" + store.split(" commit", 1)[1].replace(store.split()[2], pc, 1)
+        at = next(index for index, text in enumerate(lines) if int(text.split()[0]) > facts["fatal"] + 2)
+        return lines[:at] + [line] + lines[at:], f"store commit behind the wfi at edge {facts['fatal'] + 2}"
+
+    def extra_drain(lines):
+        lines = lines + [f"{facts['fatal'] - 1} d core w {source.words[1]}\n"]
+        return sorted(lines, key=lambda line: int(line.split()[0])), f"drain without a store at {facts['fatal'] - 1}"
+
+    def found(text):
+        return lambda copy: [problem for problem in race_problems(copy, source)[0] if text in problem]
+
+    control(args, tally, "extra-drain", folder, extra_drain, found("core drains to word"), "tcm.log")
+    control(args, tally, "wfi-late", folder, moved(last_fetch + FETCH_TO_W + 1), found("after the last ITCM request"),
+            "tcm.log")
+    control(args, tally, "wfi-early-accept", folder, moved(opened + 1), found("the wfi reached W only at edge"),
+            "tcm.log")
+    control(args, tally, "wfi-lost", folder, moved(None), found("never reached W"), "tcm.log")
+    control(args, tally, "wfi-behind", folder, behind, found("commits behind the wfi"))
+
+
+def itcm_controls(args, tally, results):
+    # An ITCM fetch after the first accepted access, and a wrong value in the
+    # last accepted read of the middle word
+    source, facts = next(((case, facts) for case, problems, _, facts in results if not problems and case.side == "i"
+                          and any(accepted for _, _, _, accepted in facts["window"])), (None, None))
+    if source is None:
+        tally("itcm-controls", ["no passing ITCM run to plant the failures into"])
+        return
+    folder = os.path.join(args.out, source.name)
+    opened = next(first for first, _, _, accepted in facts["window"] if accepted)
+    middle = ITCM_WINDOW + 4 * source.words[1]
+    read = [cycle for _, cycle, address, accepted in facts["window"] if accepted and address == middle][-1]
+
+    def late_fetch(lines):
+        lines = lines + [f"{opened + 2} i core r {source.words[1]}\n"]
+        return sorted(lines, key=lambda line: int(line.split()[0])), f"fetch of word {source.words[1]} at {opened + 2}"
+
+    def wrong_read(lines):
+        index = [index for index, line in enumerate(lines) if line.startswith(f"{read} apb ")
+                 and f" addr=0x{middle:05x} " in line][-1]
+        data = lines[index].split(" data=")[1].split()[0]
+        edited = list(lines)
+        edited[index] = lines[index].replace(f" data={data}", f" data=0x{int(data, 16) ^ 1:08x}")
+        return edited, f"read of word {source.words[1]} completing at edge {read} returns {data} with bit 0 flipped"
+
+    def found(text):
+        return lambda copy: [problem for problem in race_problems(copy, source)[0] if text in problem]
+
+    control(args, tally, "itcm-fetch", folder, late_fetch, found("ITCM fetches with core_run low"), "tcm.log")
+    control(args, tally, "itcm-read", folder, wrong_read, found(f"window read of word {source.words[1]} completed"))
 
 
 def window_race_main(argv):
@@ -3172,6 +3421,9 @@ def window_race_main(argv):
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--window-write-elf", required=True, help="program of test-top-window-write")
+    parser.add_argument("--nm", default=RV_PREFIX + "nm")
+    parser.add_argument("--cases", choices=("race", "nap"), default="race",
+                        help="the store patterns, or the nap sweeps with the wfi on its way to W")
     parser.add_argument("elfs", nargs="+", help="<pattern>=<elf> for every store pattern")
     return test_window_race(parser.parse_args(argv))
 

@@ -34,9 +34,9 @@ _start:
     sw   s1, 0(t0)
 #endif
 
-#if defined(SLEEP)
-    # Line 5 wakes the wfi, and mstatus.MIE stays clear, so no trap is taken
-    # and the stores behind the wfi commit once it wakes.
+#if defined(SLEEP) || defined(NAP)
+    # Line 5 wakes the wfi, and mstatus.MIE stays clear unless TRAP is set, so
+    # without it no trap is taken and the stores behind the wfi commit once it wakes.
     li   t0, 1 << IRQ_LINE
     csrw CSR_MXIE, t0
     li   t0, MIE_MEIE
@@ -46,10 +46,15 @@ _start:
     li   s6, (WAKE_DELAY << 8) | IRQ_LINE
     li   s7, IRQ_LINE
 #endif
+#if defined(TRAP)
+    la   t0, handler
+    csrw mtvec, t0
+    csrsi mstatus, 8
+#endif
 
 # STORE PATTERN
-# One of FULL, PART, SPARSE, DEVICE or SLEEP is defined by the build, and
-# SILENT may be added
+# One of FULL, PART, SPARSE, DEVICE, SLEEP or NAP is defined by the build,
+# SILENT may be added to FULL and TRAP to NAP
 loop:
 #if defined(FULL)
     # Eighteen stores in a row, so the full buffer closes each interval
@@ -92,7 +97,30 @@ loop:
     # The line must be low before the next wfi, or that wfi wakes at once
     fence
     FILL 4
+#elif defined(NAP)
+    # The line is asked for ahead of the wfi, so that it can rise while the
+    # wfi is still on its way to W, and stores to the word lie on both sides
+    sw   s6, 0(s4)
+    STORE 0
+    FILL 8
+    STORE -4
+    STORE 0
+nap_wfi:
+    wfi
+    STORE 0
+    STORE 4
+    sw   s7, 0(s5)
+    fence
+    FILL 4
 #else
 #error "no store pattern selected"
 #endif
     j    loop
+
+# INTERRUPT HANDLER
+# Lowers the line and returns. A wfi that the trap flushed then waits for good.
+    .balign 4
+handler:
+    sw   s7, 0(s5)
+    fence
+    mret

@@ -262,39 +262,80 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        one write and reads of all three words, and an unaligned write and
        read. The window write program is
        also run with the three kicks of the known failing runs on word 193.
-       A run of each program without the kick gives the instruction that
-       would commit next
+       Six more runs of the full buffer take the fatal error every fourth
+       cycle around a commit from ITCM word 6 while the same train races
+       ITCM words 5 to 7 of the loop over the ITCM window. A run of each
+       program without the kick gives the instruction that would commit
+       next
      - ``core_quiet`` is not traced, so the drained rule of the load window
-       is checked from the ports. An access is refused in its first access
-       cycle unless ``core_run`` is low in it and the three cycles before,
-       ``stores_idle`` is high in it and the cycle before, and neither
-       cycle holds a commit, trap, rollback, core DTCM access, AXI handshake
-       or local device access. A release is seen only through
-       ``stores_idle``. Every aligned access is accepted from the latest of
-       the fatal error plus 3, the last such event plus 2 and the last rise
-       of ``stores_idle`` plus 1. When the next instruction is a ``wfi``, or
-       the run without the kick stalls there, the ports do not show when it
-       reaches W, so the cycles before the last ITCM request plus 7 may go
-       either way, and the message says so. No commit, store drain or AXI
-       write comes in or after the first accepted access, ``core_run``
+       is checked from the ports. An access to either window is refused in
+       its first access cycle unless ``core_run`` is low in it and the three
+       cycles before, ``stores_idle`` is high in it and the cycle before,
+       and neither cycle holds a commit, trap, rollback, core DTCM access,
+       AXI handshake or local device access. Every aligned access is
+       accepted from the latest of the fatal error plus 3, the last such
+       event plus 2 and the last rise of ``stores_idle`` plus 1. When the
+       next instruction is a ``wfi``, or the run without the kick stalls
+       there, the monitor's trace of ``ckpt.close_req``, which W raises
+       while a ``wfi`` waits there, gives its arrival in W. No access is
+       accepted before the arrival, and the bound becomes the arrival plus
+       1 if that is later. Without an arrival the cycles before the last
+       ITCM request plus 7 may go either way, and the message says so. The
+       monitor also traces ``ckpt.release_valid``, and no release, commit,
+       store drain or AXI write comes in or after the first accepted
+       access. No word gets more core drains than committed stores,
+       ``core_run``
        falls with ``fatal_o`` and stays low, no fetch follows, no ``wfi``
        commits after the fatal error, ``stores_idle`` is high from 12 cycles
        after the last commit, drain or AXI handshake, and every accepted read
        returns the last accepted window write, or else the store of its last
-       drain (the k-th drain being the k-th committed store to the word).
-       Behind the unanswered AXI write every access is refused and
-       ``stores_idle`` stays low. Four copies of a passing run without a
-       ``wfi`` must each be reported: a drain and a commit planted after the
-       first accepted access, the accepted accesses up to the opening bound
-       refused, and the last refused access before the first acceptance
-       accepted
+       drain (the k-th drain being the k-th committed store to the word),
+       or for an ITCM word the program word. Behind the unanswered AXI
+       write every access is refused and ``stores_idle`` stays low. Five
+       copies of a passing run without a ``wfi`` must each be reported: a
+       drain, a commit and a release planted after the first accepted
+       access, the accepted accesses up to the opening bound refused, and
+       the last refused access before the first acceptance accepted. So
+       must two copies of an ITCM run, with a fetch planted after the first
+       accepted access and with a flipped bit in an accepted read
+   * - ``test-top-window-nap``
+     - four builds of ``dv/tests/cases/window_race`` with ``NAP``, which
+       stores to DTCM words 199 and 200 ahead of a ``wfi`` and to words 200
+       and 201 behind it, and asks for line 5 fourteen instructions ahead of it. The line is
+       never raised, or raised 8 cycles after the AXI write of the request
+       with ``mstatus.MIE`` set (before the ``wfi`` reaches W), or 18
+       cycles after it with ``mstatus.MIE`` clear or set (after every
+       fatal error of the sweep). An early watchdog kick puts the fatal
+       error on each of the 14 edges from 5 to 18 cycles after the commit
+       of the request, from before the fetch of the ``wfi`` to three cycles
+       after its arrival in W. Five more runs race ITCM words 23 to 25, the
+       words around the ``wfi``, every third cycle
+     - every check of ``test-top-window-race``. Each run is listed with
+       the place of the ``wfi`` at the fatal error: not fetched, in flight
+       with its arrival in W 1 to 8 cycles later (1 is M, 2 is X, 3 is D,
+       more is the front end), in W, flushed by a trap after the fatal
+       error, or woken or trapped before it, and each build must reach its
+       own places (in flight and in W, or flushed by the trap). The
+       ``wfi`` must reach W by the last ITCM request plus 6, because the
+       front end loads D at most three cycles after that request. A
+       fetched ``wfi`` reaches W unless a trap flushes it, never commits,
+       and nothing behind it commits. Once it is in W every committed
+       store to the word drains. Copies of a run with the ``wfi`` in W
+       must each be reported: a drain without a store, the rise of
+       ``close_req`` moved past the fetch bound or after the first accepted
+       access or removed, a commit behind the ``wfi``, and a list of
+       places with every run marked in W. The test is a known issue,
+       because the runs with the fatal error one to three cycles after the
+       fetch of the ``wfi`` see it reach W 8 or 9 cycles after that fetch
    * - ``test-top-window-wfi``
      - a ``wfi`` in W with two stores to one DTCM word and a ``fence`` behind
        it when an early watchdog kick raises the fatal error, a window write
        of the word, then an interrupt with ``mstatus.MIE`` clear and a window
        read
      - the window write is accepted, the read returns it, and the run reaches
-       its cycle limit, so the ``wfi`` never commits and no assertion fires
+       its cycle limit, so the ``wfi`` never commits and no assertion fires.
+       ``ckpt.close_req`` is high at the fatal error, which shows the ``wfi``
+       waiting in W, and a copy of the trace without it must fail that check
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)
@@ -1087,8 +1128,11 @@ commit, AXI and time-tag traces, cycle for cycle.
      - Spike per segment and the reset rules of the interface specification
    * - TCM load window
      - ``test-top-apb-load``, ``test-top-window-write``,
-       ``test-top-window-wfi``
-     - probe answers, Spike on the loaded program, window write rules
+       ``test-top-window-wfi``, ``test-top-window-race``,
+       ``test-top-window-nap``
+     - probe answers, Spike on the loaded program, window write rules, the
+       drained rule against the traced commits, drains, releases and
+       ``wfi`` arrivals
 
 Requirement tests
 ~~~~~~~~~~~~~~~~~

@@ -20,6 +20,17 @@
     .endr
 .endm
 
+# A wfi with two stores behind it, and the line lowered once it wakes
+.macro WAIT
+    wfi
+    STORE 0
+    STORE 4
+    sw   s7, 0(s5)
+    # The line must be low before the next wfi, or that wfi wakes at once
+    fence
+    FILL 4
+.endm
+
     .section .text
     .globl _start
 _start:
@@ -90,13 +101,7 @@ loop:
 #elif defined(SLEEP)
     STORE 0
     sw   s6, 0(s4)
-    wfi
-    STORE 0
-    STORE 4
-    sw   s7, 0(s5)
-    # The line must be low before the next wfi, or that wfi wakes at once
-    fence
-    FILL 4
+    WAIT
 #elif defined(NAP)
     # The line is asked for ahead of the wfi, so that it can rise while the
     # wfi is still on its way to W, and stores to the word lie on both sides
@@ -106,12 +111,7 @@ loop:
     STORE -4
     STORE 0
 nap_wfi:
-    wfi
-    STORE 0
-    STORE 4
-    sw   s7, 0(s5)
-    fence
-    FILL 4
+    WAIT
 #else
 #error "no store pattern selected"
 #endif

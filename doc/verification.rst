@@ -299,13 +299,12 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        must two copies of an ITCM run, with a fetch planted after the first
        accepted access and with a flipped bit in an accepted read
    * - ``test-top-window-nap``
-     - four builds of ``dv/tests/cases/window_race`` with ``NAP``, which
+     - five builds of ``dv/tests/cases/window_race`` with ``NAP``, which
        stores to DTCM words 199 and 200 ahead of a ``wfi`` and to words 200
        and 201 behind it, and asks for line 5 fourteen instructions ahead of it. The line is
        never raised, or raised 8 cycles after the AXI write of the request
-       with ``mstatus.MIE`` set (before the ``wfi`` reaches W), or 18
-       cycles after it with ``mstatus.MIE`` clear or set (after every
-       fatal error of the sweep). An early watchdog kick puts the fatal
+       (before the ``wfi`` reaches W) or 18 cycles after it (after every
+       fatal error of the sweep), each with ``mstatus.MIE`` clear and set. An early watchdog kick puts the fatal
        error on each of the 14 edges from 5 to 18 cycles after the commit
        of the request, from before the fetch of the ``wfi`` to three cycles
        after its arrival in W. Five more runs race ITCM words 23 to 25, the
@@ -325,8 +324,9 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        ``close_req`` moved past the fetch bound or after the first accepted
        access or removed, a commit behind the ``wfi``, and a list of
        places with every run marked in W. The test is a known issue,
-       because the runs with the fatal error one to three cycles after the
-       fetch of the ``wfi`` see it reach W 8 or 9 cycles after that fetch
+       because in the runs with the fatal error one to three cycles after
+       the fetch of the ``wfi`` it reaches W 7 to 9 cycles after the last
+       ITCM request
    * - ``test-top-window-wfi``
      - a ``wfi`` in W with two stores to one DTCM word and a ``fence`` behind
        it when an early watchdog kick raises the fatal error, a window write

@@ -2,7 +2,7 @@
 WINDOW_RACE_BUILD    = $(BUILD)/harness/programs/window_race
 WINDOW_RACE_SOURCE   = dv/tests/cases/window_race/window_race.S
 WINDOW_RACE_PATTERNS = full part sparse device sleep still silent
-WINDOW_NAP_PATTERNS  = nap nap_wake nap_trap nap_trap_late
+WINDOW_NAP_PATTERNS  = nap nap_wake nap_wake_early nap_trap nap_trap_late
 WINDOW_RACE_ELFS     = $(foreach pattern,$(WINDOW_RACE_PATTERNS),$(WINDOW_RACE_BUILD)/$(pattern).elf)
 WINDOW_RACE_RUNS     = $(BUILD)/harness/runs/window_race
 WINDOW_NAP_ELFS      = $(foreach pattern,$(WINDOW_NAP_PATTERNS),$(WINDOW_RACE_BUILD)/$(pattern).elf)
@@ -21,6 +21,7 @@ WINDOW_RACE_DEFINES_still  = -DSLEEP -DWAKE_DELAY=0xFFFFFF
 WINDOW_RACE_DEFINES_silent = -DFULL -DSILENT
 WINDOW_RACE_DEFINES_nap      = -DNAP -DWAKE_DELAY=0xFFFFFF
 WINDOW_RACE_DEFINES_nap_wake = -DNAP -DWAKE_DELAY=18
+WINDOW_RACE_DEFINES_nap_wake_early = -DNAP -DWAKE_DELAY=8
 WINDOW_RACE_DEFINES_nap_trap = -DNAP -DWAKE_DELAY=8 -DTRAP
 WINDOW_RACE_DEFINES_nap_trap_late = -DNAP -DWAKE_DELAY=18 -DTRAP
 
@@ -37,7 +38,7 @@ test-top-window-race: $(HARNESS_BIN) $(WINDOW_RACE_ELFS) $(BUILD)/harness/progra
 	    $(foreach pattern,$(WINDOW_RACE_PATTERNS),$(pattern)=$(WINDOW_RACE_BUILD)/$(pattern).elf)
 TOP_TESTS += test-top-window-race
 
-# Known issue: the wfi reaches W nine cycles after the last ITCM request, three more than the front end bound
+# Known issue: the wfi reaches W up to nine cycles after the last ITCM request, where the front end bound gives six
 test-top-window-nap: $(HARNESS_BIN) $(WINDOW_NAP_ELFS) $(BUILD)/harness/programs/window_write.elf
 	python3 dv/scripts/top_tests.py window-race --cases nap --harness $(HARNESS_BIN) --out $(BUILD)/harness/runs/window_nap \
 	    --jobs $(JOBS) --window-write-elf $(BUILD)/harness/programs/window_write.elf \

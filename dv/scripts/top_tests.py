@@ -2741,7 +2741,8 @@ RACE_WORDS = (199, 200, 201)
 RV_PREFIX = os.environ.get("RV_PREFIX", "riscv64-unknown-elf-")
 # Nap programs and where their sweep must find the wfi at the fatal error
 NAP_PATTERNS = (("nap", ("in W", "in flight")), ("nap_wake", ("in W", "in flight")),
-                ("nap_trap", ("flushed by the trap",)), ("nap_trap_late", ("in W", "in flight")))
+                ("nap_wake_early", ("in W", "in flight")), ("nap_trap", ("flushed by the trap",)),
+                ("nap_trap_late", ("in W", "in flight")))
 NAP_OFFSETS = range(5, 19)  # fatal_o edges from the first commit of the line request
 WFI = 0x10500073
 WRITE_TEST_WORDS = (192, 193, 194)

@@ -296,8 +296,9 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        drain, a commit and a release planted after the first accepted
        access, the accepted accesses up to the opening bound refused, and
        the last refused access before the first acceptance accepted. So
-       must two copies of an ITCM run, with a fetch planted after the first
-       accepted access and with a flipped bit in an accepted read
+       must three copies of an ITCM run, with a fetch or a core write of the
+       word planted after the first accepted access and with a flipped bit
+       in an accepted read
    * - ``test-top-window-nap``
      - five builds of ``dv/tests/cases/window_race`` with ``NAP``, which
        stores to DTCM words 199 and 200 ahead of a ``wfi`` and to words 200
@@ -320,7 +321,7 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        fetched ``wfi`` reaches W unless a trap flushes it, never commits,
        and nothing behind it commits. Once it is in W every committed
        store to the word drains. Copies of a run with the ``wfi`` in W
-       must each be reported: a drain without a store, the rise of
+       must each be reported: a drain without a store, a lost drain, the rise of
        ``close_req`` moved past the fetch bound or after the first accepted
        access or removed, a commit behind the ``wfi``, and a list of
        places with every run marked in W. The test is a known issue,

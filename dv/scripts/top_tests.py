@@ -3334,9 +3334,10 @@ def wfi_positions(results):
 
 
 def nap_controls(args, tally, results):
-    # A nap run with the wfi in W: a drain without its store, the close_req
-    # rise moved past the fetch bound, moved after the first acceptance or
-    # removed, and a commit planted behind the wfi, each of which must be reported
+    # A nap run with the wfi in W: a drain without its store, a lost drain,
+    # the close_req rise moved past the fetch bound, moved after the first
+    # acceptance or removed, and a commit behind the wfi, each of which must
+    # be reported
     naps = [(case, facts) for case, _, _, facts in results if case.wfi is not None and case.side == "d"]
     problems, lines = wfi_positions(naps)
     tally("wfi-positions", problems, "; ".join(lines))
@@ -3372,10 +3373,15 @@ def nap_controls(args, tally, results):
         lines = lines + [f"{facts['fatal'] - 1} d core w {source.words[1]}\n"]
         return sorted(lines, key=lambda line: int(line.split()[0])), f"drain without a store at {facts['fatal'] - 1}"
 
+    def lost_drain(lines):
+        drain = [line for line in lines if line.split()[1:] == ["d", "core", "w", str(source.words[1])]][-1]
+        return [line for line in lines if line is not drain], f"last drain to word {source.words[1]} removed"
+
     def found(text):
         return lambda copy: [problem for problem in race_problems(copy, source)[0] if text in problem]
 
     control(args, tally, "extra-drain", folder, extra_drain, found("core drains to word"), "tcm.log")
+    control(args, tally, "lost-drain", folder, lost_drain, found("though the wfi in W closed"), "tcm.log")
     control(args, tally, "wfi-late", folder, moved(last_fetch + FETCH_TO_W + 1), found("after the last ITCM request"),
             "tcm.log")
     control(args, tally, "wfi-early-accept", folder, moved(opened + 1), found("the wfi reached W only at edge"),
@@ -3385,8 +3391,8 @@ def nap_controls(args, tally, results):
 
 
 def itcm_controls(args, tally, results):
-    # An ITCM fetch after the first accepted access, and a wrong value in the
-    # last accepted read of the middle word
+    # An ITCM fetch and a core ITCM write after the first accepted access,
+    # and a wrong value in the last accepted read of the middle word
     source, facts = next(((case, facts) for case, problems, _, facts in results if not problems and case.side == "i"
                           and any(accepted for _, _, _, accepted in facts["window"])), (None, None))
     if source is None:
@@ -3401,6 +3407,10 @@ def itcm_controls(args, tally, results):
         lines = lines + [f"{opened + 2} i core r {source.words[1]}\n"]
         return sorted(lines, key=lambda line: int(line.split()[0])), f"fetch of word {source.words[1]} at {opened + 2}"
 
+    def core_write(lines):
+        lines = lines + [f"{opened} i core w {source.words[1]}\n"]
+        return sorted(lines, key=lambda line: int(line.split()[0])), f"core write of word {source.words[1]} at {opened}"
+
     def wrong_read(lines):
         index = [index for index, line in enumerate(lines) if line.startswith(f"{read} apb ")
                  and f" addr=0x{middle:05x} " in line][-1]
@@ -3413,6 +3423,7 @@ def itcm_controls(args, tally, results):
         return lambda copy: [problem for problem in race_problems(copy, source)[0] if text in problem]
 
     control(args, tally, "itcm-fetch", folder, late_fetch, found("ITCM fetches with core_run low"), "tcm.log")
+    control(args, tally, "itcm-write", folder, core_write, found("core write of ITCM word"), "tcm.log")
     control(args, tally, "itcm-read", folder, wrong_read, found(f"window read of word {source.words[1]} completed"))
 
 

@@ -284,9 +284,8 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        monitor also traces ``ckpt.release_valid``, and no release, commit,
        store drain or AXI write comes in or after the first accepted
        access. No word gets more core drains than committed stores,
-       ``core_run``
-       falls with ``fatal_o`` and stays low, no fetch follows, no ``wfi``
-       commits after the fatal error, ``stores_idle`` is high from 12 cycles
+       ``core_run`` falls with ``fatal_o`` and stays low, no fetch follows,
+       no ``wfi`` commits after the fatal error, ``stores_idle`` is high from 12 cycles
        after the last commit, drain or AXI handshake, and every accepted read
        returns the last accepted window write, or else the store of its last
        drain (the k-th drain being the k-th committed store to the word),
@@ -302,11 +301,12 @@ no mismatch and the commits match Spike, unless the row says otherwise.
    * - ``test-top-window-nap``
      - five builds of ``dv/tests/cases/window_race`` with ``NAP``, which
        stores to DTCM words 199 and 200 ahead of a ``wfi`` and to words 200
-       and 201 behind it, and asks for line 5 fourteen instructions ahead of it. The line is
-       never raised, or raised 8 cycles after the AXI write of the request
-       (before the ``wfi`` reaches W) or 18 cycles after it (after every
-       fatal error of the sweep), each with ``mstatus.MIE`` clear and set. An early watchdog kick puts the fatal
-       error on each of the 14 edges from 5 to 18 cycles after the commit
+       and 201 behind it, and asks for line 5 fourteen instructions ahead of
+       it. The line is never raised, or raised 8 cycles after the AXI write
+       of the request (before the ``wfi`` reaches W) or 18 cycles after it
+       (after every fatal error of the sweep), each with ``mstatus.MIE``
+       clear and set. An early watchdog kick puts the fatal error on each
+       of the 14 edges from 5 to 18 cycles after the commit
        of the request, from before the fetch of the ``wfi`` to three cycles
        after its arrival in W. Five more runs race ITCM words 23 to 25, the
        words around the ``wfi``, every third cycle
@@ -321,9 +321,9 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        fetched ``wfi`` reaches W unless a trap flushes it, never commits,
        and nothing behind it commits. Once it is in W every committed
        store to the word drains. Copies of a run with the ``wfi`` in W
-       must each be reported: a drain without a store, a lost drain, the rise of
-       ``close_req`` moved past the fetch bound or after the first accepted
-       access or removed, a commit behind the ``wfi``, and a list of
+       must each be reported: a drain without a store, a lost drain, the
+       rise of ``close_req`` moved past the fetch bound or after the first
+       accepted access or removed, a commit behind the ``wfi``, and a list of
        places with every run marked in W. The test is a known issue,
        because in the runs with the fatal error one to three cycles after
        the fetch of the ``wfi`` it reaches W 7 to 9 cycles after the last

@@ -326,7 +326,8 @@ with ideal clocks.
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 57 first writes accepted and 123 refused until the core has drained, 72 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
 | APB window write after a fatal error with a `wfi` in W and a later interrupt with `mstatus.MIE` clear | fatal at edge 17013, write accepted at 17105, interrupt at 18439, read at 19507 returns the write, the `wfi` never commits | performed, never overwritten | `test-top-window-wfi` |
-| APB window accesses around a fatal error against the drained-core rule | 94 runs over six store patterns, double-bit ITCM words and the window write kicks: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain or AXI write after the first acceptance, and four planted copies reported | opens only once drained, never late | `test-top-window-race` |
+| APB window accesses around a fatal error against the drained-core rule | 100 runs over six store patterns, double-bit ITCM words, the window write kicks and six ITCM window races: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain, release or AXI write after the first acceptance, no ITCM fetch after the fatal error, and eight planted copies reported | opens only once drained, never late | `test-top-window-race` |
+| APB window accesses with a `wfi` on its way to W at the fatal error | 71 runs: the fatal error on each of 14 edges in five nap builds, plus 5 ITCM races, with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W and nothing behind it committed, but 10 runs saw it reach W 7 to 9 cycles after the last ITCM request | W within the last ITCM request + 6 | `test-top-window-nap` (known issue) |
 | gate-level run of the synthesized netlist (a036b0d, with the smoke program, before the gate-level program replaced it; the gate-level program has passed on the RTL only, `gls-rtl` at cycle 17,489) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known, and the AXI valids and `pready` are low, from the fourth reset cycle to the end; initialization seen at cycle 16,431, 46-word APB load, smoke program passed at cycle 17,156 with its expected device accesses and AXI memory, the same cycle as the RTL run (`gls-rtl`); 17,156 cycles in 1,731 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies without reset or with a fatal register without its reset (`gls-xcontrol`) all fail | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis | 14,144 of 14,447 protected bits survive, each as three flops; the other 303 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and six flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
@@ -364,16 +365,22 @@ with ideal clocks.
   laid out since, and `gs_safety` has no layout. Timing of the whole block is
   known only before placement, from `make synth` at a036b0d and from `make
   block-sta BLOCK_STAGE=synth` at 4281338.
-- The load window's opening rule counts on the front end loading D at most
-  three cycles after its last ITCM request. Only the core checker's
-  assertions would show a longer front end, and `STOP_CYCLES` of the safety
-  manager must follow it. A scrub correction write-back after the core has
-  drained is safe only because a DTCM write to the same word drops it, which
-  no assertion covers. `test-top-window-wfi` runs at fixed cycles and does
-  not check that the `wfi` was in W at the fatal error, and
-  `test-top-window-race` never met a run in which a `wfi` reached W after
-  the last fetch, so its allowance for that case has not been exercised. It
-  races only the DTCM window, and sees releases only through `stores_idle`.
+- `test-top-window-nap` fails in 10 of its runs and runs as a known issue.
+  The load window's opening rule counts on the front end loading D at most
+  three cycles after its last ITCM request, and `STOP_CYCLES` of the safety
+  manager follows that figure. The test shows a `wfi` reaching W seven to
+  nine cycles after the last ITCM request when the fatal error comes one to
+  three cycles after the fetch of its word, because the compressed
+  instructions fetched ahead still wait in the front end (seed
+  `window-race-nap`, fatal error at edges 16425 to 16427, `wfi` in W at
+  16433). The window opened only after the `wfi` reached W in every run,
+  because `core_quiet` stays low while D is loaded each cycle, but nothing
+  rules out a front-end bubble of two cycles with instructions still
+  queued, which would open the window while a store can still commit. A
+  scrub correction write-back after the core has drained is safe only
+  because a DTCM write to the same word drops it, which no assertion
+  covers. `test-top-window-wfi` runs at fixed cycles, but checks from
+  `ckpt.close_req` that the `wfi` waits in W at the fatal error.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes. `make
   block-sta` shows a budget that does not compose once every unit is routed,
@@ -483,10 +490,10 @@ with ideal clocks.
 - The reference model prints its count of device accesses only for runs it
   follows to the end. A run that diverges still fails, but adds nothing to
   the duplicated-access figure of `campaign-rollback`.
-- `dv/scripts` still holds about 7,100 lines of Python, `top_tests.py`
-  about 3,180 of them. The checks of the drain, access and branch tests add
+- `dv/scripts` still holds about 7,400 lines of Python, `top_tests.py`
+  about 3,480 of them. The checks of the drain, access and branch tests add
   about 480 lines, the rollback window tests about 400, the load-use test
-  about 150 and the window race test about 460. `campaign.py` keeps a
+  about 150 and the window race and nap tests about 760. `campaign.py` keeps a
   harness wrapper and a command parser of its own beside the runner and
   command table of `top_tests.py`.
 - `make test` runs the top-level tests on one job server of `$(JOBS)` jobs,

@@ -153,7 +153,7 @@ the ports, so every program except the time-tag programs is checked by Spike.
 
 ## Layout
 
-The block synthesizes to about 262,000 cells (`make synth` at a036b0d), and a
+The block synthesizes to about 267,000 cells (`make synth` at 427c1ca), and a
 layout of 60,000 cells on ASAP7 takes about 18 GB, so `make pnr` lays the
 block out one unit at a time from one configuration (`syn/config.mk`, the
 unit's module as `UNIT`, which `make synth` uses for the whole block) and one
@@ -329,9 +329,9 @@ with ideal clocks.
 | APB window accesses around a fatal error against the drained-core rule | 100 runs over six store patterns, double-bit ITCM words, the window write kicks and six ITCM window races: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain, release or AXI write after the first acceptance, no ITCM fetch after the fatal error, and eight planted copies reported | opens only once drained, never late | `test-top-window-race` |
 | APB window accesses with a `wfi` on its way to W at the fatal error | 71 runs: the fatal error on each of 14 edges in five nap builds, plus 5 ITCM races, with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W and nothing behind it committed, but 10 runs saw it reach W 7 to 9 cycles after the last ITCM request | W within the last ITCM request + 6 | `test-top-window-nap` (known issue) |
 | gate-level run of the synthesized netlist (a036b0d, with the smoke program, before the gate-level program replaced it; the gate-level program has passed on the RTL only, `gls-rtl` at cycle 17,489) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known, and the AXI valids and `pready` are low, from the fourth reset cycle to the end; initialization seen at cycle 16,431, 46-word APB load, smoke program passed at cycle 17,156 with its expected device accesses and AXI memory, the same cycle as the RTL run (`gls-rtl`); 17,156 cycles in 1,731 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies without reset or with a fatal register without its reset (`gls-xcontrol`) all fail | every control output known after reset, one top-level program | `gls` |
-| replicas after synthesis | 14,144 of 14,447 protected bits survive, each as three flops; the other 303 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and six flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
-| cells, flops, area | 261,990 cells, 46,499 flops, 91,404 um2 with the sixteen RAM macros | | `synth` |
-| worst setup slack at 425 MHz, slow corner | +125.7 ps, no failing endpoint, worst path from the checkpoint journal head to a bank register (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
+| replicas after synthesis (427c1ca) | 15,311 of 15,610 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
+| cells, flops, area (427c1ca) | 266,617 cells, 50,000 flops, 92,968 um2 with the sixteen RAM macros | | `synth` |
+| worst setup slack at 425 MHz, slow corner (427c1ca) | +280.3 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_pslverr`; worst hold slack at the fast corner +34.8 ps (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
 | coverage of the design files from the runs of `make test` (71e5d30) | 542 of 542 line points and 656 of 656 branch points after the line exclusions, 66 of the 69 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (71e5d30) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 377 s for the whole table on a loaded machine | every row killed or proved equivalent, at most two waived | `mutants` |

@@ -292,8 +292,7 @@ if {$stage ne "synth"} {
       puts [format "%-24s %-14s %8s %8s %8s %8s  %s" $name $unit_of($name) - - - - "synthesized, at the root"]
     }
   }
-  puts [format "balanced edge %.1f ps at WC and %.1f ps at BC, port clock of the maximum delays at %.1f ps" \
-            $edge(WC) $edge(BC) [expr {$stage eq "final" ? $::clock_insertion : 0}]]
+  puts [format "balanced edge %.1f ps at WC and %.1f ps at BC" $edge(WC) $edge(BC)]
   if {[info exists clock_loads_of(glue)]} {
     foreach corner {WC BC} {
       check_edge [lindex $clock_loads_of(glue) 0] $corner $edge($corner)
@@ -301,8 +300,8 @@ if {$stage ne "synth"} {
     puts "[llength $clock_loads_of(glue)] glue registers on the balanced edge"
   }
   foreach corner {WC BC} {
-    puts [format "top-level minimum delays count from %s at %.1f ps at %s" [get_full_name $::hold_reference] \
-              [clock_arrival $::hold_reference $corner] $corner]
+    puts [format "top-level port delays count from %s at %.1f ps at %s" [get_full_name $::port_reference] \
+              [clock_arrival $::port_reference $corner] $corner]
   }
 }
 

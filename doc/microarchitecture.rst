@@ -341,20 +341,32 @@ signals to the safety manager.
        has no closed interval left to commit (``idle_o``)
      - the controlled reset, which holds W with ``quiesce_i``
    * - ``quiet_o``
-     - ``stores_idle_o`` is high, ``fetch_enable_i`` is low, and either D, X
-       and W hold no instruction or W holds a ``wfi``
+     - ``stores_idle_o`` is high, ``fetch_enable_i`` is low, and either the
+       front end is empty (``fe_ctrl.empty``) and D, X and W hold no
+       instruction, or W holds a ``wfi``
      - the load window (``safety.core_quiet``)
 
-``quiet_o`` leaves out M and the front end, and it can be high in the cycle
-before the checkpoint unit closes the open interval without a commit. The
-safety manager therefore takes the core as drained only when ``quiet_o`` has
-been high for two cycles with fetch stopped for four (safety manager
-specification, TCM load window). With X and W empty in the cycle before, M is
-empty, and the front end loads D at most three cycles after its last ITCM
-request. A close without a commit depends only on state that no longer
-changes once nothing commits and nothing is released, so an interval that
-does not close in the first such cycle never closes. Its stores stay in the
-buffer unreleased until a reset or a rollback drops them.
+``fe_ctrl.empty`` is high when F2 holds no word, no ITCM read is in flight
+and the parcel queue is empty or halted (front end specification). It is
+formed from voted registers of the front end and adds no flops. With fetch
+stopped, nothing more reaches D once it is high, however long the queue took
+to drain. We do not rely on a bound on the front-end latency, because
+compressed instructions fetched ahead wait in the queue, and a stall of D
+holds them there for any number of cycles.
+
+``quiet_o`` leaves out M, and it can be high in the cycle before the
+checkpoint unit closes the open interval without a commit. The safety manager
+therefore takes the core as drained only when ``quiet_o`` has been high for
+two cycles (safety manager specification, TCM load window). With X and W
+empty in the cycle before, M is empty. A close without a commit depends only
+on state that no longer changes once nothing commits and nothing is
+released, so an interval that does not close in the first such cycle never
+closes. Its stores stay in the buffer unreleased until a reset or a rollback
+drops them.
+
+A parked ``wfi`` makes the core quiet whatever the front end holds, because
+nothing behind it commits while fetch is stopped. The instructions behind it
+stay in D, X and the queue until fetch resumes.
 
 TCM wrapper
 -----------

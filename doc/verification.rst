@@ -121,8 +121,8 @@ checker is compiled in, so its assertions and cover properties count.
        random stimulus and replica upsets
    * - ``test-frontend``
      - front end against a reference stream and predictor with an ITCM model,
-       branch target buffer replica upsets, and restart against the scrub
-       phase
+       branch target buffer replica upsets, fetch holds against
+       ``ctrl.empty``, and restart against the scrub phase
    * - ``test-lsu``
      - 14 directed sequences (store and load, device order, rollback with a
        device access, controlled reset, quiesce, DTCM correction, window
@@ -269,18 +269,18 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        next
      - ``core_quiet`` is not traced, so the drained rule of the load window
        is checked from the ports. An access to either window is refused in
-       its first access cycle unless ``core_run`` is low in it and the three
-       cycles before, ``stores_idle`` is high in it and the cycle before,
+       its first access cycle unless ``core_run`` is low in it,
+       ``stores_idle`` is high in it and the cycle before,
        and neither cycle holds a commit, trap, rollback, core DTCM access,
        AXI handshake or local device access. Every aligned access is
-       accepted from the latest of the fatal error plus 3, the last such
+       accepted from the latest of the fatal error, the last such
        event plus 2 and the last rise of ``stores_idle`` plus 1. When the
        next instruction is a ``wfi``, or the run without the kick stalls
        there, the monitor's trace of ``ckpt.close_req``, which W raises
        while a ``wfi`` waits there, gives its arrival in W. No access is
        accepted before the arrival, and the bound becomes the arrival plus
        1 if that is later. Without an arrival the cycles before the last
-       ITCM request plus 7 may go either way, and the message says so. The
+       ITCM request plus 12 may go either way, and the message says so. The
        monitor also traces ``ckpt.release_valid``, and no release, commit,
        store drain or AXI write comes in or after the first accepted
        access. No word gets more core drains than committed stores,
@@ -316,18 +316,16 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        more is the front end), in W, flushed by a trap after the fatal
        error, or woken or trapped before it, and each build must reach its
        own places (in flight and in W, or flushed by the trap). The
-       ``wfi`` must reach W by the last ITCM request plus 6, because the
-       front end loads D at most three cycles after that request. A
+       ``wfi`` must reach W by the last ITCM request plus 11, because with D
+       never held the front end is empty at most eight cycles after that
+       request (front end specification, stopped fetch). A
        fetched ``wfi`` reaches W unless a trap flushes it, never commits,
        and nothing behind it commits. Once it is in W every committed
        store to the word drains. Copies of a run with the ``wfi`` in W
        must each be reported: a drain without a store, a lost drain, the
        rise of ``close_req`` moved past the fetch bound or after the first
        accepted access or removed, a commit behind the ``wfi``, and a list of
-       places with every run marked in W. The test is a known issue,
-       because in the runs with the fatal error one to three cycles after
-       the fetch of the ``wfi`` it reaches W 7 to 9 cycles after the last
-       ITCM request
+       places with every run marked in W
    * - ``test-top-window-wfi``
      - a ``wfi`` in W with two stores to one DTCM word and a ``fence`` behind
        it when an early watchdog kick raises the fatal error, a window write
@@ -823,7 +821,7 @@ be reached by a test or carry a waiver.
        ``cover_window_write``, ``cover_queue_full``,
        ``cover_btb_lookup_pending_update``,
        ``cover_btb_lookup_pending_removal``,
-       ``cover_btb_update_behind_pending``
+       ``cover_btb_update_behind_pending``, ``cover_stranded_parcel``
      - ``test-frontend``, top-level programs
    * - ``gs_decode_checker``
      - ``cover_forward_x``, ``cover_load_use_stall``,

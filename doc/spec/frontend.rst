@@ -58,6 +58,43 @@ A misprediction resolved in X therefore costs four bubbles. A redirect drops
 everything in F1, F2, the queue and D in the cycle it is accepted. Bit 0 of
 ``ctrl.redirect_pc`` is ignored.
 
+Stopped fetch
+~~~~~~~~~~~~~
+
+While ``ctrl.fetch_enable`` is low, F1 sends no request, and the word in F2
+and the parcels in the queue still move to D as it takes them. The front end
+tells the core when nothing is left that can reach D.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - high when
+   * - ``ctrl.empty``
+     - output
+     - F2 holds no word, no ITCM read is in flight (also one that a redirect
+       dropped), and the queue is empty or halted after a trap instruction
+
+``ctrl.empty`` is formed from voted registers and adds no flops. It does not
+see a request in the current cycle, so the core reads it only while
+``ctrl.fetch_enable`` is low. Once it is high in such a cycle, nothing more
+is loaded into D until ``ctrl.fetch_enable`` rises again.
+
+The queue credit leaves at most eight parcels behind the last request, and F3
+moves one instruction a cycle. With ``ctrl.fetch_enable`` low and D never
+held since the last fetch request, ``ctrl.empty`` is therefore high at most
+eight cycles after that request. A stall of D can hold the queue for any
+number of cycles, so the core must not count cycles instead.
+
+When fetch is held with F2 empty and only the first parcel of a 32-bit
+instruction left in the queue, that parcel can never complete. The front end
+drops it and sets the fetch address back to the instruction, as an F3
+refetch does but without removing a BTB entry. This lets the queue empty, and
+no half of an instruction is kept across a window write to the ITCM. On
+release the instruction is fetched again from an address with bit 1 set, so
+it reaches D one cycle later than the hold row of the table states.
+
 Instruction packet
 ~~~~~~~~~~~~~~~~~~
 
@@ -339,6 +376,13 @@ binary takes ``+seed=NAME`` to run every scenario on other seeds.
      - a trained branch overwritten by a non-branch, and a trained compressed
        branch overwritten by a 32-bit instruction, each refetched by F3 at
        the stated cost
+   * - ``fetch-holds``
+     - ``ctrl.fetch_enable`` held for 10 to 20 cycles about once in 40
+       cycles. Once ``ctrl.empty`` is high with fetch held, it stays high
+       and nothing reaches D. It is high eight cycles after the last fetch
+       read when fetch and D were held since, and the stream stays intact.
+       At least one hold must reach that bound and one must drop the first
+       parcel of a 32-bit instruction
    * - ``removal-pair``
      - a trained jump one instruction after a loop head, replaced by a no-op
        and restored in turn, so that F3 drops its entry in the cycle X trains

@@ -376,17 +376,17 @@ sits in a controlled reset, because the core restarts when the sequence ends
 and the request could still be waiting for its grant then.
 
 The core is drained in a cycle when ``safety.core_quiet`` is high in that
-cycle and in the cycle before, and ``core_run`` is low in that cycle and in
-the three before it. The core raises ``core_quiet`` while its fetch is
-stopped, D, X and W hold no instruction or W holds a ``wfi``, no released
-store is left to drain and no closed interval is waiting to commit
-(microarchitecture, stopping the core). The two cycles of ``core_quiet`` cover the
+cycle and in the cycle before, and ``core_run`` is low in that cycle. The
+core raises ``core_quiet`` only while its fetch is stopped, and only when no
+released store is left to drain, no closed interval is waiting to commit, and
+either W holds a ``wfi`` or the front end can load nothing more into D and D,
+X and W hold no instruction (microarchitecture, stopping the core). The front
+end counts an ITCM read in flight, so ``core_quiet`` does not depend on how
+long the front end takes to drain. The two cycles of ``core_quiet`` cover the
 instruction in M and an interval that the checkpoint unit closes in the first
-cycle without commits. The four cycles of ``core_run`` cover the front end,
-which loads D up to three cycles after its last ITCM request. Once the core
-is drained with ``core_run`` low for good, nothing commits and no interval is
-released any more, so every accepted window write is newer than every store
-of the core.
+cycle without commits. Once the core is drained with ``core_run`` low for
+good, nothing commits and no interval is released any more, so every
+accepted window write is newer than every store of the core.
 
 Instructions that the core fetched before a fatal error still commit after
 it, and stores released before it still drain, so the window opens some

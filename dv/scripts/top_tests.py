@@ -2727,11 +2727,11 @@ KICK_TO_FATAL = 3
 RACE_JOURNAL_ENTRIES = 8
 RACE_IDLE_BOUND = RACE_JOURNAL_ENTRIES + 2 + 2
 # The core is drained in a cycle when core_quiet is high in it and in the
-# cycle before, and core_run is low in it and in the three before
-QUIET_CYCLES, STOPPED_CYCLES = 2, 4
-# The front end loads D up to three cycles after its last ITCM request, and
-# a wfi loaded then reaches W three cycles later
-FETCH_TO_W = 3 + 3
+# cycle before, and core_run is low in it
+QUIET_CYCLES, STOPPED_CYCLES = 2, 1
+# With D never held, the front end is empty at most eight cycles after its
+# last ITCM request, and a wfi loaded into D then reaches W three cycles later
+FETCH_TO_W = 8 + 3
 RACE_PROBES_BEFORE, RACE_PROBES_AFTER = 4, 150  # write and read pairs before and after the kick
 RACE_LATE = 2000  # edges from the kick to the final write and reads
 RACE_PROBE_CYCLES = 20000
@@ -2925,10 +2925,9 @@ def race_problems(folder, case):
                             f"{behind[0]}")
 
     # OPENING BOUND
-    # Drained at the latest once core_run has been low for four cycles, two
-    # cycles have passed without a commit, trap, rollback or port use, and
-    # stores_idle has been high for two. A wfi that may still be on its way to
-    # W leaves the cycles up to its latest arrival undecided. Once close_req
+    # Drained at the latest once core_run is low, two cycles have passed
+    # without a commit, trap, rollback or port use, and stores_idle has been
+    # high for two. A wfi that may still be on its way to W leaves the cycles up to its latest arrival undecided. Once close_req
     # shows it in W, only its arrival edge is, because quiet_o leaves out M.
     opens = None
     if settled is not None:

@@ -201,10 +201,11 @@ module gs_core (
 
   assign stores_idle_o          = lsu_stores_idle && checkpoint_idle;
 
-  // M and the front end are left out. The safety manager waits for two quiet
-  // cycles, which leave M empty, with fetch stopped for four.
+  // M is left out, and the safety manager waits for two quiet cycles, which
+  // leave it empty. Nothing behind a parked wfi commits, so the front end may
+  // still hold instructions then.
   assign quiet_o = !fetch_enable_i && stores_idle_o
-      && (wfi_parked || (!fetch.valid && !issue.valid && !wb.valid));
+      && (wfi_parked || (fe_ctrl.empty && !fetch.valid && !issue.valid && !wb.valid));
 
   // ---------------------------------------------------------------------------
   // DISAGREEMENT FLAGS

@@ -4,6 +4,10 @@ module gs_core_checker (
     input logic clk_i,
     input logic rst_ni,
     input logic fetch_enable_i,
+    input logic front_end_held,  // fetch enable as the front end sees it, inverted
+    input logic front_end_empty,
+    input logic fetch_valid,
+    input logic fetch_ready,
     input logic quiet_o,
     input logic wfi_parked,
     input logic commit,
@@ -13,27 +17,22 @@ module gs_core_checker (
     input logic stores_idle_o
 );
 
-  localparam int unsigned STOP_CYCLES = 4;
-
   // DRAINED STATE
   // The safety manager opens its load window once quiet_o has held for two
-  // cycles with fetch stopped for four. From then on, while fetch stays
-  // stopped, no store of the core may reach the DTCM.
-  int unsigned stopped;
+  // cycles. From then on, while fetch stays stopped, no store of the core may
+  // reach the DTCM.
   logic quiet_q;
   logic drained;
   logic drained_q;
   logic window_written_q;
 
-  assign drained = quiet_o && quiet_q && !fetch_enable_i && (stopped >= STOP_CYCLES - 1);
+  assign drained = quiet_o && quiet_q && !fetch_enable_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || fetch_enable_i) begin
-      stopped          <= 0;
       drained_q        <= 1'b0;
       window_written_q <= 1'b0;
     end else begin
-      stopped          <= (stopped < STOP_CYCLES) ? stopped + 1 : stopped;
       drained_q        <= drained_q || drained;
       window_written_q <= window_written_q || window_write;
     end
@@ -57,6 +56,9 @@ module gs_core_checker (
   stores_stay_idle_after_drain :
   assert property (drained_q && !fetch_enable_i |-> stores_idle_o);
 
+  stays_quiet_after_drain :
+  assert property (drained_q && !fetch_enable_i |-> quiet_o);
+
   no_store_write_after_window_write :
   assert property (window_written_q && !fetch_enable_i |-> !store_write);
 
@@ -70,6 +72,17 @@ module gs_core_checker (
   parked_wfi_never_commits :
   assert property (wfi_parked |-> !commit);
 
+  quiet_needs_empty_front_end :
+  assert property (quiet_o && !wfi_parked |-> front_end_empty);
+
+  // FRONT END EMPTY
+  // Once empty, the front end loads nothing more into D while fetch is held
+  empty_loads_nothing_into_d :
+  assert property (front_end_empty && (!fetch_valid || fetch_ready) |=> !fetch_valid);
+
+  empty_while_held :
+  assert property (front_end_empty && front_end_held |=> front_end_empty);
+
   cover_drained :
   cover property (drained);
   cover_parked_wfi_drained :
@@ -78,15 +91,19 @@ module gs_core_checker (
 endmodule
 
 bind gs_core gs_core_checker u_core_checker (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .fetch_enable_i(fetch_enable_i),
-    .quiet_o       (quiet_o),
-    .wfi_parked    (wfi_parked),
-    .commit        (ckpt.commit),
-    .release_valid (ckpt.release_valid),
-    .store_write   (u_lsu.u_dtcm.store_write_o),
-    .window_write  (u_lsu.u_dtcm.window_write_o),
-    .stores_idle_o (stores_idle_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .fetch_enable_i (fetch_enable_i),
+    .front_end_held (!fe_ctrl.fetch_enable),
+    .front_end_empty(fe_ctrl.empty),
+    .fetch_valid    (fetch.valid),
+    .fetch_ready    (fetch.ready),
+    .quiet_o        (quiet_o),
+    .wfi_parked     (wfi_parked),
+    .commit         (ckpt.commit),
+    .release_valid  (ckpt.release_valid),
+    .store_write    (u_lsu.u_dtcm.store_write_o),
+    .window_write   (u_lsu.u_dtcm.window_write_o),
+    .stores_idle_o  (stores_idle_o)
 );
 `endif

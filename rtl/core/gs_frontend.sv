@@ -185,6 +185,7 @@ module gs_frontend (
   exc_t                        f3_exc;
   logic                        halt_set;
   logic                        fe_flush;
+  logic                        stranded;
 
   // D
   logic                        d_valid_q;
@@ -252,7 +253,7 @@ module gs_frontend (
 
   always_comb begin
     if (ctrl.redirect_valid) pc_d = {ctrl.redirect_pc[31:1], 1'b0};
-    else if (fix) pc_d = cur_pc_q;
+    else if (fix || stranded) pc_d = cur_pc_q;
     else if (f1_fire && pred_taken) pc_d = ITCM_BASE | {16'b0, pred_target, 1'b0};
     else if (f1_fire) pc_d = seq_pc;
     else pc_d = pc_q;
@@ -527,7 +528,7 @@ module gs_frontend (
   ) u_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (fe_flush),
+      .flush_i     (fe_flush || stranded),
       .push_count_i(push_count),
       .push_data_i (push_data),
       .pop_count_i (pop_count),
@@ -573,6 +574,11 @@ module gs_frontend (
   // which comes from the predicted target and may never arrive.
   assign fix = !halted_q && (queue_count != '0) && ((misparse && !head[0].fatal)
       || (complete && !trap && mark_here && !class_ok));
+
+  // The first parcel of a 32-bit instruction cannot complete while fetch is
+  // held. It is dropped and the instruction fetched again on release, so that
+  // the front end empties and no half of it is kept across a window write.
+  assign stranded = !fetch_go && !f2_q.valid && !halted_q && (queue_count == COUNT_W'(1)) && is_wide;
 
   assign emit = complete && !fix && d_load;
   assign pop_count = emit ? (is_wide ? 2'd2 : 2'd1) : 2'd0;
@@ -641,6 +647,10 @@ module gs_frontend (
       .q_o   (halted_q),
       .err_o (f3_err[4])
   );
+
+  // Nothing in flight or queued can reach D. A halted queue never completes
+  // and the redirect that ends the halt flushes it.
+  assign ctrl.empty = !f2_q.valid && !f2_q.sent && (halted_q || (queue_count == '0));
 
   // ---------------------------------------------------------------------------
   // D: INSTRUCTION REGISTER

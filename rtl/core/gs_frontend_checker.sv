@@ -31,6 +31,11 @@ module gs_frontend_checker #(
     input logic               [1:0] pop_count,
     input logic                     halted,
     input gs_pkg::err_event_t       event_o,
+    input logic                     f1_fire,
+    input logic                     f2_valid,
+    input logic                     f2_sent,
+    input logic                     head_wide,
+    input logic                     empty,
 
     // BTB lookup and the write pending for its array
     input gs_pkg::tcm_addr_t                   btb_lookup_word,
@@ -129,6 +134,49 @@ module gs_frontend_checker #(
   assert property (halted |-> !fetch_port && (pop_count == '0));
 
   // ---------------------------------------------------------------------------
+  // EMPTY FRONT END
+  // ---------------------------------------------------------------------------
+  localparam int unsigned EMPTY_BOUND = 8;  // cycles from the last fetch request
+
+  logic        held;
+  int unsigned since_request;
+  logic        bound_applies;  // fetch and D held in every cycle since the request
+
+  assign held = !(fetch_enable && init_done);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_request <= 0;
+      bound_applies <= 1'b0;
+    end else if (f1_fire) begin
+      since_request <= 1;
+      bound_applies <= !(fetch_valid && !fetch_ready);
+    end else begin
+      since_request <= (since_request < EMPTY_BOUND) ? since_request + 1 : since_request;
+      bound_applies <= bound_applies && held && !(fetch_valid && !fetch_ready);
+    end
+  end
+
+  empty_has_nothing_left :
+  assert property (empty |-> !f2_valid && !f2_sent && (halted || (queue_count == '0)));
+
+  empty_moves_nothing :
+  assert property (empty |-> (push_count == '0) && (pop_count == '0));
+
+  empty_while_held :
+  assert property (empty && held |=> empty);
+
+  empty_loads_nothing_into_d :
+  assert property (empty && (!fetch_valid || fetch_ready) |=> !fetch_valid);
+
+  stranded_parcel_dropped :
+  assert property (held && !f2_valid && !halted && (queue_count == 4'd1) && head_wide
+      |=> queue_count == '0);
+
+  empty_within_bound :
+  assert property (bound_applies && (since_request >= EMPTY_BOUND) |-> empty);
+
+  // ---------------------------------------------------------------------------
   // INSTRUCTION IN D
   // ---------------------------------------------------------------------------
   redirect_empties_d :
@@ -209,6 +257,9 @@ module gs_frontend_checker #(
   cover_queue_full :
   cover property (queue_count == 4'(QUEUE_DEPTH));
 
+  cover_stranded_parcel :
+  cover property (held && !f2_valid && !halted && (queue_count == 4'd1) && head_wide);
+
   cover_btb_lookup_pending_update :
   cover property (btb_update_valid && (btb_update_word == btb_lookup_word));
 
@@ -252,6 +303,11 @@ bind gs_frontend gs_frontend_checker u_checker (
     .pop_count            (pop_count),
     .halted               (halted_q),
     .event_o              (event_o),
+    .f1_fire              (f1_fire),
+    .f2_valid             (f2_q.valid),
+    .f2_sent              (f2_q.sent),
+    .head_wide            (is_wide),
+    .empty                (ctrl.empty),
     .btb_lookup_word      (pc_q[TCM_ADDR_W+1:2]),
     .btb_lookup_entry     (u_btb.lookup_entry),
     .btb_update_valid     (btb_write_q.update_valid),

@@ -20,6 +20,9 @@ interface gs_fe_ctrl_if;
   // Fetch is held by a controlled reset or the boot strap
   logic                 fetch_enable;
 
+  // Nothing left in the front end that can still reach D
+  logic                 empty;
+
   modport pipe(output redirect_valid, redirect_pc, redirect_from_x, redirect_bp_meta);
   modport execute(
       output update_valid, update_pc, update_target, update_taken, update_kind,
@@ -29,6 +32,7 @@ interface gs_fe_ctrl_if;
   modport frontend(
       input redirect_valid, redirect_pc, redirect_from_x, redirect_bp_meta,
       input update_valid, update_pc, update_target, update_taken, update_kind,
-      input update_compressed, update_bp_meta, fetch_enable
+      input update_compressed, update_bp_meta, fetch_enable,
+      output empty
   );
 endinterface

@@ -20,8 +20,6 @@ module gs_safety
   localparam int unsigned CAUSE_W = 18;
   localparam int unsigned CAUSE_WATCHDOG = 16;
   localparam int unsigned CAUSE_DRAIN = 17;
-  localparam int unsigned STOP_W = 2;
-  localparam logic [STOP_W-1:0] STOP_CYCLES = 2'd3;  // stopped cycles before this one
 
   // APB STROBES
   logic [31:0] wdata;
@@ -62,10 +60,9 @@ module gs_safety
   logic [CAUSE_W-1:0] cause_q;
   logic released;
   logic core_run;
-  logic [STOP_W-1:0] stopped_q;
   logic quiet_q;
   logic core_drained;
-  logic [10:0] err;
+  logic [9:0] err;
 
   // INTAKE AND COUNTERS
   gs_safety_intake #(
@@ -219,21 +216,10 @@ module gs_safety
   assign fatal_o         = fatal_q;
 
   // CORE DRAINED
-  // The front end can still load D up to three cycles after its last ITCM
-  // request, and an interval can still close in the cycle after D, X and W
-  // empty out, so the core counts as drained only when its quiet signal held
-  // in this cycle and the one before, with fetch stopped for four cycles.
-  gs_tmr_reg #(
-      .WIDTH(STOP_W)
-  ) u_stopped_q (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (core_run || (stopped_q != STOP_CYCLES)),
-      .d_i   (core_run ? '0 : stopped_q + 1'b1),
-      .q_o   (stopped_q),
-      .err_o (err[9])
-  );
-
+  // The instruction in M and an interval that closes in the first cycle
+  // without commits are not in the quiet signal, so it must hold for two
+  // cycles. The front end is in it, ITCM reads in flight included, so no
+  // count of stopped cycles is needed.
   gs_tmr_reg #(
       .WIDTH(1)
   ) u_quiet_q (
@@ -242,10 +228,10 @@ module gs_safety
       .en_i  (1'b1),
       .d_i   (safety.core_quiet),
       .q_o   (quiet_q),
-      .err_o (err[10])
+      .err_o (err[9])
   );
 
-  assign core_drained = safety.core_quiet && quiet_q && !core_run && (stopped_q == STOP_CYCLES);
+  assign core_drained = safety.core_quiet && quiet_q && !core_run;
 
   // APB
   // The window also stays closed while a released core sits in a controlled

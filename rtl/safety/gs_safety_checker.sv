@@ -227,6 +227,13 @@ module gs_safety_checker
   drained_needs_quiet_core :
   assert property (core_drained |-> core_quiet && !core_run);
 
+  // The front end is part of core_quiet, so two quiet cycles are enough
+  drained_after_two_quiet_cycles :
+  assert property ($past(rst_ni) && $past(core_quiet) && core_quiet && !core_run |-> core_drained);
+
+  drained_needs_quiet_cycle_before :
+  assert property ($past(rst_ni) && core_drained |-> $past(core_quiet));
+
   // ---------------------------------------------------------------------------
   // ERROR INTAKE AND LOG
   // ---------------------------------------------------------------------------

@@ -99,6 +99,7 @@ module tb_frontend;
     bit    stale_code;     // a trained branch is overwritten
     bit    btb_upsets;     // single replica flips in BTB entries
     bit    removal_pair;   // F3 removal in the cycle X trains another entry
+    bit    fetch_holds;    // fetch held for 10 to 20 cycles now and then
   } scenario_t;
 
   scenario_t cfg;
@@ -348,6 +349,16 @@ module tb_frontend;
     x_redirected      = 1'b0;
     w_redirect        = 1'b0;
     w_pc              = '0;
+    if (cfg.fetch_holds && running && commits > 50) begin
+      if (hold_left > 0) begin
+        ctrl.fetch_enable = 1'b0;
+        hold_left--;
+      end else if (rand_range(0, 39) == 0) begin
+        ctrl.fetch_enable = 1'b0;
+        hold_left = rand_range(9, 19);
+        holds++;
+      end
+    end
 
     if (!running) begin
       scrub.req = 1'b0;
@@ -975,6 +986,67 @@ module tb_frontend;
   end
 
   // ---------------------------------------------------------------------------
+  // EMPTY FRONT END
+  // ---------------------------------------------------------------------------
+  // Once ctrl.empty is high with fetch held, nothing more is loaded into D.
+  // With fetch and D held since the last fetch read, it is high eight cycles
+  // after that read at the latest. The fetch outside the ITCM is not seen on
+  // the port, so the bound is not checked in that scenario.
+  localparam int EMPTY_BOUND = 8;
+
+  int hold_left;
+  int holds;
+  int bound_checks;
+  int stranded_drops;
+  int since_fetch;
+  bit bound_applies;
+  bit empty_load_check;
+  bit empty_stay_check;
+
+  always @(posedge clk) begin
+    if (!rst_n || !running || restart_sweep) begin
+      since_fetch      = 0;
+      bound_applies    = 1'b0;
+      empty_load_check = 1'b0;
+      empty_stay_check = 1'b0;
+    end else begin
+      bit held;
+      bit d_held;
+      held   = !(ctrl.fetch_enable && scrub.init_done);
+      d_held = fetch.valid && !fetch.ready;
+
+      if (empty_load_check && fetch.valid) begin
+        $display("ERROR: instruction at pc %h loaded into D after ctrl.empty at edge %0d",
+                 fetch.pkt.pc, edge_count);
+        errors++;
+      end
+      if (empty_stay_check && !ctrl.empty) begin
+        $display("ERROR: ctrl.empty fell with fetch held at edge %0d", edge_count);
+        errors++;
+      end
+      if (!cfg.outside_fetch && bound_applies && since_fetch >= EMPTY_BOUND) begin
+        if (since_fetch == EMPTY_BOUND) bound_checks++;
+        if (!ctrl.empty) begin
+          $display("ERROR: ctrl.empty low %0d cycles after the last fetch read at edge %0d",
+                   since_fetch, edge_count);
+          errors++;
+        end
+      end
+      if (u_dut.stranded) stranded_drops++;
+
+      empty_load_check = ctrl.empty && held && !d_held;
+      empty_stay_check = ctrl.empty && held;
+      if (itcm.req && !itcm.we && !scrub.gnt) begin
+        since_fetch   = 1;
+        bound_applies = !d_held;
+      end else begin
+        if (since_fetch > 0 && since_fetch <= EMPTY_BOUND) since_fetch++;
+        bound_applies = bound_applies && held && !d_held;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // RESTART AGAINST THE SCRUB PHASE
   // ---------------------------------------------------------------------------
   // The unit leaves reset or hold in cycle RESTART_CYCLE of a case, with the
@@ -1247,6 +1319,10 @@ module tb_frontend;
     pair_events = 0;
     pair_checks = 0;
     pair_check = 1'b0;
+    hold_left = 0;
+    holds = 0;
+    bound_checks = 0;
+    stranded_drops = 0;
     w_gap = 0;
     w_wait = 20;
     wb_writes = 0;
@@ -1338,6 +1414,14 @@ module tb_frontend;
       $display("ERROR: no removal met a training of another entry");
       errors++;
     end
+    if (settings.fetch_holds) begin
+      $display("fetch holds: %0d holds, %0d bound checks, %0d stranded parcels dropped", holds,
+               bound_checks, stranded_drops);
+    end
+    if (settings.fetch_holds && (bound_checks == 0 || stranded_drops == 0)) begin
+      $display("ERROR: no hold reached the empty bound or dropped a stranded parcel");
+      errors++;
+    end
     if (settings.scrub_traffic && scrub_grants == 0) begin
       $display("ERROR: the scrubber was never granted");
       errors++;
@@ -1407,6 +1491,7 @@ module tb_frontend;
     settings.stale_code    = 1'b0;
     settings.btb_upsets    = 1'b0;
     settings.removal_pair  = 1'b0;
+    settings.fetch_holds   = 1'b0;
     return settings;
   endfunction
 
@@ -1489,6 +1574,12 @@ module tb_frontend;
     settings.timing_check = 1'b0;
     settings.scrub_traffic = 1'b1;
     settings.ready_percent = 80;
+    run(settings, "random", 0);
+
+    // Fetch held with instructions still queued
+    settings = plain("fetch-holds");
+    settings.timing_check = 1'b0;
+    settings.fetch_holds = 1'b1;
     run(settings, "random", 0);
 
     // First fetch after reset or hold against a scrub slot in every phase

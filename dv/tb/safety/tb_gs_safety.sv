@@ -258,7 +258,6 @@ module tb_gs_safety;
   bit m_in_xfer;
   bit m_reset_seen;
   bit m_quiet_q;  // core_quiet in the cycle before
-  int m_fetch_stopped;  // cycles before this one with core_run low, up to 3
 
   // Statistics
   int apb_done;
@@ -290,7 +289,6 @@ module tb_gs_safety;
     m_limit = SM_DRAIN_LIMIT_RESET;
     m_in_xfer = 0;
     m_quiet_q = 0;
-    m_fetch_stopped = 0;
     tcm_mem[0].delete();
     tcm_mem[1].delete();
     tcm_poison[0].delete();
@@ -315,9 +313,9 @@ module tb_gs_safety;
     return safety.init_done && (m_run_seen || m_boot_run_q) && !m_fatal && (m_seq == SEQ_IDLE);
   endfunction
 
-  // Quiet in this cycle and the one before, with fetch stopped for four cycles
+  // Quiet in this cycle and the one before, with fetch stopped in this one
   function automatic bit m_drained();
-    return safety.core_quiet && m_quiet_q && !m_core_run() && (m_fetch_stopped == 3);
+    return safety.core_quiet && m_quiet_q && !m_core_run();
   endfunction
 
   function automatic bit is_window(input logic [19:0] addr);
@@ -449,9 +447,6 @@ module tb_gs_safety;
     bit report_fatal;
     logic [17:0] cause_now;
     word_t limit;
-    bit run_before;
-
-    run_before = m_core_run();
 
     // A DRAIN_LIMIT write is compared from the cycle after its access
     limit = m_limit;
@@ -633,7 +628,6 @@ module tb_gs_safety;
     m_cause |= cause_now;
 
     // Drain history
-    m_fetch_stopped = run_before ? 0 : (m_fetch_stopped < 3) ? m_fetch_stopped + 1 : 3;
     m_quiet_q = safety.core_quiet;
   endtask
 
@@ -702,7 +696,7 @@ module tb_gs_safety;
     if (flip_permille > 0 && rst_ni && m_reset_seen && $urandom_range(0, 999) < flip_permille) begin
       int unsigned pick;
       int unsigned index;
-      pick  = $urandom_range(0, 25);
+      pick  = $urandom_range(0, 24);
       index = $urandom_range(0, 1023);
       if (flag_flip_percent > 0 && $urandom_range(0, 99) < flag_flip_percent) begin
         case (index % 3)
@@ -737,8 +731,7 @@ module tb_gs_safety;
           20: dut.u_wdt.u_at_close_q.rep_b_q[0] ^= 1'b1;
           21: dut.u_reset.u_reached_q.rep_c_q[0] ^= 1'b1;
           22: dut.u_boot_run_q.rep_c_q[0] ^= 1'b1;
-          23: dut.u_stopped_q.rep_a_q[index%2] ^= 1'b1;
-          24: dut.u_quiet_q.rep_b_q[0] ^= 1'b1;
+          23: dut.u_quiet_q.rep_b_q[0] ^= 1'b1;
           default: dut.u_run_seen_q.rep_b_q[0] ^= 1'b1;
         endcase
         flip_now = 1;
@@ -1350,7 +1343,7 @@ module tb_gs_safety;
   // Window writes back to back from the fatal error on, first with the core
   // quiet at once, then quiet only one cycle in three, then never and again
   // for good. The model refuses every access until the core has been quiet
-  // for two cycles with core_run low for four.
+  // for two cycles.
   task automatic test_window_drain();
     int refused;
     int accepted;

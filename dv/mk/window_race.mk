@@ -38,10 +38,8 @@ test-top-window-race: $(HARNESS_BIN) $(WINDOW_RACE_ELFS) $(BUILD)/harness/progra
 	    $(foreach pattern,$(WINDOW_RACE_PATTERNS),$(pattern)=$(WINDOW_RACE_BUILD)/$(pattern).elf)
 TOP_TESTS += test-top-window-race
 
-# Known issue: the wfi reaches W up to nine cycles after the last ITCM request, where the front end bound gives six
 test-top-window-nap: $(HARNESS_BIN) $(WINDOW_NAP_ELFS) $(BUILD)/harness/programs/window_write.elf
 	python3 dv/scripts/top_tests.py window-race --cases nap --harness $(HARNESS_BIN) --out $(BUILD)/harness/runs/window_nap \
 	    --jobs $(JOBS) --window-write-elf $(BUILD)/harness/programs/window_write.elf \
 	    $(foreach pattern,$(WINDOW_NAP_PATTERNS),$(pattern)=$(WINDOW_RACE_BUILD)/$(pattern).elf)
 TOP_TESTS += test-top-window-nap
-KNOWN_ISSUE_TESTS += test-top-window-nap

@@ -12,8 +12,8 @@ for each of them, and the row names the rule that decides the outcome. Row 28
 was found later, in the RTL, and rows 29 to 32 in the built design. Rows 33
 to 38 come from the review of the timing redesign, after synthesis and layout
 of the units showed two paths that no split of the cycle between units closes.
-Row 39 comes from the layout of the front end, and row 40 was found in the
-built design by a top-level test.
+Row 39 comes from the layout of the front end, and rows 40 and 41 were found
+in the built design by top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -332,8 +332,20 @@ built design by a top-level test.
        3 of 182 runs). A ``wfi`` in W woken with ``mstatus.MIE`` clear lets
        the instructions behind it do the same
      - high
-     - the core reports ``core_quiet``, the window opens only after two quiet
-       cycles with ``core_run`` low for four, and W holds a ``wfi`` while
-       fetch is stopped
+     - the core reports ``core_quiet``, which requires the front end to be
+       empty (``fe_ctrl.empty``) unless W holds a ``wfi``, the window opens
+       after two quiet cycles with ``core_run`` low, and W holds a ``wfi``
+       while fetch is stopped
      - ``test-safety`` (``window_drain``), ``test-top-window-write``,
-       ``test-top-window-wfi``, ``test-top-window-race``
+       ``test-top-window-wfi``, ``test-top-window-race``,
+       ``test-top-window-nap``, ``test-frontend`` (``fetch-holds``)
+   * - 41
+     - compressed instructions queued ahead reach D up to eight cycles after
+       the last ITCM request, and a stall of D holds them longer, so a fixed
+       count of stopped cycles can open the window while a store can still
+       commit
+     - high
+     - an empty signal of the front end in ``core_quiet``, the lone first
+       parcel of a 32-bit instruction dropped while fetch is held, and no
+       stop count
+     - ``test-top-window-nap``, ``test-frontend`` (``fetch-holds``)

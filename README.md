@@ -327,7 +327,7 @@ with ideal clocks.
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 57 first writes accepted and 123 refused until the core has drained, 72 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
 | APB window write after a fatal error with a `wfi` in W and a later interrupt with `mstatus.MIE` clear | fatal at edge 17013, write accepted at 17105, interrupt at 18439, read at 19507 returns the write, the `wfi` never commits | performed, never overwritten | `test-top-window-wfi` |
 | APB window accesses around a fatal error against the drained-core rule | 100 runs over six store patterns, double-bit ITCM words, the window write kicks and six ITCM window races: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain, release or AXI write after the first acceptance, no ITCM fetch after the fatal error, and eight planted copies reported | opens only once drained, never late | `test-top-window-race` |
-| APB window accesses with a `wfi` on its way to W at the fatal error | 71 runs: the fatal error on each of 14 edges in five nap builds, plus 5 ITCM races, with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W and nothing behind it committed, but 10 runs saw it reach W 7 to 9 cycles after the last ITCM request | W within the last ITCM request + 6 | `test-top-window-nap` (known issue) |
+| APB window accesses with a `wfi` on its way to W at the fatal error | 71 runs: the fatal error on each of 14 edges in five nap builds, plus 5 ITCM races, with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W and nothing behind it committed; the `wfi` reached W 7 to 8 cycles after the last ITCM request | W within the front end's empty bound (8 cycles) + 3 | `test-top-window-nap` |
 | gate-level run of the synthesized netlist (a036b0d, with the smoke program, before the gate-level program replaced it; the gate-level program has passed on the RTL only, `gls-rtl` at cycle 17,489) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known, and the AXI valids and `pready` are low, from the fourth reset cycle to the end; initialization seen at cycle 16,431, 46-word APB load, smoke program passed at cycle 17,156 with its expected device accesses and AXI memory, the same cycle as the RTL run (`gls-rtl`); 17,156 cycles in 1,731 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies without reset or with a fatal register without its reset (`gls-xcontrol`) all fail | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis (427c1ca) | 15,311 of 15,610 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area (427c1ca) | 266,617 cells, 50,000 flops, 92,968 um2 with the sixteen RAM macros | | `synth` |
@@ -365,22 +365,17 @@ with ideal clocks.
   laid out since, and `gs_safety` has no layout. Timing of the whole block is
   known only before placement, from `make synth` at a036b0d and from `make
   block-sta BLOCK_STAGE=synth` at 4281338.
-- `test-top-window-nap` fails in 10 of its runs and runs as a known issue.
-  The load window's opening rule counts on the front end loading D at most
-  three cycles after its last ITCM request, and `STOP_CYCLES` of the safety
-  manager follows that figure. The test shows a `wfi` reaching W seven to
-  nine cycles after the last ITCM request when the fatal error comes one to
-  three cycles after the fetch of its word, because the compressed
-  instructions fetched ahead still wait in the front end (seed
-  `window-race-nap`, fatal error at edges 16425 to 16427, `wfi` in W at
-  16433). The window opened only after the `wfi` reached W in every run,
-  because `core_quiet` stays low while D is loaded each cycle, but nothing
-  rules out a front-end bubble of two cycles with instructions still
-  queued, which would open the window while a store can still commit. A
-  scrub correction write-back after the core has drained is safe only
-  because a DTCM write to the same word drops it, which no assertion
-  covers. `test-top-window-wfi` runs at fixed cycles, but checks from
-  `ckpt.close_req` that the `wfi` waits in W at the fatal error.
+- A scrub correction write-back after the core has drained is safe only
+  because a DTCM write to the same word drops it, which no assertion covers.
+  `test-top-window-race` races the DTCM window and six ITCM words, and sees
+  releases only through the traced release port. A `wfi` parked in W makes
+  the core quiet with instructions still in the front end, D and X, and if
+  the boot strap releases the core after an ITCM window write, they run as
+  fetched before it. The front end's empty signal has no formal proof, and
+  the path from it through `core_quiet` into the safety manager has not been
+  timed. After a hold of fetch in mid-program, a lone first parcel of a
+  32-bit instruction is dropped and fetched again, one cycle later, which
+  no top-level test exercises.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes. `make
   block-sta` shows a budget that does not compose once every unit is routed,

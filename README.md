@@ -111,8 +111,8 @@ other job, `.ci/run` at f4e35ee passed in 11 minutes, inside the 30-minute
 aim. Since then the window race and window `wfi` tests, the journal upset
 proofs (about four minutes of `formal` on two jobs) and a slower ITCM proof
 were added, and neither time has been measured again on an otherwise idle
-machine. At 71e5d30 `.ci/run` passed in 24 minutes on eight cores that it
-shared with three unit layouts and a synthesis.
+machine. At 1f475a3 `.ci/run` passed in 19.5 minutes on eight cores that it
+shared with three unit layouts.
 
 `make test` runs
 the unit and top-level tests in coverage-instrumented builds on one job
@@ -333,8 +333,8 @@ with ideal clocks.
 | cells, flops, area (427c1ca) | 266,617 cells, 50,000 flops, 92,968 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner (427c1ca) | +280.3 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_pslverr`; worst hold slack at the fast corner +34.8 ps (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
-| coverage of the design files from the runs of `make test` (71e5d30) | 542 of 542 line points and 656 of 656 branch points after the line exclusions, 66 of the 69 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
-| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (71e5d30) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 377 s for the whole table on a loaded machine | every row killed or proved equivalent, at most two waived | `mutants` |
+| coverage of the design files from the runs of `make test` (1f475a3) | 547 of 547 line points and 664 of 664 branch points after the line exclusions, 67 of the 70 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
+| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (1f475a3) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 265 s for the whole table on a loaded machine | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 | TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed; k-induction at depth 20, three must-fail tasks fail | | `test-formal-tcm` |
 | store buffer and AXI path proofs | bounded: store buffer at 4 entries to depth 7 and at 2 entries to depth 10 (release after commit, program order, rollback keeps exactly the released stores, nothing lost or duplicated), load-store bus with a 4-entry buffer to depth 11 (valid and payload held until ready, one device access outstanding, each issued once, across rollbacks and controlled resets); three must-fail tasks fail | | `test-formal-lsu` |

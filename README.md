@@ -333,7 +333,7 @@ with ideal clocks.
 | cells, flops, area (427c1ca) | 266,617 cells, 50,000 flops, 92,968 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner (427c1ca) | +280.3 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_pslverr`; worst hold slack at the fast corner +34.8 ps (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
-| coverage of the design files from the runs of `make test` (1f475a3) | 547 of 547 line points and 664 of 664 branch points after the line exclusions, 67 of the 70 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
+| coverage of the design files from the runs of `make test` (1f475a3) | 542 of 542 line points and 656 of 656 branch points after the line exclusions, 67 of the 70 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (1f475a3) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 265 s for the whole table on a loaded machine | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 | TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed; k-induction at depth 20, three must-fail tasks fail | | `test-formal-tcm` |

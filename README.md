@@ -249,44 +249,62 @@ unit has a layout.
 | `gs_safety` | 46,573 | 2d11b24 |
 | `gs_checkpoint` | 43,713 | 2db17ff |
 | `gs_frontend` | 43,446 | dd4b6c8 |
-| `gs_lsu` | 38,793 | 0d49e71 |
+| `gs_lsu` | 38,529 | 3a69b52 |
 | `gs_timebase` | 37,190 | 4124aa7 |
-| `gs_execute` | 21,272 | ddae796 |
+| `gs_execute` | 23,099 | 3a69b52 |
 | `gs_writeback` | 23,777 | 859f821 |
 | `gs_regfile` | 15,594 | ddae796 |
 | `gs_scrubber` | 6,611 | 8ae739e |
 | `gs_decode` | 5,323 | ddae796 |
 | `gs_tcm` | 459 and eight `fakeram7_2048x39` macros | 93590c0 |
 
+The rows below were laid out with the port budgets counted from each unit's
+reference register (`make pnr UNIT=<unit>`, figures by `syn/pnr_figures.py`).
+Each met every criterion at 425 MHz: every net routed, no DRC violation, no
+negative setup or hold slack at either corner, and every protected bit three
+flops in the routed netlist. The RTL and the budgets of each unit have not
+changed since its row.
+
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gs_decode` | ddae796 | 6,552 | 973 | 52.0% | +74.0 | +21.4 | +212.1 | +13.7 | 0 | 0 | 381 bits, three flops each | met |
-| `gs_regfile` | ddae796 | 14,697 | 1,818 | 45.1% | +163.8 | +31.6 | +450.4 | +23.0 | 0 | 0 | 44 bits, three flops each | met |
-| `gs_tcm` | 3569229 | 1,633 and eight RAM macros | 27,663 | 57.9% | +155.9 | +132.5 | +368.5 | +27.1 | 0 | 0 | 24 bits, three flops each | met |
-| `gs_scrubber` | 8ae739e | 7,378 | 1,200 | 50.0% | +62.1 | +31.2 | +271.6 | +17.6 | 0 | 0 | 571 bits, three flops each | met |
-| `gs_timebase` | 8c3cda1 | 36,678 | 6,058 | 46.9% | +31.7 | +100.0 | +765.0 | +49.4 | 0 | 0 | 2,709 bits, three flops each | met |
-| `gs_execute` | ddae796 | 23,340 | 3,289 | 49.0% | -153.9 | +10.0 | +134.2 | +10.0 | 0 | 0 | 1,042 bits, three flops each | missed, first attempt |
-| `gs_frontend` | a01a930 | 43,442 | 6,667 | 48.3% | -48.0 | +62.5 | +52.3 | -37.1 | 0 | 0 | 2,619 bits, three flops each | missed |
-| `gs_decode` | a01a930 | 6,715 | 985 | 52.6% | -1.5 | +32.1 | +72.2 | -108.6 | 0 | 0 | 381 bits, three flops each | missed |
+| `gs_decode` | d1c8e37 | 6,096 | 948 | 50.0% | +9.2 | +52.7 | +73.4 | +31.5 | 0 | 0 | 383 x 3 | met |
+| `gs_scrubber` | d1c8e37 | 6,941 | 1,166 | 48.6% | +36.9 | +51.8 | +137.4 | +40.6 | 0 | 0 | 571 x 3 | met |
+| `gs_tcm` | d1c8e37 | 1,077 and eight RAM macros | 27,617 | 57.8% | +88.8 | +36.0 | +203.9 | +10.7 | 0 | 0 | 24 x 3 | met |
+| `gs_execute` | e0bd9de | 23,178 | 3,360 | 46.9% | +9.7 | +10.0 | +68.1 | +10.0 | 0 | 0 | 1,074 x 3 | met |
 
-Each row is the output of `make pnr UNIT=<unit>` (figures by
-`syn/pnr_figures.py`). The RTL of `gs_decode` and `gs_regfile` has not
-changed since ddae796, and that of `gs_scrubber` and `gs_timebase` since
-their rows, apart from package types they do not use. `gs_execute` has
-gained two output ports since its row (the packet leaving M and its load
-strobe, for the W flags). The rows down to `gs_execute` were laid out with
-the SDC of their commits, before the port clock, so the rows that met show
-the units against the budgets of that time. They are laid out again with the
-current SDC before a release. The detailed routing of `gs_timebase` was
-resumed from the global routing of its run and converged in eight passes.
-The last two rows were laid out at a01a930, with the maximum and minimum
-port delays on the port clock. In `gs_frontend` the worst setup path runs
-from `ctrl.update_pc` (the BTB training from X, at the block's budget of
-941.2 ps) into a BTB entry, and the worst hold paths are `fetch.pkt`
-outputs, which leave the unit 212.9 ps after the root at the fast corner
-against the 250 ps that the port clock asks. The `gs_decode` run predates
-the load bypass, and its hold misses on 24 outputs of the issue packet for
-the same reason (see the known issues on the hold budgets).
+Earlier layouts, with the SDC of their commits:
+
+| unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `gs_regfile` | bca19da | 14,407 | 1,794 | 44.5% | +120.3 | +104.4 | +427.9 | +51.4 | 0 | 0 | 44 x 3 | met |
+| `gs_timebase` | 8c3cda1 | 36,678 | 6,058 | 46.9% | +31.7 | +100.0 | +765.0 | +49.4 | 0 | 0 | 2,709 x 3 | met |
+| `gs_decode` | 96b5f02 | 6,478 | 974 | 51.4% | -12.4 | +52.8 | +67.9 | +31.6 | 0 | 0 | 383 x 3 | missed |
+| `gs_decode` | bca19da | 6,471 | 974 | 51.4% | -7.8 | +52.5 | +57.2 | +31.5 | 0 | 0 | 383 x 3 | missed |
+| `gs_frontend` | a01a930 | 43,442 | 6,667 | 48.3% | -48.0 | +62.5 | +52.3 | -37.1 | 0 | 0 | 2,619 x 3 | missed |
+| `gs_execute` | ddae796 | 23,340 | 3,289 | 49.0% | -153.9 | +10.0 | +134.2 | +10.0 | 0 | 0 | 1,042 x 3 | missed |
+
+`gs_regfile` at bca19da had its minimum port delays on its reference
+register and its maximum delays on a virtual port clock at 230 ps, and
+`gs_timebase` at 8c3cda1 had every budget on the clock root. The RTL of
+both has not changed since, apart from package types they do not use, but
+neither has been laid out with the current SDC. At bca19da and 96b5f02 the
+maximum delays of `gs_decode` counted from the 230 ps port clock, so its
+116 ps tree lost 114 ps on its inputs: the first run missed on `stall_o`,
+which follows the W stall, and the second on the register file read data
+after the decode stall was given its own split. With every delay counted
+from its own reference register the unit meets. In `gs_frontend` at
+a01a930 the worst setup path ran from `ctrl.update_pc` into a BTB entry,
+which the BTB training register has since removed, and the hold misses
+were `fetch.pkt` outputs against the port clock. `gs_frontend`, `gs_lsu`,
+`gs_safety` and `gs_timebase` have no layout with the current SDC.
+
+`make block-sta BLOCK_STAGE=mixed` with the layouts of `gs_decode`
+(3a69b52), `gs_execute` (e0bd9de), `gs_regfile` (bca19da), `gs_scrubber`
+(3a69b52) and `gs_tcm` (bca19da), and the synthesized netlists of the other
+units, meets at both corners: +206.2 ps of setup at the slow corner (from
+the issue packet of `gs_decode` into the multiplier of `gs_execute`, the
+worst path through routed units) and +34.8 ps of hold at the fast corner.
+It is not a figure for the layout table.
 
 ## Measured results
 
@@ -345,26 +363,25 @@ with ideal clocks.
 ## Known issues
 
 - `make pnr` has not passed on every unit, so the block is not yet released.
-  `gs_decode`, `gs_regfile`, `gs_tcm`, `gs_scrubber` and `gs_timebase` met
-  every criterion at 425 MHz with the SDC of their commits, which counted
-  the port budgets from the clock root, and must be laid out again with the
-  current SDC. The first attempt of `gs_execute` (ddae796) missed at -153.9
-  ps with the budgets on the clock root. With the current SDC, `gs_frontend`
-  (a01a930) routed with no DRC violation and every replica kept, but missed
-  by -48.0 ps of setup at the slow corner from `ctrl.update_pc` into the BTB
-  entries and by -37.1 ps of hold at the fast corner on the `fetch.pkt`
-  outputs. Training the BTB from a register a cycle after X would close the
-  first, and the hold budgets below the second. A layout of `gs_decode` at
-  a01a930, before the load bypass, missed by -1.5 ps of setup inside the
-  unit at the slow corner and by -108.6 ps of hold at the fast corner on 24
-  outputs of the issue packet. The DTCM load
-  bypass and the checkpoint drain close the two paths that no split of the
-  cycle closed (`lsu.m_load_data` and `ckpt.rollback`), and `gs_lsu`,
-  `gs_execute`, `gs_decode`, `gs_checkpoint` and `gs_writeback` now meet
-  their budgets before placement (see Layout), but none of them has been
-  laid out since, and `gs_safety` has no layout. Timing of the whole block is
-  known only before placement, from `make synth` at a036b0d and from `make
-  block-sta BLOCK_STAGE=synth` at 4281338.
+  With the current SDC `gs_decode`, `gs_scrubber`, `gs_tcm` and
+  `gs_execute` meet every criterion at 425 MHz (see Layout). `gs_writeback`
+  has no finished layout with the current SDC (+76.9 ps before placement).
+  `gs_checkpoint` has no layout yet: its run was killed for lack of memory
+  in detailed routing beside two other layouts (10.3 GB), and a second run
+  was stopped at 11.5 GB, halfway through the first routing pass, to let
+  another layout finish. It needs a run of its own. `gs_regfile` and
+  `gs_timebase` met with earlier SDCs and must be laid out again.
+  `gs_frontend` (+86.5 ps before placement at dd4b6c8, without the empty
+  signal), `gs_lsu` (+61.9 ps) and `gs_safety` (+211.5 ps, never laid out)
+  have no layout with the current SDC. The first attempt of `gs_execute`
+  (ddae796) missed at -153.9 ps, the `gs_frontend` layout at a01a930 missed
+  by -48.0 ps of setup (the BTB training path, since redesigned) and by
+  -37.1 ps of hold (the port clock model, since replaced), and the
+  `gs_decode` layouts at bca19da and 96b5f02 missed by -7.8 ps and -12.4 ps
+  under the port clock model. The routed run of `make block-sta` needs
+  every unit. Timing of the whole block is known before placement (`make
+  synth` at 427c1ca) and from the mixed run with five routed units (see
+  Layout).
 - A scrub correction write-back after the core has drained is safe only
   because a DTCM write to the same word drops it, which no assertion covers.
   `test-top-window-race` races the DTCM window and six ITCM words, and sees

@@ -69,7 +69,8 @@ the state of that cycle. A write is applied at the end of its access cycle
 only if that answer is not an error and its own checks still pass, so a
 COMMAND reset whose access cycle meets the start of a reset sequence is
 answered without an error and has no effect. A window access inserts wait
-states until the TCM word is written or read. ``pready`` is low while
+states until the TCM word is written or read, and its refusal is decided on
+the state of its first access cycle (see the load window). ``pready`` is low while
 ``rst_ni`` is low, and an access phase that is still held when ``rst_ni``
 rises completes in the first cycle after the reset with ``pslverr`` and
 changes nothing. ``pprot`` is ignored. ``pslverr`` is only meaningful with

@@ -28,9 +28,8 @@ if {$::env(PNR_STAGE) eq "synth"} {
 
 set period [get_property [get_clocks clk] period]
 
-# Arrivals count from the edge at the port clock, which sits at the insertion
-# delay of the SDC, so a routed unit is charged only for the insertion delay of
-# its own tree beyond that figure
+# Arrivals count from the edge at the unit's reference register, so a routed
+# unit is charged only for the skew of its own tree
 set port_latency 0
 set output_path [lindex [find_timing_paths -path_delay max -corner WC -to [all_outputs]] 0]
 if {$output_path ne ""} {

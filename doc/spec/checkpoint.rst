@@ -203,7 +203,7 @@ Timing of the rollback port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures come from the synthesized netlist at the slow corner, before
-placement, counted from the port clock (``make pnr-synth UNIT=gs_checkpoint``,
+placement, counted from the clock edge (``make pnr-synth UNIT=gs_checkpoint``,
 then ``make pnr-sta UNIT=gs_checkpoint`` with the current SDC).
 
 .. list-table::

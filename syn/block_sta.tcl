@@ -1,7 +1,6 @@
 fconfigure stdout -buffering line
 set stage $::env(BLOCK_STAGE)
 set units $::env(BLOCK_UNITS)
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 if {$stage ni {final mixed synth}} {
   error "BLOCK_STAGE is $stage, not final, mixed or synth"
@@ -53,15 +52,7 @@ foreach unit $units {
 }
 
 # LIBRARIES
-define_corners WC BC
-foreach {corner process} {WC SS BC FF} {
-  foreach group [list AO_RVT_${process}_nldm_211120.lib.gz INVBUF_RVT_${process}_nldm_220122.lib.gz \
-                     OA_RVT_${process}_nldm_211120.lib.gz SEQ_RVT_${process}_nldm_220123.lib \
-                     SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
-    read_liberty -corner $corner $lib_dir/asap7sc7p5t_$group
-  }
-  read_liberty -corner $corner $lib_dir/fakeram7_2048x39.lib
-}
+source [file join [file dirname [info script]] corners.tcl]
 
 # NETLISTS
 # OpenSTA only warns of a port, pin or net name that it cannot match, which
@@ -174,7 +165,7 @@ if {$stage ne "synth"} {
 # CLOCK BALANCE
 # The top-level tree is taken as balanced per corner. At each corner the clock
 # input of every unit instance is delayed so that its reference register (the
-# -reference_pin of its routed SDC, from which its minimum port delays count)
+# -reference_pin of its routed SDC, from which its port delays count)
 # sees the edge when the latest reference register does, and the delay takes
 # the place of the wire from the unit's clock port to its first clock buffer.
 # The flag registers of the glue are not laid out and sit on that balanced
@@ -241,7 +232,7 @@ if {$stage ne "synth"} {
       error "$unit: no -reference_pin in [lindex $inputs($unit) 2]"
     }
     if {[llength $pins] > 1} {
-      error "$unit: [llength $pins] reference pins in [lindex $inputs($unit) 2], where its minimum port delays need one"
+      error "$unit: [llength $pins] reference pins in [lindex $inputs($unit) 2], where its port delays need one"
     }
     set reference($name) [get_pins -quiet $name/[lindex $pins 0]]
     if {[llength $reference($name)] != 1} {

@@ -1,18 +1,9 @@
 # Port timing of a unit, for the budget of the unit on the
 # other side of each port.
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set unit $::env(UNIT)
 set results $::env(RESULTS_DIR)
 
-define_corners WC BC
-foreach {corner process} {WC SS BC FF} {
-  foreach group [list AO_RVT_${process}_nldm_211120.lib.gz INVBUF_RVT_${process}_nldm_220122.lib.gz \
-                     OA_RVT_${process}_nldm_211120.lib.gz SEQ_RVT_${process}_nldm_220123.lib \
-                     SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
-    read_liberty -corner $corner $lib_dir/asap7sc7p5t_$group
-  }
-  read_liberty -corner $corner $lib_dir/fakeram7_2048x39.lib
-}
+source [file join [file dirname [info script]] corners.tcl]
 # The synthesized netlist has ideal clocks and no wires, so its figures are
 # only an estimate for a unit that has no layout yet
 if {$::env(PNR_STAGE) eq "synth"} {

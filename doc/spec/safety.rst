@@ -396,6 +396,12 @@ only while an AXI transfer or a device access of the core never completes.
 A ``wfi`` waiting in W does not keep it closed, because the core holds it
 there once fetch has stopped.
 
+The instructions behind such a ``wfi`` were fetched before the window opened.
+When the strap releases the core again without a reset, they run as fetched,
+and a window write to their ITCM words takes effect only at the next fetch of
+those words. Software that loads new code through the window therefore
+restarts the core with a controlled reset, which fetches from the reset PC.
+
 An accepted access raises ``req`` of its window in the cycle after its first
 access cycle and holds it, with ``we``, ``addr`` and ``wdata``, until
 ``gnt``. A write completes (``pready``) in the cycle after the grant. A read

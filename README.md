@@ -386,9 +386,11 @@ with ideal clocks.
   because a DTCM write to the same word drops it, which no assertion covers.
   `test-top-window-race` races the DTCM window and six ITCM words, and sees
   releases only through the traced release port. A `wfi` parked in W makes
-  the core quiet with instructions still in the front end, D and X, and if
-  the boot strap releases the core after an ITCM window write, they run as
-  fetched before it. The front end's empty signal has no formal proof, and
+  the core quiet with instructions still in the front end, D and X. If the
+  strap releases the core after an ITCM window write, they run as fetched
+  before it, which the safety specification states (load window), but no
+  top-level test writes the window under a parked `wfi` and then releases
+  the core. The front end's empty signal has no formal proof, and
   the path from it through `core_quiet` into the safety manager has not been
   timed. After a hold of fetch in mid-program, a lone first parcel of a
   32-bit instruction is dropped and fetched again, one cycle later, which

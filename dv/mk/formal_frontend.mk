@@ -15,7 +15,7 @@ test-formal-frontend:
 	  [ "$$(grep -cF -- "$$old" rtl/core/gs_frontend.sv)" = 1 ] || { echo "FAIL $$copy: line not found once"; exit 1; }; \
 	  OLD="$$old" NEW="$$new" perl -pe 's/\Q$$ENV{OLD}\E/$$ENV{NEW}/' rtl/core/gs_frontend.sv > $$folder/gs_frontend.sv; \
 	  [ "$$(grep -cF -- "$$new" $$folder/gs_frontend.sv)" = 1 ] || { echo "FAIL $$copy: line not replaced"; exit 1; }; \
-	  grep -Eq "\b$$assertion :( |$$$$)" dv/formal/frontend/gs_frontend_fv.sv || { echo "FAIL $$copy: no assertion $$assertion"; exit 1; }; \
+	  grep -Eq "\b$$assertion :( |$$)" dv/formal/frontend/gs_frontend_fv.sv || { echo "FAIL $$copy: no assertion $$assertion"; exit 1; }; \
 	  sed -e "s#^rtl/core/gs_frontend.sv\$$#$$folder/gs_frontend.sv#" -e "s#PLANTED_ASSERTION#$$assertion#" \
 	    dv/formal/frontend/gs_frontend.sby > $$folder/planted.sby; \
 	  grep -q "^$$folder/gs_frontend.sv\$$" $$folder/planted.sby || { echo "FAIL $$copy: copy not read"; exit 1; }; \

@@ -2,70 +2,20 @@
 module gs_frontend_fv
   import gs_pkg::*;
 (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            redirect_valid,
-    input word_t                           redirect_pc,
-    input logic                            redirect_from_x,
-    input logic      [BP_META_W-1:0]       redirect_bp_meta,
-    input logic                            update_valid,
-    input word_t                           update_pc,
-    input word_t                           update_target,
-    input logic                            update_taken,
-    input bp_kind_e                        update_kind,
-    input logic                            update_compressed,
-    input logic      [BP_META_W-1:0]       update_bp_meta,
-    input logic                            fetch_enable,
-    input logic                            fetch_ready,
-    input code_t                           itcm_word,          // array word of this cycle's read
-    input logic      [  NUM_PMP-1:0][ 7:0] pmp_cfg,
-    input logic      [  NUM_PMP-1:0][31:0] pmp_addr,
-    input priv_e                           fetch_priv,
-    input logic                            scrub_req,
-    input logic                            scrub_we,
-    input logic                            scrub_window,
-    input tcm_addr_t                       scrub_addr,
-    input code_t                           scrub_wdata,
-    input logic                            init_done
+    input logic clk_i,
+    input logic rst_ni
 );
 
   localparam int unsigned EMPTY_BOUND = 8;  // front end specification, stopped fetch
   localparam int unsigned SINCE_W = 4;
 
+  // The inputs of the unit and the array word are left undriven here, and the
+  // .sby script makes every undriven net a free input with setundef.
   gs_fe_ctrl_if ctrl ();
   gs_fetch_if fetch ();
   gs_tcm_if itcm ();
   gs_scrub_if scrub ();
   gs_pmp_if pmp ();
-
-  // ---------------------------------------------------------------------------
-  // FREE INPUTS
-  // ---------------------------------------------------------------------------
-  assign ctrl.redirect_valid    = redirect_valid;
-  assign ctrl.redirect_pc       = redirect_pc;
-  assign ctrl.redirect_from_x   = redirect_from_x;
-  assign ctrl.redirect_bp_meta  = redirect_bp_meta;
-  assign ctrl.update_valid      = update_valid;
-  assign ctrl.update_pc         = update_pc;
-  assign ctrl.update_target     = update_target;
-  assign ctrl.update_taken      = update_taken;
-  assign ctrl.update_kind       = update_kind;
-  assign ctrl.update_compressed = update_compressed;
-  assign ctrl.update_bp_meta    = update_bp_meta;
-  assign ctrl.fetch_enable      = fetch_enable;
-  assign fetch.ready            = fetch_ready;
-
-  assign pmp.cfg                = pmp_cfg;
-  assign pmp.addr               = pmp_addr;
-  assign pmp.fetch_priv         = fetch_priv;
-  assign pmp.data_priv          = fetch_priv;
-
-  assign scrub.req              = scrub_req;
-  assign scrub.we               = scrub_we;
-  assign scrub.window           = scrub_window;
-  assign scrub.addr             = scrub_addr;
-  assign scrub.wdata            = scrub_wdata;
-  assign scrub.init_done        = init_done;
 
   gs_frontend u_dut (
       .clk_i    (clk_i),
@@ -84,6 +34,7 @@ module gs_frontend_fv
   // ---------------------------------------------------------------------------
   // Any word can be read, and it appears in the cycle after the request, as
   // the TCM port gives it
+  code_t itcm_word;
   code_t rdata_q;
 
   always_ff @(posedge clk_i) begin
@@ -110,8 +61,8 @@ module gs_frontend_fv
   logic       [SINCE_W-1:0] since_q;  // cycles since the last F1 request, saturating
   logic                     bound_q;  // fetch held and D never held since that request
 
-  assign held          = !(fetch_enable && init_done);
-  assign d_held        = fetch.valid && !fetch.ready && !redirect_valid;
+  assign held          = !(ctrl.fetch_enable && scrub.init_done);
+  assign d_held        = fetch.valid && !fetch.ready && !ctrl.redirect_valid;
   assign fetch_read    = itcm.req && !itcm.we && !scrub.gnt;
   assign fetch_request = u_dut.f1_fire;
 
@@ -121,7 +72,7 @@ module gs_frontend_fv
     empty_q   <= ctrl.empty;
     held_q    <= held;
     d_held_q  <= d_held;
-    d_take_q  <= !fetch.valid || fetch.ready || redirect_valid;
+    d_take_q  <= !fetch.valid || fetch.ready || ctrl.redirect_valid;
     read_q    <= fetch_read;
     pkt_q     <= fetch.pkt;
     if (!rst_ni) begin

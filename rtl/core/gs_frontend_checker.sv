@@ -139,10 +139,12 @@ module gs_frontend_checker #(
   localparam int unsigned EMPTY_BOUND = 8;  // cycles from the last fetch request
 
   logic        held;
+  logic        fetch_read;  // fetch read on the ITCM port
   int unsigned since_request;
   logic        bound_applies;  // fetch and D held in every cycle since the request
 
   assign held = !(fetch_enable && init_done);
+  assign fetch_read = itcm_req && !itcm_we && !scrub_gnt;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -163,11 +165,23 @@ module gs_frontend_checker #(
   empty_moves_nothing :
   assert property (empty |-> (push_count == '0) && (pop_count == '0));
 
+  empty_no_read_in_flight :
+  assert property (fetch_read |=> !empty);
+
+  empty_no_read_while_held :
+  assert property (empty && held |-> !fetch_read);
+
   empty_while_held :
   assert property (empty && held |=> empty);
 
   empty_loads_nothing_into_d :
-  assert property (empty && (!fetch_valid || fetch_ready) |=> !fetch_valid);
+  assert property (empty && (!fetch_valid || fetch_ready || redirect_valid) |=> !fetch_valid);
+
+  empty_keeps_d :
+  assert property (empty && fetch_valid && !fetch_ready && !redirect_valid
+      |=> fetch_valid && $stable(
+      fetch_pkt
+  ));
 
   stranded_parcel_dropped :
   assert property (held && !f2_valid && !halted && (queue_count == 4'd1) && head_wide

@@ -618,6 +618,94 @@ one upset per bit per cycle, and its ``double_upset`` task must fail, which
 shows the property can. Every other proof adds its target to ``formal`` from
 its own fragment ``dv/mk/formal_<name>.mk``. An undecided proof fails.
 
+Front end empty signal
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-formal-frontend`` proves the rules of ``ctrl.empty`` in the front
+end specification (stopped fetch) on ``gs_frontend`` alone. The harness
+(``dv/formal/frontend/gs_frontend_fv.sv``) resets the unit on the first edge
+and leaves every other input free:
+
+- the core reset, redirects of any PC and metadata, from X or W, and
+  predictor training,
+- ``ctrl.fetch_enable``, ``scrub.init_done`` and ``fetch.ready``,
+- scrubber requests in any order, reads and writes to any word,
+- the PMP settings.
+
+The ITCM model returns any codeword in the cycle after a read request, which
+is the latency of the TCM port. The BTB lookup, the return stack top and
+pointer and the fetch PMP decision are cut points, so the proof holds for any
+prediction, return address and PMP answer. Without the cut points the same
+induction took four minutes of wall time on the shared machine.
+
+We take "held" as ``ctrl.fetch_enable`` or ``scrub.init_done`` low, and a
+fetch read as a port read that is not granted to the scrubber. The bound
+counts from the last F1 request, inside the ITCM or not, because a fetch
+outside the ITCM fills F2 and the queue without using the port. The front end
+specification gives no bound while D is held, so the bound is only claimed
+when D was not held in any cycle from that request on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``empty_no_read_in_flight``
+     - empty is low in the cycle after a fetch read, also one whose word a
+       redirect dropped
+   * - ``empty_no_read_while_held``
+     - no fetch read is sent while empty is high and fetch is held
+   * - ``empty_loads_nothing_into_d``
+     - when empty is high and D takes an instruction or is redirected, D is
+       empty in the next cycle
+   * - ``empty_keeps_d``
+     - when empty is high and D is held, D keeps the same packet
+   * - ``empty_while_held``
+     - empty stays high from a cycle in which it is high with fetch held,
+       also through a reset
+   * - ``empty_within_bound``
+     - empty is high once the specification's bound has passed since the
+       last F1 request, when fetch was held and D was held in no cycle since
+
+All six are proved by k-induction at depth 12 in smtbmc with Yices, without
+invariants of our own. The ``cover`` task reaches, within 16 cycles, empty
+rising exactly at the bound, a read in flight whose word a
+redirect dropped, a dropped lone first parcel of a 32-bit instruction, a
+halted empty front end and an empty front end with D held.
+
+The same rules are concurrent assertions of the same names in
+``gs_frontend_checker``, where ``empty_within_bound`` uses the same count,
+so ``test-frontend`` and every top-level test run them.
+
+``dv/formal/frontend/planted.tsv`` lists planted copies of
+``gs_frontend.sv``, each with one line of the empty logic changed. The target
+writes each copy under ``$(BUILD)/formal/frontend`` and runs a bounded check
+to depth 16 with every other assertion removed, and the named assertion must
+fail. The target fails if a copy passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - change
+     - assertion that fails
+   * - ``read_in_flight_ignored``
+     - empty no longer waits for a read that a redirect dropped
+     - ``empty_no_read_in_flight``
+   * - ``f2_word_ignored``
+     - empty no longer waits for the word in F2
+     - ``empty_while_held``
+   * - ``last_parcel_ignored``
+     - empty is high with one parcel left in the queue
+     - ``empty_loads_nothing_into_d``
+   * - ``stranded_parcel_kept``
+     - a lone first parcel of a 32-bit instruction is never dropped
+     - ``empty_within_bound``
+
+With ``JOBS=2`` on the shared eight-core machine at a load average of about
+15, ``make test-formal-frontend`` passed in 1 min 35 s of wall time and 36 s
+of processor time.
+
 Checkpoint journal upsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -667,15 +667,21 @@ when D was not held in any cycle from that request on.
      - empty is high once the specification's bound has passed since the
        last F1 request, when fetch was held and D was held in no cycle since
 
-All six are proved by k-induction at depth 12 in smtbmc with Yices, without
-invariants of our own. The ``cover`` task reaches, within 16 cycles, empty
+All six are proved by k-induction at depth 10 in smtbmc with Yices, without
+invariants of our own. The induction closes from depth 9, one cycle more than
+the bound, and fails on ``empty_within_bound`` at depth 8. The ``cover`` task reaches, within 16 cycles, empty
 rising exactly at the bound, a read in flight whose word a
 redirect dropped, a dropped lone first parcel of a 32-bit instruction, a
 halted empty front end and an empty front end with D held.
 
 The same rules are concurrent assertions of the same names in
 ``gs_frontend_checker``, where ``empty_within_bound`` uses the same count,
-so ``test-frontend`` and every top-level test run them.
+so ``test-frontend`` and every top-level test run them. In ``test-frontend``
+on the ``read_in_flight_ignored`` and ``last_parcel_ignored`` copies below,
+``empty_no_read_in_flight`` and ``empty_loads_nothing_into_d`` failed once
+the two checker assertions that restate the RTL expression of empty
+(``empty_has_nothing_left`` and ``empty_moves_nothing``), which fail first,
+were removed.
 
 ``dv/formal/frontend/planted.tsv`` lists planted copies of
 ``gs_frontend.sv``, each with one line of the empty logic changed. The target
@@ -703,8 +709,8 @@ fail. The target fails if a copy passes.
      - ``empty_within_bound``
 
 With ``JOBS=2`` on the shared eight-core machine at a load average of about
-15, ``make test-formal-frontend`` passed in 1 min 35 s of wall time and 36 s
-of processor time.
+21, ``make test-formal-frontend`` passed in 2 min 24 s of wall time and 40 s
+of processor time, so on two free cores it needs well under a minute.
 
 Checkpoint journal upsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -5,7 +5,7 @@ planted
 
 [options]
 prove: mode prove
-prove: depth 12
+prove: depth 10
 cover: mode cover
 cover: depth 16
 planted: mode bmc

@@ -710,7 +710,7 @@ fail. The target fails if a copy passes.
 
 With ``JOBS=2`` on the shared eight-core machine at a load average of about
 21, ``make test-formal-frontend`` passed in 2 min 24 s of wall time and 40 s
-of processor time, so on two free cores it needs well under a minute.
+of processor time.
 
 Checkpoint journal upsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~

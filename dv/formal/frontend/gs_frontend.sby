@@ -18,6 +18,8 @@ smtbmc yices
 [script]
 read_slang --top gs_frontend_fv gs_pkg.sv gs_fe_ctrl_if.sv gs_fetch_if.sv gs_tcm_if.sv gs_scrub_if.sv gs_pmp_if.sv gs_tmr_reg.sv gs_secded_dec.sv gs_pmp.sv gs_rvc_expand.sv gs_btb.sv gs_ras.sv gs_fe_queue.sv gs_frontend.sv gs_frontend_fv.sv
 setundef -undriven -anyseq
+# The BTB, return stack and fetch PMP answers are free, which covers every
+# answer they can give and keeps the induction short
 cutpoint w:u_dut.btb_hit w:u_dut.btb_offset w:u_dut.btb_target w:u_dut.btb_kind w:u_dut.btb_taken w:u_dut.ras_top w:u_dut.ras_ptr w:u_dut.pmp_allow
 prep -top gs_frontend_fv
 # test-formal-frontend names the one assertion a planted copy must fail

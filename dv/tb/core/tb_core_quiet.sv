@@ -1,0 +1,234 @@
+// Quiet signal of gs_core with fetch stopped around a wfi.
+module tb_core_quiet;
+  import gs_pkg::*;
+
+  localparam int RESET_CYCLES = 3;
+  localparam int CASE_CYCLES = 160;
+  localparam int FIRST_OFFSET = -3;
+  localparam int LAST_OFFSET = 8;
+
+  // sw a0 into the DTCM, then a jump that the BTB misses onto a wfi, so the
+  // wfi reaches M with X and W empty behind the redirect bubbles
+  localparam int PROGRAM_WORDS = 7;
+  localparam word_t PROGRAM[PROGRAM_WORDS] = '{
+      32'h2000_05b7,  // lui  a1, 0x20000
+      32'h0550_0513,  // addi a0, x0, 0x55
+      32'h00a5_a023,  // sw   a0, 0(a1)
+      32'h0080_006f,  // jal  x0, +8
+      32'h0000_0013,  // nop
+      32'h1050_0073,  // wfi
+      32'h0000_0013  // nop
+  };
+  localparam int WFI_WORD = 5;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, RESET AND DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic fetch_enable = 1'b0;
+  always #1 clk = ~clk;
+
+  gs_tcm_if itcm ();
+  gs_tcm_if dtcm ();
+  gs_scrub_if itcm_scrub ();
+  gs_scrub_if dtcm_scrub ();
+  gs_axi_if axi ();
+  gs_dev_if dev ();
+  gs_timer_if timer ();
+
+  unit_events_t [NUM_UNITS-1:0] events;
+  stage_flags_t                 stage_flags;
+  unit_flags_t                  unit_flags;
+  logic                         stores_idle;
+  logic                         quiet;
+
+  gs_core u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .core_rst_ni   (rst_n),
+      .hart_id_i     (32'h0),
+      .irq_i         ('0),
+      .itcm          (itcm),
+      .dtcm          (dtcm),
+      .itcm_scrub    (itcm_scrub),
+      .dtcm_scrub    (dtcm_scrub),
+      .axi           (axi),
+      .dev           (dev),
+      .timer         (timer),
+      .fetch_enable_i(fetch_enable),
+      .quiesce_i     (1'b0),
+      .event_o       (events),
+      .stage_flag_o  (stage_flags),
+      .unit_flag_o   (unit_flags),
+      .stores_idle_o (stores_idle),
+      .quiet_o       (quiet)
+  );
+
+  // IDLE PORTS
+  assign itcm_scrub.req       = 1'b0;
+  assign itcm_scrub.we        = 1'b0;
+  assign itcm_scrub.window    = 1'b0;
+  assign itcm_scrub.addr      = '0;
+  assign itcm_scrub.wdata     = '0;
+  assign itcm_scrub.init_done = 1'b1;
+  assign dtcm_scrub.req       = 1'b0;
+  assign dtcm_scrub.we        = 1'b0;
+  assign dtcm_scrub.window    = 1'b0;
+  assign dtcm_scrub.addr      = '0;
+  assign dtcm_scrub.wdata     = '0;
+  assign dtcm_scrub.init_done = 1'b1;
+
+  assign axi.awready          = 1'b1;
+  assign axi.wready           = 1'b1;
+  assign axi.bid              = '0;
+  assign axi.bresp            = '0;
+  assign axi.bvalid           = 1'b0;
+  assign axi.arready          = 1'b1;
+  assign axi.rid              = '0;
+  assign axi.rdata            = '0;
+  assign axi.rresp            = '0;
+  assign axi.rlast            = 1'b0;
+  assign axi.rvalid           = 1'b0;
+  assign dev.req_ready        = 1'b1;
+  assign dev.rsp_valid        = 1'b0;
+  assign dev.rsp_rdata        = '0;
+  assign dev.rsp_err          = 1'b0;
+  assign timer.mtime          = '0;
+  assign timer.timer_irq      = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // TCM MODELS
+  // ---------------------------------------------------------------------------
+  code_t itcm_mem[TCM_WORDS];
+  code_t dtcm_mem[TCM_WORDS];
+
+  function automatic code_t encode(input word_t data);
+    logic [CHECK_W-1:0] check;
+    check = '0;
+    for (int bit_index = 0; bit_index < XLEN; bit_index++) begin
+      if (data[bit_index]) check ^= secded_column(bit_index);
+    end
+    return {check, data};
+  endfunction
+
+  always @(posedge clk) begin
+    if (itcm.req) begin
+      if (itcm.we) itcm_mem[itcm.addr] <= itcm.wdata;
+      itcm.rdata <= itcm_mem[itcm.addr];
+    end
+    if (dtcm.req) begin
+      if (dtcm.we) dtcm_mem[dtcm.addr] <= dtcm.wdata;
+      dtcm.rdata <= dtcm_mem[dtcm.addr];
+    end
+  end
+
+  task automatic load_memories();
+    for (int word = 0; word < TCM_WORDS; word++) begin
+      itcm_mem[word] = encode((word < PROGRAM_WORDS) ? PROGRAM[word] : 32'h0000_0013);
+      dtcm_mem[word] = encode('0);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DRAINED RULE
+  // ---------------------------------------------------------------------------
+  // The load window opens in the second of two quiet cycles with fetch stopped.
+  // From then on nothing may commit or be released, and quiet_o must stay high.
+  int cycle;
+  int errors;
+  int case_errors;
+  int redirect_cycle;
+  int wfi_request_cycle;
+  int drained_cycle;
+  int wfi_in_w_cycle;
+  bit quiet_q;
+  bit checking;
+
+  always @(posedge clk) begin
+    if (!rst_n || !checking) begin
+      quiet_q = 1'b0;
+    end else begin
+      bit drained;
+      drained = quiet && quiet_q && !fetch_enable;
+      if (drained && drained_cycle < 0) drained_cycle = cycle;
+      if (wfi_in_w_cycle < 0 && u_dut.wb.valid && u_dut.wb.pkt.ctrl.wfi) wfi_in_w_cycle = cycle;
+      if (redirect_cycle < 0 && u_dut.fe_ctrl.redirect_valid) redirect_cycle = cycle;
+      if (itcm.req && !itcm.we && itcm.addr == tcm_addr_t'(WFI_WORD) && redirect_cycle >= 0
+          && wfi_request_cycle < 0) begin
+        wfi_request_cycle = cycle;
+      end
+      if (drained_cycle >= 0 && cycle > drained_cycle) begin
+        if (!quiet) case_error("quiet_o fell");
+        if (u_dut.ckpt.release_valid) case_error("interval released");
+        if (u_dut.ckpt.commit) case_error("commit");
+        if (u_dut.u_lsu.u_dtcm.store_write_o) case_error("store written to the DTCM");
+      end
+      quiet_q = quiet;
+    end
+    cycle++;
+  end
+
+  function automatic void case_error(input string what);
+    $display(
+        "ERROR: %s at cycle %0d, %0d cycles after the core counted as drained (wfi in W at %0d)",
+        what, cycle, cycle - drained_cycle, wfi_in_w_cycle);
+    case_errors++;
+    errors++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CASES
+  // ---------------------------------------------------------------------------
+  // Fetch stops OFFSET cycles after the ITCM request of the wfi on the
+  // redirected path, and stays stopped. Offset 0 is a known failing case.
+  // Nothing is fetched behind the wfi, so it sits in M with D, X and W empty
+  // in the first quiet cycle and parks in W in the second. Its close request
+  // then closes the open interval, which releases the store after the drain.
+  task automatic run_case(input int offset);
+    int stop_cycle;
+    @(negedge clk);
+    checking = 1'b0;
+    rst_n = 1'b0;
+    fetch_enable = 1'b0;
+    load_memories();
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    fetch_enable = 1'b1;
+    cycle = 0;
+    case_errors = 0;
+    redirect_cycle = -1;
+    wfi_request_cycle = -1;
+    drained_cycle = -1;
+    wfi_in_w_cycle = -1;
+    checking = 1'b1;
+    stop_cycle = -1;
+
+    while (cycle < CASE_CYCLES) begin
+      @(negedge clk);
+      if (stop_cycle < 0 && wfi_request_cycle >= 0) stop_cycle = wfi_request_cycle + 1 + offset;
+      if (stop_cycle < 0 && redirect_cycle >= 0 && offset < 0)
+        stop_cycle = redirect_cycle + 2 + offset;
+      if (stop_cycle >= 0 && cycle >= stop_cycle) fetch_enable = 1'b0;
+    end
+
+    if (redirect_cycle < 0) begin
+      $display("ERROR: offset %0d: the jump never redirected", offset);
+      errors++;
+      case_errors++;
+    end
+    $display("offset %3d  stop %3d  redirect %3d  wfi read %3d  wfi in W %3d  drained %3d  %s",
+             offset, stop_cycle, redirect_cycle, wfi_request_cycle, wfi_in_w_cycle, drained_cycle,
+             (case_errors == 0) ? "PASS" : "FAIL");
+  endtask
+
+  initial begin
+    errors   = 0;
+    checking = 1'b0;
+    for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) run_case(offset);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

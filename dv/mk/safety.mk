@@ -10,7 +10,7 @@ SAFETY_UNIT_CASES := apb_back_to_back:apb-back-to-back apb_gaps:apb-idle-gaps \
                 fatal:fatal-latency invalid_noise:invalid-slot-noise wdt_in_window:wdt-in-window wdt_early:wdt-early-kick \
                 wdt_late:wdt-late-kick wdt_reset:wdt-reset-action reset_idle_early:drain-at-once \
                 reset_idle_late:drain-late reset_idle_never:drain-time-out run_boot_low:boot-strap-low \
-                run_boot_high:boot-strap-high window:window-loads window_drain:window-drain replica_upsets:replica-flips flag_upsets:flag-register-flips meetings:same-cycle \
+                run_boot_high:boot-strap-high window:window-loads window_drain:window-drain window_strap:window-strap replica_upsets:replica-flips flag_upsets:flag-register-flips meetings:same-cycle \
                 random_mix:mix-calm random_mix:mix-reset-storm random_mix:mix-late-fatal
 
 UNIT_TESTS += test-safety

@@ -1389,6 +1389,45 @@ module tb_gs_safety;
     dump_all();
   endtask
 
+  // Known failing case. The strap releases the core while an accepted ITCM
+  // window write waits for its grant, so fetch restarts before the write
+  // reaches the array. The ITCM port proof assumes fetch held meanwhile.
+  task automatic test_window_strap();
+    int released_waits;
+    system_reset(0, 10);
+    step(40);
+    idle_mode = 0;
+    quiet_mode = 0;
+    gap_max = 0;
+    for (int delay = 0; delay < 4; delay++) begin
+      gnt_percent = 0;
+      released_waits = 0;
+      fork
+        window_access(1, 0, 8 + delay, 4'hF, 0);
+        begin
+          wait (itcm_window.req);
+          step(delay);
+          boot_run = 1'b1;
+          repeat (6) begin
+            step();
+            if (safety.core_run && itcm_window.req) released_waits++;
+          end
+          gnt_percent = 100;
+        end
+      join
+      if (released_waits != 0) begin
+        fail($sformatf(
+             "strap raised %0d cycles into the wait: core_run high in %0d cycles of a waiting window request",
+             delay,
+             released_waits
+             ));
+      end
+      boot_run = 1'b0;
+      step(5);
+    end
+    dump_all();
+  endtask
+
   // Report of one unit and class in the next cycle
   task automatic report_next(input int unit, input int cls);
     one_shot_event = random_event();
@@ -1695,6 +1734,7 @@ module tb_gs_safety;
       "run_boot_high": test_run_control(1);
       "window": test_window();
       "window_drain": test_window_drain();
+      "window_strap": test_window_strap();
       "replica_upsets": test_replica_upsets();
       "flag_upsets": test_flag_upsets();
       "meetings": test_meetings();

@@ -6,6 +6,10 @@ module tb_core_quiet;
   localparam int CASE_CYCLES = 160;
   localparam int FIRST_OFFSET = -3;
   localparam int LAST_OFFSET = 8;
+  localparam int LOOP_CYCLES = 500;
+  localparam int FIRST_HOLD = 40;
+  localparam int HOLD_STARTS = 48;
+  localparam int HOLD_LENGTHS[6] = '{1, 2, 3, 4, 7, 12};
 
   // sw a0 into the DTCM, then a jump that the BTB misses onto a wfi, so the
   // wfi reaches M with X and W empty behind the redirect bubbles
@@ -20,6 +24,30 @@ module tb_core_quiet;
       32'h0000_0013  // nop
   };
   localparam int WFI_WORD = 5;
+
+  // A loop of compressed and 32-bit instructions, every 32-bit one at an odd
+  // halfword, with a DTCM store and load, a forward branch, a call and a
+  // return (rv32imc, built with the GNU assembler)
+  localparam int LOOP_WORDS = 17;
+  localparam word_t LOOP[LOOP_WORDS] = '{
+      32'h2000_05b7,  // 00 lui a1,0x20000
+      32'h0293_4501,  // 04 c.li a0,0 / 06 addi t0,zero,24
+      32'h4781_0180,  // 0a c.li a5,0
+      32'h0613_0505,  // 0c loop: c.addi a0,1 / 0e addi a2,a0,0x123
+      32'h86b2_1235,  // 12 c.mv a3,a2
+      32'h00d5_a023,  // 14 sw a3,0(a1)
+      32'ha703_0591,  // 18 c.addi a1,4 / 1a lw a4,-4(a1)
+      32'h87b3_ffc5,  // 1e add a5,a5,a4
+      32'h8b1d_00e7,  // 22 c.andi a4,7
+      32'hc793_c319,  // 24 c.beqz a4,skip / 26 xori a5,a5,0x55
+      32'h0001_0557,  // 2a skip: c.nop
+      32'hfff2_8293,  // 2c addi t0,t0,-1
+      32'hfc02_9ee3,  // 30 bnez t0,loop
+      32'h0060_00ef,  // 34 jal ra,sub
+      32'h8813_b7e1,  // 38 c.j 0 / 3a sub: addi a6,a5,1
+      32'h080a_0017,  // 3e c.slli a6,2
+      32'h0000_8082  // 40 c.jr ra
+  };
 
   // ---------------------------------------------------------------------------
   // CLOCK, RESET AND DUT
@@ -123,9 +151,10 @@ module tb_core_quiet;
     end
   end
 
-  task automatic load_memories();
+  task automatic load_memories(input bit loop_program);
     for (int word = 0; word < TCM_WORDS; word++) begin
-      itcm_mem[word] = encode((word < PROGRAM_WORDS) ? PROGRAM[word] : 32'h0000_0013);
+      if (loop_program) itcm_mem[word] = encode((word < LOOP_WORDS) ? LOOP[word] : 32'h0000_0013);
+      else itcm_mem[word] = encode((word < PROGRAM_WORDS) ? PROGRAM[word] : 32'h0000_0013);
       dtcm_mem[word] = encode('0);
     end
   endtask
@@ -151,6 +180,7 @@ module tb_core_quiet;
     end else begin
       bit drained;
       drained = quiet && quiet_q && !fetch_enable;
+      if (fetch_enable) drained_cycle = -1;
       if (drained && drained_cycle < 0) drained_cycle = cycle;
       if (wfi_in_w_cycle < 0 && u_dut.wb.valid && u_dut.wb.pkt.ctrl.wfi) wfi_in_w_cycle = cycle;
       if (redirect_cycle < 0 && u_dut.fe_ctrl.redirect_valid) redirect_cycle = cycle;
@@ -191,7 +221,7 @@ module tb_core_quiet;
     checking = 1'b0;
     rst_n = 1'b0;
     fetch_enable = 1'b0;
-    load_memories();
+    load_memories(1'b0);
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
     fetch_enable = 1'b1;
@@ -222,10 +252,110 @@ module tb_core_quiet;
              (case_errors == 0) ? "PASS" : "FAIL");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // HOLD SWEEP
+  // ---------------------------------------------------------------------------
+  // Fetch is held for a few cycles at every start cycle in turn. The commits
+  // must equal those of the run without a hold, and the drained rule holds
+  // in every hold.
+  typedef struct packed {
+    word_t pc;
+    word_t instr;
+    logic  rd_we;
+    word_t rd_data;
+    logic  mem_we;
+    word_t mem_addr;
+    word_t mem_wdata;
+  } commit_t;
+
+  commit_t clean          [$];
+  commit_t seen           [$];
+  int      stranded_drops;
+
+  always @(posedge clk) begin
+    if (rst_n && checking && u_dut.trace.commit) begin
+      seen.push_back('{u_dut.trace.pc, u_dut.trace.instr, u_dut.trace.rd_we,
+                     u_dut.trace.rd_we ? u_dut.trace.rd_data : '0, u_dut.trace.mem_we,
+                     u_dut.trace.mem_we ? u_dut.trace.mem_addr : '0,
+                     u_dut.trace.mem_we ? u_dut.trace.mem_wdata : '0});
+    end
+    if (rst_n && checking && u_dut.u_frontend.stranded) stranded_drops++;
+  end
+
+  task automatic run_loop(input int hold_start, input int hold_length);
+    @(negedge clk);
+    checking = 1'b0;
+    rst_n = 1'b0;
+    fetch_enable = 1'b0;
+    load_memories(1'b1);
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+    case_errors = 0;
+    drained_cycle = -1;
+    wfi_in_w_cycle = -1;
+    redirect_cycle = 0;
+    wfi_request_cycle = 0;
+    seen.delete();
+    fetch_enable = 1'b1;
+    checking = 1'b1;
+    while (cycle < LOOP_CYCLES + hold_length) begin
+      fetch_enable = !(cycle >= hold_start && cycle < hold_start + hold_length);
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic hold_sweep();
+    int runs;
+    int failed;
+    run_loop(-1, 0);
+    clean = seen;
+    runs = 0;
+    failed = 0;
+    stranded_drops = 0;
+    foreach (HOLD_LENGTHS[length_index]) begin
+      for (int start = FIRST_HOLD; start < FIRST_HOLD + HOLD_STARTS; start++) begin
+        int length;
+        int mismatch;
+        length = HOLD_LENGTHS[length_index];
+        run_loop(start, length);
+        runs++;
+        mismatch = -1;
+        if (seen.size() + 2 * length + 8 < clean.size()) mismatch = seen.size();
+        for (
+            int index = 0; index < seen.size() && index < clean.size() && mismatch < 0; index++
+        ) begin
+          if (seen[index] != clean[index]) mismatch = index;
+        end
+        if (mismatch >= 0) begin
+          $display(
+              "ERROR: hold of %0d cycles from cycle %0d: commit %0d differs (%0d commits, %0d without the hold)",
+              length, start, mismatch, seen.size(), clean.size());
+          if (mismatch < seen.size() && mismatch < clean.size()) begin
+            $display("  pc %h instr %h rd %h, without the hold pc %h instr %h rd %h",
+                     seen[mismatch].pc, seen[mismatch].instr, seen[mismatch].rd_data,
+                     clean[mismatch].pc, clean[mismatch].instr, clean[mismatch].rd_data);
+          end
+          errors++;
+          case_errors++;
+        end
+        if (case_errors != 0) failed++;
+      end
+    end
+    if (stranded_drops == 0) begin
+      $display("ERROR: no hold dropped the lone first parcel of a 32-bit instruction");
+      errors++;
+    end
+    $display(
+        "hold sweep: %0d runs, %0d failing, %0d commits without a hold, %0d lone parcels dropped",
+        runs, failed, clean.size(), stranded_drops);
+  endtask
+
   initial begin
     errors   = 0;
     checking = 1'b0;
     for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) run_case(offset);
+    hold_sweep();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

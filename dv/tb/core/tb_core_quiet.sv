@@ -8,7 +8,7 @@ module tb_core_quiet;
   localparam int LAST_OFFSET = 8;
   localparam int LOOP_CYCLES = 500;
   localparam int FIRST_HOLD = 40;
-  localparam int HOLD_STARTS = 48;
+  localparam int HOLD_STARTS = 96;
   localparam int HOLD_LENGTHS[6] = '{1, 2, 3, 4, 7, 12};
 
   // sw a0 into the DTCM, then a jump that the BTB misses onto a wfi, so the
@@ -31,8 +31,8 @@ module tb_core_quiet;
   localparam int LOOP_WORDS = 17;
   localparam word_t LOOP[LOOP_WORDS] = '{
       32'h2000_05b7,  // 00 lui a1,0x20000
-      32'h0293_4501,  // 04 c.li a0,0 / 06 addi t0,zero,24
-      32'h4781_0180,  // 0a c.li a5,0
+      32'h0293_4501,  // 04 c.li a0,0 / 06 addi t0,zero,3
+      32'h4781_0030,  // 0a c.li a5,0
       32'h0613_0505,  // 0c loop: c.addi a0,1 / 0e addi a2,a0,0x123
       32'h86b2_1235,  // 12 c.mv a3,a2
       32'h00d5_a023,  // 14 sw a3,0(a1)
@@ -268,9 +268,10 @@ module tb_core_quiet;
     word_t mem_wdata;
   } commit_t;
 
-  commit_t clean          [$];
-  commit_t seen           [$];
+  commit_t clean          [     $];
+  commit_t seen           [     $];
   int      stranded_drops;
+  int      dropped_at     [word_t];  // drops by address of the refetched instruction
 
   always @(posedge clk) begin
     if (rst_n && checking && u_dut.trace.commit) begin
@@ -279,7 +280,11 @@ module tb_core_quiet;
                      u_dut.trace.mem_we ? u_dut.trace.mem_addr : '0,
                      u_dut.trace.mem_we ? u_dut.trace.mem_wdata : '0});
     end
-    if (rst_n && checking && u_dut.u_frontend.stranded) stranded_drops++;
+    if (rst_n && checking && u_dut.u_frontend.stranded) begin
+      stranded_drops++;
+      if (dropped_at.exists(u_dut.u_frontend.cur_pc_q)) dropped_at[u_dut.u_frontend.cur_pc_q]++;
+      else dropped_at[u_dut.u_frontend.cur_pc_q] = 1;
+    end
   end
 
   task automatic run_loop(input int hold_start, input int hold_length);
@@ -313,6 +318,7 @@ module tb_core_quiet;
     runs = 0;
     failed = 0;
     stranded_drops = 0;
+    dropped_at.delete();
     foreach (HOLD_LENGTHS[length_index]) begin
       for (int start = FIRST_HOLD; start < FIRST_HOLD + HOLD_STARTS; start++) begin
         int length;
@@ -349,6 +355,7 @@ module tb_core_quiet;
     $display(
         "hold sweep: %0d runs, %0d failing, %0d commits without a hold, %0d lone parcels dropped",
         runs, failed, clean.size(), stranded_drops);
+    foreach (dropped_at[address]) $display("  %0d drops before %h", dropped_at[address], address);
   endtask
 
   initial begin

@@ -349,3 +349,20 @@ in the built design by top-level tests.
        parcel of a 32-bit instruction dropped while fetch is held, and no
        stop count
      - ``test-top-window-nap``, ``test-frontend`` (``fetch-holds``)
+   * - 42
+     - fetch stops in the cycle after the ITCM read of a ``wfi`` that a
+       redirect reached, so nothing is fetched behind it. The ``wfi`` is in M
+       with D, X and W empty in the first quiet cycle and parked in W in the
+       second, so the core counts as drained, and its close request then
+       closes the open interval. The interval is released and its DTCM store
+       written three cycles after the drained cycle
+     - high
+     - none yet, the case is a known issue
+     - ``test-core-quiet`` (fails)
+   * - 43
+     - ``boot_run_i`` rises while an accepted ITCM window write waits for its
+       grant, and ``core_run`` rises with the request still raised, so fetch
+       restarts before the write reaches the array
+     - medium
+     - none yet, the case is a known issue
+     - ``test-safety`` (``window_strap``, fails)

@@ -147,9 +147,15 @@ checker is compiled in, so its assertions and cover properties count.
        at and around a match, PPS phase and drift, random streams, upsets
        around a match and a step
    * - ``test-safety``
-     - 22 cases: APB timing, counters, log overflow, fatal latency, the
-       watchdog window, controlled reset drain, boot strap, window, replica
-       upsets, same-cycle events and random mixes
+     - 23 cases: APB timing, counters, log overflow, fatal latency, the
+       watchdog window, controlled reset drain, boot strap, window, the strap
+       raised while a window write waits, replica upsets, same-cycle events
+       and random mixes
+   * - ``test-core-quiet``
+     - ``gs_core`` with TCM models: fetch stopped at each offset around a
+       ``wfi`` reached by a redirect, against the drained rule, and fetch held
+       for 1 to 12 cycles at 96 start cycles of a loop, with the commits equal
+       to those of the run without a hold
 
 Top-level tests
 ---------------

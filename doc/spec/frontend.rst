@@ -377,12 +377,16 @@ binary takes ``+seed=NAME`` to run every scenario on other seeds.
        branch overwritten by a 32-bit instruction, each refetched by F3 at
        the stated cost
    * - ``fetch-holds``
-     - ``ctrl.fetch_enable`` held for 10 to 20 cycles about once in 40
-       cycles. Once ``ctrl.empty`` is high with fetch held, it stays high
-       and nothing reaches D. It is high eight cycles after the last fetch
-       read when fetch and D were held since, and the stream stays intact.
-       At least one hold must reach that bound and one must drop the first
-       parcel of a 32-bit instruction
+     - ``ctrl.fetch_enable`` held about once in 40 cycles, for 10 to 20
+       cycles or, in one hold of four, for 1 to 3. Once ``ctrl.empty`` is
+       high with fetch held, it stays high and nothing reaches D. It is high
+       eight cycles after the last fetch read when fetch and D were held
+       since, and the stream stays intact. A hold that ends with the front
+       end and D empty and no redirect puts the held instruction in D four
+       cycles after its last cycle, or five for a 32-bit instruction at an
+       address with bit 1 set. At least one hold must reach the bound, one
+       must drop the first parcel of a 32-bit instruction, and one such
+       instruction must have its release timed
    * - ``removal-pair``
      - a trained jump one instruction after a loop head, replaced by a no-op
        and restored in turn, so that F3 drops its entry in the cycle X trains

@@ -99,7 +99,7 @@ module tb_frontend;
     bit    stale_code;     // a trained branch is overwritten
     bit    btb_upsets;     // single replica flips in BTB entries
     bit    removal_pair;   // F3 removal in the cycle X trains another entry
-    bit    fetch_holds;    // fetch held for 10 to 20 cycles now and then
+    bit    fetch_holds;    // fetch held for 1 to 20 cycles now and then
   } scenario_t;
 
   scenario_t cfg;
@@ -355,7 +355,7 @@ module tb_frontend;
         hold_left--;
       end else if (rand_range(0, 39) == 0) begin
         ctrl.fetch_enable = 1'b0;
-        hold_left = rand_range(9, 19);
+        hold_left = (rand_range(0, 3) == 0) ? rand_range(0, 2) : rand_range(9, 19);
         holds++;
       end
     end
@@ -1003,12 +1003,28 @@ module tb_frontend;
   bit empty_load_check;
   bit empty_stay_check;
 
+  // Release timing. When the last hold cycle t finds the front end and D
+  // empty and no redirect, the held address is read in t+1 and its
+  // instruction is in D in t+4, or in t+5 when it is a 32-bit instruction at
+  // an address with bit 1 set, as after a redirect. That includes the
+  // instruction whose lone first parcel the hold dropped.
+  int release_wait;  // cycles since the last hold cycle, 0 when no check is armed
+  int release_checks;
+  int release_drops;  // checks after a hold that dropped a lone parcel
+  bit hold_dropped;
+  word_t dropped_pc;
+  bit last_held;
+  bit last_release_ready;
+
   always @(posedge clk) begin
     if (!rst_n || !running || restart_sweep) begin
       since_fetch      = 0;
       bound_applies    = 1'b0;
       empty_load_check = 1'b0;
       empty_stay_check = 1'b0;
+      release_wait     = 0;
+      last_held        = 1'b0;
+      hold_dropped     = 1'b0;
     end else begin
       bit held;
       bit d_held;
@@ -1033,6 +1049,33 @@ module tb_frontend;
         end
       end
       if (u_dut.stranded) stranded_drops++;
+
+      if (cfg.fetch_holds) begin
+        if (!held && last_held && last_release_ready) release_wait = 1;
+        else if (release_wait > 0) release_wait++;
+        if (release_wait > 0 && (held || ctrl.redirect_valid)) begin
+          release_wait = 0;
+        end else if (release_wait > 0 && fetch.valid) begin
+          int expected;
+          expected = (fetch.pkt.pc[1] && !fetch.pkt.compressed) ? 5 : 4;
+          if (release_wait != expected || (hold_dropped && fetch.pkt.pc != dropped_pc)) begin
+            $display(
+                "ERROR: pc %h in D %0d cycles after the last hold cycle, expected %0d, drop %0b at %h",
+                fetch.pkt.pc, release_wait, expected, hold_dropped, dropped_pc);
+            errors++;
+          end
+          release_checks++;
+          if (hold_dropped) release_drops++;
+          release_wait = 0;
+        end
+        if (held && (!last_held || ctrl.redirect_valid)) hold_dropped = 1'b0;
+        if (held && u_dut.stranded && !ctrl.redirect_valid) begin
+          hold_dropped = 1'b1;
+          dropped_pc   = u_dut.cur_pc_q;
+        end
+        last_release_ready = held && ctrl.empty && !fetch.valid && !ctrl.redirect_valid;
+        last_held = held;
+      end
 
       empty_load_check = ctrl.empty && held && !d_held;
       empty_stay_check = ctrl.empty && held;
@@ -1323,6 +1366,8 @@ module tb_frontend;
     holds = 0;
     bound_checks = 0;
     stranded_drops = 0;
+    release_checks = 0;
+    release_drops = 0;
     w_gap = 0;
     w_wait = 20;
     wb_writes = 0;
@@ -1417,6 +1462,12 @@ module tb_frontend;
     if (settings.fetch_holds) begin
       $display("fetch holds: %0d holds, %0d bound checks, %0d stranded parcels dropped", holds,
                bound_checks, stranded_drops);
+      $display("release timing: %0d checks, %0d after a dropped lone parcel", release_checks,
+               release_drops);
+    end
+    if (settings.fetch_holds && (release_checks == 0 || release_drops == 0)) begin
+      $display("ERROR: no release timing was checked after a dropped lone parcel");
+      errors++;
     end
     if (settings.fetch_holds && (bound_checks == 0 || stranded_drops == 0)) begin
       $display("ERROR: no hold reached the empty bound or dropped a stranded parcel");

@@ -502,6 +502,42 @@ module tb_wb_irq;
     expect_true(!trace.trap, "one trap after quiesce");
   endtask
 
+  // A wfi whose wake sample meets the first cycle of a park, as when fetch
+  // stops while it waits in W, stays in W without a trap but asks for its
+  // interval to close. It commits with the trap, mepc after it, in the cycle
+  // the park ends.
+  task automatic wfi_parked_wake();
+    exec_pkt_t wfi;
+    reset_all();
+    enable_all(HANDLER_BASE);
+    wfi          = nop_packet(model_pc);
+    wfi.instr    = 32'h1050_0073;
+    wfi.ctrl.wfi = 1'b1;
+    present(1'b1, wfi);
+    expect_true(stall && !trace.commit && ckpt.close_req, "wfi waits and asks for a close");
+    irq[2] = 1'b1;
+    step();
+    quiesce = 1'b1;
+    #1;
+    expect_true(stall && !trace.commit && !trace.trap && !redirect && ckpt.close_req,
+                "wfi held in the cycle its wake sample meets the park");
+    repeat (3) begin
+      step();
+      #1;
+      expect_true(stall && !trace.commit && !trace.trap && !redirect, "wfi stays parked");
+    end
+    quiesce = 1'b0;
+    #1;
+    expect_true(trace.trap && trace.commit && trace.trap_epc == wfi.npc,
+                "wfi commits with the trap in the cycle the park ends");
+    model_pc = redirect_pc;
+    load_w(1'b0, nop_packet(model_pc));
+    step();
+    irq = '0;
+    #1;
+    expect_true(!trace.trap, "one trap after the park");
+  endtask
+
   // mip.MEIP follows the lines masked by mxie, with MIE clear so nothing traps
   task automatic mip_meip();
     reset_all();
@@ -521,6 +557,7 @@ module tb_wb_irq;
     random_lines("irq-random-lines");
     random_lines("irq-timer-mix");
     quiesce_wait();
+    wfi_parked_wake();
     mip_meip();
     if (errors == 0 && checks > 1000) begin
       $display("PASS tb_wb_irq: %0d checks, trap 1 cycle after the line, redirect in that cycle",

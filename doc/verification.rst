@@ -131,7 +131,8 @@ checker is compiled in, so its assertions and cover properties count.
        two seeds
    * - ``test-writeback``
      - PMP against a reference with directed and random regions, interrupt
-       priority and entry with random lines and enables, and commit cases
+       priority and entry with random lines and enables, a ``wfi`` woken in
+       the first cycle of a park, and commit cases
    * - ``test-checkpoint``
      - eleven seeds: store bursts, device load rollback, interval closes,
        journal, bank and restore upsets, controlled reset, a walker read

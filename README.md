@@ -392,7 +392,8 @@ with ideal clocks.
   the path from it through `core_quiet` into the safety manager has not been
   timed. After a hold of fetch in mid-program, a lone first parcel of a
   32-bit instruction is dropped and fetched again, one cycle later, which
-  no top-level test exercises.
+  no top-level test exercises. `test-core-quiet` exercises it in `gs_core`
+  alone, with holds over a loop.
 - A `wfi` that reaches M with D, X and W empty while fetch is stopped, and
   with nothing fetched behind it, makes the core quiet in that cycle and,
   parked in W, in the next, so the safety manager takes the core as drained.

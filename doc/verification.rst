@@ -131,7 +131,8 @@ checker is compiled in, so its assertions and cover properties count.
        two seeds
    * - ``test-writeback``
      - PMP against a reference with directed and random regions, interrupt
-       priority and entry with random lines and enables, and commit cases
+       priority and entry with random lines and enables, a ``wfi`` woken in
+       the first cycle of a park, and commit cases
    * - ``test-checkpoint``
      - eleven seeds: store bursts, device load rollback, interval closes,
        journal, bank and restore upsets, controlled reset, a walker read
@@ -147,9 +148,15 @@ checker is compiled in, so its assertions and cover properties count.
        at and around a match, PPS phase and drift, random streams, upsets
        around a match and a step
    * - ``test-safety``
-     - 22 cases: APB timing, counters, log overflow, fatal latency, the
-       watchdog window, controlled reset drain, boot strap, window, replica
-       upsets, same-cycle events and random mixes
+     - 23 cases: APB timing, counters, log overflow, fatal latency, the
+       watchdog window, controlled reset drain, boot strap, window, the strap
+       raised while a window write waits, replica upsets, same-cycle events
+       and random mixes
+   * - ``test-core-quiet``
+     - ``gs_core`` with TCM models: fetch stopped at each offset around a
+       ``wfi`` reached by a redirect, against the drained rule, and fetch held
+       for 1 to 12 cycles at 96 start cycles of a loop, with the commits equal
+       to those of the run without a hold
 
 Top-level tests
 ---------------

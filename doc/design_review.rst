@@ -357,12 +357,15 @@ in the built design by top-level tests.
        closes the open interval. The interval is released and its DTCM store
        written three cycles after the drained cycle
      - high
-     - none yet, the case is a known issue
-     - ``test-core-quiet`` (fails)
+     - a parked ``wfi`` makes the core quiet only from its second cycle in
+       W, when its close shows in ``stores_idle_o`` (voted register
+       ``u_wfi_parked_q`` in ``gs_core``)
+     - ``test-core-quiet``
    * - 43
      - ``boot_run_i`` rises while an accepted ITCM window write waits for its
        grant, and ``core_run`` rises with the request still raised, so fetch
        restarts before the write reaches the array
      - medium
-     - none yet, the case is a known issue
-     - ``test-safety`` (``window_strap``, fails)
+     - ``core_run`` stays low while a window transfer is in progress, from
+       the cycle after its first access cycle to its ``pready`` cycle
+     - ``test-safety`` (``window_strap``)

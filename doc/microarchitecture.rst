@@ -343,7 +343,8 @@ signals to the safety manager.
    * - ``quiet_o``
      - ``stores_idle_o`` is high, ``fetch_enable_i`` is low, and either the
        front end is empty (``fe_ctrl.empty``) and D, X and W hold no
-       instruction, or W holds a ``wfi``
+       instruction, or W has held a ``wfi`` with fetch stopped in this
+       cycle and the one before
      - the load window (``safety.core_quiet``)
 
 ``fe_ctrl.empty`` is high when F2 holds no word, no ITCM read is in flight
@@ -358,7 +359,12 @@ holds them there for any number of cycles.
 checkpoint unit closes the open interval without a commit. The safety manager
 therefore takes the core as drained only when ``quiet_o`` has been high for
 two cycles (safety manager specification, TCM load window). With X and W
-empty in the cycle before, M is empty. A close without a commit depends only
+empty in the cycle before, M is empty, unless M held a ``wfi``, which parks
+in W in the next cycle. A ``wfi`` asks the checkpoint unit to close its
+interval in its first cycle in W, so a parked ``wfi`` counts only from its
+second cycle, when the close shows in ``stores_idle_o``. Counted from its
+first cycle, a ``wfi`` in M with D, X and W empty gave two quiet cycles
+before its close released the interval. A close without a commit depends only
 on state that no longer changes once nothing commits and nothing is
 released, so an interval that does not close in the first such cycle never
 closes. Its stores stay in the buffer unreleased until a reset or a rollback

@@ -298,10 +298,16 @@ Run control
 ~~~~~~~~~~~
 
 ``safety.core_run`` is ``init_done`` and (``boot_run_i`` or RUN seen since
-``rst_ni``) and not fatal and not ``quiesce``. It is formed from registers
-and ``init_done`` without a further register, so a RUN command that
-completes in cycle p releases the core from cycle p+1. The RUN state survives
-a controlled reset, so a released core restarts from the reset PC after one.
+``rst_ni``) and not fatal and not ``quiesce`` and no window transfer in
+progress. It is formed from registers and ``init_done`` without a further
+register, so a RUN command that completes in cycle p releases the core from
+cycle p+1. The RUN state survives a controlled reset, so a released core
+restarts from the reset PC after one.
+
+A window transfer is in progress in every cycle from the one after its first
+access cycle up to its ``pready`` cycle. A strap that rises while a window
+write waits for its grant therefore restarts fetch only after the write has
+reached the TCM.
 
 ``boot_run_i`` reaches ``core_run`` through a voted register of its own,
 because the strap arrives with the fabric's share of the cycle and the front
@@ -380,8 +386,9 @@ The core is drained in a cycle when ``safety.core_quiet`` is high in that
 cycle and in the cycle before, and ``core_run`` is low in that cycle. The
 core raises ``core_quiet`` only while its fetch is stopped, and only when no
 released store is left to drain, no closed interval is waiting to commit, and
-either W holds a ``wfi`` or the front end can load nothing more into D and D,
-X and W hold no instruction (microarchitecture, stopping the core). The front
+either W has held a ``wfi`` in this cycle and the one before or the front end
+can load nothing more into D and D, X and W hold no instruction
+(microarchitecture, stopping the core). The front
 end counts an ITCM read in flight, so ``core_quiet`` does not depend on how
 long the front end takes to drain. The two cycles of ``core_quiet`` cover the
 instruction in M and an interval that the checkpoint unit closes in the first

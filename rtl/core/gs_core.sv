@@ -56,6 +56,8 @@ module gs_core (
   logic         lsu_stores_idle;
   logic         checkpoint_idle;
   logic         wfi_parked;
+  logic         wfi_parked_q;
+  logic         wfi_parked_err;
 
   // ---------------------------------------------------------------------------
   // PIPELINE CONTROL
@@ -201,11 +203,26 @@ module gs_core (
 
   assign stores_idle_o          = lsu_stores_idle && checkpoint_idle;
 
+  // A wfi closes its interval in its first cycle in W, and it can come from
+  // an M that the quiet signal does not see, so a parked wfi counts only from
+  // its second cycle, when the close shows in stores_idle_o
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_wfi_parked_q (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (wfi_parked),
+      .q_o   (wfi_parked_q),
+      .err_o (wfi_parked_err)
+  );
+
   // M is left out, and the safety manager waits for two quiet cycles, which
   // leave it empty. Nothing behind a parked wfi commits, so the front end may
   // still hold instructions then.
   assign quiet_o = !fetch_enable_i && stores_idle_o
-      && (wfi_parked || (fe_ctrl.empty && !fetch.valid && !issue.valid && !wb.valid));
+      && ((wfi_parked && wfi_parked_q)
+          || (fe_ctrl.empty && !fetch.valid && !issue.valid && !wb.valid));
 
   // ---------------------------------------------------------------------------
   // DISAGREEMENT FLAGS
@@ -216,7 +233,7 @@ module gs_core (
   logic         unit_flags_err;
 
   assign stage_err = frontend_err | decode_err | execute_err | lsu_err | writeback_err | checkpoint_err
-      | (stage_flags_t'(regfile_err) << STAGE_D);
+      | (stage_flags_t'(regfile_err) << STAGE_D) | (stage_flags_t'(wfi_parked_err) << STAGE_W);
 
   // Both flag registers report their own disagreement as UNIT_SAFETY, the
   // unit that counts the flags, and nowhere else
@@ -226,7 +243,7 @@ module gs_core (
     unit_err[UNIT_DECODE]     = |decode_err || regfile_err;
     unit_err[UNIT_EXECUTE]    = |execute_err;
     unit_err[UNIT_LSU]        = |lsu_err;
-    unit_err[UNIT_CSR]        = |writeback_err;
+    unit_err[UNIT_CSR]        = |writeback_err || wfi_parked_err;
     unit_err[UNIT_CHECKPOINT] = |checkpoint_err;
     unit_err[UNIT_SAFETY]     = stage_flags_err || unit_flags_err;
   end

@@ -62,6 +62,7 @@ module gs_safety
   logic core_run;
   logic quiet_q;
   logic core_drained;
+  logic window_busy;
   logic [9:0] err;
 
   // INTAKE AND COUNTERS
@@ -210,8 +211,11 @@ module gs_safety
       .err_o (err[8])
   );
 
+  // A window transfer holds the core, so that a strap rising while an ITCM
+  // write waits for its grant cannot restart fetch ahead of the write
   assign released        = run_seen_q || boot_run_i;
-  assign core_run        = safety.init_done && (run_seen_q || boot_run_q) && !fatal_q && !quiesce;
+  assign core_run        = safety.init_done && (run_seen_q || boot_run_q) && !fatal_q && !quiesce
+      && !window_busy;
   assign safety.core_run = core_run;
   assign fatal_o         = fatal_q;
 
@@ -278,6 +282,7 @@ module gs_safety
       .wdt_ctrl_we_o   (wdt_ctrl_we),
       .wdt_kick_o      (wdt_kick),
       .log_pop_o       (log_pop),
+      .window_busy_o   (window_busy),
       .tmr_err_o       (apb_err)
   );
 

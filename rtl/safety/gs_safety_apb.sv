@@ -35,6 +35,7 @@ module gs_safety_apb
     output logic wdt_ctrl_we_o,
     output logic wdt_kick_o,
     output logic log_pop_o,
+    output logic window_busy_o,  // transfer accepted and not yet answered
     output logic tmr_err_o
 );
 
@@ -225,6 +226,7 @@ module gs_safety_apb
     endcase
   end
 
+  assign window_busy_o     = (state_q != WIN_IDLE);
   assign itcm_window.req   = (state_q == WIN_REQ) && !request_q.to_dtcm;
   assign itcm_window.we    = request_q.write;
   assign itcm_window.addr  = request_q.word;

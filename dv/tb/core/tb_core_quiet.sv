@@ -211,10 +211,10 @@ module tb_core_quiet;
   // CASES
   // ---------------------------------------------------------------------------
   // Fetch stops OFFSET cycles after the ITCM request of the wfi on the
-  // redirected path, and stays stopped. Offset 0 is a known failing case.
-  // Nothing is fetched behind the wfi, so it sits in M with D, X and W empty
-  // in the first quiet cycle and parks in W in the second. Its close request
-  // then closes the open interval, which releases the store after the drain.
+  // redirected path, and stays stopped. At offset 0 nothing is fetched behind
+  // the wfi, so it sits in M with D, X and W empty while the core is quiet and
+  // then parks in W, where its close request closes the open interval. The
+  // drain must wait for that interval's store.
   task automatic run_case(input int offset);
     int stop_cycle;
     @(negedge clk);

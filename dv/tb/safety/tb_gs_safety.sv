@@ -310,7 +310,8 @@ module tb_gs_safety;
   endfunction
 
   function automatic bit m_core_run();
-    return safety.init_done && (m_run_seen || m_boot_run_q) && !m_fatal && (m_seq == SEQ_IDLE);
+    return safety.init_done && (m_run_seen || m_boot_run_q) && !m_fatal && (m_seq == SEQ_IDLE)
+        && !m_in_xfer;
   endfunction
 
   // Quiet in this cycle and the one before, with fetch stopped in this one
@@ -1389,9 +1390,8 @@ module tb_gs_safety;
     dump_all();
   endtask
 
-  // Known failing case. The strap releases the core while an accepted ITCM
-  // window write waits for its grant, so fetch restarts before the write
-  // reaches the array. The ITCM port proof assumes fetch held meanwhile.
+  // The strap rises while an accepted ITCM window write waits for its grant,
+  // and the core must stay held until the write is answered
   task automatic test_window_strap();
     int released_waits;
     system_reset(0, 10);

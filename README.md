@@ -390,25 +390,11 @@ with ideal clocks.
   strap releases the core after an ITCM window write, they run as fetched
   before it, which the safety specification states (load window), but no
   top-level test writes the window under a parked `wfi` and then releases
-  the core. The front end's empty signal has no formal proof, and
-  the path from it through `core_quiet` into the safety manager has not been
-  timed. After a hold of fetch in mid-program, a lone first parcel of a
+  the core. The path from the front end's empty signal through `core_quiet`
+  into the safety manager has not been timed on routed units. After a hold of fetch in mid-program, a lone first parcel of a
   32-bit instruction is dropped and fetched again, one cycle later, which
   no top-level test exercises. `test-core-quiet` exercises it in `gs_core`
   alone, with holds over a loop.
-- A `wfi` that reaches M with D, X and W empty while fetch is stopped, and
-  with nothing fetched behind it, makes the core quiet in that cycle and,
-  parked in W, in the next, so the safety manager takes the core as drained.
-  The close request of the `wfi` then closes its open interval, which is
-  released and drains its stores after the drained cycle. `test-core-quiet`
-  fails on this case with fetch stopped in the cycle after the ITCM read of
-  the `wfi`. The interval is released two cycles and its DTCM store is
-  written three cycles after the drained cycle.
-- A rise of `boot_run_i` while an accepted window access waits for its grant
-  releases the core with the request still raised, so fetch restarts before
-  an ITCM window write reaches the array. The `window_strap` case of
-  `test-safety` fails on it, and the checker's `window_never_while_running`
-  fires.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes. `make
   block-sta` shows a budget that does not compose once every unit is routed,

@@ -278,15 +278,47 @@ the packet.
 Register file
 ~~~~~~~~~~~~~
 
-Each word is the Hsiao (39,32) codeword of the register value. Reset is
-synchronous and writes the zero codeword into all 32 words. ``x0`` reads zero
-with no error flag whatever its stored word holds, and it is never written.
+Each word of the array is the Hsiao (39,32) codeword of the register value.
+``x0`` reads zero with no error flag whatever its stored word holds, and it is
+never written. Reset is synchronous. It writes the zero codeword into all 32
+words and clears the write-behind register.
 
-The two read ports are combinational. Each decodes the stored word and returns
-the corrected data with ``corr`` (one bit corrected) and ``uncorr``
-(uncorrectable error). The read addresses are the ``rs1`` and ``rs2`` fields of
-the instruction in D in every cycle, whether or not D holds a valid instruction
-and whether or not it uses them.
+The architectural write port (``rf.wen``, ``rf.waddr``, ``rf.wdata``) does not
+reach the array in the cycle in which writeback drives it. The edge that ends
+that cycle captures it in a voted write-behind register (``u_pending_q``), and
+the next edge encodes the pending data and writes it into the array. We do this
+because writeback forms ``rf.wdata`` late in the cycle and the encode and array
+write no longer fit behind it. The write port therefore ends at the register's
+D pins. The register loads at every edge, so a write is pending for one cycle,
+and back-to-back writes pass through it one after the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field of ``u_pending_q``
+     - bits
+     - loaded with
+   * - ``valid``
+     - 1
+     - ``rf.wen`` and ``rf.waddr`` not ``x0``
+   * - ``addr``
+     - 5
+     - ``rf.waddr``
+   * - ``data``
+     - 32
+     - ``rf.wdata``
+
+The two read ports are combinational. The read addresses are the ``rs1`` and
+``rs2`` fields of the instruction in D in every cycle, whether or not D holds a
+valid instruction and whether or not it uses them. A port whose address equals
+that of a valid pending write is bypassed. It returns the pending data with
+``corr`` and ``uncorr`` low, and it makes no report and no write-back, whatever
+the stored word holds. Any other port decodes the stored word and returns the
+corrected data with ``corr`` (one bit corrected) and ``uncorr``
+(uncorrectable error). A register written by the architectural port in cycle
+*t* is read with its new value from cycle *t+1*, as if the array held it.
+Correction costs no cycle, because the corrected value is used in the cycle of
+the read.
 
 Three write sources update a word at the rising edge, the first that applies
 winning:
@@ -298,27 +330,52 @@ winning:
      - source
      - data
    * - 1
-     - architectural port (``rf.wen``, ``rf.waddr``, ``rf.wdata``)
-     - commit or device-load return
-   * - 2
      - restore port (``rf.restore_en``, ``rf.restore_addr``, ``rf.restore_data``)
      - rollback copy from the committed bank
+   * - 2
+     - write-behind register
+     - commit or device-load return captured at the previous edge
    * - 3
      - write-back of a corrected word
      - the corrected codeword read in the same cycle
 
+The restore port wins over the write-behind register because the pending write
+was driven a cycle earlier, so a restore of the same register is the newer
+write. The array then holds after every edge what it would hold if the
+architectural port wrote it at once and won over the restore port. For
+register ``r``:
+
+- A device-load return writes ``r`` in cycle *t* and the restore copies ``r``
+  in cycle *t+1*. The restore lands at the end of *t+1* and ``r`` keeps the
+  restored value.
+- A commit and a restore of ``r`` arrive in the same cycle *t*. The restore
+  lands at the end of *t* and the commit at the end of *t+1*, so ``r`` holds the
+  committed value.
+- A read of ``r`` corrects a single-bit error in the cycle *t* in which the
+  commit of ``r`` is captured. The corrected word is written back at the end of
+  *t*, the report leaves as usual, and the commit replaces the word at the end
+  of *t+1*.
+
 The write-back slot goes to port A when the word it reads has odd parity, else
-to port B when its word has odd parity. Every Hsiao column has odd weight, so
-an odd word has one bit in error or at least three. The slot writes the
-decoder's corrected codeword, which for an uncorrectable odd word is the stored
-word unchanged. We key the slot on parity because it settles well before the
-single-error flag. When both ports read odd words of different registers,
-port B's word stays as it is and is corrected again on its next read. A
-write-back is dropped when the architectural or restore port writes the same
-register in that cycle, because that write replaces the word anyway.
-Writes to ``x0`` are ignored on every port. The checkpoint unit must keep
-``ckpt.restore_busy`` high in every cycle in which it drives ``rf.restore_en``,
-so that decode never reads a register while the copy is running.
+to port B when its word has odd parity. A bypassed port counts as even, so a
+write-back is never aimed at the register that the write-behind register
+writes at that edge. Every Hsiao column has odd weight, so an odd word has one
+bit in error or at least three. The slot writes the decoder's corrected
+codeword, which for an uncorrectable odd word is the stored word unchanged. We
+key the slot on parity because it settles well before the single-error flag,
+and we mask it with the bypass compare, which depends only on addresses. When
+both ports read odd words of different registers, port B's word stays as it is
+and is corrected again on its next read. A write-back is also dropped when the
+restore port writes the same register in that cycle. Writes to ``x0`` are
+ignored on every port. The checkpoint unit must keep ``ckpt.restore_busy``
+high in every cycle in which it drives ``rf.restore_en``, so that decode never
+reads a register while the copy is running.
+
+An upset of a stored word in the cycle in which the write-behind register
+writes that word is never seen. Every read of the word in that cycle is
+bypassed, and the write replaces the word at the end of the cycle. Such an
+upset gives no correction, no report and no rollback, and the reference model
+and the upset injections must treat it so.
 
 Error behaviour
 ~~~~~~~~~~~~~~~
@@ -342,6 +399,10 @@ Error behaviour
      - raw data bits, ``uncorr`` high
      - unchanged
      - none from the register file
+   * - any, on a bypassed port
+     - pending data, both flags low
+     - written from the write-behind register
+     - none
 
 ``event_o`` has a slot per read port, slot 0 for port A and slot 1 for port B.
 A report has class ``ERR_CORRECTED``, unit ``UNIT_DECODE`` and ``addr`` the
@@ -358,11 +419,12 @@ One single-bit error in a word is one event:
 
 - Both ports reading the same word give one report, in slot 0.
 - A port reports its correction even when the write-back is dropped because
-  the register is written in the same cycle.
+  the restore port writes the register in the same cycle.
 - When both ports correct different words, both are reported and port B's
   word loses the write-back slot. That word is marked (``reported_q``, one
   voted bit per register) and its next read writes it back without a second
-  report. The mark is cleared by any write to the register.
+  report. The mark is cleared when the restore port, the write-behind register
+  or a write-back writes the word.
 
 An uncorrectable word is not reported here. The instruction that uses it
 reaches W with ``rf_uncorr``, and writeback reports the rollback under
@@ -381,9 +443,7 @@ A correction is reported exactly once across a reset or a rollback:
   cleared anyway.
 - The reset writes the zero codeword into every word, so the corrected word
   is not read or reported again.
-- A rollback does not touch the report register, so a report in flight
-  leaves as usual. A restore of a marked word clears its mark, as any write
+- A rollback does not touch the report register or the write-behind
+  register, so a report in flight leaves as usual and a pending write lands
+  unless the restore port writes the same register at that edge. A restore of a marked word clears its mark, as any write
   does, and a later upset of that word is reported again.
-
-A register written at edge *t* is read with its new value from cycle *t+1*.
-Correction costs no cycle: the corrected value is used in the cycle of the read.

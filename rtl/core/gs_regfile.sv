@@ -1,4 +1,4 @@
-// SEC-DED register file with in-line correction and corrected-word write-back.
+// SEC-DED register file with in-line correction, corrected-word write-back and a write-behind register.
 module gs_regfile (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -12,6 +12,36 @@ module gs_regfile (
   code_t word_q[NUM_REGS];
 
   // ---------------------------------------------------------------------------
+  // WRITE-BEHIND REGISTER
+  // ---------------------------------------------------------------------------
+  // The architectural write is captured here and reaches the array one edge
+  // later, because rf.wdata settles too late for the encode and array write.
+  typedef struct packed {
+    logic      valid;
+    reg_addr_t addr;
+    word_t     data;
+  } pending_t;
+
+  pending_t pending_d;
+  pending_t pending_q;
+  logic     pending_err;
+
+  assign pending_d.valid = rf.wen && (rf.waddr != '0);
+  assign pending_d.addr  = rf.waddr;
+  assign pending_d.data  = rf.wdata;
+
+  gs_tmr_reg #(
+      .WIDTH($bits(pending_t))
+  ) u_pending_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (pending_d),
+      .q_o   (pending_q),
+      .err_o (pending_err)
+  );
+
+  // ---------------------------------------------------------------------------
   // READ PORTS
   // ---------------------------------------------------------------------------
   code_t read_code_a;
@@ -20,12 +50,18 @@ module gs_regfile (
   code_t fixed_code_b;
   word_t data_a;
   word_t data_b;
-  logic single_a;
-  logic single_b;
-  logic double_a;
-  logic double_b;
-  logic zero_a;
-  logic zero_b;
+  logic  single_a;
+  logic  single_b;
+  logic  double_a;
+  logic  double_b;
+  logic  zero_a;
+  logic  zero_b;
+  logic  bypass_a;
+  logic  bypass_b;
+
+  // Both compares use addresses only, so they settle long before the decoder
+  assign bypass_a    = pending_q.valid && (pending_q.addr == rf.raddr_a);
+  assign bypass_b    = pending_q.valid && (pending_q.addr == rf.raddr_b);
 
   assign zero_a      = (rf.raddr_a == '0);
   assign zero_b      = (rf.raddr_b == '0);
@@ -52,17 +88,24 @@ module gs_regfile (
       .double_o(double_b)
   );
 
-  assign rf.rdata_a  = data_a;
-  assign rf.rdata_b  = data_b;
-  assign rf.corr_a   = single_a;
-  assign rf.corr_b   = single_b;
-  assign rf.uncorr_a = double_a;
-  assign rf.uncorr_b = double_b;
+  // BYPASS
+  logic corr_a;
+  logic corr_b;
+
+  assign corr_a      = single_a && !bypass_a;
+  assign corr_b      = single_b && !bypass_b;
+
+  assign rf.rdata_a  = bypass_a ? pending_q.data : data_a;
+  assign rf.rdata_b  = bypass_b ? pending_q.data : data_b;
+  assign rf.corr_a   = corr_a;
+  assign rf.corr_b   = corr_b;
+  assign rf.uncorr_a = double_a && !bypass_a;
+  assign rf.uncorr_b = double_b && !bypass_b;
 
   // ---------------------------------------------------------------------------
   // WRITE PORTS
   // ---------------------------------------------------------------------------
-  code_t     arch_code;
+  code_t     pending_code;
   code_t     restore_code;
   logic      fix_valid;
   reg_addr_t fix_addr;
@@ -70,9 +113,9 @@ module gs_regfile (
 
   gs_secded_enc #(
       .DATA_W(XLEN)
-  ) u_enc_arch (
-      .data_i(rf.wdata),
-      .code_o(arch_code)
+  ) u_enc_pending (
+      .data_i(pending_q.data),
+      .code_o(pending_code)
   );
 
   gs_secded_enc #(
@@ -86,18 +129,19 @@ module gs_regfile (
   // the parity of its syndrome. An odd word has one bit in error or at least
   // three, and the write-back is keyed on that parity, which settles well
   // before the decoder's single-error flag. A word with three or more errors
-  // is not changed by the decoder, so writing it back is harmless.
+  // is not changed by the decoder, so writing it back is harmless. A bypassed
+  // port counts as even, so no write-back ever lands on the pending register.
   logic odd_a;
   logic odd_b;
   logic fix_port_b;
 
-  assign odd_a = ^read_code_a;
-  assign odd_b = ^read_code_b;
+  assign odd_a = ^read_code_a && !bypass_a;
+  assign odd_b = ^read_code_b && !bypass_b;
 
   // Port A takes the write-back slot when both ports are odd. A word that
   // loses the slot stays correctable and is fixed on a later read.
   assign fix_port_b = !odd_a;
-  assign fix_valid = single_a || (fix_port_b && single_b);
+  assign fix_valid = corr_a || (fix_port_b && corr_b);
   assign fix_addr = fix_port_b ? rf.raddr_b : rf.raddr_a;
   assign fix_code = fix_port_b ? fixed_code_b : fixed_code_a;
 
@@ -117,8 +161,8 @@ module gs_regfile (
   assign fix_select = odd_a ? select_a : (odd_b ? select_b : '0);
 
   // ARRAY
-  // Write priority per word: architectural, restore, then write-back, so a
-  // write-back is dropped whenever either port writes the same register.
+  // The restore port wins over the write-behind register, because the pending
+  // write was driven a cycle before any restore of the same register.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned index = 0; index < NUM_REGS; index++) begin
@@ -126,10 +170,10 @@ module gs_regfile (
       end
     end else begin
       for (int unsigned index = 1; index < NUM_REGS; index++) begin
-        if (rf.wen && (rf.waddr == reg_addr_t'(index))) begin
-          word_q[index] <= arch_code;
-        end else if (rf.restore_en && (rf.restore_addr == reg_addr_t'(index))) begin
+        if (rf.restore_en && (rf.restore_addr == reg_addr_t'(index))) begin
           word_q[index] <= restore_code;
+        end else if (pending_q.valid && (pending_q.addr == reg_addr_t'(index))) begin
+          word_q[index] <= pending_code;
         end else if (fix_select[index]) begin
           word_q[index] <= fix_code;
         end
@@ -150,12 +194,12 @@ module gs_regfile (
   logic                report_b;
   logic                reported_err;
 
-  assign report_a = single_a && !reported_q[rf.raddr_a];
-  assign report_b = single_b && (rf.raddr_b != rf.raddr_a) && !reported_q[rf.raddr_b];
+  assign report_a = corr_a && !reported_q[rf.raddr_a];
+  assign report_b = corr_b && (rf.raddr_b != rf.raddr_a) && !reported_q[rf.raddr_b];
 
   always_comb begin
     for (int unsigned index = 0; index < NUM_REGS; index++) begin
-      written[index] = (rf.wen && (rf.waddr == reg_addr_t'(index)))
+      written[index] = (pending_q.valid && (pending_q.addr == reg_addr_t'(index)))
           || (rf.restore_en && (rf.restore_addr == reg_addr_t'(index))) || fix_select[index];
     end
   end
@@ -217,6 +261,6 @@ module gs_regfile (
     end
   end
 
-  assign tmr_err_o = reported_err || report_err;
+  assign tmr_err_o = pending_err || reported_err || report_err;
 
 endmodule

@@ -4,11 +4,15 @@ module gs_regfile_checker (
     input logic                                        clk_i,
     input logic                                        rst_ni,
           gs_rf_if.regfile                             rf,
-    input gs_pkg::code_t                               word_q    [gs_pkg::NUM_REGS],
+    input gs_pkg::code_t                               word_q       [gs_pkg::NUM_REGS],
     input logic                                        fix_valid,
     input logic                                        fix_port_b,
     input gs_pkg::reg_addr_t                           fix_addr,
     input gs_pkg::code_t                               fix_code,
+    input logic                                        pending_valid,
+    input gs_pkg::reg_addr_t                           pending_addr,
+    input gs_pkg::word_t                               pending_data,
+    input logic                 [gs_pkg::NUM_REGS-1:0] fix_select,
     input logic                 [gs_pkg::NUM_REGS-1:0] reported_q,
     input gs_pkg::unit_events_t                        event_o
 );
@@ -19,62 +23,142 @@ module gs_regfile_checker (
   // stored bits in any cycle while these checks run.
 
   // ---------------------------------------------------------------------------
-  // LAST WRITE
+  // LAST WRITES
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    WROTE_NONE,
-    WROTE_ARCH,
-    WROTE_RESTORE,
-    WROTE_FIX
-  } write_kind_e;
+  // The write-back of an edge can land beside a restore and a pending write of
+  // other words, so each source is followed on its own.
+  logic      restore_done;
+  reg_addr_t restore_addr_q;
+  word_t     restore_data_q;
+  logic      pending_done;
+  reg_addr_t pending_addr_q;
+  word_t     pending_data_q;
+  logic      fix_done;
+  reg_addr_t fix_addr_q;
+  word_t     fix_data_q;
+  logic      fix_cancel;
 
-  write_kind_e last_kind;
-  reg_addr_t   last_addr;
-  word_t       last_data;
-  word_t       landed_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  code_t       landed_code;  // only the decoded data is compared
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        landed_single;
-  logic        landed_double;
-  code_t       stored_a;
-  code_t       stored_b;
-  logic        fix_cancel;
-  logic        all_zero;
+  // Architectural writes of the last two cycles, for the bypass and landing
+  logic      arch_valid_q;
+  reg_addr_t arch_addr_q;
+  word_t     arch_data_q;
+  logic      arch_valid_qq;
+  reg_addr_t arch_addr_qq;
+  word_t     arch_data_qq;
+  logic      restore_hit_q;
+
+  assign fix_cancel = rf.restore_en && rf.restore_addr == fix_addr;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      last_kind <= WROTE_NONE;
-    end else if (rf.wen && rf.waddr != '0) begin
-      last_kind <= WROTE_ARCH;
-      last_addr <= rf.waddr;
-      last_data <= rf.wdata;
-    end else if (rf.restore_en && rf.restore_addr != '0) begin
-      last_kind <= WROTE_RESTORE;
-      last_addr <= rf.restore_addr;
-      last_data <= rf.restore_data;
-    end else if (fix_valid && !fix_cancel) begin
-      last_kind <= WROTE_FIX;
-      last_addr <= fix_addr;
-      last_data <= rf.corr_a ? rf.rdata_a : rf.rdata_b;
+      restore_done  <= 1'b0;
+      pending_done  <= 1'b0;
+      fix_done      <= 1'b0;
+      arch_valid_q  <= 1'b0;
+      arch_valid_qq <= 1'b0;
     end else begin
-      last_kind <= WROTE_NONE;
+      restore_done   <= rf.restore_en && rf.restore_addr != '0;
+      restore_addr_q <= rf.restore_addr;
+      restore_data_q <= rf.restore_data;
+      pending_done   <= pending_valid && !(rf.restore_en && rf.restore_addr == pending_addr);
+      pending_addr_q <= pending_addr;
+      pending_data_q <= pending_data;
+      fix_done       <= fix_valid && !fix_cancel;
+      fix_addr_q     <= fix_addr;
+      fix_data_q     <= rf.corr_a ? rf.rdata_a : rf.rdata_b;
+      arch_valid_q   <= rf.wen && rf.waddr != '0;
+      arch_addr_q    <= rf.waddr;
+      arch_data_q    <= rf.wdata;
+      arch_valid_qq  <= arch_valid_q;
+      arch_addr_qq   <= arch_addr_q;
+      arch_data_qq   <= arch_data_q;
+      restore_hit_q  <= rf.restore_en && rf.restore_addr == arch_addr_q;
     end
   end
 
+  // WORD DECODERS
+  word_t restore_word;
+  word_t pending_word;
+  word_t fix_word;
+  word_t arch_word;
+  logic restore_word_double;
+  logic pending_word_double;
+  logic fix_word_double;
+  logic arch_word_double;
+  logic arch_word_single;
+  word_t stored_data_a;
+  word_t stored_data_b;
+  /* verilator lint_off UNUSEDSIGNAL */
+  code_t unused_code[6];  // only the decoded data is compared
+  logic unused_single[5];
+  logic unused_double[2];
+  /* verilator lint_on UNUSEDSIGNAL */
+  code_t stored_a;
+  code_t stored_b;
+  logic all_zero;
+
   gs_secded_dec #(
       .DATA_W(XLEN)
-  ) u_dec_landed (
-      .code_i  (word_q[last_addr]),
-      .data_o  (landed_data),
-      .code_o  (landed_code),
-      .single_o(landed_single),
-      .double_o(landed_double)
+  ) u_dec_restore (
+      .code_i  (word_q[restore_addr_q]),
+      .data_o  (restore_word),
+      .code_o  (unused_code[0]),
+      .single_o(unused_single[0]),
+      .double_o(restore_word_double)
+  );
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_dec_pending (
+      .code_i  (word_q[pending_addr_q]),
+      .data_o  (pending_word),
+      .code_o  (unused_code[1]),
+      .single_o(unused_single[1]),
+      .double_o(pending_word_double)
+  );
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_dec_fix (
+      .code_i  (word_q[fix_addr_q]),
+      .data_o  (fix_word),
+      .code_o  (unused_code[2]),
+      .single_o(unused_single[2]),
+      .double_o(fix_word_double)
+  );
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_dec_arch (
+      .code_i  (word_q[arch_addr_qq]),
+      .data_o  (arch_word),
+      .code_o  (unused_code[3]),
+      .single_o(arch_word_single),
+      .double_o(arch_word_double)
   );
 
   assign stored_a = (rf.raddr_a == '0) ? ZERO_CODEWORD : word_q[rf.raddr_a];
   assign stored_b = (rf.raddr_b == '0) ? ZERO_CODEWORD : word_q[rf.raddr_b];
-  assign fix_cancel = (rf.wen && rf.waddr == fix_addr) || (rf.restore_en && rf.restore_addr == fix_addr);
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_dec_stored_a (
+      .code_i  (stored_a),
+      .data_o  (stored_data_a),
+      .code_o  (unused_code[4]),
+      .single_o(unused_single[3]),
+      .double_o(unused_double[0])
+  );
+
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_dec_stored_b (
+      .code_i  (stored_b),
+      .data_o  (stored_data_b),
+      .code_o  (unused_code[5]),
+      .single_o(unused_single[4]),
+      .double_o(unused_double[1])
+  );
 
   // A word within one bit of the zero codeword still decodes to zero
   always_comb begin
@@ -92,6 +176,8 @@ module gs_regfile_checker (
   reset_zero :
   assert property ($rose(rst_ni) |-> all_zero)
   else $error("register file not all zero codewords after reset");
+  reset_clears_pending :
+  assert property ($rose(rst_ni) |-> !pending_valid);
 
   // READ PORTS
   x0_read_a :
@@ -104,18 +190,56 @@ module gs_regfile_checker (
   assert property (!(rf.corr_b && rf.uncorr_b));
   flags_known :
   assert property (!$isunknown({rf.corr_a, rf.corr_b, rf.uncorr_a, rf.uncorr_b}));
+  pending_read_a :
+  assert property (arch_valid_q && rf.raddr_a == arch_addr_q
+                   |-> rf.rdata_a == arch_data_q && !rf.corr_a && !rf.uncorr_a)
+  else $error("port A read of pending x%0d is not its write data", arch_addr_q);
+  pending_read_b :
+  assert property (arch_valid_q && rf.raddr_b == arch_addr_q
+                   |-> rf.rdata_b == arch_data_q && !rf.corr_b && !rf.uncorr_b)
+  else $error("port B read of pending x%0d is not its write data", arch_addr_q);
+  array_read_a :
+  assert property (!(arch_valid_q && rf.raddr_a == arch_addr_q) && !rf.uncorr_a
+                   |-> rf.rdata_a == stored_data_a);
+  array_read_b :
+  assert property (!(arch_valid_q && rf.raddr_b == arch_addr_q) && !rf.uncorr_b
+                   |-> rf.rdata_b == stored_data_b);
 
   // WRITE PORTS
-  write_lands :
-  assert property (last_kind != WROTE_NONE && !landed_double |-> landed_data == last_data)
-  else $error("x%0d does not hold the value last written", last_addr);
-  write_wins_over_restore :
-  assert property (rf.wen && rf.restore_en && rf.waddr == rf.restore_addr && rf.waddr != '0
-                   |=> last_kind == WROTE_ARCH);
+  restore_lands :
+  assert property (restore_done && !restore_word_double |-> restore_word == restore_data_q)
+  else $error("x%0d does not hold its restored value", restore_addr_q);
+  pending_lands :
+  assert property (pending_done && !pending_word_double |-> pending_word == pending_data_q)
+  else $error("x%0d does not hold its pending write", pending_addr_q);
+  fix_lands :
+  assert property (fix_done && !fix_word_double |-> fix_word == fix_data_q)
+  else $error("x%0d does not hold its corrected value", fix_addr_q);
+  arch_lands :
+  assert property (arch_valid_qq && !restore_hit_q && !arch_word_double
+                   |-> arch_word == arch_data_qq)
+  else $error("x%0d does not hold the value written two edges ago", arch_addr_qq);
+  pending_follows_write :
+  assert property (pending_valid == arch_valid_q
+                   && (!pending_valid || pending_addr == arch_addr_q && pending_data == arch_data_q));
+  no_fix_on_pending :
+  assert property (pending_valid |-> !fix_select[pending_addr])
+  else $error("write-back aimed at pending x%0d", pending_addr);
+  single_fix_source :
+  assert property ($onehot0(fix_select));
   uncorrectable_kept_a :
   assert property (!fix_port_b && rf.uncorr_a |-> fix_code == stored_a);
   uncorrectable_kept_b :
   assert property (fix_port_b && rf.uncorr_b |-> fix_code == stored_b);
+
+  cover_restore_over_pending :
+  cover property (pending_valid && rf.restore_en && rf.restore_addr == pending_addr);
+  cover_restore_after_pending :
+  cover property (arch_valid_q && rf.restore_en && rf.restore_addr == arch_addr_q);
+  cover_pending_read_over_upset :
+  cover property (pending_valid && rf.raddr_a == pending_addr && ^stored_a);
+  cover_upset_after_write :
+  cover property (arch_valid_qq && !restore_hit_q && arch_word_single);
 
   // ERROR REPORT
   // The first four are checked through reset, because a correction read in
@@ -153,26 +277,32 @@ module gs_regfile_checker (
   assert property (!event_o[2].valid);
   reported_only_without_write_back :
   assert property (fix_valid |=> !reported_q[$past(fix_addr)] || !$past(rst_ni));
+  mark_cleared_by_pending :
+  assert property (pending_valid |=> !reported_q[$past(pending_addr)]);
+  mark_cleared_by_restore :
+  assert property (rf.restore_en |=> !reported_q[$past(rf.restore_addr)]);
 
   cover_write_back_cancelled :
   cover property (fix_valid && fix_cancel);
-  cover_upset_after_write :
-  cover property (last_kind != WROTE_NONE && landed_single);
   cover_both_ports_correct :
   cover property (rf.corr_a && rf.corr_b && rf.raddr_a != rf.raddr_b);
 
 endmodule
 
 bind gs_regfile gs_regfile_checker u_regfile_checker (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .rf        (rf),
-    .word_q    (word_q),
-    .fix_valid (fix_valid),
-    .fix_port_b(fix_port_b),
-    .fix_addr  (fix_addr),
-    .fix_code  (fix_code),
-    .reported_q(reported_q),
-    .event_o   (event_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .rf           (rf),
+    .word_q       (word_q),
+    .fix_valid    (fix_valid),
+    .fix_port_b   (fix_port_b),
+    .fix_addr     (fix_addr),
+    .fix_code     (fix_code),
+    .pending_valid(pending_q.valid),
+    .pending_addr (pending_q.addr),
+    .pending_data (pending_q.data),
+    .fix_select   (fix_select),
+    .reported_q   (reported_q),
+    .event_o      (event_o)
 );
 `endif

@@ -269,6 +269,10 @@ module tb_decode;
     return item;
   endfunction
 
+  // Write captured at the last edge and not yet in the array
+  logic      pending_enable;
+  reg_addr_t pending_addr;
+
   // Flip one or two bits of a stored word behind the write port
   task automatic inject(input reg_addr_t addr, input logic two_bits);
     int first;
@@ -401,11 +405,15 @@ module tb_decode;
         logic      two_bits;
         target   = reg_addr_t'($urandom_range(NUM_REGS - 1, 1));
         two_bits = ($urandom_range(1, 0) == 0);
-        // One injection per word between writes, so no word carries three flips
+        // One injection per word between writes, so no word carries three
+        // flips. An upset of the word that the pending write replaces at this
+        // edge is never seen.
         if (!touched[target]) begin
           inject(target, two_bits);
-          touched[target] = 1'b1;
-          broken[target]  = two_bits;
+          if (!(pending_enable && pending_addr == target)) begin
+            touched[target] = 1'b1;
+            broken[target]  = two_bits;
+          end
         end
       end
       #1;
@@ -516,6 +524,8 @@ module tb_decode;
         broken[write_addr]  = 1'b0;
         touched[write_addr] = 1'b0;
       end
+      pending_enable = write_enable && write_addr != 0;
+      pending_addr   = write_addr;
       #1;
 
       if (rf_event[0].valid) begin
@@ -753,6 +763,8 @@ module tb_decode;
       broken[index]  = 1'b0;
       touched[index] = 1'b0;
     end
+    pending_enable = 1'b0;
+    pending_addr   = '0;
     in_d    = '{default: '0};
     d_valid = 1'b0;
     d_pc    = '0;

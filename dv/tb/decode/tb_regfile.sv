@@ -1,4 +1,4 @@
-// Register file testbench: reset, writes, single-bit correction and write-back, double-bit detection.
+// Register file testbench: reset, writes, write-behind bypass, correction and write-back, error detection.
 module tb_regfile;
   import gs_pkg::*;
 
@@ -106,12 +106,25 @@ module tb_regfile;
     #1;
   endtask
 
-  task automatic write_reg(input reg_addr_t addr, input word_t data);
+  // One cycle on the architectural port
+  task automatic drive_write(input reg_addr_t addr, input word_t data);
     rf.wen   = 1'b1;
     rf.waddr = addr;
     rf.wdata = data;
     tick();
     rf.wen = 1'b0;
+  endtask
+
+  // The array takes the word one edge after the port
+  task automatic write_reg(input reg_addr_t addr, input word_t data);
+    drive_write(addr, data);
+    tick();
+  endtask
+
+  task automatic drive_restore(input reg_addr_t addr, input word_t data);
+    rf.restore_en   = 1'b1;
+    rf.restore_addr = addr;
+    rf.restore_data = data;
   endtask
 
   task automatic flip(input reg_addr_t addr, input int unsigned bit_index);
@@ -200,7 +213,16 @@ module tb_regfile;
     check(!rf.corr_a && !rf.uncorr_a && !rf.corr_b && !rf.uncorr_b && !event_any(),
           "x0 never flags an error");
 
-    // Restore port, and the architectural port winning over it
+    // A write to x0 is not even visible while pending
+    drive_write('0, 32'hDEAD_BEEF);
+    rf.raddr_a = '0;
+    rf.raddr_b = '0;
+    #1;
+    check(rf.rdata_a == '0 && rf.rdata_b == '0 && !rf.corr_a && !rf.uncorr_a,
+          "x0 reads zero while a write to it would be pending");
+    idle_inputs();
+
+    // Restore port, and a commit in the same cycle landing an edge later
     for (int index = 1; index < NUM_REGS; index++) begin
       word_t restored;
       restored        = $urandom();
@@ -224,7 +246,13 @@ module tb_regfile;
       rf.restore_addr = addr;
       rf.restore_data = restore_value;
       tick();
-      check(dut.word_q[addr] == ref_encode(arch_value), "architectural write wins over restore");
+      idle_inputs();
+      check(dut.word_q[addr] == ref_encode(restore_value), "restore lands first");
+      rf.raddr_a = addr;
+      #1;
+      check(rf.rdata_a == arch_value && !rf.corr_a && !rf.uncorr_a, "pending commit read back");
+      tick();
+      check(dut.word_q[addr] == ref_encode(arch_value), "commit lands over the restore");
     end
     rf.restore_en   = 1'b0;
     rf.restore_addr = '0;
@@ -315,16 +343,35 @@ module tb_regfile;
       #1;
       check(rf.rdata_a == value && rf.corr_a, "corrected read beside a write");
       tick();
+      rf.wen        = 1'b0;
+      rf.restore_en = 1'b0;
       check(event_is(0, addr) && !event_out[1].valid, "correction reported beside a write");
       unique case (mode)
-        0: check(dut.word_q[addr] == ref_encode(arch_value), "write-back cancelled by a write");
+        0: check(dut.word_q[addr] == ref_encode(value), "write-back lands before the commit");
         1:
         check(dut.word_q[addr] == ref_encode(restore_value), "write-back cancelled by a restore");
-        2:
-        check(dut.word_q[addr] == ref_encode(arch_value), "write wins over restore and write-back");
+        2: check(dut.word_q[addr] == ref_encode(restore_value), "restore wins over write-back");
         default: begin
           check(dut.word_q[addr] == ref_encode(value), "write-back beside a write elsewhere");
-          check(dut.word_q[other] == ref_encode(arch_value), "other register takes the write");
+          check(dut.word_q[other] == ref_encode(restore_value), "other register restored first");
+        end
+      endcase
+      #1;
+      if (mode == 1) begin
+        check(rf.rdata_a == restore_value && !rf.corr_a, "restored word read back");
+      end else if (mode == 3) begin
+        check(rf.rdata_a == value && !rf.corr_a, "written-back word read back");
+      end else begin
+        check(rf.rdata_a == arch_value && !rf.corr_a && !rf.uncorr_a, "pending commit read back");
+      end
+      tick();
+      check(!event_any(), "one report for one correction");
+      unique case (mode)
+        0, 2: check(dut.word_q[addr] == ref_encode(arch_value), "commit lands an edge later");
+        1: check(dut.word_q[addr] == ref_encode(restore_value), "restored word kept");
+        default: begin
+          check(dut.word_q[addr] == ref_encode(value), "written-back word kept");
+          check(dut.word_q[other] == ref_encode(arch_value), "other register takes the commit");
         end
       endcase
       idle_inputs();
@@ -555,8 +602,10 @@ module tb_regfile;
   endtask
 
   task automatic test_reset_in_traffic();
+    reg_addr_t reset_addr;
+    reset_addr = reg_addr_t'($urandom_range(NUM_REGS - 1, 8));
     rf.wen = 1'b1;
-    rf.waddr = random_reg();
+    rf.waddr = reset_addr;
     rf.wdata = $urandom();
     rf.restore_en = 1'b1;
     rf.restore_addr = random_reg();
@@ -574,9 +623,272 @@ module tb_regfile;
     rf.wdata = 32'h1234_5678;
     tick();
     idle_inputs();
+    check(dut.word_q[reset_addr] == '0, "reset drops the write captured during reset");
     rf.raddr_a = 5'd7;
+    rf.raddr_b = reset_addr;
     #1;
-    check(rf.rdata_a == 32'h1234_5678, "write in the first cycle after reset lands");
+    check(rf.rdata_a == 32'h1234_5678, "write in the first cycle after reset is read back");
+    check(rf.rdata_b == '0, "write driven during reset never lands");
+    tick();
+    check(dut.word_q[7] == ref_encode(32'h1234_5678), "write in the first cycle after reset lands");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // WRITE-BEHIND REGISTER
+  // ---------------------------------------------------------------------------
+  // Both ports read the register in every cycle of a run of writes to it
+  task automatic test_back_to_back();
+    for (int round = 0; round < 16; round++) begin
+      reg_addr_t addr;
+      word_t     previous;
+      int        length;
+      addr     = random_reg();
+      previous = $urandom();
+      length   = 2 + round % 5;
+      write_reg(addr, previous);
+      rf.raddr_a = addr;
+      rf.raddr_b = addr;
+      for (int index = 0; index < length; index++) begin
+        word_t value;
+        value    = $urandom();
+        rf.wen   = 1'b1;
+        rf.waddr = addr;
+        rf.wdata = value;
+        #1;
+        check(rf.rdata_a == previous && rf.rdata_b == previous, $sformatf(
+              "write %0d of x%0d: both ports read the previous value", index, addr));
+        check(!rf.corr_a && !rf.uncorr_a && !rf.corr_b && !rf.uncorr_b,
+              "no flag during back-to-back writes");
+        tick();
+        check(!event_any(), "no report during back-to-back writes");
+        previous = value;
+      end
+      rf.wen = 1'b0;
+      #1;
+      check(rf.rdata_a == previous && rf.rdata_b == previous, "last write read while pending");
+      tick();
+      check(dut.word_q[addr] == ref_encode(previous), "last of the back-to-back writes lands");
+      #1;
+      check(rf.rdata_a == previous && !rf.corr_a && !rf.uncorr_a, "last write read from the array");
+      idle_inputs();
+    end
+  endtask
+
+  // Upsets planted in the array word in the write cycle and in the pending cycle
+  task automatic test_upset_around_write();
+    for (int round = 0; round < 64; round++) begin
+      reg_addr_t addr;
+      word_t     old_value;
+      word_t     new_value;
+      logic      two_bits;
+      logic      in_pending_cycle;
+      int        first;
+      int        second;
+      addr             = random_reg();
+      old_value        = $urandom();
+      new_value        = $urandom();
+      two_bits         = 1'(round % 2);
+      in_pending_cycle = 1'((round / 2) % 2);
+      first            = $urandom_range(BITS - 1, 0);
+      second           = (first + 1 + $urandom_range(BITS - 2, 0)) % BITS;
+      write_reg(addr, old_value);
+
+      // Write cycle, port B looks at the stored word
+      rf.wen     = 1'b1;
+      rf.waddr   = addr;
+      rf.wdata   = new_value;
+      rf.raddr_b = addr;
+      if (!in_pending_cycle) begin
+        flip(addr, first);
+        if (two_bits) flip(addr, second);
+      end
+      #1;
+      if (in_pending_cycle) begin
+        check(rf.rdata_b == old_value && !rf.corr_b && !rf.uncorr_b,
+              "clean read in the write cycle");
+      end else if (two_bits) begin
+        check(rf.uncorr_b && !rf.corr_b, "double error seen in the write cycle");
+      end else begin
+        check(rf.rdata_b == old_value && rf.corr_b, "single error corrected in the write cycle");
+      end
+      tick();
+      rf.wen     = 1'b0;
+      rf.raddr_a = addr;
+      rf.raddr_b = '0;
+      if (in_pending_cycle) begin
+        flip(addr, first);
+        if (two_bits) flip(addr, second);
+      end
+      check(event_out[1].valid == (!in_pending_cycle && !two_bits),
+            "report only for the write-cycle single error");
+      check(!event_out[0].valid, "nothing reported on port A");
+
+      // Pending cycle, port A reads the new value whatever the word holds
+      #1;
+      check(rf.rdata_a == new_value && !rf.corr_a && !rf.uncorr_a, $sformatf(
+            "x%0d read while pending, upset %0s",
+            addr,
+            in_pending_cycle ? "in the pending cycle" : "in the write cycle"
+            ));
+      tick();
+      check(!event_any(), "pending read is never reported");
+      check(dut.word_q[addr] == ref_encode(new_value), "write replaces the upset word");
+      #1;
+      check(rf.rdata_a == new_value && !rf.corr_a && !rf.uncorr_a, "clean read after the write");
+      idle_inputs();
+    end
+  endtask
+
+  // Restore and commit of one register in adjacent cycles, in both orders
+  task automatic test_restore_adjacent();
+    for (int round = 0; round < 16; round++) begin
+      reg_addr_t addr;
+      word_t     arch_value;
+      word_t     restore_value;
+      addr          = random_reg();
+      arch_value    = $urandom();
+      restore_value = $urandom();
+      write_reg(addr, $urandom());
+      rf.raddr_a = addr;
+
+      if (round % 2 == 0) begin
+        drive_write(addr, arch_value);
+        drive_restore(addr, restore_value);
+        #1;
+        check(rf.rdata_a == arch_value, "commit read while pending beside the restore");
+        tick();
+        rf.restore_en = 1'b0;
+        check(dut.word_q[addr] == ref_encode(restore_value),
+              "later restore wins over the pending commit");
+        #1;
+        check(rf.rdata_a == restore_value && !rf.corr_a, "restored value read after the commit");
+        tick();
+        check(dut.word_q[addr] == ref_encode(restore_value), "restored value kept");
+      end else begin
+        drive_restore(addr, restore_value);
+        tick();
+        rf.restore_en = 1'b0;
+        check(dut.word_q[addr] == ref_encode(restore_value), "restore lands");
+        drive_write(addr, arch_value);
+        check(dut.word_q[addr] == ref_encode(restore_value), "commit still pending");
+        #1;
+        check(rf.rdata_a == arch_value && !rf.corr_a, "later commit read while pending");
+        tick();
+        check(dut.word_q[addr] == ref_encode(arch_value), "later commit lands over the restore");
+      end
+      idle_inputs();
+    end
+  endtask
+
+  // A device-load return during the register copy, then the copy of its register
+  task automatic test_load_return_then_restore();
+    for (int round = 0; round < 16; round++) begin
+      reg_addr_t addr;
+      reg_addr_t other;
+      word_t     load_value;
+      word_t     other_value;
+      word_t     restore_value;
+      addr          = random_reg();
+      other         = reg_addr_t'((int'(addr) % (NUM_REGS - 1)) + 1);
+      load_value    = $urandom();
+      other_value   = $urandom();
+      restore_value = $urandom();
+      write_reg(addr, $urandom());
+
+      drive_restore(other, other_value);
+      drive_write(addr, load_value);
+      drive_restore(addr, restore_value);
+      check(dut.word_q[other] == ref_encode(other_value),
+            "copy of another register beside the return");
+      tick();
+      idle_inputs();
+      check(dut.word_q[addr] == ref_encode(restore_value), "copy after the return wins");
+      tick();
+      check(dut.word_q[addr] == ref_encode(restore_value), "returned value never lands later");
+      check(dut.word_q[other] == ref_encode(other_value), "other register keeps its copy");
+    end
+  endtask
+
+  // The pending register never takes the write-back slot or reports
+  task automatic test_fix_beside_pending();
+    for (int round = 0; round < 48; round++) begin
+      reg_addr_t pending;
+      reg_addr_t other;
+      word_t     old_value;
+      word_t     new_value;
+      word_t     other_value;
+      code_t     other_code;
+      code_t     other_broken;
+      int        mode;
+      pending     = random_reg();
+      other       = reg_addr_t'((int'(pending) % (NUM_REGS - 1)) + 1);
+      old_value   = $urandom();
+      new_value   = $urandom();
+      other_value = $urandom();
+      mode        = round % 3;
+      write_reg(pending, old_value);
+      write_reg(other, other_value);
+      other_code = dut.word_q[other];
+
+      drive_write(pending, new_value);
+      flip(pending, $urandom_range(BITS - 1, 0));
+      flip(other, $urandom_range(BITS - 1, 0));
+      other_broken = dut.word_q[other];
+      unique case (mode)
+        0: begin
+          rf.raddr_a = pending;
+          rf.raddr_b = other;
+        end
+        1: begin
+          rf.raddr_a = other;
+          rf.raddr_b = pending;
+        end
+        default: begin
+          rf.raddr_a = pending;
+          rf.raddr_b = pending;
+        end
+      endcase
+      #1;
+      if (mode == 0) begin
+        check(rf.rdata_a == new_value && !rf.corr_a && !rf.uncorr_a, "port A bypassed");
+        check(rf.rdata_b == other_value && rf.corr_b, "port B corrected");
+      end else if (mode == 1) begin
+        check(rf.rdata_a == other_value && rf.corr_a, "port A corrected");
+        check(rf.rdata_b == new_value && !rf.corr_b && !rf.uncorr_b, "port B bypassed");
+      end else begin
+        check(rf.rdata_a == new_value && rf.rdata_b == new_value, "both ports bypassed");
+        check(!rf.corr_a && !rf.uncorr_a && !rf.corr_b && !rf.uncorr_b,
+              "no flag on a bypassed read");
+      end
+      tick();
+      idle_inputs();
+      check(dut.word_q[pending] == ref_encode(new_value),
+            "pending write lands over the upset word");
+      unique case (mode)
+        0: begin
+          check(event_is(1, other) && !event_out[0].valid, "only port B reports");
+          check(dut.word_q[other] == other_code, "port B takes the write-back slot");
+        end
+        1: begin
+          check(event_is(0, other) && !event_out[1].valid, "only port A reports");
+          check(dut.word_q[other] == other_code, "port A takes the write-back slot");
+        end
+        default: begin
+          check(!event_any(), "bypassed reads never report");
+          check(dut.word_q[other] == other_broken, "unread word left alone");
+        end
+      endcase
+
+      // A word that took the slot carries no mark, so a new upset is reported
+      if (mode != 2) begin
+        flip(other, $urandom_range(BITS - 1, 0));
+        rf.raddr_b = other;
+        tick();
+        check(event_is(1, other), "new upset of the written-back word reported");
+        idle_inputs();
+      end
+      tick();
+    end
   endtask
 
   initial begin
@@ -599,6 +911,11 @@ module tb_regfile;
     test_report_across_reset();
     test_report_beside_restore();
     test_reset_in_traffic();
+    test_back_to_back();
+    test_upset_around_write();
+    test_restore_adjacent();
+    test_load_return_then_restore();
+    test_fix_beside_pending();
 
     $display("tb_regfile: %0d checks, %0d failures", checks, failures);
     if (failures != 0 || checks == 0) $fatal(1, "tb_regfile FAILED");

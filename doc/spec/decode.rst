@@ -300,7 +300,7 @@ and back-to-back writes pass through it one after the other.
      - loaded with
    * - ``valid``
      - 1
-     - ``rf.wen`` and ``rf.waddr`` not ``x0``
+     - ``rf.wen``
    * - ``addr``
      - 5
      - ``rf.waddr``
@@ -311,9 +311,9 @@ and back-to-back writes pass through it one after the other.
 The two read ports are combinational. The read addresses are the ``rs1`` and
 ``rs2`` fields of the instruction in D in every cycle, whether or not D holds a
 valid instruction and whether or not it uses them. A port whose address equals
-that of a valid pending write is bypassed. It returns the pending data with
-``corr`` and ``uncorr`` low, and it makes no report and no write-back, whatever
-the stored word holds. Any other port decodes the stored word and returns the
+that of a valid pending write to a register other than ``x0`` is bypassed. It
+returns the pending data with ``corr`` and ``uncorr`` low, and it makes no
+report and no write-back, whatever the stored word holds. Any other port decodes the stored word and returns the
 corrected data with ``corr`` (one bit corrected) and ``uncorr``
 (uncorrectable error). A register written by the architectural port in cycle
 *t* is read with its new value from cycle *t+1*, as if the array held it.

@@ -1,4 +1,4 @@
-// SEC-DED register file with in-line correction, corrected-word write-back and a write-behind register.
+// SEC-DED register file with in-line correction, write-back and a write-behind register.
 module gs_regfile (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -25,8 +25,10 @@ module gs_regfile (
   pending_t pending_d;
   pending_t pending_q;
   logic     pending_err;
+  logic     pending_write;
 
-  assign pending_d.valid = rf.wen && (rf.waddr != '0);
+  // The x0 check sits behind the register, so the port drives D pins only
+  assign pending_d.valid = rf.wen;
   assign pending_d.addr  = rf.waddr;
   assign pending_d.data  = rf.wdata;
 
@@ -40,6 +42,8 @@ module gs_regfile (
       .q_o   (pending_q),
       .err_o (pending_err)
   );
+
+  assign pending_write = pending_q.valid && (pending_q.addr != '0);
 
   // ---------------------------------------------------------------------------
   // READ PORTS
@@ -60,8 +64,8 @@ module gs_regfile (
   logic  bypass_b;
 
   // Both compares use addresses only, so they settle long before the decoder
-  assign bypass_a    = pending_q.valid && (pending_q.addr == rf.raddr_a);
-  assign bypass_b    = pending_q.valid && (pending_q.addr == rf.raddr_b);
+  assign bypass_a    = pending_write && (pending_q.addr == rf.raddr_a);
+  assign bypass_b    = pending_write && (pending_q.addr == rf.raddr_b);
 
   assign zero_a      = (rf.raddr_a == '0);
   assign zero_b      = (rf.raddr_b == '0);
@@ -172,7 +176,7 @@ module gs_regfile (
       for (int unsigned index = 1; index < NUM_REGS; index++) begin
         if (rf.restore_en && (rf.restore_addr == reg_addr_t'(index))) begin
           word_q[index] <= restore_code;
-        end else if (pending_q.valid && (pending_q.addr == reg_addr_t'(index))) begin
+        end else if (pending_write && (pending_q.addr == reg_addr_t'(index))) begin
           word_q[index] <= pending_code;
         end else if (fix_select[index]) begin
           word_q[index] <= fix_code;
@@ -199,7 +203,7 @@ module gs_regfile (
 
   always_comb begin
     for (int unsigned index = 0; index < NUM_REGS; index++) begin
-      written[index] = (pending_q.valid && (pending_q.addr == reg_addr_t'(index)))
+      written[index] = (pending_write && (pending_q.addr == reg_addr_t'(index)))
           || (rf.restore_en && (rf.restore_addr == reg_addr_t'(index))) || fix_select[index];
     end
   end

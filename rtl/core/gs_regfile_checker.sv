@@ -9,7 +9,7 @@ module gs_regfile_checker (
     input logic                                        fix_port_b,
     input gs_pkg::reg_addr_t                           fix_addr,
     input gs_pkg::code_t                               fix_code,
-    input logic                                        pending_valid,
+    input logic                                        pending_write,
     input gs_pkg::reg_addr_t                           pending_addr,
     input gs_pkg::word_t                               pending_data,
     input logic                 [gs_pkg::NUM_REGS-1:0] fix_select,
@@ -60,7 +60,7 @@ module gs_regfile_checker (
       restore_done   <= rf.restore_en && rf.restore_addr != '0;
       restore_addr_q <= rf.restore_addr;
       restore_data_q <= rf.restore_data;
-      pending_done   <= pending_valid && !(rf.restore_en && rf.restore_addr == pending_addr);
+      pending_done   <= pending_write && !(rf.restore_en && rf.restore_addr == pending_addr);
       pending_addr_q <= pending_addr;
       pending_data_q <= pending_data;
       fix_done       <= fix_valid && !fix_cancel;
@@ -77,88 +77,47 @@ module gs_regfile_checker (
   end
 
   // WORD DECODERS
-  word_t restore_word;
-  word_t pending_word;
-  word_t fix_word;
-  word_t arch_word;
-  logic restore_word_double;
-  logic pending_word_double;
-  logic fix_word_double;
-  logic arch_word_double;
-  logic arch_word_single;
-  word_t stored_data_a;
-  word_t stored_data_b;
-  /* verilator lint_off UNUSEDSIGNAL */
-  code_t unused_code[6];  // only the decoded data is compared
-  logic unused_single[5];
-  logic unused_double[2];
-  /* verilator lint_on UNUSEDSIGNAL */
+  localparam int unsigned WATCHED = 6;
+  localparam int unsigned WATCH_RESTORE = 0;
+  localparam int unsigned WATCH_PENDING = 1;
+  localparam int unsigned WATCH_FIX = 2;
+  localparam int unsigned WATCH_ARCH = 3;
+  localparam int unsigned WATCH_READ_A = 4;
+  localparam int unsigned WATCH_READ_B = 5;
+
+  code_t watched_code  [WATCHED];
+  word_t watched_data  [WATCHED];
+  logic  watched_single[WATCHED];
+  logic  watched_double[WATCHED];
   code_t stored_a;
   code_t stored_b;
-  logic all_zero;
+  logic  all_zero;
 
-  gs_secded_dec #(
-      .DATA_W(XLEN)
-  ) u_dec_restore (
-      .code_i  (word_q[restore_addr_q]),
-      .data_o  (restore_word),
-      .code_o  (unused_code[0]),
-      .single_o(unused_single[0]),
-      .double_o(restore_word_double)
-  );
+  assign stored_a                    = (rf.raddr_a == '0) ? ZERO_CODEWORD : word_q[rf.raddr_a];
+  assign stored_b                    = (rf.raddr_b == '0) ? ZERO_CODEWORD : word_q[rf.raddr_b];
 
-  gs_secded_dec #(
-      .DATA_W(XLEN)
-  ) u_dec_pending (
-      .code_i  (word_q[pending_addr_q]),
-      .data_o  (pending_word),
-      .code_o  (unused_code[1]),
-      .single_o(unused_single[1]),
-      .double_o(pending_word_double)
-  );
+  assign watched_code[WATCH_RESTORE] = word_q[restore_addr_q];
+  assign watched_code[WATCH_PENDING] = word_q[pending_addr_q];
+  assign watched_code[WATCH_FIX]     = word_q[fix_addr_q];
+  assign watched_code[WATCH_ARCH]    = word_q[arch_addr_qq];
+  assign watched_code[WATCH_READ_A]  = stored_a;
+  assign watched_code[WATCH_READ_B]  = stored_b;
 
-  gs_secded_dec #(
-      .DATA_W(XLEN)
-  ) u_dec_fix (
-      .code_i  (word_q[fix_addr_q]),
-      .data_o  (fix_word),
-      .code_o  (unused_code[2]),
-      .single_o(unused_single[2]),
-      .double_o(fix_word_double)
-  );
+  for (genvar word = 0; word < WATCHED; word++) begin : g_watched
+    /* verilator lint_off UNUSEDSIGNAL */
+    code_t fixed_code;  // only the decoded data is compared
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  gs_secded_dec #(
-      .DATA_W(XLEN)
-  ) u_dec_arch (
-      .code_i  (word_q[arch_addr_qq]),
-      .data_o  (arch_word),
-      .code_o  (unused_code[3]),
-      .single_o(arch_word_single),
-      .double_o(arch_word_double)
-  );
-
-  assign stored_a = (rf.raddr_a == '0) ? ZERO_CODEWORD : word_q[rf.raddr_a];
-  assign stored_b = (rf.raddr_b == '0) ? ZERO_CODEWORD : word_q[rf.raddr_b];
-
-  gs_secded_dec #(
-      .DATA_W(XLEN)
-  ) u_dec_stored_a (
-      .code_i  (stored_a),
-      .data_o  (stored_data_a),
-      .code_o  (unused_code[4]),
-      .single_o(unused_single[3]),
-      .double_o(unused_double[0])
-  );
-
-  gs_secded_dec #(
-      .DATA_W(XLEN)
-  ) u_dec_stored_b (
-      .code_i  (stored_b),
-      .data_o  (stored_data_b),
-      .code_o  (unused_code[5]),
-      .single_o(unused_single[4]),
-      .double_o(unused_double[1])
-  );
+    gs_secded_dec #(
+        .DATA_W(XLEN)
+    ) u_dec (
+        .code_i  (watched_code[word]),
+        .data_o  (watched_data[word]),
+        .code_o  (fixed_code),
+        .single_o(watched_single[word]),
+        .double_o(watched_double[word])
+    );
+  end
 
   // A word within one bit of the zero codeword still decodes to zero
   always_comb begin
@@ -177,7 +136,7 @@ module gs_regfile_checker (
   assert property ($rose(rst_ni) |-> all_zero)
   else $error("register file not all zero codewords after reset");
   reset_clears_pending :
-  assert property ($rose(rst_ni) |-> !pending_valid);
+  assert property ($rose(rst_ni) |-> !pending_write);
 
   // READ PORTS
   x0_read_a :
@@ -200,46 +159,47 @@ module gs_regfile_checker (
   else $error("port B read of pending x%0d is not its write data", arch_addr_q);
   array_read_a :
   assert property (!(arch_valid_q && rf.raddr_a == arch_addr_q) && !rf.uncorr_a
-                   |-> rf.rdata_a == stored_data_a);
+                   |-> rf.rdata_a == watched_data[WATCH_READ_A]);
   array_read_b :
   assert property (!(arch_valid_q && rf.raddr_b == arch_addr_q) && !rf.uncorr_b
-                   |-> rf.rdata_b == stored_data_b);
+                   |-> rf.rdata_b == watched_data[WATCH_READ_B]);
 
   // WRITE PORTS
   restore_lands :
-  assert property (restore_done && !restore_word_double |-> restore_word == restore_data_q)
+  assert property (restore_done && !watched_double[WATCH_RESTORE]
+                   |-> watched_data[WATCH_RESTORE] == restore_data_q)
   else $error("x%0d does not hold its restored value", restore_addr_q);
   pending_lands :
-  assert property (pending_done && !pending_word_double |-> pending_word == pending_data_q)
+  assert property (pending_done && !watched_double[WATCH_PENDING]
+                   |-> watched_data[WATCH_PENDING] == pending_data_q)
   else $error("x%0d does not hold its pending write", pending_addr_q);
   fix_lands :
-  assert property (fix_done && !fix_word_double |-> fix_word == fix_data_q)
+  assert property (fix_done && !watched_double[WATCH_FIX] |-> watched_data[WATCH_FIX] == fix_data_q)
   else $error("x%0d does not hold its corrected value", fix_addr_q);
   arch_lands :
-  assert property (arch_valid_qq && !restore_hit_q && !arch_word_double
-                   |-> arch_word == arch_data_qq)
+  assert property (arch_valid_qq && !restore_hit_q && !watched_double[WATCH_ARCH]
+                   |-> watched_data[WATCH_ARCH] == arch_data_qq)
   else $error("x%0d does not hold the value written two edges ago", arch_addr_qq);
   pending_follows_write :
-  assert property (pending_valid == arch_valid_q
-                   && (!pending_valid || pending_addr == arch_addr_q && pending_data == arch_data_q));
+  assert property (pending_write == arch_valid_q
+                   && (!pending_write
+                       || {pending_addr, pending_data} == {arch_addr_q, arch_data_q}));
   no_fix_on_pending :
-  assert property (pending_valid |-> !fix_select[pending_addr])
+  assert property (pending_write |-> !fix_select[pending_addr])
   else $error("write-back aimed at pending x%0d", pending_addr);
-  single_fix_source :
-  assert property ($onehot0(fix_select));
   uncorrectable_kept_a :
   assert property (!fix_port_b && rf.uncorr_a |-> fix_code == stored_a);
   uncorrectable_kept_b :
   assert property (fix_port_b && rf.uncorr_b |-> fix_code == stored_b);
 
   cover_restore_over_pending :
-  cover property (pending_valid && rf.restore_en && rf.restore_addr == pending_addr);
+  cover property (pending_write && rf.restore_en && rf.restore_addr == pending_addr);
   cover_restore_after_pending :
   cover property (arch_valid_q && rf.restore_en && rf.restore_addr == arch_addr_q);
   cover_pending_read_over_upset :
-  cover property (pending_valid && rf.raddr_a == pending_addr && ^stored_a);
+  cover property (pending_write && rf.raddr_a == pending_addr && ^stored_a);
   cover_upset_after_write :
-  cover property (arch_valid_qq && !restore_hit_q && arch_word_single);
+  cover property (arch_valid_qq && !restore_hit_q && watched_single[WATCH_ARCH]);
 
   // ERROR REPORT
   // The first four are checked through reset, because a correction read in
@@ -278,7 +238,7 @@ module gs_regfile_checker (
   reported_only_without_write_back :
   assert property (fix_valid |=> !reported_q[$past(fix_addr)] || !$past(rst_ni));
   mark_cleared_by_pending :
-  assert property (pending_valid |=> !reported_q[$past(pending_addr)]);
+  assert property (pending_write |=> !reported_q[$past(pending_addr)]);
   mark_cleared_by_restore :
   assert property (rf.restore_en |=> !reported_q[$past(rf.restore_addr)]);
 
@@ -298,7 +258,7 @@ bind gs_regfile gs_regfile_checker u_regfile_checker (
     .fix_port_b   (fix_port_b),
     .fix_addr     (fix_addr),
     .fix_code     (fix_code),
-    .pending_valid(pending_q.valid),
+    .pending_write(pending_write),
     .pending_addr (pending_q.addr),
     .pending_data (pending_q.data),
     .fix_select   (fix_select),

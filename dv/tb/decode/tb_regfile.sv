@@ -1,4 +1,4 @@
-// Register file testbench: reset, writes, write-behind bypass, correction and write-back, error detection.
+// Register file testbench: writes, write-behind bypass, correction, write-back and error detection.
 module tb_regfile;
   import gs_pkg::*;
 
@@ -149,6 +149,10 @@ module tb_regfile;
     return port_b ? rf.uncorr_b : rf.uncorr_a;
   endfunction
 
+  function automatic logic reads_clean(input logic port_b, input word_t value);
+    return port_data(port_b) == value && !port_corr(port_b) && !port_uncorr(port_b);
+  endfunction
+
   function automatic reg_addr_t random_reg();
     return reg_addr_t'($urandom_range(NUM_REGS - 1, 1));
   endfunction
@@ -250,7 +254,7 @@ module tb_regfile;
       check(dut.word_q[addr] == ref_encode(restore_value), "restore lands first");
       rf.raddr_a = addr;
       #1;
-      check(rf.rdata_a == arch_value && !rf.corr_a && !rf.uncorr_a, "pending commit read back");
+      check(reads_clean(1'b0, arch_value), "pending commit read back");
       tick();
       check(dut.word_q[addr] == ref_encode(arch_value), "commit lands over the restore");
     end
@@ -358,11 +362,11 @@ module tb_regfile;
       endcase
       #1;
       if (mode == 1) begin
-        check(rf.rdata_a == restore_value && !rf.corr_a, "restored word read back");
+        check(reads_clean(1'b0, restore_value), "restored word read back");
       end else if (mode == 3) begin
-        check(rf.rdata_a == value && !rf.corr_a, "written-back word read back");
+        check(reads_clean(1'b0, value), "written-back word read back");
       end else begin
-        check(rf.rdata_a == arch_value && !rf.corr_a && !rf.uncorr_a, "pending commit read back");
+        check(reads_clean(1'b0, arch_value), "pending commit read back");
       end
       tick();
       check(!event_any(), "one report for one correction");
@@ -669,7 +673,7 @@ module tb_regfile;
       tick();
       check(dut.word_q[addr] == ref_encode(previous), "last of the back-to-back writes lands");
       #1;
-      check(rf.rdata_a == previous && !rf.corr_a && !rf.uncorr_a, "last write read from the array");
+      check(reads_clean(1'b0, previous), "last write read from the array");
       idle_inputs();
     end
   endtask
@@ -704,8 +708,7 @@ module tb_regfile;
       end
       #1;
       if (in_pending_cycle) begin
-        check(rf.rdata_b == old_value && !rf.corr_b && !rf.uncorr_b,
-              "clean read in the write cycle");
+        check(reads_clean(1'b1, old_value), "clean read in the write cycle");
       end else if (two_bits) begin
         check(rf.uncorr_b && !rf.corr_b, "double error seen in the write cycle");
       end else begin
@@ -725,7 +728,7 @@ module tb_regfile;
 
       // Pending cycle, port A reads the new value whatever the word holds
       #1;
-      check(rf.rdata_a == new_value && !rf.corr_a && !rf.uncorr_a, $sformatf(
+      check(reads_clean(1'b0, new_value), $sformatf(
             "x%0d read while pending, upset %0s",
             addr,
             in_pending_cycle ? "in the pending cycle" : "in the write cycle"
@@ -734,7 +737,7 @@ module tb_regfile;
       check(!event_any(), "pending read is never reported");
       check(dut.word_q[addr] == ref_encode(new_value), "write replaces the upset word");
       #1;
-      check(rf.rdata_a == new_value && !rf.corr_a && !rf.uncorr_a, "clean read after the write");
+      check(reads_clean(1'b0, new_value), "clean read after the write");
       idle_inputs();
     end
   endtask
@@ -761,7 +764,7 @@ module tb_regfile;
         check(dut.word_q[addr] == ref_encode(restore_value),
               "later restore wins over the pending commit");
         #1;
-        check(rf.rdata_a == restore_value && !rf.corr_a, "restored value read after the commit");
+        check(reads_clean(1'b0, restore_value), "restored value read after the commit");
         tick();
         check(dut.word_q[addr] == ref_encode(restore_value), "restored value kept");
       end else begin
@@ -772,7 +775,7 @@ module tb_regfile;
         drive_write(addr, arch_value);
         check(dut.word_q[addr] == ref_encode(restore_value), "commit still pending");
         #1;
-        check(rf.rdata_a == arch_value && !rf.corr_a, "later commit read while pending");
+        check(reads_clean(1'b0, arch_value), "later commit read while pending");
         tick();
         check(dut.word_q[addr] == ref_encode(arch_value), "later commit lands over the restore");
       end
@@ -850,11 +853,11 @@ module tb_regfile;
       endcase
       #1;
       if (mode == 0) begin
-        check(rf.rdata_a == new_value && !rf.corr_a && !rf.uncorr_a, "port A bypassed");
+        check(reads_clean(1'b0, new_value), "port A bypassed");
         check(rf.rdata_b == other_value && rf.corr_b, "port B corrected");
       end else if (mode == 1) begin
         check(rf.rdata_a == other_value && rf.corr_a, "port A corrected");
-        check(rf.rdata_b == new_value && !rf.corr_b && !rf.uncorr_b, "port B bypassed");
+        check(reads_clean(1'b1, new_value), "port B bypassed");
       end else begin
         check(rf.rdata_a == new_value && rf.rdata_b == new_value, "both ports bypassed");
         check(!rf.corr_a && !rf.uncorr_a && !rf.corr_b && !rf.uncorr_b,

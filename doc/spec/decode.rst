@@ -428,8 +428,9 @@ One single-bit error in a word is one event:
 
 An uncorrectable word is not reported here. The instruction that uses it
 reaches W with ``rf_uncorr``, and writeback reports the rollback under
-``UNIT_DECODE`` with the PC of that instruction. ``reported_q`` and
-``u_report_q`` flag their replica disagreement on ``STAGE_D``.
+``UNIT_DECODE`` with the PC of that instruction. ``reported_q``,
+``u_report_q`` and ``u_pending_q`` flag their replica disagreement on
+``STAGE_D``.
 
 A correction is reported exactly once across a reset or a rollback:
 

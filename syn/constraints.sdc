@@ -248,14 +248,17 @@ if {[current_design] eq "gs_writeback"} {
 # - The forwarded W value (fwd.w bits 31 to 0) takes gs_decode's routed figure
 #   of 416.6 ps before the edge of clk_i (make pnr-ports UNIT=gs_decode) plus
 #   the 50 ps neighbour margin.
-# - The register file write port takes 670.0 ps, the worst of rf.wen, rf.waddr
-#   and rf.wdata in the first routed gs_regfile (8ae739e, from clk_i), plus
-#   50 ps.
+# - The register file write port ends on the D pins of the write-behind
+#   register of gs_regfile, 47.2 ps before the edge in its synthesized netlist
+#   (the reset gate and the setup time), plus 100 ps for its placement. The
+#   encode and the array write follow in the next cycle, because with them in
+#   the W cycle the gs_writeback layout at d1c8e37 missed by -132.2 ps on
+#   rf.wdata (irq_i and the CSR read into the result).
 # - The commit ports of gs_checkpoint take 527.6 ps, the worst of them in its
 #   synthesized netlist (make pnr-ports UNIT=gs_checkpoint PNR_STAGE=synth),
 #   plus 100 ps for its placement.
 set writeback_forward_share [expr {416.6 + $clock_insertion + 50}]
-set writeback_regfile_share [expr {670.0 + $clock_insertion + 50}]
+set writeback_regfile_share [expr {47.2 + 100}]
 set writeback_commit_share [expr {527.6 + 100}]
 set writeback_commit_ports {ckpt.commit ckpt.commit_close ckpt.commit_dev_load ckpt.commit_dev_rd
                             ckpt.commit_rd* ckpt.commit_rd_data* ckpt.commit_rd_we}

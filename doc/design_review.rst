@@ -13,7 +13,8 @@ was found later, in the RTL, and rows 29 to 32 in the built design. Rows 33
 to 38 come from the review of the timing redesign, after synthesis and layout
 of the units showed two paths that no split of the cycle between units closes.
 Row 39 comes from the layout of the front end, and rows 40 and 41 were found
-in the built design by top-level tests.
+in the built design by top-level tests. Rows 42 and 43 come from a review of
+the window rule in the RTL, and row 44 from the layout of ``gs_writeback``.
 
 .. list-table::
    :header-rows: 1
@@ -369,3 +370,16 @@ in the built design by top-level tests.
      - ``core_run`` stays low while a window transfer is in progress, from
        the cycle after its first access cycle to its ``pready`` cycle
      - ``test-safety`` (``window_strap``)
+   * - 44
+     - the W result (CSR read with ``irq_i`` through ``mxip``, load data,
+       ALU result) and the SEC-DED encode and write of the register file share
+       one cycle, and the ``gs_writeback`` layout at d1c8e37 missed by
+       -132.2 ps on ``rf.wdata``, with no split of the cycle that both units
+       meet
+     - timing
+     - the register file captures the write port in a voted write-behind
+       register and writes the array at the next edge, with both read ports
+       served from the register in between, so decode sees the same values
+       and flags in the same cycles
+     - ``test-decode`` (``tb_regfile`` write-behind cases),
+       ``test-top-ecc-single``

@@ -102,6 +102,13 @@ expected value and the seen value, and exits with status 1 on any.
   first, for example while held behind a device load waiting in W, and may
   then commit or roll back. Compressed instructions are checked in their
   expanded form. A register written after its upset is clean again.
+- The register file writes a commit or a device load return into the array
+  one edge after the edge that ends its cycle, and in the cycle between it
+  serves every read of that register from its write-behind register. An upset
+  of the word right after the write edge is therefore overwritten and never
+  read, so the model drops it. A device load writes its register at its
+  ``devret``, which also cleans the word. The model prints how many register
+  file upsets it saw and how many of them it dropped.
 - At the end, the device accesses on the AXI ``aw``, ``w`` and ``ar``
   handshakes in the device region must equal the model's device accesses in
   order and number. Write data is compared on the bytes its strobes enable.

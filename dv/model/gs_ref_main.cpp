@@ -166,6 +166,9 @@ class Checker {
     std::map<std::string, uint64_t> double_upset_cycle_;  // edge after which the word holds two bad bits
     bool double_upset_pending_ = false;
     std::deque<uint64_t> recent_commits_;  // cycles of the last three commits, oldest first
+    std::map<uint32_t, uint64_t> register_written_;  // edge of the last architectural write of each register
+    uint64_t regfile_upsets_ = 0;
+    uint64_t regfile_overwritten_ = 0;
 
     // DTCM words with upset bits, and the word of the last DTCM rollback
     std::map<uint32_t, std::set<unsigned>> dtcm_flips_;
@@ -239,6 +242,8 @@ class Checker {
         return "gs_subsystem.u_core.u_regfile.word_q[" + std::to_string(reg) + "]";
     }
 
+    void clean_register(uint32_t reg);
+    bool overwritten_behind_write(const Event &event);
     void check_missed_rollback(uint64_t cycle, const Commit &commit);
     void check_commit(const Event &event, const Commit &commit, const std::vector<Event> &events, size_t at);
     bool replay_matches(const Snapshot &candidate, const std::vector<Event> &events, size_t at);
@@ -247,6 +252,27 @@ class Checker {
     void check_device_order(const std::vector<Event> &events);
     void check_local_devices();
 };
+
+void Checker::clean_register(uint32_t reg)
+{
+    if (!array_upsets_.erase(register_path(reg))) return;
+    double_upset_pending_ = false;
+    for (auto &[path, bits] : array_upsets_) double_upset_pending_ |= bits.size() >= 2;
+}
+
+// The register file takes a write at the edge that ends W (or the device load return) into its write-behind
+// register and writes the array word at the next edge. An upset of that word right after the first edge is
+// replaced by the write, and reads in that cycle come from the write-behind register, so the upset is dropped.
+bool Checker::overwritten_behind_write(const Event &event)
+{
+    unsigned reg = 0;
+    if (std::sscanf(event.text("path").c_str(), "gs_subsystem.u_core.u_regfile.word_q[%u]", &reg) != 1) return false;
+    regfile_upsets_++;
+    auto written = register_written_.find(reg);
+    if (written == register_written_.end() || written->second != event.cycle) return false;
+    regfile_overwritten_++;
+    return true;
+}
 
 void Checker::check_missed_rollback(uint64_t cycle, const Commit &commit)
 {
@@ -587,7 +613,7 @@ int Checker::run(const std::vector<Event> &events)
         const std::string &kind = event.kind;
 
         if (kind == "inject") {
-            if (event.text("replica") == "-") {
+            if (event.text("replica") == "-" && !overwritten_behind_write(event)) {
                 auto &bits = array_upsets_[event.text("path")];
                 bits.push_back(static_cast<unsigned>(event.number("bit")));
                 if (bits.size() == 2) double_upset_cycle_[event.text("path")] = event.cycle;
@@ -606,6 +632,13 @@ int Checker::run(const std::vector<Event> &events)
             ended = true;
             end_status = event.text("status");
             break;
+        }
+        if (kind == "devret") {
+            if (uint32_t rd = static_cast<uint32_t>(event.number("rd"))) {
+                register_written_[rd] = event.cycle;
+                clean_register(rd);
+            }
+            continue;
         }
         if (kind != "commit" && kind != "trap" && kind != "rollback") continue;
 
@@ -722,10 +755,11 @@ int Checker::run(const std::vector<Event> &events)
         if (result.commit.has_mem && result.commit.mem_write && result.commit.mem_size == 4)
             dtcm_flips_.erase(result.commit.mem_address);
 
-        // A register written after its upset holds a clean word again
-        if (result.commit.rd > 0 && array_upsets_.erase(register_path(static_cast<uint32_t>(result.commit.rd)))) {
-            double_upset_pending_ = false;
-            for (auto &[path, bits] : array_upsets_) double_upset_pending_ |= bits.size() >= 2;
+        // A register written after its upset holds a clean word again. A device load writes at its return.
+        if (result.commit.rd > 0) {
+            uint32_t rd = static_cast<uint32_t>(result.commit.rd);
+            if (!event.has("devload")) register_written_[rd] = event.cycle;
+            clean_register(rd);
         }
         save_snapshot();
     }
@@ -758,6 +792,9 @@ int Checker::run(const std::vector<Event> &events)
     if (!diverged)
         std::printf("devices: %lu accesses on AXI and the local port, %lu duplicated\n", device_accesses_,
                     extra_device_accesses_);
+    if (regfile_upsets_)
+        std::printf("register file: %lu word upsets, %lu of them overwritten in the write-behind cycle\n",
+                    regfile_upsets_, regfile_overwritten_);
     if (mismatches_ == 0) {
         std::printf("PASS %lu commits match, end %s\n", hart_.commit_count, end_status.c_str());
         return 0;

@@ -523,6 +523,11 @@ compares the prediction with the APB dump. Its watchdog model is the one
 that ``test-top-watchdog`` and ``test-top-apb-regs`` use. With action fatal
 it stops at the first fault, early or late, and later kicks change nothing.
 
+A register file correction report must come at least two edges after an
+upset of its word. An upset right after the edge of a commit or device load
+return that writes the register does not count, because the write-behind
+register overwrites it.
+
 It also ties every checkpoint unit report to an upset of its own word. A bank
 word report must follow an upset of that word. A journal report must follow
 an upset of its entry within 10 cycles, which is the checkpoint
@@ -557,7 +562,10 @@ default seeds.
    * - ``campaign-rollback``
      - 2,001 double-bit errors on seed ``rollback-reads``, one third each in
        the register file, DTCM load data and the journal, each placed in a
-       word that the fault-free run reads before writing it again
+       word that the fault-free run reads before writing it again. A
+       register file error comes at least two edges after the last write of
+       its register, outside the write-behind cycle, where it would be
+       overwritten
      - at least 99.5% roll back and then match Spike (DCT) or the model, no
        store of a dropped interval reaches AXI, every device access appears
        once in the order of the model, and the time-tag trace is unchanged

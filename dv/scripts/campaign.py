@@ -520,6 +520,8 @@ def targets(events):
 
         # An instruction reaches D only after the fourth older commit and X
         # after the third, which bounds its register and DTCM reads from below.
+        # An upset right after the edge of the last write falls in the
+        # write-behind cycle and is overwritten, so the window starts later.
         if index >= 4:
             decode = commits[index - 4]["cycle"]
             for register in sources(instr) - {0}:

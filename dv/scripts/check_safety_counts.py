@@ -231,6 +231,11 @@ class Expectation:
         for cycle, kind, item in live:
             if kind == "inject" and item.get("replica") == "-":
                 injected.setdefault(item["path"], []).append(cycle)
+        # A register file upset right after the edge of a write to its word is overwritten in the write-behind cycle
+        written = {}
+        for cycle, kind, item in live:
+            if kind in ("commit", "devret") and int(item.get("rd", "0")):
+                written.setdefault(int(item["rd"]), set()).add(cycle)
         tcm_words = {}
         for path, cycles in injected.items():
             match = TCM_WORD.match(path)
@@ -265,8 +270,9 @@ class Expectation:
                     self.problems.append(f"report at {cycle} for TCM word 0x{address:08x} before its upset")
                 continue
             # The word is read at edge n + 1 and its report leaves the report register one edge later
-            upsets = [min(cycles) for path, cycles in injected.items()
-                      if REGFILE_WORD.match(path) and int(REGFILE_WORD.match(path).group(1)) == address]
+            upsets = sorted(cycle for path, cycles in injected.items()
+                            if REGFILE_WORD.match(path) and int(REGFILE_WORD.match(path).group(1)) == address
+                            for cycle in cycles if cycle not in written.get(address, ()))
             if unit == 1 and upsets:
                 if upsets[0] + REGFILE_REPORT_EDGES > cycle:
                     self.problems.append(f"report at {cycle} for register x{address} sooner than "

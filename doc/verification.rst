@@ -1159,7 +1159,8 @@ catches it.
    * - ``test-top-ecc-single``
      - ``ecc_single``, 134 single-bit upsets one every 300 cycles, in turn
        in a register that the loop reads, a checkpoint bank word and the
-       next journal entry
+       next journal entry, then ``write_behind`` with one or two bad bits in
+       the word of ``s4`` in and after the write-behind cycle of a write
      - a second bit in one register upset, and a correction report deleted
        from the log
    * - ``test-top-watchdog``
@@ -1203,6 +1204,33 @@ trap of the bad instruction, which must carry the fetch address in ``mtval``
 instruction on the corrupted bits of a whole 32-bit instruction, so ``mtval``
 held those bits (``0x012902bb`` at ``mepc`` ``0x100000c8``). Decode now passes
 a packet with ``itcm_fatal`` on without its own exception.
+
+The ``write_behind`` runs of ``test-top-ecc-single`` use seed
+``write-behind``. The test takes the first loop round after the first in
+which the write of ``s4`` and the four instructions behind it commit at
+consecutive edges, so that the fourth reads ``s4`` in D in the write-behind
+cycle. Four runs upset the word of ``s4``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - upset
+     - expected
+   * - two bits right after the commit edge of the write
+     - no rollback, no report, traces of the fault-free run
+   * - two bits one edge later
+     - a rollback at the next reader, in the cycle it reaches W, and one
+       rolled-back report with its PC
+   * - one bit right after the commit edge
+     - no report, traces of the fault-free run
+   * - one bit one edge later
+     - one corrected report of ``x20`` before the next reader commits,
+       traces of the fault-free run
+
+Every run is also checked by Spike and the model, and must show its upsets
+at the planned edge. A register file that writes the array at the commit
+edge, as it did before the write-behind register, fails both cases at the
+commit edge.
 
 Gaps
 ~~~~

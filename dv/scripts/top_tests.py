@@ -1704,6 +1704,7 @@ def correction_problems(folder, spacing):
 
 
 def ecc_single(args, tally):
+    write_behind(args, tally)
     golden_folder = fault_free(args, tally, "ecc-single")
     if not golden_folder:
         return
@@ -1768,6 +1769,85 @@ def ecc_single(args, tally):
 
     control(args, tally, "late-journal-report", folder, late_report, journal_rules)
     control(args, tally, "dropped-journal-report", folder, dropped_report, journal_rules)
+
+
+# WRITE-BEHIND CYCLE
+
+# Decode specification, "Register file": a write taken at edge c reaches the
+# array word at edge c + 1, and in the cycle between the word is read from the
+# write-behind register. An upset of the word right after edge c is therefore
+# overwritten, and one right after edge c + 1 stays until its next read.
+WRITE_BEHIND_REGISTER = 20  # s4 of write_behind.S
+BEHIND_READER = 4  # the fourth instruction after the write is in D in the cycle after its commit edge
+
+
+def write_behind_round(commits, label):
+    """Indexes of the write and the next reader in the first round after the first whose write and four younger
+    instructions commit at consecutive edges, so that wb_behind_read reads in the write-behind cycle"""
+    writes = [index for index, commit in enumerate(commits) if int(commit["pc"], 16) == label["wb_write"]]
+    for index in writes[1:]:
+        window = commits[index:index + BEHIND_READER + 1]
+        if len(window) == BEHIND_READER + 1 and int(window[-1]["pc"], 16) == label["wb_behind_read"] and \
+                all(commit["cycle"] == window[0]["cycle"] + step for step, commit in enumerate(window)):
+            reader = next(later for later in range(index, len(commits))
+                          if int(commits[later]["pc"], 16) == label["wb_next_read"])
+            return index, reader
+    return None, None
+
+
+def write_behind(args, tally):
+    elf, seed = args.write_behind_elf, "write-behind"
+    label = symbols(args.nm, elf)
+    golden_folder = os.path.join(args.out, "write_behind", "fault_free")
+    run = harness(args, golden_folder, elf, checked=True, seed=seed)
+    if run.status != 0:
+        print("\n".join(run.text))
+        return tally("write-behind", ["fault-free run failed"], "no upset run")
+    commits = [e for e in events_of(golden_folder) if e["kind"] == "commit"]
+    write, reader = write_behind_round(commits, label)
+    if write is None:
+        return tally("write-behind", ["no round in which wb_behind_read is in D in the cycle after the write"])
+    edge, reader_cycle = commits[write]["cycle"], commits[reader]["cycle"]
+    golden = traces(golden_folder)
+    path = REGFILE.format(WRITE_BEHIND_REGISTER)
+
+    # Name, upset edge, bits, rollback edges and reports
+    cases = (("double-behind", edge, (5, 30), [], []),
+             ("double-after", edge + 1, (5, 30), [reader_cycle], [(ROLLED_BACK, label["wb_next_read"])]),
+             ("single-behind", edge, (5,), [], []),
+             ("single-after", edge + 1, (5,), [], [(CORRECTED, WRITE_BEHIND_REGISTER)]))
+    for name, upset, bits, rollbacks, reports in cases:
+        folder = os.path.join(args.out, "write_behind", name.replace("-", "_"))
+        harness(args, folder, elf, upsets=[(upset, path, "-", bit) for bit in bits], seed=seed)
+        result = checks.check(folder, elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
+        events = events_of(folder)
+        problems = list(result["problems"])
+        applied = [e["cycle"] for e in events if e["kind"] == "inject"]
+        if applied != [upset] * len(bits):
+            problems.append(f"upsets applied at {applied}, expected {len(bits)} at edge {upset}")
+        if [cycle for cycle, _ in result["rollback_list"]] != rollbacks:
+            problems.append(f"rollbacks {result['rollback_list']}, expected at edges {rollbacks}")
+        if not rollbacks:
+            problems += trace_difference(golden, traces(folder))
+        seen = [(int(e["class"]), int(e["addr"], 16)) for e in events
+                if e["kind"] == "error" and int(e["unit"]) == UNIT_DECODE and upset < e["cycle"] <= reader_cycle]
+        others = [e["cycle"] for e in events if e["kind"] == "error" and (int(e["unit"]) != UNIT_DECODE or
+                                                                          not upset < e["cycle"] <= reader_cycle)]
+        if seen != reports or others:
+            problems.append(f"decode reports {seen} up to the reader at {reader_cycle}, expected {reports}, and "
+                            f"other reports at {others}")
+        tally(f"write-behind-{name}", problems, f"{len(bits)} bits of x{WRITE_BEHIND_REGISTER} after edge {upset}, "
+              f"written at edge {edge}, next read at {reader_cycle}")
+
+    # PLANTED CONTROL
+    # The two bits of the first run moved one edge later in its log stay in
+    # the word, so the model must miss the rollback of the next reader.
+    def later(lines):
+        moved = [f"{edge + 1} {line.split(' ', 1)[1]}" if " inject " in line else line for line in lines]
+        return moved, f"upsets of x{WRITE_BEHIND_REGISTER} moved to edge {edge + 1}"
+
+    control(args, tally, "write-behind-later", os.path.join(args.out, "write_behind", "double_behind"), later,
+            lambda folder: checks.model_problems(elf, folder))
 
 
 # WINDOWED WATCHDOG
@@ -2665,7 +2745,8 @@ TESTS = (
      [ELF, ("--irq-elf", {"required": True, "help": "program for the interrupt during a restore"}),
       ("--model", {"required": True})]),
     ("ecc-single", "test-top-ecc-single", ecc_single, "ecc-single", "0:6", 1000000,
-     [ELF, ("--spacing", {"type": int, "default": 300, "help": "cycles between two upsets"})]),
+     [ELF, ("--spacing", {"type": int, "default": 300, "help": "cycles between two upsets"}),
+      ("--write-behind-elf", {"required": True, "help": "program for the upsets around a write-behind cycle"})]),
     ("watchdog", "test-top-watchdog", watchdog, "watchdog", "0:6", 1000000,
      [ELF, ("--cases", {"required": True, "help": "folder of the APB schedules"}),
       ("--dump-at", {"type": int, "default": 19000, "help": "edge of the APB dump that ends each run"})]),

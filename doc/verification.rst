@@ -1161,8 +1161,8 @@ catches it.
        in a register that the loop reads, a checkpoint bank word and the
        next journal entry, then ``write_behind`` with one or two bad bits in
        the word of ``s4`` in and after the write-behind cycle of a write
-     - a second bit in one register upset, and a correction report deleted
-       from the log
+     - a second bit in one register upset, a correction report deleted
+       from the log, and write-behind upsets moved one edge either way
    * - ``test-top-watchdog``
      - two APB schedules on ``spin``: kicks at WDT_OPEN and WDT_CLOSE, refused
        writes, an early kick with action fatal, then an early kick and late
@@ -1227,10 +1227,14 @@ cycle. Four runs upset the word of ``s4``:
      - one corrected report of ``x20`` before the next reader commits,
        traces of the fault-free run
 
-Every run is also checked by Spike and the model, and must show its upsets
-at the planned edge. A register file that writes the array at the commit
-edge, as it did before the write-behind register, fails both cases at the
-commit edge.
+Every run is also checked by Spike, the model and ``check_safety_counts.py``
+on its APB dump, and must show its upsets at the planned edge. A register
+file that writes the array at the commit edge, as it did before the
+write-behind register, fails both cases at the commit edge. Two planted
+copies must be caught. The first run with its upsets moved one edge later
+must give the model a missed rollback, and the last run with its upset moved
+to the commit edge must leave its report without an upset in
+``check_safety_counts.py``.
 
 Gaps
 ~~~~

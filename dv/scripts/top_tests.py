@@ -1773,10 +1773,10 @@ def ecc_single(args, tally):
 
 # WRITE-BEHIND CYCLE
 
-# Decode specification, "Register file": a write taken at edge c reaches the
-# array word at edge c + 1, and in the cycle between the word is read from the
-# write-behind register. An upset of the word right after edge c is therefore
-# overwritten, and one right after edge c + 1 stays until its next read.
+# A register write taken at edge c reaches the array word at edge c + 1, and
+# reads in the cycle between come from the write-behind register. An upset of
+# the word right after edge c is therefore overwritten, and one right after
+# edge c + 1 stays until its next read.
 WRITE_BEHIND_REGISTER = 20  # s4 of write_behind.S
 BEHIND_READER = 4  # the fourth instruction after the write is in D in the cycle after its commit edge
 
@@ -1799,7 +1799,7 @@ def write_behind(args, tally):
     elf, seed = args.write_behind_elf, "write-behind"
     label = symbols(args.nm, elf)
     golden_folder = os.path.join(args.out, "write_behind", "fault_free")
-    run = harness(args, golden_folder, elf, checked=True, seed=seed)
+    run = harness(args, golden_folder, elf, "+apb_dump", checked=True, seed=seed)
     if run.status != 0:
         print("\n".join(run.text))
         return tally("write-behind", ["fault-free run failed"], "no upset run")
@@ -1808,7 +1808,7 @@ def write_behind(args, tally):
     if write is None:
         return tally("write-behind", ["no round in which wb_behind_read is in D in the cycle after the write"])
     edge, reader_cycle = commits[write]["cycle"], commits[reader]["cycle"]
-    golden = traces(golden_folder)
+    golden = traces(golden_folder, apb_dump=True)
     path = REGFILE.format(WRITE_BEHIND_REGISTER)
 
     # Name, upset edge, bits, rollback edges and reports
@@ -1818,17 +1818,17 @@ def write_behind(args, tally):
              ("single-after", edge + 1, (5,), [], [(CORRECTED, WRITE_BEHIND_REGISTER)]))
     for name, upset, bits, rollbacks, reports in cases:
         folder = os.path.join(args.out, "write_behind", name.replace("-", "_"))
-        harness(args, folder, elf, upsets=[(upset, path, "-", bit) for bit in bits], seed=seed)
+        harness(args, folder, elf, "+apb_dump", upsets=[(upset, path, "-", bit) for bit in bits], seed=seed)
         result = checks.check(folder, elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
         events = events_of(folder)
-        problems = list(result["problems"])
+        problems = result["problems"] + count_problems(folder)
         applied = [e["cycle"] for e in events if e["kind"] == "inject"]
         if applied != [upset] * len(bits):
             problems.append(f"upsets applied at {applied}, expected {len(bits)} at edge {upset}")
         if [cycle for cycle, _ in result["rollback_list"]] != rollbacks:
             problems.append(f"rollbacks {result['rollback_list']}, expected at edges {rollbacks}")
         if not rollbacks:
-            problems += trace_difference(golden, traces(folder))
+            problems += trace_difference(golden, traces(folder, apb_dump=True))
         seen = [(int(e["class"]), int(e["addr"], 16)) for e in events
                 if e["kind"] == "error" and int(e["unit"]) == UNIT_DECODE and upset < e["cycle"] <= reader_cycle]
         others = [e["cycle"] for e in events if e["kind"] == "error" and (int(e["unit"]) != UNIT_DECODE or
@@ -1836,18 +1836,24 @@ def write_behind(args, tally):
         if seen != reports or others:
             problems.append(f"decode reports {seen} up to the reader at {reader_cycle}, expected {reports}, and "
                             f"other reports at {others}")
-        tally(f"write-behind-{name}", problems, f"{len(bits)} bits of x{WRITE_BEHIND_REGISTER} after edge {upset}, "
+        tally(f"write-behind-{name}", problems, f"bits {list(bits)} of x{WRITE_BEHIND_REGISTER} after edge {upset}, "
               f"written at edge {edge}, next read at {reader_cycle}")
 
-    # PLANTED CONTROL
+    # PLANTED CONTROLS
     # The two bits of the first run moved one edge later in its log stay in
-    # the word, so the model must miss the rollback of the next reader.
-    def later(lines):
-        moved = [f"{edge + 1} {line.split(' ', 1)[1]}" if " inject " in line else line for line in lines]
-        return moved, f"upsets of x{WRITE_BEHIND_REGISTER} moved to edge {edge + 1}"
+    # the word, so the model must report the missed rollback of the next
+    # reader. The bit of the last run moved one edge earlier is overwritten,
+    # so its correction report has no upset behind it.
+    def moved_to(cycle):
+        def edit(lines):
+            moved = [f"{cycle} {line.split(' ', 1)[1]}" if " inject " in line else line for line in lines]
+            return moved, f"upsets of x{WRITE_BEHIND_REGISTER} moved to edge {cycle}"
+        return edit
 
-    control(args, tally, "write-behind-later", os.path.join(args.out, "write_behind", "double_behind"), later,
-            lambda folder: checks.model_problems(elf, folder))
+    control(args, tally, "write-behind-later", os.path.join(args.out, "write_behind", "double_behind"),
+            moved_to(edge + 1), lambda folder: checks.model_problems(elf, folder))
+    control(args, tally, "write-behind-earlier", os.path.join(args.out, "write_behind", "single_after"),
+            moved_to(edge), count_problems)
 
 
 # WINDOWED WATCHDOG

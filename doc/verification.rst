@@ -216,7 +216,10 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - every ITCM walk slot granted within its window, at least 10 delayed by
        a fetch, and a walk slot planted one cycle late must be reported
    * - ``test-top-upset-slice``
-     - 60 random single upsets, the corner cases and four two-replica controls
+     - 60 random single upsets, the corner cases and four two-replica
+       controls. The corner cases include eight replica upsets of the
+       register file's write-behind register (``u_pending_q``) in the cycle
+       a write waits in it
      - every single upset gives traces identical to the fault-free run, and
        each control fires its checker
    * - ``test-top-rollback``

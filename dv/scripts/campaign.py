@@ -249,6 +249,16 @@ def corner_cases(rng, program, registers):
             path, width = pick(rng, lanes)
             jobs.append(([(start + offset, path, rng.choice("abc"), rng.randrange(width))], "scrubber-window"))
 
+    # Write-behind register of the register file in the cycle its write is pending
+    pending = [r for r in registers if re.search(r"u_regfile\.u_pending_q", r[0])]
+    writes = [e["cycle"] for e in events_of(program.golden)
+              if e["kind"] == "commit" and "rd" in e and e["cycle"] < program.end - 2]
+    if not pending or not writes:
+        return None, "no write-behind register or no register write to place its upsets"
+    for cycle in rng.sample(writes, min(8, len(writes))):
+        path, width = rng.choice(pending)
+        jobs.append(([(cycle, path, rng.choice("abc"), rng.randrange(width))], "write-behind-pending"))
+
     # Controls: two replicas of one PC bit in the same cycle defeat the vote,
     # so some of these runs must differ or the upsets never reach the design.
     for _ in range(4):

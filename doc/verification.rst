@@ -1163,7 +1163,8 @@ catches it.
      - ``ecc_single``, 134 single-bit upsets one every 300 cycles, in turn
        in a register that the loop reads, a checkpoint bank word and the
        next journal entry, then ``write_behind`` with one or two bad bits in
-       the word of ``s4`` in and after the write-behind cycle of a write
+       a register word in and after the write-behind cycle of a commit or a
+       device load return
      - a second bit in one register upset, a correction report deleted
        from the log, and write-behind upsets moved one edge either way
    * - ``test-top-watchdog``
@@ -1212,7 +1213,9 @@ The ``write_behind`` runs of ``test-top-ecc-single`` use seed
 ``write-behind``. The test takes the first loop round after the first in
 which the write of ``s4`` and the four instructions behind it commit at
 consecutive edges, so that the fourth reads ``s4`` in D in the write-behind
-cycle. Four runs upset the word of ``s4``:
+cycle. It also takes the ``devret`` of a device load into ``s7``, whose reader
+waits in D until the load's journal slot has committed. Six runs upset the
+words of these registers:
 
 .. list-table::
    :header-rows: 1
@@ -1229,14 +1232,20 @@ cycle. Four runs upset the word of ``s4``:
    * - one bit one edge later
      - one corrected report of ``x20`` before the next reader commits,
        traces of the fault-free run
+   * - two bits of ``s7`` right after the ``devret`` edge
+     - no rollback, no report, traces of the fault-free run
+   * - two bits of ``s7`` one edge later
+     - a rollback at the reader of ``s7`` and one rolled-back report with
+       its PC
 
 Every run is also checked by Spike, the model and ``check_safety_counts.py``
 on its APB dump, and must show its upsets at the planned edge. A register
 file that writes the array at the commit edge, as it did before the
-write-behind register, fails both cases at the commit edge. Two planted
-copies must be caught. The first run with its upsets moved one edge later
-must give the model a missed rollback, and the last run with its upset moved
-to the commit edge must leave its report without an upset in
+write-behind register, fails both ``s4`` cases at the commit edge. The
+``s7`` cases have not been run on it. Two planted copies must be caught. The
+two-bit run at the commit edge, with its upsets moved one edge later, must
+give the model a missed rollback. The one-bit run one edge later, with its
+upset moved to the commit edge, must leave its report without an upset in
 ``check_safety_counts.py``.
 
 Gaps
@@ -1275,6 +1284,9 @@ part:
   upset, because it does not follow the corrected write-back. The upset run
   of ``test-top-ecc-single`` is therefore compared with the fault-free run,
   which Spike and the model check, instead of being replayed on the model.
+- No top-level case upsets a register file word in the cycle in which the
+  restore port writes it, or puts a single-bit error in the write-behind
+  cycle of a device load return.
 - In ``test-top-itcm-fatal`` the rule that nothing from the bad word commits
   starts at the first fatal report, because instructions fetched before the
   upset still commit. A loop shorter than seven cycles would need a finer

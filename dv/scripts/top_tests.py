@@ -1777,7 +1777,7 @@ def ecc_single(args, tally):
 # reads in the cycle between come from the write-behind register. An upset of
 # the word right after edge c is therefore overwritten, and one right after
 # edge c + 1 stays until its next read.
-WRITE_BEHIND_REGISTER = 20  # s4 of write_behind.S
+WRITE_BEHIND_REGISTER, DEVICE_LOAD_REGISTER = 20, 23  # s4 and s7 of write_behind.S
 BEHIND_READER = 4  # the fourth instruction after the write is in D in the cycle after its commit edge
 
 
@@ -1808,16 +1808,24 @@ def write_behind(args, tally):
     if write is None:
         return tally("write-behind", ["no round in which wb_behind_read is in D in the cycle after the write"])
     edge, reader_cycle = commits[write]["cycle"], commits[reader]["cycle"]
+    devret = next(e["cycle"] for e in events_of(golden_folder)
+                  if e["kind"] == "devret" and int(e["rd"]) == DEVICE_LOAD_REGISTER)
+    device_reader = next(e["cycle"] for e in commits if int(e["pc"], 16) == label["wb_device_read"])
     golden = traces(golden_folder, apb_dump=True)
-    path = REGFILE.format(WRITE_BEHIND_REGISTER)
 
-    # Name, upset edge, bits, rollback edges and reports
-    cases = (("double-behind", edge, (5, 30), [], []),
-             ("double-after", edge + 1, (5, 30), [reader_cycle], [(ROLLED_BACK, label["wb_next_read"])]),
-             ("single-behind", edge, (5,), [], []),
-             ("single-after", edge + 1, (5,), [], [(CORRECTED, WRITE_BEHIND_REGISTER)]))
-    for name, upset, bits, rollbacks, reports in cases:
+    # Name, register, upset edge, bits, edge of the next reader's commit, rollback edges and reports
+    s4, s7 = WRITE_BEHIND_REGISTER, DEVICE_LOAD_REGISTER
+    cases = (("double-behind", s4, edge, (5, 30), reader_cycle, [], []),
+             ("double-after", s4, edge + 1, (5, 30), reader_cycle, [reader_cycle],
+              [(ROLLED_BACK, label["wb_next_read"])]),
+             ("single-behind", s4, edge, (5,), reader_cycle, [], []),
+             ("single-after", s4, edge + 1, (5,), reader_cycle, [], [(CORRECTED, s4)]),
+             ("device-double-behind", s7, devret, (2, 21), device_reader, [], []),
+             ("device-double-after", s7, devret + 1, (2, 21), device_reader, [device_reader],
+              [(ROLLED_BACK, label["wb_device_read"])]))
+    for name, register, upset, bits, reader_cycle, rollbacks, reports in cases:
         folder = os.path.join(args.out, "write_behind", name.replace("-", "_"))
+        path = REGFILE.format(register)
         harness(args, folder, elf, "+apb_dump", upsets=[(upset, path, "-", bit) for bit in bits], seed=seed)
         result = checks.check(folder, elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
         events = events_of(folder)
@@ -1836,8 +1844,8 @@ def write_behind(args, tally):
         if seen != reports or others:
             problems.append(f"decode reports {seen} up to the reader at {reader_cycle}, expected {reports}, and "
                             f"other reports at {others}")
-        tally(f"write-behind-{name}", problems, f"bits {list(bits)} of x{WRITE_BEHIND_REGISTER} after edge {upset}, "
-              f"written at edge {edge}, next read at {reader_cycle}")
+        tally(f"write-behind-{name}", problems, f"bits {list(bits)} of x{register} after edge {upset}, written at "
+              f"edge {edge if register == s4 else devret}, next reader commits at {reader_cycle}")
 
     # PLANTED CONTROLS
     # The two bits of the first run moved one edge later in its log stay in

@@ -1,9 +1,9 @@
 #include "gs_test.h"
 
 # The upset runs flip bits of the word of s4 right after the commit edge of
-# wb_write or one edge later. In the loop only wb_write and the two readers
-# name s4 in their rs1 or rs2 field, because D reads both fields of whatever
-# it holds.
+# wb_write or one edge later, and of s7 right after the edge of the device
+# load return or one edge later. Only wb_write and the readers name s4 or s7
+# in their rs1 or rs2 field, because D reads both fields of whatever it holds.
     .option norvc
 
 #define ROUNDS      8
@@ -43,6 +43,20 @@ wb_next_read:
     addi    s6, s6, -1
     FILL    4
     bnez    s6, round
+
+    # DEVICE LOAD INTO S7
+    # The return writes s7 through the write-behind register, and the reader
+    # waits in D until the load's journal slot has committed.
+    li      t0, GS_SCRATCH
+    li      t1, 0x5A5A0F0F
+    sw      t1, 0(t0)
+    FILL    4
+wb_device_load:
+    lw      s7, 0(t0)
+    FILL    4
+wb_device_read:
+    xor     a2, s7, t1
+    or      a7, a7, a2
 
     # RESULT
     CHECK_REG(s4, s5)

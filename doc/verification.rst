@@ -223,7 +223,10 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - every ITCM walk slot granted within its window, at least 10 delayed by
        a fetch, and a walk slot planted one cycle late must be reported
    * - ``test-top-upset-slice``
-     - 60 random single upsets, the corner cases and four two-replica controls
+     - 60 random single upsets, the corner cases and four two-replica
+       controls. The corner cases include eight replica upsets of the
+       register file's write-behind register (``u_pending_q``) in the cycle
+       a write waits in it
      - every single upset gives traces identical to the fault-free run, and
        each control fires its checker
    * - ``test-top-rollback``
@@ -530,6 +533,11 @@ compares the prediction with the APB dump. Its watchdog model is the one
 that ``test-top-watchdog`` and ``test-top-apb-regs`` use. With action fatal
 it stops at the first fault, early or late, and later kicks change nothing.
 
+A register file correction report must come at least two edges after an
+upset of its word. An upset right after the edge of a commit or device load
+return that writes the register does not count, because the write-behind
+register overwrites it.
+
 It also ties every checkpoint unit report to an upset of its own word. A bank
 word report must follow an upset of that word. A journal report must follow
 an upset of its entry within 10 cycles, which is the checkpoint
@@ -564,7 +572,10 @@ default seeds.
    * - ``campaign-rollback``
      - 2,001 double-bit errors on seed ``rollback-reads``, one third each in
        the register file, DTCM load data and the journal, each placed in a
-       word that the fault-free run reads before writing it again
+       word that the fault-free run reads before writing it again. A
+       register file error comes at least two edges after the last write of
+       its register, outside the write-behind cycle, where it would be
+       overwritten
      - at least 99.5% roll back and then match Spike (DCT) or the model, no
        store of a dropped interval reaches AXI, every device access appears
        once in the order of the model, and the time-tag trace is unchanged
@@ -1252,9 +1263,11 @@ catches it.
    * - ``test-top-ecc-single``
      - ``ecc_single``, 134 single-bit upsets one every 300 cycles, in turn
        in a register that the loop reads, a checkpoint bank word and the
-       next journal entry
-     - a second bit in one register upset, and a correction report deleted
-       from the log
+       next journal entry, then ``write_behind`` with one or two bad bits in
+       a register word in and after the write-behind cycle of a commit or a
+       device load return
+     - a second bit in one register upset, a correction report deleted
+       from the log, and write-behind upsets moved one edge either way
    * - ``test-top-watchdog``
      - two APB schedules on ``spin``: kicks at WDT_OPEN and WDT_CLOSE, refused
        writes, an early kick with action fatal, then an early kick and late
@@ -1297,6 +1310,45 @@ instruction on the corrupted bits of a whole 32-bit instruction, so ``mtval``
 held those bits (``0x012902bb`` at ``mepc`` ``0x100000c8``). Decode now passes
 a packet with ``itcm_fatal`` on without its own exception.
 
+The ``write_behind`` runs of ``test-top-ecc-single`` use seed
+``write-behind``. The test takes the first loop round after the first in
+which the write of ``s4`` and the four instructions behind it commit at
+consecutive edges, so that the fourth reads ``s4`` in D in the write-behind
+cycle. It also takes the ``devret`` of a device load into ``s7``, whose reader
+waits in D until the load's journal slot has committed. Six runs upset the
+words of these registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - upset
+     - expected
+   * - two bits right after the commit edge of the write
+     - no rollback, no report, traces of the fault-free run
+   * - two bits one edge later
+     - a rollback at the next reader, in the cycle it reaches W, and one
+       rolled-back report with its PC
+   * - one bit right after the commit edge
+     - no report, traces of the fault-free run
+   * - one bit one edge later
+     - one corrected report of ``x20`` before the next reader commits,
+       traces of the fault-free run
+   * - two bits of ``s7`` right after the ``devret`` edge
+     - no rollback, no report, traces of the fault-free run
+   * - two bits of ``s7`` one edge later
+     - a rollback at the reader of ``s7`` and one rolled-back report with
+       its PC
+
+Every run is also checked by Spike, the model and ``check_safety_counts.py``
+on its APB dump, and must show its upsets at the planned edge. A register
+file that writes the array at the commit edge, as it did before the
+write-behind register, fails both ``s4`` cases at the commit edge. The
+``s7`` cases have not been run on it. Two planted copies must be caught. The
+two-bit run at the commit edge, with its upsets moved one edge later, must
+give the model a missed rollback. The one-bit run one edge later, with its
+upset moved to the commit edge, must leave its report without an upset in
+``check_safety_counts.py``.
+
 Gaps
 ~~~~
 
@@ -1333,6 +1385,9 @@ part:
   upset, because it does not follow the corrected write-back. The upset run
   of ``test-top-ecc-single`` is therefore compared with the fault-free run,
   which Spike and the model check, instead of being replayed on the model.
+- No top-level case upsets a register file word in the cycle in which the
+  restore port writes it, or puts a single-bit error in the write-behind
+  cycle of a device load return.
 - In ``test-top-itcm-fatal`` the rule that nothing from the bad word commits
   starts at the first fatal report, because instructions fetched before the
   upset still commit. A loop shorter than seven cycles would need a finer

@@ -32,11 +32,31 @@ module gs_lsu_dtcm_checker
   localparam logic [WAIT_W-1:0] SCRUB_WAIT_LIMIT = 3'd3;
 
   logic [WAIT_W-1:0] waited_q;  // refused cycles of the pending scrub request
+  logic written_q[TCM_WORDS];  // by another requester since the walk read
+
+  logic walk_read;
+  logic walk_write;
+  logic other_write;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) waited_q <= '0;
     else if (scrub_req && !scrub_gnt && (waited_q != '1)) waited_q <= waited_q + 1'b1;
     else if (!(scrub_req && !scrub_gnt)) waited_q <= '0;
+  end
+
+  // Words written since their last walk read
+  assign walk_read   = init_done && scrub_gnt && !scrub_we && !scrub_window;
+  assign walk_write  = init_done && scrub_gnt && scrub_we && !scrub_window && dtcm_req && dtcm_we;
+  assign other_write = dtcm_req && dtcm_we && !(scrub_gnt && !scrub_window);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int word = 0; word < TCM_WORDS; word++) written_q[word] <= 1'b0;
+    end else if (walk_read) begin
+      written_q[scrub_addr] <= 1'b0;
+    end else if (other_write) begin
+      written_q[dtcm_addr] <= 1'b1;
+    end
   end
 
   default clocking @(posedge clk_i);
@@ -86,6 +106,11 @@ module gs_lsu_dtcm_checker
   window_write_address :
   assert property (window_write |-> write_addr == scrub_addr);
 
+  // Store drains, read-modify-write writes, correction write-backs and window
+  // writes all count, whatever data they carry
+  write_back_never_over_newer_write :
+  assert property (walk_write |-> !written_q[scrub_addr]);
+
   only_stale_write_back_dropped :
   assert property (scrub_gnt && !dtcm_req |-> scrub_we && !scrub_window && init_done && seen_dirty);
 
@@ -94,6 +119,9 @@ module gs_lsu_dtcm_checker
   // ---------------------------------------------------------------------------
   cover_write_back_dropped :
   cover property (scrub_gnt && scrub_we && !scrub_window && !dtcm_req);
+
+  cover_write_back_performed :
+  cover property (walk_write);
 
   cover_window_write_after_store :
   cover property (scrub_gnt && scrub_we && scrub_window && seen_dirty);

@@ -34,8 +34,31 @@ module gs_scrubber_checker
   logic               window_seen_q;  // a full scrub window has started
 
   logic               walk_gnt;
+  logic               walk_write;
+  logic               window_write;
 
-  assign walk_gnt = scrub_req && scrub_gnt && !holds_window && init_done;
+  assign walk_gnt     = scrub_req && scrub_gnt && !holds_window && init_done;
+  assign walk_write   = walk_gnt && scrub_we;
+  assign window_write = scrub_req && scrub_gnt && holds_window && scrub_we;
+
+  // Last scrub read and window writes to its word since
+  logic      read_walk_q;  // the last scrub read was a walk read
+  tcm_addr_t read_addr_q;
+  logic      read_overwritten_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_walk_q        <= 1'b0;
+      read_addr_q        <= '0;
+      read_overwritten_q <= 1'b0;
+    end else if (init_done && scrub_req && scrub_gnt && !scrub_we) begin
+      read_walk_q        <= !holds_window;
+      read_addr_q        <= scrub_addr;
+      read_overwritten_q <= 1'b0;
+    end else if (window_write && (scrub_addr == read_addr_q)) begin
+      read_overwritten_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -96,6 +119,17 @@ module gs_scrubber_checker
   assert property (slot_start && window_seen_q |-> walk_grants_q == 2'd1);
 
   // ---------------------------------------------------------------------------
+  // WRITE-BACKS
+  // ---------------------------------------------------------------------------
+  // The DTCM owner keys its drop on the last scrub read, so no other read may
+  // come between a walk read and its write-back
+  write_back_of_last_read :
+  assert property (walk_write |-> read_walk_q && (read_addr_q == scrub_addr));
+
+  write_back_never_over_window_write :
+  assert property (walk_write |-> !read_overwritten_q);
+
+  // ---------------------------------------------------------------------------
   // REPORTS
   // ---------------------------------------------------------------------------
   corrected_reported :
@@ -134,6 +168,8 @@ module gs_scrubber_checker
   cover property (read_walk && read_double && uncorr_listed);
   cover_window_read :
   cover property (window_rvalid);
+  cover_window_write_after_walk_read :
+  cover property (window_write && read_walk_q && (scrub_addr == read_addr_q));
   cover_refused_walk :
   cover property (init_done && scrub_req && !scrub_gnt && !holds_window);
 

@@ -77,6 +77,25 @@ module gs_frontend_checker #(
 
   assign restart = fetch_enable && init_done && !go_q;
 
+  // Last walk read and the fetch correction of its word since
+  tcm_addr_t walk_read_addr_q;
+  logic      walk_read_fixed_q;
+  code_t     walk_read_fix_code_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      walk_read_addr_q     <= '0;
+      walk_read_fixed_q    <= 1'b0;
+      walk_read_fix_code_q <= '0;
+    end else if (init_done && scrub_gnt && !scrub_we && !scrub_window) begin
+      walk_read_addr_q  <= scrub_addr;
+      walk_read_fixed_q <= 1'b0;
+    end else if (wb_fire && (itcm_addr == walk_read_addr_q)) begin
+      walk_read_fixed_q    <= 1'b1;
+      walk_read_fix_code_q <= itcm_wdata;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // ITCM PORT
   // ---------------------------------------------------------------------------
@@ -117,6 +136,12 @@ module gs_frontend_checker #(
   scrub_slot_performed :
   assert property (scrub_gnt |-> itcm_req && (itcm_we == scrub_we) && (itcm_addr == scrub_addr)
       && (!scrub_we || (itcm_wdata == scrub_wdata)));
+
+  // The ITCM owner performs every scrub write-back. One that follows a fetch
+  // correction of its word must store the same codeword, so no data changes.
+  write_back_matches_fetch_fix :
+  assert property (init_done && scrub_gnt && scrub_we && !scrub_window && walk_read_fixed_q
+      && (scrub_addr == walk_read_addr_q) |-> scrub_wdata == walk_read_fix_code_q);
 
   // ---------------------------------------------------------------------------
   // PARCEL QUEUE

@@ -618,6 +618,73 @@ one upset per bit per cycle, and its ``double_upset`` task must fail, which
 shows the property can. Every other proof adds its target to ``formal`` from
 its own fragment ``dv/mk/formal_<name>.mk``. An undecided proof fails.
 
+TCM write-back order
+~~~~~~~~~~~~~~~~~~~~
+
+The two owner proofs of ``make test-formal-tcm`` (``dv/formal/tcm``) also
+prove the write-back order of the scrubber specification. The harness
+watches one word, whose address is free and fixed for the whole trace, and
+keeps a flag that another requester has written it since its last walk read.
+The flag is set from reset until the first walk read, so a write-back without
+a read fails as well.
+
+- On the DTCM every write except a walk write sets the flag: store drains,
+  read-modify-write writes, correction write-backs and window writes. A walk
+  write to the watched word is never performed while it is set
+  (``write_back_after_write``).
+- On the ITCM window writes set it, and a walk write to the watched word
+  never comes while it is set (``write_back_after_window_write``).
+
+The ITCM read data is free in the harness, so a fetch and the scrubber can
+read different words at one address there, and a scrub write-back after a
+fetch correction can carry another codeword. That rule is asserted in
+simulation only (``write_back_matches_fetch_fix`` in
+``gs_frontend_checker``). We tried a harness that held the content of the
+watched word, with single-bit upsets of a clean word, and tied the queued
+codewords to the corrected stored word through a SEC-DED decoder. Its bounded
+run had not passed step 20 after seven minutes on the shared machine, so it
+was left out.
+
+Both properties are proved by k-induction at the depth of the other owner
+properties (20). The induction needs helper assertions on a write-back that
+is on its way (read data arriving, queued in the lane or on the lane's port).
+On the DTCM the owner's last scrub read must be that word, with its dirty
+flag equal to the watched flag. On the ITCM no window write may have reached
+the word.
+
+The ``stale_write_back`` task of each proof must fail. The make fragment
+writes two deliberate test bugs under ``$(BUILD)/formal/tcm/planted``: a copy
+of ``gs_lsu_dtcm.sv`` whose ``scrub_blocked`` is always low, and a copy of
+``gs_scrub_lane.sv`` whose ``window_write_hit`` is always low. The task
+builds its harness with the copy, keeps only the write-back assertion and
+runs a bounded check to depth 40. The target fails if the task passes or if
+the log names another assertion.
+
+Results of ``make test-formal-tcm`` with ``JOBS=2`` on two cores of the
+shared machine (load average about 18), processor time as sby reports it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - processor time
+   * - ``dtcm`` ``prove``
+     - proved, k-induction at depth 20
+     - 12 s (9 s before the write-back property)
+   * - ``dtcm`` ``stale_write_back``
+     - fails as it must, ``write_back_after_write`` at step 33
+     - 7 s
+   * - ``itcm`` ``prove``
+     - proved, k-induction at depth 20
+     - 121 s (317 s before, on a busier machine)
+   * - ``itcm`` ``stale_write_back``
+     - fails as it must, ``write_back_after_window_write`` at step 33
+     - 54 s (15 s when it ran beside one other task)
+
+The figures vary with the load, and the ITCM tasks most, so the added time
+is between about 25 s and 65 s of processor time.
+
 Checkpoint journal upsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -862,7 +929,8 @@ be reached by a test or carry a waiver.
      - ``test-checkpoint`` (``three-reports``)
    * - ``gs_scrubber_checker``
      - ``cover_corrected``, ``cover_uncorrectable``, ``cover_listed_again``,
-       ``cover_window_read``, ``cover_refused_walk``
+       ``cover_window_read``, ``cover_window_write_after_walk_read``,
+       ``cover_refused_walk``
      - ``test-scrubber``
    * - ``gs_safety_checker``
      - ``cover_log_full``, ``cover_timeout``, ``cover_reset_pulse``,

@@ -198,6 +198,51 @@ Requests on one word
    * - a window read and a walk read or write-back in flight
      - the window read waits until the write-back slot has been granted
 
+Write-back order
+~~~~~~~~~~~~~~~~
+
+A corrected word must never replace data that another requester wrote after
+the walk read that found the error. After a fatal error this is what keeps an
+accepted window write safe from an older write-back, because the window opens
+while a write-back can still be queued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 40 45
+
+   * - TCM
+     - write to the word after the walk read
+     - write-back
+   * - DTCM
+     - store drain, read-modify-write write, load-store correction
+       write-back
+     - granted, not performed by the owner
+   * - DTCM, ITCM
+     - window write
+     - dropped by the lane, and the walk slot reads the next word
+   * - ITCM
+     - fetch correction write-back
+     - performed. It stores the codeword that the fetch correction stored,
+       so the word does not change.
+
+Window writes are the only new data the ITCM can receive, so its owner does
+not drop write-backs. A write-back always takes the walk slot after its read, and
+no other scrub read comes in between, which is what lets the DTCM owner keep a
+single address.
+
+The bound checkers assert the rule in the tests of their units and in every
+top-level test.
+``gs_lsu_dtcm_checker`` keeps a flag for each of the 16,384 DTCM words, set by
+every write except a walk write and cleared by a walk read, and a performed
+walk write must find it clear (``write_back_never_over_newer_write``).
+``gs_scrubber_checker`` asserts that every walk write goes to the word of the
+last scrub read, which was a walk read (``write_back_of_last_read``), with no
+window write to it since (``write_back_never_over_window_write``).
+``gs_frontend_checker`` asserts that a walk write after a fetch correction of
+its word stores the codeword of that correction
+(``write_back_matches_fetch_fix``). ``make test-formal-tcm`` proves the rule
+for the DTCM and for window writes to the ITCM.
+
 Registers
 ~~~~~~~~~
 

@@ -19,7 +19,8 @@ module gs_tcm_dtcm_fv
     input logic            window_req,
     input logic            window_we,
     input tcm_addr_t       window_addr,
-    input word_t           window_wdata
+    input word_t           window_wdata,
+    input tcm_addr_t       watch_addr
 );
 
   localparam int unsigned PHASE_W = 4;
@@ -138,6 +139,7 @@ module gs_tcm_dtcm_fv
   logic      window_we_q;
   tcm_addr_t window_addr_q;
   word_t     window_wdata_q;
+  tcm_addr_t watch_addr_q;
 
   always_ff @(posedge clk_i) begin
     started_q      <= 1'b1;
@@ -145,13 +147,16 @@ module gs_tcm_dtcm_fv
     window_we_q    <= window_we;
     window_addr_q  <= window_addr;
     window_wdata_q <= window_wdata;
+    watch_addr_q   <= watch_addr;
   end
 
-  // The first edge resets, the core reset follows the system reset, and a
-  // window master holds its request until the grant
+  // The first edge resets, the core reset follows the system reset, a
+  // window master holds its request until the grant, and the watched word
+  // stays the same
   always_comb begin
     if (!started_q) assume (!rst_ni);
     if (!rst_ni) assume (!core_rst_ni);
+    if (started_q) assume (watch_addr == watch_addr_q);
     if (window_wait_q) begin
       assume (window_req && (window_we == window_we_q) && (window_addr == window_addr_q)
               && (window_wdata == window_wdata_q));
@@ -168,6 +173,24 @@ module gs_tcm_dtcm_fv
   logic              load_refused_q;  // a load was refused after initialization
 
   assign walk_gnt = lane_port.req && lane_port.gnt && !lane_port.window && init_done_q;
+
+  // The watched word counts as written from reset until its first walk read
+  logic watch_walk_read;
+  logic watch_walk_write;
+  logic watch_other_write;
+  logic watch_written_q;  // by another requester since its last walk read
+
+  assign watch_walk_read = walk_gnt && !lane_port.we && (lane_port.addr == watch_addr);
+  assign watch_walk_write = walk_gnt && lane_port.we && dtcm.req && dtcm.we
+      && (dtcm.addr == watch_addr);
+  assign watch_other_write = dtcm.req && dtcm.we && (dtcm.addr == watch_addr)
+      && !(lane_port.gnt && !lane_port.window);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) watch_written_q <= 1'b1;
+    else if (watch_walk_read) watch_written_q <= 1'b0;
+    else if (watch_other_write) watch_written_q <= 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -207,6 +230,26 @@ module gs_tcm_dtcm_fv
       // A window write granted by the owner reaches the array
       assert (!(lane_port.gnt && lane_port.we && lane_port.window) || (dtcm.req && dtcm.we
               && (dtcm.addr == lane_port.addr) && (dtcm.wdata == lane_port.wdata)));
+
+      // A walk write-back never lands on a word written since its walk read
+      write_back_after_write : assert (!(watch_walk_write && watch_written_q));
+
+      // Induction helpers: a write-back on its way belongs to the owner's
+      // last scrub read, whose dirty flag follows the watched word
+      if (u_lane.read_q.walk) begin
+        assert (u_owner.seen_q.valid && (u_owner.seen_q.addr == u_lane.read_q.addr));
+        if (u_lane.read_q.addr == watch_addr) assert (u_owner.seen_q.dirty == watch_written_q);
+      end
+      if (u_lane.write_back_q.valid) begin
+        assert (u_owner.seen_q.valid && (u_owner.seen_q.addr == u_lane.write_back_q.addr));
+        if (u_lane.write_back_q.addr == watch_addr) begin
+          assert (u_owner.seen_q.dirty == watch_written_q);
+        end
+      end
+      if (u_lane.port_q.req && u_lane.port_q.we && !u_lane.holds_window) begin
+        assert (u_owner.seen_q.valid && (u_owner.seen_q.addr == u_lane.port_q.addr));
+        if (u_lane.port_q.addr == watch_addr) assert (u_owner.seen_q.dirty == watch_written_q);
+      end
     end
   end
 

@@ -25,7 +25,8 @@ module gs_tcm_itcm_fv
     input logic                            window_req,
     input logic                            window_we,
     input tcm_addr_t                       window_addr,
-    input word_t                           window_wdata
+    input word_t                           window_wdata,
+    input tcm_addr_t                       watch_addr
 );
 
   localparam int unsigned PHASE_W = 4;
@@ -135,6 +136,7 @@ module gs_tcm_itcm_fv
   logic                  go_q;
   logic                  refusal;  // the front end may refuse the scrubber this cycle
   logic      [RUN_W-1:0] refusal_run_q;
+  tcm_addr_t             watch_addr_q;
 
   assign refusal = redirect_q || (core_rst_ni && fetch_enable && init_done_q && !go_q);
 
@@ -149,14 +151,17 @@ module gs_tcm_itcm_fv
     if (!rst_ni) refusal_run_q <= '0;
     else if (refusal && (refusal_run_q != '1)) refusal_run_q <= refusal_run_q + 1'b1;
     else if (!refusal) refusal_run_q <= '0;
+    watch_addr_q <= watch_addr;
   end
 
   // The first edge resets, and the core is reset with the system. No
   // redirect comes before the end of initialization, and none while a window
   // access waits, because the window is open only while the core is held.
-  // Refusals come in runs of at most 15 cycles.
+  // Refusals come in runs of at most 15 cycles. The watched word stays the
+  // same.
   always_comb begin
     if (!started_q) assume (!rst_ni);
+    if (started_q) assume (watch_addr == watch_addr_q);
     if (!rst_ni) assume (!core_rst_ni);
     if (!init_done_q) assume (!redirect_valid);
     if (window_req || (scrub.req && scrub.window)) assume (!fetch_enable && !redirect_valid);
@@ -175,6 +180,24 @@ module gs_tcm_itcm_fv
   logic       window_seen_q;  // a full scrub window has started
 
   assign walk_gnt = scrub.req && scrub.gnt && !scrub.window && init_done_q;
+
+  // The watched word counts as written from reset until its first walk read
+  logic watch_walk_read;
+  logic watch_walk_write;
+  logic watch_window_write;
+  logic window_written_q;  // by a window write since its last walk read
+  logic lane_write_back;  // the lane holds a write-back on its port
+
+  assign watch_walk_read = walk_gnt && !scrub.we && (scrub.addr == watch_addr);
+  assign watch_walk_write = walk_gnt && scrub.we && (scrub.addr == watch_addr);
+  assign watch_window_write = scrub.gnt && scrub.window && scrub.we && (scrub.addr == watch_addr);
+  assign lane_write_back = u_lane.port_q.req && u_lane.port_q.we && !u_lane.holds_window;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) window_written_q <= 1'b1;
+    else if (watch_walk_read) window_written_q <= 1'b0;
+    else if (watch_window_write) window_written_q <= 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -199,6 +222,18 @@ module gs_tcm_itcm_fv
       // A window write granted by the owner reaches the array
       assert (!(scrub.gnt && scrub.we && scrub.window) || (itcm.req && itcm.we
               && (itcm.addr == scrub.addr) && (itcm.wdata == scrub.wdata)));
+
+      // A walk write-back never lands on a word that a window write changed
+      // since its walk read
+      write_back_after_window_write : assert (!(watch_walk_write && window_written_q));
+
+      // Induction helpers: no window write has reached a word whose
+      // write-back is on its way
+      if (u_lane.read_q.walk && (u_lane.read_q.addr == watch_addr)) assert (!window_written_q);
+      if (u_lane.write_back_q.valid && (u_lane.write_back_q.addr == watch_addr)) begin
+        assert (!window_written_q);
+      end
+      if (lane_write_back && (u_lane.port_q.addr == watch_addr)) assert (!window_written_q);
     end
   end
 

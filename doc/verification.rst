@@ -636,14 +636,13 @@ a read fails as well.
   never comes while it is set (``write_back_after_window_write``).
 
 The ITCM read data is free in the harness, so a fetch and the scrubber can
-read different words at one address there, and a scrub write-back after a
-fetch correction can carry another codeword. That rule is asserted in
-simulation only (``write_back_matches_fetch_fix`` in
-``gs_frontend_checker``). We tried a harness that held the content of the
-watched word, with single-bit upsets of a clean word, and tied the queued
-codewords to the corrected stored word through a SEC-DED decoder. Its bounded
-run had not passed step 20 after seven minutes on the shared machine, so it
-was left out.
+see different data for one word, and the proof cannot show that a scrub
+write-back after a fetch correction stores the same codeword. That rule is
+asserted in simulation only, by ``write_back_matches_fetch_fix`` in
+``gs_frontend_checker``. A harness that held the content of the watched word,
+with single-bit upsets of a clean word and helper assertions through a
+SEC-DED decoder, had not passed step 20 of its bounded run after seven
+minutes on the shared machine, so it was left out.
 
 Both properties are proved by k-induction at the depth of the other owner
 properties (20). The induction needs helper assertions on a write-back that

@@ -9,6 +9,9 @@
 #include <string>
 #include <vector>
 
+#include <fcntl.h>
+#include <limits.h>
+#include <sys/stat.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
@@ -45,6 +48,7 @@ struct Options {
   uint64_t pps_phase = 0;
   uint64_t pps_jitter = 0;
   std::vector<std::pair<uint64_t, uint64_t>> resets;  // edge, length
+  std::vector<std::pair<uint64_t, uint64_t>> strap_lows;  // edge, length
   std::string apb;
   gs::LoadPath load = gs::LoadPath::access;
   bool apb_dump = false;
@@ -62,10 +66,17 @@ struct Upset {
   unsigned bit;
 };
 
-// One upset run forked from the fault-free run at its first upset.
+// One run forked from the fault-free run at its first upset or strap window.
 struct ForkedRun {
   std::string folder;
   std::vector<Upset> upsets;
+  std::vector<std::pair<uint64_t, uint64_t>> strap_lows;  // edge, length
+
+  uint64_t first_cycle() const {
+    uint64_t first = upsets.empty() ? ~uint64_t{0} : upsets.front().cycle;
+    for (const auto &window : strap_lows) first = std::min(first, window.first);
+    return first;
+  }
 };
 
 uint64_t fnv1a(const std::string &text) {
@@ -81,6 +92,23 @@ bool starts_with(const std::string &text, const std::string &prefix, std::string
   if (text.rfind(prefix, 0) != 0) return false;
   rest = text.substr(prefix.size());
   return true;
+}
+
+bool parse_windows(const std::string &value, std::vector<std::pair<uint64_t, uint64_t>> &windows) {
+  std::stringstream list(value);
+  std::string item;
+  while (std::getline(list, item, ',')) {
+    unsigned long long edge = 0, length = 0;
+    if (std::sscanf(item.c_str(), "%llu:%llu", &edge, &length) != 2 || length == 0) return false;
+    windows.push_back({edge, length});
+  }
+  return true;
+}
+
+bool in_window(const std::vector<std::pair<uint64_t, uint64_t>> &windows, uint64_t cycle) {
+  for (const auto &[edge, length] : windows)
+    if (cycle >= edge && cycle - edge < length) return true;
+  return false;
 }
 
 bool parse_options(int argc, char **argv, Options &options) {
@@ -107,13 +135,9 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.pps_phase = phase;
       options.pps_jitter = jitter;
     } else if (starts_with(arg, "+reset_at=", value)) {
-      std::stringstream list(value);
-      std::string item;
-      while (std::getline(list, item, ',')) {
-        unsigned long long edge = 0, length = 0;
-        if (std::sscanf(item.c_str(), "%llu:%llu", &edge, &length) != 2 || length == 0) return false;
-        options.resets.push_back({edge, length});
-      }
+      if (!parse_windows(value, options.resets)) return false;
+    } else if (starts_with(arg, "+strap_low=", value)) {
+      if (!parse_windows(value, options.strap_lows)) return false;
     } else if (starts_with(arg, "+apb=", value)) {
       options.apb = value;
     } else if (starts_with(arg, "+load=", value)) {
@@ -169,7 +193,8 @@ bool read_upsets(const std::string &path, std::vector<Upset> &upsets, std::strin
   return true;
 }
 
-// One run a line: <folder> followed by <cycle> <path> <replica> <bit> groups.
+// One run a line: <folder> followed by <cycle> <path> <replica> <bit> groups
+// and +strap_low=<edge>:<length>,... items.
 bool read_fork_list(const std::string &path, std::vector<ForkedRun> &runs, std::string &error) {
   std::ifstream file(path);
   if (!file) {
@@ -181,23 +206,63 @@ bool read_fork_list(const std::string &path, std::vector<ForkedRun> &runs, std::
     std::istringstream fields(line);
     ForkedRun run;
     if (!(fields >> run.folder)) continue;
-    Upset upset;
-    std::string replica;
-    while (fields >> upset.cycle >> upset.path >> replica >> upset.bit) {
+    std::string token;
+    while (fields >> token) {
+      std::string value;
+      if (starts_with(token, "+strap_low=", value)) {
+        if (parse_windows(value, run.strap_lows)) continue;
+        error = path + ": run " + run.folder + " has a bad strap window " + token;
+        return false;
+      }
+      Upset upset;
+      std::string replica;
+      char *end = nullptr;
+      upset.cycle = std::strtoull(token.c_str(), &end, 0);
+      if (*end != '\0' || !(fields >> upset.path >> replica >> upset.bit)) {
+        error = path + ": run " + run.folder + " has an unparsed upset at " + token;
+        return false;
+      }
       upset.replica = replica.empty() ? '-' : replica[0];
       run.upsets.push_back(upset);
     }
-    if (run.upsets.empty()) {
-      error = path + ": run " + run.folder + " has no upset";
+    if (run.upsets.empty() && run.strap_lows.empty()) {
+      error = path + ": run " + run.folder + " has no upset and no strap window";
       return false;
     }
     std::stable_sort(run.upsets.begin(), run.upsets.end(),
                      [](const Upset &a, const Upset &b) { return a.cycle < b.cycle; });
     runs.push_back(std::move(run));
   }
-  std::stable_sort(runs.begin(), runs.end(), [](const ForkedRun &a, const ForkedRun &b) {
-    return a.upsets.front().cycle < b.upsets.front().cycle;
-  });
+  std::stable_sort(runs.begin(), runs.end(),
+                   [](const ForkedRun &a, const ForkedRun &b) { return a.first_cycle() < b.first_cycle(); });
+  return true;
+}
+
+long file_length(const std::string &path) {
+  struct stat status;
+  return stat(path.c_str(), &status) == 0 ? static_cast<long>(status.st_size) : -1;
+}
+
+// A trace file that a monitor opened in the run folder goes on in the
+// forked run's folder, from a copy of its first length bytes. The descriptor
+// is replaced in place, because the monitor keeps its own stream.
+bool continue_monitor_file(const std::string &from, const std::string &to, const std::string &name, long length) {
+  char parent[PATH_MAX];
+  if (length < 0 || !realpath((from + "/" + name).c_str(), parent)) return true;
+  std::string prefix(static_cast<size_t>(length), '\0');
+  std::ifstream source(parent, std::ios::binary);
+  if (!source.read(&prefix[0], length)) return false;
+  std::ofstream(to + "/" + name, std::ios::binary | std::ios::trunc) << prefix;
+  for (int descriptor = 3; descriptor < 1024; descriptor++) {
+    char link[PATH_MAX];
+    const ssize_t size = readlink(("/proc/self/fd/" + std::to_string(descriptor)).c_str(), link, sizeof link - 1);
+    if (size <= 0) continue;
+    link[size] = '\0';
+    if (std::string(link) != parent) continue;
+    const int copy = open((to + "/" + name).c_str(), O_WRONLY | O_APPEND);
+    if (copy < 0 || dup2(copy, descriptor) < 0) return false;
+    close(copy);
+  }
   return true;
 }
 
@@ -208,7 +273,7 @@ int main(int argc, char **argv) {
   if (!parse_options(argc, argv, options)) {
     std::fprintf(stderr, "usage: gs_harness +elf=<path> [+seed=<name>] [+max_cycles=<n>] [+out=<dir>] "
                          "[+axi_latency=<min>:<max>] [+inject=<file>] [+pps=<period>:<phase>[:<jitter>]] "
-                         "[+reset_at=<edge>:<length>,...] [+apb=<file>] [+load=access|apb] [+apb_dump] [+apb_dump_at=<edge>] [+tcm_trace] [+fork_list=<file>] [+fork_jobs=<n>] [+list_tmr]\n");
+                         "[+reset_at=<edge>:<length>,...] [+strap_low=<edge>:<length>,...] [+apb=<file>] [+load=access|apb] [+apb_dump] [+apb_dump_at=<edge>] [+tcm_trace] [+fork_list=<file>] [+fork_jobs=<n>] [+list_tmr]\n");
     return 2;
   }
 
@@ -230,6 +295,10 @@ int main(int argc, char **argv) {
   }
   if (options.elf.empty()) {
     std::fprintf(stderr, "error: +elf=<path> is required\n");
+    return 2;
+  }
+  if (!options.strap_lows.empty() && options.load == gs::LoadPath::apb) {
+    std::fprintf(stderr, "error: +strap_low needs +load=access, because the RUN command keeps the core released\n");
     return 2;
   }
 
@@ -336,6 +405,7 @@ int main(int argc, char **argv) {
 
   uint64_t cycle = 0;
   bool rst_level = false;
+  bool strap_level = top->boot_run_i;
   uint64_t release_edge = kResetCycles;
   uint32_t irq_level = 0;
   std::vector<std::pair<uint64_t, unsigned>> irq_due;  // edge, line
@@ -413,21 +483,20 @@ int main(int argc, char **argv) {
       pps_level = level;
     }
 
-    // FORKED UPSET RUNS
+    // FORKED RUNS
     // The child takes over the model state of this cycle, so its run is the
     // fault-free run up to here with the same seed and build.
-    while (!forked_child && next_fork < forked_runs.size() &&
-           forked_runs[next_fork].upsets.front().cycle <= cycle) {
+    while (!forked_child && next_fork < forked_runs.size() && forked_runs[next_fork].first_cycle() <= cycle) {
       ForkedRun &run = forked_runs[next_fork++];
-      if (run.upsets.front().cycle < cycle) continue;
+      if (run.first_cycle() < cycle) continue;
       for (; children >= options.fork_jobs; children--) waitpid(-1, nullptr, 0);
       recorder.flush_files();
       timetag.flush();
       const long timetag_length = timetag.bytes();
-      std::fflush(stdout);
-      std::fflush(stderr);
+      std::fflush(nullptr);
       const long commit_length = recorder.commit_bytes();
       const long event_length = recorder.event_bytes();
+      const long tcm_length = file_length(options.out + "/tcm.log");
       const pid_t pid = fork();
       if (pid < 0) {
         recorder.fail("fork failed for %s", run.folder.c_str());
@@ -441,11 +510,13 @@ int main(int argc, char **argv) {
       if (!recorder.continue_in(run.folder, commit_length, event_length) ||
           !timetag.continue_in(run.folder, timetag_length) ||
           (options.apb_dump && !dump.open(run.folder + "/apb_dump.log")) ||
+          !continue_monitor_file(options.out, run.folder, "tcm.log", tcm_length) ||
           !std::freopen((run.folder + "/harness.out").c_str(), "w", stdout)) {
         std::_Exit(2);
       }
       upsets = run.upsets;
       next_upset = 0;
+      options.strap_lows = run.strap_lows;
     }
 
     // VOTED REGISTER CHECKER
@@ -536,9 +607,7 @@ int main(int argc, char **argv) {
     }
 
     // SYSTEM RESET
-    bool next_rst = cycle >= release_edge;
-    for (const auto &[edge, length] : options.resets)
-      if (cycle >= edge && cycle < edge + length) next_rst = false;
+    const bool next_rst = cycle >= release_edge && !in_window(options.resets, cycle);
     if (next_rst != rst_level) recorder.event("reset level=%u", next_rst);
     if (!next_rst && rst_level) {
       recorder.rotate();
@@ -549,6 +618,11 @@ int main(int argc, char **argv) {
       irq_level = 0;
     }
     rst_level = next_rst;
+
+    // BOOT STRAP
+    const bool next_strap = loader.boot_run() && !in_window(options.strap_lows, cycle);
+    if (next_strap != strap_level) recorder.event("strap level=%u", next_strap);
+    strap_level = next_strap;
 
     // TCM IMAGE AND APB
     if (!loader.step(cycle, top->rst_ni, rst_level, apb, recorder, error)) {
@@ -584,6 +658,7 @@ int main(int argc, char **argv) {
     }
 
     top->rst_ni = rst_level;
+    top->boot_run_i = strap_level;
     top->irq_i = irq_level;
     top->pps_i = pps_level;
     drive_axi(slave.outputs());

@@ -535,6 +535,183 @@ report, because that rollback drops the entry unreported.
 ``test-top-ecc-single`` takes its report windows from the same figures and
 runs both rules on planted copies of its upset run.
 
+Core held in mid-program
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test-top-run-hold`` drops ``boot_run_i`` while a program runs and raises it
+again without a reset. The program is placed through test access, so no RUN
+command is given and the strap alone holds and releases the core. The harness
+takes the hold as a schedule, ``+strap_low=<edge>:<length>,...``, which drives
+the strap low after the edge for that many cycles and records a ``strap``
+event at each change. A fork list line takes the same item, so one fault-free
+run forks every held run at its edge. The forked run continues ``tcm.log`` in
+its own folder.
+
+``dv/tests/cases/run_hold/run_hold.S`` runs four rounds of a loop with a DTCM
+load, a multiply, a DTCM store, a device store, a FIFO read and a taken
+branch, then an AXI memory store and load, a divide and a line interrupt. The
+line is raised before a ``wfi`` with ``mstatus.MIE`` clear, so the ``wfi``
+falls through, and the trap is taken right after ``mstatus.MIE`` is set.
+Each of the fourteen 32-bit instructions between ``hold_begin`` and
+``hold_end`` starts at an address with bit 1 set, behind a compressed
+instruction, and the program checks its results and the device access count.
+
+We hold the core for 1, 2, 3 and 8 cycles after every edge from four edges
+before the first fetch of ``hold_begin`` to the commit of ``hold_end``. Every
+held run must:
+
+- pass the harness, the reference model and Spike,
+- commit the ``commits.log`` of the fault-free run up to the TOHOST store,
+- give the fault-free sequence on each AXI channel, so every device access
+  is made once and in order.
+
+The reference model does not model the hold, so cycles are compared with the
+fault-free run of the same seed. We do this on ``run-hold-calm`` only, at AXI
+latency 0, because the slave draws its backpressure in every cycle and a
+hold changes the draws. There the held run must also meet these rules, which
+follow from the run control and the fetch timing of the specification:
+
+- ``core_run`` is low from the second edge after the strap falls, for exactly
+  the hold length, because the strap is registered first.
+- No fetch is sent while ``core_run`` is low, and no instruction commits
+  earlier than in the fault-free run.
+- When the fault-free run fetched during the hold or in the restart cycle,
+  the first fetch is sent in the restart cycle. A ``wfi`` that would have
+  committed during the hold waits in W instead, which keeps the parcel queue
+  fuller, so such holds are left out of this rule and the next.
+- The first instruction that needs the restart word commits 6 cycles after
+  the restart cycle (in D 3 cycles after the request, then X, M and W). It
+  takes 1 more when it is a 32-bit instruction in the upper half of the word,
+  and 1 more again when the scrub slot refused in the restart cycle takes the
+  next cycle from its second word. It commits in its fault-free cycle instead
+  when that is later, and a register write also waits for a cycle without a
+  device return. Only instructions that wait for nothing themselves are
+  timed, so loads, stores, system instructions and divides are not. When the
+  restart word is the word fetched last before the hold, it holds the lone
+  first parcel of a 32-bit instruction, and that instruction is timed.
+
+``run-hold-busy`` runs the same sweep at AXI latency 0 to 6 with the first
+list of checks only.
+
+Each planted control must be caught. The last four are made on a copy of a
+passing run held for 8 cycles whose first fetch came in the restart cycle, and
+the restart fetch control runs on ``run-hold-calm`` only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - control
+     - caught by
+   * - the strap never raised again
+     - the cycle watchdog of the harness
+   * - the expected stream with the register value of the first straddling
+       instruction inverted
+     - the comparison with the fault-free stream
+   * - the same value inverted in the held run's ``commits.log``
+     - the comparison with Spike
+   * - a device read made twice in ``events.log``
+     - the AXI channel comparison
+   * - the restart fetch moved one cycle later in ``tcm.log``
+     - the restart cycle rule
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - AXI latency
+     - hold edges
+     - held runs passed
+     - controls caught
+   * - ``run-hold-calm``
+     - 0
+     - 16,425 to 16,679
+     - 1,011 of 1,020
+     - 5 of 5
+   * - ``run-hold-busy``
+     - 0 to 6
+     - 16,425 to 16,730
+     - 1,224 of 1,224
+     - 4 of 4
+
+``make test-top-run-hold`` takes about 13 minutes on two cores. Every held
+run commits the fault-free stream and makes every AXI access of the
+fault-free run once and in order. On ``run-hold-calm`` the restart rules
+timed the held instruction in 375 runs, 55 of which fetched the word of a lone
+first parcel again and 99 restarted in the upper half of a word.
+
+The nine failing runs commit the held instruction later than the rule
+allows. In eight of them a device load waits in W just ahead of it (the
+``ACCESS_COUNT`` reads at ``0x1000_0220`` and ``0x1000_0102``), and by the
+hold row of the fetch timing it reaches D in time to follow that load at
+once, as it does in the fault-free run. In the ninth a DTCM load is two
+instructions ahead. Either the design loses cycles after a restart into a
+held pipeline, or the specification lacks a rule for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - strap low after edge, cycles
+     - restart cycle
+     - held instruction
+     - expected commit
+     - seen
+   * - 16,651, 1
+     - 16,654
+     - ``0x1000_0224``
+     - 16,665
+     - 16,666
+   * - 16,651, 2
+     - 16,655
+     - ``0x1000_0224``
+     - 16,665
+     - 16,668
+   * - 16,651, 3
+     - 16,656
+     - ``0x1000_0224``
+     - 16,665
+     - 16,668
+   * - 16,669, 1
+     - 16,672
+     - ``0x1000_0106``
+     - 16,680
+     - 16,681
+   * - 16,669, 2
+     - 16,673
+     - ``0x1000_0106``
+     - 16,680
+     - 16,683
+   * - 16,669, 3
+     - 16,674
+     - ``0x1000_0106``
+     - 16,681
+     - 16,683
+   * - 16,670, 1
+     - 16,673
+     - ``0x1000_010a``
+     - 16,681
+     - 16,682
+   * - 16,670, 2
+     - 16,674
+     - ``0x1000_010a``
+     - 16,681
+     - 16,682
+   * - 16,429, 8
+     - 16,439
+     - ``0x1000_00a4``
+     - 16,445
+     - 16,446
+
+The end of the program moves by less than the hold in most runs, because a
+device load that waits for its interval absorbs it, and by a few cycles more
+than the hold in others, because the fetches then meet the walk slots of the
+scrubber at other points of the program and a lone parcel fetched again
+costs one cycle. We therefore time the first instruction after the restart,
+not the end of the run. Holds through the RUN command and through a
+controlled reset's ``quiesce`` are not swept here.
+
 Campaigns
 ---------
 

@@ -2,8 +2,8 @@
 
 import argparse
 import collections
-import copy
 import concurrent.futures
+import copy
 import os
 import shutil
 import sys
@@ -79,7 +79,10 @@ class Reference:
 
 def checked_problems(args, folder):
     """The checks of the common runner on a forked run: harness verdict, reference model and Spike"""
-    problems = [line for line in text_of(folder, "harness.out").splitlines() if line.startswith("FAIL")][:3]
+    text = text_of(folder, "harness.out").splitlines()
+    problems = [line for line in text if line.startswith("FAIL")][:3]
+    if not text or not text[-1].startswith("PASS "):
+        problems.append("the harness did not end the run with PASS")
     problems += model_problems(args.elf, folder)
     if run_spike(args.elf, folder, events=os.path.join(folder, "events.log")).returncode != 0:
         return problems + ["Spike run failed"]
@@ -144,8 +147,7 @@ def restart_problems(reference, folder, edge, length, events, counts):
     # fetched before the hold.
     word = restart[1]
     upper = ITCM_BASE + 4 * word + 2
-    later = [(index, commit) for index, commit in enumerate(commits)
-             if commit[0] >= fall][:IN_FLIGHT]
+    later = [(index, commit) for index, commit in enumerate(commits) if commit[0] >= fall][:IN_FLIGHT]
     later = [(index, commit) for index, commit in later if commit[0] >= rise + FETCH_TO_COMMIT]
     lone = next((last for cycle, last in reversed(fetches) if cycle < fall), None) == word
     held = next(((index, commit) for index, commit in later if (
@@ -155,11 +157,11 @@ def restart_problems(reference, folder, edge, length, events, counts):
         counts["restart word left by a redirect"] += 1
         return problems
 
-    # It reaches W six cycles after the restart, one more when it starts in
-    # the upper half of the word, and one more again when the refused scrub
-    # slot takes the next cycle from its second word. It commits then, or in
-    # its fault-free cycle when that is later, unless it waits for something
-    # itself. A register write also waits for a cycle without a device return.
+    # It commits six cycles after the restart, one more when it starts in the
+    # upper half of the word, and one more again when the refused scrub slot
+    # takes the next cycle from its second word. Its fault-free cycle wins
+    # when that is later, unless it waits for something itself. A register
+    # write also waits for a cycle without a device return.
     index, (cycle, pc, instr, writes) = held
     straddle = pc == upper and wide(instr)
     scrub = any(parts[1:3] == ["i", "scrub"] and int(parts[0]) == rise + 1 for parts in trace)
@@ -169,7 +171,7 @@ def restart_problems(reference, folder, edge, length, events, counts):
         return problems
     counts["restarts timed"] += 1
     wanted = max(rise + FETCH_TO_COMMIT + straddle + (straddle and scrub), reference.cycles[index])
-    returns = {edge for edge, kind, _ in events if kind == "devret"}
+    returns = {at for at, kind, _ in events if kind == "devret"}
     while writes and wanted in returns:
         wanted += 1
     if cycle != wanted:
@@ -235,7 +237,7 @@ def controls(args, tally, reference, source, edge, length, straddling):
     found = stream_problems(reference_copy, source, events, args.timed)
     caught(tally, "expected-stream", found, what)
 
-    # The held run's own stream against Spike, and its bus and restart
+    # Planted copies of the held run
     folder = os.path.join(out, "control_spike")
     what = planted_copy(source, folder, lambda lines: edit_commit(lines, straddling), "commits.log")
     report, passed = compare(os.path.join(folder, "commits.log"), os.path.join(folder, "spike_commits.log"))

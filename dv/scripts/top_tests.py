@@ -3022,16 +3022,18 @@ def race_problems(folder, case):
     # OPENING BOUND
     # Drained at the latest once core_run is low, two cycles have passed
     # without a commit, trap, rollback or port use, and stores_idle has been
-    # high for two. A wfi that may still be on its way to W leaves the cycles up to its latest arrival undecided. Once close_req
-    # shows it in W, only its arrival edge is, because quiet_o leaves out M.
+    # high for two. A wfi that may still be on its way to W leaves the cycles
+    # up to its latest arrival undecided. Once close_req shows it in W, it
+    # counts as quiet from its second cycle there with core_run low.
     opens = None
     if settled is not None:
         opens = max(fatal + STOPPED_CYCLES - 1, busy[-1] + QUIET_CYCLES, settled + QUIET_CYCLES - 1)
     decided = opens
+    parked = max(arrival, fatal) if arrival is not None else None  # first cycle in W with fetch stopped
     if opens is not None and arrival is not None:
-        decided = max(opens, arrival + QUIET_CYCLES - 1)
+        decided = max(opens, parked + QUIET_CYCLES)
     elif opens is not None and held:
-        decided = max(opens, max(fetches) + FETCH_TO_W + QUIET_CYCLES - 1)
+        decided = max(opens, max(fetches) + FETCH_TO_W + QUIET_CYCLES)
     undecided = f", edges {opens} to {decided - 1} undecided because a wfi may still be on its way to W" \
         if opens is not None and decided > opens and arrival is None else ""
     undecided += f", the wfi in W from edge {arrival}" if arrival is not None else ""
@@ -3057,8 +3059,8 @@ def race_problems(folder, case):
             reasons.append(f"commit, trap, rollback or port use at {active}")
         if address & 3:
             reasons.append("unaligned")
-        if arrival is not None and first < arrival:
-            reasons.append(f"the wfi reached W only at edge {arrival}")
+        if arrival is not None and first < parked + QUIET_CYCLES:
+            reasons.append(f"the wfi parked in W only from edge {parked}")
         seen = item["slverr"] == "1"
         what = f"window {'write' if write else 'read'} of 0x{address:05x} in its first access cycle at edge {first}"
         if seen and cycle != first:
@@ -3478,7 +3480,7 @@ def nap_controls(args, tally, results):
     control(args, tally, "lost-drain", folder, lost_drain, found("though the wfi in W closed"), "tcm.log")
     control(args, tally, "wfi-late", folder, moved(last_fetch + FETCH_TO_W + 1), found("after the last ITCM request"),
             "tcm.log")
-    control(args, tally, "wfi-early-accept", folder, moved(opened + 1), found("the wfi reached W only at edge"),
+    control(args, tally, "wfi-early-accept", folder, moved(opened - 1), found("the wfi parked in W only from edge"),
             "tcm.log")
     control(args, tally, "wfi-lost", folder, moved(None), found("never reached W"), "tcm.log")
     control(args, tally, "wfi-behind", folder, behind, found("commits behind the wfi"))

@@ -8,9 +8,12 @@ import shutil
 import subprocess
 import sys
 
-REGFILE = "gs_subsystem.u_core.u_regfile.word_q[{}]"
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+from compare_commits import (REGFILE, STEP_CTRL, double, folder_events, list_registers, read_lines,  # noqa: E402
+                             run_harness, symbols, text_of, write_upsets)
+
+RV_PREFIX = os.environ.get("RV_PREFIX", "riscv64-unknown-elf-")
 S2 = 18
-STEP_CTRL = 0x010
 TT_PUSH = 0x060
 PPS_CAPTURE = (0x018, 0x01C)
 SPIKE_REASON = "reads of the timebase registers, which Spike does not have"
@@ -30,14 +33,9 @@ DIRECTED = [
 ]
 
 
-def run_harness(args, elf, folder, seed, pps, extra=()):
-    if os.path.isdir(folder):
-        shutil.rmtree(folder)
-    os.makedirs(folder)
-    command = [args.harness, f"+elf={elf}", f"+out={folder}", f"+seed={seed}", f"+axi_latency={args.latency}",
-               f"+pps={pps}", f"+max_cycles={args.max_cycles}", *extra]
-    with open(os.path.join(folder, "harness.out"), "w") as out:
-        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+def run(args, elf, folder, seed, pps, *extra):
+    return run_harness(args.harness, folder, elf, f"+seed={seed}", f"+axi_latency={args.latency}", f"+pps={pps}",
+                       f"+max_cycles={args.max_cycles}", *extra).status
 
 
 def run_model(args, elf, folder):
@@ -64,31 +62,20 @@ def model_figures(text):
     return figures
 
 
-def read_lines(path, skip=()):
-    with open(path) as file:
-        return [line for line in file if line.split()[1:2] and line.split()[1] not in skip]
-
-
-def events(folder):
-    table = []
-    with open(os.path.join(folder, "events.log")) as file:
-        for line in file:
-            words = line.split()
-            if len(words) < 2:
-                continue
-            fields = dict(word.split("=", 1) for word in words[2:] if "=" in word)
-            table.append((int(words[0]), words[1], fields))
-    return table
+def without_upsets(folder):
+    return [line for line in read_lines(folder) if line.split()[1:2] not in ([], ["inject"])]
 
 
 def symbol(elf, name):
-    output = subprocess.run([os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm", elf],
-                            capture_output=True, text=True, check=True).stdout
-    for line in output.splitlines():
-        parts = line.split()
-        if len(parts) == 3 and parts[2] == name:
-            return int(parts[0], 16)
-    raise SystemExit(f"FAIL no symbol {name} in {elf}")
+    return symbols(RV_PREFIX + "nm", elf)[name]
+
+
+def reference_run(args, elf, base, seed, pps):
+    """Folder of the fault-free run, None when it fails or does not match the model"""
+    folder = os.path.join(base, "fault_free")
+    if run(args, elf, folder, seed, pps) != 0 or run_model(args, elf, folder)[0] != 0:
+        return None
+    return folder
 
 
 def first_step_edge(table):
@@ -114,7 +101,7 @@ def directed(args):
         name, program, pps, checks = case
         elf = os.path.join(args.programs, program + ".elf")
         folder = os.path.join(args.out, name)
-        harness_status = run_harness(args, elf, folder, f"tt-{name}", pps)
+        harness_status = run(args, elf, folder, f"tt-{name}", pps)
         model_status, text = run_model(args, elf, folder)
         return case, harness_status, model_status, text
 
@@ -167,23 +154,16 @@ def corner(args):
     elf = os.path.join(args.programs, "timetag_rollback_pending.elf")
     pps = "4000:3000"
     base = os.path.join(args.out, "corner")
-    reference = os.path.join(base, "fault_free")
-    if run_harness(args, elf, reference, "tt-corner", pps) != 0:
-        print("FAIL corner: fault-free run failed")
+    reference = reference_run(args, elf, base, "tt-corner", pps)
+    if reference is None:
+        print("FAIL corner: fault-free run failed or does not match the model")
         return False
-    model_status, text = run_model(args, elf, reference)
-    if model_status != 0:
-        print("FAIL corner: fault-free run does not match the model")
-        return False
-    edge = first_step_edge(events(reference))
+    edge = first_step_edge(folder_events(reference))
     if edge is None:
         print("FAIL corner: no armed step reached a PPS edge in the fault-free run")
         return False
 
-    listing = subprocess.run([args.harness, "+list_tmr"], capture_output=True, text=True, check=True).stdout
-    pattern = re.compile(args.registers)
-    registers = [(path, int(width)) for path, width in (line.split() for line in listing.splitlines())
-                 if pattern.search(path)]
+    registers = [(path, width) for path, width in list_registers(args.harness) if re.search(args.registers, path)]
     if not registers:
         print(f"FAIL corner: no register matches {args.registers}")
         return False
@@ -206,19 +186,18 @@ def corner(args):
         for folder, cycle, path, bit in controls:
             file.write(f"{folder} {cycle} {path} a {bit} {cycle} {path} b {bit}\n")
     forking = os.path.join(base, "forking")
-    run_harness(args, elf, forking, "tt-corner", pps, [f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}"])
+    run(args, elf, forking, "tt-corner", pps, f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}")
 
     # Identical means the same commits, the same events apart from the upset itself, and the same tt.log.
-    expected_commits = open(os.path.join(reference, "commits.log")).read()
-    expected_events = read_lines(os.path.join(reference, "events.log"), skip=("inject",))
-    expected_trace = open(os.path.join(reference, "tt.log")).read()
+    expected_commits = text_of(reference, "commits.log")
+    expected_events = without_upsets(reference)
+    expected_trace = text_of(reference, "tt.log")
     misses = 0
     for folder, cycle, path, replica, bit in runs:
         try:
-            same = (open(os.path.join(folder, "commits.log")).read() == expected_commits and
-                    read_lines(os.path.join(folder, "events.log"), skip=("inject",)) == expected_events and
-                    open(os.path.join(folder, "tt.log")).read() == expected_trace)
-            injected = any(line.split()[1] == "inject" for line in open(os.path.join(folder, "events.log")))
+            same = (text_of(folder, "commits.log") == expected_commits and without_upsets(folder) == expected_events
+                    and text_of(folder, "tt.log") == expected_trace)
+            injected = any(line.split()[1] == "inject" for line in read_lines(folder))
         except OSError:
             same = injected = False
         if not same or not injected:
@@ -228,8 +207,7 @@ def corner(args):
     changed = 0
     for folder, cycle, path, bit in controls:
         try:
-            changed += open(os.path.join(folder, "tt.log")).read() != expected_trace or \
-                read_lines(os.path.join(folder, "events.log"), skip=("inject",)) != expected_events
+            changed += text_of(folder, "tt.log") != expected_trace or without_upsets(folder) != expected_events
         except OSError:
             pass
     print(f"timebase upsets at a PPS step (edge cycle {edge}, cycles {edge} to {edge + 2}, "
@@ -245,11 +223,11 @@ def rollback(args):
     elf = os.path.join(args.programs, "timetag_rollback_pending.elf")
     pps = "4000:3000"
     base = os.path.join(args.out, "rollback")
-    reference = os.path.join(base, "fault_free")
-    if run_harness(args, elf, reference, "tt-rollback", pps) != 0 or run_model(args, elf, reference)[0] != 0:
+    reference = reference_run(args, elf, base, "tt-rollback", pps)
+    if reference is None:
         print("FAIL rollback: fault-free run failed or does not match the model")
         return False
-    table = events(reference)
+    table = folder_events(reference)
     use = symbol(elf, "rollback_use")
     commits = [cycle for cycle, kind, fields in table if kind == "commit" and int(fields["pc"], 0) == use]
     if not commits:
@@ -258,13 +236,10 @@ def rollback(args):
     upset = commits[0] - 4
 
     faulted = os.path.join(base, "upset")
-    os.makedirs(faulted, exist_ok=True)
-    schedule = os.path.join(base, "inject.txt")
-    with open(schedule, "w") as file:
-        file.write(f"{upset} {REGFILE.format(S2)} - 3\n{upset} {REGFILE.format(S2)} - 17\n")
-    harness_status = run_harness(args, elf, faulted, "tt-rollback", pps, [f"+inject={schedule}"])
+    harness_status = run(args, elf, faulted, "tt-rollback", pps,
+                         f"+inject={write_upsets(faulted, double(upset, REGFILE.format(S2)))}")
     model_status, text = run_model(args, elf, faulted)
-    upset_table = events(faulted)
+    upset_table = folder_events(faulted)
     problems = []
     if harness_status != 0:
         problems.append(f"harness status {harness_status}")
@@ -297,7 +272,7 @@ def rollback(args):
                 if pending.pop(0):
                     captures.append(fields["data"])
         marks = [(cycle, kind, tuple(sorted(fields.items()))) for cycle, kind, fields in table if kind in ("tt", "pps")]
-        return open(os.path.join(folder, "tt.log")).read(), captures, marks
+        return text_of(folder, "tt.log"), captures, marks
 
     if timebase_view(reference, table) != timebase_view(faulted, upset_table):
         problems.append("time-tag trace, PPS captures or tt events differ from the fault-free run")
@@ -311,7 +286,7 @@ def rollback(args):
 def patched(elf, name, value, target):
     """Copy of the program with the word at symbol name set to value."""
     address = symbol(elf, name)
-    listing = subprocess.run([os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "readelf", "-S", "-W", elf],
+    listing = subprocess.run([RV_PREFIX + "readelf", "-S", "-W", elf],
                              capture_output=True, text=True, check=True).stdout
     for line in listing.splitlines():
         fields = line.replace("[ ", "[").split()
@@ -330,11 +305,11 @@ def patched(elf, name, value, target):
 def rollback_timer(args):
     elf = os.path.join(args.programs, "timetag_rollback_timer.elf")
     base = os.path.join(args.out, "rollback_timer")
-    reference = os.path.join(base, "fault_free")
-    if run_harness(args, elf, reference, "tt-rollback-timer", "0:0") != 0 or run_model(args, elf, reference)[0] != 0:
+    reference = reference_run(args, elf, base, "tt-rollback-timer", "0:0")
+    if reference is None:
         print("FAIL rollback timer: fault-free run failed or does not match the model")
         return False
-    table = events(reference)
+    table = folder_events(reference)
     use = symbol(elf, "rollback_use")
     reads = [cycle - 1 for cycle, kind, fields in table
              if kind == "ldev" and fields["write"] == "0" and int(fields["offset"], 0) == 0x020]
@@ -349,12 +324,9 @@ def rollback_timer(args):
     # rollback to past the end of the restore.
     def one(offset):
         folder = os.path.join(base, f"match_{offset:+d}")
-        os.makedirs(folder, exist_ok=True)
-        program = patched(elf, "timer_delay", use_cycle + offset - read, os.path.join(base, f"match_{offset:+d}.elf"))
-        schedule = os.path.join(base, f"inject_{offset:+d}.txt")
-        with open(schedule, "w") as file:
-            file.write(f"{upset} {REGFILE.format(S2)} - 3\n{upset} {REGFILE.format(S2)} - 17\n")
-        harness_status = run_harness(args, program, folder, "tt-rollback-timer", "0:0", [f"+inject={schedule}"])
+        program = patched(elf, "timer_delay", use_cycle + offset - read, folder + ".elf")
+        harness_status = run(args, program, folder, "tt-rollback-timer", "0:0",
+                             f"+inject={write_upsets(folder, double(upset, REGFILE.format(S2)))}")
         model_status, text = run_model(args, program, folder)
         return offset, folder, harness_status, model_status, text
 
@@ -365,7 +337,7 @@ def rollback_timer(args):
     during = 0
     latencies = {}
     for offset, folder, harness_status, model_status, text in results:
-        table = events(folder)
+        table = folder_events(folder)
         rollbacks = [cycle for cycle, kind, _ in table if kind == "rollback"]
         traps = [cycle for cycle, kind, fields in table
                  if kind == "trap" and int(fields["cause"], 0) == 0x80000007]

@@ -29,6 +29,11 @@ def with_cycle(line, value):
     return f"{value} " + line.split(" ", 1)[1]
 
 
+def read(path):
+    with open(path) as file:
+        return file.read().splitlines()
+
+
 def first(lines, predicate):
     for index, line in enumerate(lines):
         if predicate(line):
@@ -36,70 +41,33 @@ def first(lines, predicate):
     return None
 
 
-# MODEL EDITS
-def edit_register_data(lines):
-    at = first(lines, lambda l: " commit " in l and "rd=" in l and "devload" not in l)
-    lines[at] = set_field(lines[at], "data", f"0x{int(field(lines[at], 'data'), 0) ^ 0x100:08x}")
+# EDITS
+def event(kind, *words, without=None):
+    return lambda line: f" {kind} " in line and all(word in line + " " for word in words) and \
+        (without is None or without not in line + " ")
 
 
-def edit_store_data(lines):
-    at = first(lines, lambda l: " commit " in l and "strb=0x1 " in l + " ")
-    lines[at] = set_field(lines[at], "data", f"0x{int(field(lines[at], 'data'), 0) ^ 0x1:08x}")
+def xor(mask):
+    return lambda text: f"0x{int(text, 0) ^ mask:08x}"
 
 
-def edit_store_strobe(lines):
-    at = first(lines, lambda l: " commit " in l and "strb=" in l)
-    lines[at] = set_field(lines[at], "strb", f"0x{int(field(lines[at], 'strb'), 0) ^ 0x8:x}")
+def add(step):
+    return lambda text: f"0x{int(text, 0) + step:08x}"
 
 
-def edit_store_address(lines):
-    at = first(lines, lambda l: " commit " in l and "strb=0x1 " in l + " ")
-    lines[at] = set_field(lines[at], "addr", f"0x{int(field(lines[at], 'addr'), 0) + 1:08x}")
-
-
-def edit_pc(lines):
-    at = first(lines, lambda l: " commit " in l)
-    lines[at] = set_field(lines[at], "pc", f"0x{int(field(lines[at], 'pc'), 0) + 2:08x}")
-
-
-def edit_instr(lines):
-    at = first(lines, lambda l: " commit " in l and "rd=" in l)
-    lines[at] = set_field(lines[at], "instr", f"0x{int(field(lines[at], 'instr'), 0) ^ 0x80:08x}")
-
-
-def edit_priv(lines):
-    at = first(lines, lambda l: " commit " in l)
-    lines[at] = set_field(lines[at], "priv", "0")
-
-
-def edit_devret_data(lines):
-    at = first(lines, lambda l: " devret " in l and "rd=0 " not in l + " ")
-    lines[at] = set_field(lines[at], "data", f"0x{int(field(lines[at], 'data'), 0) ^ 0x2:08x}")
-
-
-def edit_drop_device_read(lines):
-    at = first(lines, lambda l: " axi ch=ar " in l and int(field(l, "addr"), 0) >= 0x80000000)
-    del lines[at]
-
-
-def edit_interrupt_bit(lines):
-    at = first(lines, lambda l: " trap " in l and "interrupt=1" in l)
-    lines[at] = set_field(lines[at], "cause", f"0x{int(field(lines[at], 'cause'), 0) & 0x7FFFFFFF:08x}")
-
-
-def edit_early_line(lines):
-    at = first(lines, lambda l: " irq " in l and "level=1" in l)
-    lines[at] = with_cycle(lines[at], cycle(lines[at]) - 1)
-
-
-def edit_late_line(lines):
-    at = first(lines, lambda l: " irq " in l and "level=1" in l)
-    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
-
-
-def edit_drop_end(lines):
-    at = first(lines, lambda l: " end " in l)
-    del lines[at]
+def edit(name, test, key=None, change=None, last=False):
+    """Edit of the first or last line that passes test: a new value of one field, the cycle moved by change, or
+    the line deleted when no key is given"""
+    def apply(lines):
+        at = [index for index, line in enumerate(lines) if test(line)][-1 if last else 0]
+        if key is None:
+            del lines[at]
+        elif key == "cycle":
+            lines[at] = with_cycle(lines[at], cycle(lines[at]) + change)
+        else:
+            lines[at] = set_field(lines[at], key, change(field(lines[at], key)))
+    apply.__name__ = f"edit_{name}"
+    return apply
 
 
 # EVENT CHECK EDITS
@@ -135,30 +103,10 @@ def edit_read_before_response(lines):
             return None
 
 
-def edit_trap_epc(lines):
-    at = first(lines, lambda l: " trap " in l and "interrupt=1" in l)
-    lines[at] = set_field(lines[at], "epc", "0x00000000")
-
-
-def edit_late_trap(lines):
-    at = first(lines, lambda l: " trap " in l and "interrupt=1" in l)
-    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
-
-
 # TIMEBASE EDITS
-def edit_tt_late(lines):
-    at = first(lines, lambda l: " tt " in l)
-    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
-
-
 def edit_tt_extra(lines):
     at = first(lines, lambda l: " tt " in l)
     lines.insert(at + 1, set_field(lines[at], "bit", str((int(field(lines[at], "bit")) + 1) % 8)))
-
-
-def edit_tt_dropped(lines):
-    at = [i for i, l in enumerate(lines) if " tt " in l][-1]
-    del lines[at]
 
 
 def edit_read_data(lines):
@@ -169,26 +117,11 @@ def edit_read_data(lines):
     lines[at] = set_field(lines[at], "data", f"0x{int(field(lines[at], 'data'), 0) ^ 0x4:08x}")
 
 
-def edit_response_late(lines):
-    at = first(lines, lambda l: " ldevrsp " in l)
-    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
-
-
-def edit_push_dropped(lines):
-    at = first(lines, lambda l: " ldev " in l and "write=1" in l and int(field(l, "offset"), 0) >= 0x60)
-    del lines[at]
-
-
 def edit_pps_early(lines):
     """Every PPS pulse one cycle earlier, so every capture read is one less."""
     for at, line in enumerate(lines):
         if " pps " in line:
             lines[at] = with_cycle(line, cycle(line) - 1)
-
-
-def edit_timer_trap_late(lines):
-    at = first(lines, lambda l: " trap " in l and int(field(l, "cause"), 0) == 0x80000007)
-    lines[at] = with_cycle(lines[at], cycle(lines[at]) + 1)
 
 
 # COUNTER EDITS
@@ -201,32 +134,15 @@ def csr_read_at(line, number):
     return instr & 0x7F == 0x73 and (instr >> 12) & 3 != 0 and instr >> 20 == number
 
 
-def bump_counter_read(lines, number, last=False, flip=False):
-    hits = [i for i, l in enumerate(lines) if csr_read_at(l, number) and (not flip or int(field(l, "data"), 0))]
-    at = hits[-1] if last else hits[0]
-    value = int(field(lines[at], "data"), 0)
-    lines[at] = set_field(lines[at], "data", f"0x{(value ^ 1 if flip else value + 1) & 0xFFFFFFFF:08x}")
-    return field(lines[at], "pc")
-
-
-def edit_minstret_read(lines):
-    return bump_counter_read(lines, 0xB02)
-
-
-def edit_instret_read(lines):
-    return bump_counter_read(lines, 0xC02)
-
-
-def edit_mcycle_read(lines):
-    return bump_counter_read(lines, 0xB00)
-
-
-def edit_mcycleh_carry(lines):
-    return bump_counter_read(lines, 0xB80, last=True)
-
-
-def edit_mcounteren_read(lines):
-    return bump_counter_read(lines, 0x306, flip=True)
+def counter_read(name, number, last=False, flip=False):
+    def apply(lines):
+        hits = [i for i, l in enumerate(lines) if csr_read_at(l, number) and (not flip or int(field(l, "data"), 0))]
+        at = hits[-1] if last else hits[0]
+        value = int(field(lines[at], "data"), 0)
+        lines[at] = set_field(lines[at], "data", f"0x{(value ^ 1 if flip else value + 1) & 0xFFFFFFFF:08x}")
+        return field(lines[at], "pc")
+    apply.__name__ = f"edit_{name}"
+    return apply
 
 
 # A set or clear of an unknown mcycle half, a write of the other half, then
@@ -236,6 +152,13 @@ def edit_mcounteren_read(lines):
 def csr_fields(line):
     instr = int(field(line, "instr"), 0)
     return instr >> 20, (instr >> 12) & 7, (instr >> 15) & 31, (instr >> 7) & 31
+
+
+def kept_bit(name, number, other):
+    def apply(lines):
+        return flip_kept_bit(lines, number, other)
+    apply.__name__ = f"edit_{name}"
+    return apply
 
 
 def flip_kept_bit(lines, number, other):
@@ -261,14 +184,6 @@ def flip_kept_bit(lines, number, other):
     raise ValueError(f"no read of CSR {number:#x} after a set or clear and a write of CSR {other:#x}")
 
 
-def edit_mcycle_kept_low(lines):
-    return flip_kept_bit(lines, 0xB00, 0xB80)
-
-
-def edit_mcycleh_kept_high(lines):
-    return flip_kept_bit(lines, 0xB80, 0xB00)
-
-
 # Spike's commit log line of a minstret read, one more than Spike's value
 def edit_spike_minstret(lines):
     at = first(lines, lambda l: re.search(r"\(0xb02[0-9a-f]{3}[7f]3\) x[1-9]", l))
@@ -278,17 +193,32 @@ def edit_spike_minstret(lines):
     return words[3]
 
 
+INTERRUPT = event("trap", "interrupt=1")
+LINE_RISE = event("irq", "level=1")
 MODEL_EDITS = {
-    "store-load": [edit_register_data, edit_store_data, edit_store_strobe, edit_store_address, edit_pc, edit_instr,
-                   edit_priv, edit_drop_end],
-    "device": [edit_devret_data, edit_drop_device_read],
-    "irq-latency": [edit_interrupt_bit, edit_early_line, edit_late_line, edit_late_trap],
-    "timetag": [edit_tt_late, edit_tt_extra, edit_tt_dropped, edit_read_data, edit_response_late, edit_push_dropped],
+    "store-load": [edit("register_data", event("commit", "rd=", without="devload"), "data", xor(0x100)),
+                   edit("store_data", event("commit", "strb=0x1 "), "data", xor(0x1)),
+                   edit("store_strobe", event("commit", "strb="), "strb", lambda text: f"0x{int(text, 0) ^ 0x8:x}"),
+                   edit("store_address", event("commit", "strb=0x1 "), "addr", add(1)),
+                   edit("pc", event("commit"), "pc", add(2)),
+                   edit("instr", event("commit", "rd="), "instr", xor(0x80)),
+                   edit("priv", event("commit"), "priv", lambda text: "0"),
+                   edit("drop_end", event("end"))],
+    "device": [edit("devret_data", event("devret", without="rd=0 "), "data", xor(0x2)),
+               edit("drop_device_read", lambda l: " axi ch=ar " in l and int(field(l, "addr"), 0) >= 0x80000000)],
+    "irq-latency": [edit("interrupt_bit", INTERRUPT, "cause", lambda text: f"0x{int(text, 0) & 0x7FFFFFFF:08x}"),
+                    edit("early_line", LINE_RISE, "cycle", -1), edit("late_line", LINE_RISE, "cycle", 1),
+                    edit("late_trap", INTERRUPT, "cycle", 1)],
+    "timetag": [edit("tt_late", event("tt"), "cycle", 1), edit_tt_extra, edit("tt_dropped", event("tt"), last=True),
+                edit_read_data, edit("response_late", event("ldevrsp"), "cycle", 1),
+                edit("push_dropped",
+                     lambda l: " ldev " in l and "write=1" in l and int(field(l, "offset"), 0) >= 0x60)],
     "pps": [edit_pps_early],
-    "timer": [edit_timer_trap_late],
-    "counter-csr": [edit_minstret_read, edit_instret_read, edit_mcycle_read, edit_mcycleh_carry,
-                    edit_mcounteren_read],
-    "counter-halves": [edit_mcycle_kept_low, edit_mcycleh_kept_high],
+    "timer": [edit("timer_trap_late", lambda l: " trap " in l and int(field(l, "cause"), 0) == 0x80000007, "cycle", 1)],
+    "counter-csr": [counter_read("minstret_read", 0xB02), counter_read("instret_read", 0xC02),
+                    counter_read("mcycle_read", 0xB00), counter_read("mcycleh_carry", 0xB80, last=True),
+                    counter_read("mcounteren_read", 0x306, flip=True)],
+    "counter-halves": [kept_bit("mcycle_kept_low", 0xB00, 0xB80), kept_bit("mcycleh_kept_high", 0xB80, 0xB00)],
 }
 SPIKE_EDITS = {
     "counter-csr": [edit_spike_minstret],
@@ -297,7 +227,7 @@ EVENT_EDITS = {
     "wfi-order": [edit_late_response],
     "fence-order": [edit_response_after_doorbell],
     "axi-order": [edit_read_before_response],
-    "irq-wait": [edit_trap_epc],
+    "irq-wait": [edit("trap_epc", INTERRUPT, "epc", lambda text: "0x00000000")],
 }
 
 
@@ -314,31 +244,23 @@ def main():
     with tempfile.TemporaryDirectory() as scratch:
         for run in options.run:
             kind, elf, folder = run.split(":", 2)
-            with open(os.path.join(folder, "events.log")) as file:
-                clean = file.read().splitlines()
             # The model reads tt.log next to the events it is given.
             if os.path.exists(os.path.join(folder, "tt.log")):
                 shutil.copy(os.path.join(folder, "tt.log"), os.path.join(scratch, "tt.log"))
-            commands = []
-            for edit in MODEL_EDITS.get(kind, []):
-                commands.append((edit, [options.model, "--quiet", elf, "--events"]))
-            for edit in EVENT_EDITS.get(kind, []):
-                commands.append((edit, [sys.executable, os.path.join(HERE, "check_events.py"), kind]))
-            for edit in SPIKE_EDITS.get(kind, []):
-                commands.append((edit, [sys.executable, os.path.join(HERE, "..", "scripts", "compare_commits.py")]))
-            for edit, command in commands:
-                spike = edit in SPIKE_EDITS.get(kind, [])
-                source = os.path.join(folder, "commits.log") if spike else None
-                lines = list(clean)
-                if spike:
-                    with open(source) as file:
-                        lines = file.read().splitlines()
+            spike = [os.path.join(folder, "spike_commits.log")]
+            commands = [(edit, [options.model, "--quiet", elf, "--events"], "events.log", [])
+                        for edit in MODEL_EDITS.get(kind, [])]
+            commands += [(edit, [sys.executable, os.path.join(HERE, "check_events.py"), kind], "events.log", [])
+                         for edit in EVENT_EDITS.get(kind, [])]
+            commands += [(edit, [sys.executable, os.path.join(HERE, "..", "scripts", "compare_commits.py")],
+                          "commits.log", spike) for edit in SPIKE_EDITS.get(kind, [])]
+            for edit, command, log, reference in commands:
+                lines = read(os.path.join(folder, log))
                 pc = edit(lines)
                 path = os.path.join(scratch, f"{kind}-{edit.__name__}.log")
                 with open(path, "w") as file:
                     file.write("\n".join(lines) + "\n")
-                arguments = [path, os.path.join(folder, "spike_commits.log")] if spike else [path]
-                result = subprocess.run(command + arguments, capture_output=True, text=True)
+                result = subprocess.run(command + [path] + reference, capture_output=True, text=True)
                 tried += 1
                 # An edit that names its PC must be reported there, so a run
                 # that already fails elsewhere cannot hide a missed edit.

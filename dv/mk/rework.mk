@@ -3,7 +3,7 @@
 REWORK_DIR     := dv/tests/cases/rework
 REWORK_RUNS     = $(BUILD)/harness/runs/rework
 REWORK_HARNESS  = $(BUILD)/harness/obj/gs_harness
-REWORK_CHECK    = python3 dv/scripts/rework_checks.py
+REWORK_CHECK    = python3 dv/scripts/top_tests.py
 REWORK_CC       = --cc $(RV_CC) --cflags "$(PROG_CFLAGS) $(PROG_LDFLAGS)" --crt0 $(PROG_COMMON)
 REWORK_TESTS   := test-top-branch-operands test-top-access-x test-top-subword-drain test-top-drain-order \
                   test-top-regfile-reads test-top-rollback-drain test-top-scrub-drain test-top-window-held
@@ -29,7 +29,7 @@ test-top-regfile-reads: $(REWORK_HARNESS) $(MODEL_BIN) $(PROG_BUILD)/rework_regf
 	    --nm $(RV_PREFIX)nm --out $(REWORK_RUNS)/regfile_reads
 
 test-top-rollback-drain: $(REWORK_HARNESS) $(MODEL_BIN) $(PROG_BUILD)/rework_rollback_drain.elf
-	$(REWORK_CHECK) rollback --harness $(REWORK_HARNESS) --elf $(PROG_BUILD)/rework_rollback_drain.elf \
+	$(REWORK_CHECK) rollback-drain --harness $(REWORK_HARNESS) --elf $(PROG_BUILD)/rework_rollback_drain.elf \
 	    --nm $(RV_PREFIX)nm --out $(REWORK_RUNS)/rollback_drain
 
 test-top-scrub-drain: $(REWORK_HARNESS) $(MODEL_BIN) $(PROG_BUILD)/rework_scrub_drain.elf

@@ -42,12 +42,12 @@ test-top-apb-load: $(SAFETY_HARNESS) $(APB_LOAD_ELF) $(SAFETY_PROGS)/smoke.elf
 	    --smoke $(BUILD)/harness/programs/smoke.elf --out $(SAFETY_RUNS)/apb_load
 
 test-top-scrub-slice: $(SAFETY_HARNESS) programs
-	python3 dv/scripts/campaign.py scrub-walk --harness $(SAFETY_HARNESS) --elf $(PROG_BUILD)/dct.elf \
+	python3 dv/scripts/top_tests.py scrub-walk --harness $(SAFETY_HARNESS) --elf $(PROG_BUILD)/dct.elf \
 	    --out $(SAFETY_RUNS)/scrub_slice --seed scrub-slice --max-cycles 200000
-	python3 dv/scripts/campaign.py scrub-walk --harness $(SAFETY_HARNESS) --elf $(PROG_BUILD)/dct.elf \
+	python3 dv/scripts/top_tests.py scrub-walk --harness $(SAFETY_HARNESS) --elf $(PROG_BUILD)/dct.elf \
 	    --out $(SAFETY_RUNS)/scrub_slice_resets --seed scrub-slice-resets --max-cycles 400000 \
 	    --controlled-resets 6 --reset-every 5000
-	python3 dv/scripts/campaign.py scrub --harness $(SAFETY_HARNESS) --elf $(PROG_BUILD)/dct.elf \
+	python3 dv/scripts/top_tests.py campaign-scrub --harness $(SAFETY_HARNESS) --elf $(PROG_BUILD)/dct.elf \
 	    --out $(SAFETY_RUNS)/scrub_campaign_slice --seed scrub-campaign-slice --every 1000 \
 	    --cycles 2000000 --max-cycles 200000 --ahead
 
@@ -59,12 +59,12 @@ test-top-safety-counts: $(SAFETY_HARNESS) $(SAFETY_PROGS)/smoke.elf
 # The DCT in scrub_load arms phase steps and times entries after them, so the
 # runs need the campaigns' PPS train or its queues never drain.
 measure-scrub: $(SAFETY_HARNESS) $(SCRUB_MEASURE_ELF)
-	python3 dv/scripts/campaign.py scrub-walk --harness $(SAFETY_HARNESS) --elf $(SCRUB_MEASURE_ELF) \
+	python3 dv/scripts/top_tests.py scrub-walk --harness $(SAFETY_HARNESS) --elf $(SCRUB_MEASURE_ELF) \
 	    --out $(SAFETY_RUNS)/scrub_measure --seed scrub-measure --max-cycles 2500000 --full \
 	    --controlled-resets 8 --reset-every 50000 --pps $(CAMPAIGN_PPS)
 
 campaign-scrub: $(SAFETY_HARNESS) $(SCRUB_CAMPAIGN_ELF)
-	python3 dv/scripts/campaign.py scrub --harness $(SAFETY_HARNESS) --elf $(SCRUB_CAMPAIGN_ELF) \
+	python3 dv/scripts/top_tests.py campaign-scrub --harness $(SAFETY_HARNESS) --elf $(SCRUB_CAMPAIGN_ELF) \
 	    --out $(SAFETY_RUNS)/scrub_campaign --seed scrub-campaign --every 1000 --cycles 2000000 \
 	    --max-cycles 3000000 --pps $(CAMPAIGN_PPS)
 

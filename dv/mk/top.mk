@@ -88,14 +88,14 @@ test-top-reset: $(HARNESS_BIN) $(SMOKE_ELF)
 	    --out $(HARNESS_RUNS)/reset --latency $(HARNESS_LATENCY)
 
 test-top-upset-slice: $(HARNESS_BIN) $(MODEL_BIN) $(SMOKE_ELF) programs
-	python3 dv/scripts/campaign.py upsets --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
+	python3 dv/scripts/top_tests.py campaign-upsets --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
 	    --out $(HARNESS_RUNS)/upset_slice --seed upset-slice --runs 60 --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
 	    --program smoke=$(SMOKE_ELF) --program isa_irq=$(BUILD)/programs/isa_irq.elf \
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf
 
 # Outside TOP_TESTS: the acceptance run for single-replica upsets
 campaign-upsets: $(HARNESS_BIN) $(MODEL_BIN) programs
-	python3 dv/scripts/campaign.py upsets --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
+	python3 dv/scripts/top_tests.py campaign-upsets --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
 	    --out $(HARNESS_RUNS)/campaign --seed upset-campaign --runs $(UPSET_CAMPAIGN_RUNS) --corner-cases --corner-program ctrl_loop --jobs $(JOBS) \
 	    --target 0.999 --apb-dump --pps $(CAMPAIGN_PPS) \
 	    --program dct=$(BUILD)/programs/dct.elf \
@@ -108,7 +108,7 @@ test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_EL
 
 # Outside TOP_TESTS: the acceptance run for double-bit errors
 campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs
-	python3 dv/scripts/campaign.py rollback --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
+	python3 dv/scripts/top_tests.py campaign-rollback --harness $(HARNESS_BIN) --model $(MODEL_BIN) \
 	    --out $(HARNESS_RUNS)/campaign_rollback --seed rollback-reads --runs $(ROLLBACK_CAMPAIGN_RUNS) --jobs 4 --target 0.995 --apb-dump \
 	    --pps $(CAMPAIGN_PPS) \
 	    --program dct=$(BUILD)/programs/dct.elf \
@@ -116,7 +116,7 @@ campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
 
 measure-ckpt-stalls: $(HARNESS_BIN) programs
-	python3 dv/scripts/campaign.py stalls --harness $(HARNESS_BIN) --elf $(BUILD)/programs/dct.elf \
+	python3 dv/scripts/top_tests.py ckpt-stalls --harness $(HARNESS_BIN) --elf $(BUILD)/programs/dct.elf \
 	    --out $(HARNESS_RUNS)/ckpt_stalls --seed ckpt-stalls --target 0.04
 
 TOP_TESTS += test-top-smoke test-top-isa test-top-reset test-top-upset-slice test-top-rollback

@@ -1,6 +1,3 @@
-#!/usr/bin/env python3
-
-import argparse
 import concurrent.futures
 import hashlib
 import json
@@ -24,13 +21,12 @@ def sha_seed(name):
     return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
 
 
-def harness(binary, folder, elf, seed, latency, max_cycles, *options):
-    return run_harness(binary, folder, elf, f"+seed={seed}", f"+axi_latency={latency}", f"+max_cycles={max_cycles}",
-                       *options, clean=False).status
-
-
-def injection(folder, upsets):
-    return f"+inject={write_upsets(os.path.join(folder, 'upsets'), upsets)}"
+def fresh_out(function):
+    """The command on an emptied output folder"""
+    def command(args):
+        fresh(args.out)
+        return function(args)
+    return command
 
 
 def fork_line(folder, upsets):
@@ -136,8 +132,8 @@ def prepare(program, args, spike=False):
     """Fault-free run of a campaign program, checked against Spike and the model with spike set, its APB counters
     and log, and the PPS controls"""
     def rerun(folder, train):
-        return harness(args.harness, folder, program.elf, program.seed, args.latency, args.max_cycles,
-                       f"+pps={train}", *(["+apb_dump"] if args.apb_dump else []))
+        return harness(args, folder, program.elf, f"+pps={train}", *(["+apb_dump"] if args.apb_dump else []),
+                       seed=program.seed).status
 
     if not os.path.isfile(program.elf):
         return f"{program.elf} not built"
@@ -346,14 +342,15 @@ def forked_runs(program, jobs, args):
 
 def separate_run(job, args):
     program, index, upsets, _ = job
-    folder = job_folder(program, index)
-    os.makedirs(folder, exist_ok=True)
-    harness(args.harness, folder, program.elf, program.seed, args.latency, args.max_cycles, f"+pps={args.pps}",
-            injection(folder, upsets), *(["+apb_dump"] if args.apb_dump else []))
+    harness(args, job_folder(program, index), program.elf, f"+pps={args.pps}",
+            *(["+apb_dump"] if args.apb_dump else []), upsets=upsets, seed=program.seed)
     return evaluate(job, args)
 
 
+@fresh_out
 def upsets(args):
+    # Every run of a campaign uses one build, whatever is rebuilt meanwhile
+    args.harness = shutil.copy2(args.harness, os.path.join(args.out, "gs_harness"))
     programs = [Program(*item.split("=", 1), args.out, f"upset/{item.split('=', 1)[0]}") for item in args.program]
     failed = []
     for program in programs:
@@ -572,7 +569,9 @@ def check_double(job):
     return result
 
 
+@fresh_out
 def rollback(args):
+    args.harness = shutil.copy2(args.harness, os.path.join(args.out, "gs_harness"))
     rng = random.Random(sha_seed(args.seed))
     programs = [Program(*item.split("=", 1), args.out, item.split("=", 1)[0]) for item in args.program]
     kinds = ("regfile", "dtcm", "journal")
@@ -597,8 +596,8 @@ def rollback(args):
         fork_list = os.path.join(program.folder, "fork_list.txt")
         with open(fork_list, "w") as file:
             file.write("\n".join(lines) + "\n")
-        harness(args.harness, os.path.join(program.folder, "fork_parent"), program.elf, program.seed, args.latency,
-                args.max_cycles, *options, f"+pps={args.pps}", f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}")
+        harness(args, os.path.join(program.folder, "fork_parent"), program.elf, *options, f"+pps={args.pps}",
+                f"+fork_list={fork_list}", f"+fork_jobs={args.jobs}", seed=program.seed)
         print(f"{program.name}: {count} runs done", flush=True)
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
         results = list(pool.map(check_double, jobs, chunksize=4))
@@ -645,8 +644,9 @@ def rollback_summary(results, failures, args):
 
 
 # CHECKPOINT STALLS
+@fresh_out
 def stalls(args):
-    status = harness(args.harness, args.out, args.elf, args.seed, args.latency, 2000000)
+    status = harness(args, args.out).status
     stats = next((e for e in events_of(args.out) if e["kind"] == "stats"), None)
     if status != 0 or stats is None or int(stats["cycles"]) == 0:
         print(f"FAIL measure-ckpt-stalls: the run of {args.elf} did not pass or recorded no cycles")
@@ -659,11 +659,11 @@ def stalls(args):
 
 
 # SINGLE-BIT TCM ERRORS
+@fresh_out
 def scrub(args):
-    def scrub_run(folder, *options):
-        status = harness(args.harness, folder, args.elf, args.seed, args.latency, args.max_cycles, "+apb_dump",
-                         f"+pps={args.pps}", *options)
-        return status, text_of(folder, "harness.out").strip().splitlines()
+    def scrub_run(folder, upsets=()):
+        run = harness(args, folder, None, "+apb_dump", f"+pps={args.pps}", upsets=upsets)
+        return run.status, run.text
 
     plain = os.path.join(args.out, "plain")
     status, text = scrub_run(plain)
@@ -708,7 +708,7 @@ def scrub(args):
 
     # RUN WITH ERRORS
     errors = os.path.join(args.out, "errors")
-    status, text = scrub_run(errors, injection(args.out, schedule))
+    status, text = scrub_run(errors, schedule)
     problems = [] if status == 0 else ["harness run failed: " + " | ".join(text[-3:])]
     compared = [[e["text"] for e in events_of(folder) if e["kind"] in COMPARED_KINDS - {"check"} and
                  e["cycle"] <= tohost] for folder in (plain, errors)]
@@ -782,18 +782,13 @@ def walk_figures(slots, walk_start, end, window):
             "mean_gap": sum(gaps) / len(gaps) if gaps else 0.0, "max_gap": max(gaps, default=0)}
 
 
+@fresh_out
 def scrub_walk(args):
-    options = ["+tcm_trace", f"+pps={args.pps}"]
-    if args.controlled_resets:
-        # The release is at edge 8 in every run without a system reset
-        schedule = os.path.join(args.out, "resets.apb")
-        with open(schedule, "w") as file:
-            for number in range(1, args.controlled_resets + 1):
-                file.write(f"{9 + INIT_CYCLES + number * args.reset_every + 7 * number} write "
-                           f"0x{COMMAND:05x} 0x{COMMAND_RESET:08x}\n")
-        options.append(f"+apb={schedule}")
-    status = harness(args.harness, args.out, args.elf, args.seed, args.latency, args.max_cycles, *options)
-    text = text_of(args.out, "harness.out").strip().splitlines()
+    # The release is at edge 8 in every run without a system reset
+    resets = [(9 + INIT_CYCLES + number * args.reset_every + 7 * number, True, COMMAND, COMMAND_RESET)
+              for number in range(1, args.controlled_resets + 1)]
+    run = harness(args, args.out, None, "+tcm_trace", f"+pps={args.pps}", schedule=resets)
+    status, text = run.status, run.text
     if status != 0:
         print("FAIL scrub measure: harness run failed\n  " + "\n  ".join(text[-6:]))
         return 1
@@ -854,72 +849,3 @@ def scrub_walk(args):
         for problem in problems[:5]:
             print(f"  {problem}")
     return 1 if failures else 0
-
-
-def main():
-    parser = argparse.ArgumentParser(description="Upset, double-bit error and scrub campaigns on the harness.")
-    commands = parser.add_subparsers(dest="command", required=True)
-
-    def command(name, function, help_text, latency="0:6", max_cycles=2000000):
-        sub = commands.add_parser(name, help=help_text)
-        sub.set_defaults(function=function)
-        sub.add_argument("--harness", required=True)
-        sub.add_argument("--out", required=True)
-        sub.add_argument("--seed", required=True)
-        sub.add_argument("--latency", default=latency)
-        sub.add_argument("--max-cycles", type=int, default=max_cycles)
-        return sub
-
-    sub = command("upsets", upsets, "single-replica upsets compared cycle for cycle with the fault-free run", "0:3")
-    sub.add_argument("--model", required=True)
-    sub.add_argument("--runs", type=int, required=True, help="random single upsets in all")
-    sub.add_argument("--program", action="append", required=True, help="name=elf")
-    sub.add_argument("--corner-cases", action="store_true")
-    sub.add_argument("--corner-program", help="program for the corner cases, default the first")
-    sub.add_argument("--jobs", type=int, default=os.cpu_count())
-    sub.add_argument("--target", type=float, default=1.0, help="share of identical runs required")
-    sub.add_argument("--apb-dump", action="store_true", help="check the APB counters and log after TOHOST")
-    sub.add_argument("--pps", default="0:0", help="PPS train of every run, <period>:<phase>")
-
-    sub = command("rollback", rollback, "double-bit errors in the register file, DTCM load data and journal")
-    sub.add_argument("--model", required=True)
-    sub.add_argument("--runs", type=int, default=2000)
-    sub.add_argument("--program", action="append", required=True, help="name=elf")
-    sub.add_argument("--jobs", type=int, default=4)
-    sub.add_argument("--target", type=float, default=0.995)
-    sub.add_argument("--apb-dump", action="store_true", help="check the APB counters and log after TOHOST")
-    sub.add_argument("--pps", default="0:0", help="PPS train of every run, <period>:<phase>")
-
-    sub = command("stalls", stalls, "share of cycles in which W waits only for the checkpoint unit")
-    sub.add_argument("--elf", required=True)
-    sub.add_argument("--target", type=float, default=0.04)
-
-    sub = command("scrub", scrub, "single-bit TCM errors at a fixed rate against the fault-free run",
-                  max_cycles=3000000)
-    sub.add_argument("--elf", required=True)
-    sub.add_argument("--every", type=int, default=1000, help="cycles between two errors")
-    sub.add_argument("--cycles", type=int, default=2000000, help="cycles of the run that take errors")
-    sub.add_argument("--ahead", action="store_true", help="place every error where the walk reads it in the run")
-    sub.add_argument("--pps", default="0:0", help="PPS train of both runs, <period>:<phase>")
-
-    sub = command("scrub-walk", scrub_walk, "scrubber revisit interval and port share from the TCM port trace")
-    sub.add_argument("--elf", required=True)
-    sub.add_argument("--bound", type=int, default=1 << 19, help="longest revisit interval allowed")
-    sub.add_argument("--window", type=int, default=16, help="cycles per scrubber slot")
-    sub.add_argument("--full", action="store_true", help="measure two whole passes instead of projecting one")
-    sub.add_argument("--controlled-resets", type=int, default=0, help="COMMAND resets the walk must carry on across")
-    sub.add_argument("--reset-every", type=int, default=5000)
-    sub.add_argument("--pps", default="0:0", help="PPS train of the run, <period>:<phase>")
-
-    args = parser.parse_args()
-    if os.path.isdir(args.out):
-        shutil.rmtree(args.out)
-    os.makedirs(args.out)
-    if args.command in ("upsets", "rollback"):
-        # Every run of a campaign uses one build, whatever is rebuilt meanwhile
-        args.harness = shutil.copy2(args.harness, os.path.join(args.out, "gs_harness"))
-    return args.function(args)
-
-
-if __name__ == "__main__":
-    sys.exit(main())

@@ -217,15 +217,29 @@ class HarnessRun:
         return [cycle for cycle, item in self.kind("fatal") if item["level"] == "1"]
 
 
-def run_harness(harness, folder, elf, *options, clean=True):
-    if clean:
-        fresh(folder)
-    else:
-        os.makedirs(folder, exist_ok=True)
+def run_harness(harness, folder, elf, *options):
+    fresh(folder)
     with open(os.path.join(folder, "harness.out"), "w") as out:
         status = subprocess.run([harness, f"+elf={elf}", f"+out={folder}", *options], stdout=out,
                                 stderr=subprocess.STDOUT).returncode
     return HarnessRun(folder, status, text_of(folder, "harness.out").strip().splitlines())
+
+
+def harness(args, folder, elf=None, *options, upsets=(), schedule=(), checked=False, **settings):
+    """A run under the test's seed, AXI latency and cycle limit, which settings can override. A checked run goes
+    through the common runner, which adds the reference model and Spike."""
+    seed, latency, max_cycles = (settings[key] if key in settings else getattr(args, key)
+                                 for key in ("seed", "latency", "max_cycles"))
+    fresh(folder)
+    if upsets:
+        options += (f"+inject={write_upsets(folder, upsets)}",)
+    if schedule:
+        options += (f"+apb={write_schedule(folder + '.apb', sorted(schedule, key=lambda line: line[0]))}",)
+    options = (f"+seed={seed}", f"+axi_latency={latency}", f"+max_cycles={max_cycles}", *options)
+    if not checked:
+        return run_harness(args.harness, folder, elf or args.elf, *options)
+    status, output = run_checked(args.harness, elf or args.elf, folder, *options)
+    return HarnessRun(folder, status, output.strip().splitlines())
 
 
 def run_checked(harness, elf, folder, *options):
@@ -448,6 +462,14 @@ def plain(instr):
     opcode = instr & 0x7F
     divide = opcode == 0x33 and instr >> 25 == 1 and (instr >> 12) & 7 >= 4
     return opcode not in (0x03, 0x23, 0x73, 0x0F) and not divide
+
+
+# A divide occupies X for this many cycles for every operand (execute specification)
+DIVIDE_CYCLES = 34
+
+
+def is_divide(instruction):
+    return instruction & 0x7F == 0x33 and instruction >> 25 == 1 and (instruction >> 12) & 7 >= 4
 
 
 def signed(value, bits):

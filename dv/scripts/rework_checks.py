@@ -1,6 +1,3 @@
-#!/usr/bin/env python3
-
-import argparse
 import os
 import re
 import subprocess
@@ -8,29 +5,20 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import compare_commits as checks  # noqa: E402
-from compare_commits import (CORRECTED, DTCM_BASE, REGFILE, STROBE_WORD, TCM_WORDS, UNIT_DECODE,  # noqa: E402
-                             UNIT_LSU, UNIT_SCRUBBER, Tally, caught, control, dtcm_path, events_of, fresh, read_lines,
-                             read_tcm, symbols, write_upsets)
-from top_tests import DIVIDE_CYCLES, harness, is_divide  # noqa: E402
+from compare_commits import (CORRECTED, DIVIDE_CYCLES, DTCM_BASE, REGFILE, STROBE_WORD, TCM_WORDS,  # noqa: E402
+                             UNIT_DECODE, UNIT_LSU, UNIT_SCRUBBER, caught, control, double, dtcm_path, events_of, fresh,
+                             harness, is_divide, read_lines, read_tcm, symbols)
 
 TCM_BYTES = 4 * TCM_WORDS
 
 
 # RUNS
 
-def run_checked(args, elf, folder, seed, latency, *extra):
+def run_checked(args, elf, folder, seed, latency, *extra, upsets=()):
     """Problems of a run checked by the harness, the reference model and Spike"""
-    run = harness(args, folder, elf, *extra, checked=True, seed=seed, latency=latency)
+    run = harness(args, folder, elf, *extra, checked=True, seed=seed, latency=latency, upsets=upsets)
     return [] if run.status == 0 else [line for line in run.text if line.startswith(("FAIL", "MISMATCH"))][:3] \
         or ["run failed"]
-
-
-def run_harness(args, elf, folder, seed, latency, *extra):
-    return harness(args, folder, elf, *extra, seed=seed, latency=latency).status
-
-
-def inject_option(folder, upsets):
-    return f"+inject={write_upsets(folder, [(cycle, where, '-', bit) for cycle, where, bit in upsets])}"
 
 
 def ended_with_pass(folder):
@@ -60,7 +48,7 @@ def planted_run(args, tally, name, seed, source, old, new, what, rejects, *extra
     if build.returncode != 0:
         return tally(f"control-{name}", ["planted copy does not build: " + build.stderr.strip().splitlines()[-1]],
                      "not run")
-    run_harness(args, elf, os.path.join(folder, "run"), seed, "0:6", *extra)
+    harness(args, os.path.join(folder, "run"), elf, *extra, seed=seed, latency="0:6")
     caught(tally, name, rejects(os.path.join(folder, "run"), elf), what)
 
 
@@ -127,7 +115,8 @@ def port_accesses(folder):
 
 
 def drain_problems(folder, stores):
-    """Core writes follow the stores in order, and a sub-word write comes two cycles after its read"""
+    """Core writes follow the stores in order, and a sub-word write comes two cycles after its read. Also the
+    number of sub-word drains, and of those whose word is read in their merge cycle or right after their write."""
     accesses = port_accesses(folder)
     reads = {(cycle, word) for cycle, kind, word in accesses if kind == "r"}
     writes = [(cycle, word) for cycle, kind, word in accesses if kind == "w"]
@@ -150,16 +139,9 @@ def drain_problems(folder, stores):
             problems.append(f"sub-word write of word {word} at edge {cycle} has no read of it at edge {cycle - 2}")
         if cycle - 1 in write_cycles:
             problems.append(f"a core write at edge {cycle - 1}, the merge cycle of word {word}")
-    return problems, merged
-
-
-def load_beside_merge(folder, stores):
-    """Sub-word drains whose word is read in their merge cycle or in the cycle after their write"""
-    accesses = port_accesses(folder)
-    reads = {(cycle, word) for cycle, kind, word in accesses if kind == "r"}
-    writes = [(cycle, word) for cycle, kind, word in accesses if kind == "w"]
     merges = {(cycle, word) for (cycle, word), (_, subword, _) in zip(writes, stores) if subword}
-    return sum(1 for cycle, word in merges if (cycle - 1, word) in reads or (cycle + 1, word) in reads)
+    beside = sum(1 for cycle, word in merges if (cycle - 1, word) in reads or (cycle + 1, word) in reads)
+    return problems, merged, beside
 
 
 def drains(args, tally):
@@ -167,8 +149,7 @@ def drains(args, tally):
     folder = os.path.join(args.out, seed)
     problems = run_checked(args, args.elf, folder, seed, "0:6", "+tcm_trace")
     stores = dtcm_stores(events_of(folder)) if os.path.isfile(os.path.join(folder, "tcm.log")) else []
-    found, merged = drain_problems(folder, stores) if stores else (["no DTCM store or no port trace"], 0)
-    beside = load_beside_merge(folder, stores)
+    found, merged, beside = drain_problems(folder, stores) if stores else (["no DTCM store or no port trace"], 0, 0)
     if merged < 1000 or beside < 50:
         found.append(f"{merged} sub-word drains, {beside} of them with a read of the word beside the merge, "
                      f"expected at least 1000 and 50")
@@ -227,7 +208,7 @@ def regfile_expectations(events, label):
     upsets, expected = [], []
     for name, flips, registers, lead in REGFILE_CASES:
         arm, read = index[label[name + "_arm"]], index[label[name + "_read"]]
-        upsets += [(commits[arm]["cycle"], REGFILE.format(register), bit) for register, bit in flips]
+        upsets += [(commits[arm]["cycle"], REGFILE.format(register), "-", bit) for register, bit in flips]
         expected += [(commits[read]["cycle"] - lead, register, name) for register in registers]
     return upsets, expected
 
@@ -259,7 +240,7 @@ def regfile(args, tally):
     upsets, expected = regfile_expectations(events, label)
 
     folder = os.path.join(args.out, "upsets")
-    status = run_harness(args, args.elf, folder, seed, "0:6", inject_option(folder, upsets))
+    status = harness(args, folder, None, upsets=upsets, seed=seed, latency="0:6").status
     seen = events_of(folder)
     applied = sum(1 for e in seen if e["kind"] == "inject")
     if status != 0 or not ended_with_pass(folder):
@@ -338,9 +319,8 @@ def rollback(args, tally):
         # The word is bad from just before the load reads it on the port
         # until just after the load reaches W, so the replay finds it clean,
         # as after an upset of the read data.
-        upsets = [(cycle, dtcm_path(word), bit) for cycle in (reads[word] - 3, loads[iteration] + 1)
-                  for bit in (3, 17)]
-        run_harness(args, args.elf, folder, seed, "0:6", inject_option(folder, upsets), "+tcm_trace")
+        upsets = double(reads[word] - 3, dtcm_path(word)) + double(loads[iteration] + 1, dtcm_path(word))
+        harness(args, folder, None, "+tcm_trace", upsets=upsets, seed=seed, latency="0:6")
         result = checks.check(folder, args.elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
         problems = list(result["problems"])
         if result["rollbacks"] != 1:
@@ -428,8 +408,8 @@ def scrub(args, tally):
     for index, (cycle, word) in enumerate(chosen):
         name = f"scrub-drain-word-{word}"
         folder = os.path.join(args.out, name)
-        upset = (cycle - 1, dtcm_path(word), (5 * index + 1) % 39)
-        problems = run_checked(args, args.elf, folder, seed, "0:6", "+tcm_trace", inject_option(folder, [upset]))
+        upset = (cycle - 1, dtcm_path(word), "-", (5 * index + 1) % 39)
+        problems = run_checked(args, args.elf, folder, seed, "0:6", "+tcm_trace", upsets=[upset])
         problems += walk_upset_problems(folder, word) if os.path.isfile(os.path.join(folder, "tcm.log")) else []
         tally(name, problems, f"upset at edge {cycle - 1}, walk read at edge {cycle}, drain write at edge "
               f"{min(at for at in writes[word] if at > cycle)}")
@@ -542,8 +522,8 @@ def load_use_rollback(args, tally, label, golden, name, register, arm, reader):
     commits = [e for e in events_of(golden) if e["kind"] == "commit"]
     at = next(e["cycle"] for e in commits if int(e["pc"], 16) == label[arm])
     folder = os.path.join(args.out, "rollback_" + name)
-    run_harness(args, args.elf, folder, os.path.basename(golden), "0:6",
-                inject_option(folder, [(at, REGFILE.format(register), bit) for bit in (3, 17)]))
+    harness(args, folder, None, upsets=double(at, REGFILE.format(register)), seed=os.path.basename(golden),
+            latency="0:6")
     result = checks.check(folder, args.elf, spike=True, model=os.environ.get("GS_REF_MODEL"))
     problems = list(result["problems"])
     if result["rollbacks"] != (reader is not None):
@@ -600,33 +580,3 @@ def load_use(args, tally):
                     if problem.startswith(f"pair {pair}:")]
 
         planted_run(args, tally, name, f"load-use-planted-{name}", args.source, old, new, what, rejects)
-
-
-# ENTRY
-
-def main():
-    parser = argparse.ArgumentParser(description="Top-level checks of sub-word drains, access decisions in X, "
-                                                 "branch operands, register file corrections and load-use distance")
-    parser.add_argument("check", choices=("program", "drains", "regfile", "rollback", "scrub", "load-use"))
-    parser.add_argument("--harness", required=True)
-    parser.add_argument("--elf", required=True)
-    parser.add_argument("--source", help="program source, for the planted copy")
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--nm", default="riscv64-unknown-elf-nm")
-    parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
-    parser.add_argument("--cflags", default="")
-    parser.add_argument("--crt0", default="dv/tests/cases/common/crt0.S")
-    parser.add_argument("--max-cycles", type=int, default=500000)
-    parser.add_argument("--load", choices=("apb",), help="program: load the program over the APB window")
-    args = parser.parse_args()
-
-    os.makedirs(args.out, exist_ok=True)
-    tally = Tally(args.check)
-    checks_by_name = {"program": program, "drains": drains, "regfile": regfile, "rollback": rollback, "scrub": scrub,
-                      "load-use": load_use}
-    checks_by_name[args.check](args, tally)
-    return tally.finish()
-
-
-if __name__ == "__main__":
-    sys.exit(main())

@@ -9,7 +9,9 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import campaign  # noqa: E402
 import compare_commits as checks  # noqa: E402
+import rework_checks as rework  # noqa: E402
 from check_safety_counts import *  # noqa: E402,F401,F403
 
 # Run marker load, increment and store of the traffic program, with the values of its second run
@@ -18,25 +20,7 @@ UPSET_REGISTER = "gs_subsystem.u_core.u_execute.u_xm_valid_q"
 STATUS_READS = 160  # back-to-back STATUS reads from the start of a controlled reset
 RESET_DRAIN_LIMIT = 4
 TRAFFIC_LATENCY = "30:40"
-
-
-# RUNS
-
-def harness(args, folder, elf=None, *options, upsets=(), schedule=(), checked=False, **settings):
-    """A run under the test's seed, AXI latency and cycle limit, which settings can override. A checked run goes
-    through the common runner, which adds the reference model and Spike."""
-    seed, latency, max_cycles = (settings[key] if key in settings else getattr(args, key)
-                                 for key in ("seed", "latency", "max_cycles"))
-    fresh(folder)
-    if upsets:
-        options += (f"+inject={write_upsets(folder, upsets)}",)
-    if schedule:
-        options += (f"+apb={write_schedule(folder + '.apb', sorted(schedule, key=lambda line: line[0]))}",)
-    options = (f"+seed={seed}", f"+axi_latency={latency}", f"+max_cycles={max_cycles}", *options)
-    if not checked:
-        return run_harness(args.harness, folder, elf or args.elf, *options)
-    status, output = run_checked(args.harness, elf or args.elf, folder, *options)
-    return HarnessRun(folder, status, output.strip().splitlines())
+RV_PREFIX = os.environ.get("RV_PREFIX", "riscv64-unknown-elf-")
 
 
 def segment_mismatch(commits, spike, markers=None):
@@ -1892,14 +1876,6 @@ def swap_lines(args, lines):
     return lines, "lines 3 and 4 taken in the other order"
 
 
-# A divide occupies X for this many cycles for every operand (execute specification)
-DIVIDE_CYCLES = 34
-
-
-def is_divide(instruction):
-    return instruction & 0x7F == 0x33 and instruction >> 25 == 1 and (instruction >> 12) & 7 >= 4
-
-
 def divide_problems(args, folder):
     """Every divide that directly follows another must commit DIVIDE_CYCLES after it."""
     gaps, previous = [], (None, False)
@@ -2635,85 +2611,6 @@ def log_overflow(args, tally):
             "apb_dump.log")
 
 
-def tallied(args):
-    os.makedirs(args.out, exist_ok=True)
-    tally = Tally(args.target + ("-mtval" if getattr(args, "mtval", False) else ""))
-    args.function(args, tally)
-    return tally.finish()
-
-
-ELF = ("--elf", {"required": True})
-JOBS = ("--jobs", {"type": int, "default": 3})
-ADDRESS = {"type": lambda text: int(text, 0)}
-
-# Command, make target (none for a test that keeps its own tally), test, seed, AXI latency and cycle
-# limit of its runs, further arguments
-TESTS = (
-    ("reset", "test-top-reset", test_reset, "reset-traffic", "0:6", 400000,
-     [ELF, ("--traffic-elf", {"help": "traffic program, next to the smoke program by default"}),
-      ("--cases", {"type": int, "default": 6})]),
-    ("spec-reset", "test-spec-reset", test_spec_reset, None, "0:6", 200000,
-     [(name, {"required": True}) for name in ("--smoke", "--traffic", "--timebase", "--first-interval")]),
-    ("window-write", None, test_window_write, "window-write", "0:0", None, [ELF, JOBS]),
-    ("ckpt-fatal-bound", "test-top-ckpt-fatal-bound", test_ckpt_fatal_bound, "ckpt-fatal-bound", "0:6", 100000,
-     [ELF, ("--points", {"type": int, "default": 4})]),
-    ("safety-counts", "test-top-safety-counts", test_safety_counts, "safety-counts", "0:6", 100000,
-     [ELF, ("--bank-runs", {"type": int, "default": 8})]),
-    ("apb-load", "test-top-apb-load", test_apb_load, "apb-load", "0:6", 200000,
-     [ELF, ("--smoke", {"required": True})]),
-    ("rollback", "test-top-rollback", test_rollback, None, "0:6", 100000,
-     [ELF, ("--irq-elf", {"required": True, "help": "program for the interrupt during a restore"}),
-      ("--model", {"required": True})]),
-    ("ecc-single", "test-top-ecc-single", ecc_single, "ecc-single", "0:6", 1000000,
-     [ELF, ("--spacing", {"type": int, "default": 300, "help": "cycles between two upsets"})]),
-    ("watchdog", "test-top-watchdog", watchdog, "watchdog", "0:6", 1000000,
-     [ELF, ("--cases", {"required": True, "help": "folder of the APB schedules"}),
-      ("--dump-at", {"type": int, "default": 19000, "help": "edge of the APB dump that ends each run"})]),
-    ("pmp-regions", "test-top-pmp-regions", one_run, "pmp-regions", "0:6", 1000000,
-     [ELF, ("--refused", {**ADDRESS, "default": 0x2000A040,
-                          "help": "address that region 12 refuses and region 13 would grant"})]),
-    ("irq-priority", "test-top-irq-priority", one_run, "irq-priority", "0:6", 1000000, [ELF]),
-    ("div-latency", "test-top-div-latency", one_run, "div-latency", "0:6", 1000000,
-     [ELF, ("--divides", {"type": int, "default": 52, "help": "divide instructions in the program"})]),
-    ("itcm-fatal", "test-top-itcm-fatal", itcm_fatal, "itcm-fatal", "0:6", 1000000,
-     [ELF, ("--spin", {"required": True, "help": "program that never fetches the walked word"}),
-      ("--walked", {**ADDRESS, "default": 0x10001000}), ("--upset-at", {"type": int, "default": 30000}),
-      ("--spin-upset-at", {"type": int, "default": 17000}),
-      ("--fetch-window", {"type": int, "default": 2000, "help": "cycles from the upset to the APB dump"}),
-      ("--walk-window", {"type": int, "default": 1 << 15, "help": "the same for the walked word"}),
-      ("--mtval", {"action": "store_true", "help": "also check mtval of the trap"})]),
-    ("rollback-full", "test-top-rollback-full", rollback_full, "rollback-full", "0:6", 1000000, [ELF]),
-    *((name, f"test-top-{name}", windowed(function), name, "0:6", 1000000, [ELF, JOBS])
-      for name, function in (("journal-positions", journal_positions), ("end-marker", end_marker),
-                             ("end-marker-target", end_marker_target), ("device-return", device_return),
-                             ("restore-time", restore_time))),
-    ("intervals", "test-top-intervals", intervals, "intervals", "0:6", 1000000,
-     [ELF, ("--delays", {"type": int, "nargs": "+", "default": [40, 90, 130, 200, 280, 360],
-                         "help": "cycles from the device load to the upset"})]),
-    ("log-overflow", "test-top-log-overflow", log_overflow, "log-overflow", "0:6", 1000000,
-     [ELF, ("--upsets", {"type": int, "default": 20}), ("--start", {"type": int, "default": 17000}),
-      ("--spacing", {"type": int, "default": 20, "help": "cycles between two upsets"})]),
-)
-
-
-def main():
-    parser = argparse.ArgumentParser(description="Top-level tests run by run")
-    commands = parser.add_subparsers(dest="test", required=True)
-    for name, target, function, seed, latency, max_cycles, arguments in TESTS:
-        sub = commands.add_parser(name)
-        sub.set_defaults(function=function, target=target)
-        sub.add_argument("--harness", required=True)
-        sub.add_argument("--out", required=True)
-        sub.add_argument("--seed", default=seed)
-        sub.add_argument("--latency", default=latency)
-        sub.add_argument("--max-cycles", type=int, default=max_cycles)
-        sub.add_argument("--nm", default=os.environ.get("RV_PREFIX", "riscv64-unknown-elf-") + "nm")
-        for flag, options in arguments:
-            sub.add_argument(flag, **options)
-    args = parser.parse_args()
-    return tallied(args) if args.target else args.function(args)
-
-
 # WINDOW RACE TEST
 
 # A fault in cycle p of the kick that completes at edge p raises fatal_o from
@@ -2738,7 +2635,6 @@ RACE_PROBE_CYCLES = 20000
 RACE_PROBE_STALL = 500  # cycles without a commit at the end of a probe run that show its core stalled
 RACE_VALUE, RACE_FINAL = 0xC0DE0000, 0xF17A1000
 RACE_WORDS = (199, 200, 201)
-RV_PREFIX = os.environ.get("RV_PREFIX", "riscv64-unknown-elf-")
 # Nap programs and where their sweep must find the wfi at the fatal error
 NAP_PATTERNS = (("nap", ("in W", "in flight")), ("nap_wake", ("in W", "in flight")),
                 ("nap_wake_early", ("in W", "in flight")), ("nap_trap", ("flushed by the trap",)),
@@ -3426,20 +3322,129 @@ def itcm_controls(args, tally, results):
     control(args, tally, "itcm-read", folder, wrong_read, found(f"window read of word {source.words[1]} completed"))
 
 
-def window_race_main(argv):
-    parser = argparse.ArgumentParser(description="TCM window accesses against the core around a fatal error")
-    parser.add_argument("--harness", required=True)
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--window-write-elf", required=True, help="program of test-top-window-write")
-    parser.add_argument("--nm", default=RV_PREFIX + "nm")
-    parser.add_argument("--cases", choices=("race", "nap"), default="race",
-                        help="the store patterns, or the nap sweeps with the wfi on its way to W")
-    parser.add_argument("elfs", nargs="+", help="<pattern>=<elf> for every store pattern")
-    return test_window_race(parser.parse_args(argv))
+# COMMANDS
+
+def tallied(args):
+    os.makedirs(args.out, exist_ok=True)
+    tally = Tally(args.tally + ("-mtval" if getattr(args, "mtval", False) else ""))
+    args.function(args, tally)
+    return tally.finish()
+
+
+ELF = ("--elf", {"required": True})
+JOBS = ("--jobs", {"type": int, "default": 3})
+ADDRESS = {"type": lambda text: int(text, 0)}
+MODEL = ("--model", {"required": True})
+PROGRAMS = ("--program", {"action": "append", "required": True, "help": "name=elf"})
+APB_DUMP = ("--apb-dump", {"action": "store_true", "help": "check the APB counters and log after TOHOST"})
+PPS = ("--pps", {"default": "0:0", "help": "PPS train of every run, <period>:<phase>"})
+REWORK = [ELF, ("--source", {"help": "program source, for the planted copy"}),
+          ("--cc", {"default": "riscv64-unknown-elf-gcc"}), ("--cflags", {"default": ""}),
+          ("--crt0", {"default": "dv/tests/cases/common/crt0.S"}),
+          ("--load", {"choices": ("apb",), "help": "program: load the program over the APB window"})]
+
+# Command, name of its tally (none for a command that keeps its own), test, seed, AXI latency and cycle
+# limit of its runs, further arguments
+TESTS = (
+    ("reset", "test-top-reset", test_reset, "reset-traffic", "0:6", 400000,
+     [ELF, ("--traffic-elf", {"help": "traffic program, next to the smoke program by default"}),
+      ("--cases", {"type": int, "default": 6})]),
+    ("spec-reset", "test-spec-reset", test_spec_reset, None, "0:6", 200000,
+     [(name, {"required": True}) for name in ("--smoke", "--traffic", "--timebase", "--first-interval")]),
+    ("window-write", None, test_window_write, "window-write", "0:0", None, [ELF, JOBS]),
+    ("ckpt-fatal-bound", "test-top-ckpt-fatal-bound", test_ckpt_fatal_bound, "ckpt-fatal-bound", "0:6", 100000,
+     [ELF, ("--points", {"type": int, "default": 4})]),
+    ("safety-counts", "test-top-safety-counts", test_safety_counts, "safety-counts", "0:6", 100000,
+     [ELF, ("--bank-runs", {"type": int, "default": 8})]),
+    ("apb-load", "test-top-apb-load", test_apb_load, "apb-load", "0:6", 200000,
+     [ELF, ("--smoke", {"required": True})]),
+    ("rollback", "test-top-rollback", test_rollback, None, "0:6", 100000,
+     [ELF, ("--irq-elf", {"required": True, "help": "program for the interrupt during a restore"}),
+      MODEL]),
+    ("ecc-single", "test-top-ecc-single", ecc_single, "ecc-single", "0:6", 1000000,
+     [ELF, ("--spacing", {"type": int, "default": 300, "help": "cycles between two upsets"})]),
+    ("watchdog", "test-top-watchdog", watchdog, "watchdog", "0:6", 1000000,
+     [ELF, ("--cases", {"required": True, "help": "folder of the APB schedules"}),
+      ("--dump-at", {"type": int, "default": 19000, "help": "edge of the APB dump that ends each run"})]),
+    ("pmp-regions", "test-top-pmp-regions", one_run, "pmp-regions", "0:6", 1000000,
+     [ELF, ("--refused", {**ADDRESS, "default": 0x2000A040,
+                          "help": "address that region 12 refuses and region 13 would grant"})]),
+    ("irq-priority", "test-top-irq-priority", one_run, "irq-priority", "0:6", 1000000, [ELF]),
+    ("div-latency", "test-top-div-latency", one_run, "div-latency", "0:6", 1000000,
+     [ELF, ("--divides", {"type": int, "default": 52, "help": "divide instructions in the program"})]),
+    ("itcm-fatal", "test-top-itcm-fatal", itcm_fatal, "itcm-fatal", "0:6", 1000000,
+     [ELF, ("--spin", {"required": True, "help": "program that never fetches the walked word"}),
+      ("--walked", {**ADDRESS, "default": 0x10001000}), ("--upset-at", {"type": int, "default": 30000}),
+      ("--spin-upset-at", {"type": int, "default": 17000}),
+      ("--fetch-window", {"type": int, "default": 2000, "help": "cycles from the upset to the APB dump"}),
+      ("--walk-window", {"type": int, "default": 1 << 15, "help": "the same for the walked word"}),
+      ("--mtval", {"action": "store_true", "help": "also check mtval of the trap"})]),
+    ("rollback-full", "test-top-rollback-full", rollback_full, "rollback-full", "0:6", 1000000, [ELF]),
+    *((name, f"test-top-{name}", windowed(function), name, "0:6", 1000000, [ELF, JOBS])
+      for name, function in (("journal-positions", journal_positions), ("end-marker", end_marker),
+                             ("end-marker-target", end_marker_target), ("device-return", device_return),
+                             ("restore-time", restore_time))),
+    ("intervals", "test-top-intervals", intervals, "intervals", "0:6", 1000000,
+     [ELF, ("--delays", {"type": int, "nargs": "+", "default": [40, 90, 130, 200, 280, 360],
+                         "help": "cycles from the device load to the upset"})]),
+    ("log-overflow", "test-top-log-overflow", log_overflow, "log-overflow", "0:6", 1000000,
+     [ELF, ("--upsets", {"type": int, "default": 20}), ("--start", {"type": int, "default": 17000}),
+      ("--spacing", {"type": int, "default": 20, "help": "cycles between two upsets"})]),
+    ("window-race", None, test_window_race, None, "0:0", None,
+     [("--jobs", {"type": int, "default": 2}),
+      ("--window-write-elf", {"required": True, "help": "program of test-top-window-write"}),
+      ("--cases", {"choices": ("race", "nap"), "default": "race",
+                   "help": "the store patterns, or the nap sweeps with the wfi on its way to W"}),
+      ("elfs", {"nargs": "+", "help": "<pattern>=<elf> for every store pattern"})]),
+
+    # Rework checks
+    *((name, name, function, None, "0:6", 500000, REWORK)
+      for name, function in (("program", rework.program), ("drains", rework.drains), ("regfile", rework.regfile),
+                             ("rollback-drain", rework.rollback), ("scrub", rework.scrub),
+                             ("load-use", rework.load_use))),
+
+    # Campaigns
+    ("campaign-upsets", None, campaign.upsets, None, "0:3", 2000000,
+     [MODEL, PROGRAMS, ("--runs", {"type": int, "required": True, "help": "random single upsets in all"}),
+      ("--corner-cases", {"action": "store_true"}),
+      ("--corner-program", {"help": "program for the corner cases, default the first"}),
+      ("--jobs", {"type": int, "default": os.cpu_count()}),
+      ("--target", {"type": float, "default": 1.0, "help": "share of identical runs required"}), APB_DUMP, PPS]),
+    ("campaign-rollback", None, campaign.rollback, None, "0:6", 2000000,
+     [MODEL, PROGRAMS, ("--runs", {"type": int, "default": 2000}), ("--jobs", {"type": int, "default": 4}),
+      ("--target", {"type": float, "default": 0.995}), APB_DUMP, PPS]),
+    ("ckpt-stalls", None, campaign.stalls, None, "0:6", 2000000,
+     [ELF, ("--target", {"type": float, "default": 0.04})]),
+    ("campaign-scrub", None, campaign.scrub, None, "0:6", 3000000,
+     [ELF, ("--every", {"type": int, "default": 1000, "help": "cycles between two errors"}),
+      ("--cycles", {"type": int, "default": 2000000, "help": "cycles of the run that take errors"}),
+      ("--ahead", {"action": "store_true", "help": "place every error where the walk reads it in the run"}), PPS]),
+    ("scrub-walk", None, campaign.scrub_walk, None, "0:6", 2000000,
+     [ELF, ("--bound", {"type": int, "default": 1 << 19, "help": "longest revisit interval allowed"}),
+      ("--window", {"type": int, "default": 16, "help": "cycles per scrubber slot"}),
+      ("--full", {"action": "store_true", "help": "measure two whole passes instead of projecting one"}),
+      ("--controlled-resets", {"type": int, "default": 0, "help": "COMMAND resets the walk must carry on across"}),
+      ("--reset-every", {"type": int, "default": 5000}), PPS]),
+)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Top-level tests and campaigns on the harness")
+    commands = parser.add_subparsers(dest="test", required=True)
+    for name, tally, function, seed, latency, max_cycles, arguments in TESTS:
+        sub = commands.add_parser(name)
+        sub.set_defaults(function=function, tally=tally)
+        sub.add_argument("--harness", required=True)
+        sub.add_argument("--out", required=True)
+        sub.add_argument("--seed", default=seed)
+        sub.add_argument("--latency", default=latency)
+        sub.add_argument("--max-cycles", type=int, default=max_cycles)
+        sub.add_argument("--nm", default=RV_PREFIX + "nm")
+        for flag, options in arguments:
+            sub.add_argument(flag, **options)
+    args = parser.parse_args()
+    return tallied(args) if args.tally else args.function(args)
 
 
 if __name__ == "__main__":
-    if sys.argv[1:2] == ["window-race"]:
-        sys.exit(window_race_main(sys.argv[2:]))
     sys.exit(main())

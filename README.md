@@ -186,10 +186,12 @@ synthesized netlist with the current SDC before placement, which is how a
 unit is checked before it is queued for a layout.
 
 Before placement every unit whose timing the DTCM load bypass, the
-checkpoint drain, the BTB training register or the window rule changed
-meets its budgets (`make pnr-sta UNIT=<module>`, on the netlist synthesized
-from the RTL of the commit given). The budgets of `gs_checkpoint` have not
-changed since its run, and the others were timed with the SDC of e0bd9de.
+checkpoint drain, the BTB training register, the window rule or the
+register file's write-behind register changed meets its budgets (`make
+pnr-sta UNIT=<module>`, on the netlist synthesized from the RTL of the
+commit given). The budgets of `gs_checkpoint` have not changed since its
+run, `gs_frontend` and `gs_regfile` were timed with the current SDC, and the
+others with the SDC of e0bd9de.
 
 | unit | RTL | worst setup slack before placement (ps) | worst path |
 | --- | --- | --- | --- |
@@ -198,7 +200,8 @@ changed since its run, and the others were timed with the SDC of e0bd9de.
 | `gs_decode` | 3a69b52 | +36.2 | the issue packet |
 | `gs_checkpoint` | d0f0dd6 | +91.0 | `ckpt.quiesced` |
 | `gs_writeback` | 2d11b24 | +76.9 | `irq_i` to the register file write data |
-| `gs_frontend` | dd4b6c8 | +86.5 | `ctrl.redirect_pc` into the voted PC register |
+| `gs_frontend` | 87fd615 | +88.9 | `fetch.ready` into the parcel queue |
+| `gs_regfile` | fca04c5 | +352.8 | `rf.restore_data` into a register word (the write port into the write-behind register has +902.9) |
 | `gs_safety` | 2d11b24 | +211.5 | the reset sequencer to `safety.quiesce` |
 
 The X request keeps +100.0 ps in `gs_execute`, and +127.6 ps (word address)
@@ -272,6 +275,35 @@ changed since its row.
 | `gs_tcm` | d1c8e37 | 1,077 and eight RAM macros | 27,617 | 57.8% | +88.8 | +36.0 | +203.9 | +10.7 | 0 | 0 | 24 x 3 | met |
 | `gs_execute` | e0bd9de | 23,178 | 3,360 | 46.9% | +9.7 | +10.0 | +68.1 | +10.0 | 0 | 0 | 1,074 x 3 | met |
 
+Two layouts with the current budgets missed, each on its first attempt:
+
+| unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `gs_checkpoint` | d1c8e37 | 42,792 | 6,171 | 46.8% | -100.8 | +63.6 | +90.9 | +38.4 | 0 | 0 | 1,072 x 3 | missed |
+| `gs_writeback` | d1c8e37 | 25,880 | 4,018 | 49.3% | -132.2 | +39.9 | +170.6 | +27.0 | 0 | 0 | 1,737 x 3 | missed |
+
+The `gs_checkpoint` miss is a path inside the unit, 2,424 ps long from the
+voted drain slot (`u_slot_q`) through the bank read and SEC-DED check of the
+word that the drain overwrites, the report arbitration (`walk_moved`) and
+the restore copy's write-back enable into every bank word. Before placement
+it had more than +91.0 ps, and the layout added about 190 ps of wire and
+buffering on its wide fanouts. It needs an RTL change (the overwrite check
+decided a cycle ahead, or a restore write-back that no longer waits on the
+report arbitration), which changes when bank errors are reported, so the
+reference model and the counter checks must follow. It was not made.
+
+The `gs_writeback` miss was the W result into `rf.wdata`: `irq_i` (at the
+SoC's 40% share) or the M-to-W packet through the CSR read and the result
+select, against the 950 ps that the register file then needed for the
+SEC-DED encode and the write of 31 words in the same cycle. No split of the
+cycle fits both, so the register file now captures its write port in a
+voted write-behind register and writes the array a cycle later, serving
+reads of that register from the register in between (decode specification,
+register file). Its write port now needs 147.2 ps. Timed in OpenSTA with
+that budget, the same routed netlist has +22.0 ps of setup slack at the slow
+corner and +27.0 ps of hold slack at the fast corner. That is not a layout
+figure, and the unit has not been laid out again.
+
 Earlier layouts, with the SDC of their commits:
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
@@ -284,10 +316,11 @@ Earlier layouts, with the SDC of their commits:
 | `gs_execute` | ddae796 | 23,340 | 3,289 | 49.0% | -153.9 | +10.0 | +134.2 | +10.0 | 0 | 0 | 1,042 x 3 | missed |
 
 `gs_regfile` at bca19da had its minimum port delays on its reference
-register and its maximum delays on a virtual port clock at 230 ps, and
-`gs_timebase` at 8c3cda1 had every budget on the clock root. The RTL of
-both has not changed since, apart from package types they do not use, but
-neither has been laid out with the current SDC. At bca19da and 96b5f02 the
+register and its maximum delays on a virtual port clock at 230 ps, and its
+RTL has since gained the write-behind register. `gs_timebase` at 8c3cda1
+had every budget on the clock root. Its RTL has not changed since, apart
+from package types it does not use, but it has not been laid out with the
+current SDC. At bca19da and 96b5f02 the
 maximum delays of `gs_decode` counted from the 230 ps port clock, so its
 116 ps tree lost 114 ps on its inputs: the first run missed on `stall_o`,
 which follows the W stall, and the second on the register file read data
@@ -326,11 +359,11 @@ with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), and the four double-upset controls changed their runs and were caught by the voted-register checker. Measured at a036b0d, before the campaign scripts were merged into `campaign.py` | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference (4af380b) | 2,001 of 2,001 (100.00%; register file 669, DTCM 666, journal 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. No run failed. | at least 99.5% of at least 2,000 | `campaign-rollback` |
-| stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (4af380b) | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference (87fd615) | 1,999 of 2,001 (99.90%; register file 669 of 669, DTCM 666 of 666, journal 664 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. One journal run had no rollback and matched (its entry was never read again). One journal run failed: in `ctrl_loop/run0521_journal` the timer trap was taken on top of a journal rollback whose restored state had `mstatus.MIE` clear, so the handler was entered again with `mepc` lost (see known issues). 2,691 s with four jobs on two shared cores | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (87fd615) | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback`, `test-top-restore-time` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
-| checkpoint stalls on the DCT program (d0f0dd6) | 0 of 46,202 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
+| checkpoint stalls on the DCT program (87fd615) | 0 of 46,202 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
 | divider latency for every operand | 34 cycles between back-to-back divides in 52 of 52, with zero, overflow and extreme operands | one latency | `test-top-div-latency` |
 | single-bit errors in the register file, journal and checkpoint banks | 134 of 134 upsets with traces identical to the fault-free run and one correction report each | corrected, no cycle lost | `test-top-ecc-single` |
 | uncorrectable ITCM word | `fatal_o` one cycle after the first fatal report, nothing from the word commits, `FATAL_CAUSE` from the reports, and the trap carries the fetch address in `mtval`, for a fetched word, a second parcel and a word found by the walk | | `test-top-itcm-fatal`, `test-top-itcm-fatal-mtval` |
@@ -338,8 +371,8 @@ with ideal clocks.
 | external interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 and the ITCM request for the handler in cycle t+2 | one constant | `test-top-directed`, `test-writeback` |
 | timer interrupt entry latency | 3 cycles from the cycle in which `mtime` equals `mtimecmp` to the handler fetch request (`timer_irq` at +1, trap at +2), in 43 of 43 entries and in 25 of 25 runs with a rollback around the match | one constant | `test-top-timetag`, `test-top-timetag-rollback` |
 | time-tagged edges | every edge at exactly its programmed timebase value: 122 edges and 29 phase steps in the directed programs, 16 edges in each workload, and identical traces across a rollback with entries pending and a step armed | exact | `test-top-timetag`, `test-top-workloads`, `test-top-timetag-rollback` |
-| scrub revisit interval and port share (4af380b) | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets, with the PPS train 2500:1000 | under 2^19 cycles, one slot in 16 | `measure-scrub` |
-| single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected into the DCT and control loop program of 56 rounds with the PPS train 2500:1000; commit, AXI, trap, interrupt and time-tag traces identical to the fault-free run up to TOHOST, 1,998 corrected reports (scrubber 1,925, front end 39, load-store unit 34, some words reported by both a read and the scrubber), 14 errors without a report, all in DTCM stack words between 0x2000fc88 and 0x2000ff5c (a store rewrites a word with new check bits; the stores were not traced), no rollback or fatal error, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
+| scrub revisit interval and port share (87fd615) | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets, with the PPS train 2500:1000 | under 2^19 cycles, one slot in 16 | `measure-scrub` |
+| single-bit TCM errors, one per 1,000 cycles for two million cycles (87fd615) | 2,000 injected into the DCT and control loop program of 56 rounds with the PPS train 2500:1000; commit, AXI, trap, interrupt and time-tag traces identical to the fault-free run up to TOHOST, 1,998 corrected reports (scrubber 1,925, front end 39, load-store unit 34, some words reported by both a read and the scrubber), 14 errors without a report, all in DTCM stack words between 0x2000fc88 and 0x2000fe78 (a store rewrites a word with new check bits; the stores were not traced, and the count was taken from the injection file and the event log because the target does not print it), no rollback or fatal error, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
 | APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 57 first writes accepted and 123 refused until the core has drained, 72 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
@@ -354,7 +387,8 @@ with ideal clocks.
 | coverage of the design files from the runs of `make test` (1f475a3) | 542 of 542 line points and 656 of 656 branch points after the line exclusions, 67 of the 70 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (1f475a3) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 265 s for the whole table on a loaded machine | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
-| TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed; k-induction at depth 20, three must-fail tasks fail | | `test-formal-tcm` |
+| TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed, and no scrub write-back on a word written since its scrub read (DTCM) or since its scrub read by the window (ITCM); k-induction at depth 20, five must-fail tasks fail | | `test-formal-tcm` |
+| front end empty signal proof | k-induction at depth 10 on `gs_frontend` alone with every input free: while empty, no fetch read in flight or sent while held, nothing loaded into D and D kept while held, empty stays high while held, and empty rises within 8 cycles of the last F1 request when D was not held; five covers reached, four planted copies each fail their assertion | | `test-formal-frontend` |
 | store buffer and AXI path proofs | bounded: store buffer at 4 entries to depth 7 and at 2 entries to depth 10 (release after commit, program order, rollback keeps exactly the released stores, nothing lost or duplicated), load-store bus with a 4-entry buffer to depth 11 (valid and payload held until ready, one device access outstanding, each issued once, across rollbacks and controlled resets); three must-fail tasks fail | | `test-formal-lsu` |
 | checkpoint proofs | k-induction at depth 4: the restore takes 33 cycles from every state in which a rollback starts. With journal upsets, by k-induction at depth 3: an entry with one flipped bit changes no output against a second instance without upsets, apart from its correction report; an entry with two flipped bits rolls back p + 1 cycles after the error first appears, with no bank write, release or interval end, and is reported once; an entry that a W rollback drops is never reported, a filled device load entry is applied as fatal, and the restore takes 33 cycles after a journal rollback too; 13 covers reached, and ten planted copies of `gs_checkpoint.sv` each fail their assertion (`test-formal-ckpt-planted`). A cone check of the flattened block finds no path from the rollback into the timebase's registers except the committed device requests, and finds the planted one | | `test-formal-ckpt` |
 | time-tag channel proof | k-induction at depth 4: the head fires in exactly the cycle the timebase reaches its time, late only when past, push order, no loss without the overflow flag; a timebase that skips a value fails it | | `test-formal-timetag` |
@@ -382,19 +416,32 @@ with ideal clocks.
   every unit. Timing of the whole block is known before placement (`make
   synth` at 427c1ca) and from the mixed run with five routed units (see
   Layout).
-- A scrub correction write-back after the core has drained is safe only
-  because a DTCM write to the same word drops it, which no assertion covers.
-  `test-top-window-race` races the DTCM window and six ITCM words, and sees
-  releases only through the traced release port. A `wfi` parked in W makes
-  the core quiet with instructions still in the front end, D and X. If the
-  strap releases the core after an ITCM window write, they run as fetched
-  before it, which the safety specification states (load window), but no
-  top-level test writes the window under a parked `wfi` and then releases
-  the core. The path from the front end's empty signal through `core_quiet`
-  into the safety manager has not been timed on routed units. After a hold of fetch in mid-program, a lone first parcel of a
-  32-bit instruction is dropped and fetched again, one cycle later, which
-  no top-level test exercises. `test-core-quiet` exercises it in `gs_core`
-  alone, with holds over a loop.
+- A scrub correction write-back never lands on a DTCM word written after
+  its scrub read, and never on an ITCM word written through the window after
+  it (proved in `test-formal-tcm`). On the ITCM a scrub write-back after a
+  fetch correction of the same word is allowed, because both store the same
+  codeword. That rule is asserted in simulation only
+  (`write_back_matches_fetch_fix`), and no cover shows that a test reaches
+  it. `test-top-window-race` races the DTCM window and six ITCM words, and
+  sees releases only through the traced release port.
+- A `wfi` parked in W makes the core quiet with instructions still in the
+  front end, D and X. If the strap releases the core after an ITCM window
+  write, they run as fetched before it, which the safety specification
+  states (load window), but no top-level test writes the window under a
+  parked `wfi` and then releases the core. The path from the front end's
+  empty signal through `core_quiet` into the safety manager has not been
+  timed on routed units.
+- `test-top-run-hold` drops the strap for 1 to 8 cycles at every edge of a
+  program window and checks the commits against Spike and the fault-free
+  run, with lone first parcels of 32-bit instructions dropped and fetched
+  again. Every run commits the fault-free stream and every AXI access once,
+  but in nine timed runs of seed `run-hold-calm` (holds after edges 16429,
+  16651, 16669 and 16670) the first instruction after the restart commits
+  one to three cycles later than the test's cycle rule, mostly behind a
+  device load waiting in W. The specification gives no rule for the restart
+  timing into a stalled pipeline, so the test's rule is our own reading. The
+  test runs as a known issue. Holds through the RUN command or a controlled
+  reset are not swept.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes. `make
   block-sta` shows a budget that does not compose once every unit is routed,
@@ -504,12 +551,14 @@ with ideal clocks.
 - The reference model prints its count of device accesses only for runs it
   follows to the end. A run that diverges still fails, but adds nothing to
   the duplicated-access figure of `campaign-rollback`.
-- `dv/scripts` still holds about 7,400 lines of Python, `top_tests.py`
-  about 3,480 of them. The checks of the drain, access and branch tests add
-  about 480 lines, the rollback window tests about 400, the load-use test
-  about 150 and the window race and nap tests about 760. `campaign.py` keeps a
-  harness wrapper and a command parser of its own beside the runner and
-  command table of `top_tests.py`.
+- `dv/scripts` still holds about 7,700 lines of Python and `dv/model`
+  about 1,300 more, `top_tests.py` about 3,550 of them. The scripts share
+  one harness runner, event reader and command table now, and the
+  remaining bulk is the test rules themselves: the drain, access and branch
+  checks, the rollback window tests, the window race and nap tests, and the
+  core hold test (`run_hold.py`, about 330 lines). Moving the rollback edit
+  of the commit stream for Spike into the reference model would be the next
+  large cut.
 - `make test` runs the top-level tests on one job server of `$(JOBS)` jobs,
   and several of them start `$(JOBS)` runs of their own, so up to the square
   of the job count of harness processes can run at once. Memory stayed

@@ -38,14 +38,16 @@ module gs_csr (
     input gs_pkg::word_t           trap_epc_i,        // in the cycle after the trap
     input gs_pkg::word_t           trap_tval_i,
     input logic                    rollback_i,
-    input logic                    restore_trap_i,    // interrupt taken at a rollback
     input gs_pkg::snapshot_t       target_i,
     input logic                    quiesced_i,
 
     output gs_pkg::priv_e           priv_o,
     output gs_pkg::word_t           mepc_o,
-    output gs_pkg::word_t           trap_vector_o,  // handler for trap_code_i
-    output gs_pkg::snapshot_t       state_o,        // pc field unused
+    output gs_pkg::word_t           trap_vector_o,     // handler for trap_code_i
+    output logic                    restore_irq_o,     // trap owed under the target's enables
+    output logic              [5:0] restore_code_o,
+    output gs_pkg::word_t           restore_vector_o,  // handler for restore_code_o
+    output gs_pkg::snapshot_t       state_o,           // pc field unused
     output logic                    irq_valid_o,
     output logic              [5:0] irq_code_o,
     output logic                    wake_o,
@@ -126,6 +128,11 @@ module gs_csr (
     logic                    wake;   // a source is pending and enabled, whatever MIE says
   } irq_sample_t;
 
+  typedef struct packed {
+    logic [NUM_IRQ-1:0] lines;
+    logic               timer;
+  } irq_input_t;
+
   // What W decided in a cycle. It is applied to the registers in the next
   // cycle, so the late commit, trap and rollback decisions load a few flops
   // instead of selecting every state bit.
@@ -172,13 +179,15 @@ module gs_csr (
   word_t       [NUM_PMP-1:0]      pmp_addr;
   irq_sample_t                    irq_q;
   irq_sample_t                    irq_d;
+  irq_input_t                     sources_q;
+  irq_input_t                     sources_d;
   event_t                         event_q;
   event_t                         event_d;
   restore_t                       restore_q;
   restore_t                       restore_d;
   check_priv_t                    check_priv_q;
   check_priv_t                    check_priv_d;
-  logic        [        7:0]      err;
+  logic        [        8:0]      err;
 
   gs_tmr_reg #(
       .WIDTH      ($bits(trap_state_t)),
@@ -212,6 +221,17 @@ module gs_csr (
       .d_i   (irq_d),
       .q_o   (irq_q),
       .err_o (err[3])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(irq_input_t))
+  ) u_sources_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (sources_d),
+      .q_o   (sources_q),
+      .err_o (err[8])
   );
 
   gs_tmr_reg #(
@@ -432,8 +452,9 @@ module gs_csr (
   // EVENT OF THIS CYCLE
   // ---------------------------------------------------------------------------
   trap_state_t target_state;
-  logic        restore_vector;  // an interrupt taken at a rollback uses the target mtvec
+  irq_sample_t restore_sample;
   word_t       vector_base;
+  word_t       restore_base;
 
   always_comb begin
     target_state            = '0;
@@ -473,13 +494,24 @@ module gs_csr (
     event_d.csr_addr       = access_addr_i;
     event_d.write_value    = write_value;
     event_d.retire         = retire_i;
+
+    // Only an interrupt can trap at a rollback
+    if (rollback_i) begin
+      event_d.trap_interrupt = 1'b1;
+      event_d.trap_code      = restore_sample.code;
+      event_d.trap_tval      = '0;
+    end
   end
 
   // Interrupts use the vector table when mtvec is vectored
-  assign restore_vector = restore_trap_i;
-  assign vector_base = {(restore_vector ? target_i.mtvec[31:2] : state.mtvec[31:2]), 2'b00};
-  assign trap_vector_o = (trap_interrupt_i && (restore_vector ? target_i.mtvec[0] : state.mtvec[0]))
+  assign vector_base = {state.mtvec[31:2], 2'b00};
+  assign trap_vector_o = (trap_interrupt_i && state.mtvec[0])
       ? vector_base + {24'd0, trap_code_i, 2'b00} : vector_base;
+
+  // A trap at a rollback enters through the restored mtvec
+  assign restore_base = {target_i.mtvec[31:2], 2'b00};
+  assign restore_vector_o = target_i.mtvec[0] ? restore_base + {24'd0, restore_sample.code, 2'b00}
+      : restore_base;
 
   // ---------------------------------------------------------------------------
   // STATE AFTER THE LAST EVENT
@@ -699,8 +731,7 @@ module gs_csr (
   irq_sample_t  stay_sample;
   irq_sample_t  target_sample;
 
-  // A CSR write or mret commits only without a rollback, and a trap leaves
-  // M mode with MIE clear either way
+  // A CSR write or mret commits only without a rollback
   always_comb begin
     logic  next_mie;
     priv_e next_priv;
@@ -724,32 +755,52 @@ module gs_csr (
       next_priv = state.mpp;
       next_mie  = state.mpie;
     end
-    stay_enables.global_enable   = !trap_i && ((next_priv == PRIV_U) || next_mie);
+    stay_enables.global_enable   = (next_priv == PRIV_U) || next_mie;
 
     target_enables.meie          = target_state.meie;
     target_enables.mtie          = target_state.mtie;
     target_enables.mbuserr_en    = target_state.mbuserr_en;
     target_enables.mxie          = target_state.mxie;
-    target_enables.global_enable = !trap_i && ((target_state.priv == PRIV_U) || target_state.mie);
+    target_enables.global_enable = (target_state.priv == PRIV_U) || target_state.mie;
   end
 
   assign stay_sample   = irq_sample(stay_enables, irq_i, timer.timer_irq, buserr_pending_d);
   assign target_sample = irq_sample(target_enables, irq_i, timer.timer_irq, buserr_pending_d);
-  assign irq_d         = rollback_i ? target_sample : stay_sample;
 
-  assign irq_valid_o   = irq_q.valid;
-  assign irq_code_o    = irq_q.code;
+  // A trap leaves M mode with MIE clear, whichever state it lands on
+  always_comb begin
+    irq_d = rollback_i ? target_sample : stay_sample;
+    if (trap_i) irq_d.valid = 1'b0;
+  end
+
+  assign irq_valid_o = irq_q.valid;
+  assign irq_code_o = irq_q.code;
 
   // WFI wakes from the sample, a cycle after the source rises, to keep irq_i
   // out of the commit decision. The wake bit is set whenever valid is, so W
   // can commit a waiting wfi in the cycle of the trap.
-  assign wake_o        = irq_q.wake;
+  assign wake_o = irq_q.wake;
+
+  // TRAP AT A ROLLBACK
+  // The sample above was formed with the enables that a rollback in this
+  // cycle replaces. The raw sources are therefore kept beside it, and the
+  // target's enables are applied to them here, so a trap at a rollback obeys
+  // the restored state at the usual distance. The bus error pending bit is
+  // never restored, so its register already holds the value sampled.
+  assign sources_d.lines = irq_i;
+  assign sources_d.timer = timer.timer_irq;
+
+  assign restore_sample = irq_sample(
+      target_enables, sources_q.lines, sources_q.timer, buserr_pending_q
+  );
+  assign restore_irq_o = restore_sample.valid;
+  assign restore_code_o = restore_sample.code;
 
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  assign priv_o        = state.priv;
-  assign mepc_o        = state.mepc;
+  assign priv_o = state.priv;
+  assign mepc_o = state.mepc;
 
   always_comb begin
     state_o              = '0;

@@ -176,6 +176,9 @@ module gs_writeback (
   word_t                        csr_read_data;
   word_t                        mepc;
   word_t                        trap_vector;
+  logic                         restore_valid;
+  logic      [CAUSE_CODE_W-1:0] restore_code;
+  word_t                        restore_vector;
   snapshot_t                    csr_state;
   logic                         irq_valid;
   logic      [CAUSE_CODE_W-1:0] irq_code;
@@ -193,6 +196,7 @@ module gs_writeback (
   word_t                        arch_pc_q;
   word_t                        arch_pc;
   logic                         restore_irq;  // interrupt taken on top of a rollback
+  logic                         irq_taken;
   logic                         wfi_wakes;    // a wfi commits with the interrupt trap
 
   gs_csr u_csr (
@@ -226,12 +230,14 @@ module gs_writeback (
       .trap_epc_i        (trap_epc),
       .trap_tval_i       (trap_tval),
       .rollback_i        (ckpt.rollback),
-      .restore_trap_i    (restore_irq),
       .target_i          (ckpt.target),
       .quiesced_i        (ckpt.quiesced),
       .priv_o            (priv),
       .mepc_o            (mepc),
       .trap_vector_o     (trap_vector),
+      .restore_irq_o     (restore_valid),
+      .restore_code_o    (restore_code),
+      .restore_vector_o  (restore_vector),
       .state_o           (csr_state),
       .irq_valid_o       (irq_valid),
       .irq_code_o        (irq_code),
@@ -336,20 +342,23 @@ module gs_writeback (
   // ---------------------------------------------------------------------------
   // TRAP AND REDIRECT
   // ---------------------------------------------------------------------------
-  // An interrupt trap is taken whenever the sample is valid and quiesce is
-  // low, and quiesce also blocks an exception trap, so the sample alone
-  // tells the two kinds apart in any cycle that traps. The CSR file takes
-  // mepc from the rollback target itself when both fall together.
+  // Without a rollback an interrupt trap is taken whenever the sample is
+  // valid and quiesce is low, and quiesce also blocks an exception trap, so
+  // the sample alone tells the two kinds apart in any cycle that traps. At a
+  // rollback only the restored state's own sample counts. It depends on
+  // ckpt.target, which comes late, so it reaches the CSR file, the PC event
+  // and the rollback leg of the redirect PC, but never the commit, stall or
+  // redirect decisions, which a rollback settles alone.
   logic  w_vector;
   word_t w_target;
-  logic  take_target;
   logic  take_arch_pc;
 
-  assign trap           = irq_trap || exc_trap;
+  assign restore_irq    = rollback && restore_valid && !quiesce_i;
+  assign irq_taken      = rollback ? restore_irq : irq_trap;
+  assign trap           = irq_taken || exc_trap;
   assign trap_interrupt = irq_valid;
   assign trap_code      = irq_valid ? irq_code : CAUSE_CODE_W'(exc_cause);
   assign trap_tval      = irq_valid ? '0 : exc_tval;
-  assign restore_irq    = rollback && irq_trap;
   assign wfi_wakes      = live_q.ready && flags.wfi && !ckpt.journal_full && !pmp_pending;
 
   assign redirect_o = irq_trap || exc_ready || (pmp_pending && ckpt.quiesced) || commit_redirect
@@ -360,11 +369,10 @@ module gs_writeback (
   // vector unless it is such an instruction without an early exception.
   assign w_vector     = irq_valid || early_exception || !flags.redirect_kind;
   assign w_target     = w_vector ? trap_vector : (flags.mret ? mepc : pkt.npc);
-  assign take_target  = rollback && !irq_trap;
   assign take_arch_pc = pmp_apply && !irq_trap;
 
   always_comb begin
-    if (take_target) redirect_pc_o = ckpt.target.pc;
+    if (rollback) redirect_pc_o = restore_irq ? restore_vector : ckpt.target.pc;
     else if (take_arch_pc) redirect_pc_o = arch_pc;
     else redirect_pc_o = w_target;
   end
@@ -391,7 +399,7 @@ module gs_writeback (
     pc_event_d.trap     = trap;
     pc_event_d.rollback = rollback;
     pc_event_d.commit   = commit;
-    pc_event_d.vector   = trap_vector[XLEN-1:2];
+    pc_event_d.vector   = rollback ? restore_vector[XLEN-1:2] : trap_vector[XLEN-1:2];
     pc_event_d.target   = ckpt.target.pc;
     pc_event_d.next     = flags.mret ? mepc : pkt.npc;
   end
@@ -503,8 +511,9 @@ module gs_writeback (
   assign trace.dev_ret_rd     = lsu.dev_ret_rd;
   assign trace.dev_ret_data   = lsu.dev_ret_data;
   assign trace.trap           = trap;
-  assign trace.trap_interrupt = irq_trap;
-  assign trace.trap_cause     = {trap_interrupt, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, trap_code};
+  assign trace.trap_interrupt = irq_taken;
+  assign trace.trap_cause     = rollback ? {1'b1, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, restore_code}
+      : {trap_interrupt, {(XLEN - 1 - CAUSE_CODE_W) {1'b0}}, trap_code};
   assign trace.trap_epc       = restore_irq ? ckpt.target.pc : (wfi_wakes ? pkt.npc : arch_pc);
   assign trace.trap_tval      = trap_tval;
   assign trace.rollback       = rollback;

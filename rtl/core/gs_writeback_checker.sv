@@ -18,6 +18,7 @@ module gs_writeback_checker (
     input logic              irq_valid,
     input logic              rollback,
     input logic              rollback_req,
+    input logic              target_enabled,  // restored state takes interrupts
     input logic              pmp_pending,
     input logic              quiesced,
     input logic              stall_o,
@@ -108,9 +109,15 @@ module gs_writeback_checker (
   // INTERRUPTS
   // ---------------------------------------------------------------------------
   // A sampled interrupt is taken in the next cycle, whatever W holds,
-  // unless quiesce holds it back
+  // unless quiesce holds it back or a rollback replaces its enables
   sampled_interrupt_taken :
-  assert property (irq_valid && !quiesce_i |-> trap && trap_interrupt && redirect_o);
+  assert property (irq_valid && !quiesce_i && !rollback |-> trap && trap_interrupt && redirect_o);
+
+  trap_at_rollback_is_interrupt :
+  assert property (rollback && trap |-> trap_interrupt);
+
+  trap_at_rollback_needs_restored_enable :
+  assert property (rollback && trap |-> target_enabled);
 
   // ---------------------------------------------------------------------------
   // QUIESCE
@@ -146,7 +153,13 @@ module gs_writeback_checker (
   cover property (irq_valid && live);
 
   interrupt_with_rollback :
-  cover property (irq_valid && rollback);
+  cover property (irq_valid && rollback && trap);
+
+  sample_dropped_by_rollback :
+  cover property (irq_valid && rollback && !trap);
+
+  interrupt_enabled_by_rollback :
+  cover property (!irq_valid && rollback && trap);
 
   pmp_write_applied :
   cover property (pmp_pending ##1 !pmp_pending && !rollback);
@@ -171,11 +184,12 @@ bind gs_writeback gs_writeback_checker u_writeback_checker (
     .uncorr(uncorr),
     .commit(commit),
     .trap(trap),
-    .trap_interrupt(trap_interrupt),
+    .trap_interrupt(irq_taken),
     .wfi(ctrl.wfi),
     .irq_valid(irq_valid),
     .rollback(rollback),
     .rollback_req(ckpt.rollback_req),
+    .target_enabled(ckpt.target.priv == PRIV_U || ckpt.target.mstatus_mie),
     .pmp_pending(pmp_pending),
     .quiesced(ckpt.quiesced),
     .stall_o(stall_o),

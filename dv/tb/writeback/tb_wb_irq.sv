@@ -474,6 +474,142 @@ module tb_wb_irq;
 
   localparam logic [11:0] CSR_MHARTID_ADDR = 12'hF14;
 
+  // ROLLBACK AND INTERRUPT IN ONE CYCLE
+  // The sources rise in cycle t under the enables before the rollback, and
+  // the rollback comes in t+1, from W or from the journal. The trap in t+1
+  // must follow the target's own enables, cause and mtvec.
+  function automatic snapshot_t restore_point(input word_t pc, input logic mie, input logic mpie,
+                                              input word_t enables, input word_t mtvec,
+                                              input word_t mepc);
+    snapshot_t target;
+    target              = '0;
+    target.pc           = pc;
+    target.priv         = PRIV_M;
+    target.mstatus_mie  = mie;
+    target.mstatus_mpie = mpie;
+    target.mstatus_mpp  = PRIV_M;
+    target.mtvec        = mtvec;
+    target.mepc         = mepc;
+    target.mcause       = 32'h8000_0007;
+    target.mie          = MIE_MEIE | MIE_MTIE;
+    target.mxie         = enables;
+    target.mbuserr_en   = 1'b1;
+    return target;
+  endfunction
+
+  task automatic rollback_trap(input logic from_w, input logic [NUM_IRQ-1:0] lines,
+                               input logic timer_pending, input snapshot_t target,
+                               input string label);
+    int        code;
+    word_t     handler;
+    exec_pkt_t packet;
+    code = expected_code(lines, target.mxie, target.mie[11], 1'b0, target.mie[7] && timer_pending);
+    if (!(target.priv == PRIV_U || target.mstatus_mie)) code = -1;
+    handler = {target.mtvec[31:2], 2'b00};
+    if (code >= 0 && target.mtvec[0]) handler = handler + 4 * code;
+
+    // Cycle t: the sources rise, and the instruction that meets the rollback waits in M
+    packet = nop_packet(model_pc);
+    if (from_w) packet.rf_uncorr = 1'b1;
+    load_w(1'b0, packet);
+    step();
+    irq             = lines;
+    timer.timer_irq = timer_pending;
+    rollback_target = target;
+    load_w(1'b1, packet);
+    #1;
+    expect_true(!trace.trap && !redirect, {label, ": nothing in the cycle the sources rise"});
+
+    // Cycle t+1: the rollback
+    step();
+    force_rollback = !from_w;
+    #1;
+    expect_true(trace.rollback && redirect && !trace.commit, {label, ": rollback kills W"});
+    if (code < 0) begin
+      expect_true(!trace.trap, {label, ": no trap under the restored enables"});
+      expect_true(redirect_pc == target.pc,
+                  $sformatf("%s: refetch from %h, got %h", label, target.pc, redirect_pc));
+      model_pc = target.pc;
+    end else begin
+      expect_true(trace.trap && trace.trap_interrupt, {label, ": trap with the rollback"});
+      expect_true(trace.trap_cause == {1'b1, 25'd0, 6'(code)},
+                  $sformatf("%s: cause %0d, got %h", label, code, trace.trap_cause));
+      expect_true(trace.trap_epc == target.pc, {label, ": mepc is the rollback target"});
+      expect_true(redirect_pc == handler,
+                  $sformatf("%s: handler %h expected %h", label, handler, redirect_pc));
+      model_pc = handler;
+    end
+    model_mtvec   = target.mtvec;
+    model_enabled = (code < 0) && target.mstatus_mie;
+
+    step();
+    force_rollback = 1'b0;
+    #1;
+    expect_true(!trace.trap && !redirect, {label, ": nothing in the cycle after"});
+    if (code >= 0) begin
+      csr_read_check(ADDR_MEPC, target.pc, {label, ": mepc read back"});
+      csr_read_check(ADDR_MCAUSE, 32'h8000_0000 | code, {label, ": mcause read back"});
+      csr_read_check(ADDR_MSTATUS, 32'h0000_1800 | (target.mstatus_mie ? 32'h80 : 32'h0),
+                     {label, ": MPIE holds the restored MIE"});
+    end else begin
+      csr_read_check(ADDR_MEPC, target.mepc, {label, ": restored mepc kept"});
+      csr_read_check(ADDR_MCAUSE, target.mcause, {label, ": restored mcause kept"});
+    end
+  endtask
+
+  task automatic rollback_enables();
+    snapshot_t target;
+    for (int from_w = 0; from_w < 2; from_w++) begin
+      string source;
+      source = (from_w != 0) ? "W rollback" : "journal rollback";
+      reset_all();
+      enable_all(HANDLER_BASE);
+
+      // Restored MIE clear with the timer pending: the rollback alone, then
+      // the timer trap once the restored handler's mret enables it
+      target = restore_point(32'h1000_03a6, 1'b0, 1'b1, '1, HANDLER_BASE, 32'h1000_0202);
+      rollback_trap(from_w[0], '0, 1'b1, target, {source, ", MIE restored clear, timer"});
+      repeat (3) begin
+        idle();
+        expect_true(!trace.trap, {source, ": timer waits while MIE is clear"});
+      end
+      mret();
+      expect_true(model_pc == 32'h1000_0202, {source, ": mret to the restored mepc"});
+      idle();
+      expect_true(trace.trap && trace.trap_cause == 32'h8000_0007 && trace.trap_epc == 32'h1000_0202,
+                  {source, ": timer trap after the mret"});
+      model_pc = redirect_pc;
+      timer.timer_irq = 1'b0;
+      return_from_handler(1'b0);
+
+      // Restored MIE set with a line pending, from a handler with MIE clear
+      csr_write(ADDR_MSTATUS, 32'h0000_1800);
+      model_enabled = 1'b0;
+      target = restore_point(32'h1000_0810, 1'b1, 1'b0, '1, 32'h1000_0c01, 32'h0);
+      rollback_trap(from_w[0], 32'h0000_0020, 1'b0, target, {source, ", MIE restored set, line 5"});
+      irq = '0;
+      return_from_handler(1'b0);
+
+      // Another source is the highest enabled one in the restored state
+      csr_write(CSR_MXIE, 32'h0000_0008);
+      csr_write(ADDR_MSTATUS, 32'h0000_1808);
+      model_enabled = 1'b1;
+      target = restore_point(32'h1000_0820, 1'b1, 1'b0, 32'h0000_0200, 32'h1000_0d01, 32'h0);
+      rollback_trap(from_w[0], 32'h0000_0208, 1'b1, target, {source, ", line 9 over line 3"});
+      irq             = '0;
+      timer.timer_irq = 1'b0;
+      return_from_handler(1'b0);
+
+      // Only the timer is enabled in the restored state
+      target = restore_point(32'h1000_0830, 1'b1, 1'b0, '1, 32'h1000_0d01, 32'h0);
+      target.mie = MIE_MTIE;
+      rollback_trap(from_w[0], 32'h0000_0200, 1'b1, target, {source, ", timer with MEIE restored clear"});
+      irq             = '0;
+      timer.timer_irq = 1'b0;
+      return_from_handler(1'b0);
+    end
+  endtask
+
   // An interrupt that rises under quiesce waits, and is taken in the cycle
   // quiesce drops
   task automatic quiesce_wait();
@@ -521,6 +657,7 @@ module tb_wb_irq;
     random_lines("irq-random-lines");
     random_lines("irq-timer-mix");
     quiesce_wait();
+    rollback_enables();
     mip_meip();
     if (errors == 0 && checks > 1000) begin
       $display("PASS tb_wb_irq: %0d checks, trap 1 cycle after the line, redirect in that cycle",

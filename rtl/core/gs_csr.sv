@@ -452,7 +452,9 @@ module gs_csr (
   // EVENT OF THIS CYCLE
   // ---------------------------------------------------------------------------
   trap_state_t target_state;
-  irq_sample_t restore_sample;
+  /* verilator lint_off UNUSEDSIGNAL */
+  irq_sample_t restore_sample;  // a rollback kills any wfi, so the wake bit is unused
+  /* verilator lint_on UNUSEDSIGNAL */
   word_t       vector_base;
   word_t       restore_base;
 

@@ -47,6 +47,12 @@ at the end of the logic cone and away from wide state:
 - The interrupt sample is formed once from the enables that hold after the
   edge without a rollback and once from the rollback target, and the rollback
   picks one of the two.
+- The raw interrupt sources (``irq_i`` and ``timer.timer_irq``) are
+  registered beside the sample. In a rollback cycle the trap is judged from
+  them and the bus error pending bit under the enables of ``ckpt.target``.
+  That decision only reaches the CSR and PC event registers and the rollback
+  leg of the redirect PC. ``stall_o``, ``redirect_o`` and the commit never
+  depend on it, because a rollback settles all three alone.
 - The redirect PC comes from flops except at a rollback or a PMP write taking
   effect. An instruction that redirects on commit cannot have a late
   exception, so W takes the trap vector unless it holds such an instruction
@@ -201,9 +207,19 @@ The entry latency is therefore constant. An ``irq_i`` line that is high in
 cycle *t* gives the trap and the redirect in cycle *t+1* and the ITCM request
 of the handler's first word in cycle *t+2*. ``timer.timer_irq`` is counted the
 same way from the first cycle it is high. The latency also holds while W
-waits, during ``wfi`` and during a rollback. A rollback and an interrupt trap
-in the same cycle both take effect: the CSRs are restored first, the trap is
-applied on top, and ``mepc`` receives the rollback target PC.
+waits, during ``wfi`` and during a rollback.
+
+The sample cannot decide a trap in a rollback cycle, because it was formed
+with the enables that the rollback replaces. In that cycle W takes an
+interrupt trap exactly when one of the sources pending in the cycle before is
+enabled under the restored state (its mode, ``MIE``, ``mie``, ``mxie`` and
+``mbuserr[0]``). The trap takes the cause of the highest such source. The
+CSRs are restored first and the trap is applied on top, so ``MPIE`` receives
+the restored ``MIE``, ``mepc`` receives the rollback target PC and the handler
+address comes from the restored ``mtvec``. Otherwise the rollback alone takes
+effect, and a source that the restored state disables is taken later by the
+rule above, once the restored program enables it. The entry latency is the
+same with and without a rollback.
 
 The load-store unit holds ``bus_error_irq`` until W acknowledges it, which W
 does in the same cycle. The first error sets ``mbuserr[1]`` and captures its
@@ -230,8 +246,9 @@ state after every commit so far, with ``pc`` the next PC to commit.
 
 Every rollback gives the redirect in the rollback cycle, a register copy of
 33 cycles counted from that cycle, and the first commit at the earliest 36
-cycles after it, whichever unit started it. An interrupt sampled before or
-during a rollback is taken at its usual distance.
+cycles after it, whichever unit started it. An interrupt is taken at its
+usual distance in the rollback cycle and during the register copy that
+follows, under the enables of the restored state.
 
 A rollback that W requested is one ``ERR_ROLLED_BACK`` event on ``event_o``,
 reported in the rollback cycle under the unit whose error caused it. The

@@ -265,6 +265,8 @@ module gs_csr (
   word_t mie_value;
   word_t mip_value;
   logic  external_pending;
+  word_t read_local;
+  word_t read_ports;
   word_t read_value;
 
   assign external_pending = |(irq_i & state.mxie);
@@ -286,43 +288,53 @@ module gs_csr (
   end
 
   always_comb begin
-    read_value = '0;
+    read_local = '0;
     casez (access_addr_i)
-      CSR_MSTATUS: read_value = mstatus_value;
-      CSR_MISA: read_value = MISA_VALUE;
-      CSR_MIE: read_value = mie_value;
-      CSR_MTVEC: read_value = state.mtvec;
-      CSR_MCOUNTEREN: read_value = {29'd0, state.mcounteren};
-      CSR_MSTATUSH: read_value = '0;
-      CSR_MSCRATCH: read_value = state.mscratch;
-      CSR_MEPC: read_value = state.mepc;
-      CSR_MCAUSE: read_value = state.mcause;
-      CSR_MTVAL: read_value = state.mtval;
-      CSR_MIP: read_value = mip_value;
+      CSR_MSTATUS: read_local = mstatus_value;
+      CSR_MISA: read_local = MISA_VALUE;
+      CSR_MIE: read_local = mie_value;
+      CSR_MTVEC: read_local = state.mtvec;
+      CSR_MCOUNTEREN: read_local = {29'd0, state.mcounteren};
+      CSR_MSTATUSH: read_local = '0;
+      CSR_MSCRATCH: read_local = state.mscratch;
+      CSR_MEPC: read_local = state.mepc;
+      CSR_MCAUSE: read_local = state.mcause;
+      CSR_MTVAL: read_local = state.mtval;
       12'h3A?: begin
-        if (access_addr_i[3:0] < 4'(NUM_PMPCFG)) read_value = pmp_cfg[access_addr_i[1:0]*4+:4];
+        if (access_addr_i[3:0] < 4'(NUM_PMPCFG)) read_local = pmp_cfg[access_addr_i[1:0]*4+:4];
       end
-      12'h3B?: read_value = pmp_addr[access_addr_i[3:0]];
-      CSR_MXIE: read_value = state.mxie;
-      CSR_MBUSERR: read_value = {30'd0, buserr_pending_q, state.mbuserr_en};
-      CSR_MXIP: read_value = irq_i;
-      CSR_MBUSERRADDR: read_value = buserr_addr_q;
-      CSR_MCYCLE: read_value = mcycle[31:0];
-      CSR_MINSTRET: read_value = minstret[31:0];
-      CSR_MCYCLEH: read_value = mcycle[63:32];
-      CSR_MINSTRETH: read_value = minstret[63:32];
-      CSR_CYCLE: read_value = mcycle[31:0];
-      CSR_TIME: read_value = timer.mtime[31:0];
-      CSR_INSTRET: read_value = minstret[31:0];
-      CSR_CYCLEH: read_value = mcycle[63:32];
-      CSR_TIMEH: read_value = timer.mtime[63:32];
-      CSR_INSTRETH: read_value = minstret[63:32];
-      CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
-      CSR_MHARTID: read_value = hart_id_i;
-      default: read_value = '0;
+      12'h3B?: read_local = pmp_addr[access_addr_i[3:0]];
+      CSR_MXIE: read_local = state.mxie;
+      CSR_MBUSERR: read_local = {30'd0, buserr_pending_q, state.mbuserr_en};
+      CSR_MBUSERRADDR: read_local = buserr_addr_q;
+      CSR_MCYCLE: read_local = mcycle[31:0];
+      CSR_MINSTRET: read_local = minstret[31:0];
+      CSR_MCYCLEH: read_local = mcycle[63:32];
+      CSR_MINSTRETH: read_local = minstret[63:32];
+      CSR_CYCLE: read_local = mcycle[31:0];
+      CSR_INSTRET: read_local = minstret[31:0];
+      CSR_CYCLEH: read_local = mcycle[63:32];
+      CSR_INSTRETH: read_local = minstret[63:32];
+      CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_local = '0;
+      CSR_MHARTID: read_local = hart_id_i;
+      default: read_local = '0;
     endcase
   end
 
+  // irq_i and the timer unit's ports arrive late in the cycle, so their
+  // reads are merged after the select of the local registers.
+  always_comb begin
+    read_ports = '0;
+    case (access_addr_i)
+      CSR_MIP:   read_ports = mip_value;
+      CSR_MXIP:  read_ports = irq_i;
+      CSR_TIME:  read_ports = timer.mtime[31:0];
+      CSR_TIMEH: read_ports = timer.mtime[63:32];
+      default:   read_ports = '0;
+    endcase
+  end
+
+  assign read_value  = read_local | read_ports;
   assign read_data_o = read_value;
 
   // ---------------------------------------------------------------------------

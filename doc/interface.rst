@@ -167,7 +167,10 @@ Where requests meet
    * - an interrupt and a device load that could issue in the same cycle
      - the interrupt wins, the load is not issued
    * - an interrupt and a rollback
-     - both take effect, ``mepc`` holds the rollback target PC
+     - the interrupt is taken only when the restored state enables it, and
+       then ``mepc`` holds the rollback target PC. Otherwise the rollback alone
+       takes effect and the interrupt waits until the restored program enables
+       it
    * - an ITCM fetch after a redirect, or the first one after a reset or a
        hold, and a scrubber slot
      - the fetch gets the port, and the scrubber is served later in the same

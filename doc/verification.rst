@@ -131,7 +131,8 @@ checker is compiled in, so its assertions and cover properties count.
        two seeds
    * - ``test-writeback``
      - PMP against a reference with directed and random regions, interrupt
-       priority and entry with random lines and enables, and commit cases
+       priority and entry with random lines and enables, interrupts at W and
+       journal rollbacks that restore other enables, and commit cases
    * - ``test-checkpoint``
      - eleven seeds: store bursts, device load rollback, interval closes,
        journal, bank and restore upsets, controlled reset, a walker read
@@ -223,7 +224,9 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - double-bit errors in a register operand, the first interval, DTCM load
        data, a journal entry, the checkpoint commit cycle, a device base
        register, behind an outstanding device read, around a PMP write, in a
-       checkpoint bank, and a line interrupt swept over the restore
+       checkpoint bank, a line interrupt swept over the restore, and a
+       campaign run of the control loop replayed (seed ``ctrl_loop``) whose
+       journal rollback restores MIE clear with the timer pending
      - every case rolls back and matches, every restore takes the same time,
        and a bank error ends in ``fatal_o``
    * - ``test-top-timetag``, ``-corner``, ``-rollback``
@@ -837,7 +840,8 @@ be reached by a test or carry a waiver.
      - ``test-execute``
    * - ``gs_writeback_checker``
      - ``interrupt_kills_waiting_instruction``,
-       ``interrupt_with_rollback``, ``pmp_write_applied``
+       ``interrupt_with_rollback``, ``sample_dropped_by_rollback``,
+       ``interrupt_enabled_by_rollback``, ``pmp_write_applied``
      - ``test-writeback``, ``test-top-rollback``
    * - ``gs_lsu_checker``
      - ``cover_full``, ``cover_refusal``, ``cover_rmw``,

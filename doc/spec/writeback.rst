@@ -502,3 +502,28 @@ decode sits a cycle earlier. With the budgets of that split (the request by
 on its worst path from ``ckpt.rollback`` (``make pnr-sta
 UNIT=gs_writeback``), and the rest of the unit is unchanged, with a worst
 slack of 76.9 ps from ``irq_i`` to ``rf.wdata``.
+
+The trap at a rollback is judged from ``ckpt.target``, which comes last of
+the W inputs, so it only feeds the rollback leg of ``redirect_pc_o`` and
+registers. The reads of ``mip``, ``mxip``, ``time`` and ``timeh`` are merged
+after the select of the local CSRs, because ``irq_i`` and the timer ports
+also come late. With the current budgets the synthesized netlist has these
+worst paths (``make pnr-synth UNIT=gs_writeback`` followed by ``make pnr-sta
+UNIT=gs_writeback``, with ``PNR_STA_COUNT=3000`` for the rows below the
+first):
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - worst slack (ps)
+   * - any, ``irq_i`` to ``rf.wdata``
+     - 78.1
+   * - ``ckpt.target`` to ``redirect_pc_o``
+     - 302.7
+   * - ``ckpt.target`` to a register (``u_pc_event_q``)
+     - 544.5
+   * - input to ``redirect_o`` (``lsu.w_wait``)
+     - 355.3
+   * - input to ``stall_o`` (``quiesce_i``)
+     - 369.4

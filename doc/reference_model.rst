@@ -86,7 +86,10 @@ expected value and the seen value, and exits with status 1 on any.
   latest candidate whose replay matches is taken, and the model restores its
   registers, CSRs, memory and device state to it. A rollback that no
   candidate explains is a mismatch. A rollback and a trap in the same cycle
-  are taken in that order.
+  are taken in that order. An interrupt due at the edge of a rollback is
+  predicted again from the lines sampled at the edge before, under the
+  enables of the restored state, so it is expected in the rollback cycle
+  only when the restored state takes it.
 - A DTCM rollback marks the word of the load address it reports. An
   exception trap of a load access fault is the model's own when the load
   reads exactly the address in ``mtval``, that word is marked, and it still

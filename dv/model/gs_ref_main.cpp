@@ -622,8 +622,16 @@ int Checker::run(const std::vector<Event> &events)
             break;
         }
 
+        // The sample taken at the edge before a rollback used the enables that the rollback replaces, so the
+        // trap due at its edge is predicted again from the same lines under the restored state
         if (kind == "rollback") {
             rollback(events, at);
+            if (predicted_trap_ == event.cycle) predicted_trap_.reset();
+            if (!predicted_trap_ && event.cycle > options_.trap_delay)
+                if (auto cause = line_interrupt_at(event.cycle - options_.trap_delay)) {
+                    predicted_trap_ = event.cycle;
+                    predicted_cause_ = *cause;
+                }
             continue;
         }
 

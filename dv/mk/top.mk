@@ -102,9 +102,10 @@ campaign-upsets: $(HARNESS_BIN) $(MODEL_BIN) programs
 	    --program ctrl_loop=$(BUILD)/programs/ctrl_loop.elf \
 	    --program dev_exerciser=$(BUILD)/programs/dev_exerciser.elf
 
-test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_ELF)
+test-top-rollback: $(HARNESS_BIN) $(MODEL_BIN) $(ROLLBACK_ELF) $(ROLLBACK_IRQ_ELF) $(BUILD)/programs/ctrl_loop.elf
 	python3 dv/scripts/top_tests.py rollback --harness $(HARNESS_BIN) --elf $(ROLLBACK_ELF) \
-	    --irq-elf $(ROLLBACK_IRQ_ELF) --model $(MODEL_BIN) --nm $(RV_PREFIX)nm --out $(HARNESS_RUNS)/rollback
+	    --irq-elf $(ROLLBACK_IRQ_ELF) --ctrl-loop-elf $(BUILD)/programs/ctrl_loop.elf --pps $(CAMPAIGN_PPS) \
+	    --model $(MODEL_BIN) --nm $(RV_PREFIX)nm --out $(HARNESS_RUNS)/rollback
 
 # Outside TOP_TESTS: the acceptance run for double-bit errors
 campaign-rollback: $(HARNESS_BIN) $(MODEL_BIN) programs

@@ -1146,6 +1146,8 @@ IRQ_SET = 0x80000008
 FIRST_DELAY, SECTIONS = 8, 48  # the interrupt program requests its line with delay FIRST_DELAY + section
 UPSET_AFTER_REQUEST = 12
 ENTRY_EDGES = 2  # a line driven after edge e is high in cycle e + 1, trap in cycle e + 2
+IRQ_RESTORE_UPSETS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "rollback",
+                                  "irq_restore_ctrl_loop.inject")
 IRQ_OFFSETS = (0, 1, 2, 3, 8, 16, 24, 31, 32, 33, 34, 35)
 
 
@@ -1178,6 +1180,14 @@ def edit_interrupt_late(lines):
     """first interrupt trap after the rollback moved behind the commit that follows it"""
     trap = next(i for i in range(rollback_at(lines), len(lines)) if " trap " in lines[i] and "interrupt=1" in lines[i])
     lines.insert(next(i for i in range(trap, len(lines)) if " commit " in lines[i]), lines.pop(trap))
+
+
+def edit_trap_on_rollback(lines):
+    """timer trap to the rollback target in the rollback cycle, as the design took it before the restored enables
+    counted"""
+    at = rollback_at(lines)
+    cycle, target = lines[at].split()[0], lines[at].split("pc=")[1].split()[0]
+    lines.insert(at, f"{cycle} trap interrupt=1 cause=0x80000007 epc={target} tval=0x00000000")
 
 
 def edit_rollback_dropped(lines):
@@ -1589,6 +1599,42 @@ def test_rollback(args, report):
         caught = result.returncode != 0 and (at_reader if offset < 0 else not at_reader and bool(missed))
         report(f"model with x{S2} upset after edge {cycle} ({edit.__name__})", [] if caught else ["not caught"],
                missed[0] if missed else "no missed rollback reported")
+
+    # INTERRUPT AT A ROLLBACK THAT RESTORES MIE CLEAR
+    # A campaign run of ctrl_loop, replayed with its seed, AXI latency, PPS
+    # train and journal upset. The mret that leaves the timer handler commits
+    # in the cycle before the journal rollback, which restores a point inside
+    # that handler with the timer still pending. The trap must wait for the
+    # replayed mret.
+    seed = "ctrl_loop"
+    folder = os.path.join(args.out, seed, "journal_irq_restore")
+    harness(args, folder, args.ctrl_loop_elf, f"+pps={args.pps}", "+apb_dump", f"+inject={IRQ_RESTORE_UPSETS}",
+            seed=seed, latency="0:6")
+    events = events_of(folder)
+    result = checks.check(folder, args.ctrl_loop_elf, spike=True, model=args.model, train=args.pps)
+    problems = result["problems"] + ([] if result["rollbacks"] else ["no rollback"])
+    restore.update(result["restore"])
+    rollback = next((e for e in events if e["kind"] == "rollback"), None)
+    if rollback:
+        at, target = rollback["cycle"], int(rollback["pc"], 16)
+        on_top = [e for e in events if e["kind"] == "trap" and e["cycle"] == at]
+        mret = next((e["cycle"] for e in events if e["kind"] == "commit" and e["cycle"] > at
+                     and int(e["instr"], 16) == checks.MRET), None)
+        trap = next((e for e in events if e["kind"] == "trap" and e["interrupt"] == "1" and e["cycle"] > at), None)
+        if on_top:
+            problems.append(f"trap {on_top[0]['cause']} with mepc {on_top[0]['epc']} on top of the rollback "
+                            f"in cycle {at}")
+        if mret is None or trap is None or trap["cycle"] != mret + 1 or int(trap["epc"], 16) == target:
+            problems.append(f"first interrupt after the rollback {trap['text'] if trap else 'missing'}, expected "
+                            f"the cycle after the replayed mret (cycle {mret})")
+    report("journal_irq_restore", problems, f"(seed {seed}) " + (f"rollback in cycle {rollback['cycle']} to "
+                                                                  f"{rollback['pc']}" if rollback else "no rollback"))
+    if rollback:
+        edited = planted_copy(folder, edit_trap_on_rollback)
+        result = checks.check(edited, args.ctrl_loop_elf, spike=True, model=args.model, train=args.pps)
+        found = [p for p in result["problems"] if p.startswith(("reference model", "Spike"))]
+        report("model and Spike reject edit_trap_on_rollback", [] if len(found) == 2 else
+               [f"rejected by {len(found)} of the model and Spike"], "; ".join(p[:120] for p in found))
 
     print(f"rollback to first commit, cycles: {sorted(restore)}")
     if len(restore) != 1:
@@ -2663,6 +2709,8 @@ TESTS = (
      [ELF, ("--smoke", {"required": True})]),
     ("rollback", "test-top-rollback", test_rollback, None, "0:6", 100000,
      [ELF, ("--irq-elf", {"required": True, "help": "program for the interrupt during a restore"}),
+      ("--ctrl-loop-elf", {"required": True, "help": "control loop of the replayed campaign run"}),
+      ("--pps", {"required": True, "help": "PPS train of the replayed campaign run"}),
       ("--model", {"required": True})]),
     ("ecc-single", "test-top-ecc-single", ecc_single, "ecc-single", "0:6", 1000000,
      [ELF, ("--spacing", {"type": int, "default": 300, "help": "cycles between two upsets"})]),

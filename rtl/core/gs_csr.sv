@@ -38,14 +38,16 @@ module gs_csr (
     input gs_pkg::word_t           trap_epc_i,        // in the cycle after the trap
     input gs_pkg::word_t           trap_tval_i,
     input logic                    rollback_i,
-    input logic                    restore_trap_i,    // interrupt taken at a rollback
     input gs_pkg::snapshot_t       target_i,
     input logic                    quiesced_i,
 
     output gs_pkg::priv_e           priv_o,
     output gs_pkg::word_t           mepc_o,
-    output gs_pkg::word_t           trap_vector_o,  // handler for trap_code_i
-    output gs_pkg::snapshot_t       state_o,        // pc field unused
+    output gs_pkg::word_t           trap_vector_o,     // handler for trap_code_i
+    output logic                    restore_irq_o,     // trap owed under the target's enables
+    output logic              [5:0] restore_code_o,
+    output gs_pkg::word_t           restore_vector_o,  // handler for restore_code_o
+    output gs_pkg::snapshot_t       state_o,           // pc field unused
     output logic                    irq_valid_o,
     output logic              [5:0] irq_code_o,
     output logic                    wake_o,
@@ -126,6 +128,11 @@ module gs_csr (
     logic                    wake;   // a source is pending and enabled, whatever MIE says
   } irq_sample_t;
 
+  typedef struct packed {
+    logic [NUM_IRQ-1:0] lines;
+    logic               timer;
+  } irq_input_t;
+
   // What W decided in a cycle. It is applied to the registers in the next
   // cycle, so the late commit, trap and rollback decisions load a few flops
   // instead of selecting every state bit.
@@ -172,13 +179,15 @@ module gs_csr (
   word_t       [NUM_PMP-1:0]      pmp_addr;
   irq_sample_t                    irq_q;
   irq_sample_t                    irq_d;
+  irq_input_t                     sources_q;
+  irq_input_t                     sources_d;
   event_t                         event_q;
   event_t                         event_d;
   restore_t                       restore_q;
   restore_t                       restore_d;
   check_priv_t                    check_priv_q;
   check_priv_t                    check_priv_d;
-  logic        [        7:0]      err;
+  logic        [        8:0]      err;
 
   gs_tmr_reg #(
       .WIDTH      ($bits(trap_state_t)),
@@ -215,6 +224,17 @@ module gs_csr (
   );
 
   gs_tmr_reg #(
+      .WIDTH($bits(irq_input_t))
+  ) u_sources_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (sources_d),
+      .q_o   (sources_q),
+      .err_o (err[8])
+  );
+
+  gs_tmr_reg #(
       .WIDTH($bits(event_t))
   ) u_event_q (
       .clk_i (clk_i),
@@ -245,6 +265,8 @@ module gs_csr (
   word_t mie_value;
   word_t mip_value;
   logic  external_pending;
+  word_t read_local;
+  word_t read_ports;
   word_t read_value;
 
   assign external_pending = |(irq_i & state.mxie);
@@ -266,43 +288,53 @@ module gs_csr (
   end
 
   always_comb begin
-    read_value = '0;
+    read_local = '0;
     casez (access_addr_i)
-      CSR_MSTATUS: read_value = mstatus_value;
-      CSR_MISA: read_value = MISA_VALUE;
-      CSR_MIE: read_value = mie_value;
-      CSR_MTVEC: read_value = state.mtvec;
-      CSR_MCOUNTEREN: read_value = {29'd0, state.mcounteren};
-      CSR_MSTATUSH: read_value = '0;
-      CSR_MSCRATCH: read_value = state.mscratch;
-      CSR_MEPC: read_value = state.mepc;
-      CSR_MCAUSE: read_value = state.mcause;
-      CSR_MTVAL: read_value = state.mtval;
-      CSR_MIP: read_value = mip_value;
+      CSR_MSTATUS: read_local = mstatus_value;
+      CSR_MISA: read_local = MISA_VALUE;
+      CSR_MIE: read_local = mie_value;
+      CSR_MTVEC: read_local = state.mtvec;
+      CSR_MCOUNTEREN: read_local = {29'd0, state.mcounteren};
+      CSR_MSTATUSH: read_local = '0;
+      CSR_MSCRATCH: read_local = state.mscratch;
+      CSR_MEPC: read_local = state.mepc;
+      CSR_MCAUSE: read_local = state.mcause;
+      CSR_MTVAL: read_local = state.mtval;
       12'h3A?: begin
-        if (access_addr_i[3:0] < 4'(NUM_PMPCFG)) read_value = pmp_cfg[access_addr_i[1:0]*4+:4];
+        if (access_addr_i[3:0] < 4'(NUM_PMPCFG)) read_local = pmp_cfg[access_addr_i[1:0]*4+:4];
       end
-      12'h3B?: read_value = pmp_addr[access_addr_i[3:0]];
-      CSR_MXIE: read_value = state.mxie;
-      CSR_MBUSERR: read_value = {30'd0, buserr_pending_q, state.mbuserr_en};
-      CSR_MXIP: read_value = irq_i;
-      CSR_MBUSERRADDR: read_value = buserr_addr_q;
-      CSR_MCYCLE: read_value = mcycle[31:0];
-      CSR_MINSTRET: read_value = minstret[31:0];
-      CSR_MCYCLEH: read_value = mcycle[63:32];
-      CSR_MINSTRETH: read_value = minstret[63:32];
-      CSR_CYCLE: read_value = mcycle[31:0];
-      CSR_TIME: read_value = timer.mtime[31:0];
-      CSR_INSTRET: read_value = minstret[31:0];
-      CSR_CYCLEH: read_value = mcycle[63:32];
-      CSR_TIMEH: read_value = timer.mtime[63:32];
-      CSR_INSTRETH: read_value = minstret[63:32];
-      CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
-      CSR_MHARTID: read_value = hart_id_i;
-      default: read_value = '0;
+      12'h3B?: read_local = pmp_addr[access_addr_i[3:0]];
+      CSR_MXIE: read_local = state.mxie;
+      CSR_MBUSERR: read_local = {30'd0, buserr_pending_q, state.mbuserr_en};
+      CSR_MBUSERRADDR: read_local = buserr_addr_q;
+      CSR_MCYCLE: read_local = mcycle[31:0];
+      CSR_MINSTRET: read_local = minstret[31:0];
+      CSR_MCYCLEH: read_local = mcycle[63:32];
+      CSR_MINSTRETH: read_local = minstret[63:32];
+      CSR_CYCLE: read_local = mcycle[31:0];
+      CSR_INSTRET: read_local = minstret[31:0];
+      CSR_CYCLEH: read_local = mcycle[63:32];
+      CSR_INSTRETH: read_local = minstret[63:32];
+      CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_local = '0;
+      CSR_MHARTID: read_local = hart_id_i;
+      default: read_local = '0;
     endcase
   end
 
+  // irq_i and the timer unit's ports arrive late in the cycle, so their
+  // reads are merged after the select of the local registers.
+  always_comb begin
+    read_ports = '0;
+    case (access_addr_i)
+      CSR_MIP:   read_ports = mip_value;
+      CSR_MXIP:  read_ports = irq_i;
+      CSR_TIME:  read_ports = timer.mtime[31:0];
+      CSR_TIMEH: read_ports = timer.mtime[63:32];
+      default:   read_ports = '0;
+    endcase
+  end
+
+  assign read_value  = read_local | read_ports;
   assign read_data_o = read_value;
 
   // ---------------------------------------------------------------------------
@@ -432,8 +464,11 @@ module gs_csr (
   // EVENT OF THIS CYCLE
   // ---------------------------------------------------------------------------
   trap_state_t target_state;
-  logic        restore_vector;  // an interrupt taken at a rollback uses the target mtvec
+  /* verilator lint_off UNUSEDSIGNAL */
+  irq_sample_t restore_sample;  // a rollback kills any wfi, so the wake bit is unused
+  /* verilator lint_on UNUSEDSIGNAL */
   word_t       vector_base;
+  word_t       restore_base;
 
   always_comb begin
     target_state            = '0;
@@ -473,13 +508,24 @@ module gs_csr (
     event_d.csr_addr       = access_addr_i;
     event_d.write_value    = write_value;
     event_d.retire         = retire_i;
+
+    // Only an interrupt can trap at a rollback
+    if (rollback_i) begin
+      event_d.trap_interrupt = 1'b1;
+      event_d.trap_code      = restore_sample.code;
+      event_d.trap_tval      = '0;
+    end
   end
 
   // Interrupts use the vector table when mtvec is vectored
-  assign restore_vector = restore_trap_i;
-  assign vector_base = {(restore_vector ? target_i.mtvec[31:2] : state.mtvec[31:2]), 2'b00};
-  assign trap_vector_o = (trap_interrupt_i && (restore_vector ? target_i.mtvec[0] : state.mtvec[0]))
+  assign vector_base = {state.mtvec[31:2], 2'b00};
+  assign trap_vector_o = (trap_interrupt_i && state.mtvec[0])
       ? vector_base + {24'd0, trap_code_i, 2'b00} : vector_base;
+
+  // A trap at a rollback enters through the restored mtvec
+  assign restore_base = {target_i.mtvec[31:2], 2'b00};
+  assign restore_vector_o = target_i.mtvec[0] ? restore_base + {24'd0, restore_sample.code, 2'b00}
+      : restore_base;
 
   // ---------------------------------------------------------------------------
   // STATE AFTER THE LAST EVENT
@@ -699,8 +745,7 @@ module gs_csr (
   irq_sample_t  stay_sample;
   irq_sample_t  target_sample;
 
-  // A CSR write or mret commits only without a rollback, and a trap leaves
-  // M mode with MIE clear either way
+  // A CSR write or mret commits only without a rollback
   always_comb begin
     logic  next_mie;
     priv_e next_priv;
@@ -724,32 +769,52 @@ module gs_csr (
       next_priv = state.mpp;
       next_mie  = state.mpie;
     end
-    stay_enables.global_enable   = !trap_i && ((next_priv == PRIV_U) || next_mie);
+    stay_enables.global_enable   = (next_priv == PRIV_U) || next_mie;
 
     target_enables.meie          = target_state.meie;
     target_enables.mtie          = target_state.mtie;
     target_enables.mbuserr_en    = target_state.mbuserr_en;
     target_enables.mxie          = target_state.mxie;
-    target_enables.global_enable = !trap_i && ((target_state.priv == PRIV_U) || target_state.mie);
+    target_enables.global_enable = (target_state.priv == PRIV_U) || target_state.mie;
   end
 
   assign stay_sample   = irq_sample(stay_enables, irq_i, timer.timer_irq, buserr_pending_d);
   assign target_sample = irq_sample(target_enables, irq_i, timer.timer_irq, buserr_pending_d);
-  assign irq_d         = rollback_i ? target_sample : stay_sample;
 
-  assign irq_valid_o   = irq_q.valid;
-  assign irq_code_o    = irq_q.code;
+  // A trap leaves M mode with MIE clear, whichever state it lands on
+  always_comb begin
+    irq_d = rollback_i ? target_sample : stay_sample;
+    if (trap_i) irq_d.valid = 1'b0;
+  end
+
+  assign irq_valid_o = irq_q.valid;
+  assign irq_code_o = irq_q.code;
 
   // WFI wakes from the sample, a cycle after the source rises, to keep irq_i
   // out of the commit decision. The wake bit is set whenever valid is, so W
   // can commit a waiting wfi in the cycle of the trap.
-  assign wake_o        = irq_q.wake;
+  assign wake_o = irq_q.wake;
+
+  // TRAP AT A ROLLBACK
+  // The sample above was formed with the enables that a rollback in this
+  // cycle replaces. The raw sources are therefore kept beside it, and the
+  // target's enables are applied to them here, so a trap at a rollback obeys
+  // the restored state at the usual distance. The bus error pending bit is
+  // never restored, so its register already holds the value sampled.
+  assign sources_d.lines = irq_i;
+  assign sources_d.timer = timer.timer_irq;
+
+  assign restore_sample = irq_sample(
+      target_enables, sources_q.lines, sources_q.timer, buserr_pending_q
+  );
+  assign restore_irq_o = restore_sample.valid;
+  assign restore_code_o = restore_sample.code;
 
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  assign priv_o        = state.priv;
-  assign mepc_o        = state.mepc;
+  assign priv_o = state.priv;
+  assign mepc_o = state.mepc;
 
   always_comb begin
     state_o              = '0;

@@ -14,7 +14,8 @@ to 38 come from the review of the timing redesign, after synthesis and layout
 of the units showed two paths that no split of the cycle between units closes.
 Row 39 comes from the layout of the front end, and rows 40 and 41 were found
 in the built design by top-level tests. Rows 42 and 43 come from a review of
-the window rule in the RTL, and row 44 from the layout of ``gs_writeback``.
+the window rule in the RTL, row 44 from the layout of ``gs_writeback``, and
+row 45 from a run of ``campaign-rollback``.
 
 .. list-table::
    :header-rows: 1
@@ -383,3 +384,17 @@ the window rule in the RTL, and row 44 from the layout of ``gs_writeback``.
        and flags in the same cycles
      - ``test-decode`` (``tb_regfile`` write-behind cases),
        ``test-top-ecc-single``
+   * - 45
+     - an ``mret`` that sets ``mstatus.MIE`` commits in the cycle before a
+       journal rollback to a point inside the timer handler, where the
+       restored ``MIE`` is clear. The interrupt sample was formed with the
+       enables after the ``mret``, so the timer trap is taken on top of the
+       rollback and the handler is entered again with the first ``mepc``
+       lost
+     - high
+     - the raw sources are registered beside the sample, and in a rollback
+       cycle the trap, its cause and its vector come from them under the
+       restored enables. Without an enabled source the rollback alone takes
+       effect
+     - ``test-writeback`` (rollback enables), ``test-top-rollback``
+       (``journal_irq_restore``)

@@ -350,7 +350,9 @@ the W-stage rework, the checkpoint journal select, the TCM wrapper's read
 select, the registered boot strap, the DTCM load bypass into X and the
 checkpoint drain that decodes its head a cycle ahead), so those rows are not
 yet figures of the current RTL. Rows that name 4af380b predate the last two
-changes. The tests behind the rows whose make target is a `test-`
+changes. Rows that name 87fd615 predate the load window fixes (design
+review, rows 42 and 43), the register file's write-behind register and the
+interrupt rule at a rollback. The tests behind the rows whose make target is a `test-`
 target pass on the current RTL in CI. The synthesis
 figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on the synthesized netlist, before placement,
 with ideal clocks.
@@ -359,7 +361,7 @@ with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), and the four double-upset controls changed their runs and were caught by the voted-register checker. Measured at a036b0d, before the campaign scripts were merged into `campaign.py` | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference (87fd615) | 1,999 of 2,001 (99.90%; register file 669 of 669, DTCM 666 of 666, journal 664 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. One journal run had no rollback and matched (its entry was never read again). One journal run failed: in `ctrl_loop/run0521_journal` the timer trap was taken on top of a journal rollback whose restored state had `mstatus.MIE` clear, so the handler was entered again with `mepc` lost (see known issues). 2,691 s with four jobs on two shared cores | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference (87fd615) | 1,999 of 2,001 (99.90%; register file 669 of 669, DTCM 666 of 666, journal 664 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. One journal run had no rollback and matched (its entry was never read again). One journal run failed: in `ctrl_loop/run0521_journal` the timer trap was taken on top of a journal rollback whose restored state had `mstatus.MIE` clear, so the handler was entered again with `mepc` lost. The interrupt now obeys the restored enables (design review, row 45), and `test-top-rollback` replays that run; the campaign has not been run again. 2,691 s with four jobs on two shared cores | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (87fd615) | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback`, `test-top-restore-time` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |

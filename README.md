@@ -190,8 +190,8 @@ checkpoint drain, the BTB training register, the window rule or the
 register file's write-behind register changed meets its budgets (`make
 pnr-sta UNIT=<module>`, on the netlist synthesized from the RTL of the
 commit given). The budgets of `gs_checkpoint` have not changed since its
-run, `gs_frontend` and `gs_regfile` were timed with the current SDC, and the
-others with the SDC of e0bd9de.
+run, `gs_frontend`, `gs_regfile` and `gs_writeback` were timed with the
+current SDC, and the others with the SDC of e0bd9de.
 
 | unit | RTL | worst setup slack before placement (ps) | worst path |
 | --- | --- | --- | --- |
@@ -199,7 +199,7 @@ others with the SDC of e0bd9de.
 | `gs_execute` | 3a69b52 | +95.1 | `pipe.hold_w` to `wb.m_take` |
 | `gs_decode` | 3a69b52 | +36.2 | the issue packet |
 | `gs_checkpoint` | d0f0dd6 | +91.0 | `ckpt.quiesced` |
-| `gs_writeback` | 2d11b24 | +76.9 | `irq_i` to the register file write data |
+| `gs_writeback` | 02cd491 | +98.7 | `ckpt.rollback_req` from the voted W flags (`irq_i` to `rf.wdata` now has more, with the write-behind budget) |
 | `gs_frontend` | 87fd615 | +88.9 | `fetch.ready` into the parcel queue |
 | `gs_regfile` | fca04c5 | +352.8 | `rf.restore_data` into a register word (the write port into the write-behind register has +902.9) |
 | `gs_safety` | 2d11b24 | +211.5 | the reset sequencer to `safety.quiesce` |
@@ -274,6 +274,8 @@ changed since its row.
 | `gs_scrubber` | d1c8e37 | 6,941 | 1,166 | 48.6% | +36.9 | +51.8 | +137.4 | +40.6 | 0 | 0 | 571 x 3 | met |
 | `gs_tcm` | d1c8e37 | 1,077 and eight RAM macros | 27,617 | 57.8% | +88.8 | +36.0 | +203.9 | +10.7 | 0 | 0 | 24 x 3 | met |
 | `gs_execute` | e0bd9de | 23,178 | 3,360 | 46.9% | +9.7 | +10.0 | +68.1 | +10.0 | 0 | 0 | 1,074 x 3 | met |
+| `gs_regfile` | 1801fec | 14,495 | 1,880 | 45.5% | +55.2 | +45.9 | +99.5 | +34.1 | 0 | 0 | 82 x 3 | met |
+| `gs_frontend` | 87fd615 | 42,183 | 6,494 | 47.2% | +4.3 | +43.2 | +131.4 | +30.7 | 0 | 0 | 2,669 x 3 | met |
 
 Two layouts with the current budgets missed, each on its first attempt:
 
@@ -328,8 +330,10 @@ after the decode stall was given its own split. With every delay counted
 from its own reference register the unit meets. In `gs_frontend` at
 a01a930 the worst setup path ran from `ctrl.update_pc` into a BTB entry,
 which the BTB training register has since removed, and the hold misses
-were `fetch.pkt` outputs against the port clock. `gs_frontend`, `gs_lsu`,
-`gs_safety` and `gs_timebase` have no layout with the current SDC.
+were `fetch.pkt` outputs against the port clock. With the BTB training
+register, the empty signal and every budget on its reference register it
+meets (87fd615). `gs_lsu`, `gs_safety` and `gs_timebase` have no layout
+with the current SDC.
 
 `make block-sta BLOCK_STAGE=mixed` with the layouts of `gs_decode`
 (3a69b52), `gs_execute` (e0bd9de), `gs_regfile` (bca19da), `gs_scrubber`
@@ -399,25 +403,27 @@ with ideal clocks.
 ## Known issues
 
 - `make pnr` has not passed on every unit, so the block is not yet released.
-  With the current SDC `gs_decode`, `gs_scrubber`, `gs_tcm` and
-  `gs_execute` meet every criterion at 425 MHz (see Layout). `gs_writeback`
-  has no finished layout with the current SDC (+76.9 ps before placement).
-  `gs_checkpoint` has no layout yet: its run was killed for lack of memory
-  in detailed routing beside two other layouts (10.3 GB), and a second run
-  was stopped at 11.5 GB, halfway through the first routing pass, to let
-  another layout finish. It needs a run of its own. `gs_regfile` and
-  `gs_timebase` met with earlier SDCs and must be laid out again.
-  `gs_frontend` (+86.5 ps before placement at dd4b6c8, without the empty
-  signal), `gs_lsu` (+61.9 ps) and `gs_safety` (+211.5 ps, never laid out)
-  have no layout with the current SDC. The first attempt of `gs_execute`
-  (ddae796) missed at -153.9 ps, the `gs_frontend` layout at a01a930 missed
-  by -48.0 ps of setup (the BTB training path, since redesigned) and by
-  -37.1 ps of hold (the port clock model, since replaced), and the
-  `gs_decode` layouts at bca19da and 96b5f02 missed by -7.8 ps and -12.4 ps
-  under the port clock model. The routed run of `make block-sta` needs
-  every unit. Timing of the whole block is known before placement (`make
-  synth` at 427c1ca) and from the mixed run with five routed units (see
+  With the current SDC `gs_decode`, `gs_scrubber`, `gs_tcm`, `gs_execute`,
+  `gs_regfile` and `gs_frontend` meet every criterion at 425 MHz (see
   Layout).
+  `gs_checkpoint` (d1c8e37) missed by -100.8 ps of setup on its first
+  attempt, on a path inside the unit from the drain slot through the
+  overwrite check into the restore copy's bank write, which needs an RTL
+  change that was not made. `gs_writeback` (d1c8e37) missed by -132.2 ps on
+  `rf.wdata`, which the register file's write-behind register answers, but
+  the unit has not been laid out again, and its RTL has since changed for
+  the interrupt rule at a rollback. `gs_lsu` (+61.9 ps before placement), `gs_safety` (+211.5 ps, never laid
+  out) and `gs_timebase` (met at 8c3cda1 with an earlier SDC) have no layout
+  with the current SDC. A layout of a 43,000-cell unit took 15.5 GB and
+  about 80 minutes of detailed routing with five threads here, so only one
+  can run at a time. The first attempt of `gs_execute` (ddae796) missed at
+  -153.9 ps, the `gs_frontend` layout at a01a930 missed by -48.0 ps of setup
+  (the BTB training path, since redesigned) and by -37.1 ps of hold (the
+  port clock model, since replaced), and the `gs_decode` layouts at bca19da
+  and 96b5f02 missed by -7.8 ps and -12.4 ps under the port clock model. The
+  routed run of `make block-sta` needs every unit. Timing of the whole block
+  is known before placement (`make synth` at 427c1ca) and from the mixed run
+  with five routed units (see Layout).
 - A scrub correction write-back never lands on a DTCM word written after
   its scrub read, and never on an ITCM word written through the window after
   it (proved in `test-formal-tcm`). On the ITCM a scrub write-back after a

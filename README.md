@@ -110,9 +110,14 @@ which add about three minutes of runs on three cores. On eight cores with no
 other job, `.ci/run` at f4e35ee passed in 11 minutes, inside the 30-minute
 aim. Since then the window race and window `wfi` tests, the journal upset
 proofs (about four minutes of `formal` on two jobs) and a slower ITCM proof
-were added, and neither time has been measured again on an otherwise idle
-machine. At 1f475a3 `.ci/run` passed in 19.5 minutes on eight cores that it
-shared with three unit layouts.
+were added. At 1f475a3 `.ci/run` passed in 19.5 minutes on eight cores
+that it shared with three unit layouts. At bc0fdbc, with the core hold test,
+the new proofs and the register file write-behind cases, `.ci/run` on a
+clean clone with an empty home folder passed in 54.8 minutes on two cores
+(`taskset -c 6,7`, two jobs) while two unit layouts ran on the other six
+cores: about 40 minutes of `lint`, `elab`, `test` and `coverage`, 2 of
+`formal` and 12.5 of `mutants`. The eight-core time has not been measured
+again on an idle machine.
 
 `make test` runs
 the unit and top-level tests in coverage-instrumented builds on one job
@@ -390,8 +395,8 @@ with ideal clocks.
 | cells, flops, area (427c1ca) | 266,617 cells, 50,000 flops, 92,968 um2 with the sixteen RAM macros | | `synth` |
 | worst setup slack at 425 MHz, slow corner (427c1ca) | +280.3 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_pslverr`; worst hold slack at the fast corner +34.8 ps (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
 | worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
-| coverage of the design files from the runs of `make test` (1f475a3) | 542 of 542 line points and 656 of 656 branch points after the line exclusions, 67 of the 70 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
-| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the last CI run (1f475a3) each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 265 s for the whole table on a loaded machine | every row killed or proved equivalent, at most two waived | `mutants` |
+| coverage of the design files from the runs of `make test` (bc0fdbc) | 545 of 545 line points and 674 of 674 branch points after the line exclusions, 74 of the 77 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
+| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the `.ci/run` of bc0fdbc on two cores each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 752 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 | TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed, and no scrub write-back on a word written since its scrub read (DTCM) or since its scrub read by the window (ITCM); k-induction at depth 20, five must-fail tasks fail | | `test-formal-tcm` |
 | front end empty signal proof | k-induction at depth 10 on `gs_frontend` alone with every input free: while empty, no fetch read in flight or sent while held, nothing loaded into D and D kept while held, empty stays high while held, and empty rises within 8 cycles of the last F1 request when D was not held; five covers reached, four planted copies each fail their assertion | | `test-formal-frontend` |

@@ -115,7 +115,7 @@ that it shared with three unit layouts. At bc0fdbc, with the core hold test,
 the new proofs and the register file write-behind cases, `.ci/run` on a
 clean clone with an empty home folder passed in 54.8 minutes on two cores
 (`taskset -c 6,7`, two jobs) while two unit layouts ran on the other six
-cores: about 40 minutes of `lint`, `elab`, `test` and `coverage`, 2 of
+cores: about 35 minutes of `lint`, `elab`, `test` and `coverage`, 7 of
 `formal` and 12.5 of `mutants`. The eight-core time has not been measured
 again on an idle machine.
 

@@ -281,8 +281,9 @@ changed since its row.
 | `gs_execute` | e0bd9de | 23,178 | 3,360 | 46.9% | +9.7 | +10.0 | +68.1 | +10.0 | 0 | 0 | 1,074 x 3 | met |
 | `gs_regfile` | 1801fec | 14,495 | 1,880 | 45.5% | +55.2 | +45.9 | +99.5 | +34.1 | 0 | 0 | 82 x 3 | met |
 | `gs_frontend` | 87fd615 | 42,183 | 6,494 | 47.2% | +4.3 | +43.2 | +131.4 | +30.7 | 0 | 0 | 2,669 x 3 | met |
+| `gs_writeback` | 02cd491 | 26,065 | 4,044 | 48.8% | +13.9 | +38.4 | +165.4 | +27.2 | 0 | 0 | 1,770 x 3 | met |
 
-Two layouts with the current budgets missed, each on its first attempt:
+Two layouts with the budgets of their commits missed, each on its first attempt:
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -308,8 +309,9 @@ voted write-behind register and writes the array a cycle later, serving
 reads of that register from the register in between (decode specification,
 register file). Its write port now needs 147.2 ps. Timed in OpenSTA with
 that budget, the same routed netlist has +22.0 ps of setup slack at the slow
-corner and +27.0 ps of hold slack at the fast corner. That is not a layout
-figure, and the unit has not been laid out again.
+corner and +27.0 ps of hold slack at the fast corner, and the second layout
+of `gs_writeback`, from the RTL with the interrupt rule at a rollback and
+the current SDC, meets (02cd491, in the table above).
 
 Earlier layouts, with the SDC of their commits:
 
@@ -409,15 +411,14 @@ with ideal clocks.
 
 - `make pnr` has not passed on every unit, so the block is not yet released.
   With the current SDC `gs_decode`, `gs_scrubber`, `gs_tcm`, `gs_execute`,
-  `gs_regfile` and `gs_frontend` meet every criterion at 425 MHz (see
-  Layout).
+  `gs_regfile`, `gs_frontend` and `gs_writeback` meet every criterion at
+  425 MHz (see Layout).
   `gs_checkpoint` (d1c8e37) missed by -100.8 ps of setup on its first
   attempt, on a path inside the unit from the drain slot through the
   overwrite check into the restore copy's bank write, which needs an RTL
-  change that was not made. `gs_writeback` (d1c8e37) missed by -132.2 ps on
-  `rf.wdata`, which the register file's write-behind register answers, but
-  the unit has not been laid out again, and its RTL has since changed for
-  the interrupt rule at a rollback. `gs_lsu` (+61.9 ps before placement), `gs_safety` (+211.5 ps, never laid
+  change that was not made. `gs_writeback` missed by -132.2 ps on
+  `rf.wdata` at d1c8e37 and meets at 02cd491 with the register file's
+  write-behind register. `gs_lsu` (+61.9 ps before placement), `gs_safety` (+211.5 ps, never laid
   out) and `gs_timebase` (met at 8c3cda1 with an earlier SDC) have no layout
   with the current SDC. A layout of a 43,000-cell unit took 15.5 GB and
   about 80 minutes of detailed routing with five threads here, so only one

@@ -412,24 +412,25 @@ with ideal clocks.
 - `make pnr` has not passed on every unit, so the block is not yet released.
   With the current SDC `gs_decode`, `gs_scrubber`, `gs_tcm`, `gs_execute`,
   `gs_regfile`, `gs_frontend` and `gs_writeback` meet every criterion at
-  425 MHz (see Layout).
-  `gs_checkpoint` (d1c8e37) missed by -100.8 ps of setup on its first
-  attempt, on a path inside the unit from the drain slot through the
-  overwrite check into the restore copy's bank write, which needs an RTL
-  change that was not made. `gs_writeback` missed by -132.2 ps on
-  `rf.wdata` at d1c8e37 and meets at 02cd491 with the register file's
-  write-behind register. `gs_lsu` (+61.9 ps before placement), `gs_safety` (+211.5 ps, never laid
-  out) and `gs_timebase` (met at 8c3cda1 with an earlier SDC) have no layout
-  with the current SDC. A layout of a 43,000-cell unit took 15.5 GB and
-  about 80 minutes of detailed routing with five threads here, so only one
-  can run at a time. The first attempt of `gs_execute` (ddae796) missed at
-  -153.9 ps, the `gs_frontend` layout at a01a930 missed by -48.0 ps of setup
-  (the BTB training path, since redesigned) and by -37.1 ps of hold (the
-  port clock model, since replaced), and the `gs_decode` layouts at bca19da
-  and 96b5f02 missed by -7.8 ps and -12.4 ps under the port clock model. The
-  routed run of `make block-sta` needs every unit. Timing of the whole block
-  is known before placement (`make synth` at 427c1ca) and from the mixed run
-  with five routed units (see Layout).
+  425 MHz (see Layout). `gs_checkpoint` (d1c8e37) missed by -100.8 ps of
+  setup on its first attempt, on a path inside the unit from the drain slot
+  through the overwrite check into the restore copy's bank write, which
+  needs an RTL change that was not made. `gs_writeback` missed by -132.2 ps
+  on `rf.wdata` at d1c8e37 and meets at 02cd491 with the register file's
+  write-behind register. `gs_lsu` (+61.9 ps before placement), `gs_safety`
+  (+211.5 ps, never laid out) and `gs_timebase` (met at 8c3cda1 with an
+  earlier SDC) have no layout with the current SDC. A layout of a
+  43,000-cell unit took 15.5 GB and about 80 minutes of detailed routing
+  with five threads here, so only one can run at a time. The first attempt
+  of `gs_execute` (ddae796) missed at -153.9 ps, the `gs_frontend` layout at
+  a01a930 missed by -48.0 ps of setup (the BTB training path, since
+  redesigned) and by -37.1 ps of hold (the port clock model, since
+  replaced), and the `gs_decode` layouts at bca19da and 96b5f02 missed by
+  -7.8 ps and -12.4 ps under the port clock model. The routed run of `make
+  block-sta` needs every unit. Timing of the whole block is known before
+  placement (`make synth` at 427c1ca) and from the mixed run with five
+  routed units (see Layout), which predates the layouts of this table's
+  newer rows.
 - A scrub correction write-back never lands on a DTCM word written after
   its scrub read, and never on an ITCM word written through the window after
   it (proved in `test-formal-tcm`). On the ITCM a scrub write-back after a

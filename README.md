@@ -429,8 +429,8 @@ with ideal clocks.
   -7.8 ps and -12.4 ps under the port clock model. The routed run of `make
   block-sta` needs every unit. Timing of the whole block is known before
   placement (`make synth` at 427c1ca) and from the mixed run with five
-  routed units (see Layout), which predates the layouts of this table's
-  newer rows.
+  routed units (see Layout), which predates the layouts of `gs_frontend`,
+  `gs_regfile` and `gs_writeback`.
 - A scrub correction write-back never lands on a DTCM word written after
   its scrub read, and never on an ITCM word written through the window after
   it (proved in `test-formal-tcm`). On the ITCM a scrub write-back after a

@@ -116,8 +116,9 @@ the new proofs and the register file write-behind cases, `.ci/run` on a
 clean clone with an empty home folder passed in 54.8 minutes on two cores
 (`taskset -c 6,7`, two jobs) while two unit layouts ran on the other six
 cores: about 35 minutes of `lint`, `elab`, `test` and `coverage`, 7 of
-`formal` and 12.5 of `mutants`. The eight-core time has not been measured
-again on an idle machine.
+`formal` and 12.5 of `mutants`. On eight cores with no other job, the
+same code (5e93f59, which differs from bc0fdbc in documents only) passed
+`.ci/run` in 17.9 minutes, `mutants` taking 224 s of it.
 
 `make test` runs
 the unit and top-level tests in coverage-instrumented builds on one job

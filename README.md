@@ -575,6 +575,15 @@ with ideal clocks.
   core hold test (`run_hold.py`, about 330 lines). Moving the rollback edit
   of the commit stream for Spike into the reference model would be the next
   large cut.
+- The reference model's rule for an interrupt in a rollback cycle was
+  changed together with the RTL fix (design review, row 45), from the
+  updated writeback specification and checked against Spike, but not by an
+  independent reading of the specification.
+- `measure-ckpt-stalls` reads the stall count of `campaign.py` only, and no
+  test shows that the count can be non-zero, so its 0.00% cannot be shown to
+  fail. `campaign-rollback` counts a run whose injected error is never read
+  (one journal run at 87fd615) as matched without a rollback, so such draws
+  lower the rolled-back count without failing.
 - `make test` runs the top-level tests on one job server of `$(JOBS)` jobs,
   and several of them start `$(JOBS)` runs of their own, so up to the square
   of the job count of harness processes can run at once. Memory stayed

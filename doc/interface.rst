@@ -29,7 +29,7 @@ All ports are synchronous to ``clk_i`` except ``pps_i``.
      - core clock, also the APB clock
    * - ``rst_ni``
      - in
-     - system reset, active low, sampled at the rising edge
+     - system reset, active low, sampled at the rising edge, one edge with it low resets the block
    * - ``boot_run_i``
      - in
      - the core fetches after reset while high; held otherwise

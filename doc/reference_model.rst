@@ -275,8 +275,7 @@ does not state yet or does not settle:
   load or store fault, and zero for an environment call.
 - Misaligned loads and stores trap with the address in ``mtval``.
 - The bus-error interrupt is gated by ``mie.MEIE`` like the lines,
-  ``mip.MEIP`` is set while an enabled line or the bus error is pending, and
-  an unsupported ``mstatus.MPP`` value is written as U.
+  and ``mip.MEIP`` is set while an enabled line or the bus error is pending.
 - A write of ``mconfigptr`` is an illegal instruction, as for every address
   whose bits 11:10 are ``11``.
 

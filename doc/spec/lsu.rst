@@ -370,6 +370,10 @@ issues. Released stores keep draining, and owed responses keep arriving.
 - no AXI read requested or owed, including the stale reads of killed loads,
 - the local device port idle.
 
+It rises in the cycle after the last read response and in the second cycle
+after the last write response, because the write's buffer entry is freed in
+the cycle after its response.
+
 Entries of intervals that are not yet released do not hold it low, because a
 controlled reset drops them. ``gs_core`` ANDs it with the checkpoint unit's
 ``idle_o``, so the core reports idle only once no closed interval can still

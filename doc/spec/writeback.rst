@@ -339,7 +339,7 @@ PMP registers are the only side-effecting ones.
      - ``mstatus``
      - M
      -
-     - ``MIE`` (3), ``MPIE`` (7), ``MPP`` (12:11, U or M), ``MPRV`` (17)
+     - ``MIE`` (3), ``MPIE`` (7), ``MPP`` (12:11, U or M, a write of 01 or 10 stores U), ``MPRV`` (17)
    * - ``0x301``
      - ``misa``
      - M, writes ignored

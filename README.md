@@ -185,9 +185,9 @@ register of the unit, which after CTS arrives at the unit's own insertion
 delay at each corner. A unit's budgets then assume that its neighbour's
 reference register sees the edge at the same time, which a top-level clock
 tree balanced at each corner gives, so each unit is charged only for the skew
-of its own tree. Before CTS the clock carries 230 ps of ideal latency, the
-insertion delay of the `gs_execute` layout, and the reference register sits
-there. `make pnr-sta UNIT=<module>` times a unit's
+of its own tree. Before CTS the clock is ideal with no latency, because
+OpenSTA gives a reference pin no ideal latency, so the reference register and
+every other register see the edge at zero. `make pnr-sta UNIT=<module>` times a unit's
 synthesized netlist with the current SDC before placement, which is how a
 unit is checked before it is queued for a layout.
 

@@ -69,6 +69,9 @@ and every ready and response valid is also held low on one cycle in four.
 Every random choice comes from a generator seeded with the hash of the run
 seed, so a run repeats exactly. Each run writes ``commits.log`` in Spike's
 ``--log-commits`` format and ``events.log`` with one line per port event.
+AXI events are logged at the handshake edge. With ``+axi_wait`` the AW, W
+and AR lines also carry ``wait``, the number of edges the valid was high
+before it, so the edge that raised it is the handshake edge minus ``wait``.
 
 ``dv/scripts/run_top_test.sh`` runs the harness, then the model on the run's
 ``events.log``, then Spike through ``dv/spike/run_spike.sh``, and compares

@@ -54,6 +54,7 @@ struct Options {
   bool apb_dump = false;
   uint64_t apb_dump_at = 0;  // edge that starts the dump without TOHOST, 0 for none
   bool tcm_trace = false;
+  bool axi_wait = false;
   std::string fork_list;
   unsigned fork_jobs = 1;
   bool list_tmr = false;
@@ -150,6 +151,8 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.apb_dump_at = std::strtoull(value.c_str(), nullptr, 0);
     } else if (arg == "+tcm_trace") {
       options.tcm_trace = true;
+    } else if (arg == "+axi_wait") {
+      options.axi_wait = true;
     } else if (starts_with(arg, "+fork_list=", value)) {
       options.fork_list = value;
     } else if (starts_with(arg, "+fork_jobs=", value)) {
@@ -273,7 +276,7 @@ int main(int argc, char **argv) {
   if (!parse_options(argc, argv, options)) {
     std::fprintf(stderr, "usage: gs_harness +elf=<path> [+seed=<name>] [+max_cycles=<n>] [+out=<dir>] "
                          "[+axi_latency=<min>:<max>] [+inject=<file>] [+pps=<period>:<phase>[:<jitter>]] "
-                         "[+reset_at=<edge>:<length>,...] [+strap_low=<edge>:<length>,...] [+apb=<file>] [+load=access|apb] [+apb_dump] [+apb_dump_at=<edge>] [+tcm_trace] [+fork_list=<file>] [+fork_jobs=<n>] [+list_tmr]\n");
+                         "[+reset_at=<edge>:<length>,...] [+strap_low=<edge>:<length>,...] [+apb=<file>] [+load=access|apb] [+apb_dump] [+apb_dump_at=<edge>] [+tcm_trace] [+axi_wait] [+fork_list=<file>] [+fork_jobs=<n>] [+list_tmr]\n");
     return 2;
   }
 
@@ -308,6 +311,7 @@ int main(int argc, char **argv) {
     return 2;
   }
   gs::recorder = &recorder;
+  recorder.axi_wait = options.axi_wait;
   gs::TimeTagTrace timetag;
   if (!timetag.open(options.out)) {
     std::fprintf(stderr, "error: cannot write to %s\n", options.out.c_str());

@@ -209,13 +209,21 @@ void gs_record_active_cycle(svBit ckpt_stall) {
   if (ckpt_stall) gs::recorder->ckpt_stall_cycles++;
 }
 
-void gs_record_axi_addr(uint32_t write, uint32_t addr, uint32_t size, uint32_t prot) {
-  if (gs::recorder)
+void gs_record_axi_addr(uint32_t write, uint32_t addr, uint32_t size, uint32_t prot, uint32_t wait_edges) {
+  if (!gs::recorder) return;
+  if (gs::recorder->axi_wait)
+    gs::recorder->event("axi ch=%s addr=0x%08x size=%u prot=%u wait=%u", write ? "aw" : "ar", addr, size, prot,
+                        wait_edges);
+  else
     gs::recorder->event("axi ch=%s addr=0x%08x size=%u prot=%u", write ? "aw" : "ar", addr, size, prot);
 }
 
-void gs_record_axi_wdata(uint32_t data, uint32_t strb) {
-  if (gs::recorder) gs::recorder->event("axi ch=w data=0x%08x strb=0x%x", data, strb);
+void gs_record_axi_wdata(uint32_t data, uint32_t strb, uint32_t wait_edges) {
+  if (!gs::recorder) return;
+  if (gs::recorder->axi_wait)
+    gs::recorder->event("axi ch=w data=0x%08x strb=0x%x wait=%u", data, strb, wait_edges);
+  else
+    gs::recorder->event("axi ch=w data=0x%08x strb=0x%x", data, strb);
 }
 
 void gs_record_axi_resp(uint32_t write, uint32_t data, uint32_t resp) {

@@ -43,6 +43,7 @@ class Recorder {
   uint64_t ckpt_stall_cycles = 0;  // of those, W waiting only for the checkpoint unit
   unsigned failures = 0;
   bool tohost_seen = false;
+  bool axi_wait = false;  // address and W lines carry the edges their valid waited
 
  private:
   struct Line {

@@ -36,8 +36,9 @@ module gs_port_monitor (
 );
   import "DPI-C" function void gs_record_axi_addr(
     input int unsigned write, input int unsigned addr, input int unsigned size,
-    input int unsigned prot);
-  import "DPI-C" function void gs_record_axi_wdata(input int unsigned data, input int unsigned strb);
+    input int unsigned prot, input int unsigned wait_edges);
+  import "DPI-C" function void gs_record_axi_wdata(
+    input int unsigned data, input int unsigned strb, input int unsigned wait_edges);
   import "DPI-C" function void gs_record_axi_resp(
     input int unsigned write, input int unsigned data, input int unsigned resp);
   import "DPI-C" function void gs_record_tt(input int unsigned bit_index, input int unsigned level);
@@ -51,6 +52,7 @@ module gs_port_monitor (
   logic [7:0]  tt_q;
   logic        fatal_q;
   logic        known_q;
+  int unsigned awwait_q, wwait_q, arwait_q;  // edges the valid was refused before
 
   // Testbench state, so it starts known even with random initial state.
   initial begin
@@ -59,6 +61,9 @@ module gs_port_monitor (
     awpend_q   = 1'b0;
     wpend_q    = 1'b0;
     arpend_q   = 1'b0;
+    awwait_q   = 0;
+    wwait_q    = 0;
+    arwait_q   = 0;
   end
 
   always @(posedge clk_i) begin
@@ -71,16 +76,16 @@ module gs_port_monitor (
     if (rst_ni) begin
       // HANDSHAKES
       if (awvalid && awready) begin
-        gs_record_axi_addr(1, awaddr, 32'(awsize), 32'(awprot));
+        gs_record_axi_addr(1, awaddr, 32'(awsize), 32'(awprot), awwait_q);
         if (awlen != 0 || awburst != 2'b01 || awid != 0) gs_check_fail("AXI AW not a single INCR beat with ID 0");
       end
       if (wvalid && wready) begin
-        gs_record_axi_wdata(wdata, 32'(wstrb));
+        gs_record_axi_wdata(wdata, 32'(wstrb), wwait_q);
         if (!wlast) gs_check_fail("AXI W without wlast");
       end
       if (bvalid && bready) gs_record_axi_resp(1, 0, 32'(bresp));
       if (arvalid && arready) begin
-        gs_record_axi_addr(0, araddr, 32'(arsize), 32'(arprot));
+        gs_record_axi_addr(0, araddr, 32'(arsize), 32'(arprot), arwait_q);
         if (arlen != 0 || arburst != 2'b01 || arid != 0) gs_check_fail("AXI AR not a single INCR beat with ID 0");
       end
       if (rvalid && rready) gs_record_axi_resp(0, rdata, 32'(rresp));
@@ -102,6 +107,9 @@ module gs_port_monitor (
     awpend_q   <= rst_ni && awvalid && !awready;
     wpend_q    <= rst_ni && wvalid && !wready;
     arpend_q   <= rst_ni && arvalid && !arready;
+    awwait_q   <= rst_ni && awvalid && !awready ? awwait_q + 1 : 0;
+    wwait_q    <= rst_ni && wvalid && !wready ? wwait_q + 1 : 0;
+    arwait_q   <= rst_ni && arvalid && !arready ? arwait_q + 1 : 0;
     awaddr_q   <= awaddr;
     wdata_q    <= wdata;
     wstrb_q    <= wstrb;

@@ -416,16 +416,28 @@ for.
 
 - ``fence-order``: the write response of every AXI memory store committed
   before a ``fence`` comes before the AW and W handshakes of the next device
-  store.
+  store. The read of every AXI memory load committed after the ``fence`` (up
+  to the next one) is also raised after the response of every AXI write
+  committed before it. A load is matched with its read through its address,
+  which comes from register values kept from the commits, and a load whose
+  base register is unknown there fails the check. A read is timed from the
+  edge that raised it when the run has ``+axi_wait``, and from its handshake
+  otherwise. Its count is the fences with an older write and a younger
+  device store or read.
 - ``wfi-order``: the write response of every AXI memory store committed
   before the line that wakes a ``wfi`` rises is at or before the edge after
   which the line is driven.
 - ``irq-latency``: every rise of a line gets its trap, and the edges from
   the drive to the trap are counted for the latency figure. The model
   checks the entry cycle of every trap.
-- ``axi-order``: no AXI memory read of a word is sent while an older store to
-  that word is on AW and waits for its write response. Its count is the reads
-  whose youngest older store to the word is already on the bus.
+- ``axi-order``: no AXI memory read of a word is raised in or after the edge
+  in which an older store to that word raised its AW or W, until the edge
+  after that store's write response. Any write raised by then is older than
+  the load, because a younger store commits only after the load's R data.
+  Its count is the reads whose youngest older store to the word is already
+  on the bus. A read raised before the write may be accepted beside it, so
+  the check takes the raising edges from the ``wait`` fields and fails a run
+  made without ``+axi_wait``.
 - ``irq-wait``: the instruction that an interrupt meets waiting in W commits
   after the handler, from ``mepc``. Its count is the interrupts that met a
   waiting store, and ``--min-pmp`` asks for a count of waiting PMP writes.

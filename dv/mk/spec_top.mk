@@ -47,7 +47,7 @@ test-spec-axi-order: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_ORDER_ELF) programs dv
 	  IFS=: read -r program seed low high <<< "$$case"; \
 	  run=$(SPEC_RUNS)/axi_order/$$seed; \
 	  if dv/scripts/run_top_test.sh $(SPEC_HARNESS) $(PROG_BUILD)/$$program.elf $$run \
-	      +seed=$$seed +axi_latency=$$low:$$high +max_cycles=300000 && \
+	      +seed=$$seed +axi_latency=$$low:$$high +axi_wait +max_cycles=300000 && \
 	    python3 dv/model/check_events.py axi-order $$run/events.log --min-count 24; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
 	done; \

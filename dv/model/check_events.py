@@ -29,6 +29,82 @@ def is_fence(instr):
     return instr & 0x707F == 0x000F
 
 
+def sent(cycle, f):
+    # First edge with the valid high. Without +axi_wait only the handshake edge is known.
+    return cycle - int(f.get("wait", 0))
+
+
+def word(address):
+    return address & ~3
+
+
+def load_operands(instr):
+    """Base register and offset of a load, or None for any other instruction"""
+    if instr & 3 == 3:
+        if instr & 0x7F != 0x03:
+            return None
+        return (instr >> 15) & 31, ((instr >> 20) ^ 0x800) - 0x800
+    funct3 = (instr >> 13) & 7
+    if instr & 3 == 0 and funct3 == 2:  # c.lw
+        offset = ((instr >> 10) & 7) << 3 | ((instr >> 6) & 1) << 2 | ((instr >> 5) & 1) << 6
+        return ((instr >> 7) & 7) + 8, offset
+    if instr & 3 == 2 and funct3 == 2:  # c.lwsp
+        offset = ((instr >> 12) & 1) << 5 | ((instr >> 4) & 7) << 2 | ((instr >> 2) & 3) << 6
+        return 2, offset
+    return None
+
+
+class AxiReads:
+    """Committed AXI memory loads, each with the AR that fetched its word, if any.
+
+    Load addresses come from a copy of the register file kept from the commit
+    and device return values. A load takes the next AR to its word whose R
+    handshake comes before the load commits. Loads fully covered by the store
+    buffer send no read and keep None."""
+
+    def __init__(self, events):
+        reads, responses = [], []
+        for cycle, kind, f in events:
+            if kind == "axi" and f.get("ch") == "ar":
+                reads.append({"sent": sent(cycle, f), "handshake": cycle, "addr": number(f, "addr"), "r": None})
+            elif kind == "axi" and f.get("ch") == "r":
+                responses.append(cycle)
+        for read, response in zip(reads, responses):
+            read["r"] = response
+        self.reads = [r for r in reads if AXI_MEM_BASE <= r["addr"] < AXI_DEV_BASE]
+
+        self.loads, self.unknown = [], []
+        registers = {0: 0}
+        position = 0
+        for cycle, kind, f in events:
+            if kind == "rollback":
+                registers = {0: 0}
+            elif kind == "devret" and number(f, "rd") != 0:
+                registers[number(f, "rd")] = number(f, "data")
+            if kind != "commit":
+                continue
+            operands = load_operands(number(f, "instr"))
+            if operands is not None:
+                base, offset = operands
+                if base not in registers:
+                    self.unknown.append((cycle, f["pc"]))
+                else:
+                    address = (registers[base] + offset) & 0xFFFFFFFF
+                    if AXI_MEM_BASE <= address < AXI_DEV_BASE:
+                        load = {"commit": cycle, "pc": f["pc"], "addr": address, "read": None}
+                        for index in range(position, len(self.reads)):
+                            read = self.reads[index]
+                            if read["sent"] > cycle:
+                                break
+                            if word(read["addr"]) == word(address) and read["r"] is not None and read["r"] < cycle:
+                                load["read"] = read
+                                position = index + 1
+                                break
+                        self.loads.append(load)
+            if "rd" in f and "devload" not in f:
+                registers[number(f, "rd")] = number(f, "data")
+
+
 class AxiWrites:
     """Committed stores to AXI addresses paired with their AW, W and B handshakes in order."""
 
@@ -42,7 +118,10 @@ class AxiWrites:
                 handshakes[f["ch"]].append((cycle, f))
         self.writes = []
         for index, (commit_cycle, address, data) in enumerate(stores):
-            write = {"commit": commit_cycle, "addr": address, "data": data, "aw": None, "w": None, "b": None}
+            write = {"commit": commit_cycle, "addr": address, "data": data, "aw": None, "w": None, "b": None,
+                     "issue": None}
+            starts = [sent(*handshakes[channel][index]) for channel in ("aw", "w") if index < len(handshakes[channel])]
+            write["issue"] = min(starts, default=None)
             if index < len(handshakes["aw"]):
                 aw_cycle, aw = handshakes["aw"][index]
                 if number(aw, "addr") & ~3 != address & ~3:
@@ -83,30 +162,67 @@ def check_wfi_order(events, minimum):
 
 
 def check_fence_order(events, minimum):
+    """Every write older than a FENCE is answered before a device write or an AXI memory read younger than it"""
     writes = AxiWrites(events)
+    loads = AxiReads(events)
     errors = list(writes.errors)
-    checked = 0
+    checked = reads = 0
     fences = [cycle for cycle, kind, f in events if kind == "commit" and is_fence(number(f, "instr"))]
-    for fence in fences:
-        older = [w for w in writes.writes if w["commit"] < fence and w["addr"] < AXI_DEV_BASE]
+    for position, fence in enumerate(fences):
+        older = [w for w in writes.writes if w["commit"] < fence and w["addr"] != TOHOST]
+        if not older:
+            continue
+        unanswered = [w for w in older if w["b"] is None]
+        checked_here = False
+
+        # DEVICE WRITE AFTER THE FENCE
         doorbells = [w for w in writes.writes if w["commit"] > fence and w["addr"] >= AXI_DEV_BASE]
-        if not doorbells:
-            continue
-        doorbell = doorbells[0]
-        if doorbell["aw"] is None or doorbell["w"] is None:
-            errors.append(f"device write after the FENCE at cycle {fence} never reached the bus")
-            continue
-        checked += 1 if older else 0
-        for write in older:
-            if write["b"] is None or write["b"] >= min(doorbell["aw"], doorbell["w"]):
-                errors.append(f"store to 0x{write['addr']:08x} before the FENCE at cycle {fence}: write response at "
-                              f"cycle {write['b']}, device write AW {doorbell['aw']} W {doorbell['w']}")
+        if doorbells:
+            doorbell = doorbells[0]
+            if doorbell["aw"] is None or doorbell["w"] is None:
+                errors.append(f"device write after the FENCE at cycle {fence} never reached the bus")
+            else:
+                checked_here = True
+                for write in older:
+                    if write["addr"] < AXI_DEV_BASE and (write["b"] is None or
+                                                         write["b"] >= min(doorbell["aw"], doorbell["w"])):
+                        errors.append(f"store to 0x{write['addr']:08x} before the FENCE at cycle {fence}: write "
+                                      f"response at cycle {write['b']}, device write AW {doorbell['aw']} W "
+                                      f"{doorbell['w']}")
+
+        # AXI MEMORY READS AFTER THE FENCE, UP TO THE NEXT ONE
+        following = fences[position + 1] if position + 1 < len(fences) else None
+        younger = [load for load in loads.loads if load["commit"] > fence and
+                   (following is None or load["commit"] < following) and load["read"] is not None]
+        for load in younger:
+            checked_here = True
+            reads += 1
+            read = load["read"]["sent"]
+            late = unanswered + [w for w in older if w["b"] is not None and w["b"] >= read]
+            for write in late[:2]:
+                errors.append(f"AR to 0x{load['addr']:08x} at cycle {read} for the load at {load['pc']} after the "
+                              f"FENCE committed at cycle {fence}: the older store to 0x{write['addr']:08x} "
+                              f"committed at cycle {write['commit']} got its write response at cycle {write['b']}")
+        unknown = [pc for cycle, pc in loads.unknown if cycle > fence and (following is None or cycle < following)]
+        if unknown:
+            errors.append(f"loads at {', '.join(unknown[:3])} after the FENCE at cycle {fence} have an unknown "
+                          "base register, so their reads cannot be checked")
+        checked += checked_here
+    print(f"{len(fences)} FENCEs, {checked} with an older write and a younger device write or AXI memory read, "
+          f"{reads} younger AXI memory reads")
     return errors, checked
 
 
 def check_axi_order(events, minimum):
     writes = AxiWrites(events)
     errors = list(writes.errors)
+
+    # A read raised before a write and accepted beside it is legal, so the
+    # handshake edges alone cannot decide.
+    bare = [cycle for cycle, kind, f in events if kind == "axi" and f.get("ch") in ("aw", "w", "ar") and "wait" not in f]
+    if bare:
+        errors.append(f"{len(bare)} AXI address or W handshakes without the edges their valid waited, first at cycle "
+                      f"{bare[0]} (harness option +axi_wait)")
 
     # The run ends when the TOHOST write reaches the slave, before its response
     errors += [f"store to 0x{w['addr']:08x} committed at cycle {w['commit']} has no write response"
@@ -117,19 +233,22 @@ def check_axi_order(events, minimum):
             continue
         reads += 1
         address = number(f, "addr")
+        start = sent(cycle, f)
 
-        # A store committed by the edge after the AR is older than the load,
-        # because a load commits only after its read data. Only a store already
-        # on AW waits for its response. A store still in the buffer gives its
-        # bytes by forwarding, and the read may go.
-        older = [w for w in writes.writes if w["addr"] & ~3 == address & ~3 and w["commit"] <= cycle + 1]
-        issued = [w for w in older if w["aw"] is not None and w["aw"] < cycle]
-        unissued += len(issued) < len(older)
+        # A write raised by the edge the read was raised is older than the
+        # load, because a younger store commits only after the load's R data.
+        # Such a write must have its response before that edge, the same-cycle
+        # raise included. A store still in the buffer gives its bytes by
+        # forwarding, and the read may go.
+        issued = [w for w in writes.writes if word(w["addr"]) == word(address) and w["issue"] is not None and
+                  w["issue"] <= start]
         for w in issued:
-            if w["b"] is None or w["b"] >= cycle:
-                errors.append(f"AR to 0x{address:08x} at cycle {cycle}, the older store committed at cycle "
-                              f"{w['commit']} was on AW at cycle {w['aw']} and got its write response at cycle "
-                              f"{w['b']}")
+            if w["b"] is None or w["b"] >= start:
+                errors.append(f"AR to 0x{address:08x} raised at cycle {start}, the older store committed at cycle "
+                              f"{w['commit']} raised its write at cycle {w['issue']} (AW handshake {w['aw']}) and "
+                              f"got its write response at cycle {w['b']}")
+        older = [w for w in writes.writes if word(w["addr"]) == word(address) and w["commit"] <= start + 1]
+        unissued += len(older) > len([w for w in older if w in issued])
         met += bool(older) and max(older, key=lambda w: w["commit"]) in issued
     print(f"{reads} AXI memory reads, {met} behind a store to their word on the bus, {unissued} with an older store "
           "to their word not yet on AW (not checked)")

@@ -9,7 +9,7 @@ import tempfile
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
-from check_events import AXI_DEV_BASE, AXI_MEM_BASE, AxiWrites  # noqa: E402
+from check_events import AXI_DEV_BASE, AXI_MEM_BASE, AxiReads, AxiWrites, is_fence  # noqa: E402
 
 
 def set_field(line, key, value):
@@ -100,6 +100,48 @@ def edit_read_before_response(lines):
         if older:
             moved = with_cycle(lines.pop(index), older[-1]["b"])
             lines.insert(first(lines, lambda l: cycle(l) > older[-1]["b"]), moved)
+            return None
+
+
+def parsed(lines):
+    return [(cycle(l), l.split()[1], dict(w.split("=", 1) for w in l.split()[2:] if "=" in w)) for l in lines]
+
+
+def move_line(lines, index, to):
+    """Move a line to edge `to`, after the lines already there, as raised at that edge"""
+    moved = with_cycle(lines.pop(index), to)
+    moved = set_field(moved, "wait", "0")
+    lines.insert(first(lines, lambda l: cycle(l) > to), moved)
+
+
+def edit_read_beside_write(lines):
+    """Raise an AXI memory read in the edge an older store to its word raised its write."""
+    events = parsed(lines)
+    writes = AxiWrites(events).writes
+    for index, (at, kind, f) in enumerate(events):
+        if kind != "axi" or f.get("ch") != "ar" or not AXI_MEM_BASE <= int(f["addr"], 0) < AXI_DEV_BASE:
+            continue
+        older = [w for w in writes if w["addr"] & ~3 == int(f["addr"], 0) & ~3 and w["issue"] is not None and
+                 w["b"] is not None and w["issue"] < at - int(f.get("wait", 0))]
+        if older:
+            move_line(lines, index, older[-1]["issue"])
+            return None
+
+
+def edit_read_before_fence_response(lines):
+    """Raise the first AXI memory read after a FENCE in the edge of the last write response before it."""
+    events = parsed(lines)
+    writes = AxiWrites(events).writes
+    loads = AxiReads(events).loads
+    for fence, kind, f in events:
+        if kind != "commit" or not is_fence(int(f["instr"], 0)):
+            continue
+        answers = [w["b"] for w in writes if w["commit"] < fence and w["b"] is not None]
+        younger = [load["read"] for load in loads if load["commit"] > fence and load["read"] is not None]
+        if answers and younger:
+            read = younger[0]
+            index = first(lines, lambda l: cycle(l) == read["handshake"] and " axi ch=ar " in l)
+            move_line(lines, index, max(answers))
             return None
 
 
@@ -225,8 +267,8 @@ SPIKE_EDITS = {
 }
 EVENT_EDITS = {
     "wfi-order": [edit_late_response],
-    "fence-order": [edit_response_after_doorbell],
-    "axi-order": [edit_read_before_response],
+    "fence-order": [edit_response_after_doorbell, edit_read_before_fence_response],
+    "axi-order": [edit_read_before_response, edit_read_beside_write],
     "irq-wait": [edit("trap_epc", INTERRUPT, "epc", lambda text: "0x00000000")],
 }
 

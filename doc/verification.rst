@@ -218,6 +218,20 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - partial stores and whole-word loads of one AXI word at four latencies
      - no read of a word is sent while an older store to it waits for its
        response, with at least 24 such meetings per run
+   * - ``test-top-axi-release``
+     - ``dv/tests/cases/axi_release``: ``fence``, a byte store to AXI word
+       ``0x4000_1034``, 52 to 71 ``c.nop`` and a load of the word, so the
+       interval closes and the store drains while the load is near M, at
+       latencies ``0:0``, ``0:6`` and ``4:24``
+     - ``axi-order`` finds no read raised beside or after the write of an
+       older store to its word before that write's response, with at least 4
+       meetings per run
+   * - ``test-top-fence-load``
+     - ``dv/tests/cases/fence_load``: a store to AXI memory, ``fence`` and a
+       load of another AXI word 0 to 8 instructions later, 8 rounds, with
+       write responses 30 cycles late and 12 to 40 cycles late
+     - ``fence-order`` finds every read of a load after a ``fence`` raised
+       after the response of every write before it, in at least 8 fences
    * - ``test-spec-irq-wait``
      - an interrupt line swept over AXI stores, device stores and PMP writes
      - every trap two edges after the line, at least 10 meetings with a
@@ -1415,8 +1429,13 @@ commit, AXI and time-tag traces, cycle for cycle.
      - ``test-top-isa``, ``test-top-workloads``
      - Spike and the model
    * - hazards and forwarding, load forwarding from the store buffer
-     - ``test-top-directed``, ``test-spec-axi-order``
+     - ``test-top-directed``, ``test-spec-axi-order``,
+       ``test-top-axi-release``
      - Spike, the model and the ordering rule of the interface specification
+   * - ``fence`` orders older AXI writes before younger device writes and
+       AXI memory reads
+     - ``test-top-directed``, ``test-top-fence-load``
+     - write responses against the later AW, W and AR in ``events.log``
    * - one bubble between a DTCM load and any consumer, and the load's
        value for a consumer held in X or D
      - ``test-top-load-use``

@@ -6,6 +6,7 @@ LSU_RTL      := rtl/pkg/gs_pkg.sv rtl/if/*.sv rtl/common/gs_tmr_reg.sv rtl/commo
 LSU_TB       := dv/tb/lsu/tb_gs_lsu.vlt dv/tb/lsu/tb_gs_lsu.sv
 LSU_VFLAGS   := --x-assign unique --x-initial unique
 LSU_DIRECTED := store_load device axi_store_load uncorr_device ctrl_reset quiesce_reset rollback_device irq_device rmw_poison \
+                read_meets_drain fence_load \
                 dtcm_fix window_write window_held replica_upsets reset_response slot_report
 LSU_RANDOM   := random_calm:lsu-calm-stream random_busy:store-burst random_busy:device-backpressure \
                 random_upset:upset-rollback random_upset:slow-slave random_upset:held-load-correction \

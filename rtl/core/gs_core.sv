@@ -82,6 +82,9 @@ module gs_core (
   // would let the instructions fetched behind it commit after a fatal error
   assign wfi_parked = !fetch_enable_i && wb.valid && wb.pkt.ctrl.wfi;
 
+  // The LSU holds back reads from M behind a waiting fence
+  assign lsu.w_fence = wb.valid && wb.pkt.ctrl.fence;
+
   // ---------------------------------------------------------------------------
   // UNITS
   // ---------------------------------------------------------------------------

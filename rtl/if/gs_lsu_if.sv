@@ -22,6 +22,7 @@ interface gs_lsu_if;
 
   // W
   logic      w_commit;       // the memory instruction in W commits at this edge
+  logic      w_fence;        // W holds a fence, from the M-to-W register
   logic      w_wait;         // W must wait (AXI load data, full buffer, device load held)
   word_t     w_load_data;    // AXI memory load data, valid once w_wait drops
   exc_t      w_exc;          // AXI error on a memory load
@@ -51,7 +52,7 @@ interface gs_lsu_if;
       input x_valid, x_load, x_store, x_addr, x_size, x_unsigned, x_store_data, x_uncorr,
       output x_stall,
       output m_data_ready, m_load_data, m_exc, m_dtcm_uncorr, m_region,
-      input w_commit,
+      input w_commit, w_fence,
       output w_wait, w_load_data, w_exc,
       output dev_ret_valid, dev_ret_rd, dev_ret_data, bus_error_irq, bus_error_addr, stores_idle,
       input bus_error_ack

@@ -386,11 +386,14 @@ module gs_lsu (
   assign dev_issue     = w_device_load && lsu.w_commit;
   assign dev_issue_axi = dev_issue && (w_q.region == REGION_AXIDEV);
 
-  // A load is not sent while an older write to its word waits for its
-  // response. Under quiesce no read is sent at all, so the bus can settle.
+  // A load is not sent while a released store to its word is still owed its
+  // write response. A load in M also waits while W holds a fence, which
+  // commits only after every older write has been answered. Under quiesce no
+  // read is sent at all, so the bus can settle.
   assign w_ar_owed     = w_live && w_q.axi_need && !w_q.ar_issued;
   assign w_ar_want     = w_ar_owed && !sb_probe_inflight && !quiesce_i;
-  assign m_ar_want     = m_axi_need && !m_cur.ar_issued && !sb_fwd_inflight && !quiesce_i;
+  assign m_ar_want     = m_axi_need && !m_cur.ar_issued && !sb_fwd_inflight && !quiesce_i
+      && !lsu.w_fence;
   assign w_ar_fire     = !dev_issue_axi && w_ar_want && rd_free && !flush;
   assign m_ar_fire     = !dev_issue_axi && !w_ar_owed && m_ar_want && rd_free && !flush;
 

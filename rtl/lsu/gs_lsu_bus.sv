@@ -22,7 +22,7 @@ module gs_lsu_bus #(
     input  logic                 [29:0] fwd_word_i,
     output logic                 [ 3:0] fwd_mask_o,
     output gs_pkg::word_t               fwd_data_o,
-    output logic                        fwd_inflight_o,
+    output logic                        fwd_inflight_o,      // word owed a released write
     input  logic                 [29:0] probe_word_i,
     output logic                        probe_inflight_o,
     input  logic                        device_busy_i,       // device load outstanding

@@ -72,6 +72,11 @@ module gs_lsu_checker (
     input logic                        stores_idle_o,
     input logic                        release_valid,
     input logic                        mem_read_push,
+    input logic                 [29:0] rd_word,
+    input logic                 [29:0] drain_word,
+    input logic                        w_fence,
+    input logic                        m_read_wanted,     // AXI memory load in M, read not sent
+    input logic                 [29:0] m_word,
     input logic                 [ 2:0] bus_queue_count,
     input logic                 [ 2:0] bus_queue_popped,
     input logic                        write_error,
@@ -298,6 +303,57 @@ module gs_lsu_checker (
   end
 
   // ---------------------------------------------------------------------------
+  // READ ORDER
+  // ---------------------------------------------------------------------------
+  // Words of the AXI writes owed a response, in issue order. A controlled
+  // reset leaves the writes owed but forgets their stores, so they are dropped
+  // here as well.
+  logic [3:0][29:0] owed_word_q;
+  logic [3:0]       owed_live_q;
+  logic [1:0]       owed_head_q;
+  logic [1:0]       owed_tail_q;
+  logic             write_meets_read;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owed_live_q <= '0;
+      owed_head_q <= '0;
+      owed_tail_q <= '0;
+    end else begin
+      if (bvalid && bready && (wr_count != '0)) begin
+        owed_live_q[owed_head_q] <= 1'b0;
+        owed_head_q              <= owed_head_q + 1'b1;
+      end
+      if (wr_push) begin
+        owed_word_q[owed_tail_q] <= drain_word;
+        owed_live_q[owed_tail_q] <= 1'b1;
+        owed_tail_q              <= owed_tail_q + 1'b1;
+      end
+      if (!core_rst_ni) owed_live_q <= '0;
+    end
+  end
+
+  always_comb begin
+    write_meets_read = wr_push && (drain_word == rd_word);
+    for (int k = 0; k < 4; k++) begin
+      if (owed_live_q[k] && (owed_word_q[k] == rd_word)) write_meets_read = 1'b1;
+    end
+  end
+
+  // The write issued in the same cycle counts, because both requests would
+  // reach the bus together
+  read_apart_from_write :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) mem_read_push |-> !write_meets_read);
+
+  no_read_behind_fence :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) w_fence |-> !rd_push && !dev_issue);
+
+  cover_read_held_by_fence :
+  cover property (w_fence && m_read_wanted);
+  cover_read_held_by_drain :
+  cover property (m_read_wanted && wr_push && (drain_word == m_word));
+
+  // ---------------------------------------------------------------------------
   // DTCM REPORTS
   // ---------------------------------------------------------------------------
   // Every report leaves exactly one cycle after the cycle that finds it,
@@ -438,6 +494,11 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .stores_idle_o   (stores_idle_o),
     .release_valid   (ckpt.release_valid),
     .mem_read_push   (w_ar_fire || m_ar_fire),
+    .rd_word         (rd_addr[31:2]),
+    .drain_word      (u_bus.drain_addr[31:2]),
+    .w_fence         (lsu.w_fence),
+    .m_read_wanted   (m_axi_need && !m_cur.ar_issued),
+    .m_word          (m_addr[31:2]),
     .bus_queue_count (u_bus.u_report.ptrs_q.count),
     .bus_queue_popped(u_bus.u_report.popped),
     .write_error     (u_bus.write_error),

@@ -23,7 +23,7 @@ module gs_store_buffer #(
     input  logic              [29:0] fwd_word_i,
     output logic              [ 3:0] fwd_mask_o,
     output gs_pkg::word_t            fwd_data_o,
-    output logic                     fwd_inflight_o,    // fwd_word_i is on AXI
+    output logic                     fwd_inflight_o,    // fwd_word_i owed a released write
     input  logic              [29:0] probe_word_i,
     output logic                     probe_inflight_o,
     input  logic                     device_busy_i,     // device load outstanding
@@ -122,11 +122,14 @@ module gs_store_buffer #(
   logic [DEPTH-1:0] inflight_match;
   logic [DEPTH-1:0] probe_match;
 
+  // A store counts from its release rather than its issue, so that a read is
+  // never decided in the cycle that drains the write. Both flags then come
+  // from registers alone.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       word_match[i] = entry_q[i].valid && (entry_q[i].addr[31:2] == fwd_word_i);
-      inflight_match[i] = word_match[i] && entry_q[i].issued && !entry_q[i].done;
-      probe_match[i]    = entry_q[i].valid && entry_q[i].issued && !entry_q[i].done
+      inflight_match[i] = word_match[i] && entry_q[i].released && !entry_q[i].done;
+      probe_match[i]    = entry_q[i].valid && entry_q[i].released && !entry_q[i].done
           && (entry_q[i].addr[31:2] == probe_word_i);
     end
   end

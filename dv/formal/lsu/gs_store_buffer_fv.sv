@@ -205,9 +205,9 @@ module gs_store_buffer_fv #(
               exp_fwd_data[lane*8+:8] = entry.data[lane*8+:8];
             end
           end
-          if (((INDEX_W + 1)'(k) < ref_issued) && !entry.done) exp_fwd_inflight = 1'b1;
+          if (entry.released && !entry.done) exp_fwd_inflight = 1'b1;
         end
-        if ((entry.addr[31:2] == probe_word_i) && ((INDEX_W + 1)'(k) < ref_issued) && !entry.done)
+        if ((entry.addr[31:2] == probe_word_i) && entry.released && !entry.done)
           exp_probe_inflight = 1'b1;
         if (((INDEX_W + 1)'(k) < ref_issued) && !entry.done && (entry.slot == complete_slot_i)) begin
           exp_complete_addr = entry.addr;

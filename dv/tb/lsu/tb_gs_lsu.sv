@@ -15,7 +15,8 @@ module tb_gs_lsu;
   typedef enum int {
     OP_NOP,
     OP_LOAD,
-    OP_STORE
+    OP_STORE,
+    OP_FENCE
   } op_e;
 
   typedef struct {
@@ -175,6 +176,7 @@ module tb_gs_lsu;
         || (instr.size == MEM_WORD && instr.addr[1:0] != 0);
     exc = '0;
     exc.tval = instr.addr;
+    if (instr.op == OP_FENCE) return exc;
     if (misaligned) begin
       exc.valid = 1'b1;
       exc.cause = (instr.op == OP_STORE) ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
@@ -332,6 +334,26 @@ module tb_gs_lsu;
 
   axi_load_t axi_loads[$];  // AXI loads that entered M, read not yet seen
 
+  // Ordering at the ports
+  logic [29:0] write_words[$];  // words of accepted writes owed their response
+  bit ar_waiting;  // arvalid was up without arready, so arvalid is not a new read
+  bit fence_blocks;  // a fence waited in W in the cycle before
+
+  task automatic check_read_order();
+    logic [29:0] word;
+    word = axi.araddr[31:2];
+    if (!axi.arvalid || ar_waiting || addr_region(axi.araddr) != REGION_AXIMEM) return;
+    if (axi.awvalid && axi.awaddr[31:2] == word)
+      fail($sformatf("AXI read of %h sent beside the write to its word", axi.araddr));
+    foreach (write_words[i]) begin
+      if (write_words[i] == word)
+        fail($sformatf("AXI read of %h sent while a write to its word is owed", axi.araddr));
+    end
+    if (fence_blocks) begin
+      fail($sformatf("AXI read of %h sent while an older fence waits", axi.araddr));
+    end
+  endtask
+
   function automatic logic [2:0] strobe_size(input logic [3:0] strb);
     int lanes_set;
     lanes_set = $countones(strb);
@@ -437,10 +459,18 @@ module tb_gs_lsu;
       w_queue.delete();
       b_queue.delete();
       r_queue.delete();
+      write_words.delete();
+      ar_waiting   <= 0;
+      fence_blocks <= 0;
     end else begin
+      check_read_order();
+      ar_waiting   <= axi.arvalid && !axi.arready;
+      fence_blocks <= w_fence && !w_commit;
+
       // Address and data
       if (axi.awvalid && axi.awready) begin
         aw_count++;
+        write_words.push_back(axi.awaddr[31:2]);
         aw_queue.push_back('{axi.awaddr, axi.awsize, axi.awprot, axi.awcache});
         if (region_is_device(addr_region(axi.awaddr))) check_device_order(1, axi.awaddr);
         if (axi.awlen != 0 || axi.awburst != AXI_BURST_INCR || axi.awid != 0) fail("AW attributes");
@@ -470,6 +500,7 @@ module tb_gs_lsu;
       if (axi.bvalid && axi.bready) begin
         b_count++;
         void'(b_queue.pop_front());
+        void'(write_words.pop_front());
       end
       if (axi.rvalid && axi.rready) begin
         r_count++;
@@ -589,6 +620,7 @@ module tb_gs_lsu;
   bit     stall_d_now;
   bit     force_w_stall;  // directed: W waits
   bit     hold_close;  // directed: the open interval does not close
+  bit     force_close;  // directed: the open interval closes at this edge
 
   typedef instr_t instr_queue_t[$];
   typedef int int_queue_t[$];
@@ -606,6 +638,7 @@ module tb_gs_lsu;
   logic         w_device_load;
   logic         w_axi_load;
   logic         w_device_store;
+  logic         w_fence;
   logic         irq_issue;  // an interrupt in the cycle a device load would issue
   logic         read_trap;  // an interrupt in the cycle a marked load reads the DTCM
   bit           closed_busy;  // keeps sequence numbers from wrapping onto a closed interval
@@ -614,6 +647,7 @@ module tb_gs_lsu;
     w_device_load = w_i.valid && w_i.op == OP_LOAD && region_is_device(addr_region(w_i.addr));
     w_axi_load = w_i.valid && w_i.op == OP_LOAD && addr_region(w_i.addr) == REGION_AXIMEM;
     w_device_store = w_i.valid && w_i.op == OP_STORE && region_is_device(addr_region(w_i.addr));
+    w_fence = w_i.valid && w_i.op == OP_FENCE;
     w_exc_trap    = w_i.valid && !w_i.uncorr && !w_i.dtcm_uncorr
         && (w_i.m_exc.valid || (w_axi_load && !lsu.w_wait && lsu.w_exc.valid));
     w_rollback = (w_i.valid && (w_i.uncorr || w_i.dtcm_uncorr)) || rollback_now;
@@ -622,7 +656,8 @@ module tb_gs_lsu;
         && (dtcm.addr == x_i.addr[TCM_ADDR_W+1:2]);
     w_trap = (!quiesce && (w_exc_trap || irq_now || irq_issue || read_trap)) || w_rollback;
     w_stall       = w_i.valid && !w_trap && (lsu.w_wait || (w_device_load && !quiesced)
-        || (w_device_store && closed_busy) || quiesce || force_w_stall);
+        || (w_device_store && closed_busy) || (w_fence && (!lsu.stores_idle || !quiesced))
+        || quiesce || force_w_stall);
     w_commit = w_i.valid && !w_trap && !w_stall;
   end
 
@@ -634,7 +669,7 @@ module tb_gs_lsu;
   assign pipe.redirect_w    = w_trap;
   assign pipe.redirect_w_pc = '0;
 
-  assign lsu.x_valid        = x_i.valid;
+  assign lsu.x_valid        = x_i.valid && x_i.op != OP_FENCE;
   assign lsu.x_load         = x_i.op == OP_LOAD;
   assign lsu.x_store        = x_i.op == OP_STORE;
   assign lsu.x_addr         = x_i.addr;
@@ -643,6 +678,7 @@ module tb_gs_lsu;
   assign lsu.x_store_data   = x_i.data;
   assign lsu.x_uncorr       = x_i.uncorr;
   assign lsu.w_commit       = w_commit;
+  assign lsu.w_fence        = w_fence;
   assign pmp.data_priv      = x_i.valid ? x_i.priv : PRIV_M;
   assign pmp.fetch_priv     = PRIV_M;
   assign pmp.cfg            = '0;
@@ -752,7 +788,8 @@ module tb_gs_lsu;
     region = addr_region(instr.addr);
     committed++;
     open_count++;
-    if (instr.op == OP_STORE) begin
+    if (instr.op == OP_FENCE) begin
+    end else if (instr.op == OP_STORE) begin
       store_t store;
       store.seq  = open_seq;
       store.addr = instr.addr;
@@ -967,10 +1004,11 @@ module tb_gs_lsu;
       if (w_rollback) discard_intervals();
 
       // Interval closes
-      if (open_count > 0 && !w_rollback && closed.size() == 0 && !quiesce && !hold_close && (ckpt.sb_full
-          || open_count >= 64 || drain_all || $urandom_range(
+      if (open_count > 0 && !w_rollback && closed.size() == 0 && (force_close || (!quiesce
+          && !hold_close && (ckpt.sb_full || open_count >= 64 || drain_all
+          || $urandom_range(
               0, 15
-          ) == 0 || (w_device_load && !w_commit))) begin
+          ) == 0 || (w_device_load && !w_commit) || (w_fence && !w_commit))))) begin
         close_interval(0);
       end
 
@@ -1300,6 +1338,105 @@ module tb_gs_lsu;
 
   task automatic wait_cycles_until_ar(input int limit);
     for (int i = 0; i < limit && ar_count == 0; i++) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // READS BESIDE A DRAIN AND BEHIND A FENCE
+  // ---------------------------------------------------------------------------
+  // A byte store to an AXI memory word is released while a load of the whole
+  // word waits under quiesce, in M behind a held DTCM load or in W. Quiesce
+  // drops from zero to three cycles after the release, so in one offset the
+  // read decision meets the drain of the store.
+  localparam word_t MEET_WORD = 32'h4000_0034;
+
+  function automatic instr_t make_fence();
+    instr_t instr;
+    instr       = nop();
+    instr.valid = 1;
+    instr.op    = OP_FENCE;
+    return instr;
+  endfunction
+
+  task automatic wait_w_commit(input op_e op);
+    for (int i = 0; i < 2000 && !(w_i.valid && w_i.op == op && w_commit); i++) @(negedge clk);
+  endtask
+
+  task automatic run_read_meets_drain();
+    steady_issue = 1;
+    hold_close   = 1;
+    for (int round = 0; round < 8; round++) begin
+      bit from_m;
+      bit placed;
+      int offset;
+      from_m = round[0];
+      offset = round / 2;
+      placed = 0;
+      program_q.push_back(make_instr(
+                          OP_STORE, MEET_WORD + word_t'(round % 4), MEM_BYTE, 0, $urandom()));
+      add_gap(8);
+      if (from_m) program_q.push_back(make_instr(OP_LOAD, DTCM_BASE + 32'h4, MEM_WORD, 0, 0));
+      program_q.push_back(make_instr(OP_LOAD, MEET_WORD, MEM_WORD, 0, 0));
+
+      // Close the store alone and keep its interval until the loads are placed
+      wait_w_commit(OP_STORE);
+      force_close = 1;
+      @(negedge clk);
+      force_close = 0;
+      quiesce     = 1'b1;
+      if (closed.size() != 1) fail("store interval did not close");
+      else closed[0].delay = 40;
+
+      for (int i = 0; i < 60 && release_now == 0; i++) begin
+        @(negedge clk);
+        if (from_m) begin
+          placed = w_i.valid && w_i.op == OP_LOAD && m_i.valid && m_i.op == OP_LOAD
+              && m_i.addr == MEET_WORD;
+        end else begin
+          placed = w_i.valid && w_i.op == OP_LOAD && w_i.addr == MEET_WORD && !m_i.valid;
+        end
+      end
+      if (!release_now || !placed)
+        fail($sformatf("round %0d: load not placed at the release", round));
+      repeat (offset) @(negedge clk);
+      quiesce = 1'b0;
+
+      // Close the loads' interval and let it drain
+      repeat (20) @(negedge clk);
+      force_close = 1;
+      @(negedge clk);
+      force_close = 0;
+      repeat (40) @(negedge clk);
+    end
+    hold_close   = 0;
+    steady_issue = 0;
+  endtask
+
+  // A store whose write response is held, a fence, and a load of another
+  // AXI memory word right behind it, which reaches M while the fence waits
+  task automatic run_fence_load();
+    for (int round = 0; round < 4; round++) begin
+      bit        met;
+      mem_size_e size;
+      word_t     address;
+      hold_b = 1;
+      program_q.push_back(make_instr(OP_STORE, AXIMEM_BASE + 32'h40, MEM_WORD, 0, $urandom()));
+      program_q.push_back(make_fence());
+      size = mem_size_e'(2 - round % 3);
+      address = AXIMEM_BASE + 32'h80 + word_t'(8 * round) + ((size == MEM_WORD) ? 0 : 2)
+          + ((size == MEM_BYTE) ? 1 : 0);
+      program_q.push_back(make_instr(OP_LOAD, address, size, 0, 0));
+      met = 0;
+      for (int i = 0; i < 200 && !(met && b_queue.size() != 0); i++) begin
+        @(negedge clk);
+        if (w_fence && m_i.valid && m_i.op == OP_LOAD) met = 1;
+      end
+      if (!met || b_queue.size() == 0)
+        fail($sformatf("round %0d: load not behind the fence", round));
+      repeat (10 + 10 * round) @(negedge clk);
+      hold_b = 0;
+      wait_w_commit(OP_FENCE);
+      repeat (40) @(negedge clk);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2037,6 +2174,7 @@ module tb_gs_lsu;
     steady_issue      = 0;
     force_w_stall     = 0;
     hold_close        = 0;
+    force_close       = 0;
     scrub_pause       = 0;
     fix_word          = '0;
     irq_at_issue      = 0;
@@ -2089,6 +2227,11 @@ module tb_gs_lsu;
         axi_max_latency = 16;
         run_quiesce_reset();
       end
+      "read_meets_drain": begin
+        axi_ready_pct = 100;
+        run_read_meets_drain();
+      end
+      "fence_load":      run_fence_load();
       "rmw_poison":      run_rmw_poison();
       "dtcm_fix":        run_dtcm_fix();
       "window_write":    run_window_write();

@@ -159,7 +159,11 @@ Where requests meet
        store buffer
    * - an AXI memory load and an older AXI store to the same word
      - the load takes the store's bytes from the store buffer, and its read
-       is not sent while the store's write waits for its response
+       is not sent in the cycle of the store's write or while the write waits
+       for its response
+   * - an AXI memory load and an older ``fence``
+     - the load's read is sent only after the write responses of every store
+       older than the fence
    * - an interrupt and an instruction waiting in W (full store buffer, AXI
        load, divider, device load not yet issued, interval commit)
      - the interrupt wins, the instruction does not commit and ``mepc`` holds

@@ -199,9 +199,18 @@ A memory load in M compares its word with all 16 entries and with the store
 in W, and takes each byte from the youngest matching store. The W store is
 younger than every entry. Device loads never forward.
 
-An AXI memory load is not sent while an older write to its word waits for its
-write response. Bytes not covered by forwarding come from the R data, and a
-load fully covered by forwarding sends no read at all.
+An AXI memory load is not sent while a released store to its word has not
+had its write response. The store counts from its release, so the read is
+never sent in the cycle that sends the write. Bytes not covered by forwarding
+come from the R data, and a load fully covered by forwarding sends no read at
+all.
+
+A load in M does not send its read while W holds a ``fence`` (``lsu.w_fence``,
+from the M-to-W register). The fence commits only with ``lsu.stores_idle``
+high, so every read younger than a fence follows the write responses of all
+stores older than it. A load in W, a device load and a store drain are already
+later than every older instruction's commit. ``fence.i`` does not wait for
+stores and does not hold reads.
 
 Device accesses
 ~~~~~~~~~~~~~~~
@@ -409,6 +418,10 @@ The unit is laid out on its own against the port budgets of
   ``lsu.m_data_ready`` and ``lsu.m_region`` need no address logic in M.
 - The load request only picks between the load and a grant decided without
   it, and the write data of the port never depends on it.
+- The read request of AXI memory loads depends only on registers and on
+  ``lsu.w_fence``, which ``gs_core`` forms with one AND from the M-to-W
+  register. The store buffer flags that hold a read use the released and
+  done bits, not the drain decision of the same cycle.
 - The DTCM region compare and the X-buffer compare are built from kept wires
   of four address bits each, and the PMP comparators take a kept copy of
   ``lsu.x_addr``. Synthesis does not know that ``lsu.x_addr`` arrives late,
@@ -483,6 +496,15 @@ seed hashed from its name:
        within 3,000 cycles with every released store written and no
        response owed, no read may follow it, and it must stay high. A
        controlled reset of 3 to 6 cycles then drops the open stores
+   * - ``read_meets_drain``
+     - a byte store to an AXI memory word is released while a load of the
+       whole word waits under quiesce, in M behind a DTCM load or in W.
+       Quiesce drops zero to three cycles after the release, so in one
+       offset the read decision meets the drain of the store
+   * - ``fence_load``
+     - a store whose write response is held, ``fence``, and an AXI memory
+       load of another word right behind it, four times with different sizes
+       and response delays
    * - ``irq_device``
      - interrupt at each cycle offset while a device load waits in W, in the
        cycle it would issue, and after it issued
@@ -517,7 +539,9 @@ seed hashed from its name:
        DTCM bit flips, error responses and slow slaves
 
 Every AXI read and write is also checked for ``arsize`` and ``awsize`` against
-the access that caused it, every ``ERR_BUS`` report and
+the access that caused it, every new AXI memory read must find no write to its
+word on the bus or owed its response, and none may have been decided while a
+fence waited in W, every ``ERR_BUS`` report and
 ``lsu.bus_error_addr`` must name a word that the bench answers with an error,
 and the first load of a poisoned word after its rollback must take the load
 access fault.
@@ -691,5 +715,7 @@ test and in the top-level tests. ``gs_store_buffer_checker`` (bound into
 ``gs_store_buffer``) keeps its own reference queue and checks release, order,
 payload and the accounting, and ``gs_lsu_bus_checker`` (bound into
 ``gs_lsu_bus``) checks one device access at a time and each issued once. The
-handshake properties are those of ``gs_lsu_checker``. Forwarding is left to
-the testbench reference, which predicts every load value.
+handshake properties are those of ``gs_lsu_checker``, which also checks the
+read order of the Store buffer section against its own record of the owed
+writes. Forwarding is left to the testbench reference, which predicts every
+load value.

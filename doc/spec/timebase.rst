@@ -51,7 +51,7 @@ Ports
    * - ``tmr_err_o``
      - out
      - OR of every replica disagreement in the unit and of the ``gs_sync``
-       disagreement, not registered
+       error flag, not registered
 
 Counting and reset
 ~~~~~~~~~~~~~~~~~~
@@ -59,7 +59,7 @@ Counting and reset
 In the first cycle with ``rst_ni`` high, TB = 0 and MTIME = 0. Both then
 increase by one every cycle and wrap at 2^64. MTIME is never stepped.
 MTIMECMP resets to all ones and every other register of the unit resets to
-zero.
+zero, except the PPS synchronizer and edge register, which reset high.
 
 Device port
 ~~~~~~~~~~~
@@ -187,13 +187,23 @@ PPS and phase step
 ~~~~~~~~~~~~~~~~~~
 
 ``pps_i`` is synchronized by ``gs_sync`` (three chains of two flops, voted)
-followed by a registered edge detect. If ``pps_i`` is high at rising edge *k*
-and was low at edge *k-1*, cycle *e = k+1* is the edge cycle, the first cycle
-in which the synchronized level is high. The synchronizer latency is one cycle
-from the edge that first samples ``pps_i`` high to the edge cycle, and the
-step, capture and count are held from cycle *k+2*.
+followed by a registered edge detect. ``pps_i`` is first sampled at edge 1,
+the edge that ends the first cycle with ``rst_ni`` high. If ``pps_i`` is high
+at rising edge *k* and was low at edge *k-1*, with *k-1* >= 1, cycle *e = k+1*
+is the edge cycle, the first cycle in which the synchronized level is high.
+The synchronizer latency is one cycle from the edge that first samples
+``pps_i`` high to the edge cycle, and the step, capture and count are held
+from cycle *k+2*.
 A pulse must be sampled high by at least one rising edge, and low by at least
 one edge before the next pulse, to be seen.
+
+The synchronized level is high after reset, so a rise needs a low sample
+first. A ``pps_i`` held high through reset gives no edge, and PPS_COUNT and
+PPS_CAPTURE read zero, until it has been sampled low and then high.
+
+A change of ``pps_i`` inside the sampling aperture of edge *k* can be taken
+as the old level by some of the three first flops and as the new level by the
+others. The vote then decides, so the edge cycle is *k+1* or *k+2*.
 
 At edge *e+1*:
 
@@ -206,6 +216,36 @@ A write to STEP or STEP_CTRL accepted in cycle *e* takes no part in edge *e*.
 It lands at edge *e+1* like any write. A write that arms in cycle *e* therefore
 stays armed for the next edge, and a write of 0 to STEP_CTRL in cycle *e* does
 not stop a step armed in cycle *e*.
+
+Synchronizer error flag
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``gs_sync`` raises its error flag in a cycle in which the three second-stage
+flops disagree, except when the three first-stage flops agree on a level that
+differs from the synchronized level of the previous cycle. A change inside
+the aperture leaves exactly that state one cycle after the split, so it is
+not counted. With ``pps_i`` steady through the cycles around it, a single
+upset of a synchronizer flop raises the flag in exactly one cycle: the cycle
+of the upset for a second-stage flop and the next cycle for a first-stage
+flop.
+
+Some upsets near a change of ``pps_i`` leave the same state as a change in
+the aperture and are not told apart:
+
+- For a change first sampled by all three flops at edge *k*, an upset of a
+  first-stage flop in cycle *k-1* or *k*, or of a second-stage flop in cycle
+  *k* or *k+1*, is not counted.
+- After a change that split the first flops at edge *k*, an upset of a
+  first-stage flop in cycle *k*, or of a second-stage flop in cycle *k+1* or
+  *k+2*, can go uncounted. An upset of a first-stage flop in cycle *k+1* can
+  be counted in two cycles.
+- A pulse or gap of a single sample whose first change splits the first
+  flops raises the flag for one cycle with no upset.
+- With ``pps_i`` low through reset, the fall of the synchronized level from
+  its reset value is such a change, with *k* = 1.
+
+The synchronized level and the edge cycle stay right in every one of these
+cases, because the vote masks the upset.
 
 Time tags
 ~~~~~~~~~
@@ -307,6 +347,11 @@ is built from the write data in the write cycle because the timebase can need
 it in the next cycle. The timer compare is registered directly into
 ``timer_irq``. No latency in this section differs from the rules above.
 
+Each synchronizer chain is a kept process of its own, so synthesis keeps
+three chains. The SDC holds the spread of ``pps_i`` arrivals over the three
+first flops under 300 ps, which makes a change that splits them at edge *k*
+reach all three at edge *k+1*. The error flag relies on this.
+
 The bound checker ``gs_timebase_checker`` asserts the device handshake, the
 fill of every queue against its pushes and fires, the fire cycle, late flag,
 order and overflow of every queue against a queue model, the TB+1 and STEP+1
@@ -357,6 +402,18 @@ most also check the outcome the rule gives directly.
    * - ``pps_phase``
      - ``pps-random-phase``, ``pps-phase-drift``
      - PPS edges at random phase, captures and counts
+   * - ``pps_aperture``
+     - ``pps-aperture-splits``
+     - every split of the first flops on rising and falling changes, written
+       into ``meta_q`` after the edge, no ``tmr_err_o``, one count per pulse
+   * - ``sync_upset``
+     - ``sync-flop-flips``
+     - each of the six synchronizer flops flipped with ``pps_i`` steady low
+       and high, ``tmr_err_o`` in exactly one cycle per flip
+   * - ``pps_reset_high``
+     - ``pps-high-through-reset``
+     - ``pps_i`` high through reset, rising at edge 1 and at edge 2, counts
+       and captures read after each
    * - ``mtimecmp``
      - ``mtimecmp-match``
      - match cycle, writes in the match cycle and the cycle before

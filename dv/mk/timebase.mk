@@ -7,7 +7,8 @@ TB_VFLAGS := --x-assign unique --x-initial unique --timescale 1ns/1ps
 TB_CASES  := regs:timebase-regs queue_full_empty:queue-full-empty flags:late-overflow-flags \
              step_skip:step-skip step_match:step-at-match step_arm_edge:step-arm-at-edge \
              step_clear:step-clear-beside-write back_to_back:back-to-back \
-             pps_phase:pps-random-phase pps_phase:pps-phase-drift mtimecmp:mtimecmp-match \
+             pps_phase:pps-random-phase pps_phase:pps-phase-drift pps_aperture:pps-aperture-splits \
+             sync_upset:sync-flop-flips pps_reset_high:pps-high-through-reset mtimecmp:mtimecmp-match \
              random_mixed:stream-mixed-a random_mixed:stream-mixed-b random_mixed:stream-mixed-c \
              random_push:stream-push-storm random_step:stream-step-storm \
              upset_match:upset-around-match upset_step:upset-around-step

@@ -54,16 +54,22 @@ module gs_timebase
   logic [       6:0] reg_err;
 
   // PPS SYNCHRONIZER AND EDGE
-  gs_sync u_pps_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (pps_i),
-      .q_o   (pps_level),
-      .err_o (sync_err)
+  // The chains and the edge register reset high, so a pps_i held high through
+  // reset gives no edge until it has been sampled low.
+  gs_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_pps_sync (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (pps_i),
+      .q_prev_i(pps_prev_q),
+      .q_o     (pps_level),
+      .err_o   (sync_err)
   );
 
   gs_tmr_reg #(
-      .WIDTH(1)
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
   ) u_pps_prev_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

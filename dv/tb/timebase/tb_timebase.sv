@@ -85,6 +85,8 @@ module tb_timebase;
   int     count_irq_rises;
   int     count_reads;
   int     count_err_rsp;
+  int     count_err_cycles;  // cycles with tmr_err_o high before the next edge
+  longint err_allowed_cycle;  // cycle whose tmr_err_o follows a first-stage flip
 
   task automatic fail(input string msg);
     errors++;
@@ -168,8 +170,8 @@ module tb_timebase;
     m_overflow    = '0;
     m_level       = '0;
     m_edge        = 0;
-    m_sample_1    = 0;
-    m_sample_2    = 0;
+    m_sample_1    = 1;  // a reset is no low sample
+    m_sample_2    = 1;
     m_rsp_valid   = 1'b0;
     m_rsp_err     = 1'b0;
     m_rsp_rdata   = '0;
@@ -354,7 +356,7 @@ module tb_timebase;
       if (m_rsp_valid && !m_rsp_err && seen.rsp_rdata !== m_rsp_rdata) begin
         fail($sformatf("rsp_rdata %h, expected %h", seen.rsp_rdata, m_rsp_rdata));
       end
-      if (tmr_err_o !== 1'b0) fail("tmr_err_o without an upset");
+      if (tmr_err_o !== 1'b0 && cycle != err_allowed_cycle) fail("tmr_err_o without an upset");
       for (int c = 0; c < NUM_TT; c++) begin
         if (seen.tt[c] !== tt_seen[c]) begin
           dut_change_cycle[c] = cycle;
@@ -371,6 +373,13 @@ module tb_timebase;
              "trace differs from the fault-free run: %p, expected %p", seen, golden[10'(cycle)]));
       end
     end
+  end
+
+  // The safety manager takes tmr_err_o at the rising edge, so a flag is
+  // counted late in the cycle, after any flip made at the falling edge.
+  always @(negedge clk) begin
+    #3ns;
+    if (model_live && rst_ni && tmr_err_o === 1'b1) count_err_cycles++;
   end
 
   // ---------------------------------------------------------------------------
@@ -414,6 +423,8 @@ module tb_timebase;
     write_reg(TB_TT_PUSH + 16'(4 * channel), word_t'(level));
   endtask
 
+  // PPS phases are drawn from 1 ps up, never zero
+  /* verilator lint_off ZERODLY */
   // pps_i changes phase_ps after the falling edge, so a phase below half a
   // period is sampled by the next rising edge
   task automatic pps_change(input bit level, input int phase_ps);
@@ -471,8 +482,6 @@ module tb_timebase;
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
-  // PPS phases are drawn from 1 ps up, never zero
-  /* verilator lint_off ZERODLY */
   // Timebase value in k cycles, with no step on the way
   function automatic logic [63:0] tb_in(input int k);
     return m_tb + 64'(k);
@@ -1078,6 +1087,122 @@ module tb_timebase;
   endtask
 
   // ---------------------------------------------------------------------------
+  // PPS SYNCHRONIZER
+  // ---------------------------------------------------------------------------
+  function automatic bit majority(input logic [2:0] bits);
+    return (bits[0] & bits[1]) | (bits[1] & bits[2]) | (bits[0] & bits[2]);
+  endfunction
+
+  // Every split of the first flops that a pps_i change inside their aperture
+  // can leave, on rising and falling changes. The flops are overwritten after
+  // the edge that first samples the new level, and the model takes the level
+  // the split votes to, so the edge cycle is k+1 or k+2 as the split decides.
+  task automatic run_pps_aperture();
+    logic [2:0] splits[6];
+    int         rises;
+    splits = '{3'b001, 3'b010, 3'b100, 3'b011, 3'b101, 3'b110};
+    rises  = 0;
+    idle(4);
+    foreach (splits[i]) begin
+      for (int level = 1; level >= 0; level--) begin
+        if (level == 1 && i % 2 == 0) begin
+          write64(TB_STEP_LO, tb_in(1000));
+          write_reg(TB_STEP_CTRL, 32'd1);
+        end
+        pps_change(level[0], PPS_PHASE_EARLY);
+        idle(1);
+        #1ns;
+        dut.u_pps_sync.meta_q = splits[i];
+        m_sample_1 = majority(splits[i]);
+        if (level == 1) rises++;
+        idle(1);
+        read_reg(TB_PPS_COUNT);
+        repeat (4) read_reg(TB_PPS_CAPTURE_LO);
+      end
+    end
+    idle(4);
+    read_expect(TB_PPS_COUNT, word_t'(rises), "one count per pulse");
+    if (count_edges != rises) fail($sformatf("%0d edges for %0d pulses", count_edges, rises));
+    if (count_err_cycles != 0) begin
+      fail($sformatf("%0d cycles with tmr_err_o from changes in the aperture", count_err_cycles));
+    end
+    expect_min("steps", count_steps, 3);
+  endtask
+
+  // One flip of each synchronizer flop with pps_i steady low and steady high
+  // must raise tmr_err_o in exactly one cycle and leave the outputs alone.
+  task automatic run_sync_upset();
+    int flips;
+    flips = 0;
+    for (int level = 0; level <= 1; level++) begin
+      pps_change(level[0], PPS_PHASE_EARLY);
+      idle(6);
+      for (int stage = 0; stage < 2; stage++) begin
+        for (int chain = 0; chain < 3; chain++) begin
+          int flagged_before;
+          flagged_before = count_err_cycles;
+          #1ns;
+          if (stage == 0) begin
+            dut.u_pps_sync.meta_q[chain] = !dut.u_pps_sync.meta_q[chain];
+            err_allowed_cycle = cycle + 1;
+          end else begin
+            dut.u_pps_sync.sync_q[chain] = !dut.u_pps_sync.sync_q[chain];
+          end
+          flips++;
+          idle(1);
+          read_reg(TB_PPS_COUNT);
+          idle(3);
+          if (count_err_cycles - flagged_before != 1) begin
+            fail($sformatf("flip of %s[%0d] at level %0d flagged in %0d cycles",
+                           stage == 0 ? "meta_q" : "sync_q", chain, level,
+                           count_err_cycles - flagged_before));
+          end
+        end
+      end
+    end
+    read_expect(TB_PPS_COUNT, 32'd1, "flips add no edge");
+    expect_min("flips", flips, 12);
+  endtask
+
+  // pps_i high through reset gives no edge until it has been sampled low, and
+  // a rise sampled first at edge 1 is no edge either. Sampled low at edge 1
+  // and high at edge 2, it gives the edge cycle 3.
+  task automatic reset_with_pps(input bit level_in_reset, input int rise_delay);
+    rst_ni = 1'b0;
+    pps_i  = level_in_reset;
+    idle(4);
+    rst_ni = 1'b1;
+    if (rise_delay == 0) pps_i = 1'b1;
+    idle(1);
+    if (rise_delay == 1) pps_i = 1'b1;
+  endtask
+
+  task automatic run_pps_reset_high();
+    reset_with_pps(1'b1, 0);
+    idle(8);
+    read_expect(TB_PPS_COUNT, 32'd0, "pps_i high through reset");
+    read_expect(TB_PPS_CAPTURE_LO, 32'd0, "pps_i high through reset");
+    read_expect(TB_PPS_CAPTURE_HI, 32'd0, "pps_i high through reset");
+    pps_change(1'b0, PPS_PHASE_EARLY);
+    idle(3);
+    pps_change(1'b1, PPS_PHASE_EARLY);
+    idle(5);
+    read_expect(TB_PPS_COUNT, 32'd1, "fall and rise after reset");
+    read_expect(TB_PPS_CAPTURE_LO, m_pps_capture[31:0], "fall and rise after reset");
+
+    reset_with_pps(1'b0, 0);
+    idle(8);
+    read_expect(TB_PPS_COUNT, 32'd0, "rise sampled first at edge 1");
+
+    reset_with_pps(1'b0, 1);
+    idle(8);
+    read_expect(TB_PPS_COUNT, 32'd1, "rise sampled first at edge 2");
+    read_expect(TB_PPS_CAPTURE_LO, 32'd3, "rise sampled first at edge 2");
+    read_expect(TB_PPS_CAPTURE_HI, 32'd0, "rise sampled first at edge 2");
+    expect_min("PPS edges", count_edges, 2);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MTIMECMP
   // ---------------------------------------------------------------------------
   task automatic run_mtimecmp();
@@ -1387,6 +1512,8 @@ module tb_timebase;
     recording     = 0;
     replaying     = 0;
     golden_length = 0;
+    count_err_cycles  = 0;
+    err_allowed_cycle = -1;
     tt_seen       = '0;
     rst_ni        = 1'b0;
     pps_i         = 1'b0;
@@ -1409,6 +1536,9 @@ module tb_timebase;
       "step_clear":       run_step_clear();
       "back_to_back":     run_back_to_back();
       "pps_phase":        run_pps_phase();
+      "pps_aperture":     run_pps_aperture();
+      "sync_upset":       run_sync_upset();
+      "pps_reset_high":   run_pps_reset_high();
       "mtimecmp":         run_mtimecmp();
       "random_mixed":     run_random(6000, 40, 30, 30);
       "random_push":      run_random(6000, 70, 10, 10);

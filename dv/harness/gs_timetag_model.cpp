@@ -77,7 +77,7 @@ void TimebaseModel::reset_state() {
   timer_irq_ = false;
   level_ = late_ = overflow_ = 0;
   for (auto &queue : queue_) queue.clear();
-  pps_sample_ = false;
+  pps_sample_ = true;
   edge_due_.clear();
   pending_ = false;
 }
@@ -91,6 +91,7 @@ void TimebaseModel::advance() {
 
   // PPS EDGE DETECT
   // pps_i sampled high at edge k after a low sample gives the edge cycle k + 1.
+  // A reset stands for a high sample, so pps_i high through reset is no edge.
   if (pps_level_ && !pps_sample_) edge_due_.push_back(cycle + 1);
   pps_sample_ = pps_level_;
   const bool pps_edge = std::find(edge_due_.begin(), edge_due_.end(), now) != edge_due_.end();

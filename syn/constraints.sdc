@@ -38,14 +38,22 @@ set_input_delay  -clock clk -reference_pin $port_reference -max $fabric_share [a
 set_output_delay -clock clk -reference_pin $port_reference -max $fabric_share [all_outputs]
 
 # ASYNCHRONOUS INPUT
-# pps_i is not timed into the first flops of its synchronizer (meta_q in
-# gs_sync), because it has no phase relation to clk_i and the second flop
-# resolves it. Every other load of pps_i stays timed against the budget above,
-# so logic that bypasses the synchronizer shows up as a failing path.
+# pps_i has no phase relation to clk_i, so its paths into the three first
+# flops of gs_sync (meta_q) get no clocked check. They are held instead
+# between the port's minimum arrival and its maximum arrival plus pps_spread,
+# which keeps the instants at which the three flops sample pps_i within
+# pps_spread of each other. A change that splits them at one edge then
+# reaches all three at the next edge, and the error flag of gs_sync relies
+# on that to tell a change of pps_i from an upset. Every other load of pps_i
+# stays timed against the budget above, so logic that bypasses the
+# synchronizer shows up as a failing path.
+set pps_spread 300
 set pps_first_flops [get_cells -hierarchical -quiet *meta_q*]
 if {[llength $pps_first_flops] > 0} {
-  set_false_path -from [get_ports pps_i] -to $pps_first_flops \
-      -comment "pps_i is asynchronous, synchronized by gs_sync"
+  set_max_delay -from [get_ports pps_i] -to $pps_first_flops [expr {$fabric_share + $pps_spread}] \
+      -comment "pps_i spread over the gs_sync first flops"
+  set_min_delay -from [get_ports pps_i] -to $pps_first_flops $input_hold \
+      -comment "pps_i spread over the gs_sync first flops"
 }
 
 # REGISTER FILE READ PORTS

@@ -146,8 +146,9 @@ checker is compiled in, so its assertions and cover properties count.
        trace with replica upsets equal to the trace without
    * - ``test-timebase``
      - registers, queues full and empty, late and overflow flags, PPS steps
-       at and around a match, PPS phase and drift, random streams, upsets
-       around a match and a step
+       at and around a match, PPS phase and drift, PPS changes that split the
+       synchronizer, flips of each synchronizer flop, ``pps_i`` high through
+       reset, random streams, upsets around a match and a step
    * - ``test-safety``
      - 23 cases: APB timing, counters, log overflow, fatal latency, the
        watchdog window, controlled reset drain, boot strap, window, the strap

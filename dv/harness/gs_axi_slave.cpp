@@ -68,7 +68,9 @@ const AxiResponse &AxiSlave::step(uint64_t cycle, const AxiRequest &request) {
 
     // A silent write holds back every later response, because they share one ID
     const bool silent = address >= kAxiSilentBase && address <= kAxiSilentLast;
-    write_responses_.push_back({silent ? ~uint64_t{0} : cycle + draw_latency(), 0, resp});
+    uint64_t ready = silent ? ~uint64_t{0} : cycle + draw_latency();
+    if ((address & ~3u) == held_word_ && held_until_ > ready) ready = held_until_;
+    write_responses_.push_back({ready, 0, resp});
   }
 
   if (request.arvalid && out_.arready) {

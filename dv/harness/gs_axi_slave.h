@@ -42,6 +42,12 @@ class AxiSlave {
   const AxiResponse &step(uint64_t cycle, const AxiRequest &request);
 
   void reset();
+
+  // The response of every write to the word of address waits until edge until
+  void hold_write_response(uint32_t address, uint64_t until) {
+    held_word_ = address & ~3u;
+    held_until_ = until;
+  }
   const AxiResponse &outputs() const { return out_; }
   std::vector<uint8_t> &memory() { return memory_; }
 
@@ -71,6 +77,8 @@ class AxiSlave {
   std::deque<Pending> write_responses_;
   std::deque<Pending> read_responses_;
   AxiResponse out_;
+  uint32_t held_word_ = 0;
+  uint64_t held_until_ = 0;
 };
 
 }  // namespace gs

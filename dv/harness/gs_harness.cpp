@@ -47,6 +47,9 @@ struct Options {
   uint64_t pps_period = 0;
   uint64_t pps_phase = 0;
   uint64_t pps_jitter = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> pps_levels;  // edge, level driven after it
+  uint32_t held_write = 0;
+  uint64_t held_until = 0;  // edge before which the write response to held_write waits
   std::vector<std::pair<uint64_t, uint64_t>> resets;  // edge, length
   std::vector<std::pair<uint64_t, uint64_t>> strap_lows;  // edge, length
   std::string apb;
@@ -134,6 +137,18 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.pps_period = period;
       options.pps_phase = phase;
       options.pps_jitter = jitter;
+    } else if (starts_with(arg, "+pps_levels=", value)) {
+      std::stringstream list(value);
+      std::string item;
+      while (std::getline(list, item, ',')) {
+        unsigned long long edge = 0, level = 0;
+        if (std::sscanf(item.c_str(), "%llu:%llu", &edge, &level) != 2 || level > 1) return false;
+        options.pps_levels.push_back({edge, level});
+      }
+    } else if (starts_with(arg, "+b_hold=", value)) {
+      unsigned long long until = 0;
+      if (std::sscanf(value.c_str(), "%x:%llu", &options.held_write, &until) != 2) return false;
+      options.held_until = until;
     } else if (starts_with(arg, "+reset_at=", value)) {
       if (!parse_windows(value, options.resets)) return false;
     } else if (starts_with(arg, "+strap_low=", value)) {
@@ -273,6 +288,7 @@ int main(int argc, char **argv) {
   if (!parse_options(argc, argv, options)) {
     std::fprintf(stderr, "usage: gs_harness +elf=<path> [+seed=<name>] [+max_cycles=<n>] [+out=<dir>] "
                          "[+axi_latency=<min>:<max>] [+inject=<file>] [+pps=<period>:<phase>[:<jitter>]] "
+                         "[+pps_levels=<edge>:<level>,...] [+b_hold=<hex address>:<edge>] "
                          "[+reset_at=<edge>:<length>,...] [+strap_low=<edge>:<length>,...] [+apb=<file>] [+load=access|apb] [+apb_dump] [+apb_dump_at=<edge>] [+tcm_trace] [+fork_list=<file>] [+fork_jobs=<n>] [+list_tmr]\n");
     return 2;
   }
@@ -335,6 +351,7 @@ int main(int argc, char **argv) {
   // PROGRAM IMAGE
   gs::TestDevices devices;
   gs::AxiSlave slave(devices, fnv1a(options.seed + "/axi"), options.latency_min, options.latency_max);
+  if (options.held_until != 0) slave.hold_write_response(options.held_write, options.held_until);
   std::vector<uint32_t> itcm(kTcmWords, 0);
   std::vector<uint32_t> dtcm(kTcmWords, 0);
   {
@@ -365,6 +382,13 @@ int main(int argc, char **argv) {
 
   timetag.set_pps({options.pps_period, options.pps_phase, options.pps_jitter},
                   fnv1a(options.seed + "/pps"));
+  std::stable_sort(options.pps_levels.begin(), options.pps_levels.end());
+  auto scheduled_pps = [&](uint64_t cycle) {
+    bool level = false;
+    for (const auto &[edge, scheduled] : options.pps_levels)
+      if (edge <= cycle) level = scheduled != 0;
+    return level;
+  };
   gs::ApbMaster apb(apb_transfers);
   gs::Loader loader(access, itcm, dtcm, options.load, gs::has_initialization());
   gs::ApbDump dump;
@@ -379,7 +403,7 @@ int main(int argc, char **argv) {
   top->boot_run_i = loader.boot_run();
   top->hart_id_i = 0;
   top->irq_i = 0;
-  top->pps_i = 0;
+  top->pps_i = scheduled_pps(0);
   top->s_apb_psel = 0;
   top->s_apb_penable = 0;
   top->s_apb_pwrite = 0;
@@ -421,11 +445,12 @@ int main(int argc, char **argv) {
   size_t next_fork = 0;
   unsigned children = 0;
   bool forked_child = false;
-  bool pps_level = false;
+  bool pps_level = top->pps_i;
   std::string status = "timeout";
   unsigned fail_code = 0;
 
   recorder.event("reset level=0");
+  if (pps_level) recorder.event("pps level=1");
 
   // CLOCK LOOP
   while (true) {
@@ -478,7 +503,7 @@ int main(int argc, char **argv) {
 
     // PPS
     {
-      const bool level = timetag.pps_level(cycle);
+      const bool level = options.pps_levels.empty() ? timetag.pps_level(cycle) : scheduled_pps(cycle);
       if (level != pps_level) recorder.event("pps level=%u", level);
       pps_level = level;
     }

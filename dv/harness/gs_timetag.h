@@ -88,7 +88,7 @@ class TimebaseModel {
 
   bool rst_level_ = false;
   bool pps_level_ = false;
-  bool pps_sample_ = false;  // pps_i at the last edge, cleared by reset
+  bool pps_sample_ = false;  // pps_i at the last edge, in reset too
   std::vector<uint64_t> edge_due_;
 
   uint64_t tb_ = 0, mtime_ = 0, mtimecmp_ = ~uint64_t{0};

@@ -77,15 +77,17 @@ void TimebaseModel::reset_state() {
   timer_irq_ = false;
   level_ = late_ = overflow_ = 0;
   for (auto &queue : queue_) queue.clear();
-  pps_sample_ = false;
   edge_due_.clear();
   pending_ = false;
 }
 
 void TimebaseModel::advance() {
   const uint64_t now = cycle++;
+  // The synchronizer samples pps_i in reset too, so a level that is high
+  // across the release is no edge.
   if (!rst_level_) {
     reset_state();
+    pps_sample_ = pps_level_;
     return;
   }
 

@@ -633,6 +633,15 @@ int Checker::run(const std::vector<Event> &events)
             end_status = event.text("status");
             break;
         }
+        // A window write is performed only while the core is drained, so it lands between two commits
+        if (kind == "apb" && event.number("write") && !event.number("slverr")) {
+            const uint32_t offset = static_cast<uint32_t>(event.number("addr")) - DTCM_WINDOW;
+            const uint32_t data = static_cast<uint32_t>(event.number("data"));
+            if (offset < TCM_SIZE)
+                for (uint32_t lane = 0; lane < 4; lane++)
+                    hart_.write_byte(DTCM_BASE + offset + lane, static_cast<uint8_t>(data >> (8 * lane)));
+            continue;
+        }
         if (kind == "devret") {
             if (uint32_t rd = static_cast<uint32_t>(event.number("rd"))) {
                 register_written_[rd] = event.cycle;

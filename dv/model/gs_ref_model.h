@@ -19,6 +19,7 @@ namespace gs_ref {
 constexpr uint32_t ITCM_BASE = 0x10000000u;
 constexpr uint32_t DTCM_BASE = 0x20000000u;
 constexpr uint32_t TCM_SIZE = 0x10000u;
+constexpr uint32_t DTCM_WINDOW = 0x50000u;  // APB offset of the safety manager window
 constexpr uint32_t LOCAL_DEV_BASE = 0x03000000u;
 constexpr uint32_t LOCAL_DEV_SIZE = 0x10000u;
 constexpr uint32_t AXI_MEM_BASE = 0x40000000u;

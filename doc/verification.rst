@@ -66,9 +66,13 @@ The ranges ``0x7FF0_0000`` and ``0x8FFF_F000`` answer SLVERR. A write to
 later write response waits behind it. With
 ``+axi_latency=<min>:<max>`` each response waits a uniform number of cycles,
 and every ready and response valid is also held low on one cycle in four.
-Every random choice comes from a generator seeded with the hash of the run
-seed, so a run repeats exactly. Each run writes ``commits.log`` in Spike's
-``--log-commits`` format and ``events.log`` with one line per port event.
+``+b_hold=<address>:<edge>`` holds the write response of one AXI word until
+the edge, and ``+pps_levels=<edge>:<level>,...`` drives ``pps_i`` from a
+list of levels in place of the pulse train, edge 0 giving the level before
+the reset. Every random choice comes from a generator seeded with the hash
+of the run seed, so a run repeats exactly. Each run writes ``commits.log``
+in Spike's ``--log-commits`` format and ``events.log`` with one line per
+port event.
 
 ``dv/scripts/run_top_test.sh`` runs the harness, then the model on the run's
 ``events.log``, then Spike through ``dv/spike/run_spike.sh``, and compares
@@ -348,6 +352,36 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        its cycle limit, so the ``wfi`` never commits and no assertion fires.
        ``ckpt.close_req`` is high at the fatal error, which shows the ``wfi``
        waiting in W, and a copy of the trace without it must fail that check
+   * - ``test-top-drain-window``
+     - ``dv/tests/cases/drain_window``: an AXI store to ``0x4000_1100``
+       whose response the slave holds, then a counted loop. DRAIN_LIMIT 0,
+       1, 17 and 64 and a COMMAND reset, the response 200 edges later and
+       a DTCM window read every 50 edges
+     - ``fatal_o`` from the cycle after drain cycle DRAIN_LIMIT (1 for
+       0), FATAL_CAUSE bit 17 alone, STATUS bits 1 and 3 held to the end,
+       one ERR_FATAL event of UNIT_SAFETY stamped with the time-out cycle.
+       Reads are refused before the response and return the DTCM word
+       from 14 edges after it, which is the 12-cycle ``stores_idle`` bound
+       of ``test-top-window-race`` and two cycles of ``core_quiet``
+   * - ``test-top-strap-window``
+     - ``dv/tests/cases/strap_window``: eight rounds of a device marker, a
+       DTCM store of ``0x1000 + r`` to ``0x2000_0040``, 55 ``addi``, a
+       load of the word and a device store of it. The strap falls four
+       edges after each marker for 90 edges, with window reads of the word,
+       a window write of ``0xAB00_0000 + r + 1`` and a read back
+     - the store commits before the reads, every accepted read returns
+       ``0x1000 + r``, the write is accepted and read back, and the program
+       loads the written value. The model applies the window writes, and
+       Spike is compared with the load and its device store taken from the
+       window writes
+   * - ``test-top-pps-reset``
+     - ``dv/tests/cases/pps_reset``: ``pps_i`` high from before the
+       power-up reset, PPS_COUNT and PPS_CAPTURE read, then one fall and
+       rise while the program polls PPS_COUNT. Two runs place the count
+       step on a poll read and one cycle after one
+     - the first reads return zero, every PPS_COUNT read returns 1 from
+       cycle *k+2* and 0 before it, and PPS_CAPTURE holds TB(*k+1*), with
+       *k* the first edge that samples the rise
    * - ``test-top-apb-regs``
      - four register walks (core held, core running, resets in traffic,
        partial strobes)

@@ -522,33 +522,84 @@ if {[current_design] eq "gs_writeback"} {
 }
 
 # W STALL AND REDIRECT
-# stall_o and redirect_o of gs_writeback reach every stage unit in the same
-# cycle as pipe.hold_w, pipe.hold_m and pipe.flush, through wires and
-# gs_pipe_ctrl in gs_core, which is not laid out and gets 100 ps for its gates
-# and wire. The tightest receiver is gs_execute, where pipe.flush runs on to
-# fe.update_valid (58.1 ps in its synthesized netlist), which gs_frontend needs
-# 677.2 ps before the edge (make pnr-ports UNIT=gs_frontend PNR_STAGE=synth)
-# and gets 100 ps more for its placement. gs_writeback must deliver both
-# outputs by 1200 ps and the receivers take them at 1300 ps. Before placement
-# this leaves gs_writeback 86 ps on its paths from the W-stage inputs above
-# and gs_execute 217 ps (make pnr-sta). pipe.hold_x, pipe.hold_d, pipe.bubble_x,
-# pipe.bubble_m and pipe.redirect_x_taken keep the block budget, because they
-# also carry lsu.x_stall and the X redirect.
+# gs_pipe_ctrl and gs_core form the hold, bubble and flush decisions of the
+# stage registers and the front end redirect from the stall and redirect
+# requests of D, X and W, in the cycle of the requests. This glue is not laid
+# out and gets 100 ps for its gates and wire. A decision that combines
+# several requests waits for the latest of them, so each decision port takes
+# its latest request plus the glue, even where the W stall is not the late
+# one. The requests leave their units at these splits:
+# - stall_o and redirect_o of gs_writeback at 1200 ps.
+# - lsu.x_stall at 1160.1 ps after the DTCM region check of the X address in
+#   the synthesized gs_lsu (make pnr-ports UNIT=gs_lsu PNR_STAGE=synth, with
+#   the X request at its split above), plus 100 ps for its placement. stall_o
+#   of gs_execute leaves the divider's state register at 446.7 ps and takes
+#   the same split.
+# - redirect_o of gs_execute at 1223.9 ps after the branch compare (make
+#   pnr-ports UNIT=gs_execute PNR_STAGE=synth), plus 100 ps.
+# - stall_o of gs_decode, under the decode stall below.
+# The decisions then arrive as follows:
+# - pipe.hold_w, pipe.hold_m, pipe.flush and ctrl.redirect_from_x follow W
+#   alone, at 1300 ps.
+# - pipe.hold_x and pipe.bubble_m follow the W and X stalls, at 1360.1 ps.
+# - pipe.redirect_x_taken and ctrl.redirect_valid also follow the X redirect,
+#   at 1423.9 ps.
+# - pipe.hold_d and pipe.bubble_x also follow the D stall, under the decode
+#   stall below.
+# The redirect PC select of gs_core follows redirect_o of gs_writeback too,
+# well ahead of the redirect PC split above. gs_writeback also loads its W
+# register with pipe.hold_w and pipe.flush. It is held to 1200 ps for its two
+# requests and reaches them by 844.7 ps before placement (make pnr-ports
+# UNIT=gs_writeback PNR_STAGE=synth).
+# Two receivers run the decisions on to other units in the same cycle:
+# gs_decode through its stall (below), and gs_execute from pipe.hold_w and
+# pipe.flush to wb.m_take (the packet leaving M) and from pipe.hold_x and
+# pipe.flush to fe.update_valid. fe.update_valid ends in the BTB write
+# register of gs_frontend and is split like the other training fields. It
+# leaves gs_execute 162.9 ps after pipe.hold_x in its synthesized netlist
+# (make pnr-sta UNIT=gs_execute) and takes 100 ps more for its placement.
 set wb_stall_arrival 1200
+set x_stall_arrival [expr {1160.1 + 100}]
+set x_redirect_arrival [expr {1223.9 + 100}]
 set pipe_glue 100
-set update_valid_share [expr {677.2 + 100}]
+set w_decision_arrival [expr {$wb_stall_arrival + $pipe_glue}]
+set x_hold_arrival [expr {max($wb_stall_arrival, $x_stall_arrival) + $pipe_glue}]
+set x_redirect_taken_arrival [expr {max($wb_stall_arrival, $x_stall_arrival, $x_redirect_arrival) + $pipe_glue}]
+set update_valid_arrival [expr {$x_hold_arrival + 162.9 + 100}]
 if {[current_design] eq "gs_writeback"} {
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
 }
-if {[current_design] in {gs_decode gs_execute gs_lsu}} {
-  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$wb_stall_arrival + $pipe_glue}] \
-      [get_ports {pipe.hold_w pipe.hold_m pipe.flush}]
-}
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk -reference_pin $port_reference -max $update_valid_share [get_ports {fe.update_valid}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $x_stall_arrival}] [get_ports {stall_o}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $x_redirect_arrival}] [get_ports {redirect_o}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $update_valid_arrival}] [get_ports {fe.update_valid}]
+}
+if {[current_design] eq "gs_lsu"} {
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $x_stall_arrival}] [get_ports {lsu.x_stall}]
+}
+if {[current_design] in {gs_decode gs_execute gs_lsu gs_writeback}} {
+  set_input_delay -clock clk -reference_pin $port_reference -max $w_decision_arrival [get_ports {pipe.hold_w pipe.hold_m pipe.flush}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $x_hold_arrival [get_ports {pipe.hold_x pipe.bubble_m}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $x_redirect_taken_arrival [get_ports {pipe.redirect_x_taken}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $update_valid_share}] [get_ports {ctrl.update_valid}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $w_decision_arrival [get_ports {ctrl.redirect_from_x}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $x_redirect_taken_arrival [get_ports {ctrl.redirect_valid}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $update_valid_arrival [get_ports {ctrl.update_valid}]
+}
+
+# W COMMIT
+# lsu.w_commit comes from the commit decision of gs_writeback, beside its
+# stall, and gs_lsu pushes the store buffer and issues a device load from it
+# in the same cycle. It leaves gs_writeback at 855.7 ps (make pnr-ports
+# UNIT=gs_writeback PNR_STAGE=synth), and both sides take that figure plus
+# 100 ps for its placement.
+set w_commit_arrival [expr {855.7 + 100}]
+if {[current_design] eq "gs_writeback"} {
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $w_commit_arrival}] [get_ports {lsu.w_commit}]
+}
+if {[current_design] eq "gs_lsu"} {
+  set_input_delay -clock clk -reference_pin $port_reference -max $w_commit_arrival [get_ports {lsu.w_commit}]
 }
 
 # DECODE STALL
@@ -559,16 +610,19 @@ if {[current_design] eq "gs_frontend"} {
 # to the fetch packet register of gs_frontend. With the block budget on
 # stall_o, gs_decode kept 44.0 ps on that path before placement and lost it to
 # its port buffers at placement (-7.8 ps in its layout at bca19da). The chain
-# is split instead: gs_decode gets 200 ps after the W stall for stall_o, the
-# glue 100 ps, gs_decode another 100 ps from pipe.hold_d to fetch.ready, and
+# is split instead: gs_decode gets 200 ps after the W decisions for stall_o,
+# the glue 100 ps after the latest request of pipe.hold_d and pipe.bubble_x
+# (the D stall), gs_decode another 100 ps from pipe.hold_d to fetch.ready, and
 # the receivers take the rest of the cycle.
-set decode_stall_arrival [expr {$wb_stall_arrival + $pipe_glue + 200}]
-set decode_hold_arrival [expr {$decode_stall_arrival + $pipe_glue}]
+set decode_stall_arrival [expr {$w_decision_arrival + 200}]
+set decode_hold_arrival [expr {max($decode_stall_arrival, $wb_stall_arrival, $x_stall_arrival, $x_redirect_arrival) + $pipe_glue}]
 set fetch_ready_arrival [expr {$decode_hold_arrival + 100}]
 if {[current_design] eq "gs_decode"} {
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $decode_stall_arrival}] [get_ports {stall_o}]
-  set_input_delay -clock clk -reference_pin $port_reference -max $decode_hold_arrival [get_ports {pipe.hold_d pipe.bubble_x}]
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $fetch_ready_arrival}] [get_ports {fetch.ready}]
+}
+if {[current_design] in {gs_decode gs_execute gs_lsu gs_writeback}} {
+  set_input_delay -clock clk -reference_pin $port_reference -max $decode_hold_arrival [get_ports {pipe.hold_d pipe.bubble_x}]
 }
 if {[current_design] eq "gs_frontend"} {
   set_input_delay -clock clk -reference_pin $port_reference -max $fetch_ready_arrival [get_ports {fetch.ready}]

@@ -532,20 +532,26 @@ if {[current_design] eq "gs_writeback"} {
 # - stall_o and redirect_o of gs_writeback at 1200 ps.
 # - lsu.x_stall at 1160.1 ps after the DTCM region check of the X address in
 #   the synthesized gs_lsu (make pnr-ports UNIT=gs_lsu PNR_STAGE=synth, with
-#   the X request at its split above), plus 100 ps for its placement. stall_o
-#   of gs_execute leaves the divider's state register at 446.7 ps and takes
-#   the same split.
+#   the X request at its split above), plus 100 ps for its placement.
+# - stall_o of gs_execute at 446.7 ps from the divider's state register,
+#   plus 100 ps.
 # - redirect_o of gs_execute at 1223.9 ps after the branch compare (make
 #   pnr-ports UNIT=gs_execute PNR_STAGE=synth), plus 100 ps.
 # - stall_o of gs_decode, under the decode stall below.
 # The decisions then arrive as follows:
-# - pipe.hold_w, pipe.hold_m, pipe.flush and ctrl.redirect_from_x follow W
-#   alone, at 1300 ps.
+# - pipe.hold_w, pipe.hold_m and pipe.flush follow W alone, at 1300 ps.
 # - pipe.hold_x and pipe.bubble_m follow the W and X stalls, at 1360.1 ps.
 # - pipe.redirect_x_taken and ctrl.redirect_valid also follow the X redirect,
 #   at 1423.9 ps.
 # - pipe.hold_d and pipe.bubble_x also follow the D stall, under the decode
 #   stall below.
+# ctrl.redirect_from_x is the inverted W redirect, but it takes the arrival
+# of ctrl.redirect_valid, because gs_frontend uses it only together with that
+# bit and the glue reaches it through the buffer tree of the W redirect
+# (113.0 ps in the synthesized block, make block-sta BLOCK_STAGE=synth). In
+# the same run the glue took at most 95.4 ps from a request to pipe.hold_x
+# and ctrl.redirect_valid, and up to 149.4 ps to pipe.hold_d, which the later
+# D stall covers.
 # The redirect PC select of gs_core follows redirect_o of gs_writeback too,
 # well ahead of the redirect PC split above. gs_writeback also loads its W
 # register with pipe.hold_w and pipe.flush. It is held to 1200 ps for its two
@@ -560,17 +566,18 @@ if {[current_design] eq "gs_writeback"} {
 # (make pnr-sta UNIT=gs_execute) and takes 100 ps more for its placement.
 set wb_stall_arrival 1200
 set x_stall_arrival [expr {1160.1 + 100}]
+set divider_stall_arrival [expr {446.7 + 100}]
 set x_redirect_arrival [expr {1223.9 + 100}]
 set pipe_glue 100
 set w_decision_arrival [expr {$wb_stall_arrival + $pipe_glue}]
-set x_hold_arrival [expr {max($wb_stall_arrival, $x_stall_arrival) + $pipe_glue}]
+set x_hold_arrival [expr {max($wb_stall_arrival, $x_stall_arrival, $divider_stall_arrival) + $pipe_glue}]
 set x_redirect_taken_arrival [expr {max($wb_stall_arrival, $x_stall_arrival, $x_redirect_arrival) + $pipe_glue}]
 set update_valid_arrival [expr {$x_hold_arrival + 162.9 + 100}]
 if {[current_design] eq "gs_writeback"} {
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $wb_stall_arrival}] [get_ports {stall_o redirect_o}]
 }
 if {[current_design] eq "gs_execute"} {
-  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $x_stall_arrival}] [get_ports {stall_o}]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $divider_stall_arrival}] [get_ports {stall_o}]
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $x_redirect_arrival}] [get_ports {redirect_o}]
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $update_valid_arrival}] [get_ports {fe.update_valid}]
 }
@@ -583,8 +590,7 @@ if {[current_design] in {gs_decode gs_execute gs_lsu gs_writeback}} {
   set_input_delay -clock clk -reference_pin $port_reference -max $x_redirect_taken_arrival [get_ports {pipe.redirect_x_taken}]
 }
 if {[current_design] eq "gs_frontend"} {
-  set_input_delay -clock clk -reference_pin $port_reference -max $w_decision_arrival [get_ports {ctrl.redirect_from_x}]
-  set_input_delay -clock clk -reference_pin $port_reference -max $x_redirect_taken_arrival [get_ports {ctrl.redirect_valid}]
+  set_input_delay -clock clk -reference_pin $port_reference -max $x_redirect_taken_arrival [get_ports {ctrl.redirect_valid ctrl.redirect_from_x}]
   set_input_delay -clock clk -reference_pin $port_reference -max $update_valid_arrival [get_ports {ctrl.update_valid}]
 }
 
@@ -615,7 +621,7 @@ if {[current_design] eq "gs_lsu"} {
 # (the D stall), gs_decode another 100 ps from pipe.hold_d to fetch.ready, and
 # the receivers take the rest of the cycle.
 set decode_stall_arrival [expr {$w_decision_arrival + 200}]
-set decode_hold_arrival [expr {max($decode_stall_arrival, $wb_stall_arrival, $x_stall_arrival, $x_redirect_arrival) + $pipe_glue}]
+set decode_hold_arrival [expr {max($decode_stall_arrival, $wb_stall_arrival, $x_stall_arrival, $divider_stall_arrival, $x_redirect_arrival) + $pipe_glue}]
 set fetch_ready_arrival [expr {$decode_hold_arrival + 100}]
 if {[current_design] eq "gs_decode"} {
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $decode_stall_arrival}] [get_ports {stall_o}]

@@ -1,7 +1,7 @@
 CKPT_BUILD := $(BUILD)/checkpoint
 CKPT_SEEDS := store-burst device-load-rollback close-storm journal-upset bank-upset restore-upset ctrl-reset \
   end-decode-rollback \
-  walker-meets-drain three-readers three-reports
+  walker-meets-drain three-readers three-reports hold-close
 
 UNIT_TESTS += test-checkpoint
 

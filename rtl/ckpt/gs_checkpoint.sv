@@ -3,6 +3,7 @@ module gs_checkpoint (
     input  logic                 clk_i,
     input  logic                 rst_ni,
     input  logic                 quiesce_i,  // no new interval closes
+    input  logic                 stopped_i,  // fetch stopped, front end, D, X and W empty
            gs_ckpt_if.checkpoint ckpt,
            gs_rf_if.restorer     rf,
     output logic                 idle_o,     // no closed interval left to commit
@@ -232,6 +233,7 @@ module gs_checkpoint (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .quiesce_i        (quiesce_i),
+      .stopped_i        (stopped_i),
       .commit_i         (commit),
       .commit_close_i   (ckpt.commit_close),
       .commit_dev_load_i(ckpt.commit_dev_load),

@@ -3,6 +3,7 @@ module gs_checkpoint_interval (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              quiesce_i,
+    input  logic              stopped_i,          // fetch stopped, front end, D, X and W empty
     input  logic              commit_i,
     input  logic              commit_close_i,
     input  logic              commit_dev_load_i,
@@ -46,6 +47,7 @@ module gs_checkpoint_interval (
   seq_t open_seq_q;
   count_t open_count_q;
   logic owed_close_q;
+  logic stopped_q;
   logic closed_q;
   seq_t closed_seq_q;
   logic closed_dev_q;
@@ -58,6 +60,7 @@ module gs_checkpoint_interval (
   // ---------------------------------------------------------------------------
   logic dev_issue;
   logic keep_closed;
+  logic held_empty;
   logic close_due;
   logic end_at_commit;
   logic bare_end;
@@ -65,8 +68,14 @@ module gs_checkpoint_interval (
 
   assign dev_issue = commit_i && commit_dev_load_i;
   assign keep_closed = closed_q && closed_dev_q;
-  assign close_due   = owed_close_q || sb_full_i || close_req_i ||
-                       (open_count_q >= count_t'(INTERVAL_COMMITS));
+
+  // A core held with fetch stopped closes its open interval once M has
+  // emptied too, which the second stopped cycle in a row shows. Its
+  // committed stores are then released and drained before the core counts
+  // as drained, instead of waiting in the buffer across the hold.
+  assign held_empty = stopped_i && stopped_q;
+  assign close_due = owed_close_q || sb_full_i || close_req_i || held_empty ||
+                     (open_count_q >= count_t'(INTERVAL_COMMITS));
 
   // A second close waits for the closed interval to commit. Commits keep
   // joining the open interval meanwhile, and a device store or CSR write
@@ -119,7 +128,7 @@ module gs_checkpoint_interval (
   // ---------------------------------------------------------------------------
   // VOTED REGISTERS
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_W_REGS = 9;
+  localparam int unsigned NUM_W_REGS = 10;
   logic [NUM_W_REGS-1:0] w_err;
 
   gs_tmr_reg #(
@@ -222,6 +231,17 @@ module gs_checkpoint_interval (
       .d_i   (closed_snapshot),
       .q_o   (committed_snapshot_q),
       .err_o (w_err[8])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_stopped_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (stopped_i),
+      .q_o   (stopped_q),
+      .err_o (w_err[9])
   );
 
   // ---------------------------------------------------------------------------

@@ -58,6 +58,7 @@ module gs_core (
   logic         wfi_parked;
   logic         wfi_parked_q;
   logic         wfi_parked_err;
+  logic         stopped;
 
   // ---------------------------------------------------------------------------
   // PIPELINE CONTROL
@@ -179,6 +180,7 @@ module gs_core (
       .clk_i    (clk_i),
       .rst_ni   (core_rst_ni),
       .quiesce_i(quiesce_i),
+      .stopped_i(stopped),
       .ckpt     (ckpt),
       .rf       (rf),
       .idle_o   (checkpoint_idle),
@@ -217,12 +219,18 @@ module gs_core (
       .err_o (wfi_parked_err)
   );
 
+  // Held, and empty apart from M
+  assign stopped = !fetch_enable_i && fe_ctrl.empty && !fetch.valid && !issue.valid && !wb.valid;
+
   // M is left out, and the safety manager waits for two quiet cycles, which
   // leave it empty. Nothing behind a parked wfi commits, so the front end may
-  // still hold instructions then.
+  // still hold instructions then. A held core also needs its open interval
+  // closed and committed, so that its stores have drained. Under quiesce W
+  // commits nothing until the core is reset, and the stores that were not
+  // released are dropped then, so only the released ones count.
   assign quiet_o = !fetch_enable_i && stores_idle_o
-      && ((wfi_parked && wfi_parked_q)
-          || (fe_ctrl.empty && !fetch.valid && !issue.valid && !wb.valid));
+      && (quiesce_i
+          || (ckpt.quiesced && ((wfi_parked && wfi_parked_q) || stopped)));
 
   // ---------------------------------------------------------------------------
   // DISAGREEMENT FLAGS

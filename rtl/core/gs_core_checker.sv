@@ -4,6 +4,7 @@ module gs_core_checker (
     input logic clk_i,
     input logic rst_ni,
     input logic fetch_enable_i,
+    input logic quiesce_i,
     input logic front_end_held,  // fetch enable as the front end sees it, inverted
     input logic front_end_empty,
     input logic fetch_valid,
@@ -14,7 +15,8 @@ module gs_core_checker (
     input logic release_valid,
     input logic store_write,  // a store drain writes the DTCM
     input logic window_write,  // an APB window write reaches the DTCM
-    input logic stores_idle_o
+    input logic stores_idle_o,
+    input logic store_buffer_empty
 );
 
   // DRAINED STATE
@@ -73,7 +75,13 @@ module gs_core_checker (
   assert property (wfi_parked |-> !commit);
 
   quiet_needs_empty_front_end :
-  assert property (quiet_o && !wfi_parked |-> front_end_empty);
+  assert property (quiet_o && !wfi_parked && !quiesce_i |-> front_end_empty);
+
+  // A held core must have written every committed store before it counts as
+  // quiet. Under quiesce the stores that were not released stay behind until
+  // the core reset drops them.
+  quiet_needs_empty_store_buffer :
+  assert property (quiet_o && !quiesce_i |-> store_buffer_empty);
 
   // FRONT END EMPTY
   // Once empty, the front end loads nothing more into D while fetch is held
@@ -91,19 +99,21 @@ module gs_core_checker (
 endmodule
 
 bind gs_core gs_core_checker u_core_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .fetch_enable_i (fetch_enable_i),
-    .front_end_held (!fe_ctrl.fetch_enable),
-    .front_end_empty(fe_ctrl.empty),
-    .fetch_valid    (fetch.valid),
-    .fetch_ready    (fetch.ready),
-    .quiet_o        (quiet_o),
-    .wfi_parked     (wfi_parked),
-    .commit         (ckpt.commit),
-    .release_valid  (ckpt.release_valid),
-    .store_write    (u_lsu.u_dtcm.store_write_o),
-    .window_write   (u_lsu.u_dtcm.window_write_o),
-    .stores_idle_o  (stores_idle_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .fetch_enable_i    (fetch_enable_i),
+    .quiesce_i         (quiesce_i),
+    .front_end_held    (!fe_ctrl.fetch_enable),
+    .front_end_empty   (fe_ctrl.empty),
+    .fetch_valid       (fetch.valid),
+    .fetch_ready       (fetch.ready),
+    .quiet_o           (quiet_o),
+    .wfi_parked        (wfi_parked),
+    .commit            (ckpt.commit),
+    .release_valid     (ckpt.release_valid),
+    .store_write       (u_lsu.u_dtcm.store_write_o),
+    .window_write      (u_lsu.u_dtcm.window_write_o),
+    .stores_idle_o     (stores_idle_o),
+    .store_buffer_empty(u_lsu.u_bus.sb_empty)
 );
 `endif

@@ -7,6 +7,7 @@ module gs_checkpoint_fv
     input logic            clk_i,
     input logic            rst_ni,
     input logic            quiesce_i,
+    input logic            stopped_i,
     input logic            commit,
     input logic            commit_rd_we,
     input reg_addr_t       commit_rd,
@@ -58,6 +59,7 @@ module gs_checkpoint_fv
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .quiesce_i(quiesce_i),
+      .stopped_i(stopped_i),
       .ckpt     (ckpt),
       .rf       (rf),
       .idle_o   (idle),
@@ -303,6 +305,7 @@ module gs_checkpoint_fv
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .quiesce_i(quiesce_i),
+        .stopped_i(stopped_i),
         .ckpt     (ckpt_clean),
         .rf       (rf_clean),
         .idle_o   (idle_clean),
@@ -411,6 +414,7 @@ module gs_checkpoint_fv
     assign same_interval = dut.u_interval.open_seq_q == clean.u_interval.open_seq_q
         && dut.u_interval.open_count_q == clean.u_interval.open_count_q
         && dut.u_interval.owed_close_q == clean.u_interval.owed_close_q
+        && dut.u_interval.stopped_q == clean.u_interval.stopped_q
         && dut.u_interval.closed_q == clean.u_interval.closed_q
         && dut.u_interval.closed_seq_q == clean.u_interval.closed_seq_q
         && dut.u_interval.closed_dev_q == clean.u_interval.closed_dev_q

@@ -46,12 +46,15 @@ module tb_checkpoint;
   stage_flags_t tmr_err;
   logic quiesce;
   logic quiesce_request;  // applied after the next edge
+  logic stopped;
+  logic held;  // no new commits, as with fetch stopped
   logic idle;
 
   gs_checkpoint dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .quiesce_i(quiesce),
+      .stopped_i(stopped),
       .ckpt     (ckpt),
       .rf       (rf),
       .idle_o   (idle),
@@ -101,6 +104,7 @@ module tb_checkpoint;
   int unsigned p_bank_upset;
   int unsigned p_sb_drain;
   int unsigned p_quiesce;
+  int unsigned p_hold;
   int unsigned p_dev_upset;
   int unsigned p_dev_upset_rollback;
   int unsigned p_reupset;
@@ -115,6 +119,7 @@ module tb_checkpoint;
   seq_t m_open_seq;
   int m_open_count;
   logic m_owed;
+  logic m_stopped;
   logic m_closed;
   seq_t m_closed_seq;
   logic m_closed_dev;
@@ -192,6 +197,7 @@ module tb_checkpoint;
   int owed_closes;
   int restore_reports;
   int ctrl_resets;
+  int hold_closes;
   int dev_upsets;
   int dev_upsets_at_rollback;
   int reupsets;
@@ -227,6 +233,7 @@ module tb_checkpoint;
     m_open_seq = 4'd1;
     m_open_count = 0;
     m_owed = 1'b0;
+    m_stopped = 1'b0;
     m_closed = 1'b0;
     m_closed_seq = '0;
     m_closed_dev = 1'b0;
@@ -354,7 +361,8 @@ module tb_checkpoint;
 
     journal_full = (m_journal.size() == JOURNAL_DEPTH);
     has_write = ckpt.commit_rd_we && ckpt.commit_rd != '0 && !ckpt.commit_dev_load;
-    close_due = m_owed || ckpt.sb_full || ckpt.close_req || m_open_count >= INTERVAL_COMMITS;
+    close_due = m_owed || ckpt.sb_full || ckpt.close_req || (stopped && m_stopped) ||
+        m_open_count >= INTERVAL_COMMITS;
 
     // The slot holds the entry decoded in the cycle before, and every
     // decision about it is taken now
@@ -551,6 +559,10 @@ module tb_checkpoint;
       end
       if (entry.dev || has_write || end_at_commit || bare_end) m_journal.push_back(entry);
     end
+    if (bare_end && stopped && m_stopped && !m_owed && !ckpt.sb_full && !ckpt.close_req &&
+        m_open_count < INTERVAL_COMMITS)
+      hold_closes++;
+    m_stopped = stopped;
     if (end_at_commit || bare_end) begin
       m_closed = 1'b1;
       m_closed_seq = m_open_seq;
@@ -762,8 +774,13 @@ module tb_checkpoint;
       end else dev_countdown--;
     end
 
+    // HOLD
+    // W empties and then stays empty while held, so stopped never meets a commit
+    if (p_hold != 0 && chance(p_hold)) held = !held;
+    stopped = held && !w_device_load && !w_fence;
+
     // W STAGE
-    want = !m_busy && !quiesce && chance(p_commit);
+    want = !m_busy && !quiesce && !held && chance(p_commit);
     if (!w_device_load && !w_fence && want && !dev_busy && !scoreboard && chance(p_device_load))
       w_device_load = 1'b1;
     if (!w_device_load && !w_fence && want && chance(p_fence)) w_fence = 1'b1;
@@ -823,7 +840,7 @@ module tb_checkpoint;
           ckpt.commit = 1'b1;
           w_fence = 1'b0;
         end
-      end else if (meet_armed && cycle == meet_cycle - 1 && m_journal.size() <= 1) begin
+      end else if (meet_armed && !held && cycle == meet_cycle - 1 && m_journal.size() <= 1) begin
         ckpt.commit = 1'b1;
         ckpt.commit_rd_we = 1'b1;
         ckpt.commit_rd = meet_rd;
@@ -923,6 +940,7 @@ module tb_checkpoint;
     p_bank_upset = 0;
     p_sb_drain = 500;
     p_quiesce = 0;
+    p_hold = 0;
     p_dev_upset = 0;
     p_dev_upset_rollback = 0;
     p_reupset = 0;
@@ -1000,12 +1018,24 @@ module tb_checkpoint;
         p_sb_drain = 100;
         p_bank_upset = 5;
       end
+      "hold-close": begin
+        p_hold = 30;
+        p_quiesce = 2;
+        p_device_load = 20;
+        max_latency = 40;
+        p_store = 400;
+        p_sb_drain = 100;
+        p_rollback_at_release = 50;
+      end
       default: $display("unknown seed name %s, defaults used", seed_name);
     endcase
 
     rst_n = 1'b0;
     quiesce = 1'b0;
     quiesce_request = 1'b0;
+    held = 1'b0;
+    stopped = 1'b0;
+    hold_closes = 0;
     reference_reset();
     drive_idle();
     errors = 0;
@@ -1036,7 +1066,7 @@ module tb_checkpoint;
     $display(
         "bank fatal %0d, bank corrected %0d (%0d in the restore slot), worst bank report latency %0d cycles, journal full %0d cycles",
         bank_fatal, bank_corrected, restore_reports, worst_fatal_latency, full_cycles);
-    $display("controlled resets %0d", ctrl_resets);
+    $display("controlled resets %0d, closes of a held core %0d", ctrl_resets, hold_closes);
     $display(
         "rollback requests at an end entry decode %0d, at its release %0d, after its release %0d, at a device entry decode %0d",
         rollback_at_decode, rollback_at_release, rollback_after_release, device_slot_rollbacks);
@@ -1068,6 +1098,8 @@ module tb_checkpoint;
     if (seed_name == "device-load-rollback" && dev_upsets_at_rollback == 0)
       fail("no device entry double error with a rollback request");
     if (seed_name == "ctrl-reset" && ctrl_resets == 0) fail("no controlled reset");
+    if (seed_name == "hold-close" && (hold_closes == 0 || ctrl_resets == 0))
+      fail("no close of a held core or no controlled reset");
     if (seed_name == "three-readers" && three_reached == 0)
       fail("no cycle with a bad word for each of the three readers");
     if (seed_name == "three-reports" && (three_reached == 0 || three_reports == 0))

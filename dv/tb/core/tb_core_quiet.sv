@@ -1,4 +1,4 @@
-// Quiet signal of gs_core with fetch stopped around a wfi.
+// Quiet signal of gs_core with fetch stopped around a wfi, a store and a drain time-out.
 module tb_core_quiet;
   import gs_pkg::*;
 
@@ -10,6 +10,11 @@ module tb_core_quiet;
   localparam int FIRST_HOLD = 40;
   localparam int HOLD_STARTS = 96;
   localparam int HOLD_LENGTHS[6] = '{1, 2, 3, 4, 7, 12};
+  localparam int STORE_FIRST_STOP = 4;
+  localparam int STORE_LAST_STOP = 24;
+  localparam int TIMEOUT_QUIESCE_DELAY = 12;
+  localparam int TIMEOUT_OWED_CYCLES = 60;
+  localparam int TIMEOUT_DRAIN_CYCLES = 40;
 
   // sw a0 into the DTCM, then a jump that the BTB misses onto a wfi, so the
   // wfi reaches M with X and W empty behind the redirect bubbles
@@ -24,6 +29,34 @@ module tb_core_quiet;
       32'h0000_0013  // nop
   };
   localparam int WFI_WORD = 5;
+
+  // A DTCM store followed by nops, so nothing closes its interval
+  localparam int STORE_WORDS = 3;
+  localparam word_t STORE[STORE_WORDS] = '{
+      32'h2000_05b7,  // lui  a1, 0x20000
+      32'h0550_0513,  // addi a0, x0, 0x55
+      32'h04a5_a023  // sw   a0, 0x40(a1)
+  };
+  localparam word_t STORE_ADDR = 32'h2000_0040;
+
+  // An AXI memory store, then a loop of DTCM stores that keeps W busy
+  localparam int SPIN_WORDS = 7;
+  localparam word_t SPIN[SPIN_WORDS] = '{
+      32'h4000_15b7,  // lui  a1, 0x40001
+      32'h2000_06b7,  // lui  a3, 0x20000
+      32'h0550_0513,  // addi a0, x0, 0x55
+      32'h10a5_a023,  // sw   a0, 0x100(a1)
+      32'h04c6_a023,  // spin: sw a2, 0x40(a3)
+      32'h0016_0613,  // addi a2, a2, 1
+      32'hff9f_f06f  // jal  x0, spin
+  };
+
+  typedef enum int {
+    PROGRAM_WFI,
+    PROGRAM_LOOP,
+    PROGRAM_STORE,
+    PROGRAM_SPIN
+  } program_e;
 
   // A loop of compressed and 32-bit instructions, every 32-bit one at an odd
   // halfword, with a DTCM store and load, a forward branch, a call and a
@@ -55,6 +88,7 @@ module tb_core_quiet;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic fetch_enable = 1'b0;
+  logic quiesce = 1'b0;
   always #1 clk = ~clk;
 
   gs_tcm_if itcm ();
@@ -85,7 +119,7 @@ module tb_core_quiet;
       .dev           (dev),
       .timer         (timer),
       .fetch_enable_i(fetch_enable),
-      .quiesce_i     (1'b0),
+      .quiesce_i     (quiesce),
       .event_o       (events),
       .stage_flag_o  (stage_flags),
       .unit_flag_o   (unit_flags),
@@ -109,9 +143,7 @@ module tb_core_quiet;
 
   assign axi.awready          = 1'b1;
   assign axi.wready           = 1'b1;
-  assign axi.bid              = '0;
   assign axi.bresp            = '0;
-  assign axi.bvalid           = 1'b0;
   assign axi.arready          = 1'b1;
   assign axi.rid              = '0;
   assign axi.rdata            = '0;
@@ -124,6 +156,29 @@ module tb_core_quiet;
   assign dev.rsp_err          = 1'b0;
   assign timer.mtime          = '0;
   assign timer.timer_irq      = 1'b0;
+
+  // AXI WRITE RESPONSE
+  // Write responses are owed until answer_writes is set
+  logic                answer_writes;
+  int                  writes_owed;
+  int                  write_cycle;
+  logic [AXI_ID_W-1:0] write_id;
+
+  assign axi.bvalid = answer_writes && (writes_owed != 0);
+  assign axi.bid    = write_id;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_owed = 0;
+    end else begin
+      if (axi.awvalid && axi.awready) begin
+        writes_owed++;
+        write_id = axi.awid;
+        if (write_cycle < 0) write_cycle = cycle;
+      end
+      if (axi.bvalid && axi.bready) writes_owed--;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // TCM MODELS
@@ -151,10 +206,17 @@ module tb_core_quiet;
     end
   end
 
-  task automatic load_memories(input bit loop_program);
+  task automatic load_memories(input program_e image);
     for (int word = 0; word < TCM_WORDS; word++) begin
-      if (loop_program) itcm_mem[word] = encode((word < LOOP_WORDS) ? LOOP[word] : 32'h0000_0013);
-      else itcm_mem[word] = encode((word < PROGRAM_WORDS) ? PROGRAM[word] : 32'h0000_0013);
+      word_t instr;
+      instr = 32'h0000_0013;
+      case (image)
+        PROGRAM_LOOP:  if (word < LOOP_WORDS) instr = LOOP[word];
+        PROGRAM_STORE: if (word < STORE_WORDS) instr = STORE[word];
+        PROGRAM_SPIN:  if (word < SPIN_WORDS) instr = SPIN[word];
+        default:       if (word < PROGRAM_WORDS) instr = PROGRAM[word];
+      endcase
+      itcm_mem[word] = encode(instr);
       dtcm_mem[word] = encode('0);
     end
   endtask
@@ -164,6 +226,8 @@ module tb_core_quiet;
   // ---------------------------------------------------------------------------
   // The load window opens in the second of two quiet cycles with fetch stopped.
   // From then on nothing may commit or be released, and quiet_o must stay high.
+  // Without quiesce every committed DTCM store must be in the DTCM by then,
+  // because a window write must be newer than every store of the core.
   int cycle;
   int errors;
   int case_errors;
@@ -181,7 +245,10 @@ module tb_core_quiet;
       bit drained;
       drained = quiet && quiet_q && !fetch_enable;
       if (fetch_enable) drained_cycle = -1;
-      if (drained && drained_cycle < 0) drained_cycle = cycle;
+      if (drained && drained_cycle < 0) begin
+        drained_cycle = cycle;
+        if (!quiesce) check_committed_stores();
+      end
       if (wfi_in_w_cycle < 0 && u_dut.wb.valid && u_dut.wb.pkt.ctrl.wfi) wfi_in_w_cycle = cycle;
       if (redirect_cycle < 0 && u_dut.fe_ctrl.redirect_valid) redirect_cycle = cycle;
       if (itcm.req && !itcm.we && itcm.addr == tcm_addr_t'(WFI_WORD) && redirect_cycle >= 0
@@ -198,6 +265,34 @@ module tb_core_quiet;
     end
     cycle++;
   end
+
+  // Committed DTCM words, as the trace reports them
+  word_t committed_store[tcm_addr_t];
+
+  always @(posedge clk) begin
+    if (!rst_n || !checking) begin
+      committed_store.delete();
+    end else if (u_dut.trace.commit && u_dut.trace.mem_we
+                 && addr_region(u_dut.trace.mem_addr) == REGION_DTCM) begin
+      tcm_addr_t word;
+      word_t     value;
+      word  = tcm_addr_t'(u_dut.trace.mem_addr[31:2]);
+      value = committed_store.exists(word) ? committed_store[word] : '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (u_dut.trace.mem_strb[lane]) value[lane*8+:8] = u_dut.trace.mem_wdata[lane*8+:8];
+      end
+      committed_store[word] = value;
+    end
+  end
+
+  function automatic void check_committed_stores();
+    foreach (committed_store[word]) begin
+      if (dtcm_mem[word][XLEN-1:0] != committed_store[word]) begin
+        case_error($sformatf("DTCM word %h holds %h, a committed store wrote %h", word,
+                             dtcm_mem[word][XLEN-1:0], committed_store[word]));
+      end
+    end
+  endfunction
 
   function automatic void case_error(input string what);
     $display(
@@ -221,7 +316,8 @@ module tb_core_quiet;
     checking = 1'b0;
     rst_n = 1'b0;
     fetch_enable = 1'b0;
-    load_memories(1'b0);
+    quiesce = 1'b0;
+    load_memories(PROGRAM_WFI);
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
     fetch_enable = 1'b1;
@@ -292,7 +388,8 @@ module tb_core_quiet;
     checking = 1'b0;
     rst_n = 1'b0;
     fetch_enable = 1'b0;
-    load_memories(1'b1);
+    quiesce = 1'b0;
+    load_memories(PROGRAM_LOOP);
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
     cycle = 0;
@@ -358,10 +455,89 @@ module tb_core_quiet;
     foreach (dropped_at[address]) $display("  %0d drops before %h", dropped_at[address], address);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // OPEN INTERVAL AT A HOLD
+  // ---------------------------------------------------------------------------
+  // Fetch stops for good while the store sits anywhere between F1 and a few
+  // cycles past its commit. Nothing closes its interval but the hold, and the
+  // core must not count as drained before the store is in the DTCM.
+  task automatic restart(input program_e image);
+    @(negedge clk);
+    checking = 1'b0;
+    rst_n = 1'b0;
+    fetch_enable = 1'b0;
+    quiesce = 1'b0;
+    answer_writes = 1'b1;
+    load_memories(image);
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+    case_errors = 0;
+    drained_cycle = -1;
+    wfi_in_w_cycle = -1;
+    redirect_cycle = 0;
+    wfi_request_cycle = 0;
+    write_cycle = -1;
+    fetch_enable = 1'b1;
+    checking = 1'b1;
+  endtask
+
+  task automatic run_store_case(input int stop);
+    bit store_committed;
+    restart(PROGRAM_STORE);
+    store_committed = 1'b0;
+    while (cycle < CASE_CYCLES) begin
+      if (cycle >= stop) fetch_enable = 1'b0;
+      @(negedge clk);
+      if (committed_store.exists(tcm_addr_t'(STORE_ADDR[31:2]))) store_committed = 1'b1;
+    end
+    if (drained_cycle < 0) case_error("never drained");
+    $display("store, fetch stopped at %3d  stored %0d  drained %3d  %s", stop, store_committed,
+             drained_cycle, (case_errors == 0) ? "PASS" : "FAIL");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DRAIN TIME-OUT
+  // ---------------------------------------------------------------------------
+  // A controlled reset quiesces the running core while its AXI write waits
+  // for the response, and the drain times out, so quiesce stays high and W
+  // keeps its instruction for good. The core must count as drained once the
+  // response has come.
+  task automatic run_timeout_case();
+    int answer_cycle;
+    int quiesce_cycle;
+    restart(PROGRAM_SPIN);
+    answer_writes = 1'b0;
+    quiesce_cycle = -1;
+    answer_cycle = -1;
+    while (cycle < CASE_CYCLES * 4 && (answer_cycle < 0 || cycle < answer_cycle + TIMEOUT_DRAIN_CYCLES)) begin
+      if (quiesce_cycle < 0 && write_cycle >= 0) quiesce_cycle = write_cycle + TIMEOUT_QUIESCE_DELAY;
+      if (quiesce_cycle >= 0 && cycle >= quiesce_cycle) begin
+        quiesce = 1'b1;
+        fetch_enable = 1'b0;
+      end
+      if (quiesce_cycle >= 0 && answer_cycle < 0 && cycle >= quiesce_cycle + TIMEOUT_OWED_CYCLES) begin
+        answer_cycle = cycle;
+        answer_writes = 1'b1;
+      end
+      @(negedge clk);
+      if (answer_cycle < 0 && drained_cycle >= 0) case_error("drained with a write response owed");
+    end
+    if (write_cycle < 0) case_error("no AXI write");
+    else if (!u_dut.wb.valid) case_error("W was empty under quiesce");
+    if (drained_cycle < 0) case_error("never drained after the write response");
+    $display("drain time-out: write %0d  quiesce %0d  response %0d  drained %0d  %s", write_cycle,
+             quiesce_cycle, answer_cycle, drained_cycle, (case_errors == 0) ? "PASS" : "FAIL");
+  endtask
+
   initial begin
     errors   = 0;
     checking = 1'b0;
+    answer_writes = 1'b1;
+    write_cycle = -1;
     for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) run_case(offset);
+    for (int stop = STORE_FIRST_STOP; stop <= STORE_LAST_STOP; stop++) run_store_case(stop);
+    run_timeout_case();
     hold_sweep();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

@@ -398,3 +398,24 @@ row 45 from a run of ``campaign-rollback``.
        effect
      - ``test-writeback`` (rollback enables), ``test-top-rollback``
        (``journal_irq_restore``)
+   * - 46
+     - the strap falls a few cycles after a DTCM store whose interval nothing
+       else closes. The core finishes what it fetched and counts as drained
+       with the store unreleased in the buffer, so a window read returns the
+       old word, and after the release the store drains over the window write
+     - high
+     - a stopped core (fetch stopped, front end, D, X and W empty for two
+       cycles) closes its open interval, and ``core_quiet`` of a held core
+       needs ``ckpt.quiesced``, so every committed store has drained first
+     - ``test-core-quiet`` (store after the hold, hold sweep),
+       ``test-checkpoint`` (``hold-close``)
+   * - 47
+     - a controlled reset of a running core times out on an owed AXI write
+       response. ``quiesce`` holds W for good, so the empty pipeline that
+       ``core_quiet`` needs never comes, and the window stays closed after
+       the response arrives
+     - high
+     - under ``quiesce`` the core is quiet once the released stores have
+       drained and no closed interval is pending, because W commits nothing
+       before the core reset and the stores not released are never written
+     - ``test-core-quiet`` (drain time-out)

@@ -189,12 +189,14 @@ Where requests meet
      - cannot meet, because the window answers with ``pslverr`` while the core
        is released, and opens after a fatal error only once the core has
        drained and can commit nothing more
-   * - an APB window write and a released store draining to the same DTCM
-       word after a fatal error or a hold, with the scrubber having read that
-       word last
+   * - an APB window write and a store of the core to the same DTCM word
+       after a fatal error or a hold, with the scrubber having read that word
+       last
      - cannot meet, because the window answers with ``pslverr`` until the
        core has drained (``core_quiet``). Nothing can then commit or close an
-       interval any more, and every released store has reached the DTCM. A
+       interval any more, and every store that the core committed has reached
+       the DTCM. Only a controlled reset leaves stores behind, those of
+       intervals that were not released, and they never reach the DTCM. A
        window write is either performed or refused with ``pslverr``, and is
        never completed with
        ``pready`` without reaching the TCM, so a window read that completes

@@ -341,12 +341,14 @@ signals to the safety manager.
        has no closed interval left to commit (``idle_o``)
      - the controlled reset, which holds W with ``quiesce_i``
    * - ``quiet_o``
-     - ``stores_idle_o`` is high, ``fetch_enable_i`` is low, and either the
-       front end is empty (``fe_ctrl.empty``) and D, X and W hold no
-       instruction, or W has held a ``wfi`` with fetch stopped in this
-       cycle and the one before
+     - ``stores_idle_o`` is high, ``fetch_enable_i`` is low, and either
+       ``quiesce_i`` is high, or ``ckpt.quiesced`` is high and the core is
+       stopped or W has held a ``wfi`` with fetch stopped in this cycle and
+       the one before
      - the load window (``safety.core_quiet``)
 
+The core is stopped in a cycle when ``fetch_enable_i`` is low, the front end
+is empty (``fe_ctrl.empty``) and D, X and W hold no instruction.
 ``fe_ctrl.empty`` is high when F2 holds no word, no ITCM read is in flight
 and the parcel queue is empty or halted (front end specification). It is
 formed from voted registers of the front end and adds no flops. With fetch
@@ -355,24 +357,42 @@ to drain. We do not rely on a bound on the front-end latency, because
 compressed instructions fetched ahead wait in the queue, and a stall of D
 holds them there for any number of cycles.
 
-``quiet_o`` leaves out M, and it can be high in the cycle before the
-checkpoint unit closes the open interval without a commit. The safety manager
-therefore takes the core as drained only when ``quiet_o`` has been high for
-two cycles (safety manager specification, TCM load window). With X and W
-empty in the cycle before, M is empty, unless M held a ``wfi``, which parks
-in W in the next cycle. A ``wfi`` asks the checkpoint unit to close its
-interval in its first cycle in W, so a parked ``wfi`` counts only from its
-second cycle, when the close shows in ``stores_idle_o``. Counted from its
-first cycle, a ``wfi`` in M with D, X and W empty gave two quiet cycles
-before its close released the interval. A close without a commit depends only
-on state that no longer changes once nothing commits and nothing is
-released, so an interval that does not close in the first such cycle never
-closes. Its stores stay in the buffer unreleased until a reset or a rollback
-drops them.
+Held core
+~~~~~~~~~
 
-A parked ``wfi`` makes the core quiet whatever the front end holds, because
-nothing behind it commits while fetch is stopped. The instructions behind it
-stay in D, X and the queue until fetch resumes.
+A held core must not count as drained while a committed store is still in
+the store buffer, because the store would later overwrite a window write.
+The open interval is therefore closed when the core stops. ``gs_core``
+passes the stopped term to the checkpoint unit (``stopped_i``), which closes
+the open interval without a commit in the second stopped cycle in a row
+(checkpoint specification, Intervals). With X and W empty in the cycle
+before, M is empty then too. The interval commits as usual, its stores are
+released and drain, and only then are ``ckpt.quiesced`` and
+``stores_idle_o`` both high. The close needs fetch stopped, so it never
+costs a cycle while the core runs.
+
+``quiet_o`` leaves out M, and the safety manager takes the core as drained
+only when ``quiet_o`` has been high for two cycles (safety manager
+specification, TCM load window). With X and W empty in the cycle before, M
+is empty, unless M held a ``wfi``, which parks in W in the next cycle. A
+``wfi`` asks the checkpoint unit to close its interval in its first cycle in
+W, so a parked ``wfi`` counts only from its second cycle. A parked ``wfi``
+makes the core quiet whatever the front end holds, because nothing behind it
+commits while fetch is stopped. The instructions behind it stay in D, X and
+the queue until fetch resumes.
+
+Quiesced core
+~~~~~~~~~~~~~
+
+While ``quiesce_i`` is high, W commits and traps nothing, and the checkpoint
+unit closes no interval. ``quiesce_i`` falls only at the end of a controlled
+reset, which resets the core, or at ``rst_ni``. After a drain time-out it
+stays high, so W can keep its instruction for good. The stores of the open
+interval are never released then. They are dropped by the core reset, or
+stay in the buffer until ``rst_ni``. ``quiet_o`` therefore needs only the
+released stores drained and no closed interval pending, whatever the
+pipeline holds. A rollback can still be taken under quiesce. It drops
+unreleased stores and restores registers, and it writes no memory.
 
 TCM wrapper
 -----------

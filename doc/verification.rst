@@ -135,11 +135,11 @@ checker is compiled in, so its assertions and cover properties count.
        the first cycle of a park, interrupts at W and journal rollbacks that
        restore other enables, and commit cases
    * - ``test-checkpoint``
-     - eleven seeds: store bursts, device load rollback, interval closes,
+     - twelve seeds: store bursts, device load rollback, interval closes,
        journal, bank and restore upsets, controlled reset, a walker read
        beside an overwrite report, three readers of bad bank words, three
-       reports in one cycle, and a W rollback request in the cycle the end
-       entry of the closed interval is decoded
+       reports in one cycle, a W rollback request in the cycle the end
+       entry of the closed interval is decoded, and closes of a stopped core
    * - ``test-scrubber``
      - power-up, full pass, slots under busy owners, write-back races, reports
        of both TCMs, double errors listed once, window loads, and the port
@@ -155,9 +155,13 @@ checker is compiled in, so its assertions and cover properties count.
        and random mixes
    * - ``test-core-quiet``
      - ``gs_core`` with TCM models: fetch stopped at each offset around a
-       ``wfi`` reached by a redirect, against the drained rule, and fetch held
-       for 1 to 12 cycles at 96 start cycles of a loop, with the commits equal
-       to those of the run without a hold
+       ``wfi`` reached by a redirect, and at each cycle from before the fetch
+       to after the commit of a lone DTCM store, against the drained rule,
+       with every committed DTCM store in the DTCM at the drained cycle.
+       Fetch held for 1 to 12 cycles at 96 start cycles of a loop, with the
+       commits equal to those of the run without a hold. A drain time-out
+       with the write response of an AXI store owed, after which the core
+       must count as drained once the response arrives
 
 Top-level tests
 ---------------

@@ -47,8 +47,15 @@ of these holds in the commit cycle:
 
 In a cycle without a commit, the open interval closes at its last commit so far
 when it holds at least one commit and ``ckpt.sb_full``, ``ckpt.close_req``, an
-owed close or a count of 64 asks for it. A bare end marker is then appended to
-the journal.
+owed close, a count of 64 or a stopped core asks for it. A bare end marker is
+then appended to the journal.
+
+The core is stopped when ``stopped_i`` is high in this cycle and was high in
+the cycle before. ``gs_core`` raises ``stopped_i`` while fetch is stopped and
+the front end, D, X and W hold no instruction, so nothing can commit then and
+M has emptied by the second cycle. This close lets the stores of a core held
+by the boot strap reach memory before the core counts as drained. It needs
+fetch stopped, so it never changes the intervals of a running core.
 
 At most one interval is closed and not yet committed. While one is, a close is
 not performed and commits keep joining the open interval. A ``commit_close``
@@ -309,7 +316,7 @@ Quiesce and controlled reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While ``quiesce_i`` is high W commits nothing, and the unit performs no bare
-close. The closed interval, if any, keeps draining and commits as usual,
+close, not even for a stopped core. The closed interval, if any, keeps draining and commits as usual,
 releasing its stores. The open interval stays open, so its stores are never
 released. ``idle_o`` is high while no closed interval is pending. Under
 quiesce it can only rise, because nothing closes a new interval.
@@ -436,6 +443,11 @@ reference written from these rules on eleven named seeds, as listed below.
    * - ``three-reports``
      - the ``three-readers`` set-up with a single-bit error in the drained
        device load entry, so that all three report slots fill in one cycle
+   * - ``hold-close``
+     - holds in which commits stop, a pending device load or fence still
+       commits and ``stopped_i`` then rises, with bare closes of the stopped
+       core counted, controlled resets during holds and rollback requests at
+       a release
 
 Formal proofs
 ~~~~~~~~~~~~~

@@ -384,24 +384,35 @@ and the request could still be waiting for its grant then.
 
 The core is drained in a cycle when ``safety.core_quiet`` is high in that
 cycle and in the cycle before, and ``core_run`` is low in that cycle. The
-core raises ``core_quiet`` only while its fetch is stopped, and only when no
-released store is left to drain, no closed interval is waiting to commit, and
-either W has held a ``wfi`` in this cycle and the one before or the front end
-can load nothing more into D and D, X and W hold no instruction
-(microarchitecture, stopping the core). The front
-end counts an ITCM read in flight, so ``core_quiet`` does not depend on how
-long the front end takes to drain. The two cycles of ``core_quiet`` cover the
-instruction in M and an interval that the checkpoint unit closes in the first
-cycle without commits. Once the core is drained with ``core_run`` low for
-good, nothing commits and no interval is released any more, so every
-accepted window write is newer than every store of the core.
+core raises ``core_quiet`` only while its fetch is stopped, no released store
+is left to drain and no closed interval is waiting to commit, and then only
+in one of two states (microarchitecture, stopping the core):
+
+- ``quiesce`` is high, so W commits nothing until the core is reset,
+- the open interval holds no commit, and either W has held a ``wfi`` in this
+  cycle and the one before or the front end can load nothing more into D and
+  D, X and W hold no instruction.
+
+A held core that still has commits in its open interval closes it once
+nothing is left to commit, so every store it committed has reached its
+memory before it counts as drained. The stores of a quiesced core that were
+not released never reach memory. The controlled reset drops them, or after a
+drain time-out they stay in the store buffer until ``rst_ni``. The front end
+counts an ITCM read in flight, so ``core_quiet`` does not depend on how long
+the front end takes to drain. The two cycles of ``core_quiet`` cover the
+instruction in M. Once the core is drained, nothing commits and no interval
+is released while ``core_run`` stays low, so every accepted window write is
+newer than every store of the core.
 
 Instructions that the core fetched before a fatal error still commit after
-it, and stores released before it still drain, so the window opens some
-cycles after the fatal error. It stays closed for good, until ``rst_ni``,
-only while an AXI transfer or a device access of the core never completes.
-A ``wfi`` waiting in W does not keep it closed, because the core holds it
-there once fetch has stopped.
+it, the open interval then closes and commits, and its stores drain with
+those released before, so the window opens some cycles after the fatal
+error. After a drain time-out W keeps its instruction for good, and the
+window opens once every released store has drained and every AXI transfer
+and device access of the core has completed. It stays closed for good, until
+``rst_ni``, only while an AXI transfer or a device access of the core never
+completes. A ``wfi`` waiting in W does not keep it closed, because the core
+holds it there once fetch has stopped.
 
 The instructions behind such a ``wfi`` were fetched before the window opened.
 When the strap releases the core again without a reset, they run as fetched,

@@ -408,7 +408,7 @@ row 45 from a run of ``campaign-rollback``.
        cycles) closes its open interval, and ``core_quiet`` of a held core
        needs ``ckpt.quiesced``, so every committed store has drained first
      - ``test-core-quiet`` (store after the hold, hold sweep),
-       ``test-checkpoint`` (``hold-close``)
+       ``test-checkpoint`` (``hold-close``), ``test-top-strap-window``
    * - 47
      - a controlled reset of a running core times out on an owed AXI write
        response. ``quiesce`` holds W for good, so the empty pipeline that
@@ -418,4 +418,48 @@ row 45 from a run of ``campaign-rollback``.
      - under ``quiesce`` the core is quiet once the released stores have
        drained and no closed interval is pending, because W commits nothing
        before the core reset and the stores not released are never written
-     - ``test-core-quiet`` (drain time-out)
+     - ``test-core-quiet`` (drain time-out), ``test-top-drain-window``
+   * - 48
+     - an interval holding a sub-word store to an AXI memory word is released
+       while a load of the same word waits in M. The store's write and the
+       load's read are decided in the same cycle, and the buffer counted only
+       stores already on the bus, so both go out together
+     - medium
+     - a load's read also waits for every released store to its word that
+       has not been answered, whether it is on the bus yet or not, so the
+       decision comes from registers alone
+     - ``test-lsu`` (``read_meets_drain``), ``test-top-axi-release``
+   * - 49
+     - ``sw`` to AXI memory, ``fence``, ``lw`` of another AXI memory word. The
+       fence waits in W for the write response, but the load sends its read
+       from M before the response, so another master can see the two out of
+       order
+     - high
+     - no AXI memory read is sent from M while W holds a ``fence``
+     - ``test-lsu`` (``fence_load``), ``test-top-fence-load``
+   * - 50
+     - a ``pps_i`` change inside the sampling aperture of the three first
+       synchronizer flops splits them for one cycle, and the split is counted
+       as a corrected upset of the timebase
+     - medium
+     - a second-stage split is not flagged while the first stage agrees on a
+       level other than the last synchronized one. The SDC bounds the spread
+       of ``pps_i`` over the three first flops, and each chain is kept apart
+       in synthesis
+     - ``test-timebase`` (``pps_aperture``, ``sync_upset``)
+   * - 51
+     - ``pps_i`` is high through the system reset. The synchronizer resets
+       low, so its rise after reset is counted as a PPS edge and captured
+     - medium
+     - the synchronizer and the edge register reset high, so an edge needs a
+       low sample after reset
+     - ``test-timebase`` (``pps_reset_high``), ``test-top-pps-reset``
+   * - 52
+     - the hold, bubble and redirect decisions that ``gs_pipe_ctrl`` forms from
+       the W stall and the X stall and redirect kept the block's port budget
+       in their receivers, although an OR arrives no earlier than its latest
+       input, so the unit budgets did not add up to the cycle
+     - high
+     - every decision port takes its latest request plus the glue, and the X
+       stall, divider stall, X redirect and W commit get splits of their own
+     - ``make pnr-sta`` of the receiving units, their layouts

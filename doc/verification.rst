@@ -310,8 +310,13 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        is checked from the ports. An access to either window is refused in
        its first access cycle unless ``core_run`` is low in it,
        ``stores_idle`` is high in it and the cycle before,
-       and neither cycle holds a commit, trap, rollback, core DTCM access,
-       AXI handshake or local device access. Every aligned access is
+       and neither cycle holds a commit, rollback, core DTCM access, AXI
+       handshake, local device access or trap that may find an instruction
+       in flight. After the fatal error a trap finds one only if every ITCM
+       word of the instruction at its ``mepc`` was requested after the
+       first request of the last commit's word since the last trap,
+       rollback or rise of ``core_run``, because with W empty it commits
+       nothing and only flushes the pipeline. Every aligned access is
        accepted from the latest of the fatal error, the last such
        event plus 2 and the last rise of ``stores_idle`` plus 1. When the
        next instruction is a ``wfi``, or the run without the kick stalls
@@ -363,8 +368,9 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        store to the word drains. Copies of a run with the ``wfi`` in W
        must each be reported: a drain without a store, a lost drain, the
        rise of ``close_req`` moved past the fetch bound or after the first
-       accepted access or removed, a commit behind the ``wfi``, and a list of
-       places with every run marked in W
+       accepted access or removed, a commit behind the ``wfi``, a commit
+       and a trap that kills the ``wfi`` in the first accepted access cycle,
+       and a list of places with every run marked in W
    * - ``test-top-window-wfi``
      - a ``wfi`` in W with two stores to one DTCM word and a ``fence`` behind
        it when an early watchdog kick raises the fatal error, a window write

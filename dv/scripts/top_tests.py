@@ -2899,13 +2899,41 @@ def race_problems(folder, case):
         problems.append(f"wfi committed at edge {woken[0]}, after the fatal error at {fatal}")
 
     # CORE ACTIVITY
-    # core_quiet is not traced. It is low in a cycle in which W commits, traps
-    # or rolls back, and stores_idle is low while the core uses the DTCM, AXI
-    # or the device port.
+    # core_quiet is not traced. It is low in a cycle in which W commits or
+    # rolls back, or traps with an instruction in the pipeline, and
+    # stores_idle is low while the core uses the DTCM, AXI or the device port.
     retired = [(cycle, kind) for cycle, kind, _ in events if kind in ("commit", "trap", "rollback")]
     moving = [cycle for cycle, owner, _, _ in port if owner == "core"] + \
         [cycle for cycle, kind, _ in events if kind in ("axi", "ldev", "ldevrsp")]
-    busy = sorted({cycle for cycle, _ in retired} | set(moving))
+    requests = tcm_fetches(tcm)
+    sizes = {int(pc, 16): 2 if int(instr, 16) & 3 != 3 else 4 for _, pc, instr in case.probe}
+
+    def occupied(cycle, item):
+        # A trap with W empty commits nothing and, with fetch stopped, only
+        # flushes the pipeline (writeback specification, Interrupts and
+        # Quiesce and controlled reset), so it leaves core_quiet of a stopped
+        # core high (microarchitecture, stopping the core). The oldest
+        # instruction in flight is the one at mepc. It can be there only if
+        # every ITCM word it spans was requested after the word of the last
+        # commit, which was requested at the earliest in the first request
+        # of that word since the last trap, rollback or rise of core_run. Its
+        # size comes from the run without the fatal error.
+        earlier = [(edge, entry) for edge, entry in commits if edge < cycle]
+        if cycle < fatal or level_at(run, cycle) or not earlier or \
+                any(kind == "rollback" and earlier[-1][0] <= edge <= cycle for edge, kind in retired):
+            return True
+        last_edge, last = earlier[-1]
+        restart = max([0] + [edge for edge, kind in retired if kind != "commit" and edge < last_edge] +
+                      [edge for edge, level in run if level and edge < last_edge])
+        last_word = (int(last["pc"], 16) - ITCM_BASE) // 4
+        fetched = [edge for edge, word in requests if word == last_word and restart <= edge < last_edge]
+        start = int(item["epc"], 16)
+        spanned = {(start - ITCM_BASE) // 4, (start + sizes.get(start, 2) - 2 - ITCM_BASE) // 4}
+        return not fetched or all(any(word == number and fetched[0] <= edge <= cycle for edge, word in requests)
+                                  for number in spanned)
+
+    killing = [cycle for cycle, kind, item in events if kind == "trap" and occupied(cycle, item)]
+    busy = sorted({cycle for cycle, kind in retired if kind != "trap"} | set(killing) | set(moving))
     settled = idle[-1][0] if idle and idle[-1][1] else None  # stores_idle high from here on
 
     # A wfi is held in W only if it is the next instruction after the last
@@ -2962,10 +2990,11 @@ def race_problems(folder, case):
 
     # OPENING BOUND
     # Drained at the latest once core_run is low, two cycles have passed
-    # without a commit, trap, rollback or port use, and stores_idle has been
-    # high for two. A wfi that may still be on its way to W leaves the cycles
-    # up to its latest arrival undecided. Once close_req shows it in W, it
-    # counts as quiet from its second cycle there with core_run low.
+    # without a commit, rollback, port use or trap that finds an instruction
+    # in flight, and stores_idle has been high for two. A wfi that may still
+    # be on its way to W leaves the cycles up to its latest arrival
+    # undecided. Once close_req shows it in W, it counts as quiet from its
+    # second cycle there with core_run low.
     opens = None
     if settled is not None:
         opens = max(fatal + STOPPED_CYCLES - 1, busy[-1] + QUIET_CYCLES, settled + QUIET_CYCLES - 1)
@@ -3373,8 +3402,9 @@ def wfi_positions(results):
 def nap_controls(args, tally, results):
     # A nap run with the wfi in W: a drain without its store, a lost drain,
     # the close_req rise moved past the fetch bound, moved after the first
-    # acceptance or removed, and a commit behind the wfi, each of which must
-    # be reported
+    # acceptance or removed, a commit behind the wfi, and a commit or a trap
+    # that kills the wfi in the first accepted access cycle, each of which
+    # must be reported
     naps = [(case, facts) for case, _, _, facts in results if case.wfi is not None and case.side == "d"]
     problems, lines = wfi_positions(naps)
     tally("wfi-positions", problems, "; ".join(lines))
@@ -3414,6 +3444,16 @@ def nap_controls(args, tally, results):
         drain = [line for line in lines if line.split()[1:] == ["d", "core", "w", str(source.words[1])]][-1]
         return [line for line in lines if line is not drain], f"last drain to word {source.words[1]} removed"
 
+    def at_open(kind):
+        def edit(lines):
+            if kind == "trap":
+                line = f"{opened} trap interrupt=1 cause=0x80000015 epc=0x{source.wfi[0]:08x} tval=0x00000000\n"
+            else:
+                line = f"{opened} commit" + [text for text in lines if " commit " in text][-1].split(" commit", 1)[1]
+            at = next(index for index, text in enumerate(lines) if int(text.split()[0]) > opened)
+            return lines[:at] + [line] + lines[at:], f"{kind} at edge {opened}, the first accepted access cycle"
+        return edit
+
     def found(text):
         return lambda copy: [problem for problem in race_problems(copy, source)[0] if text in problem]
 
@@ -3425,6 +3465,9 @@ def nap_controls(args, tally, results):
             "tcm.log")
     control(args, tally, "wfi-lost", folder, moved(None), found("never reached W"), "tcm.log")
     control(args, tally, "wfi-behind", folder, behind, found("commits behind the wfi"))
+    refused = f"at edge {opened} accepted, expected refused"
+    control(args, tally, "commit-at-open", folder, at_open("commit"), found(refused))
+    control(args, tally, "trap-at-open", folder, at_open("trap"), found(refused))
 
 
 def itcm_controls(args, tally, results):

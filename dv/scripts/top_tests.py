@@ -267,7 +267,11 @@ def reset_case(args, tally, reset, condition, context):
             if end is not None:
                 context["restarts"].append(restart - end)
                 detail += f", STATUS bit 3 last read set at {end}, reset PC commits at {restart}"
-        store_problems, dropped = stores_after_reset(run, start)
+        # W commits nothing while quiesce is high, so a store committed in the
+        # cycle before the rise is still one of the stores before the reset
+        # (a watchdog expiry raises quiesce one cycle after a COMMAND reset would)
+        quiesce_rise = control[0] if reset != "system" and index is not None and control else None
+        store_problems, dropped = stores_after_reset(run, start if quiesce_rise is None else quiesce_rise - 1)
         problems += store_problems
         detail += f", {dropped} stores of the open interval dropped"
         if condition == "scrub_writeback":

@@ -118,7 +118,11 @@ clean clone with an empty home folder passed in 54.8 minutes on two cores
 cores: about 35 minutes of `lint`, `elab`, `test` and `coverage`, 7 of
 `formal` and 12.5 of `mutants`. On eight cores with no other job, the
 same code (5e93f59, which differs from bc0fdbc in documents only) passed
-`.ci/run` in 17.9 minutes, `mutants` taking 224 s of it.
+`.ci/run` in 17.9 minutes, `mutants` taking 224 s of it. At 622ab12, with the AXI memory read order, held-core
+close, quiesced quiet rule and PPS synchronizer changes and their tests,
+`.ci/run` on a clean clone with an empty home folder passed in 16.5 minutes
+with `JOBS=3` on eight cores that it shared with a unit layout, `mutants`
+taking 254 s of it.
 
 `make test` runs
 the unit and top-level tests in coverage-instrumented builds on one job
@@ -178,7 +182,7 @@ same split. Each such budget and its reason are in the SDC (register file read
 and write ports, restore port, execute issue and forwarding ports, redirect
 PC, writeback results, fetch packet, TCM read data, PMP configuration, the
 M-stage flags into `gs_execute`, the W-stage inputs of `gs_writeback`, the
-packet leaving M into the W flags, the W stall and redirect, the decode stall, the BTB training, the X request into the load-store unit (split between the word address and the region bits), the
+packet leaving M into the W flags, the W stall and redirect, the X stall, divider stall and X redirect with the hold, bubble and redirect decisions formed from them, the W commit, the decode stall, the BTB training, the X request into the load-store unit (split between the word address and the region bits), the
 architectural state and restore target, the checkpoint status and commit ports, the scrubber's `init_done`,
 the core run control). Every port delay counts from the clock at one
 register of the unit, which after CTS arrives at the unit's own insertion
@@ -191,24 +195,28 @@ every other register see the edge at zero. `make pnr-sta UNIT=<module>` times a 
 synthesized netlist with the current SDC before placement, which is how a
 unit is checked before it is queued for a layout.
 
-Before placement every unit whose timing the DTCM load bypass, the
-checkpoint drain, the BTB training register, the window rule or the
-register file's write-behind register changed meets its budgets (`make
-pnr-sta UNIT=<module>`, on the netlist synthesized from the RTL of the
-commit given). The budgets of `gs_checkpoint` have not changed since its
-run, `gs_frontend`, `gs_regfile` and `gs_writeback` were timed with the
-current SDC, and the others with the SDC of e0bd9de.
+The pipeline decisions that `gs_pipe_ctrl` and `gs_core` form from the W
+stall, the X stall and the X redirect take the latest of their requests plus
+100 ps for the glue. With those budgets every receiving unit meets before
+placement (`make pnr-sta UNIT=<module>`, on the netlist synthesized from the
+RTL of fee34f5 with the SDC of aa4807d). The other rows were timed with the
+budgets they still have.
 
 | unit | RTL | worst setup slack before placement (ps) | worst path |
 | --- | --- | --- | --- |
-| `gs_lsu` | 3a69b52 | +61.9 | `lsu.m_region` from its voted register |
-| `gs_execute` | 3a69b52 | +95.1 | `pipe.hold_w` to `wb.m_take` |
-| `gs_decode` | 3a69b52 | +36.2 | the issue packet |
+| `gs_lsu` | fee34f5 | +61.9 | `lsu.m_region` from its voted register (`lsu.x_stall` +100.0) |
+| `gs_execute` | fee34f5 | +95.1 | `pipe.hold_w` to `wb.m_take` (`fe.update_valid`, `redirect_o` and `stall_o` +100.0) |
+| `gs_decode` | fee34f5 | +79.0 | the issue packet from the D-to-X register |
+| `gs_writeback` | fee34f5 | +98.7 | `ckpt.rollback_req` from the voted W flags |
+| `gs_frontend` | fee34f5 | +88.9 | `fetch.ready` into the parcel queue |
 | `gs_checkpoint` | d0f0dd6 | +91.0 | `ckpt.quiesced` |
-| `gs_writeback` | 02cd491 | +98.7 | `ckpt.rollback_req` from the voted W flags (`irq_i` to `rf.wdata` now has more, with the write-behind budget) |
-| `gs_frontend` | 87fd615 | +88.9 | `fetch.ready` into the parcel queue |
 | `gs_regfile` | fca04c5 | +352.8 | `rf.restore_data` into a register word (the write port into the write-behind register has +902.9) |
 | `gs_safety` | 2d11b24 | +211.5 | the reset sequencer to `safety.quiesce` |
+| `gs_timebase` | 44f49d2 | +255.8 | `pps_i` into the first synchronizer flops, under its spread bound |
+
+`gs_scrubber` misses before placement by -43.9 ps on `init_done`, with this
+SDC and the one before it, because that budget comes from a routed figure.
+Its layout meets (table below).
 
 The X request keeps +100.0 ps in `gs_execute`, and +127.6 ps (word address)
 and +160.7 ps (region bits) in `gs_lsu`.
@@ -272,24 +280,47 @@ reference register (`make pnr UNIT=<unit>`, figures by `syn/pnr_figures.py`).
 Each met every criterion at 425 MHz: every net routed, no DRC violation, no
 negative setup or hold slack at either corner, and every protected bit three
 flops in the routed netlist. The RTL and the budgets of each unit have not
-changed since its row.
+changed since its row, except where the text below the table says so.
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gs_decode` | d1c8e37 | 6,096 | 948 | 50.0% | +9.2 | +52.7 | +73.4 | +31.5 | 0 | 0 | 383 x 3 | met |
+| `gs_decode` | 53c9a4c | 6,100 | 946 | 49.9% | +13.9 | +52.4 | +73.5 | +31.5 | 0 | 0 | 383 x 3 | met |
 | `gs_scrubber` | d1c8e37 | 6,941 | 1,166 | 48.6% | +36.9 | +51.8 | +137.4 | +40.6 | 0 | 0 | 571 x 3 | met |
 | `gs_tcm` | d1c8e37 | 1,077 and eight RAM macros | 27,617 | 57.8% | +88.8 | +36.0 | +203.9 | +10.7 | 0 | 0 | 24 x 3 | met |
-| `gs_execute` | e0bd9de | 23,178 | 3,360 | 46.9% | +9.7 | +10.0 | +68.1 | +10.0 | 0 | 0 | 1,074 x 3 | met |
+| `gs_execute` | 53c9a4c | 23,188 | 3,359 | 46.9% | +1.8 | +10.0 | +48.9 | +10.0 | 0 | 0 | 1,074 x 3 | met |
 | `gs_regfile` | 1801fec | 14,495 | 1,880 | 45.5% | +55.2 | +45.9 | +99.5 | +34.1 | 0 | 0 | 82 x 3 | met |
-| `gs_frontend` | 87fd615 | 42,183 | 6,494 | 47.2% | +4.3 | +43.2 | +131.4 | +30.7 | 0 | 0 | 2,669 x 3 | met |
-| `gs_writeback` | 02cd491 | 26,065 | 4,044 | 48.8% | +13.9 | +38.4 | +165.4 | +27.2 | 0 | 0 | 1,770 x 3 | met |
+| `gs_frontend` | 43ce11e | 42,189 | 6,489 | 47.1% | +12.8 | +51.1 | +132.4 | +35.5 | 0 | 0 | 2,669 x 3 | met |
+| `gs_writeback` | 53c9a4c | 26,079 | 4,052 | 48.9% | +21.4 | +41.4 | +166.9 | +29.1 | 0 | 0 | 1,770 x 3 | met |
+| `gs_safety` | fee34f5 | 46,961 | 7,240 | 46.9% | +85.1 | +46.1 | +273.1 | +35.1 | 0 | 0 | 2,934 x 3 | met |
+The SDC of 43ce11e gave `ctrl.redirect_from_x` of `gs_frontend` a maximum
+delay of 1,300 ps, and the current SDC gives it 1,423.9 ps. The routed
+netlist of that run, timed in OpenSTA at the slow corner with its own SDC
+and the current delay on that port, keeps +12.8 ps, with +670.6 ps on the
+paths from that port. No other budget of `gs_frontend` differs. The SDC
+changes since fee34f5 touch no port of `gs_safety`. `gs_safety` took 45
+minutes and 16 GB with five threads.
 
-Two layouts with the budgets of their commits missed, each on its first attempt:
+Three layouts with the budgets of their commits missed, each on its first
+attempt. The RTL of `gs_checkpoint` has changed since (the close of a held
+core's interval) and has not been laid out again.
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gs_checkpoint` | d1c8e37 | 42,792 | 6,171 | 46.8% | -100.8 | +63.6 | +90.9 | +38.4 | 0 | 0 | 1,072 x 3 | missed |
 | `gs_writeback` | d1c8e37 | 25,880 | 4,018 | 49.3% | -132.2 | +39.9 | +170.6 | +27.0 | 0 | 0 | 1,737 x 3 | missed |
+| `gs_lsu` | 53c9a4c | 39,062 | 6,027 | 47.7% | -66.3 | +28.4 | +150.9 | +26.7 | 0 | 0 | 2,341 x 3 | missed |
+
+The `gs_lsu` miss is the DTCM load data, from `dtcm.rdata` (793 ps after
+the edge, the TCM wrapper's figure) through the SEC-DED correction, the
+store buffer merge and the alignment to `lsu.m_load_data`, which the
+M-to-W register of `gs_execute` needs 694.7 ps before the edge. Every bit of
+`lsu.m_load_data` misses, by up to -66.3 ps. The path is the same with the
+current RTL as before the read order change. The routed `gs_execute`
+(53c9a4c), timed in OpenSTA with its own SDC, keeps +306.6 ps from
+`lsu.m_load_data` into its voted bypass copy, so it could take the data at
+1,964.9 ps, while the routed `gs_lsu` delivers it at 1,965.5 ps. No split of
+the cycle between the two units closes the path, so it needs an RTL change,
+which was not made.
 
 The `gs_checkpoint` miss is a path inside the unit, 2,424 ps long from the
 voted drain slot (`u_slot_q`) through the bank read and SEC-DED check of the
@@ -318,6 +349,10 @@ Earlier layouts, with the SDC of their commits:
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `gs_decode` | d1c8e37 | 6,096 | 948 | 50.0% | +9.2 | +52.7 | +73.4 | +31.5 | 0 | 0 | 383 x 3 | met |
+| `gs_execute` | e0bd9de | 23,178 | 3,360 | 46.9% | +9.7 | +10.0 | +68.1 | +10.0 | 0 | 0 | 1,074 x 3 | met |
+| `gs_frontend` | 87fd615 | 42,183 | 6,494 | 47.2% | +4.3 | +43.2 | +131.4 | +30.7 | 0 | 0 | 2,669 x 3 | met |
+| `gs_writeback` | 02cd491 | 26,065 | 4,044 | 48.8% | +13.9 | +38.4 | +165.4 | +27.2 | 0 | 0 | 1,770 x 3 | met |
 | `gs_regfile` | bca19da | 14,407 | 1,794 | 44.5% | +120.3 | +104.4 | +427.9 | +51.4 | 0 | 0 | 44 x 3 | met |
 | `gs_timebase` | 8c3cda1 | 36,678 | 6,058 | 46.9% | +31.7 | +100.0 | +765.0 | +49.4 | 0 | 0 | 2,709 x 3 | met |
 | `gs_decode` | 96b5f02 | 6,478 | 974 | 51.4% | -12.4 | +52.8 | +67.9 | +31.6 | 0 | 0 | 383 x 3 | missed |
@@ -328,9 +363,8 @@ Earlier layouts, with the SDC of their commits:
 `gs_regfile` at bca19da had its minimum port delays on its reference
 register and its maximum delays on a virtual port clock at 230 ps, and its
 RTL has since gained the write-behind register. `gs_timebase` at 8c3cda1
-had every budget on the clock root. Its RTL has not changed since, apart
-from package types it does not use, but it has not been laid out with the
-current SDC. At bca19da and 96b5f02 the
+had every budget on the clock root and one PPS synchronizer chain, and its
+synchronizer has changed since. At bca19da and 96b5f02 the
 maximum delays of `gs_decode` counted from the 230 ps port clock, so its
 116 ps tree lost 114 ps on its inputs: the first run missed on `stall_o`,
 which follows the W stall, and the second on the register file read data
@@ -340,8 +374,10 @@ a01a930 the worst setup path ran from `ctrl.update_pc` into a BTB entry,
 which the BTB training register has since removed, and the hold misses
 were `fetch.pkt` outputs against the port clock. With the BTB training
 register, the empty signal and every budget on its reference register it
-meets (87fd615). `gs_lsu`, `gs_safety` and `gs_timebase` have no layout
-with the current SDC.
+meets (87fd615). The layouts of `gs_decode`, `gs_execute`, `gs_frontend`
+and `gs_writeback` at d1c8e37, e0bd9de, 87fd615 and 02cd491 predate the
+budgets of the pipeline decisions, which gave their ports from the W stall
+up to 359 ps that the glue chain does not leave.
 
 `make block-sta BLOCK_STAGE=mixed` with the layouts of `gs_decode`
 (3a69b52), `gs_execute` (e0bd9de), `gs_regfile` (bca19da), `gs_scrubber`
@@ -364,8 +400,11 @@ checkpoint drain that decodes its head a cycle ahead), so those rows are not
 yet figures of the current RTL. Rows that name 4af380b predate the last two
 changes. Rows that name 87fd615 predate the load window fixes (design
 review, rows 42 and 43), the register file's write-behind register and the
-interrupt rule at a rollback. The tests behind the rows whose make target is a `test-`
-target pass on the current RTL in CI. The synthesis
+interrupt rule at a rollback. No row that names a commit was measured after
+the AXI memory read order, the close of a held core's interval, the quiet
+rule under quiesce and the PPS synchronizer changes (622ab12). The tests
+behind the rows whose make target is a `test-` target pass on the current
+RTL in CI. The synthesis
 figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on the synthesized netlist, before placement,
 with ideal clocks.
 
@@ -392,7 +431,7 @@ with ideal clocks.
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 57 first writes accepted and 123 refused until the core has drained, 72 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
 | APB window write after a fatal error with a `wfi` in W and a later interrupt with `mstatus.MIE` clear | fatal at edge 17013, write accepted at 17105, interrupt at 18439, read at 19507 returns the write, the `wfi` never commits | performed, never overwritten | `test-top-window-wfi` |
 | APB window accesses around a fatal error against the drained-core rule | 100 runs over six store patterns, double-bit ITCM words, the window write kicks and six ITCM window races: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain, release or AXI write after the first acceptance, no ITCM fetch after the fatal error, and eight planted copies reported | opens only once drained, never late | `test-top-window-race` |
-| APB window accesses with a `wfi` on its way to W at the fatal error | 71 runs: the fatal error on each of 14 edges in five nap builds, plus 5 ITCM races, with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W and nothing behind it committed; the `wfi` reached W 7 to 8 cycles after the last ITCM request | W within the front end's empty bound (8 cycles) + 3 | `test-top-window-nap` |
+| APB window accesses with a `wfi` on its way to W at the fatal error | 85 of 85 checks at 622ab12 (runs with the fatal error on a range of edges in five nap builds and in ITCM races, the `wfi` position check and nine planted controls), with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W and nothing behind it committed; the `wfi` reached W 7 to 8 cycles after the last ITCM request | W within the front end's empty bound (8 cycles) + 3 | `test-top-window-nap` |
 | gate-level run of the synthesized netlist (427c1ca) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known from cycle 4 to the end; initialization seen at cycle 16,431, 70-word APB load, RUN at cycle 16,988, the gate-level program passed at cycle 17,497 with its expected bus traffic and results; 2,094 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies (`gls-xcontrol`) were last run at a036b0d, where they all failed as they must | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis (427c1ca) | 15,311 of 15,610 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area (427c1ca) | 266,617 cells, 50,000 flops, 92,968 um2 with the sixteen RAM macros | | `synth` |
@@ -411,27 +450,26 @@ with ideal clocks.
 ## Known issues
 
 - `make pnr` has not passed on every unit, so the block is not yet released.
-  With the current SDC `gs_decode`, `gs_scrubber`, `gs_tcm`, `gs_execute`,
-  `gs_regfile`, `gs_frontend` and `gs_writeback` meet every criterion at
-  425 MHz (see Layout). `gs_checkpoint` (d1c8e37) missed by -100.8 ps of
-  setup on its first attempt, on a path inside the unit from the drain slot
-  through the overwrite check into the restore copy's bank write, which
-  needs an RTL change that was not made. `gs_writeback` missed by -132.2 ps
-  on `rf.wdata` at d1c8e37 and meets at 02cd491 with the register file's
-  write-behind register. `gs_lsu` (+61.9 ps before placement), `gs_safety`
-  (+211.5 ps, never laid out) and `gs_timebase` (met at 8c3cda1 with an
-  earlier SDC) have no layout with the current SDC. A layout of a
-  43,000-cell unit took 15.5 GB and about 80 minutes of detailed routing
-  with five threads here, so only one can run at a time. The first attempt
-  of `gs_execute` (ddae796) missed at -153.9 ps, the `gs_frontend` layout at
-  a01a930 missed by -48.0 ps of setup (the BTB training path, since
-  redesigned) and by -37.1 ps of hold (the port clock model, since
-  replaced), and the `gs_decode` layouts at bca19da and 96b5f02 missed by
-  -7.8 ps and -12.4 ps under the port clock model. The routed run of `make
+  With the current RTL and SDC, `gs_decode`, `gs_scrubber`, `gs_tcm`,
+  `gs_execute`, `gs_regfile`, `gs_frontend`, `gs_writeback` and `gs_safety`
+  meet every criterion at 425 MHz (see Layout). `gs_lsu` (53c9a4c) missed by
+  -66.3 ps of setup on its first attempt, on the DTCM load data from the TCM
+  read data to `lsu.m_load_data`, a chain through `gs_lsu` into `gs_execute`
+  that no split of the cycle closes, so it needs an RTL change that was not
+  made. `gs_timebase` has no layout with the current RTL, because its run
+  beside another layout was killed for memory in detailed routing. `gs_checkpoint`
+  (d1c8e37) missed by -100.8 ps of setup on its first attempt, on a path
+  inside the unit from the drain slot through the overwrite check into the
+  restore copy's bank write, which needs an RTL change that was not made.
+  Its RTL has changed since (the close of a held core's interval) and it has
+  not been laid out again. A layout of a 47,000-cell unit took 16 GB here,
+  so two large units cannot route side by side. `gs_execute`
+  meets with +1.8 ps of setup at the slow corner. The routed run of `make
   block-sta` needs every unit. Timing of the whole block is known before
-  placement (`make synth` at 427c1ca) and from the mixed run with five
-  routed units (see Layout), which predates the layouts of `gs_frontend`,
-  `gs_regfile` and `gs_writeback`.
+  placement (`make synth` at 427c1ca, and `make block-sta
+  BLOCK_STAGE=synth` at aa4807d with +283.0 ps of setup at the slow corner
+  and +34.9 ps of hold at the fast corner) and from the mixed run with five
+  routed units (see Layout), which predates most of the current layouts.
 - A scrub correction write-back never lands on a DTCM word written after
   its scrub read, and never on an ITCM word written through the window after
   it (proved in `test-formal-tcm`). On the ITCM a scrub write-back after a
@@ -622,8 +660,66 @@ with ideal clocks.
 - `test-top-scrub-drain` counts walk reads that meet a drain coarsely:
   moving the walk by one window still gives 36 meetings, and only a shift of
   two windows is caught.
-- The harness holds `boot_run_i` fixed for a whole run, so no top-level test
-  stops the core on the strap, writes the DTCM over the window and runs it
-  again without a reset, the one way a load could meet a word that the window
-  changed after a held load buffered it. The unit case `window_held` of
-  `test-lsu` checks that the buffer drops its copy on such a write.
+- `test-top-strap-window` stops the core on the strap in eight rounds,
+  reads and writes one DTCM word over the window and runs the core again
+  without a reset. The test does not show whether a load was held in the
+  buffer at any of its holds, so a load meeting a word that the window
+  changed after the load was buffered is checked only by the unit case
+  `window_held` of `test-lsu`.
+- The PPS synchronizer does not flag a second-stage split while the first
+  stage already agrees on a level other than the last synchronized one,
+  which is how a `pps_i` change in the aperture of the three first flops
+  looks. An upset that looks the same is not counted: for a clean change
+  first sampled at edge k, an upset of a first-stage flop in cycle k-1 or k,
+  or of a second-stage flop in cycle k or k+1. After a split at edge k, a
+  first-stage upset in cycle k+1 can be counted twice, and a pulse or gap of
+  one sample whose change splits the first flops raises one flag with no
+  upset. The voted level and the edge cycle are right in every case
+  (timebase specification, synchronizer error flag). Synthesis also puts one
+  reset gate in front of the three first flops.
+- Before the synchronizer's three chains became kept processes of their own,
+  synthesis merged them into one chain, and `syn/tmr_count.py` did not see
+  it, because it counts only the replicas of `gs_tmr_reg`. It still does not
+  check the synchronizer. The `gs_timebase` layout of 8c3cda1 has one chain,
+  and the netlist of `make pnr-synth UNIT=gs_timebase` at 44f49d2 has six
+  synchronizer flops.
+- The SDC bounds the spread of `pps_i` over the three first synchronizer
+  flops to 300 ps with a maximum and a minimum delay, which OpenSTA accepts.
+  The fast-corner check of those minimum delays has not been run on a
+  layout.
+- After a drain time-out the store buffer has forgotten the AXI writes that
+  are still owed, so a later read of the same word is not held behind them.
+  Only a fatal error leads there, and the core does not run again before
+  `rst_ni`. `read_apart_from_write` leaves such writes out too.
+- The pipeline decisions in the glue of `gs_core` get 100 ps before
+  placement and take up to 95.4 ps (`pipe.hold_x`) and 149.4 ps
+  (`pipe.hold_d`, inside the decode stall budget), with no wire, and the W
+  redirect drives every flush port and the redirect PC select, which no unit
+  SDC loads as it is loaded in the block. `ckpt.close_req`, `event_o` and
+  `lsu.bus_error_ack` keep the default 40% budget on both sides although
+  they run through a unit in one cycle. Each arrives before 941.2 ps before
+  placement, but no budget holds it there.
+- The split ports `redirect_o` and `stall_o` of `gs_execute` and
+  `lsu.x_stall` of `gs_lsu` have exactly +100.0 ps before placement, the
+  margin that their budgets add.
+- An interrupt trap taken with W empty after a fatal error, with fetch
+  stopped, leaves the core quiet. It writes no memory and closes no
+  interval, and `test-top-window-nap` follows that rule (writeback
+  specification, interrupts). The test sees W only through fetch requests
+  and commits, so an instruction that waits in W and is then killed by a
+  trap is not seen as activity.
+- The `axi-order` check pairs stores with AW handshakes in commit order,
+  which a rollback that discards stores would break, and the `fence-order`
+  runs of `test-top-directed` time reads by their handshake, not by the edge
+  their valid rose. The harness's AXI latency applies to reads and writes
+  alike. In `test-top-axi-release` one case of the sweep reaches the read
+  decided beside the write, and a change of pipeline timing could move it
+  out of the sweep without the test noticing.
+- The reference model applies accepted window writes to the DTCM only, and
+  a rollback does not undo them. It does not model strap holds. The holds of
+  `test-top-strap-window` were placed from earlier runs of the same program,
+  and the test fails when its store has not committed before the first
+  window read.
+- `check_safety_counts.py` has no unit rule for the voted register
+  `u_core.u_wfi_parked_q`, so an upset injected there would be reported as
+  unmapped.

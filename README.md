@@ -292,6 +292,7 @@ changed since its row, except where the text below the table says so.
 | `gs_frontend` | 43ce11e | 42,189 | 6,489 | 47.1% | +12.8 | +51.1 | +132.4 | +35.5 | 0 | 0 | 2,669 x 3 | met |
 | `gs_writeback` | 53c9a4c | 26,079 | 4,052 | 48.9% | +21.4 | +41.4 | +166.9 | +29.1 | 0 | 0 | 1,770 x 3 | met |
 | `gs_safety` | fee34f5 | 46,961 | 7,240 | 46.9% | +85.1 | +46.1 | +273.1 | +35.1 | 0 | 0 | 2,934 x 3 | met |
+
 The SDC of 43ce11e gave `ctrl.redirect_from_x` of `gs_frontend` a maximum
 delay of 1,300 ps, and the current SDC gives it 1,423.9 ps. The routed
 netlist of that run, timed in OpenSTA at the slow corner with its own SDC

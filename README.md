@@ -292,6 +292,7 @@ changed since its row, except where the text below the table says so.
 | `gs_frontend` | 43ce11e | 42,189 | 6,489 | 47.1% | +12.8 | +51.1 | +132.4 | +35.5 | 0 | 0 | 2,669 x 3 | met |
 | `gs_writeback` | 53c9a4c | 26,079 | 4,052 | 48.9% | +21.4 | +41.4 | +166.9 | +29.1 | 0 | 0 | 1,770 x 3 | met |
 | `gs_safety` | fee34f5 | 46,961 | 7,240 | 46.9% | +85.1 | +46.1 | +273.1 | +35.1 | 0 | 0 | 2,934 x 3 | met |
+| `gs_timebase` | 53c9a4c | 36,469 | 6,050 | 46.7% | +206.1 | +40.0 | +256.2 | +12.6 | 0 | 0 | 2,709 x 3 | met |
 
 The SDC of 43ce11e gave `ctrl.redirect_from_x` of `gs_frontend` a maximum
 delay of 1,300 ps, and the current SDC gives it 1,423.9 ps. The routed
@@ -452,13 +453,12 @@ with ideal clocks.
 
 - `make pnr` has not passed on every unit, so the block is not yet released.
   With the current RTL and SDC, `gs_decode`, `gs_scrubber`, `gs_tcm`,
-  `gs_execute`, `gs_regfile`, `gs_frontend`, `gs_writeback` and `gs_safety`
-  meet every criterion at 425 MHz (see Layout). `gs_lsu` (53c9a4c) missed by
+  `gs_execute`, `gs_regfile`, `gs_frontend`, `gs_writeback`, `gs_safety` and
+  `gs_timebase` meet every criterion at 425 MHz (see Layout). `gs_lsu` (53c9a4c) missed by
   -66.3 ps of setup on its first attempt, on the DTCM load data from the TCM
   read data to `lsu.m_load_data`, a chain through `gs_lsu` into `gs_execute`
   that no split of the cycle closes, so it needs an RTL change that was not
-  made. `gs_timebase` has no layout with the current RTL, because its run
-  beside another layout was killed for memory in detailed routing. `gs_checkpoint`
+  made. `gs_checkpoint`
   (d1c8e37) missed by -100.8 ps of setup on its first attempt, on a path
   inside the unit from the drain slot through the overwrite check into the
   restore copy's bank write, which needs an RTL change that was not made.
@@ -682,12 +682,11 @@ with ideal clocks.
   synthesis merged them into one chain, and `syn/tmr_count.py` did not see
   it, because it counts only the replicas of `gs_tmr_reg`. It still does not
   check the synchronizer. The `gs_timebase` layout of 8c3cda1 has one chain,
-  and the netlist of `make pnr-synth UNIT=gs_timebase` at 44f49d2 has six
-  synchronizer flops.
+  and the routed netlist of its layout at 53c9a4c has six synchronizer
+  flops.
 - The SDC bounds the spread of `pps_i` over the three first synchronizer
   flops to 300 ps with a maximum and a minimum delay, which OpenSTA accepts.
-  The fast-corner check of those minimum delays has not been run on a
-  layout.
+  The layout of `gs_timebase` meets with them at both corners.
 - After a drain time-out the store buffer has forgotten the AXI writes that
   are still owed, so a later read of the same word is not held behind them.
   Only a fatal error leads there, and the core does not run again before

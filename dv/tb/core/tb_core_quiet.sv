@@ -384,23 +384,8 @@ module tb_core_quiet;
   end
 
   task automatic run_loop(input int hold_start, input int hold_length);
-    @(negedge clk);
-    checking = 1'b0;
-    rst_n = 1'b0;
-    fetch_enable = 1'b0;
-    quiesce = 1'b0;
-    load_memories(PROGRAM_LOOP);
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n = 1'b1;
-    cycle = 0;
-    case_errors = 0;
-    drained_cycle = -1;
-    wfi_in_w_cycle = -1;
-    redirect_cycle = 0;
-    wfi_request_cycle = 0;
+    restart(PROGRAM_LOOP);
     seen.delete();
-    fetch_enable = 1'b1;
-    checking = 1'b1;
     while (cycle < LOOP_CYCLES + hold_length) begin
       fetch_enable = !(cycle >= hold_start && cycle < hold_start + hold_length);
       @(negedge clk);

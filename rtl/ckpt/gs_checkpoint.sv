@@ -78,6 +78,9 @@ module gs_checkpoint (
   drain_slot_t slot_q;
   drain_port_t port_q;
   walk_t walk_q;
+  logic fix_q;  // restore copy write-back owed
+  walk_t fix_word_q;
+  code_t fix_mask_q;  // bit that the write-back flips
   logic [NUM_BANKS*NUM_REGS-1:0] reported_q;  // bank word error already reported
   unit_events_t event_q;
 
@@ -452,6 +455,7 @@ module gs_checkpoint (
   // The walker never yields, so its bound holds whatever the drain does.
   walk_t overwrite_word;
   logic  overwrite_report;
+  logic  walk_restored;  // the restore copy reads or repairs the walker's word
   logic  walk_silent;
   logic  walk_report;
   logic  walk_moved;
@@ -461,8 +465,9 @@ module gs_checkpoint (
   assign overwrite_word = {drain_bank, slot_q.rd};
   assign overwrite_report = drain_write && (overwrite_single || overwrite_double)
       && !reported_q[overwrite_word];
-  assign walk_silent = reported_q[walk_q] || (restore_en && (restore_word == walk_q));
-  assign walk_fix = walk_single && !walk_collide;
+  assign walk_restored = (restore_en && (restore_word == walk_q)) || (fix_q && (fix_word_q == walk_q));
+  assign walk_silent = reported_q[walk_q] || walk_restored;
+  assign walk_fix = walk_single && !walk_collide && !walk_restored;
   assign walk_report = (walk_single || walk_double) && !walk_collide && !walk_silent;
   assign walk_moved = walk_report && overwrite_report;
   assign restore_found = restore_en && (restore_single || restore_double)
@@ -473,6 +478,22 @@ module gs_checkpoint (
   // marked in the bank would turn into an unreported double-bit error at the
   // next upset of the same word.
   assign restore_fix = restore_en && restore_single && !walk_moved;
+
+  // RESTORE WRITE-BACK
+  // The correction is written back one cycle after the read, from registers,
+  // so that the bank write enables do not wait for the report arbitration,
+  // which follows the overwrite check of the drained word. The registers hold
+  // the word and the flipped bit, and the write-back flips that bit again, so
+  // that an upset of another bit of the word in between stays in the word for
+  // the walker to report. The walker neither reports nor repairs a word that
+  // the copy reads or still owes its write-back. No drain writes that word in
+  // between: during a restore only the device load entry drains, into a
+  // register that the copy skips.
+  logic  fix_d;
+  code_t fix_mask_d;
+
+  assign fix_d      = restore_fix;
+  assign fix_mask_d = restore_code ^ restore_fixed;
 
   // A word whose error was reported but not repaired stays marked until it is
   // written, so the walker and the drain do not report the same fault again.
@@ -494,12 +515,8 @@ module gs_checkpoint (
       end
     end else begin
       if (walk_fix) bank_q[walk_bank][walk_rd] <= walk_fixed;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        for (int index = 0; index < NUM_REGS; index++) begin
-          if (restore_fix && restore_sel_q[bank*NUM_REGS+index])
-            bank_q[bank][index] <= restore_fixed;
-        end
-      end
+      if (fix_q) bank_q[fix_word_q[REG_ADDR_W]][fix_word_q[REG_ADDR_W-1:0]]
+          <= bank_q[fix_word_q[REG_ADDR_W]][fix_word_q[REG_ADDR_W-1:0]] ^ fix_mask_q;
       if (drain_write) bank_q[drain_bank][slot_q.rd] <= drain_code;
     end
   end
@@ -593,7 +610,7 @@ module gs_checkpoint (
   // ---------------------------------------------------------------------------
   // VOTED REGISTERS
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_W_REGS = 15;
+  localparam int unsigned NUM_W_REGS = 18;
   logic [NUM_W_REGS-1:0] w_err;
   logic walk_err;
 
@@ -762,6 +779,39 @@ module gs_checkpoint (
       .d_i   (reported_d),
       .q_o   (reported_q),
       .err_o (w_err[14])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(1)
+  ) u_fix_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (fix_d),
+      .q_o   (fix_q),
+      .err_o (w_err[15])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH(WALK_W)
+  ) u_fix_word_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (restore_word),
+      .q_o   (fix_word_q),
+      .err_o (w_err[16])
+  );
+
+  gs_tmr_reg #(
+      .WIDTH($bits(code_t))
+  ) u_fix_mask_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (fix_mask_d),
+      .q_o   (fix_mask_q),
+      .err_o (w_err[17])
   );
 
   gs_tmr_reg #(

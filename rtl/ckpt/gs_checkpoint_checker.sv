@@ -37,6 +37,9 @@ module gs_checkpoint_checker (
     input logic                        restore_report,
     input logic                        restore_double,
     input logic                        walk_moved,
+    input logic                        fix_q,
+    input logic                 [ 5:0] fix_word_q,
+    input logic                 [ 5:0] overwrite_word,
     input gs_pkg::code_t               bank_q         [2][32],
     input gs_pkg::unit_events_t        event_o
 );
@@ -169,6 +172,15 @@ module gs_checkpoint_checker (
       (!event_o[1].valid || event_o[1].addr < 32'h0000_0040)
       && (!event_o[2].valid || event_o[2].addr < 32'h0000_0040));
 
+  // The restore copy's write-back comes a cycle after its read. No drain
+  // writes that word in between, and the copy has moved on to another word.
+  writeback_word_not_drained :
+  assert property (fix_q && drain_write |-> overwrite_word != fix_word_q);
+  logic [5:0] copy_word;
+  assign copy_word = {select_q[rf.restore_addr], rf.restore_addr};
+  writeback_after_copy :
+  assert property (fix_q |-> $past(rf.restore_en) && fix_word_q == $past(copy_word));
+
   // ---------------------------------------------------------------------------
   // FATAL BOUND
   // ---------------------------------------------------------------------------
@@ -232,6 +244,8 @@ module gs_checkpoint_checker (
   cover property (event_o[2].valid);
   cover_walker_moved :
   cover property (walk_moved);
+  cover_restore_writeback :
+  cover property (fix_q);
   cover_three_reports :
   cover property (event_o[0].valid && event_o[1].valid && event_o[2].valid);
 
@@ -274,6 +288,9 @@ bind gs_checkpoint gs_checkpoint_checker u_checkpoint_checker (
     .restore_report (restore_report),
     .restore_double (restore_double),
     .walk_moved     (walk_moved),
+    .fix_q          (fix_q),
+    .fix_word_q     (fix_word_q),
+    .overwrite_word (overwrite_word),
     .bank_q         (bank_q),
     .event_o        (event_o)
 );

@@ -401,9 +401,14 @@ module gs_checkpoint (
   word_t     unused_walk_data;
   logic      walk_collide;
   logic      walk_fix;
+  logic      walk_owed;  // the walker's word still owes the restore write-back
 
+  // A word that owes the restore write-back is read as it will be after the
+  // flip. Skipping it instead would leave an upset of that cycle unread for 64
+  // more cycles, one past the bound.
   assign {walk_bank, walk_rd} = walk_q;
-  assign walk_code = bank_q[walk_bank][walk_rd];
+  assign walk_owed = fix_q && (fix_word_q == walk_q);
+  assign walk_code = bank_q[walk_bank][walk_rd] ^ (walk_owed ? fix_mask_q : '0);
 
   gs_secded_dec #(
       .DATA_W(XLEN)
@@ -455,7 +460,7 @@ module gs_checkpoint (
   // The walker never yields, so its bound holds whatever the drain does.
   walk_t overwrite_word;
   logic  overwrite_report;
-  logic  walk_restored;  // the restore copy reads or repairs the walker's word
+  logic  walk_restored;  // the restore copy reads the walker's word
   logic  walk_silent;
   logic  walk_report;
   logic  walk_moved;
@@ -465,7 +470,7 @@ module gs_checkpoint (
   assign overwrite_word = {drain_bank, slot_q.rd};
   assign overwrite_report = drain_write && (overwrite_single || overwrite_double)
       && !reported_q[overwrite_word];
-  assign walk_restored = (restore_en && (restore_word == walk_q)) || (fix_q && (fix_word_q == walk_q));
+  assign walk_restored = restore_en && (restore_word == walk_q);
   assign walk_silent = reported_q[walk_q] || walk_restored;
   assign walk_fix = walk_single && !walk_collide && !walk_restored;
   assign walk_report = (walk_single || walk_double) && !walk_collide && !walk_silent;
@@ -483,12 +488,13 @@ module gs_checkpoint (
   // The correction is written back one cycle after the read, from registers,
   // so that the bank write enables do not wait for the report arbitration,
   // which follows the overwrite check of the drained word. The registers hold
-  // the word and the flipped bit, and the write-back flips that bit again, so
-  // that an upset of another bit of the word in between stays in the word for
-  // the walker to report. The walker neither reports nor repairs a word that
-  // the copy reads or still owes its write-back. No drain writes that word in
-  // between: during a restore only the device load entry drains, into a
-  // register that the copy skips.
+  // the word and the corrected bit, and the write-back flips that bit again,
+  // so that an upset of another bit of the word in between stays in the word.
+  // The walker leaves the word that the copy reads to the copy. In the
+  // write-back cycle it reads the word with the flip applied, and a repair of
+  // its own then replaces the flip. No drain writes that word in between:
+  // during a restore only the device load entry drains, into a register that
+  // the copy skips.
   logic  fix_d;
   code_t fix_mask_d;
 
@@ -514,9 +520,10 @@ module gs_checkpoint (
         for (int index = 0; index < NUM_REGS; index++) bank_q[bank][index] <= ZERO_CODEWORD;
       end
     end else begin
-      if (walk_fix) bank_q[walk_bank][walk_rd] <= walk_fixed;
-      if (fix_q) bank_q[fix_word_q[REG_ADDR_W]][fix_word_q[REG_ADDR_W-1:0]]
+      if (fix_q)
+        bank_q[fix_word_q[REG_ADDR_W]][fix_word_q[REG_ADDR_W-1:0]]
           <= bank_q[fix_word_q[REG_ADDR_W]][fix_word_q[REG_ADDR_W-1:0]] ^ fix_mask_q;
+      if (walk_fix) bank_q[walk_bank][walk_rd] <= walk_fixed;
       if (drain_write) bank_q[drain_bank][slot_q.rd] <= drain_code;
     end
   end

@@ -1,6 +1,6 @@
 CKPT_BUILD := $(BUILD)/checkpoint
 CKPT_SEEDS := store-burst device-load-rollback close-storm journal-upset bank-upset restore-upset ctrl-reset \
-  end-decode-rollback \
+  end-decode-rollback restore-writeback-upset \
   walker-meets-drain three-readers three-reports hold-close
 
 UNIT_TESTS += test-checkpoint

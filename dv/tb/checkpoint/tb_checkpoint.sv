@@ -110,6 +110,8 @@ module tb_checkpoint;
   int unsigned p_reupset;
   int unsigned p_walker_meets_drain;
   int unsigned p_three_readers;
+  int unsigned p_window_upset;
+  int unsigned p_window_same_bit;
   logic three_journal;  // the drained entry of three-readers is upset too
   int unsigned max_latency;
 
@@ -158,11 +160,10 @@ module tb_checkpoint;
   int restore_length;
   int cycle;
 
-  // Bank upsets waiting for their report, by word {bank, register}
-  logic bank_watch[BANK_WORDS];
-  upset_e bank_watch_kind[BANK_WORDS];
-  int bank_watch_start[BANK_WORDS];
-  int bank_watches;
+  // Bank upsets waiting for their report, oldest first, by word {bank, register}
+  upset_e bank_watch_kind[BANK_WORDS][$];
+  int bank_watch_start[BANK_WORDS][$];
+  int bank_watches;  // upsets waiting, over all words
   logic bank_poisoned[2][NUM_REGS];
   logic reupset_pending;  // restore copy corrected this word, upset it again
   int reupset_bank;
@@ -175,6 +176,17 @@ module tb_checkpoint;
   reg_addr_t meet_rd;
   int meet_overwrite_word;
   int meets;
+
+  // Second upset while the restore copy owes its write-back
+  logic window_armed;  // the copy reads the upset word in this cycle
+  logic window_check;  // the write-back edge has passed
+  int window_word;
+  int window_bit;
+  code_t window_clean;
+  code_t window_expected;
+  int window_hits;
+  int window_same_bit;
+  int window_walker;  // walker on the word in the write-back cycle
 
   // Results
   int errors;
@@ -264,8 +276,13 @@ module tb_checkpoint;
     w_fence = 1'b0;
     dev_busy = 1'b0;
     scoreboard = 1'b0;
-    for (int word = 0; word < BANK_WORDS; word++) bank_watch[word] = 1'b0;
+    for (int word = 0; word < BANK_WORDS; word++) begin
+      bank_watch_kind[word].delete();
+      bank_watch_start[word].delete();
+    end
     bank_watches = 0;
+    window_armed = 1'b0;
+    window_check = 1'b0;
     reupset_pending = 1'b0;
     meet_armed = 1'b0;
     idle_seen = 1'b0;
@@ -320,6 +337,22 @@ module tb_checkpoint;
     else m_journal[position].upset = UPSET_DOUBLE;
   endfunction
 
+  function automatic logic watched(int word);
+    return bank_watch_kind[word].size() != 0;
+  endfunction
+
+  function automatic void watch_bank(int word, upset_e kind);
+    bank_watch_kind[word].push_back(kind);
+    bank_watch_start[word].push_back(cycle);
+    bank_watches++;
+  endfunction
+
+  function automatic void unwatch_bank(int word);
+    void'(bank_watch_kind[word].pop_front());
+    void'(bank_watch_start[word].pop_front());
+    bank_watches--;
+  endfunction
+
   function automatic void flip_bank(int bank, int rd, upset_e kind);
     int first = next_random() % CODE_W;
     int second = (first + 1 + next_random() % (CODE_W - 1)) % CODE_W;
@@ -328,10 +361,13 @@ module tb_checkpoint;
       dut.bank_q[bank][rd][second] = !dut.bank_q[bank][rd][second];
       bank_poisoned[bank][rd] = 1'b1;
     end
-    if (!bank_watch[bank*NUM_REGS+rd]) bank_watches++;
-    bank_watch[bank*NUM_REGS+rd] = 1'b1;
-    bank_watch_kind[bank*NUM_REGS+rd] = kind;
-    bank_watch_start[bank*NUM_REGS+rd] = cycle;
+    watch_bank(bank * NUM_REGS + rd, kind);
+  endfunction
+
+  function automatic void flip_bank_bit(int word, int position);
+    dut.bank_q[word/NUM_REGS][word%NUM_REGS][position] =
+        !dut.bank_q[word/NUM_REGS][word%NUM_REGS][position];
+    watch_bank(word, UPSET_SINGLE);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -424,28 +460,26 @@ module tb_checkpoint;
       if (!event_o[slot].valid) continue;
       if (event_o[slot].unit != UNIT_CHECKPOINT || event_o[slot].addr >= 32'(2 * NUM_REGS)) begin
         fail($sformatf("bad bank event %p", event_o[slot]));
-      end else if (!bank_watch[event_o[slot].addr]) begin
+      end else if (!watched(event_o[slot].addr)) begin
         fail($sformatf("unexpected or repeated bank event %p in slot %0d", event_o[slot], slot));
       end else begin
         int word = int'(event_o[slot].addr);
-        if (bank_watch_kind[word] == UPSET_DOUBLE && event_o[slot].err_class != ERR_FATAL)
+        upset_e kind = bank_watch_kind[word][0];
+        int start = bank_watch_start[word][0];
+        if (kind == UPSET_DOUBLE && event_o[slot].err_class != ERR_FATAL)
           fail("bank double error not fatal");
-        if (bank_watch_kind[word] == UPSET_SINGLE && event_o[slot].err_class != ERR_CORRECTED)
+        if (kind == UPSET_SINGLE && event_o[slot].err_class != ERR_CORRECTED)
           fail("bank single error not corrected");
-        if (bank_watch_kind[word] == UPSET_DOUBLE) bank_fatal++;
+        if (kind == UPSET_DOUBLE) bank_fatal++;
         else bank_corrected++;
         if (slot == 2) restore_reports++;
-        if (slot == 2 && bank_watch_kind[word] == UPSET_SINGLE && p_reupset != 0 && chance(
-                p_reupset
-            )) begin
+        if (slot == 2 && kind == UPSET_SINGLE && p_reupset != 0 && chance(p_reupset)) begin
           reupset_pending = 1'b1;
           reupset_bank = word / NUM_REGS;
           reupset_rd = word % NUM_REGS;
         end
-        if (cycle - bank_watch_start[word] > worst_fatal_latency)
-          worst_fatal_latency = cycle - bank_watch_start[word];
-        bank_watch[word] = 1'b0;
-        bank_watches--;
+        if (cycle - start > worst_fatal_latency) worst_fatal_latency = cycle - start;
+        unwatch_bank(word);
       end
     end
 
@@ -656,16 +690,74 @@ module tb_checkpoint;
       if (!bank_poisoned[bank][rd] && !dut.reported_q[bank*NUM_REGS+rd])
         flip_bank(bank, rd, chance(300) ? UPSET_DOUBLE : UPSET_SINGLE);
     end
+
+    // RESTORE WRITE-BACK WINDOW
+    // The copy reads a word with a single-bit error and writes its correction
+    // back at the next edge by flipping that bit again. A second upset of the
+    // word in between, on another bit or on the same one, must survive the
+    // flip as one more single-bit error for the walker, and the copy report of
+    // the first stays as it was.
+    if (window_check) begin
+      code_t residue = dut.bank_q[window_word/NUM_REGS][window_word%NUM_REGS] ^ window_clean;
+      logic  repaired = 1'b0;
+      window_check = 1'b0;
+      for (int slot = 1; slot < EVENT_SLOTS; slot++) begin
+        if (event_o[slot].valid && int'(event_o[slot].addr) == window_word) repaired = 1'b1;
+      end
+      if (residue !== window_expected && !(residue == '0 && repaired))
+        fail($sformatf(
+             "word %0d/%0d after the write-back differs from its clean value by %h, expected %h",
+             window_word / NUM_REGS,
+             window_word % NUM_REGS,
+             residue,
+             window_expected
+             ));
+    end
+    if (window_armed) begin
+      window_armed = 1'b0;
+      if (dut.fix_q && int'(dut.fix_word_q) == window_word) begin
+        int second = window_bit;
+        window_hits++;
+        if (!(event_o[2].valid && event_o[2].err_class == ERR_CORRECTED &&
+              int'(event_o[2].addr) == window_word))
+          fail($sformatf(
+               "copy correction of word %0d/%0d not reported in slot 2: %p",
+               window_word / NUM_REGS,
+               window_word % NUM_REGS,
+               event_o[2]
+               ));
+        if (chance(p_window_same_bit)) window_same_bit++;
+        else second = (window_bit + 1 + next_random() % (CODE_W - 1)) % CODE_W;
+        if (int'(dut.walk_q) == window_word) window_walker++;
+        flip_bank_bit(window_word, second);
+        window_expected = code_t'(1) << second;
+        window_check = 1'b1;
+      end
+    end else if (p_window_upset != 0 && m_busy && m_restore_index != 0 &&
+                 !(m_dev_slot && m_dev_rd == reg_addr_t'(m_restore_index))) begin
+      int word = int'(m_select[m_restore_index]) * NUM_REGS + m_restore_index;
+      // The walker one word behind the copy reads the word in the write-back cycle
+      logic trailing = (int'(dut.walk_q) + 1) % BANK_WORDS == word;
+      logic clean = !watched(
+          word
+      ) && !bank_poisoned[word/NUM_REGS][word%NUM_REGS] && !dut.reported_q[word];
+      if (clean && (trailing || chance(p_window_upset))) begin
+        window_word  = word;
+        window_clean = dut.bank_q[word/NUM_REGS][word%NUM_REGS];
+        window_bit   = next_random() % CODE_W;
+        flip_bank_bit(word, window_bit);
+        window_armed = 1'b1;
+      end
+    end
     for (int word = 0; word < BANK_WORDS; word++) begin
-      if (bank_watch[word] && cycle - bank_watch_start[word] > FATAL_BOUND) begin
+      if (watched(word) && cycle - bank_watch_start[word][0] > FATAL_BOUND) begin
         fail($sformatf(
              "bank upset at %0d/%0d not reported within %0d cycles",
              word / NUM_REGS,
              word % NUM_REGS,
              FATAL_BOUND
              ));
-        bank_watch[word] = 1'b0;
-        bank_watches--;
+        unwatch_bank(word);
       end
     end
 
@@ -733,8 +825,9 @@ module tb_checkpoint;
       if (event_o[1].valid && int'(event_o[1].addr) == meet_overwrite_word) meets_reached++;
     end
     if (meet_armed && cycle == meet_cycle) begin
+      logic meet_watched = watched(meet_word);
       meet_overwrite_word = int'(!dut.select_q[meet_rd]) * NUM_REGS + int'(meet_rd);
-      if (!bank_watch[meet_word] || m_busy || m_journal.size() != 1 || !m_journal[0].filled ||
+      if (!meet_watched || m_busy || m_journal.size() != 1 || !m_journal[0].filled ||
           m_journal[0].rd != meet_rd || bank_poisoned[meet_overwrite_word/NUM_REGS][meet_rd] ||
           dut.reported_q[meet_overwrite_word]) begin
         meet_armed = 1'b0;
@@ -946,6 +1039,8 @@ module tb_checkpoint;
     p_reupset = 0;
     p_walker_meets_drain = 0;
     p_three_readers = 0;
+    p_window_upset = 0;
+    p_window_same_bit = 0;
     three_journal = 1'b0;
     max_latency = 12;
     case (seed_name)
@@ -990,6 +1085,11 @@ module tb_checkpoint;
         p_bank_upset = 60;
         p_journal_upset = 5;
         p_reupset = 1000;
+      end
+      "restore-writeback-upset": begin
+        p_rollback = 25;
+        p_window_upset = 150;
+        p_window_same_bit = 300;
       end
       "walker-meets-drain": begin
         p_rollback = 0;
@@ -1050,6 +1150,9 @@ module tb_checkpoint;
     three_cases = 0;
     three_reached = 0;
     three_reports = 0;
+    window_hits = 0;
+    window_same_bit = 0;
+    window_walker = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int step = 0; step < RUN_CYCLES; step++) begin
@@ -1079,6 +1182,9 @@ module tb_checkpoint;
     $display(
         "device entry double errors %0d (%0d with a rollback request), second upsets after a restore correction %0d",
         dev_upsets, dev_upsets_at_rollback, reupsets);
+    $display(
+        "bank upsets in the restore write-back window %0d (%0d on the same bit, %0d with the walker on the word)",
+        window_hits, window_same_bit, window_walker);
     if (commits == 0 || releases == 0) fail("no traffic");
     if (seed_name == "device-load-rollback" && device_rollbacks == 0)
       fail("no rollback with a device load outstanding");
@@ -1104,6 +1210,9 @@ module tb_checkpoint;
       fail("no cycle with a bad word for each of the three readers");
     if (seed_name == "three-reports" && (three_reached == 0 || three_reports == 0))
       fail("no cycle with a report in each of the three slots");
+    if (seed_name == "restore-writeback-upset" &&
+        (window_same_bit == 0 || window_hits == window_same_bit || window_walker == 0))
+      fail("window not hit on the same bit, on another bit and with the walker on the word");
     if (seed_name == "walker-meets-drain" && meets_reached == 0)
       fail("walker never read a double-bit word beside an overwrite report");
     if (errors == 0) $display("PASS %s", seed_name);

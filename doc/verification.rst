@@ -142,8 +142,10 @@ checker is compiled in, so its assertions and cover properties count.
        the first cycle of a park, interrupts at W and journal rollbacks that
        restore other enables, and commit cases
    * - ``test-checkpoint``
-     - twelve seeds: store bursts, device load rollback, interval closes,
-       journal, bank and restore upsets, controlled reset, a walker read
+     - thirteen seeds: store bursts, device load rollback, interval closes,
+       journal, bank and restore upsets, a second upset of a bank word before
+       the restore copy writes its correction back
+       (``restore-writeback-upset``), controlled reset, a walker read
        beside an overwrite report, three readers of bad bank words, three
        reports in one cycle, a W rollback request in the cycle the end
        entry of the closed interval is decoded, and closes of a stopped core
@@ -1118,9 +1120,9 @@ the cycle the error is first present, before it can have acted. With
 processor time, against 31 s before the upset tasks.
 
 Bank words are not upset in the proof. Their errors are covered by the
-``bank-upset``, ``restore-upset``, ``walker-meets-drain`` and
-``three-readers`` seeds of ``test-checkpoint`` and by the checker's fatal
-bound.
+``bank-upset``, ``restore-upset``, ``restore-writeback-upset``,
+``walker-meets-drain`` and ``three-readers`` seeds of ``test-checkpoint`` and
+by the checker's fatal bound.
 
 The bound checker states the double-bit rule again as concurrent assertions
 (``journal_double_rolls_back`` and ``journal_rollback_reported``), which every

@@ -249,7 +249,30 @@ A walker reads one bank word per cycle. Its index is ``{b, r}``, starts at 0
 after reset and advances every cycle, so every word is read once in 64 cycles.
 It corrects a single-bit error by writing the word back. The slot also checks
 the word it overwrites. The restore copy decodes every word it copies and
-writes a corrected word back to the bank, as the walker does.
+corrects a single-bit error in line.
+
+The restore copy writes its correction back to the bank in the cycle after
+the read, so that the bank write enables do not wait for the report
+arbitration. The word and the corrected bit are held in voted registers
+(``fix_q``, ``fix_word_q``, ``fix_mask_q``), and the write-back inverts that
+bit of the word as it stands then. This has two consequences:
+
+- An upset of another bit of the word in the cycle between stays in the word
+  as a single-bit error.
+- An upset of the same bit removes the first error, and the write-back then
+  sets it again, so the word also holds one single-bit error.
+
+In either case the copy report of the first error is unchanged, and the
+second upset is one more event. In the write-back cycle the walker reads the
+word with the inverted bit applied. If it finds the second upset there, it
+reports and repairs it, and its repair replaces the write-back. Otherwise the
+walker reaches the word within the bound below.
+
+No drain writes the word before its write-back. The last write-back falls in
+the cycle after the copy, and until then only the kept device load entry can
+be applied. The copy skips the register of that entry until the entry has been
+applied, counting the cycle it is applied in. The checker asserts this
+(``writeback_word_not_drained``).
 
 ``event_o`` is registered, so a report appears in the cycle after the error is
 seen. It has three slots, and each report is counted on its own:
@@ -295,7 +318,7 @@ One fault is one event. We count it as follows:
   double-bit error leaves a mark, because a marked single-bit error would turn
   into an unreported double-bit error at the next upset of that word.
 - When the restore copy and the walker read the same word in one cycle, the
-  restore copy reports it and both write back the same corrected word.
+  restore copy reports and repairs it, and the walker does neither.
 - When the drain and the walker read the same word, the walker leaves it to
   the drain.
 - When the overwrite check reports in slot 1 and the walker finds an
@@ -396,7 +419,7 @@ The models settled these rules:
 
 Each counterexample is a check in the unit testbench (``make
 test-checkpoint``), which compares every output of the unit with a cycle
-reference written from these rules on eleven named seeds, as listed below.
+reference written from these rules on thirteen named seeds, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -426,6 +449,12 @@ reference written from these rules on eleven named seeds, as listed below.
      - bank errors during frequent restores, reported by the restore copy in
        slot 2 and not again by the walker, and a second upset of each word the
        restore copy corrected
+   * - ``restore-writeback-upset``
+     - a second upset of a word in the cycle between the restore copy's read
+       of its single-bit error and the write-back, on another bit or on the
+       same bit, some with the walker on the word in the write-back cycle,
+       the copy report of the first unchanged and the second reported by the
+       walker within the 64-cycle bound
    * - ``walker-meets-drain``
      - a double-bit word read by the walker in the cycle the drain overwrites
        a word with a single-bit error, the double-bit word upset just after

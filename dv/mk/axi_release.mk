@@ -5,6 +5,7 @@ AXI_RELEASE_RUNS := $(BUILD)/harness/runs/axi_release
 
 # <seed>:<AXI latency range>
 AXI_RELEASE_CASES := axi-release-calm:0:0 axi-release-short:0:6 axi-release-slow:4:24
+AXI_RELEASE_CHECK  = python3 dv/model/check_events.py axi-order $$run/events.log --min-count 4
 
 .PHONY: test-top-axi-release
 
@@ -15,16 +16,6 @@ $(AXI_RELEASE_ELF): dv/tests/cases/axi_release/axi_release.S dv/tests/cases/comm
 
 test-top-axi-release: $(BUILD)/harness/obj/gs_harness $(BUILD)/model-ref/gs_ref_model $(AXI_RELEASE_ELF) \
     dv/model/check_events.py
-	@passed=0; failed=0; \
-	for case in $(AXI_RELEASE_CASES); do \
-	  IFS=: read -r seed low high <<< "$$case"; \
-	  run=$(AXI_RELEASE_RUNS)/$$seed; \
-	  if dv/scripts/run_top_test.sh $(BUILD)/harness/obj/gs_harness $(AXI_RELEASE_ELF) $$run \
-	      +seed=$$seed +axi_latency=$$low:$$high +axi_wait +max_cycles=100000 && \
-	    python3 dv/model/check_events.py axi-order $$run/events.log --min-count 4; \
-	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
-	done; \
-	echo "test-top-axi-release: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	$(call top_cases,$(AXI_RELEASE_ELF),$(AXI_RELEASE_RUNS),$(AXI_RELEASE_CASES),+axi_wait +max_cycles=100000,$(AXI_RELEASE_CHECK))
 
 TOP_TESTS += test-top-axi-release

@@ -30,6 +30,24 @@ test-secded:
 
 UNIT_TESTS += test-tmr test-secded
 
+# TOP-LEVEL CASE LISTS
+# $(call top_cases,<program>,<run folder>,<seed>:<AXI latency range> ...,<harness options>,<check>)
+# in a recipe, with $$run naming the run folder in the check. Recipes are
+# expanded after every fragment is read, so fragments ahead of this one can call it.
+define top_cases
+@passed=0; failed=0; \
+for case in $(3); do \
+  IFS=: read -r seed low high <<< "$$case"; \
+  run=$(2)/$$seed; \
+  if dv/scripts/run_top_test.sh $(HARNESS_BIN) $(1) $$run \
+      +seed=$$seed +axi_latency=$$low:$$high $(4) && \
+    $(5); \
+  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
+done; \
+echo "$@: $$passed passed, $$failed failed"; \
+[ $$failed -eq 0 ]
+endef
+
 # MUTATION TABLE
 # Every row runs on a copy of the tree against its unit test, in a build
 # without coverage.

@@ -12,6 +12,8 @@ SPEC_IRQ_ELF   := $(PROG_BUILD)/irq_wait.elf
 # <seed>:<AXI latency range>. Every trap entry is timed from the line, and at
 # least 10 interrupts must meet a waiting store and 4 a waiting PMP write.
 SPEC_IRQ_CASES := irq-wait-short:0:6 irq-wait-slow:4:24 irq-wait-wide:10:60
+SPEC_IRQ_CHECK  = python3 dv/model/check_events.py irq-latency $$run/events.log --min-count 144 && \
+                  python3 dv/model/check_events.py irq-wait $$run/events.log --min-count 10 --min-pmp 4
 
 # <program>:<seed>:<AXI latency range>
 SPEC_ORDER_CASES := axi_order_partial_store_load:axi-order-calm:0:0 \
@@ -72,18 +74,7 @@ test-spec-fetch-scrub: $(SPEC_HARNESS) $(SPEC_MODEL) programs dv/model/check_eve
 	[ $$failed -eq 0 ]
 
 test-spec-irq-wait: $(SPEC_HARNESS) $(SPEC_MODEL) $(SPEC_IRQ_ELF) dv/model/check_events.py
-	@passed=0; failed=0; \
-	for case in $(SPEC_IRQ_CASES); do \
-	  IFS=: read -r seed low high <<< "$$case"; \
-	  run=$(SPEC_RUNS)/irq_wait/$$seed; \
-	  if dv/scripts/run_top_test.sh $(SPEC_HARNESS) $(SPEC_IRQ_ELF) $$run \
-	      +seed=$$seed +axi_latency=$$low:$$high +max_cycles=500000 && \
-	    python3 dv/model/check_events.py irq-latency $$run/events.log --min-count 144 && \
-	    python3 dv/model/check_events.py irq-wait $$run/events.log --min-count 10 --min-pmp 4; \
-	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$seed"; fi; \
-	done; \
-	echo "test-spec-irq-wait: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	$(call top_cases,$(SPEC_IRQ_ELF),$(SPEC_RUNS)/irq_wait,$(SPEC_IRQ_CASES),+max_cycles=500000,$(SPEC_IRQ_CHECK))
 
 # The order checks must also fail on edited copies of one run each
 EDITED_SPEC_RUNS = --run axi-order:$(SPEC_ORDER_ELF):$(SPEC_RUNS)/axi_order/axi-order-short \

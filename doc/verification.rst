@@ -416,8 +416,9 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - every transfer equals the register-map reference, and an inverted
        ``pslverr`` planted in a copy of each run must be reported
    * - ``test-top-safety-counts``
-     - replica upsets in every unit, TCM errors, a watchdog fatal and eight
-       checkpoint bank errors
+     - replica upsets in every unit and in each voted register of
+       ``gs_core`` itself, TCM errors, a watchdog fatal and eight checkpoint
+       bank errors
      - the counters and log equal the injection record, and ``fatal_o``
        within 66 cycles of a bank error
    * - ``test-top-counter-saturation``

@@ -33,6 +33,8 @@ JOURNAL_REPORT_ADDR = 0x100  # plus the journal slot
 # Unit flag of a voted register, by instance path. The writeback stage owns
 # the CSRs, so its registers report under the CSR unit. The three flag
 # registers report their own disagreement under the safety manager.
+# u_wfi_parked_q is W state kept in gs_core itself, outside u_writeback, and
+# reports under the CSR unit with the rest of W.
 UNIT_OF_PATH = (
     (r"^gs_subsystem\.u_core\.u_(stage|unit)_flags\.", 8),
     (r"^gs_subsystem\.u_system_flags\.", 8),
@@ -42,6 +44,7 @@ UNIT_OF_PATH = (
     (r"^gs_subsystem\.u_core\.u_execute\.", 2),
     (r"^gs_subsystem\.u_core\.u_lsu\.", 3),
     (r"^gs_subsystem\.u_core\.u_writeback\.", 4),
+    (r"^gs_subsystem\.u_core\.u_wfi_parked_q$", 4),
     (r"^gs_subsystem\.u_core\.u_checkpoint\.", 5),
     (r"^gs_subsystem\.u_scrub\w*\.", 6),
     (r"^gs_subsystem\.u_(timebase|tb|tt)\w*\.", 7),

@@ -5,6 +5,7 @@ import collections
 import concurrent.futures
 import os
 import random
+import re
 import subprocess
 import sys
 
@@ -983,6 +984,21 @@ def test_safety_counts(args, tally):
     problems += predicted_problems(folder, len(expected))[0]
     tally("flags", problems, f"{len(upsets)} replica upsets in {len(expected)} unit flag cycles over units {units}, "
           "the log overflows", limit=10)
+
+    # VOTED REGISTERS OF GS_CORE ITSELF
+    # The draws above rarely reach these few bits, so bit 0 of every replica
+    # is upset here. No draw is taken, so the cases below keep their seeds.
+    own = [parts[0] for parts in (line.split() for line in listing)
+           if len(parts) == 2 and re.match(r"^gs_subsystem\.u_core\.[^.]+$", parts[0])]
+    replicas = [(path, replica) for path in own for replica in "abc"]
+    upsets = [(first + 4 * number, path, replica, 0) for number, (path, replica) in enumerate(replicas)]
+    problems = [] if own else ["no voted register of gs_core itself in +list_tmr"]
+    if own:
+        run = harness(args, os.path.join(args.out, "core_own"), None, "+apb_dump", upsets=upsets)
+        problems += [] if run.status == 0 else ["harness run failed"] + run.text[-3:]
+        problems += predicted_problems(run.folder, len(upsets))[0]
+    tally("core_own", problems, f"bit 0 of each replica of {', '.join(path.rsplit('.', 1)[-1] for path in own)} "
+          "upset in its own cycle, one event each", limit=10)
 
     # SINGLE-BIT TCM ERRORS THAT THE WALK OR A FETCH MEETS
     walk = plain.releases()[-1] + 1 + INIT_CYCLES

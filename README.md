@@ -428,7 +428,7 @@ with ideal clocks.
 | time-tagged edges | every edge at exactly its programmed timebase value: 122 edges and 29 phase steps in the directed programs, 16 edges in each workload, and identical traces across a rollback with entries pending and a step armed | exact | `test-top-timetag`, `test-top-workloads`, `test-top-timetag-rollback` |
 | scrub revisit interval and port share (87fd615) | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets, with the PPS train 2500:1000 | under 2^19 cycles, one slot in 16 | `measure-scrub` |
 | single-bit TCM errors, one per 1,000 cycles for two million cycles (87fd615) | 2,000 injected into the DCT and control loop program of 56 rounds with the PPS train 2500:1000; commit, AXI, trap, interrupt and time-tag traces identical to the fault-free run up to TOHOST, 1,998 corrected reports (scrubber 1,925, front end 39, load-store unit 34, some words reported by both a read and the scrubber), 14 errors without a report, all in DTCM stack words between 0x2000fc88 and 0x2000fe78 (a store rewrites a word with new check bits; the stores were not traced, and the count was taken from the injection file and the event log because the target does not print it), no rollback or fatal error, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
-| APB counters and log against the injection record | exact in 12 of 12 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
+| APB counters and log against the injection record | exact in 13 of 13 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 57 first writes accepted and 123 refused until the core has drained, 72 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
 | APB window write after a fatal error with a `wfi` in W and a later interrupt with `mstatus.MIE` clear | fatal at edge 17013, write accepted at 17105, interrupt at 18439, read at 19507 returns the write, the `wfi` never commits | performed, never overwritten | `test-top-window-wfi` |
@@ -720,6 +720,7 @@ with ideal clocks.
   `test-top-strap-window` were placed from earlier runs of the same program,
   and the test fails when its store has not committed before the first
   window read.
-- `check_safety_counts.py` has no unit rule for the voted register
-  `u_core.u_wfi_parked_q`, so an upset injected there would be reported as
-  unmapped.
+- The Error intake table of the safety manager specification names no
+  voted register of `gs_core` itself. `check_safety_counts.py` counts
+  `u_core.u_wfi_parked_q` under UNIT_CSR with the rest of W, and the design
+  agrees in the `core_own` case of `test-top-safety-counts`.

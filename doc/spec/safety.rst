@@ -229,7 +229,8 @@ counts one ERR_CORRECTED event of the unit in this table.
    * - load-store (``u_core.u_lsu``), DTCM read bank (``u_dtcm``)
      - UNIT_LSU
      - core, top for the read bank
-   * - writeback and CSRs (``u_core.u_writeback``)
+   * - writeback and CSRs (``u_core.u_writeback``), the parked ``wfi`` flag
+       of the core (``u_core.u_wfi_parked_q``)
      - UNIT_CSR
      - core
    * - checkpoint (``u_core.u_checkpoint``)

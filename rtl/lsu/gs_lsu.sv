@@ -54,6 +54,24 @@ module gs_lsu (
     return aligned;
   endfunction
 
+  typedef logic [XLEN-1:0][CHECK_W-1:0] columns_t;
+
+  function automatic columns_t data_columns();
+    columns_t columns;
+    for (int unsigned bit_index = 0; bit_index < XLEN; bit_index++) begin
+      columns[bit_index] = secded_column(bit_index);
+    end
+    return columns;
+  endfunction
+
+  function automatic word_t check_mask(input logic [2:0] check_index);
+    word_t mask;
+    for (int unsigned bit_index = 0; bit_index < XLEN; bit_index++) begin
+      mask[bit_index] = secded_column(bit_index)[check_index];
+    end
+    return mask;
+  endfunction
+
   function automatic word_t merge_lanes(input logic [3:0] mask, input word_t primary,
                                         input word_t secondary);
     word_t merged;
@@ -304,30 +322,68 @@ module gs_lsu (
   // buffered stores may drain and leave in the meantime.
   assign m_cur = m_first ? m_fresh : m_res_q;
 
-  // The sign of a sub-word load fans out to up to 24 bits. Its lane is picked
-  // apart for the port word and for the other lanes, and the kept wires hold
-  // the early halves, so that the fan-out starts right after the decoder.
-  (* keep *)logic [3:0] m_sign_port;  // sign lane, taken from the port word
-  (* keep *)logic       m_sign_other;  // sign from a forwarded or held lane
-  logic       m_sign;
-  logic [3:0] m_port_lanes;
-  logic [3:0] m_port_signs;
-  logic [3:0] m_other_signs;
+  // LOAD DATA
+  // The port word is aligned before its correction, and the correction flips
+  // result bits at the last gate. Each result bit compares the syndrome with
+  // the check column of its own source bit, which the lane select picks from
+  // registers, so the decoded syndrome never passes through the lane muxes or
+  // the sign fan-out.
+  logic [CHECK_W-1:0] m_syndrome;
+  logic [3:0]         m_port_lanes;
+  logic [3:0]         m_sign_port;  // sign lane, taken from the port word
+  logic [3:0]         m_other_signs;
+  logic               m_raw_sign;
+  word_t              m_raw_word;
+  word_t              m_raw_aligned;
+  word_t              m_fix;  // result bits the correction flips
+
+  localparam columns_t COLUMNS = data_columns();
+
+  for (genvar check_index = 0; check_index < CHECK_W; check_index++) begin : g_syndrome
+    localparam word_t MASK = check_mask(3'(check_index));
+    assign m_syndrome[check_index] = m_code[XLEN+check_index] ^ (^(m_code[XLEN-1:0] & MASK));
+  end
 
   assign m_port_lanes = (m_first && (m_region == REGION_DTCM)) ? ~fwd_mask : 4'b0000;
-  assign m_port_signs = {m_dtcm_data[31], m_dtcm_data[23], m_dtcm_data[15], m_dtcm_data[7]};
+  assign m_sign_port  = m_sign_lane & m_port_lanes;
 
   always_comb begin
     if (m_first) begin
       m_other_signs = fwd_mask & {fwd_data[31], fwd_data[23], fwd_data[15], fwd_data[7]};
+      m_raw_word = merge_lanes(fwd_mask, fwd_data,
+                               (m_region == REGION_DTCM) ? m_code[XLEN-1:0] : '0);
     end else begin
       m_other_signs = {m_res_q.word[31], m_res_q.word[23], m_res_q.word[15], m_res_q.word[7]};
+      m_raw_word = m_res_q.word;
     end
   end
 
-  assign m_sign_port = m_sign_lane & m_port_lanes;
-  assign m_sign_other = |(m_sign_lane & ~m_port_lanes & m_other_signs);
-  assign m_sign = m_sign_other || |(m_sign_port & m_port_signs);
+  assign m_raw_sign = |(m_sign_lane & ~m_port_lanes & m_other_signs)
+      || |(m_sign_port & {m_code[31], m_code[23], m_code[15], m_code[7]});
+  assign m_raw_aligned = align_load(m_raw_word, m_raw_sign, m_select, m_extend);
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      for (int b = 0; b < 8; b++) begin
+        logic [CHECK_W-1:0] column;
+        logic               from_port;
+
+        column    = '0;
+        from_port = 1'b0;
+        for (int lane = 0; lane < 4; lane++) begin
+          if (m_select[k][lane] && m_port_lanes[lane]) begin
+            column    = column | COLUMNS[lane*8+b];
+            from_port = 1'b1;
+          end
+          if (k > 0 && m_extend[k-1] && m_sign_port[lane]) begin
+            column    = column | COLUMNS[lane*8+7];
+            from_port = 1'b1;
+          end
+        end
+        m_fix[k*8+b] = from_port && (m_syndrome == column);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // M: RESULT
@@ -364,7 +420,7 @@ module gs_lsu (
   assign lsu.m_dtcm_uncorr = m_valid && !m_fault && !m_uncorr && m_uncorr_word;
   assign lsu.m_data_ready = m_valid && m_load
       && ((m_region == REGION_DTCM) || ((m_region == REGION_AXIMEM) && !m_axi_need));
-  assign lsu.m_load_data = align_load(m_cur.word, m_sign, m_select, m_extend);
+  assign lsu.m_load_data = m_raw_aligned ^ m_fix;
 
   // ---------------------------------------------------------------------------
   // AXI MEMORY LOADS

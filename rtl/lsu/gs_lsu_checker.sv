@@ -107,7 +107,13 @@ module gs_lsu_checker (
     input logic                        xbuf_valid,
     input logic                 [13:0] xbuf_addr,
     input logic                        window_write,
-    input logic                 [13:0] write_addr
+    input logic                 [13:0] write_addr,
+    input logic                        m_load_valid,
+    input logic                 [31:0] m_load_data,
+    input logic                 [31:0] m_result_word,     // merged and corrected word
+    input logic                 [ 3:0] m_sign_lane,
+    input logic                 [ 3:0][3:0] m_select,
+    input logic                 [ 2:0] m_extend
 );
 
   default clocking cb @(posedge clk_i);
@@ -121,6 +127,31 @@ module gs_lsu_checker (
       && !bready && !rready);
 
   default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // LOAD DATA
+  // ---------------------------------------------------------------------------
+  // The load data is formed from the uncorrected port word with the
+  // correction applied last. It must equal the corrected word, aligned.
+  logic [31:0] expected_load;
+  logic        expected_sign;
+
+  always_comb begin
+    expected_sign = 1'b0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (m_sign_lane[lane]) expected_sign = m_result_word[lane*8+7];
+    end
+    for (int k = 0; k < 4; k++) begin
+      expected_load[k*8+:8] = '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (m_select[k][lane]) expected_load[k*8+:8] = m_result_word[lane*8+:8];
+      end
+      if (k > 0 && m_extend[k-1]) expected_load[k*8+:8] = {8{expected_sign}};
+    end
+  end
+
+  load_data_corrected :
+  assert property (m_load_valid |-> m_load_data == expected_load);
 
   // ---------------------------------------------------------------------------
   // AXI HANDSHAKES
@@ -529,6 +560,12 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .xbuf_valid      (held_valid),
     .xbuf_addr       (u_access.xbuf_q.addr),
     .window_write    (dtcm_window_write),
-    .write_addr      (dtcm_write_addr)
+    .write_addr      (dtcm_write_addr),
+    .m_load_valid    (m_valid && m_load),
+    .m_load_data     (lsu.m_load_data),
+    .m_result_word   (m_cur.word),
+    .m_sign_lane     (m_sign_lane),
+    .m_select        (m_select),
+    .m_extend        (m_extend)
 );
 `endif

@@ -521,6 +521,19 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        not roll back and gives the commits of the fault-free run. A
        planted copy with one wrong expectation and one with a filler
        replaced by a multiply that the consumer reads must fail
+   * - ``test-top-load-ecc``
+     - ``dv/tests/cases/load_ecc/load_ecc.S`` with a single-bit error placed
+       two edges before each of its 98 DTCM loads reads its own word. Every
+       load form and offset feeds an ALU, branch and store data consumer at
+       distance one and three, word loads also a load and store address,
+       and 16 loads take some lanes from a byte or halfword store in W or in
+       the store buffer. The errors cover all 32 data bits in loaded lanes
+       and all 7 check bits
+     - the commits equal the fault-free run cycle for cycle, every word gives
+       exactly one ``ERR_CORRECTED`` report from the load-store unit by the
+       load's commit and is written back, and the APB dump matches the
+       injection record. A second bit in one word and a deleted report must
+       be caught
    * - ``test-top-journal-positions``
      - ``dv/tests/cases/rollback_window`` at AXI latency 12 with a double-bit
        error in the journal entry written next: eight entries of a run of

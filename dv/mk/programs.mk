@@ -20,7 +20,7 @@ PROGRAMS      := $(ISA_PROGRAMS) $(DIRECTED_PROGRAMS) $(TIMETAG_PROGRAMS) $(WORK
 PROGRAM_ELFS  := $(addprefix $(PROG_BUILD)/,$(addsuffix .elf,$(PROGRAMS)))
 
 # One program per requirement test folder, from the source named after it
-CASE_PROGRAMS := div_latency ecc_single interval irq_priority load_use pmp_regions rollback_full rollback_window \
+CASE_PROGRAMS := div_latency ecc_single interval irq_priority load_ecc load_use pmp_regions rollback_full rollback_window \
                  write_behind
 
 DCT_INPUTS    := $(PROG_DIR)/dct/dct_inputs.h

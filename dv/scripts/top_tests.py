@@ -5,6 +5,7 @@ import collections
 import concurrent.futures
 import os
 import random
+import re
 import subprocess
 import sys
 
@@ -1805,6 +1806,204 @@ def ecc_single(args, tally):
     control(args, tally, "dropped-journal-report", folder, dropped_report, journal_rules)
 
 
+# SINGLE-BIT ERRORS UNDER DTCM LOADS
+
+# lecc_load_<n>_<load>_<offset>_<store>_<store offset>_<consumer>_<distance> in load_ecc.S
+ECC_LOAD_LABEL = re.compile(r"lecc_load_(\d+)_(lbu?|lhu?|lw)_(\d)_(none|sb|sh)_(\d)_(\w+?)_(\d)$")
+LOAD_BYTES = {"lb": 1, "lbu": 1, "lh": 2, "lhu": 2, "lw": 4, "sb": 1, "sh": 2}
+
+# Bits flipped in the cases of one load form and offset, in program order,
+# counted from bit 0 of the loaded lanes. None takes the next check bit.
+LANE_BITS = {"lb": (7, 0, 2, 4, 6, 7), "lbu": (1, 3, 5, 6, 0, None), "lh": (15, 0, 3, 7, 9, 12),
+             "lhu": (15, 1, 6, 10, 13, None), "lw": (31, 23, 15, 7, None, None, 16, 8, 0, None)}
+UPSET_LEAD = 2  # edges from the upset to the port read of the load
+
+
+class LoadCase:
+    def __init__(self, match, pc, word):
+        _, self.load, offset, self.store, store_offset, self.consumer, distance = match.groups()
+        self.name = match.group(0)
+        self.pc, self.word = pc, word
+        self.offset, self.distance = int(offset), int(distance)
+        self.loaded = set(range(self.offset, self.offset + LOAD_BYTES[self.load]))
+        self.stored = set() if self.store == "none" else \
+            set(range(int(store_offset), int(store_offset) + LOAD_BYTES[self.store]))
+        self.read = self.commit = self.store_commit = self.bit = None
+
+
+def load_cases(args):
+    label = symbols(args.nm, args.elf)
+    cases = []
+    for name, pc in sorted(label.items(), key=lambda item: item[1]):
+        match = ECC_LOAD_LABEL.fullmatch(name)
+        if match:
+            word = label[f"lecc_word_{match.group(1)}"]
+            cases.append(LoadCase(match, pc, (word - DTCM_BASE) >> 2))
+    return cases
+
+
+def choose_bits(cases):
+    """Flip bits per case. A case with a store takes a bit of a loaded lane that the store leaves to the DTCM."""
+    turns, checks_used = {}, 0
+    for index, case in enumerate(cases):
+        if case.stored:
+            lanes = sorted(case.loaded - case.stored)
+            case.bit = 8 * lanes[index % len(lanes)] + (7, 3, 0, 5)[index % 4]
+            continue
+        key = (case.load, case.offset)
+        turn = turns.get(key, 0)
+        turns[key] = turn + 1
+        relative = LANE_BITS[case.load][turn % len(LANE_BITS[case.load])]
+        if relative is None:
+            case.bit = 32 + checks_used % (WORD_BITS - 32)
+            checks_used += 1
+        else:
+            case.bit = 8 * case.offset + relative
+
+
+def coverage_problems(cases):
+    problems = []
+    data = {case.bit for case in cases if case.bit < 32 and case.bit // 8 in case.loaded}
+    problems += [f"data bit {bit} is never flipped in a loaded lane" for bit in range(32) if bit not in data]
+    problems += [f"check bit {bit} is never flipped" for bit in range(32, WORD_BITS)
+                 if bit not in {case.bit for case in cases}]
+    forms = {(case.load, case.offset, case.consumer, case.distance) for case in cases if not case.stored}
+    for load, offsets in (("lb", range(4)), ("lbu", range(4)), ("lh", (0, 2)), ("lhu", (0, 2)), ("lw", (0,))):
+        consumers = ("alu", "br", "sd") + (("ld", "st") if load == "lw" else ())
+        problems += [f"no {load} at offset {offset} with a {consumer} consumer at distance {distance}"
+                     for offset in offsets for consumer in consumers for distance in (1, 3)
+                     if (load, offset, consumer, distance) not in forms]
+    for word_load in (True, False):
+        if not any(case.stored and (case.load == "lw") == word_load for case in cases):
+            problems.append(f"no {'word' if word_load else 'sub-word'} load with lanes from a store")
+    return problems
+
+
+def place_upsets(cases, folder):
+    """Port read and commit of every case in the fault-free run, and the problems that keep an upset from
+    reaching exactly its load. The first DTCM access of a case word must be a read before the load commits, and
+    no drain may write the word before then, so that the read is the load's own."""
+    commits = {int(item["pc"], 16): cycle for cycle, kind, item in folder_events(folder) if kind == "commit"}
+    first, written = {}, {}
+    for parts in read_tcm(folder):
+        if parts[1] == "d" and parts[2] in ("core", "scrub"):
+            first.setdefault(int(parts[4]), (int(parts[0]), parts[2], parts[3]))
+            if parts[3] == "w":
+                written.setdefault(int(parts[4]), int(parts[0]))
+    stores = {}
+    for cycle, kind, item in folder_events(folder):
+        if kind == "commit" and "addr" in item:
+            stores.setdefault((int(item["addr"], 16) - DTCM_BASE) >> 2, []).append(cycle)
+    problems = []
+    for case in cases:
+        case.commit = commits.get(case.pc)
+        case.store_commit = max((cycle for cycle in stores.get(case.word, []) if cycle < (case.commit or 0)),
+                                default=None)
+        if case.stored and case.store_commit is None:
+            problems.append(f"{case.name}: no store to word {case.word} commits before the load")
+        access = first.get(case.word)
+        if case.commit is None or access is None:
+            problems.append(f"{case.name}: load never committed or its word never read")
+            continue
+        case.read = access[0]
+        if access[1:] != ("core", "r") or case.read >= case.commit or written.get(case.word, case.commit) < case.commit:
+            problems.append(f"{case.name}: first access of word {case.word} is a {access[1]} {access[2]} at edge "
+                            f"{case.read}, first write at edge {written.get(case.word)}, the load commits at "
+                            f"{case.commit}")
+    return problems
+
+
+def write_back_problems(golden, folder, cases):
+    """The corrected word goes back to the DTCM after the load. A drain of a store to the word may take its place."""
+    def writes(run):
+        found = collections.Counter()
+        for parts in read_tcm(run):
+            if parts[1:4] == ["d", "core", "w"]:
+                found[int(parts[4])] += 1
+        return found
+
+    before, after = writes(golden), writes(folder)
+    problems = []
+    for case in cases:
+        added = after[case.word] - before[case.word]
+        if added != 1 and not (case.stored and added == 0):
+            problems.append(f"{case.name}: {added} more writes of word {case.word} than in the fault-free run, "
+                            f"expected {'at most ' if case.stored else ''}one")
+    return problems
+
+
+def load_report_problems(folder, cases):
+    """One corrected load-store unit report of every upset word, between the load's port read and its commit"""
+    reports = [(cycle, int(item["unit"]), int(item["class"]), int(item["addr"], 16))
+               for cycle, kind, item in folder_events(folder) if kind == "error"]
+    matched, problems = set(), []
+    for case in cases:
+        address = DTCM_BASE + 4 * case.word
+        found = [index for index, (_, unit, _, at) in enumerate(reports) if unit == UNIT_LSU and at == address]
+        timely = [reports[index] for index in found
+                  if reports[index][2] == CORRECTED and case.read < reports[index][0] <= case.commit]
+        if len(found) != 1 or len(timely) != 1:
+            problems.append(f"{case.name}: reports of word 0x{address:08x} {[reports[i] for i in found]}, expected "
+                            f"one corrected report after edge {case.read} and by edge {case.commit}")
+        matched.update(found)
+    problems += [f"report at edge {at} (unit {unit}, class {error_class}, address 0x{address:08x}) has no upset"
+                 for index, (at, unit, error_class, address) in enumerate(reports) if index not in matched]
+    return problems
+
+
+def load_ecc(args, tally):
+    cases = load_cases(args)
+    if not cases:
+        return tally("load-ecc", [f"no lecc_load label in {args.elf}"])
+    choose_bits(cases)
+    problems = coverage_problems(cases)
+
+    golden_folder = os.path.join(args.out, "fault_free")
+    if harness(args, golden_folder, None, "+apb_dump", "+tcm_trace", checked=True).status != 0:
+        return tally("load-ecc", problems + [f"fault-free run failed, see {golden_folder}"])
+    problems += place_upsets(cases, golden_folder) + count_problems(golden_folder)
+    if problems:
+        return tally("load-ecc", problems, "no upset run")
+    golden = traces(golden_folder, apb_dump=True)
+    upsets = [(case.read - UPSET_LEAD, dtcm_path(case.word), "-", case.bit) for case in cases]
+
+    # Spike and the model check the upset run, which must also repeat the
+    # fault-free run cycle for cycle
+    folder = os.path.join(args.out, "upsets")
+    run = harness(args, folder, None, "+apb_dump", "+tcm_trace", upsets=upsets, checked=True)
+    applied = sum(1 for _, kind, _ in folder_events(folder) if kind == "inject")
+    problems = ([] if run.status == 0 else [line for line in run.text if line.startswith("FAIL")][:3] or
+                [f"upset run failed, see {folder}"])
+    problems += [] if applied == len(upsets) else [f"{applied} upsets applied of {len(upsets)}"]
+    problems += trace_difference(golden, traces(folder, apb_dump=True)) + load_report_problems(folder, cases)
+    problems += predicted_problems(folder, len(upsets))[0] + write_back_problems(golden_folder, folder, cases)
+
+    # A store that commits after the load's port read was in W while the load was in M
+    in_w = sum(1 for case in cases if case.stored and case.store_commit > case.read)
+    in_buffer = sum(1 for case in cases if case.stored and case.store_commit <= case.read)
+    if not in_w or not in_buffer:
+        problems.append(f"{in_w} loads with lanes from the store in W and {in_buffer} from the store buffer, "
+                        f"expected some of each")
+    tally("load-ecc", problems, f"{len(cases)} loads with a single-bit error each, {in_w} with lanes from the store "
+          f"in W and {in_buffer} from the store buffer, {len({case.bit for case in cases})} bit positions")
+
+    # PLANTED CONTROLS
+    # A second bit in the first case word leaves it uncorrectable, so its load
+    # rolls back, and a deleted report stands for a correction never reported.
+    cycle, path, _, bit = upsets[0]
+    doubled = [(cycle, path, "-", (bit + 13) % WORD_BITS)] + upsets
+    folder_doubled = os.path.join(args.out, "control_double_bit")
+    harness(args, folder_doubled, None, "+apb_dump", "+tcm_trace", upsets=doubled)
+    caught(tally, "double-bit", trace_difference(golden, traces(folder_doubled, apb_dump=True)),
+           f"{path} bits {bit} and {(bit + 13) % WORD_BITS} after edge {cycle}")
+
+    def delete_report(lines):
+        index = next(index for index, line in enumerate(lines) if f" error unit={UNIT_LSU} " in line)
+        return lines[:index] + lines[index + 1:], f"report '{lines[index].strip()}' deleted"
+
+    control(args, tally, "unreported", folder, delete_report, lambda copy: load_report_problems(copy, cases))
+
+
 # WRITE-BEHIND CYCLE
 
 # A register write taken at edge c reaches the array word at edge c + 1, and
@@ -3554,6 +3753,7 @@ TESTS = (
     ("ecc-single", "test-top-ecc-single", ecc_single, "ecc-single", "0:6", 1000000,
      [ELF, ("--spacing", {"type": int, "default": 300, "help": "cycles between two upsets"}),
       ("--write-behind-elf", {"required": True, "help": "program for the upsets around a write-behind cycle"})]),
+    ("load-ecc", "test-top-load-ecc", load_ecc, "load-ecc", "0:6", 200000, [ELF]),
     ("watchdog", "test-top-watchdog", watchdog, "watchdog", "0:6", 1000000,
      [ELF, ("--cases", {"required": True, "help": "folder of the APB schedules"}),
       ("--dump-at", {"type": int, "default": 19000, "help": "edge of the APB dump that ends each run"})]),

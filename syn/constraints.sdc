@@ -340,23 +340,27 @@ if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
 # M STAGE FLAGS
 # The exception, region and uncorrectable flags of the access in M go from
 # gs_lsu into the M-to-W register of gs_execute and on through wb.m_pkt into
-# the W flags of gs_writeback, all before the same edge. Each takes its
-# arrival in the synthesized gs_lsu (make pnr-ports UNIT=gs_lsu
-# PNR_STAGE=synth, with the TCM read data at its split above) plus 100 ps for
-# its placement, and gs_execute takes the same split. lsu.m_region leaves a
-# voted register at 187.4 ps (149.3 ps when measured for this budget). The
-# valid bit of lsu.m_exc (1652.5 ps) and lsu.m_dtcm_uncorr (1652.3 ps) wait
-# for the double-error flag of the DTCM read.
-# The load data (lsu.m_load_data) and its select (lsu.m_data_ready) end in the
-# M-to-W register too, because a DTCM load is no longer forwarded from M into
-# gs_decode. Its consumer takes the value from that register in X. They take
-# their arrivals in the synthesized gs_lsu of the same run plus 100 ps, the
-# load data 1558.3 ps after the correction and alignment of dtcm.rdata, and
-# the select 975.5 ps after the store buffer compare of an AXI memory load.
+# the W flags of gs_writeback, all before the same edge. lsu.m_region leaves
+# a voted register and takes its arrival in the synthesized gs_lsu (149.3 ps
+# when measured for this budget) plus 100 ps for its placement. The valid bit
+# of lsu.m_exc and lsu.m_dtcm_uncorr wait for the double-error flag of the
+# DTCM read, and lsu.m_load_data for the correction of the read word. The
+# routed gs_lsu of 53c9a4c added 134 to 166 ps to these three over its
+# synthesized netlist, so they take the arrivals measured in the synthesized
+# gs_lsu of fee34f5 (make pnr-ports UNIT=gs_lsu PNR_STAGE=synth, with the TCM
+# read data at its split above) plus 200 ps. The current synthesized gs_lsu
+# delivers them earlier (1618.9 ps, 1577.9 ps and 1505.0 ps). The routed
+# gs_execute of 53c9a4c takes the load data into its registers up to
+# 1964.9 ps and the exception up to 1932.3 ps.
+# The load data and its select (lsu.m_data_ready) end in the M-to-W register,
+# because a DTCM load is not forwarded from M into gs_decode. Its consumer
+# takes the value from that register in X. The select takes its arrival in
+# the synthesized gs_lsu (975.5 ps after the store buffer compare of an AXI
+# memory load) plus 100 ps.
 set m_region_arrival [expr {149.3 + 100}]
-set m_exc_arrival [expr {1652.5 + 100}]
-set m_uncorr_arrival [expr {1652.3 + 100}]
-set m_load_data_arrival [expr {1558.3 + 100}]
+set m_exc_arrival [expr {1652.5 + 200}]
+set m_uncorr_arrival [expr {1652.3 + 200}]
+set m_load_data_arrival [expr {1558.3 + 200}]
 set m_data_ready_arrival [expr {975.5 + 100}]
 if {[current_design] eq "gs_lsu"} {
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_exc_arrival}] [get_ports {lsu.m_exc*}]
@@ -474,14 +478,16 @@ if {[current_design] eq "gs_lsu"} {
 # pnr-ports UNIT=gs_execute PNR_STAGE=synth, with the M flags at their split
 # above), and the packet takes that figure plus 100 ps. The exception valid
 # bit and dtcm_uncorr follow the late M flags of gs_lsu through gs_execute
-# (1786.9 ps) and take that figure plus 100 ps. wb.m_take follows pipe.hold_w through
+# (1786.9 ps with the M flags 100 ps earlier than now) and take that figure
+# plus 200 ps, the 100 ps by which the M flags moved included. The routed
+# gs_writeback of 53c9a4c takes them into its W flags up to 2103.3 ps. wb.m_take follows pipe.hold_w through
 # gs_execute (1500.8 ps) and also takes 100 ps more.
 # The result, the exception cause and the exception value have no load in
 # gs_writeback, and the load data and the exception select reach them late, so
 # gs_execute may take the whole cycle for them. Should gs_writeback load them
 # later, its own input paths will fail.
 set m_packet_arrival [expr {276.1 + 100}]
-set m_flag_arrival [expr {1786.9 + 100}]
+set m_flag_arrival [expr {1786.9 + 200}]
 set m_take_arrival [expr {1500.8 + 100}]
 
 # Fields of exec_pkt_t in wb.m_pkt from bit 0 up. The list must follow

@@ -431,9 +431,16 @@ The unit is laid out on its own against the port budgets of
   ``lsu.x_addr``. Synthesis does not know that ``lsu.x_addr`` arrives late,
   and without the kept wires it chains these compares behind the buffer tree
   of the PMP.
-- The sign of a sub-word load is picked from the port word and from the
-  other lanes separately, with the early half in kept wires, so that its
-  fan-out to the upper bytes starts right after the decoder.
+- The load data is merged, aligned and sign extended from the uncorrected
+  port word while the syndrome is formed, and the correction flips result
+  bits at the last gate. The syndrome of the port word and that of the held
+  word are formed apart, and the syndrome is decoded in three groups of
+  bits, so each data bit's flip is an AND of three decoded lines. Each
+  result bit then picks its flip among the data bits of its source lanes
+  and the sign bits, with the picks taken from registers. The decoder's
+  corrected word still goes to the M result register and to W, and
+  ``gs_lsu_checker`` asserts that ``lsu.m_load_data`` equals that word,
+  aligned.
 - Within the cycle the upper half of ``lsu.x_addr`` (bits 31 to 16) only
   reaches the DTCM region compare, while the word address runs on through
   the held-load compare to the port address. The execute adder delivers the

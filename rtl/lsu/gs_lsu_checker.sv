@@ -113,7 +113,14 @@ module gs_lsu_checker (
     input logic                 [31:0] m_result_word,     // merged and corrected word
     input logic                 [ 3:0] m_sign_lane,
     input logic                 [ 3:0][3:0] m_select,
-    input logic                 [ 2:0] m_extend
+    input logic                 [ 2:0] m_extend,
+    input logic                        m_valid,
+    input logic                        m_fault,
+    input logic                        m_uncorr,
+    input logic                        m_result_double,   // uncorrectable word, not forwarded
+    input logic                        m_result_persist,
+    input logic                        m_exc_valid,
+    input logic                        m_dtcm_uncorr
 );
 
   default clocking cb @(posedge clk_i);
@@ -152,6 +159,14 @@ module gs_lsu_checker (
 
   load_data_corrected :
   assert property (m_load_valid |-> m_load_data == expected_load);
+
+  // The M flags take the port word's double-error flag at their last gate.
+  // They must equal the flags formed from the M result.
+  exception_from_result :
+  assert property (m_exc_valid == (m_valid && (m_fault || m_result_persist)));
+  uncorrectable_from_result :
+  assert property (m_dtcm_uncorr == (m_valid && !m_fault && !m_uncorr && m_result_double
+      && !m_result_persist));
 
   // ---------------------------------------------------------------------------
   // AXI HANDSHAKES
@@ -566,6 +581,13 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .m_result_word   (m_cur.word),
     .m_sign_lane     (m_sign_lane),
     .m_select        (m_select),
-    .m_extend        (m_extend)
+    .m_extend        (m_extend),
+    .m_valid         (m_valid),
+    .m_fault         (m_fault),
+    .m_uncorr        (m_uncorr),
+    .m_result_double (m_cur.dtcm_double),
+    .m_result_persist(m_cur.persist),
+    .m_exc_valid     (lsu.m_exc.valid),
+    .m_dtcm_uncorr   (lsu.m_dtcm_uncorr)
 );
 `endif

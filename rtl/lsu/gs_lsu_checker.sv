@@ -107,7 +107,20 @@ module gs_lsu_checker (
     input logic                        xbuf_valid,
     input logic                 [13:0] xbuf_addr,
     input logic                        window_write,
-    input logic                 [13:0] write_addr
+    input logic                 [13:0] write_addr,
+    input logic                        m_load_valid,
+    input logic                 [31:0] m_load_data,
+    input logic                 [31:0] m_result_word,     // merged and corrected word
+    input logic                 [ 3:0] m_sign_lane,
+    input logic                 [ 3:0][3:0] m_select,
+    input logic                 [ 2:0] m_extend,
+    input logic                        m_valid,
+    input logic                        m_fault,
+    input logic                        m_uncorr,
+    input logic                        m_result_double,   // uncorrectable word, not forwarded
+    input logic                        m_result_persist,
+    input logic                        m_exc_valid,
+    input logic                        m_dtcm_uncorr
 );
 
   default clocking cb @(posedge clk_i);
@@ -121,6 +134,39 @@ module gs_lsu_checker (
       && !bready && !rready);
 
   default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // LOAD DATA
+  // ---------------------------------------------------------------------------
+  // The load data is formed from the uncorrected port word with the
+  // correction applied last. It must equal the corrected word, aligned.
+  logic [31:0] expected_load;
+  logic        expected_sign;
+
+  always_comb begin
+    expected_sign = 1'b0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (m_sign_lane[lane]) expected_sign = m_result_word[lane*8+7];
+    end
+    for (int k = 0; k < 4; k++) begin
+      expected_load[k*8+:8] = '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (m_select[k][lane]) expected_load[k*8+:8] = m_result_word[lane*8+:8];
+      end
+      if (k > 0 && m_extend[k-1]) expected_load[k*8+:8] = {8{expected_sign}};
+    end
+  end
+
+  load_data_corrected :
+  assert property (m_load_valid |-> m_load_data == expected_load);
+
+  // The M flags take the port word's double-error flag at their last gate.
+  // They must equal the flags formed from the M result.
+  exception_from_result :
+  assert property (m_exc_valid == (m_valid && (m_fault || m_result_persist)));
+  uncorrectable_from_result :
+  assert property (m_dtcm_uncorr == (m_valid && !m_fault && !m_uncorr && m_result_double
+      && !m_result_persist));
 
   // ---------------------------------------------------------------------------
   // AXI HANDSHAKES
@@ -529,6 +575,19 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .xbuf_valid      (held_valid),
     .xbuf_addr       (u_access.xbuf_q.addr),
     .window_write    (dtcm_window_write),
-    .write_addr      (dtcm_write_addr)
+    .write_addr      (dtcm_write_addr),
+    .m_load_valid    (m_valid && m_load),
+    .m_load_data     (lsu.m_load_data),
+    .m_result_word   (m_cur.word),
+    .m_sign_lane     (m_sign_lane),
+    .m_select        (m_select),
+    .m_extend        (m_extend),
+    .m_valid         (m_valid),
+    .m_fault         (m_fault),
+    .m_uncorr        (m_uncorr),
+    .m_result_double (m_cur.dtcm_double),
+    .m_result_persist(m_cur.persist),
+    .m_exc_valid     (lsu.m_exc.valid),
+    .m_dtcm_uncorr   (lsu.m_dtcm_uncorr)
 );
 `endif

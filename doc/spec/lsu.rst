@@ -468,13 +468,15 @@ every port budget:
    * - ports
      - worst setup slack before placement (ps)
    * - ``lsu.m_load_data``, ``lsu.m_exc``, ``lsu.m_dtcm_uncorr``
-     - 100.0
+     - 233.6
    * - ``lsu.x_addr`` bits 15 to 0 to the DTCM port
-     - 127.6
+     - 135.8
    * - ``lsu.x_addr`` bits 31 to 16 to the DTCM port
-     - 160.7
+     - 59.8
    * - ``lsu.m_region``, from its voted register
-     - 61.9
+     - 67.1
+   * - ``lsu.m_data_ready``, after the store buffer compare
+     - 57.2
 
 Verification
 ~~~~~~~~~~~~

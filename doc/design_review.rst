@@ -463,3 +463,26 @@ row 45 from a run of ``campaign-rollback``.
      - every decision port takes its latest request plus the glue, and the X
        stall, divider stall, X redirect and W commit get splits of their own
      - ``make pnr-sta`` of the receiving units, their layouts
+   * - 53
+     - the DTCM load data runs from the macro through the syndrome, the
+       correction, the lane merge, the lane muxes and the sign fan-out in
+       series, and the routed ``gs_lsu`` delivers it after the M-to-W register
+       of ``gs_execute`` needs it, by more than any split of the cycle leaves
+     - high
+     - the read word is merged and aligned uncorrected while the syndrome is
+       formed, and each result bit flips at the last gate on an AND of three
+       decoded syndrome lines. The exception and uncorrectable flags take the
+       double-error flag at their last gate, and the three late M flags take
+       200 ps for placement
+     - ``test-lsu`` with ``load_data_corrected`` in ``gs_lsu_checker``,
+       ``test-top-load-ecc``, the ``gs_lsu`` layout
+   * - 54
+     - the restore copy's bank write waits for the report arbitration, which
+       follows the overwrite check of the drained word, and the routed
+       ``gs_checkpoint`` misses on that path
+     - high
+     - the copy writes its correction back a cycle later from voted
+       registers, by inverting the corrected bit, and the walker reads a word
+       that still owes its write-back with the bit inverted
+     - ``test-checkpoint`` (``restore-writeback-upset``), the
+       ``gs_checkpoint`` layout

@@ -97,8 +97,12 @@ edited commit stream (see the rollback campaign).
 
 Upsets are given as a schedule (``+inject``) of cycle, ``gs_tmr_reg`` path,
 replica and bit, inverted right after the edge. Array paths (register file,
-TCMs, journal, checkpoint banks) take a word index and no replica. The list
-of replicas comes from the build itself (``+list_tmr``).
+TCMs, journal, checkpoint banks) take a word index and no replica. An index
+of ``[*]`` places the upset on the first word written at or after its cycle,
+right after the write. A word rewritten with its old value is not seen as
+written, and the journal entry that a device load reserves is skipped because
+the load's return rewrites it. The list of replicas comes from the build
+itself (``+list_tmr``).
 
 Unit tests
 ----------

@@ -573,8 +573,11 @@ int main(int argc, char **argv) {
 
     // UPSETS
     // An array path with index [*] waits for the first element written at
-    // or after its cycle, outside a device load return, and is applied to
-    // that element right after the edge that wrote it.
+    // or after its cycle, and is applied to that element right after the edge
+    // that wrote it. A write is seen only as a changed word, so an entry
+    // rewritten with its old contents is passed over. The journal entry that a
+    // device load reserves is skipped too, because its return rewrites the
+    // entry and would erase the upset.
     for (auto group = waiting.begin(); group != waiting.end();) {
       const std::string base = group->front().path.substr(0, group->front().path.size() - 3);
       int written = -1;
@@ -583,7 +586,7 @@ int main(int argc, char **argv) {
         if (now != group_words[base][index] && written < 0) written = static_cast<int>(index);
         group_words[base][index] = now;
       }
-      if (written < 0 || recorder.last_devret_cycle == cycle) {
+      if (written < 0 || recorder.last_devret_cycle == cycle || recorder.last_devload_cycle == cycle) {
         ++group;
         continue;
       }

@@ -133,7 +133,10 @@ void Recorder::commit(uint32_t pc, uint32_t instr, uint32_t priv, bool rd_we, ui
                                   " addr=0x%08x data=0x%08x strb=0x%x", mem_addr, mem_wdata, mem_strb);
     if (address == 0x80000000u) tohost_seen = true;
   }
-  if (dev_load) field_length += std::snprintf(fields + field_length, sizeof fields - field_length, " devload=1");
+  if (dev_load) {
+    field_length += std::snprintf(fields + field_length, sizeof fields - field_length, " devload=1");
+    last_devload_cycle = cycle;
+  }
 
   event("%s", fields);
   lines_.push_back({text, dev_load});

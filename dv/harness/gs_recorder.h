@@ -39,6 +39,7 @@ class Recorder {
   uint64_t cycle = 0;
   uint64_t commits = 0;
   uint64_t last_devret_cycle = ~uint64_t{0};
+  uint64_t last_devload_cycle = ~uint64_t{0};
   uint64_t active_cycles = 0;      // edges with rst_ni high
   uint64_t ckpt_stall_cycles = 0;  // of those, W waiting only for the checkpoint unit
   unsigned failures = 0;

@@ -698,6 +698,9 @@ int main(int argc, char **argv) {
     top->eval();
   }
 
+  for (const std::vector<Upset> &group : waiting)
+    recorder.fail("upset not applied: no word of %s written from cycle %llu on", group.front().path.c_str(),
+                  static_cast<unsigned long long>(group.front().cycle));
   if (status == "pass" && !recorder.tohost_seen)
     recorder.fail("TOHOST written on AXI without a committed store to it in the commit trace");
   if (status == "fail") recorder.fail("TOHOST reports failure code %u", fail_code);

@@ -569,10 +569,23 @@ def draw_error(kind, rng, reads, loads, journal):
     return [(cycle - 1, JOURNAL, "-", bit) for bit in bits]
 
 
+def harness_problems(folder):
+    """The harness's own failed checks of a run, such as an upset it could not place"""
+    lines = text_of(folder, "harness.out").splitlines()
+    summary = next((re.search(r"checks_failed=(\d+)", line) for line in reversed(lines) if "checks_failed=" in line),
+                   None)
+    if summary is None:
+        return ["harness printed no summary line"]
+    if summary.group(1) == "0":
+        return []
+    return ["harness: " + next((line for line in lines if line.startswith("FAIL cycle")), summary.group(0))]
+
+
 def check_double(job):
     folder, model, elf, kind, apb_dump, train = job
     try:
         result = checks.check(folder, elf, spike=True, model=model, train=train)
+        result["problems"] += harness_problems(folder)
         result["problems"] += [problem for problem in [safety_counts(folder) if apb_dump else ""] if problem]
     except Exception as error:  # a run folder that cannot be read is a failure
         result = {"rollbacks": 0, "problems": [f"check failed: {error}"], "restore": [], "leaked_stores": 0,

@@ -620,9 +620,9 @@ with ideal clocks.
   independent reading of the specification.
 - `measure-ckpt-stalls` reads the stall count of `campaign.py` only, and no
   test shows that the count can be non-zero, so its 0.00% cannot be shown to
-  fail. `campaign-rollback` counts a run whose injected error is never read
-  (one journal run at 87fd615) as matched without a rollback, so such draws
-  lower the rolled-back count without failing.
+  fail. `campaign-rollback` counts a run that matches without a rollback as
+  matched, not as a miss, so such a run lowers the rolled-back count without
+  failing.
 - `make test` runs the top-level tests on one job server of `$(JOBS)` jobs,
   and several of them start `$(JOBS)` runs of their own, so up to the square
   of the job count of harness processes can run at once. Memory stayed

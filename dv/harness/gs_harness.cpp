@@ -573,8 +573,11 @@ int main(int argc, char **argv) {
 
     // UPSETS
     // An array path with index [*] waits for the first element written at
-    // or after its cycle, outside a device load return, and is applied to
-    // that element right after the edge that wrote it.
+    // or after its cycle, and is applied to that element right after the edge
+    // that wrote it. A write is seen only as a changed word, so an entry
+    // rewritten with its old contents is passed over. The journal entry that a
+    // device load reserves is skipped too, because its return rewrites the
+    // entry and would erase the upset.
     for (auto group = waiting.begin(); group != waiting.end();) {
       const std::string base = group->front().path.substr(0, group->front().path.size() - 3);
       int written = -1;
@@ -583,7 +586,7 @@ int main(int argc, char **argv) {
         if (now != group_words[base][index] && written < 0) written = static_cast<int>(index);
         group_words[base][index] = now;
       }
-      if (written < 0 || recorder.last_devret_cycle == cycle) {
+      if (written < 0 || recorder.last_devret_cycle == cycle || recorder.last_devload_cycle == cycle) {
         ++group;
         continue;
       }
@@ -695,6 +698,9 @@ int main(int argc, char **argv) {
     top->eval();
   }
 
+  for (const std::vector<Upset> &group : waiting)
+    recorder.fail("upset not applied: no word of %s written from cycle %llu on", group.front().path.c_str(),
+                  static_cast<unsigned long long>(group.front().cycle));
   if (status == "pass" && !recorder.tohost_seen)
     recorder.fail("TOHOST written on AXI without a committed store to it in the commit trace");
   if (status == "fail") recorder.fail("TOHOST reports failure code %u", fail_code);

@@ -414,8 +414,8 @@ with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), and the four double-upset controls changed their runs and were caught by the voted-register checker. Measured at a036b0d, before the campaign scripts were merged into `campaign.py` | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference (87fd615) | 1,999 of 2,001 (99.90%; register file 669 of 669, DTCM 666 of 666, journal 664 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. One journal run had no rollback and matched (its entry was never read again). One journal run failed: in `ctrl_loop/run0521_journal` the timer trap was taken on top of a journal rollback whose restored state had `mstatus.MIE` clear, so the handler was entered again with `mepc` lost. The interrupt now obeys the restored enables (design review, row 45), and `test-top-rollback` replays that run; the campaign has not been run again. 2,691 s with four jobs on two shared cores | at least 99.5% of at least 2,000 | `campaign-rollback` |
-| stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (87fd615) | 0 and 0 (same run as above), every rollback 36 cycles to the first commit | 0 and 0 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference (1aa8ac3) | 2,000 of 2,001 (99.95%; register file 669 of 669, DTCM 666 of 666, journal 665 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. No run failed. One journal run (`ctrl_loop/run0119_journal`) matched without a rollback, because the harness placed its upset on the entry that a device load reserves, which the load's return rewrote. The harness now skips that entry and fails a run whose upset it never placed; that run alone, repeated, rolled back and matched. 596 s with four jobs on eight shared cores | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (1aa8ac3) | 0 and 0 (same run as above; 111 runs discarded 120 AXI stores), 36 cycles from the rollback to the first commit in the 1,439 runs whose first instruction after the rollback can be timed | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback`, `test-top-restore-time` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
 | checkpoint stalls on the DCT program (87fd615) | 0 of 46,202 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
@@ -435,10 +435,10 @@ with ideal clocks.
 | APB window accesses around a fatal error against the drained-core rule | 100 runs over six store patterns, double-bit ITCM words, the window write kicks and six ITCM window races: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain, release or AXI write after the first acceptance, no ITCM fetch after the fatal error, and eight planted copies reported | opens only once drained, never late | `test-top-window-race` |
 | APB window accesses with a `wfi` on its way to W at the fatal error | 85 of 85 checks at 622ab12 (runs with the fatal error on a range of edges in five nap builds and in ITCM races, the `wfi` position check and nine planted controls), with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W and nothing behind it committed; the `wfi` reached W 7 to 8 cycles after the last ITCM request | W within the front end's empty bound (8 cycles) + 3 | `test-top-window-nap` |
 | gate-level run of the synthesized netlist (427c1ca) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known from cycle 4 to the end; initialization seen at cycle 16,431, 70-word APB load, RUN at cycle 16,988, the gate-level program passed at cycle 17,497 with its expected bus traffic and results; 2,094 s of Icarus on a shared machine. The planted programs (`gls-controls`) and the planted netlist copies (`gls-xcontrol`) were last run at a036b0d, where they all failed as they must | every control output known after reset, one top-level program | `gls` |
-| replicas after synthesis (427c1ca) | 15,311 of 15,610 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
-| cells, flops, area (427c1ca) | 266,617 cells, 50,000 flops, 92,968 um2 with the sixteen RAM macros | | `synth` |
-| worst setup slack at 425 MHz, slow corner (427c1ca) | +280.3 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_pslverr`; worst hold slack at the fast corner +34.8 ps (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
-| worst hold slack, fast corner | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
+| replicas after synthesis (1aa8ac3) | 15,428 of 15,727 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
+| cells, flops, area (1aa8ac3) | 277,615 cells, 50,355 flops, 93,906 um2 with the sixteen RAM macros | | `synth` |
+| worst setup slack at 425 MHz, slow corner (1aa8ac3) | +184.1 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_prdata`; worst hold slack at the fast corner +34.8 ps (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
+| worst hold slack, fast corner (1aa8ac3) | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
 | coverage of the design files from the runs of `make test` (bc0fdbc) | 545 of 545 line points and 674 of 674 branch points after the line exclusions, 74 of the 77 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the `.ci/run` of bc0fdbc on two cores each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 752 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |

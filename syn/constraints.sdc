@@ -354,14 +354,17 @@ if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
 # 1964.9 ps and the exception up to 1932.3 ps.
 # The load data and its select (lsu.m_data_ready) end in the M-to-W register,
 # because a DTCM load is not forwarded from M into gs_decode. Its consumer
-# takes the value from that register in X. The select takes its arrival in
-# the synthesized gs_lsu (975.5 ps after the store buffer compare of an AXI
-# memory load) plus 100 ps.
+# takes the value from that register in X. The select follows the store
+# buffer compare of an AXI memory load, 975.5 ps in the synthesized gs_lsu of
+# fee34f5 and 1018.3 ps in the current one, and after global routing the
+# unit delivered it 106 ps later than before placement. It takes the
+# fee34f5 figure plus 300 ps. The routed gs_execute of 53c9a4c takes it into
+# its registers up to 1739.9 ps.
 set m_region_arrival [expr {149.3 + 100}]
 set m_exc_arrival [expr {1652.5 + 200}]
 set m_uncorr_arrival [expr {1652.3 + 200}]
 set m_load_data_arrival [expr {1558.3 + 200}]
-set m_data_ready_arrival [expr {975.5 + 100}]
+set m_data_ready_arrival [expr {975.5 + 300}]
 if {[current_design] eq "gs_lsu"} {
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_exc_arrival}] [get_ports {lsu.m_exc*}]
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_uncorr_arrival}] [get_ports {lsu.m_dtcm_uncorr}]

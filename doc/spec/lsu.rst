@@ -476,7 +476,7 @@ every port budget:
    * - ``lsu.m_region``, from its voted register
      - 67.1
    * - ``lsu.m_data_ready``, after the store buffer compare
-     - 57.2
+     - 257.2
 
 Verification
 ~~~~~~~~~~~~

@@ -464,18 +464,22 @@ row 45 from a run of ``campaign-rollback``.
        stall, divider stall, X redirect and W commit get splits of their own
      - ``make pnr-sta`` of the receiving units, their layouts
    * - 53
-     - the DTCM load data runs from the macro through the syndrome, the
-       correction, the lane merge, the lane muxes and the sign fan-out in
-       series, and the routed ``gs_lsu`` delivers it after the M-to-W register
-       of ``gs_execute`` needs it, by more than any split of the cycle leaves
+     - the routed ``gs_lsu`` misses on the DTCM load data and the late M flags
+       against splits taken from its synthesized netlist plus 100 ps, while
+       the routed ``gs_execute`` takes the same data well after the split.
+       An earlier reading that no split closes the path compared an arrival
+       counted from the clock root with one counted from the reference
+       register
      - high
-     - the read word is merged and aligned uncorrected while the syndrome is
-       formed, and each result bit flips at the last gate on an AND of three
-       decoded syndrome lines. The exception and uncorrectable flags take the
-       double-error flag at their last gate, and the three late M flags take
-       200 ps for placement
-     - ``test-lsu`` with ``load_data_corrected`` in ``gs_lsu_checker``,
-       ``test-top-load-ecc``, the ``gs_lsu`` layout
+     - the load data split lies halfway between the two routed figures, the
+       exception and uncorrectable flags take 200 ps for placement and the
+       packet flags into ``gs_writeback`` move with them, and ``lsu.w_wait``
+       gets a split of its own between the routed figures of ``gs_lsu`` and
+       ``gs_writeback``. A data path that corrected the word after the lane
+       select met before placement but reached the port 77 ps later after
+       routing, so it was not kept
+     - the routed units re-timed with the final SDC at both corners,
+       ``load_data_corrected`` in ``gs_lsu_checker``, ``test-top-load-ecc``
    * - 54
      - the restore copy's bank write waits for the report arbitration, which
        follows the overwrite check of the drained word, and the routed

@@ -342,29 +342,27 @@ if {[current_design] eq "gs_lsu" || [current_design] eq "gs_frontend"} {
 # gs_lsu into the M-to-W register of gs_execute and on through wb.m_pkt into
 # the W flags of gs_writeback, all before the same edge. lsu.m_region leaves
 # a voted register and takes its arrival in the synthesized gs_lsu (149.3 ps
-# when measured for this budget) plus 100 ps for its placement. The valid bit
-# of lsu.m_exc and lsu.m_dtcm_uncorr wait for the double-error flag of the
-# DTCM read, and lsu.m_load_data for the correction of the read word. The
-# routed gs_lsu of 53c9a4c added 134 to 166 ps to these three over its
-# synthesized netlist, so they take the arrivals measured in the synthesized
-# gs_lsu of fee34f5 (make pnr-ports UNIT=gs_lsu PNR_STAGE=synth, with the TCM
-# read data at its split above) plus 200 ps. The current synthesized gs_lsu
-# delivers them earlier (1618.9 ps, 1577.9 ps and 1505.0 ps). The routed
-# gs_execute of 53c9a4c takes the load data into its registers up to
-# 1964.9 ps and the exception up to 1932.3 ps.
-# The load data and its select (lsu.m_data_ready) end in the M-to-W register,
-# because a DTCM load is not forwarded from M into gs_decode. Its consumer
-# takes the value from that register in X. The select follows the store
-# buffer compare of an AXI memory load, 975.5 ps in the synthesized gs_lsu of
-# fee34f5 and 1018.3 ps in the current one, and after global routing the
-# unit delivered it 106 ps later than before placement. It takes the
-# fee34f5 figure plus 300 ps. The routed gs_execute of 53c9a4c takes it into
-# its registers up to 1739.9 ps.
+# when measured for this budget, make pnr-ports UNIT=gs_lsu PNR_STAGE=synth)
+# plus 100 ps for its placement. The valid bit of lsu.m_exc and
+# lsu.m_dtcm_uncorr wait for the double-error flag of the DTCM read. Their
+# arrivals in the synthesized gs_lsu (1652.5 ps and 1652.3 ps) grew by 141 ps
+# and 134 ps in the routed unit of 53c9a4c (1793.9 ps and 1786.6 ps), so they
+# take 200 ps for placement. The routed gs_execute of 53c9a4c takes the
+# exception into its registers up to 1932.3 ps.
+# The load data (lsu.m_load_data) and its select (lsu.m_data_ready) end in
+# the M-to-W register too, because a DTCM load is not forwarded from M into
+# gs_decode. Its consumer takes the value from that register in X. The load
+# data runs from dtcm.rdata through the correction, the store buffer merge
+# and the alignment. The routed gs_lsu of 53c9a4c delivers it at 1724.6 ps
+# and the routed gs_execute of 53c9a4c takes it up to 1964.9 ps, so the split
+# lies halfway between. The select takes its arrival in the synthesized
+# gs_lsu (975.5 ps after the store buffer compare of an AXI memory load) plus
+# 100 ps.
 set m_region_arrival [expr {149.3 + 100}]
 set m_exc_arrival [expr {1652.5 + 200}]
 set m_uncorr_arrival [expr {1652.3 + 200}]
-set m_load_data_arrival [expr {1558.3 + 200}]
-set m_data_ready_arrival [expr {975.5 + 300}]
+set m_load_data_arrival [expr {(1724.6 + 1964.9) / 2}]
+set m_data_ready_arrival [expr {975.5 + 100}]
 if {[current_design] eq "gs_lsu"} {
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_exc_arrival}] [get_ports {lsu.m_exc*}]
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $m_uncorr_arrival}] [get_ports {lsu.m_dtcm_uncorr}]
@@ -394,7 +392,10 @@ if {[current_design] eq "gs_execute"} {
 #   wb.pkt even so (make pnr-sta UNIT=gs_writeback). wb.valid has no load in
 #   gs_writeback.
 # - The W results of gs_lsu (lsu.w_*, device return, bus error, stores_idle):
-#   542.6 ps.
+#   542.6 ps. lsu.w_wait runs on through gs_writeback into lsu.w_commit. The
+#   routed gs_lsu of 53c9a4c delivers it at 657.6 ps and the routed
+#   gs_writeback of 53c9a4c takes it up to 685.8 ps, so its split lies
+#   halfway between.
 # - The journal and interval status of gs_checkpoint (journal_full,
 #   quiesced): 302.3 ps.
 # - The architectural state of gs_writeback (ckpt.arch_state) in the other
@@ -407,16 +408,18 @@ if {[current_design] eq "gs_execute"} {
 #   the wfi hold of gs_core (see the run control below).
 set wb_packet_share [expr {331.1 + 200}]
 set lsu_w_share [expr {542.6 + 100}]
+set w_wait_share [expr {(657.6 + 685.8) / 2}]
 set ckpt_status_share [expr {302.3 + 100}]
 set quiesce_share [expr {330.6 + 100}]
 set arch_state_share [expr {719.5 + 100}]
 set ckpt_target_share [expr {$arch_state_share + 77.8 + 100}]
-set lsu_w_ports {lsu.w_wait lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
+set lsu_w_ports {lsu.w_load_data* lsu.w_exc* lsu.dev_ret_valid lsu.dev_ret_rd* lsu.dev_ret_data*
                  lsu.bus_error_irq lsu.bus_error_addr* lsu.stores_idle}
 
 if {[current_design] eq "gs_writeback"} {
   set_input_delay -clock clk -reference_pin $port_reference -max $wb_packet_share [get_ports {wb.valid wb.pkt*}]
   set_input_delay -clock clk -reference_pin $port_reference -max $lsu_w_share [get_ports $lsu_w_ports]
+  set_input_delay -clock clk -reference_pin $port_reference -max $w_wait_share [get_ports lsu.w_wait]
   set_input_delay -clock clk -reference_pin $port_reference -max $ckpt_status_share [get_ports {ckpt.journal_full ckpt.quiesced}]
   set_input_delay -clock clk -reference_pin $port_reference -max $ckpt_target_share [get_ports {ckpt.target*}]
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $arch_state_share}] [get_ports {ckpt.arch_state*}]
@@ -429,6 +432,7 @@ if {[current_design] eq "gs_execute"} {
 }
 if {[current_design] eq "gs_lsu"} {
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $lsu_w_share}] [get_ports $lsu_w_ports]
+  set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $w_wait_share}] [get_ports lsu.w_wait]
 }
 if {[current_design] eq "gs_checkpoint"} {
   set_output_delay -clock clk -reference_pin $port_reference -max [expr {$clock_period - $ckpt_status_share}] \
@@ -483,8 +487,9 @@ if {[current_design] eq "gs_lsu"} {
 # bit and dtcm_uncorr follow the late M flags of gs_lsu through gs_execute
 # (1786.9 ps with the M flags 100 ps earlier than now) and take that figure
 # plus 200 ps, the 100 ps by which the M flags moved included. The routed
-# gs_writeback of 53c9a4c takes them into its W flags up to 2103.3 ps. wb.m_take follows pipe.hold_w through
-# gs_execute (1500.8 ps) and also takes 100 ps more.
+# gs_writeback of 53c9a4c takes them into its W flags up to 2103.3 ps.
+# wb.m_take follows pipe.hold_w through gs_execute (1500.8 ps) and also takes
+# 100 ps more.
 # The result, the exception cause and the exception value have no load in
 # gs_writeback, and the load data and the exception select reach them late, so
 # gs_execute may take the whole cycle for them. Should gs_writeback load them

@@ -431,16 +431,9 @@ The unit is laid out on its own against the port budgets of
   ``lsu.x_addr``. Synthesis does not know that ``lsu.x_addr`` arrives late,
   and without the kept wires it chains these compares behind the buffer tree
   of the PMP.
-- The load data is merged, aligned and sign extended from the uncorrected
-  port word while the syndrome is formed, and the correction flips result
-  bits at the last gate. The syndrome of the port word and that of the held
-  word are formed apart, and the syndrome is decoded in three groups of
-  bits, so each data bit's flip is an AND of three decoded lines. Each
-  result bit then picks its flip among the data bits of its source lanes
-  and the sign bits, with the picks taken from registers. The decoder's
-  corrected word still goes to the M result register and to W, and
-  ``gs_lsu_checker`` asserts that ``lsu.m_load_data`` equals that word,
-  aligned.
+- The sign of a sub-word load is picked from the port word and from the
+  other lanes separately, with the early half in kept wires, so that its
+  fan-out to the upper bytes starts right after the decoder.
 - Within the cycle the upper half of ``lsu.x_addr`` (bits 31 to 16) only
   reaches the DTCM region compare, while the word address runs on through
   the held-load compare to the port address. The execute adder delivers the
@@ -451,7 +444,9 @@ The SEC-DED correction of a load stays in line, because a single upset must
 not cost a cycle. ``lsu.m_load_data``, ``lsu.m_exc`` (the persistent word
 fault) and ``lsu.m_dtcm_uncorr`` therefore depend on ``dtcm.rdata`` through
 the decoder, and all three end in the M-to-W register of ``gs_execute``. They
-need more than the default share of the cycle on the LSU side. Load data is
+need more than the default share of the cycle on the LSU side, and their
+splits with ``gs_execute`` come from the routed figures of both units (see
+``syn/constraints.sdc``). Load data is
 not forwarded from M into ``gs_decode``. A consumer of a DTCM load takes the
 value from the M-to-W register in X, so ``gs_execute`` needs only a select and
 the register's setup after ``lsu.m_load_data``. Decode marks such a consumer
@@ -468,15 +463,17 @@ every port budget:
    * - ports
      - worst setup slack before placement (ps)
    * - ``lsu.m_load_data``, ``lsu.m_exc``, ``lsu.m_dtcm_uncorr``
-     - 233.6
+     - 214.5
    * - ``lsu.x_addr`` bits 15 to 0 to the DTCM port
-     - 135.8
+     - 133.8
    * - ``lsu.x_addr`` bits 31 to 16 to the DTCM port
-     - 59.8
+     - 104.7
    * - ``lsu.m_region``, from its voted register
-     - 67.1
+     - 101.5
    * - ``lsu.m_data_ready``, after the store buffer compare
-     - 257.2
+     - 125.6
+   * - ``lsu.w_wait``, on its way into ``lsu.w_commit``
+     - 136.0
 
 Verification
 ~~~~~~~~~~~~

@@ -54,24 +54,6 @@ module gs_lsu (
     return aligned;
   endfunction
 
-  typedef logic [XLEN-1:0][CHECK_W-1:0] columns_t;
-
-  function automatic columns_t data_columns();
-    columns_t columns;
-    for (int unsigned bit_index = 0; bit_index < XLEN; bit_index++) begin
-      columns[bit_index] = secded_column(bit_index);
-    end
-    return columns;
-  endfunction
-
-  function automatic word_t check_mask(input logic [2:0] check_index);
-    word_t mask;
-    for (int unsigned bit_index = 0; bit_index < XLEN; bit_index++) begin
-      mask[bit_index] = secded_column(bit_index)[check_index];
-    end
-    return mask;
-  endfunction
-
   function automatic word_t merge_lanes(input logic [3:0] mask, input word_t primary,
                                         input word_t secondary);
     word_t merged;
@@ -290,6 +272,16 @@ module gs_lsu (
 
   assign m_code = m_port ? dtcm.rdata : held_code;
 
+  gs_secded_dec #(
+      .DATA_W(XLEN)
+  ) u_load_dec (
+      .code_i  (m_code),
+      .data_o  (m_dtcm_data),
+      .code_o  (m_fixed_code),
+      .single_o(m_single),
+      .double_o(m_double)
+  );
+
   // The store in W is younger than every buffered store
   assign w_fwd_mask = (w_q.valid && w_q.store && !w_q.exc && !w_q.uncorr
       && (w_q.addr[31:2] == m_addr[31:2])) ? lane_mask(
@@ -312,127 +304,50 @@ module gs_lsu (
   // buffered stores may drain and leave in the meantime.
   assign m_cur = m_first ? m_fresh : m_res_q;
 
-  // LOAD DATA
-  // The port word is aligned before its correction, and the correction flips
-  // result bits at the last gate. The syndrome is formed apart for the port
-  // word and the held word and decoded in three groups, so that each flip is
-  // an AND of three decoded lines, and the lane select of the flips comes from
-  // registers. The decoded syndrome never passes through the lane muxes or
-  // the sign fan-out of the data.
-  localparam columns_t COLUMNS = data_columns();
-
-  (* keep *)logic [CHECK_W-1:0] m_port_syndrome;
-  (* keep *)logic [CHECK_W-1:0] m_held_syndrome;
-  logic [CHECK_W-1:0] m_syndrome;
-  logic [7:0]         m_syndrome_low;   // bits 2 to 0, one-hot
-  logic [3:0]         m_syndrome_mid;   // bits 4 and 3, one-hot
-  logic [3:0]         m_syndrome_high;  // bits 6 and 5, one-hot
-  word_t              m_flip;  // data bit in error
-  logic [CHECK_W-1:0] m_check_flip;  // check bit in error
-  logic [3:0]         m_port_lanes;
-  logic [3:0]         m_sign_port;  // sign lane, taken from the port word
-  logic [3:0]         m_other_signs;
-  logic               m_raw_sign;
-  word_t              m_raw_word;
-  word_t              m_raw_aligned;
-  word_t              m_fix;  // result bits the correction flips
-
-  for (genvar check_index = 0; check_index < CHECK_W; check_index++) begin : g_syndrome
-    localparam word_t MASK = check_mask(3'(check_index));
-    assign m_port_syndrome[check_index] = dtcm.rdata[XLEN+check_index]
-        ^ (^(dtcm.rdata[XLEN-1:0] & MASK));
-    assign m_held_syndrome[check_index] = held_code[XLEN+check_index]
-        ^ (^(held_code[XLEN-1:0] & MASK));
-  end
-
-  assign m_syndrome = m_port ? m_port_syndrome : m_held_syndrome;
-
-  always_comb begin
-    for (int value = 0; value < 8; value++) m_syndrome_low[value] = (m_syndrome[2:0] == 3'(value));
-    for (int value = 0; value < 4; value++) begin
-      m_syndrome_mid[value]  = (m_syndrome[4:3] == 2'(value));
-      m_syndrome_high[value] = (m_syndrome[6:5] == 2'(value));
-    end
-  end
-
-  for (genvar bit_index = 0; bit_index < XLEN; bit_index++) begin : g_flip
-    assign m_flip[bit_index] = m_syndrome_low[COLUMNS[bit_index][2:0]]
-        && m_syndrome_mid[COLUMNS[bit_index][4:3]] && m_syndrome_high[COLUMNS[bit_index][6:5]];
-  end
-
-  for (genvar check_index = 0; check_index < CHECK_W; check_index++) begin : g_check_flip
-    localparam logic [CHECK_W-1:0] COLUMN = CHECK_W'(1 << check_index);
-    assign m_check_flip[check_index] = m_syndrome_low[COLUMN[2:0]] && m_syndrome_mid[COLUMN[4:3]]
-        && m_syndrome_high[COLUMN[6:5]];
-  end
-
-  // Corrected word, for the M result register, W and the correction write-back
-  assign m_fixed_code = m_code ^ {m_check_flip, m_flip};
-  assign m_dtcm_data  = m_fixed_code[XLEN-1:0];
-  assign m_single     = |{m_check_flip, m_flip};
-  assign m_double     = (m_syndrome != '0) && !m_single;
+  // The sign of a sub-word load fans out to up to 24 bits. Its lane is picked
+  // apart for the port word and for the other lanes, and the kept wires hold
+  // the early halves, so that the fan-out starts right after the decoder.
+  (* keep *)logic [3:0] m_sign_port;  // sign lane, taken from the port word
+  (* keep *)logic       m_sign_other;  // sign from a forwarded or held lane
+  logic       m_sign;
+  logic [3:0] m_port_lanes;
+  logic [3:0] m_port_signs;
+  logic [3:0] m_other_signs;
 
   assign m_port_lanes = (m_first && (m_region == REGION_DTCM)) ? ~fwd_mask : 4'b0000;
-  assign m_sign_port  = m_sign_lane & m_port_lanes;
+  assign m_port_signs = {m_dtcm_data[31], m_dtcm_data[23], m_dtcm_data[15], m_dtcm_data[7]};
 
   always_comb begin
     if (m_first) begin
       m_other_signs = fwd_mask & {fwd_data[31], fwd_data[23], fwd_data[15], fwd_data[7]};
-      m_raw_word = merge_lanes(fwd_mask, fwd_data,
-                               (m_region == REGION_DTCM) ? m_code[XLEN-1:0] : '0);
     end else begin
       m_other_signs = {m_res_q.word[31], m_res_q.word[23], m_res_q.word[15], m_res_q.word[7]};
-      m_raw_word = m_res_q.word;
     end
   end
 
-  assign m_raw_sign = |(m_sign_lane & ~m_port_lanes & m_other_signs)
-      || |(m_sign_port & {m_code[31], m_code[23], m_code[15], m_code[7]});
-  assign m_raw_aligned = align_load(m_raw_word, m_raw_sign, m_select, m_extend);
-
-  // Each result bit picks its flip among the data bits of its lane and, in
-  // an extended byte, the sign bits, with the picks decided from registers
-  logic [3:0][3:0] m_fix_lanes;  // lanes whose bit the result byte takes
-  logic [3:0][3:0] m_fix_signs;  // lanes whose sign bit the result byte takes
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      m_fix_lanes[k] = m_select[k] & m_port_lanes;
-      m_fix_signs[k] = (k > 0 && m_extend[k-1]) ? m_sign_port : 4'b0000;
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      for (int b = 0; b < 8; b++) begin
-        m_fix[k*8+b] = |({m_fix_lanes[k], m_fix_signs[k]} & {m_flip[24+b], m_flip[16+b], m_flip[8+b],
-            m_flip[b], m_flip[31], m_flip[23], m_flip[15], m_flip[7]});
-      end
-    end
-  end
+  assign m_sign_port = m_sign_lane & m_port_lanes;
+  assign m_sign_other = |(m_sign_lane & ~m_port_lanes & m_other_signs);
+  assign m_sign = m_sign_other || |(m_sign_port & m_port_signs);
 
   // ---------------------------------------------------------------------------
   // M: RESULT
   // ---------------------------------------------------------------------------
+  logic m_persist;
   logic m_exc_valid;
   logic m_axi_need;
   logic m_uncovered;
+  logic m_fresh_uncorr;
+  logic m_uncorr_word;
 
-  // The double-error flag of the port word comes last, so it enters each
-  // flag at its final gate
-  logic m_persist_hit;  // a double-bit error here is the persistent fault
-  logic m_fresh_double;  // a double-bit error here is uncorrectable
-
-  assign m_persist_hit = m_valid && m_first && m_dtcm_load && ((m_lanes & ~fwd_mask) != 4'b0000)
-      && persist_q.valid && (persist_q.addr == m_word);
-  assign m_fresh_double = m_valid && m_first && !m_fault && !m_uncorr && m_dtcm_load
-      && ((m_lanes & ~fwd_mask) != 4'b0000) && !(persist_q.valid && (persist_q.addr == m_word));
-  assign m_exc_valid = (m_valid && (m_fault || (!m_first && m_res_q.persist)))
-      || (m_double && m_persist_hit);
+  assign m_persist = m_cur.persist;
+  assign m_exc_valid = m_valid && (m_fault || m_persist);
 
   // A persistent word is a DTCM word, so an AXI memory load needs only the
   // fault decided in X
   assign m_uncovered = (m_lanes & ~m_cur.fwd_mask) != 4'b0000;
+  assign m_fresh_uncorr = m_double && m_dtcm_load && ((m_lanes & ~fwd_mask) != 4'b0000)
+      && !(persist_q.valid && (persist_q.addr == m_word));
+  assign m_uncorr_word = m_first ? m_fresh_uncorr : (m_res_q.dtcm_double && !m_res_q.persist);
 
   always_comb begin
     lsu.m_exc       = '0;
@@ -446,11 +361,10 @@ module gs_lsu (
       && !m_uncorr && m_uncovered;
 
   assign lsu.m_region = m_region;
-  assign lsu.m_dtcm_uncorr = (m_valid && !m_first && !m_fault && !m_uncorr && m_res_q.dtcm_double
-      && !m_res_q.persist) || (m_double && m_fresh_double);
+  assign lsu.m_dtcm_uncorr = m_valid && !m_fault && !m_uncorr && m_uncorr_word;
   assign lsu.m_data_ready = m_valid && m_load
       && ((m_region == REGION_DTCM) || ((m_region == REGION_AXIMEM) && !m_axi_need));
-  assign lsu.m_load_data = m_raw_aligned ^ m_fix;
+  assign lsu.m_load_data = align_load(m_cur.word, m_sign, m_select, m_extend);
 
   // ---------------------------------------------------------------------------
   // AXI MEMORY LOADS

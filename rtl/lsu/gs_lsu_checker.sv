@@ -113,14 +113,7 @@ module gs_lsu_checker (
     input logic                 [31:0] m_result_word,     // merged and corrected word
     input logic                 [ 3:0] m_sign_lane,
     input logic                 [ 3:0][3:0] m_select,
-    input logic                 [ 2:0] m_extend,
-    input logic                        m_valid,
-    input logic                        m_fault,
-    input logic                        m_uncorr,
-    input logic                        m_result_double,   // uncorrectable word, not forwarded
-    input logic                        m_result_persist,
-    input logic                        m_exc_valid,
-    input logic                        m_dtcm_uncorr
+    input logic                 [ 2:0] m_extend
 );
 
   default clocking cb @(posedge clk_i);
@@ -138,8 +131,9 @@ module gs_lsu_checker (
   // ---------------------------------------------------------------------------
   // LOAD DATA
   // ---------------------------------------------------------------------------
-  // The load data is formed from the uncorrected port word with the
-  // correction applied last. It must equal the corrected word, aligned.
+  // The sign of a sub-word load is picked from the port word and from the
+  // other lanes apart. The load data must equal the M result word, aligned
+  // and extended from the sign bit of that word.
   logic [31:0] expected_load;
   logic        expected_sign;
 
@@ -159,14 +153,6 @@ module gs_lsu_checker (
 
   load_data_corrected :
   assert property (m_load_valid |-> m_load_data == expected_load);
-
-  // The M flags take the port word's double-error flag at their last gate.
-  // They must equal the flags formed from the M result.
-  exception_from_result :
-  assert property (m_exc_valid == (m_valid && (m_fault || m_result_persist)));
-  uncorrectable_from_result :
-  assert property (m_dtcm_uncorr == (m_valid && !m_fault && !m_uncorr && m_result_double
-      && !m_result_persist));
 
   // ---------------------------------------------------------------------------
   // AXI HANDSHAKES
@@ -581,13 +567,6 @@ bind gs_lsu gs_lsu_checker u_lsu_checker (
     .m_result_word   (m_cur.word),
     .m_sign_lane     (m_sign_lane),
     .m_select        (m_select),
-    .m_extend        (m_extend),
-    .m_valid         (m_valid),
-    .m_fault         (m_fault),
-    .m_uncorr        (m_uncorr),
-    .m_result_double (m_cur.dtcm_double),
-    .m_result_persist(m_cur.persist),
-    .m_exc_valid     (lsu.m_exc.valid),
-    .m_dtcm_uncorr   (lsu.m_dtcm_uncorr)
+    .m_extend        (m_extend)
 );
 `endif

@@ -199,17 +199,18 @@ The pipeline decisions that `gs_pipe_ctrl` and `gs_core` form from the W
 stall, the X stall and the X redirect take the latest of their requests plus
 100 ps for the glue. With those budgets every receiving unit meets before
 placement (`make pnr-sta UNIT=<module>`, on the netlist synthesized from the
-RTL of fee34f5 with the SDC of aa4807d). The other rows were timed with the
+RTL of fee34f5 with the SDC of aa4807d). The `gs_lsu` and `gs_checkpoint`
+rows are timed with the SDC of d9af66d. The other rows were timed with the
 budgets they still have.
 
 | unit | RTL | worst setup slack before placement (ps) | worst path |
 | --- | --- | --- | --- |
-| `gs_lsu` | fee34f5 | +61.9 | `lsu.m_region` from its voted register (`lsu.x_stall` +100.0) |
+| `gs_lsu` | 53c9a4c | +101.5 | `lsu.m_region` from its voted register |
 | `gs_execute` | fee34f5 | +95.1 | `pipe.hold_w` to `wb.m_take` (`fe.update_valid`, `redirect_o` and `stall_o` +100.0) |
 | `gs_decode` | fee34f5 | +79.0 | the issue packet from the D-to-X register |
 | `gs_writeback` | fee34f5 | +98.7 | `ckpt.rollback_req` from the voted W flags |
 | `gs_frontend` | fee34f5 | +88.9 | `fetch.ready` into the parcel queue |
-| `gs_checkpoint` | d0f0dd6 | +91.0 | `ckpt.quiesced` |
+| `gs_checkpoint` | d9cd6df | +71.0 | `ckpt.commit` into the journal (register to register +901.2, from the walker into a bank word) |
 | `gs_regfile` | fca04c5 | +352.8 | `rf.restore_data` into a register word (the write port into the write-behind register has +902.9) |
 | `gs_safety` | 2d11b24 | +211.5 | the reset sequencer to `safety.quiesce` |
 | `gs_timebase` | 44f49d2 | +255.8 | `pps_i` into the first synchronizer flops, under its spread bound |
@@ -218,8 +219,8 @@ budgets they still have.
 SDC and the one before it, because that budget comes from a routed figure.
 Its layout meets (table below).
 
-The X request keeps +100.0 ps in `gs_execute`, and +127.6 ps (word address)
-and +160.7 ps (region bits) in `gs_lsu`.
+The X request keeps +100.0 ps in `gs_execute`, and +133.8 ps (word address)
+and +104.7 ps (region bits) in `gs_lsu`.
 
 `ckpt.rollback` now leaves `gs_checkpoint` at 337.5 ps from the W request
 and 194.3 ps from the voted slot copy, against 437.5 ps required, where it
@@ -402,17 +403,20 @@ checkpoint drain that decodes its head a cycle ahead), so those rows are not
 yet figures of the current RTL. Rows that name 4af380b predate the last two
 changes. Rows that name 87fd615 predate the load window fixes (design
 review, rows 42 and 43), the register file's write-behind register and the
-interrupt rule at a rollback. No row that names a commit was measured after
-the AXI memory read order, the close of a held core's interval, the quiet
-rule under quiesce and the PPS synchronizer changes (622ab12). The tests
-behind the rows whose make target is a `test-` target pass on the current
-RTL in CI. The synthesis
-figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on the synthesized netlist, before placement,
-with ideal clocks.
+interrupt rule at a rollback, and the AXI memory read order, the close of a
+held core's interval, the quiet rule under quiesce and the PPS synchronizer
+changes (622ab12). Rows that name 1aa8ac3 were measured on the current RTL
+with one difference: `gs_lsu` then had the load data path that corrects the
+read word after the lane select, which was not kept (see Layout). Its load
+data is the same word, as `test-lsu` and `test-top-load-ecc` check. Rows that
+name d9af66d were measured on the current RTL. The tests behind the rows
+whose make target is a `test-` target pass on the current RTL in CI. The
+synthesis figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on
+the synthesized netlist, before placement, with ideal clocks.
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 156 of 156 (48 upsets of the timebase and step registers at a step), and the four double-upset controls changed their runs and were caught by the voted-register checker. Measured at a036b0d, before the campaign scripts were merged into `campaign.py` | at least 99.9% of at least 20,000 | `campaign-upsets` |
+| single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record (1aa8ac3) | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) over the 15,727 bits of the 362 voted registers, with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 164 of 164 (48 upsets of the timebase and step registers at a step, 16 at a time-tag edge, 8 at the register file write-behind), the PPS controls of the three programs caught, and the four double-upset controls caught by the voted-register checker (three of them also changed their run). 5,499 s with two jobs on eight shared cores | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
 | double-bit errors that roll back and then match the reference (1aa8ac3) | 2,000 of 2,001 (99.95%; register file 669 of 669, DTCM 666 of 666, journal 665 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. No run failed. One journal run (`ctrl_loop/run0119_journal`) matched without a rollback, because the harness placed its upset on the entry that a device load reserves, which the load's return rewrote. The harness now skips that entry and fails a run whose upset it never placed; that run alone, repeated, rolled back and matched. 596 s with four jobs on eight shared cores | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (1aa8ac3) | 0 and 0 (same run as above; 111 runs discarded 120 AXI stores), 36 cycles from the rollback to the first commit in the 1,439 runs whose first instruction after the rollback can be timed | 0 and 0 | `campaign-rollback` |

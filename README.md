@@ -9,7 +9,8 @@ the DTCM load data or the journal rolls the core back to its last committed
 checkpoint in a constant number of cycles.
 
 This version is not yet a release. Every feature is built and tested, but
-`make pnr` has not yet passed on every unit (see the known issues).
+`gs_checkpoint` does not yet meet timing at 425 MHz after layout (see the
+known issues).
 
 ```
                 +--------------------------------------------------------------+
@@ -259,8 +260,20 @@ slow corner (from `boot_run_i` through the safety manager to
 `s_apb_pwdata` into the safety manager's write strobe register). Its worst
 register-to-register path, from the voted bypass copy of `gs_execute`
 through `gs_lsu`, the glue and `gs_execute` again into a BTB entry of
-`gs_frontend`, has +380.9 ps. The routed run has not been made, because not every
-unit has a layout.
+`gs_frontend`, has +380.9 ps.
+
+`make block-sta` on the routed units (every unit at the commit of its row in
+the layout tables, `gs_checkpoint` at d9cd6df, with the SDC of d9af66d)
+misses at the slow corner by -56.8 ps of setup, with 194 failing endpoints,
+all bank words of `gs_checkpoint` on the walker path that its own layout
+misses. The worst path that does not start at that walker has +4.5 ps, from
+`rst_ni` through the scrubber's `init_done`, `gs_lsu`, the glue and
+`gs_decode` into the return stack of `gs_frontend`. Hold slack is +68.6 ps at
+the slow corner and +14.0 ps at the fast corner (from `pps_i` into the second
+synchronizer flop of one chain), and setup slack at the fast corner is
++258.4 ps. The balance delays each unit's clock input by up to 107.1 ps at
+the slow corner (`gs_decode`, whose tree is the shallowest). The run took
+110 s and 4.1 GB.
 
 | unit | cells after synthesis (`make pnr-synth`) | commit |
 | --- | --- | --- |
@@ -278,62 +291,82 @@ unit has a layout.
 
 The rows below were laid out with the port budgets counted from each unit's
 reference register (`make pnr UNIT=<unit>`, figures by `syn/pnr_figures.py`).
-Each met every criterion at 425 MHz: every net routed, no DRC violation, no
+Each meets every criterion at 425 MHz: every net routed, no DRC violation, no
 negative setup or hold slack at either corner, and every protected bit three
-flops in the routed netlist. The RTL and the budgets of each unit have not
-changed since its row, except where the text below the table says so.
+flops in the routed netlist. The RTL of each unit has not changed since its
+row. Where the SDC has changed since a layout, the timing columns come from
+the routed netlist re-timed in OpenSTA at both corners with the SDC of
+d9af66d (its own parasitics and propagated clocks, every budget read from
+`syn/constraints.sdc`). Given the SDC of its layout, that re-time gives the
+flow's own four figures within 0.1 ps.
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gs_decode` | 53c9a4c | 6,100 | 946 | 49.9% | +13.9 | +52.4 | +73.5 | +31.5 | 0 | 0 | 383 x 3 | met |
-| `gs_scrubber` | d1c8e37 | 6,941 | 1,166 | 48.6% | +36.9 | +51.8 | +137.4 | +40.6 | 0 | 0 | 571 x 3 | met |
-| `gs_tcm` | d1c8e37 | 1,077 and eight RAM macros | 27,617 | 57.8% | +88.8 | +36.0 | +203.9 | +10.7 | 0 | 0 | 24 x 3 | met |
-| `gs_execute` | 53c9a4c | 23,188 | 3,359 | 46.9% | +1.8 | +10.0 | +48.9 | +10.0 | 0 | 0 | 1,074 x 3 | met |
-| `gs_regfile` | 1801fec | 14,495 | 1,880 | 45.5% | +55.2 | +45.9 | +99.5 | +34.1 | 0 | 0 | 82 x 3 | met |
-| `gs_frontend` | 43ce11e | 42,189 | 6,489 | 47.1% | +12.8 | +51.1 | +132.4 | +35.5 | 0 | 0 | 2,669 x 3 | met |
-| `gs_writeback` | 53c9a4c | 26,079 | 4,052 | 48.9% | +21.4 | +41.4 | +166.9 | +29.1 | 0 | 0 | 1,770 x 3 | met |
+| `gs_scrubber` | 1aa8ac3 | 6,937 | 1,165 | 48.6% | +18.4 | +69.8 | +139.4 | +47.0 | 0 | 0 | 571 x 3 | met |
+| `gs_tcm` | 1aa8ac3 | 1,077 and eight RAM macros | 27,617 | 57.8% | +88.8 | +36.0 | +203.9 | +10.7 | 0 | 0 | 24 x 3 | met |
+| `gs_execute` | 53c9a4c, re-timed | 23,188 | 3,359 | 46.9% | +1.8 | +10.0 | +48.9 | +10.0 | 0 | 0 | 1,074 x 3 | met |
+| `gs_regfile` | 1aa8ac3 | 14,495 | 1,880 | 45.5% | +55.2 | +45.9 | +99.5 | +34.1 | 0 | 0 | 82 x 3 | met |
+| `gs_frontend` | 43ce11e, re-timed | 42,189 | 6,489 | 47.1% | +12.8 | +51.1 | +132.4 | +35.5 | 0 | 0 | 2,669 x 3 | met |
+| `gs_writeback` | 53c9a4c, re-timed | 26,079 | 4,052 | 48.9% | +14.1 | +41.4 | +161.1 | +29.1 | 0 | 0 | 1,770 x 3 | met |
 | `gs_safety` | fee34f5 | 46,961 | 7,240 | 46.9% | +85.1 | +46.1 | +273.1 | +35.1 | 0 | 0 | 2,934 x 3 | met |
 | `gs_timebase` | 53c9a4c | 36,469 | 6,050 | 46.7% | +206.1 | +40.0 | +256.2 | +12.6 | 0 | 0 | 2,709 x 3 | met |
+| `gs_lsu` | 53c9a4c, re-timed | 39,062 | 6,027 | 47.7% | +8.6 | +28.4 | +150.9 | +26.7 | 0 | 0 | 2,341 x 3 | met |
 
-The SDC of 43ce11e gave `ctrl.redirect_from_x` of `gs_frontend` a maximum
-delay of 1,300 ps, and the current SDC gives it 1,423.9 ps. The routed
-netlist of that run, timed in OpenSTA at the slow corner with its own SDC
-and the current delay on that port, keeps +12.8 ps, with +670.6 ps on the
-paths from that port. No other budget of `gs_frontend` differs. The SDC
-changes since fee34f5 touch no port of `gs_safety`. `gs_safety` took 45
-minutes and 16 GB with five threads.
+Four rows are re-timed. The SDC of 43ce11e gave `ctrl.redirect_from_x` of
+`gs_frontend` 1,300 ps and the current SDC gives it 1,423.9 ps. The other
+three follow the splits of the M stage flags and `lsu.w_wait`. The first
+`gs_lsu` layout of this RTL (53c9a4c) missed with the budgets of its commit
+(table below) on the DTCM load data, the exception and uncorrectable flags
+and nothing else. The routed `gs_lsu` delivers the load data 1,724.6 ps after
+the edge at its reference register and the routed `gs_execute` takes it up to
+1,964.9 ps, so the current split lies halfway between, at 1,844.8 ps. An
+earlier reading that no split closes this path compared the `gs_lsu` arrival
+counted from the clock root with the `gs_execute` figure counted from its
+reference register. The exception and uncorrectable flags now take 200 ps for
+placement instead of 100 ps, and the packet flags into `gs_writeback` move
+with them. `lsu.w_wait` runs on through `gs_writeback` into `lsu.w_commit`,
+and its split lies halfway between the routed `gs_lsu` (657.6 ps) and the
+routed `gs_writeback` (685.8 ps). The worst setup path of the re-timed
+`gs_lsu` is `lsu.m_data_ready`, whose split did not change, and that of
+`gs_writeback` is `lsu.w_wait` into `lsu.w_commit`.
 
-Three layouts with the budgets of their commits missed, each on its first
-attempt. The RTL of `gs_checkpoint` has changed since (the close of a held
-core's interval) and has not been laid out again.
+A second `gs_lsu` layout (1aa8ac3) tried a data path that aligns the read word
+before its correction and flips the result bits at the last gate. It met
+before placement with 53 ps more than the old path, but after routing it
+delivered the load data at 1,801.6 ps, 77 ps later than the old path, and it
+also missed on `lsu.m_data_ready` and `lsu.w_wait`. That RTL was not kept.
+
+`gs_checkpoint` missed on its second layout (d9cd6df, table below), by
+-56.8 ps of setup at the slow corner, on a path inside the unit: from the
+voted walker index (`u_walk_q`) through the binary select of the bank read,
+whose voter output reaches the 2,496 mux inputs through a buffer chain about
+685 ps long, the SEC-DED check of the walker's word and the walker's repair
+decision, then through the fan-out of that decision to the write enable of
+every bank word. The restore copy's path of the first layout is gone. The
+walker reads a word that still owes the restore write-back with the bit
+inverted, which adds one XOR to this path. A walker index held one-hot in a
+register, as the restore copy's bank word already is, would remove the buffer
+chain. That change was not made, and the unit has had two attempts at this
+RTL's timing, so it is listed in the known issues. Its hold slack, DRC,
+routing and replica count meet.
+
+Layouts that missed with the budgets of their commits:
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gs_checkpoint` | d1c8e37 | 42,792 | 6,171 | 46.8% | -100.8 | +63.6 | +90.9 | +38.4 | 0 | 0 | 1,072 x 3 | missed |
 | `gs_writeback` | d1c8e37 | 25,880 | 4,018 | 49.3% | -132.2 | +39.9 | +170.6 | +27.0 | 0 | 0 | 1,737 x 3 | missed |
-| `gs_lsu` | 53c9a4c | 39,062 | 6,027 | 47.7% | -66.3 | +28.4 | +150.9 | +26.7 | 0 | 0 | 2,341 x 3 | missed |
+| `gs_lsu` | 53c9a4c | 39,062 | 6,027 | 47.7% | -66.3 | +28.4 | +150.9 | +26.7 | 0 | 0 | 2,341 x 3 | missed, met re-timed with the current SDC (above) |
+| `gs_lsu` | 1aa8ac3 | 40,839 | 6,191 | 47.6% | -58.8 | +53.5 | +141.7 | +35.7 | 0 | 0 | 2,341 x 3 | missed, RTL not kept |
+| `gs_checkpoint` | d9cd6df | 48,545 | 6,750 | 46.3% | -56.8 | +44.0 | +91.4 | +30.8 | 0 | 0 | 1,119 x 3 | missed (current RTL) |
 
-The `gs_lsu` miss is the DTCM load data, from `dtcm.rdata` (793 ps after
-the edge, the TCM wrapper's figure) through the SEC-DED correction, the
-store buffer merge and the alignment to `lsu.m_load_data`, which the
-M-to-W register of `gs_execute` needs 694.7 ps before the edge. Every bit of
-`lsu.m_load_data` misses, by up to -66.3 ps. The path is the same with the
-current RTL as before the read order change. The routed `gs_execute`
-(53c9a4c), timed in OpenSTA with its own SDC, keeps +306.6 ps from
-`lsu.m_load_data` into its voted bypass copy, so it could take the data at
-1,964.9 ps, while the routed `gs_lsu` delivers it at 1,965.5 ps. No split of
-the cycle between the two units closes the path, so it needs an RTL change,
-which was not made.
-
-The `gs_checkpoint` miss is a path inside the unit, 2,424 ps long from the
-voted drain slot (`u_slot_q`) through the bank read and SEC-DED check of the
-word that the drain overwrites, the report arbitration (`walk_moved`) and
-the restore copy's write-back enable into every bank word. Before placement
-it had more than +91.0 ps, and the layout added about 190 ps of wire and
-buffering on its wide fanouts. It needs an RTL change (the overwrite check
-decided a cycle ahead, or a restore write-back that no longer waits on the
-report arbitration), which changes when bank errors are reported, so the
-reference model and the counter checks must follow. It was not made.
+The first `gs_checkpoint` miss was a path inside the unit, 2,424 ps long from
+the voted drain slot through the bank read and SEC-DED check of the word that
+the drain overwrites, the report arbitration and the restore copy's
+write-back enable into every bank word. The restore copy now writes its
+correction back a cycle after the read from voted registers (checkpoint
+specification, error reports and the fatal bound).
 
 The `gs_writeback` miss was the W result into `rf.wdata`: `irq_i` (at the
 SoC's 40% share) or the M-to-W packet through the CSR read and the result
@@ -342,17 +375,16 @@ SEC-DED encode and the write of 31 words in the same cycle. No split of the
 cycle fits both, so the register file now captures its write port in a
 voted write-behind register and writes the array a cycle later, serving
 reads of that register from the register in between (decode specification,
-register file). Its write port now needs 147.2 ps. Timed in OpenSTA with
-that budget, the same routed netlist has +22.0 ps of setup slack at the slow
-corner and +27.0 ps of hold slack at the fast corner, and the second layout
-of `gs_writeback`, from the RTL with the interrupt rule at a rollback and
-the current SDC, meets (02cd491, in the table above).
+register file). The second layout of `gs_writeback` meets (table above).
 
 Earlier layouts, with the SDC of their commits:
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gs_decode` | d1c8e37 | 6,096 | 948 | 50.0% | +9.2 | +52.7 | +73.4 | +31.5 | 0 | 0 | 383 x 3 | met |
+| `gs_scrubber` | d1c8e37 | 6,941 | 1,166 | 48.6% | +36.9 | +51.8 | +137.4 | +40.6 | 0 | 0 | 571 x 3 | met |
+| `gs_tcm` | d1c8e37 | 1,077 and eight RAM macros | 27,617 | 57.8% | +88.8 | +36.0 | +203.9 | +10.7 | 0 | 0 | 24 x 3 | met |
+| `gs_regfile` | 1801fec | 14,495 | 1,880 | 45.5% | +55.2 | +45.9 | +99.5 | +34.1 | 0 | 0 | 82 x 3 | met |
 | `gs_execute` | e0bd9de | 23,178 | 3,360 | 46.9% | +9.7 | +10.0 | +68.1 | +10.0 | 0 | 0 | 1,074 x 3 | met |
 | `gs_frontend` | 87fd615 | 42,183 | 6,494 | 47.2% | +4.3 | +43.2 | +131.4 | +30.7 | 0 | 0 | 2,669 x 3 | met |
 | `gs_writeback` | 02cd491 | 26,065 | 4,044 | 48.8% | +13.9 | +38.4 | +165.4 | +27.2 | 0 | 0 | 1,770 x 3 | met |
@@ -382,14 +414,6 @@ and `gs_writeback` at d1c8e37, e0bd9de, 87fd615 and 02cd491 predate the
 budgets of the pipeline decisions, which gave their ports from the W stall
 up to 359 ps that the glue chain does not leave.
 
-`make block-sta BLOCK_STAGE=mixed` with the layouts of `gs_decode`
-(3a69b52), `gs_execute` (e0bd9de), `gs_regfile` (bca19da), `gs_scrubber`
-(3a69b52) and `gs_tcm` (bca19da), and the synthesized netlists of the other
-units, meets at both corners: +206.2 ps of setup at the slow corner (from
-the issue packet of `gs_decode` into the multiplier of `gs_execute`, the
-worst path through routed units) and +34.8 ps of hold at the fast corner.
-It is not a figure for the layout table.
-
 ## Measured results
 
 All figures come from runs of the full block on the default named seeds with
@@ -409,7 +433,7 @@ changes (622ab12). Rows that name 1aa8ac3 were measured on the current RTL
 with one difference: `gs_lsu` then had the load data path that corrects the
 read word after the lane select, which was not kept (see Layout). Its load
 data is the same word, as `test-lsu` and `test-top-load-ecc` check. Rows that
-name d9af66d were measured on the current RTL. The tests behind the rows
+name d9af66d or ab90c7e were measured on the current RTL. The tests behind the rows
 whose make target is a `test-` target pass on the current RTL in CI. The
 synthesis figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on
 the synthesized netlist, before placement, with ideal clocks.
@@ -418,8 +442,8 @@ the synthesized netlist, before placement, with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record (1aa8ac3) | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) over the 15,727 bits of the 362 voted registers, with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 164 of 164 (48 upsets of the timebase and step registers at a step, 16 at a time-tag edge, 8 at the register file write-behind), the PPS controls of the three programs caught, and the four double-upset controls caught by the voted-register checker (three of them also changed their run). 5,499 s with two jobs on eight shared cores | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference (1aa8ac3) | 2,000 of 2,001 (99.95%; register file 669 of 669, DTCM 666 of 666, journal 665 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. No run failed. One journal run (`ctrl_loop/run0119_journal`) matched without a rollback, because the harness placed its upset on the entry that a device load reserves, which the load's return rewrote. The harness now skips that entry and fails a run whose upset it never placed; that run alone, repeated, rolled back and matched. 596 s with four jobs on eight shared cores | at least 99.5% of at least 2,000 | `campaign-rollback` |
-| stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (1aa8ac3) | 0 and 0 (same run as above; 111 runs discarded 120 AXI stores), 36 cycles from the rollback to the first commit in the 1,439 runs whose first instruction after the rollback can be timed | 0 and 0 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference (ab90c7e) | 2,001 of 2,001 (100.00%; register file 669 of 669, DTCM 666 of 666, journal 666 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. The harness skips the journal entry that a device load reserves and fails a run whose upset it never placed; without that, one journal run of the same campaign at 1aa8ac3 matched without a rollback. About 7 minutes with four jobs on eight shared cores, harness build included | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (ab90c7e) | 0 and 0 (same run as above), no fatal report, 36 cycles from the rollback to the first commit in every run whose first instruction after the rollback can be timed | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback`, `test-top-restore-time` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
 | checkpoint stalls on the DCT program (87fd615) | 0 of 46,202 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
@@ -455,26 +479,19 @@ the synthesized netlist, before placement, with ideal clocks.
 
 ## Known issues
 
-- `make pnr` has not passed on every unit, so the block is not yet released.
-  With the current RTL and SDC, `gs_decode`, `gs_scrubber`, `gs_tcm`,
-  `gs_execute`, `gs_regfile`, `gs_frontend`, `gs_writeback`, `gs_safety` and
-  `gs_timebase` meet every criterion at 425 MHz (see Layout). `gs_lsu` (53c9a4c) missed by
-  -66.3 ps of setup on its first attempt, on the DTCM load data from the TCM
-  read data to `lsu.m_load_data`, a chain through `gs_lsu` into `gs_execute`
-  that no split of the cycle closes, so it needs an RTL change that was not
-  made. `gs_checkpoint`
-  (d1c8e37) missed by -100.8 ps of setup on its first attempt, on a path
-  inside the unit from the drain slot through the overwrite check into the
-  restore copy's bank write, which needs an RTL change that was not made.
-  Its RTL has changed since (the close of a held core's interval) and it has
-  not been laid out again. A layout of a 47,000-cell unit took 16 GB here,
-  so two large units cannot route side by side. `gs_execute`
-  meets with +1.8 ps of setup at the slow corner. The routed run of `make
-  block-sta` needs every unit. Timing of the whole block is known before
-  placement (`make synth` at 427c1ca, and `make block-sta
-  BLOCK_STAGE=synth` at aa4807d with +283.0 ps of setup at the slow corner
-  and +34.9 ps of hold at the fast corner) and from the mixed run with five
-  routed units (see Layout), which predates most of the current layouts.
+- `gs_checkpoint` misses timing at 425 MHz by -56.8 ps of setup at the slow
+  corner on its second layout (d9cd6df, the current RTL), on the path from
+  the walker index through the bank read, the walker's SEC-DED check and
+  repair decision into the write enable of every bank word (see Layout). Its
+  first layout (d1c8e37) missed by -100.8 ps on the restore copy's path,
+  which the registered write-back removed. The block is therefore not
+  released. A walker index held one-hot in a register would remove the
+  buffer chain of the binary bank select. Every other unit meets every
+  criterion with the current RTL and SDC, four of them on routed netlists
+  re-timed with the current SDC, and the routed `make block-sta` fails only
+  on the `gs_checkpoint` walker path. A layout of a 47,000-cell unit takes
+  16 GB here, so two large units cannot route side by side, and a `gs_lsu`
+  layout was killed for memory once beside three small ones.
 - A scrub correction write-back never lands on a DTCM word written after
   its scrub read, and never on an ITCM word written through the window after
   it (proved in `test-formal-tcm`). On the ITCM a scrub write-back after a
@@ -488,8 +505,8 @@ the synthesized netlist, before placement, with ideal clocks.
   write, they run as fetched before it, which the safety specification
   states (load window), but no top-level test writes the window under a
   parked `wfi` and then releases the core. The path from the front end's
-  empty signal through `core_quiet` into the safety manager has not been
-  timed on routed units.
+  empty signal through `core_quiet` into the safety manager is timed only in
+  the routed `make block-sta` run, where it meets.
 - `test-top-run-hold` drops the strap for 1 to 8 cycles at every edge of a
   program window and checks the commits against Spike and the fault-free
   run, with lone first parcels of 32-bit instructions dropped and fetched
@@ -503,8 +520,11 @@ the synthesized netlist, before placement, with ideal clocks.
   reset are not swept.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes. `make
-  block-sta` shows a budget that does not compose once every unit is routed,
-  and it has not been run on routed units yet. The redirect PC and
+  block-sta` shows a budget that does not compose once every unit is routed.
+  Its routed run fails only on the `gs_checkpoint` walker path. The load
+  data, the late M flags and `lsu.w_wait` take splits between the routed
+  figures of the two units, which go stale when either is laid out again.
+  The redirect PC and
   checkpoint commit budgets come from netlists before placement with 100 ps
   added.
 - The port budgets assume a top-level clock tree that balances the units'
@@ -654,8 +674,8 @@ the synthesized netlist, before placement, with ideal clocks.
   bank coders of both instances. The double-bit task allows one upset per
   trace. `test-formal-ckpt` takes about four minutes on two jobs, against
   31 s before, and `test-formal-ckpt-planted` runs outside `make formal`.
-- `make block-sta` has run on routed units only in its mixed stage. The
-  balance aligns only the reference registers, assumes equal early and late
+- The balance of `make block-sta` aligns only the reference registers,
+  assumes equal early and late
   arrivals at a corner, and replaces each unit's wire from its clock port to
   its first clock buffer.
 - A unit asks its outputs to hold 20 ps past its reference edge, while its
@@ -724,7 +744,11 @@ the synthesized netlist, before placement, with ideal clocks.
   `test-top-strap-window` were placed from earlier runs of the same program,
   and the test fails when its store has not committed before the first
   window read.
-- The Error intake table of the safety manager specification names no
-  voted register of `gs_core` itself. `check_safety_counts.py` counts
-  `u_core.u_wfi_parked_q` under UNIT_CSR with the rest of W, and the design
-  agrees in the `core_own` case of `test-top-safety-counts`.
+- The restore copy writes its correction back a cycle after the read. A
+  second single-bit upset of the word in that cycle is tested
+  (`restore-writeback-upset` of `test-checkpoint`), a two-bit upset there is
+  not, and the formal proofs of `test-formal-ckpt` never upset bank words.
+- The harness sees a journal entry as written only when its contents change,
+  so a journal upset of `campaign-rollback` can land a few cycles after the
+  drawn cycle (656 of 666 one cycle late, one 19 cycles late). Only the
+  campaigns fail a run whose upset the harness never placed.

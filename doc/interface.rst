@@ -190,9 +190,16 @@ Where requests meet
        keeps its channel state through the reset in any case (see the
        load-store unit specification)
    * - an APB window access and the core
-     - cannot meet, because the window answers with ``pslverr`` while the core
-       is released, and opens after a fatal error only once the core has
-       drained and can commit nothing more
+     - cannot meet while the core runs, because the window answers with
+       ``pslverr`` while the core is released. After a fatal error or during a
+       hold it opens only once the core has drained. A core drained after a
+       fatal error commits nothing more. A held core that parked a ``wfi`` in
+       W commits the instructions behind it once it is released
+   * - an APB window write during a strap hold and a DTCM load in M behind a
+       parked ``wfi``
+     - the load keeps the word it read before the window opened and returns it
+       after the release. Loads further behind return the word as the window
+       left it
    * - an APB window write and a store of the core to the same DTCM word
        after a fatal error or a hold, with the scrubber having read that word
        last

@@ -373,13 +373,13 @@ costs a cycle while the core runs.
 
 ``quiet_o`` leaves out M, and the safety manager takes the core as drained
 only when ``quiet_o`` has been high for two cycles (safety manager
-specification, TCM load window). With X and W empty in the cycle before, M
-is empty, unless M held a ``wfi``, which parks in W in the next cycle. A
+specification, TCM load window). When the core has been stopped for two
+cycles, M is empty too, because X and W were empty in the first. A
 ``wfi`` asks the checkpoint unit to close its interval in its first cycle in
 W, so a parked ``wfi`` counts only from its second cycle. A parked ``wfi``
-makes the core quiet whatever the front end holds, because nothing behind it
-commits while fetch is stopped. The instructions behind it stay in D, X and
-the queue until fetch resumes.
+makes the core quiet whatever M and the front end hold, because nothing behind
+it commits while fetch is stopped. The instructions behind it stay in M, D, X
+and the queue until fetch resumes.
 
 Quiesced core
 ~~~~~~~~~~~~~

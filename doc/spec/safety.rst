@@ -400,8 +400,8 @@ memory before it counts as drained. The stores of a quiesced core that were
 not released never reach memory. The controlled reset drops them, or after a
 drain time-out they stay in the store buffer until ``rst_ni``. The front end
 counts an ITCM read in flight, so ``core_quiet`` does not depend on how long
-the front end takes to drain. The two cycles of ``core_quiet`` cover the
-instruction in M. Once the core is drained, nothing commits and no interval
+the front end takes to drain. Without a parked ``wfi``, the two cycles of
+``core_quiet`` cover the instruction in M. Once the core is drained, nothing commits and no interval
 is released while ``core_run`` stays low, so every accepted window write is
 newer than every store of the core.
 
@@ -416,7 +416,8 @@ completes. A ``wfi`` waiting in W does not keep it closed, because the core
 holds it there once fetch has stopped.
 
 The instructions behind such a ``wfi`` were fetched before the window opened.
-When the strap releases the core again without a reset, they run as fetched,
+A DTCM load right behind it may already have read its word, and returns that
+word after the release. When the strap releases the core again without a reset, they run as fetched,
 and a window write to their ITCM words takes effect only at the next fetch of
 those words. Software that loads new code through the window therefore
 restarts the core with a controlled reset, which fetches from the reset PC.

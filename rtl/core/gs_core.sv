@@ -225,12 +225,12 @@ module gs_core (
   // Held, and empty apart from M
   assign stopped = !fetch_enable_i && fe_ctrl.empty && !fetch.valid && !issue.valid && !wb.valid;
 
-  // M is left out, and the safety manager waits for two quiet cycles, which
-  // leave it empty. Nothing behind a parked wfi commits, so the front end may
-  // still hold instructions then. A held core also needs its open interval
-  // closed and committed, so that its stores have drained. Under quiesce W
-  // commits nothing until the core is reset, and the stores that were not
-  // released are dropped then, so only the released ones count.
+  // M is left out, and the safety manager's two quiet cycles leave it empty
+  // unless a wfi is parked. Nothing behind a parked wfi commits, so M and the
+  // front end may still hold instructions then. A held core also needs its
+  // open interval closed and committed, so that its stores have drained. Under
+  // quiesce W commits nothing until the core is reset, and the stores that
+  // were not released are dropped then, so only the released ones count.
   assign quiet_o = !fetch_enable_i && stores_idle_o
       && (quiesce_i
           || (ckpt.quiesced && ((wfi_parked && wfi_parked_q) || stopped)));

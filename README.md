@@ -501,7 +501,7 @@ the synthesized netlist, before placement, with ideal clocks.
   it. `test-top-window-race` races the DTCM window and six ITCM words, and
   sees releases only through the traced release port.
 - A `wfi` parked in W makes the core quiet with instructions still in the
-  front end, D and X. If the strap releases the core after an ITCM window
+  front end, D, X and M. If the strap releases the core after an ITCM window
   write, they run as fetched before it, which the safety specification
   states (load window), but no top-level test writes the window under a
   parked `wfi` and then releases the core. The path from the front end's

@@ -140,7 +140,7 @@ if {[current_design] eq "gs_execute"} {
 }
 
 # M FORWARDING
-# fwd.m no longer carries load data. Its valid, rd, ready and value come from
+# fwd.m carries no load data. Its valid, rd, ready and value come from
 # the X-to-M register of gs_execute, and fwd.m_dtcm_load from lsu.m_region,
 # 238.2 ps and 299.3 ps in its synthesized netlist (make pnr-ports
 # UNIT=gs_execute PNR_STAGE=synth). Both take the later figure plus 100 ps for

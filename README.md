@@ -164,7 +164,7 @@ the ports, so every program except the time-tag programs is checked by Spike.
 
 ## Layout
 
-The block synthesizes to about 267,000 cells (`make synth` at 427c1ca), and a
+The block synthesizes to 275,439 cells (`make synth` at d9af66d), and a
 layout of 60,000 cells on ASAP7 takes about 18 GB, so `make pnr` lays the
 block out one unit at a time from one configuration (`syn/config.mk`, the
 unit's module as `UNIT`, which `make synth` uses for the whole block) and one
@@ -198,11 +198,10 @@ unit is checked before it is queued for a layout.
 
 The pipeline decisions that `gs_pipe_ctrl` and `gs_core` form from the W
 stall, the X stall and the X redirect take the latest of their requests plus
-100 ps for the glue. With those budgets every receiving unit meets before
-placement (`make pnr-sta UNIT=<module>`, on the netlist synthesized from the
-RTL of fee34f5 with the SDC of aa4807d). The `gs_lsu` and `gs_checkpoint`
-rows are timed with the SDC of d9af66d. The other rows were timed with the
-budgets they still have.
+100 ps for the glue. Before placement (`make pnr-sta UNIT=<module>`, on the
+netlist synthesized from the RTL of fee34f5 with the SDC of aa4807d, the
+`gs_lsu` and `gs_checkpoint` rows with the SDC of d9af66d, the other rows
+with the budgets they still have) every unit but `gs_scrubber` meets:
 
 | unit | RTL | worst setup slack before placement (ps) | worst path |
 | --- | --- | --- | --- |
@@ -216,16 +215,10 @@ budgets they still have.
 | `gs_safety` | 2d11b24 | +211.5 | the reset sequencer to `safety.quiesce` |
 | `gs_timebase` | 44f49d2 | +255.8 | `pps_i` into the first synchronizer flops, under its spread bound |
 
-`gs_scrubber` misses before placement by -43.9 ps on `init_done`, with this
-SDC and the one before it, because that budget comes from a routed figure.
-Its layout meets (table below).
-
-The X request keeps +100.0 ps in `gs_execute`, and +133.8 ps (word address)
-and +104.7 ps (region bits) in `gs_lsu`.
-
-`ckpt.rollback` now leaves `gs_checkpoint` at 337.5 ps from the W request
-and 194.3 ps from the voted slot copy, against 437.5 ps required, where it
-left at 1,049.3 ps before the drain decoded its head a cycle ahead.
+`gs_scrubber` misses before placement by -43.9 ps on `init_done`, because
+that budget comes from a routed figure. Its layout meets (table below). The
+X request keeps +100.0 ps in `gs_execute`, and +133.8 ps (word address) and
++104.7 ps (region bits) in `gs_lsu`.
 
 Once every unit is routed, `make block-sta` times the whole block in OpenSTA.
 It links the routed netlist of each unit with the glue of `gs_core` and
@@ -249,18 +242,7 @@ tree, so the edge is balanced at the clock root, and its summary names the
 routed and the synthesized units and never goes into the layout table. With
 `BLOCK_STAGE=synth` the run takes the `make pnr-synth` netlists without
 parasitics and with ideal clocks, and marks its summary as a pre-placement
-run. Before placement, the RTL of a01a930 (before the load
-bypass and the drain change) met across the whole block with +196.9 ps of
-setup slack at the slow corner. Its worst setup path ran from the checkpoint
-journal head through `ckpt.rollback`, the W stall and `gs_pipe_ctrl` into a
-BTB entry, with the W stall 71.6 ps past its budget. With the RTL of 4281338
-the whole block meets before placement with +238.0 ps of setup slack at the
-slow corner (from `boot_run_i` through the safety manager to
-`s_apb_pslverr`) and +34.8 ps of hold slack at the fast corner (from
-`s_apb_pwdata` into the safety manager's write strobe register). Its worst
-register-to-register path, from the voted bypass copy of `gs_execute`
-through `gs_lsu`, the glue and `gs_execute` again into a BTB entry of
-`gs_frontend`, has +380.9 ps.
+run.
 
 `make block-sta` on the routed units (every unit at the commit of its row in
 the layout tables, `gs_checkpoint` at d9cd6df, with the SDC of d9af66d)
@@ -293,10 +275,10 @@ The rows below were laid out with the port budgets counted from each unit's
 reference register (`make pnr UNIT=<unit>`, figures by `syn/pnr_figures.py`).
 Each meets every criterion at 425 MHz: every net routed, no DRC violation, no
 negative setup or hold slack at either corner, and every protected bit three
-flops in the routed netlist. The RTL of each unit has not changed since its
-row. Where the SDC has changed since a layout, the timing columns come from
-the routed netlist re-timed in OpenSTA at both corners with the SDC of
-d9af66d (its own parasitics and propagated clocks, every budget read from
+flops in the routed netlist. The RTL of each unit is that of its row. Where
+the SDC differs from that of a layout, the timing columns come from the
+routed netlist re-timed in OpenSTA at both corners with the SDC of d9af66d
+(its own parasitics and propagated clocks, every budget read from
 `syn/constraints.sdc`). Given the SDC of its layout, that re-time gives the
 flow's own four figures within 0.1 ps.
 
@@ -313,106 +295,36 @@ flow's own four figures within 0.1 ps.
 | `gs_timebase` | 53c9a4c | 36,469 | 6,050 | 46.7% | +206.1 | +40.0 | +256.2 | +12.6 | 0 | 0 | 2,709 x 3 | met |
 | `gs_lsu` | 53c9a4c, re-timed | 39,062 | 6,027 | 47.7% | +8.6 | +28.4 | +150.9 | +26.7 | 0 | 0 | 2,341 x 3 | met |
 
-Four rows are re-timed. The SDC of 43ce11e gave `ctrl.redirect_from_x` of
-`gs_frontend` 1,300 ps and the current SDC gives it 1,423.9 ps. The other
-three follow the splits of the M stage flags and `lsu.w_wait`. The first
-`gs_lsu` layout of this RTL (53c9a4c) missed with the budgets of its commit
-(table below) on the DTCM load data, the exception and uncorrectable flags
-and nothing else. The routed `gs_lsu` delivers the load data 1,724.6 ps after
-the edge at its reference register and the routed `gs_execute` takes it up to
-1,964.9 ps, so the current split lies halfway between, at 1,844.8 ps. An
-earlier reading that no split closes this path compared the `gs_lsu` arrival
-counted from the clock root with the `gs_execute` figure counted from its
-reference register. The exception and uncorrectable flags now take 200 ps for
-placement instead of 100 ps, and the packet flags into `gs_writeback` move
-with them. `lsu.w_wait` runs on through `gs_writeback` into `lsu.w_commit`,
-and its split lies halfway between the routed `gs_lsu` (657.6 ps) and the
-routed `gs_writeback` (685.8 ps). The worst setup path of the re-timed
-`gs_lsu` is `lsu.m_data_ready`, whose split did not change, and that of
-`gs_writeback` is `lsu.w_wait` into `lsu.w_commit`.
+Four rows are re-timed. The current SDC gives `ctrl.redirect_from_x` of
+`gs_frontend` 1,423.9 ps where its layout had 1,300 ps, and the other three
+follow the splits of the M stage flags and `lsu.w_wait`. With the SDC of its
+own commit the `gs_lsu` layout missed by -66.3 ps on the DTCM load data and
+the exception and uncorrectable flags. The routed `gs_lsu` delivers the load
+data 1,724.6 ps after the edge at its reference register and the routed
+`gs_execute` takes it up to 1,964.9 ps, so the split lies halfway between,
+at 1,844.8 ps. The exception and uncorrectable flags take 200 ps for
+placement, and the packet flags into `gs_writeback` move with them.
+`lsu.w_wait` runs on through `gs_writeback` into `lsu.w_commit`, and its
+split lies halfway between the routed `gs_lsu` (657.6 ps) and the routed
+`gs_writeback` (685.8 ps). The worst setup path of the re-timed `gs_lsu` is
+`lsu.m_data_ready`, and that of `gs_writeback` is `lsu.w_wait` into
+`lsu.w_commit`.
 
-A second `gs_lsu` layout (1aa8ac3) tried a data path that aligns the read word
-before its correction and flips the result bits at the last gate. It met
-before placement with 53 ps more than the old path, but after routing it
-delivered the load data at 1,801.6 ps, 77 ps later than the old path, and it
-also missed on `lsu.m_data_ready` and `lsu.w_wait`. That RTL was not kept.
-
-`gs_checkpoint` missed on its second layout (d9cd6df, table below), by
--56.8 ps of setup at the slow corner, on a path inside the unit: from the
-voted walker index (`u_walk_q`) through the binary select of the bank read,
-whose voter output reaches the 2,496 mux inputs through a buffer chain about
-685 ps long, the SEC-DED check of the walker's word and the walker's repair
-decision, then through the fan-out of that decision to the write enable of
-every bank word. The restore copy's path of the first layout is gone. The
-walker reads a word that still owes the restore write-back with the bit
-inverted, which adds one XOR to this path. A walker index held one-hot in a
-register, as the restore copy's bank word already is, would remove the buffer
-chain. That change was not made, and the unit has had two attempts at this
-RTL's timing, so it is listed in the known issues. Its hold slack, DRC,
-routing and replica count meet.
-
-Layouts that missed with the budgets of their commits:
+`gs_checkpoint` misses (table below) by -56.8 ps of setup at the slow corner,
+on a path inside the unit: from the voted walker index (`u_walk_q`) through
+the binary select of the bank read, whose voter output reaches the 2,496 mux
+inputs through a buffer chain about 685 ps long, the SEC-DED check of the
+walker's word and the walker's repair decision, then through the fan-out of
+that decision to the write enable of every bank word. The walker reads a
+word that still owes the restore write-back with the bit inverted, which
+adds one XOR to this path. A walker index held one-hot in a register, as the
+restore copy's bank word already is, would remove the buffer chain. This is
+the better of the unit's two layouts, so it is listed in the known issues.
+Its hold slack, DRC, routing and replica count meet.
 
 | unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gs_checkpoint` | d1c8e37 | 42,792 | 6,171 | 46.8% | -100.8 | +63.6 | +90.9 | +38.4 | 0 | 0 | 1,072 x 3 | missed |
-| `gs_writeback` | d1c8e37 | 25,880 | 4,018 | 49.3% | -132.2 | +39.9 | +170.6 | +27.0 | 0 | 0 | 1,737 x 3 | missed |
-| `gs_lsu` | 53c9a4c | 39,062 | 6,027 | 47.7% | -66.3 | +28.4 | +150.9 | +26.7 | 0 | 0 | 2,341 x 3 | missed, met re-timed with the current SDC (above) |
-| `gs_lsu` | 1aa8ac3 | 40,839 | 6,191 | 47.6% | -58.8 | +53.5 | +141.7 | +35.7 | 0 | 0 | 2,341 x 3 | missed, RTL not kept |
 | `gs_checkpoint` | d9cd6df | 48,545 | 6,750 | 46.3% | -56.8 | +44.0 | +91.4 | +30.8 | 0 | 0 | 1,119 x 3 | missed (current RTL) |
-
-The first `gs_checkpoint` miss was a path inside the unit, 2,424 ps long from
-the voted drain slot through the bank read and SEC-DED check of the word that
-the drain overwrites, the report arbitration and the restore copy's
-write-back enable into every bank word. The restore copy now writes its
-correction back a cycle after the read from voted registers (checkpoint
-specification, error reports and the fatal bound).
-
-The `gs_writeback` miss was the W result into `rf.wdata`: `irq_i` (at the
-SoC's 40% share) or the M-to-W packet through the CSR read and the result
-select, against the 950 ps that the register file then needed for the
-SEC-DED encode and the write of 31 words in the same cycle. No split of the
-cycle fits both, so the register file now captures its write port in a
-voted write-behind register and writes the array a cycle later, serving
-reads of that register from the register in between (decode specification,
-register file). The second layout of `gs_writeback` meets (table above).
-
-Earlier layouts, with the SDC of their commits:
-
-| unit | commit | cells | area (um2) | utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted nets | replicas | result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gs_decode` | d1c8e37 | 6,096 | 948 | 50.0% | +9.2 | +52.7 | +73.4 | +31.5 | 0 | 0 | 383 x 3 | met |
-| `gs_scrubber` | d1c8e37 | 6,941 | 1,166 | 48.6% | +36.9 | +51.8 | +137.4 | +40.6 | 0 | 0 | 571 x 3 | met |
-| `gs_tcm` | d1c8e37 | 1,077 and eight RAM macros | 27,617 | 57.8% | +88.8 | +36.0 | +203.9 | +10.7 | 0 | 0 | 24 x 3 | met |
-| `gs_regfile` | 1801fec | 14,495 | 1,880 | 45.5% | +55.2 | +45.9 | +99.5 | +34.1 | 0 | 0 | 82 x 3 | met |
-| `gs_execute` | e0bd9de | 23,178 | 3,360 | 46.9% | +9.7 | +10.0 | +68.1 | +10.0 | 0 | 0 | 1,074 x 3 | met |
-| `gs_frontend` | 87fd615 | 42,183 | 6,494 | 47.2% | +4.3 | +43.2 | +131.4 | +30.7 | 0 | 0 | 2,669 x 3 | met |
-| `gs_writeback` | 02cd491 | 26,065 | 4,044 | 48.8% | +13.9 | +38.4 | +165.4 | +27.2 | 0 | 0 | 1,770 x 3 | met |
-| `gs_regfile` | bca19da | 14,407 | 1,794 | 44.5% | +120.3 | +104.4 | +427.9 | +51.4 | 0 | 0 | 44 x 3 | met |
-| `gs_timebase` | 8c3cda1 | 36,678 | 6,058 | 46.9% | +31.7 | +100.0 | +765.0 | +49.4 | 0 | 0 | 2,709 x 3 | met |
-| `gs_decode` | 96b5f02 | 6,478 | 974 | 51.4% | -12.4 | +52.8 | +67.9 | +31.6 | 0 | 0 | 383 x 3 | missed |
-| `gs_decode` | bca19da | 6,471 | 974 | 51.4% | -7.8 | +52.5 | +57.2 | +31.5 | 0 | 0 | 383 x 3 | missed |
-| `gs_frontend` | a01a930 | 43,442 | 6,667 | 48.3% | -48.0 | +62.5 | +52.3 | -37.1 | 0 | 0 | 2,619 x 3 | missed |
-| `gs_execute` | ddae796 | 23,340 | 3,289 | 49.0% | -153.9 | +10.0 | +134.2 | +10.0 | 0 | 0 | 1,042 x 3 | missed |
-
-`gs_regfile` at bca19da had its minimum port delays on its reference
-register and its maximum delays on a virtual port clock at 230 ps, and its
-RTL has since gained the write-behind register. `gs_timebase` at 8c3cda1
-had every budget on the clock root and one PPS synchronizer chain, and its
-synchronizer has changed since. At bca19da and 96b5f02 the
-maximum delays of `gs_decode` counted from the 230 ps port clock, so its
-116 ps tree lost 114 ps on its inputs: the first run missed on `stall_o`,
-which follows the W stall, and the second on the register file read data
-after the decode stall was given its own split. With every delay counted
-from its own reference register the unit meets. In `gs_frontend` at
-a01a930 the worst setup path ran from `ctrl.update_pc` into a BTB entry,
-which the BTB training register has since removed, and the hold misses
-were `fetch.pkt` outputs against the port clock. With the BTB training
-register, the empty signal and every budget on its reference register it
-meets (87fd615). The layouts of `gs_decode`, `gs_execute`, `gs_frontend`
-and `gs_writeback` at d1c8e37, e0bd9de, 87fd615 and 02cd491 predate the
-budgets of the pipeline decisions, which gave their ports from the W stall
-up to 359 ps that the glue chain does not leave.
 
 ## Measured results
 
@@ -480,18 +392,16 @@ the synthesized netlist, before placement, with ideal clocks.
 ## Known issues
 
 - `gs_checkpoint` misses timing at 425 MHz by -56.8 ps of setup at the slow
-  corner on its second layout (d9cd6df, the current RTL), on the path from
-  the walker index through the bank read, the walker's SEC-DED check and
-  repair decision into the write enable of every bank word (see Layout). Its
-  first layout (d1c8e37) missed by -100.8 ps on the restore copy's path,
-  which the registered write-back removed. The block is therefore not
-  released. A walker index held one-hot in a register would remove the
-  buffer chain of the binary bank select. Every other unit meets every
-  criterion with the current RTL and SDC, four of them on routed netlists
-  re-timed with the current SDC, and the routed `make block-sta` fails only
-  on the `gs_checkpoint` walker path. A layout of a 47,000-cell unit takes
-  16 GB here, so two large units cannot route side by side, and a `gs_lsu`
-  layout was killed for memory once beside three small ones.
+  corner, the better of its two layouts (d9cd6df, the current RTL), on the
+  path from the walker index through the bank read, the walker's SEC-DED
+  check and repair decision into the write enable of every bank word (see
+  Layout). The block is therefore not released. A walker index held one-hot
+  in a register would remove the buffer chain of the binary bank select.
+  Every other unit meets every criterion with the current RTL and SDC, four
+  of them on routed netlists re-timed with the current SDC, and the routed
+  `make block-sta` fails only on the `gs_checkpoint` walker path. A layout
+  of a 47,000-cell unit takes 16 GB here, so two large units cannot route
+  side by side.
 - A scrub correction write-back never lands on a DTCM word written after
   its scrub read, and never on an ITCM word written through the window after
   it (proved in `test-formal-tcm`). On the ITCM a scrub write-back after a
@@ -531,16 +441,13 @@ the synthesized netlist, before placement, with ideal clocks.
   reference registers at each corner, which `make block-sta` models but no
   layout builds yet. The reference register is whichever register comes
   first in the unit (a RAM macro clock pin in `gs_tcm`, a checkpoint bank
-  flop at the top level). Earlier models hid real delay: with a virtual port
-  clock fixed at 230 ps, the shallow tree of `gs_decode` (116 ps) gave its
-  issue packet 114 ps that it does not have, and the packet in fact leaves
-  the unit 201.3 ps after its own clock (a voted register whose replicas
-  each drive three voters and the port). With that figure no single
-  arrival of the X request left both `gs_execute` and `gs_lsu` their
-  placement margin, so the request is split between the word address with
-  the request controls (728.5 ps) and the region bits with the store data
-  (794.9 ps). The split relies on `gs_lsu` using `x_addr[31:16]` only for
-  the DTCM base compare within the cycle.
+  flop at the top level). The issue packet leaves `gs_decode` 201.3 ps
+  after its own clock (a voted register whose replicas each drive three
+  voters and the port), so no single arrival of the X request leaves both
+  `gs_execute` and `gs_lsu` their placement margin. The request is split
+  between the word address with the request controls (728.5 ps) and the
+  region bits with the store data (794.9 ps). The split relies on `gs_lsu`
+  using `x_addr[31:16]` only for the DTCM base compare within the cycle.
 - `make gls` runs the netlist in zero-delay Icarus with the typical-corner
   cell models and no timing checks, so it shows reset, unknown values and
   function, not timing. Its AXI slave takes one transaction at a time with a
@@ -618,30 +525,25 @@ the synthesized netlist, before placement, with ideal clocks.
 - The proof of the TCM wrapper's read select uses our own model of the RAM
   macro and reaches into `gs_tcm` by hierarchical names. Its target has no
   must-fail task. Four faults planted in copies of `gs_tcm.sv` were caught
-  by it when it was written.
+  by it in a run that no make target repeats.
 - The checkpoint unit's rollback, discard and release ports are copies of
   its internal signals. The restore proof shows they are equal under the
   rule that the writeback stage never requests a rollback during a restore,
   which only the checker and the proof's assumption cover.
-- `make ckpt-split-equiv` was retired. It compared the checkpoint unit with
-  the unit as one module before its split, and the journal select rework
-  changed its registers and journal fields by design, so the two can no
-  longer be equivalent.
 - The reference model prints its count of device accesses only for runs it
   follows to the end. A run that diverges still fails, but adds nothing to
   the duplicated-access figure of `campaign-rollback`.
-- `dv/scripts` still holds about 7,700 lines of Python and `dv/model`
-  about 1,300 more, `top_tests.py` about 3,550 of them. The scripts share
-  one harness runner, event reader and command table now, and the
-  remaining bulk is the test rules themselves: the drain, access and branch
-  checks, the rollback window tests, the window race and nap tests, and the
-  core hold test (`run_hold.py`, about 330 lines). Moving the rollback edit
-  of the commit stream for Spike into the reference model would be the next
-  large cut.
-- The reference model's rule for an interrupt in a rollback cycle was
-  changed together with the RTL fix (design review, row 45), from the
-  updated writeback specification and checked against Spike, but not by an
-  independent reading of the specification.
+- `dv/scripts` holds about 7,700 lines of Python and `dv/model` about
+  1,300 more, `top_tests.py` about 3,550 of them. The scripts share one
+  harness runner, event reader and command table, and the bulk is the test
+  rules themselves: the drain, access and branch checks, the rollback window
+  tests, the window race and nap tests, and the core hold test
+  (`run_hold.py`, about 330 lines). Moving the rollback edit of the commit
+  stream for Spike into the reference model would be the next large cut.
+- The reference model's rule for an interrupt in a rollback cycle (design
+  review, row 45) follows the writeback specification and is checked
+  against Spike, but it was not written from an independent reading of the
+  specification.
 - `measure-ckpt-stalls` reads the stall count of `campaign.py` only, and no
   test shows that the count can be non-zero, so its 0.00% cannot be shown to
   fail. `campaign-rollback` counts a run that matches without a rollback as
@@ -655,9 +557,9 @@ the synthesized netlist, before placement, with ideal clocks.
   control every hold of M or W also holds X, so at the top level this wait
   never changes a cycle, and only `test-decode` drives it apart from the X
   hold.
-- An AXI memory load whose bytes all come from the store buffer is no longer
-  forwarded from M, so its consumer waits until the load reaches W, one cycle
-  more than before. The hazard table allows it.
+- An AXI memory load whose bytes all come from the store buffer is not
+  forwarded from M, so its consumer waits until the load reaches W. The
+  hazard table allows it.
 - A journal entry with a double-bit error that a rollback requested by W
   drops at its decode is not reported, as the checkpoint specification
   states. No top-level test places such an entry at its decode in a W
@@ -672,8 +574,8 @@ the synthesized netlist, before placement, with ideal clocks.
   never bank words. They replace the journal entry decoders with a contract
   that the `decoder` task proves, and the single-bit task also replaces the
   bank coders of both instances. The double-bit task allows one upset per
-  trace. `test-formal-ckpt` takes about four minutes on two jobs, against
-  31 s before, and `test-formal-ckpt-planted` runs outside `make formal`.
+  trace. `test-formal-ckpt` takes about four minutes on two jobs, and
+  `test-formal-ckpt-planted` runs outside `make formal`.
 - The balance of `make block-sta` aligns only the reference registers,
   assumes equal early and late
   arrivals at a corner, and replaces each unit's wire from its clock port to
@@ -702,12 +604,10 @@ the synthesized netlist, before placement, with ideal clocks.
   upset. The voted level and the edge cycle are right in every case
   (timebase specification, synchronizer error flag). Synthesis also puts one
   reset gate in front of the three first flops.
-- Before the synchronizer's three chains became kept processes of their own,
-  synthesis merged them into one chain, and `syn/tmr_count.py` did not see
-  it, because it counts only the replicas of `gs_tmr_reg`. It still does not
-  check the synchronizer. The `gs_timebase` layout of 8c3cda1 has one chain,
-  and the routed netlist of its layout at 53c9a4c has six synchronizer
-  flops.
+- `syn/tmr_count.py` counts only the replicas of `gs_tmr_reg`, so it does
+  not check the three chains of the PPS synchronizer. The routed netlist of
+  the `gs_timebase` layout (53c9a4c) holds six synchronizer flops, but no
+  make target counts them.
 - The SDC bounds the spread of `pps_i` over the three first synchronizer
   flops to 300 ps with a maximum and a minimum delay, which OpenSTA accepts.
   The layout of `gs_timebase` meets with them at both corners.
@@ -741,9 +641,9 @@ the synthesized netlist, before placement, with ideal clocks.
   out of the sweep without the test noticing.
 - The reference model applies accepted window writes to the DTCM only, and
   a rollback does not undo them. It does not model strap holds. The holds of
-  `test-top-strap-window` were placed from earlier runs of the same program,
-  and the test fails when its store has not committed before the first
-  window read.
+  `test-top-strap-window` are placed at fixed cycles taken from runs of the
+  same program, and the test fails when its store has not committed before
+  the first window read.
 - The restore copy writes its correction back a cycle after the read. A
   second single-bit upset of the word in that cycle is tested
   (`restore-writeback-upset` of `test-checkpoint`), a two-bit upset there is

@@ -354,7 +354,7 @@ the synthesized netlist, before placement, with ideal clocks.
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record (1aa8ac3) | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) over the 15,727 bits of the 362 voted registers, with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 164 of 164 (48 upsets of the timebase and step registers at a step, 16 at a time-tag edge, 8 at the register file write-behind), the PPS controls of the three programs caught, and the four double-upset controls caught by the voted-register checker (three of them also changed their run). 5,499 s with two jobs on eight shared cores | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
-| double-bit errors that roll back and then match the reference (ab90c7e) | 2,001 of 2,001 (100.00%; register file 669 of 669, DTCM 666 of 666, journal 666 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. The harness skips the journal entry that a device load reserves and fails a run whose upset it never placed; without that, one journal run of the same campaign at 1aa8ac3 matched without a rollback. About 7 minutes with four jobs on eight shared cores, harness build included | at least 99.5% of at least 2,000 | `campaign-rollback` |
+| double-bit errors that roll back and then match the reference (ab90c7e) | 2,001 of 2,001 (100.00%; register file 669 of 669, DTCM 666 of 666, journal 666 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. The harness skips the journal entry that a device load reserves and fails a run whose upset it never placed. About 7 minutes with four jobs on eight shared cores, harness build included | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (ab90c7e) | 0 and 0 (same run as above), no fatal report, 36 cycles from the rollback to the first commit in every run whose first instruction after the rollback can be timed | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback`, `test-top-restore-time` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
@@ -377,7 +377,7 @@ the synthesized netlist, before placement, with ideal clocks.
 | gate-level run of the synthesized netlist (d9af66d) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known from cycle 4 to the end; initialization seen at cycle 16,431, 70-word APB load, RUN at cycle 16,988, the gate-level program passed at cycle 17,497 with its expected bus traffic and results; 757 s of Icarus on a shared machine. The four planted programs (`gls-controls`) and the two planted netlist copies (`gls-xcontrol`) were run on the same netlist and all failed as they must | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis (d9af66d) | 15,428 of 15,727 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area (d9af66d) | 275,439 cells, 50,355 flops, 93,781 um2 with the sixteen RAM macros | | `synth` |
-| worst setup slack at 425 MHz, slow corner (d9af66d) | +183.7 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_prdata`; worst hold slack at the fast corner +34.8 ps (earlier synthesis runs gave -121.4 ps and -59.9 ps, both fixed in the RTL) | 0 | `synth` |
+| worst setup slack at 425 MHz, slow corner (d9af66d) | +183.7 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_prdata` | 0 | `synth` |
 | worst hold slack, fast corner (d9af66d) | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
 | coverage of the design files from the runs of `make test` (bc0fdbc) | 545 of 545 line points and 674 of 674 branch points after the line exclusions, 74 of the 77 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the `.ci/run` of bc0fdbc on two cores each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 752 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |

@@ -195,7 +195,7 @@ What is not modelled
 - The bus-error interrupt is accepted when the run takes it and the model
   has it enabled, since its cycle depends on the AXI response latency.
 - The value of a ``time`` or ``timeh`` CSR read, which depends on the cycle
-  of the read in W. It is taken from the run.
+  of the read in W.
 - The scrubber and the safety manager.
 - Single-replica upsets need no rule of their own, because the run must
   then match the fault-free prediction exactly.
@@ -264,11 +264,11 @@ one summary line per run, which ``test-top-timetag`` reads:
      - cycles from the first cycle with mtime at or above mtimecmp to the
        handler fetch, one cycle after the trap, for each timer interrupt
 
-Assumptions still open in the specification
--------------------------------------------
+Assumptions open in the specification
+-------------------------------------
 
 The model and the ISA programs assume these points, which the specification
-does not state yet or does not settle:
+does not state or does not settle:
 
 - ``mtval`` holds the instruction bits for an illegal instruction (16 bits
   for a compressed one), the PC for a breakpoint, the address for a fetch,
@@ -282,14 +282,9 @@ does not state yet or does not settle:
 Top-level flow
 --------------
 
-``dv/scripts/run_top_test.sh`` runs a program on the harness, then the model
-on the run's ``events.log``, then Spike, and compares Spike's commits with the
-harness's. It needs the model binary in ``GS_REF_MODEL``, which ``make`` sets,
-and fails when it is missing. Spike takes the interrupts, the device read data
-and the local port read data from the run's ``events.log``, as the Spike
-section of the verification notes describes. A run passes when the harness
-passes, the model reports no mismatch and the commits match Spike, for every
-program.
+The verification notes give the top-level flow (Harness) and its pass rule
+(Top-level tests). ``dv/scripts/run_top_test.sh`` needs the model binary in
+``GS_REF_MODEL``, which ``make`` sets, and fails when it is missing.
 
 Spike runs with ``--isa=rv32imc``, which does not name Zicntr. Spike then
 builds ``mcounteren`` as a read-only zero and leaves ``cycle``, ``time``,
@@ -303,9 +298,7 @@ handles ``mbuserr``:
   ``time`` or ``instret`` (or a high half) traps as an illegal instruction.
 - ``instret`` and ``instreth`` read Spike's own ``minstret`` and
   ``minstreth``, so Spike checks them. ``cycle`` and ``time`` return the
-  design's value and are masked in the comparison, like ``mcycle``.
-
-The values read from ``mcounteren`` are therefore checked by the model only.
+  design's value.
 
 Rollback runs
 -------------
@@ -321,10 +314,9 @@ both references:
   stream and is fed to Spike once, in order.
 - The Spike extension refuses a trace that still holds a ``rollback`` event,
   because its commit numbers would count the discarded intervals.
-- Spike's memory has no check bits, so the extension takes a load access
-  fault with a DTCM ``mtval`` at the instruction where the design took it.
-  It fails when that instruction is not a load of exactly that address. The
-  model decides whether the fault was due.
+- Spike takes a load access fault with a DTCM ``mtval`` where the design
+  took it (verification notes, Harness), and the model decides whether the
+  fault was due.
 - A restore point is a commit boundary whose next PC is the rollback PC. For
   the latest boundary the next PC is the PC that a register file rollback
   reports, or else the successor of the last commit, computed from its

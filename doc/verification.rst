@@ -82,18 +82,19 @@ was high before it, so the edge that raised it is the handshake edge minus
 the commits line by line with ``compare_commits.py``. Values read from
 ``mcycle``, ``cycle``, ``time`` and their high halves are masked. Spike runs
 with ``--isa=rv32imc`` and a device plugin built from the harness's device
-model. Its extension ``gs_hart`` takes every interrupt at the instruction
-where the design took it, returns the device and local-port values seen at
-the ports, and gives data accesses to the ITCM an access fault. It also
-takes a load access fault with a DTCM address at the instruction where the
-design took it, and fails when that instruction is not a load of that
-address. Spike has no Zicntr under ``--isa=rv32imc``, so the extension
-supplies ``cycle``, ``time``, ``instret`` and their high halves, with
-``instret`` read from Spike's own ``minstret``. The interrupt cycle, the
-values of ``mip``, ``mxip``, ``mcounteren``, ``mbuserr`` and
+model. Spike follows the run's ``events.log``, and its extension ``gs_hart``
+takes every interrupt at the instruction where the design took it, returns
+the device and local-port values seen at the ports, and gives data accesses
+to the ITCM an access fault. Spike's memory has no check bits, so the
+extension also takes a load access fault with a DTCM address at the
+instruction where the design took it, and fails when that instruction is not
+a load of exactly that address. Spike has no Zicntr under ``--isa=rv32imc``,
+so the extension supplies ``cycle``, ``time``, ``instret`` and their high
+halves as the reference model notes describe (Top-level flow). The interrupt
+cycle, the values of ``mip``, ``mxip``, ``mcounteren``, ``mbuserr`` and
 ``mbuserraddr``, and device and timebase values are therefore checked
 against the model only. A run with a rollback is checked by Spike on the
-edited commit stream (see the rollback campaign).
+edited commit stream (reference model notes, Rollback runs).
 
 Upsets are given as a schedule (``+inject``) of cycle, ``gs_tmr_reg`` path,
 replica and bit, inverted right after the edge. Array paths (register file,
@@ -306,7 +307,8 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        back to back from before the kick until the stores have drained, then
        one write and reads of all three words, and an unaligned write and
        read. The window write program is
-       also run with the three kicks of the known failing runs on word 193.
+       also run on word 193 with three kicks of the
+       ``test-top-window-write`` sweep.
        Six more runs of the full buffer take the fatal error every fourth
        cycle around a commit from ITCM word 6 while the same train races
        ITCM words 5 to 7 of the loop over the ITCM window. A run of each
@@ -571,9 +573,8 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        cycle
      - a rollback up to the decode cycle takes a target before the device
        store, which is replayed, and one in the slot cycle or later takes a
-       target after it, whose release stands, because the interval commits
-       in the cycle its clean end entry is in the slot. A copy in which the
-       store's replay is missing must be caught
+       target after it, whose release stands. A copy in which the store's
+       replay is missing must be caught
    * - ``test-top-device-return``
      - the same program with a double-bit error in the data of the store
        that waits in W behind sixteen held stores while a device read is
@@ -605,11 +606,8 @@ no mismatch and the commits match Spike, unless the row says otherwise.
 The rollback window tests follow the two-stage journal drain of the
 checkpoint specification. An interval commits in the cycle its clean end
 entry is in the slot, two cycles after a device store closes it into an
-empty journal, and a request in the decode cycle before drops it. A journal
-error now rolls back one cycle later than with the old drain, and a device
-load entry reaches the bank two cycles after ``devret``. Because the drains
-also start one cycle later against the rollbacks, ``rollback_drain.S`` has
-one more instruction in its loop.
+empty journal, and a request in the decode cycle before drops it. A device
+load entry reaches the bank two cycles after ``devret``.
 
 ``check_safety_counts.py`` predicts every event the safety manager takes from
 the run's injection record, its ``error`` events, the watchdog writes and the
@@ -915,8 +913,8 @@ and leaves every other input free:
 The ITCM model returns any codeword in the cycle after a read request, which
 is the latency of the TCM port. The BTB lookup, the return stack top and
 pointer and the fetch PMP decision are cut points, so the proof holds for any
-prediction, return address and PMP answer. Without the cut points the same
-induction took four minutes of wall time on the shared machine.
+prediction, return address and PMP answer. Without the cut points the
+induction takes about four minutes of wall time on the shared machine.
 
 We take "held" as ``ctrl.fetch_enable`` or ``scrub.init_done`` low, and a
 fetch read as a port read that is not granted to the scrubber. The bound
@@ -956,12 +954,12 @@ halted empty front end and an empty front end with D held.
 
 The same rules are concurrent assertions of the same names in
 ``gs_frontend_checker``, where ``empty_within_bound`` uses the same count,
-so ``test-frontend`` and every top-level test run them. In ``test-frontend``
-on the ``read_in_flight_ignored`` and ``last_parcel_ignored`` copies below,
-``empty_no_read_in_flight`` and ``empty_loads_nothing_into_d`` failed once
-the two checker assertions that restate the RTL expression of empty
-(``empty_has_nothing_left`` and ``empty_moves_nothing``), which fail first,
-were removed.
+so ``test-frontend`` and every top-level test run them. The checker also
+restates the RTL expression of empty (``empty_has_nothing_left`` and
+``empty_moves_nothing``), and these two fail first on the
+``read_in_flight_ignored`` and ``last_parcel_ignored`` copies below. Without
+them, ``empty_no_read_in_flight`` and ``empty_loads_nothing_into_d`` fail on
+those copies in ``test-frontend``.
 
 ``dv/formal/frontend/planted.tsv`` lists planted copies of
 ``gs_frontend.sv``, each with one line of the empty logic changed. The target
@@ -976,10 +974,10 @@ fail. The target fails if a copy passes.
      - change
      - assertion that fails
    * - ``read_in_flight_ignored``
-     - empty no longer waits for a read that a redirect dropped
+     - empty does not wait for a read that a redirect dropped
      - ``empty_no_read_in_flight``
    * - ``f2_word_ignored``
-     - empty no longer waits for the word in F2
+     - empty does not wait for the word in F2
      - ``empty_while_held``
    * - ``last_parcel_ignored``
      - empty is high with one parcel left in the queue
@@ -1013,10 +1011,10 @@ The ITCM read data is free in the harness, so a fetch and the scrubber can
 see different data for one word, and the proof cannot show that a scrub
 write-back after a fetch correction stores the same codeword. That rule is
 asserted in simulation only, by ``write_back_matches_fetch_fix`` in
-``gs_frontend_checker``. A harness that held the content of the watched word,
-with single-bit upsets of a clean word and helper assertions through a
-SEC-DED decoder, had not passed step 20 of its bounded run after seven
-minutes on the shared machine, so it was left out.
+``gs_frontend_checker``. The harness does not hold the content of the
+watched word, because a harness that does, with single-bit upsets of a
+clean word and helper assertions through a SEC-DED decoder, does not pass
+step 20 of its bounded run within seven minutes on the shared machine.
 
 Both properties are proved by k-induction at the depth of the other owner
 properties (20). The induction needs helper assertions on a write-back that
@@ -1044,19 +1042,19 @@ shared machine (load average about 18), processor time as sby reports it:
      - processor time
    * - ``dtcm`` ``prove``
      - proved, k-induction at depth 20
-     - 12 s (9 s before the write-back property)
+     - 12 s
    * - ``dtcm`` ``stale_write_back``
      - fails as it must, ``write_back_after_write`` at step 33
      - 7 s
    * - ``itcm`` ``prove``
      - proved, k-induction at depth 20
-     - 121 s (317 s before, on a busier machine)
+     - 121 s
    * - ``itcm`` ``stale_write_back``
      - fails as it must, ``write_back_after_window_write`` at step 33
-     - 54 s (15 s when it ran beside one other task)
+     - 54 s (15 s with one other task beside it)
 
-The figures vary with the load, and the ITCM tasks most, so the added time
-is between about 25 s and 65 s of processor time.
+The figures vary with the load, the ITCM tasks most. The write-back
+properties take between about 25 s and 65 s of the processor time.
 
 Checkpoint journal upsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1073,8 +1071,8 @@ without a flip, the stored fields and the single-bit flag for one flip, and the
 double-bit flag for two. The ``decoder`` task proves that ``gs_secded_dec``
 behaves exactly so for every journal codeword and every one or two flipped
 bits, and the invariants prove that every entry in use is stored as a
-codeword. Without the cut the induction did not finish in four minutes,
-because the solver had to see through the XOR trees of the decoders at every
+codeword. Without the cut the induction does not finish in four minutes,
+because the solver has to see through the XOR trees of the decoders at every
 step. Memories are mapped to flops in every task of the harness for the same
 reason.
 
@@ -1083,7 +1081,7 @@ is compared with the first. The bank encoder and the three bank decoders of
 both instances are cut as well, and they only give equal outputs for equal
 inputs, which covers the real coders. The second instance takes its journal
 words from the coders of the first. No XOR tree is then compared with its
-twin. Before these cuts the comparison did not close in five minutes.
+twin. Without these cuts the comparison does not close in five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1135,7 +1133,7 @@ entry to the journal pointers. The position *p* is read from the pointers in
 the cycle the error is first present, before it can have acted. With
 ``JOBS=2`` on a shared eight-core machine with a load average of about 11,
 ``make test-formal-ckpt`` passed in 3 min 54 s of wall time and 6 min 43 s of
-processor time, against 31 s before the upset tasks.
+processor time.
 
 Bank words are not upset in the proof. Their errors are covered by the
 ``bank-upset``, ``restore-upset``, ``restore-writeback-upset``,
@@ -1146,13 +1144,13 @@ The bound checker states the double-bit rule again as concurrent assertions
 (``journal_double_rolls_back`` and ``journal_rollback_reported``), which every
 checkpoint and top-level test runs. The single-bit comparison needs a second
 instance and has no concurrent form. On the ``journal-upset`` seed of the
-checkpoint testbench, the two assertions failed on the
+checkpoint testbench, the two assertions fail on the
 ``bank_write_on_double`` and ``rollback_unreported`` copies below.
 
-Each new assertion was seen to fail on a planted copy of ``gs_checkpoint.sv``.
-The rows of ``dv/formal/ckpt/planted.tsv`` are deliberate test bugs, never
-switches in the product. ``make test-formal-ckpt-planted`` writes each copy
-under ``$(BUILD)/formal/ckpt_planted`` and runs its task as a bounded check to
+The rows of ``dv/formal/ckpt/planted.tsv`` are planted copies of
+``gs_checkpoint.sv``, deliberate test bugs and never switches in the
+product. ``make test-formal-ckpt-planted`` writes each copy under
+``$(BUILD)/formal/ckpt_planted`` and runs its task as a bounded check to
 depth 10 with every other assertion removed, and the named assertion must
 fail. The target is not part of ``make formal``.
 
@@ -1473,7 +1471,8 @@ commit, AXI and time-tag traces, cycle for cycle.
    * - a checkpoint bank double-bit error raises ``fatal_o`` within a
        constant bound
      - ``test-top-safety-counts``, ``test-top-ckpt-fatal-bound``
-     - 66 cycles from the upset, as the checkpoint specification states
+     - the bound from the upset that the checkpoint specification states
+       (Top-level tests)
    * - an uncorrectable instruction word is fatal
      - ``test-top-itcm-fatal``
      - ``fatal_o`` one cycle after the first fatal report of the word, no
@@ -1640,10 +1639,9 @@ catches it.
 
 ``test-top-itcm-fatal-mtval`` runs the ITCM cases again and also checks the
 trap of the bad instruction, which must carry the fetch address in ``mtval``
-(writeback specification, traps). It found decode raising an illegal
-instruction on the corrupted bits of a whole 32-bit instruction, so ``mtval``
-held those bits (``0x012902bb`` at ``mepc`` ``0x100000c8``). Decode now passes
-a packet with ``itcm_fatal`` on without its own exception.
+(writeback specification, traps), not the corrupted bits of a whole 32-bit
+instruction. Decode passes a packet with ``itcm_fatal`` on without an
+exception of its own (decode specification, illegal instructions).
 
 The ``write_behind`` runs of ``test-top-ecc-single`` use seed
 ``write-behind``. The test takes the first loop round after the first in
@@ -1676,9 +1674,9 @@ words of these registers:
 
 Every run is also checked by Spike, the model and ``check_safety_counts.py``
 on its APB dump, and must show its upsets at the planned edge. A register
-file that writes the array at the commit edge, as it did before the
-write-behind register, fails both ``s4`` cases at the commit edge. The
-``s7`` cases have not been run on it. Two planted copies must be caught. The
+file without the write-behind register, which writes the array at the commit
+edge, fails both ``s4`` cases at the commit edge. The ``s7`` cases have not
+been run on such a register file. Two planted copies must be caught. The
 two-bit run at the commit edge, with its upsets moved one edge later, must
 give the model a missed rollback. The one-bit run one edge later, with its
 upset moved to the commit edge, must leave its report without an upset in
@@ -1696,13 +1694,12 @@ part:
   store buffer, which is checked in ``test-checkpoint`` alone.
 - The end marker drain and the bank write of a device load entry are not
   visible at the ports either. ``test-top-end-marker`` and
-  ``test-top-device-return`` place them by the timing of the checkpoint
-  specification. The end entry is in the slot two cycles after the device
-  store commits into an empty journal, and the bank write comes two cycles
-  after ``devret``. They check the outcome (device
-  accesses exactly once, Spike, the model and the returned value), not which
-  interval the rollback took as its target. ``test-top-end-marker-target``
-  checks the target and the release against the slot cycle.
+  ``test-top-device-return`` place them by the journal drain timing of the
+  checkpoint specification, which Top-level tests gives. They check the
+  outcome (device accesses exactly once, Spike, the model and the returned
+  value), not which interval the rollback took as its target.
+  ``test-top-end-marker-target`` checks the target and the release against
+  the slot cycle.
 - No top-level test places a journal double-bit entry at its decode in the
   cycle of a W rollback, because the decode cycle is not seen at the ports.
   ``check_safety_counts.py`` would refuse a report of such an entry, which

@@ -914,7 +914,7 @@ The ITCM model returns any codeword in the cycle after a read request, which
 is the latency of the TCM port. The BTB lookup, the return stack top and
 pointer and the fetch PMP decision are cut points, so the proof holds for any
 prediction, return address and PMP answer. Without the cut points the
-induction takes about four minutes of wall time on the shared machine.
+induction took about four minutes of wall time on the shared machine.
 
 We take "held" as ``ctrl.fetch_enable`` or ``scrub.init_done`` low, and a
 fetch read as a port read that is not granted to the scrubber. The bound
@@ -957,9 +957,9 @@ The same rules are concurrent assertions of the same names in
 so ``test-frontend`` and every top-level test run them. The checker also
 restates the RTL expression of empty (``empty_has_nothing_left`` and
 ``empty_moves_nothing``), and these two fail first on the
-``read_in_flight_ignored`` and ``last_parcel_ignored`` copies below. Without
-them, ``empty_no_read_in_flight`` and ``empty_loads_nothing_into_d`` fail on
-those copies in ``test-frontend``.
+``read_in_flight_ignored`` and ``last_parcel_ignored`` copies below. In a run
+of ``test-frontend`` with those two removed, ``empty_no_read_in_flight`` and
+``empty_loads_nothing_into_d`` failed on the same copies.
 
 ``dv/formal/frontend/planted.tsv`` lists planted copies of
 ``gs_frontend.sv``, each with one line of the empty logic changed. The target
@@ -1012,9 +1012,9 @@ see different data for one word, and the proof cannot show that a scrub
 write-back after a fetch correction stores the same codeword. That rule is
 asserted in simulation only, by ``write_back_matches_fetch_fix`` in
 ``gs_frontend_checker``. The harness does not hold the content of the
-watched word, because a harness that does, with single-bit upsets of a
-clean word and helper assertions through a SEC-DED decoder, does not pass
-step 20 of its bounded run within seven minutes on the shared machine.
+watched word, because one that did, with single-bit upsets of a clean word
+and helper assertions through a SEC-DED decoder, had not passed step 20 of
+its bounded run after seven minutes on the shared machine.
 
 Both properties are proved by k-induction at the depth of the other owner
 properties (20). The induction needs helper assertions on a write-back that
@@ -1071,8 +1071,8 @@ without a flip, the stored fields and the single-bit flag for one flip, and the
 double-bit flag for two. The ``decoder`` task proves that ``gs_secded_dec``
 behaves exactly so for every journal codeword and every one or two flipped
 bits, and the invariants prove that every entry in use is stored as a
-codeword. Without the cut the induction does not finish in four minutes,
-because the solver has to see through the XOR trees of the decoders at every
+codeword. Without the cut the induction did not finish in four minutes,
+because the solver had to see through the XOR trees of the decoders at every
 step. Memories are mapped to flops in every task of the harness for the same
 reason.
 
@@ -1081,7 +1081,7 @@ is compared with the first. The bank encoder and the three bank decoders of
 both instances are cut as well, and they only give equal outputs for equal
 inputs, which covers the real coders. The second instance takes its journal
 words from the coders of the first. No XOR tree is then compared with its
-twin. Without these cuts the comparison does not close in five minutes.
+twin. Without these cuts the comparison did not close in five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1144,7 +1144,7 @@ The bound checker states the double-bit rule again as concurrent assertions
 (``journal_double_rolls_back`` and ``journal_rollback_reported``), which every
 checkpoint and top-level test runs. The single-bit comparison needs a second
 instance and has no concurrent form. On the ``journal-upset`` seed of the
-checkpoint testbench, the two assertions fail on the
+checkpoint testbench, the two assertions failed on the
 ``bank_write_on_double`` and ``rollback_unreported`` copies below.
 
 The rows of ``dv/formal/ckpt/planted.tsv`` are planted copies of
@@ -1674,8 +1674,8 @@ words of these registers:
 
 Every run is also checked by Spike, the model and ``check_safety_counts.py``
 on its APB dump, and must show its upsets at the planned edge. A register
-file without the write-behind register, which writes the array at the commit
-edge, fails both ``s4`` cases at the commit edge. The ``s7`` cases have not
+file that writes the array at the commit edge, without the write-behind
+register, failed both ``s4`` cases at the commit edge. The ``s7`` cases have not
 been run on such a register file. Two planted copies must be caught. The
 two-bit run at the commit edge, with its upsets moved one edge later, must
 give the model a missed rollback. The one-bit run one edge later, with its

@@ -1,21 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reading it against the
-requirements, working concrete cases through it, and recomputing its budgets.
-Each row gives the failing case, its severity, the fix now in the design, and
-the test or run that covers it. "Not yet covered" means no test exercises the
-case yet. Rows 16 to 18 come from a second reading of the plan. Rows 19 to 27 are
-cases where requests meet on the state of the timebase, the scrubber and the
-safety manager, worked through when those units were designed. The plan held
-for each of them, and the row names the rule that decides the outcome. Row 28
-was found later, in the RTL, and rows 29 to 32 in the built design. Rows 33
-to 38 come from the review of the timing redesign, after synthesis and layout
-of the units showed two paths that no split of the cycle between units closes.
-Row 39 comes from the layout of the front end, and rows 40 and 41 were found
-in the built design by top-level tests. Rows 42 and 43 come from a review of
-the window rule in the RTL, row 44 from the layout of ``gs_writeback``, and
-row 45 from a run of ``campaign-rollback``.
+Each row is a failing case found by working concrete operations through the
+plan and the design and by recomputing their budgets. The row gives the case,
+its severity, the fix in the design, and the test or run that covers it.
+Severity none marks requests that meet on one state without a fault, and the
+fix column then names the rule that decides the outcome.
 
 .. list-table::
    :header-rows: 1
@@ -211,9 +201,9 @@ row 45 from a run of ``campaign-rollback``.
      - the scrub port carries ``window`` for window accesses, and the DTCM
        owner drops only write-backs. A window write to the word also marks it
        as written, so its later write-back is still dropped. The ITCM owner
-       drops no scrub write and needed no change. The window also stays
-       closed until every released store has drained, so no older store can
-       overwrite an accepted window write
+       drops no scrub write. The window also stays closed until every
+       released store has drained, so no older store can overwrite an
+       accepted window write
      - ``test-lsu`` (``window_write``), ``test-top-window-write``
    * - 29
      - the bank walker reads a word with a double-bit error in the cycle the
@@ -243,8 +233,8 @@ row 45 from a run of ``campaign-rollback``.
        Spike gives
      - low
      - a write to either half of ``mcycle`` or ``minstret`` replaces the
-       increment of the whole 64-bit counter, and the writeback specification
-       says so
+       increment of the whole 64-bit counter (writeback specification, CSR
+       map)
      - ``test-top-counter-csr``
    * - 32
      - a whole 32-bit instruction in an ITCM word with an uncorrectable error
@@ -330,9 +320,9 @@ row 45 from a run of ``campaign-rollback``.
    * - 40
      - after a fatal error the instructions already fetched still commit, and
        a full store buffer closes an interval that was open when the window
-       opened, so its store drains over an accepted window write (word 193,
-       3 of 182 runs). A ``wfi`` in W woken with ``mstatus.MIE`` clear lets
-       the instructions behind it do the same
+       opened, so its store drains over an accepted window write. A ``wfi``
+       in W woken with ``mstatus.MIE`` clear lets the instructions behind it
+       do the same
      - high
      - the core reports ``core_quiet``, which requires the front end to be
        empty (``fe_ctrl.empty``) unless W holds a ``wfi``, the window opens
@@ -374,9 +364,8 @@ row 45 from a run of ``campaign-rollback``.
    * - 44
      - the W result (CSR read with ``irq_i`` through ``mxip``, load data,
        ALU result) and the SEC-DED encode and write of the register file share
-       one cycle, and the ``gs_writeback`` layout at d1c8e37 missed by
-       -132.2 ps on ``rf.wdata``, with no split of the cycle that both units
-       meet
+       one cycle, and the ``gs_writeback`` layout misses by -132.2 ps on
+       ``rf.wdata``, with no split of the cycle that both units meet
      - timing
      - the register file captures the write port in a voted write-behind
        register and writes the array at the next edge, with both read ports
@@ -466,19 +455,14 @@ row 45 from a run of ``campaign-rollback``.
    * - 53
      - the routed ``gs_lsu`` misses on the DTCM load data and the late M flags
        against splits taken from its synthesized netlist plus 100 ps, while
-       the routed ``gs_execute`` takes the same data well after the split.
-       An earlier reading that no split closes the path compared an arrival
-       counted from the clock root with one counted from the reference
-       register
+       the routed ``gs_execute`` takes the same data well after the split
      - high
      - the load data split lies halfway between the two routed figures, the
        exception and uncorrectable flags take 200 ps for placement and the
        packet flags into ``gs_writeback`` move with them, and ``lsu.w_wait``
        gets a split of its own between the routed figures of ``gs_lsu`` and
-       ``gs_writeback``. A data path that corrected the word after the lane
-       select met before placement but reached the port 77 ps later after
-       routing, so it was not kept
-     - the routed units re-timed with the final SDC at both corners,
+       ``gs_writeback``
+     - the routed units timed with the SDC at both corners,
        ``load_data_corrected`` in ``gs_lsu_checker``, ``test-top-load-ecc``
    * - 54
      - the restore copy's bank write waits for the report arbitration, which

@@ -64,12 +64,10 @@ All ports are synchronous to ``clk_i`` except ``pps_i``.
      - out
      - fatal error, held until ``rst_ni``
 
-Every AXI transfer is a single beat (``awlen`` and ``arlen`` zero, ``INCR``
-burst, ``wlast`` high) with ID 0. The lock, cache and protection attributes are
-given in the load-store unit specification, section AXI attributes. The master
-keeps every valid signal low while ``rst_ni`` is low. The AXI slave must be
-reset with ``rst_ni``, so no response arrives for a transfer issued before a
-system reset.
+Every AXI transfer is a single beat with ID 0, with the attributes given in
+the load-store unit specification, section AXI attributes. The AXI slave must
+be reset with ``rst_ni``, so no response arrives for a transfer issued before
+a system reset.
 
 Reset
 -----
@@ -204,14 +202,12 @@ Where requests meet
        after a fatal error or a hold, with the scrubber having read that word
        last
      - cannot meet, because the window answers with ``pslverr`` until the
-       core has drained (``core_quiet``). Nothing can then commit or close an
-       interval any more, and every store that the core committed has reached
-       the DTCM. Only a controlled reset leaves stores behind, those of
-       intervals that were not released, and they never reach the DTCM. A
-       window write is either performed or refused with ``pslverr``, and is
-       never completed with
-       ``pready`` without reaching the TCM, so a window read that completes
-       after an accepted window write returns the written data
+       core has drained (``core_quiet``), and a drained core commits nothing
+       and has no committed store left to drain (safety manager
+       specification, TCM load window). A window write is either performed
+       or refused with ``pslverr``, and is never completed with ``pready``
+       without reaching the TCM, so a window read that completes after an
+       accepted window write returns the written data
 
 Test access
 -----------

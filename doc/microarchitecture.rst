@@ -101,8 +101,9 @@ The decisions are ``hold_w = hold_m = stall_w``, ``hold_x = stall_w | stall_x``,
 ``hold_d = hold_x | stall_d``, ``bubble_m = stall_x & !stall_w`` and
 ``bubble_x = !hold_x & (stall_d | redirect_x)``. An X redirect is accepted
 (``redirect_x_taken``) only in the cycle its instruction leaves X and no W
-redirect fires. The front end drops the instruction in D and everything in F1
-to F3 on any accepted redirect. Decode drives ``fetch.ready = !hold_d``.
+redirect fires. The front end drops what it holds on any accepted redirect
+(front end specification, Fetch timing). Decode drives
+``fetch.ready = !hold_d``.
 
 A request must not depend on a hold decision, which would close a
 combinational loop. ``stall_w`` is asserted only while W holds a live
@@ -114,10 +115,10 @@ Redirect timing
 
 A redirect that is accepted in cycle *t* loads the fetch PC at the end of
 cycle *t*. F1 sends the ITCM request for the target in cycle *t+1*, so the
-target reaches F2 in *t+2*, F3 in *t+3*, D in *t+4* and X in *t+5*. A
-misprediction resolved in X therefore costs four bubbles. A correct BTB
-prediction costs none: F1 selects the predicted target for the request of the
-next cycle.
+target reaches F2 in *t+2*, F3 in *t+3*, D in *t+4* and X in *t+5*, which
+gives the misprediction cost of the front end specification (Fetch timing). F1
+selects the predicted target for the request of the next cycle, so a correct
+BTB prediction costs nothing.
 
 Forwarding and hazards
 ----------------------
@@ -152,36 +153,22 @@ result, loads included. M forwards everything except load data.
      - after commit, on its return
      - the scoreboard holds a reader or writer of ``rd``
 
-Decode takes the youngest match among X, M, W and the register file, and
-stalls while the youngest match is not ready. The device-load scoreboard
-(``fwd.dev_pending``) holds any instruction that reads or writes that
-register, until the load's journal entry has reached the checkpoint bank.
+Decode picks the youngest match and applies the hazard and scoreboard stalls
+as the decode specification states (Operands and forwarding, Hazard stall).
 
 DTCM load bypass
 ~~~~~~~~~~~~~~~~
 
 The DTCM read, the SEC-DED correction, the store buffer merge and the
 alignment take most of M, so the load data cannot also reach the operand
-select of D in that cycle. Instead we bypass it into the X operands:
-
-- Execute raises ``fwd.m_dtcm_load`` while M holds a load from the DTCM
-  region. When the youngest match of a used source is that load, decode sets
-  ``rs1_bypass`` or ``rs2_bypass`` in the issue packet.
-- A marked consumer leaves D only in a cycle in which M passes the load to W
-  (``hold_m`` and ``hold_w`` low). Otherwise it waits in D, even with X empty.
-- In its first X cycle the M-to-W register holds the load, and the consumer
-  takes the marked operand from the result field of that register. X reads it
-  from its own voted copy (``u_bypass_q``), which loads the packet leaving M
-  at the same edges as X and keeps the value while X is held, because W can
-  pass the load on first (divider, W waiting for the data of a younger AXI
-  load that was between the two in M).
-- The address ``rs1 + imm`` has a second adder on the bypassed value, so the
-  mark only selects a sum in front of ``lsu.x_addr``.
-
-Every consumer reads its operands in X: ALU, branch compare, ``jalr`` target,
-load and store address, store data, multiplier, divider and the CSR operand.
-The load-use distance is therefore one bubble for all of them. For
-``lw a1`` followed by ``add a2,a1,a1`` the cycles are:
+select of D in that cycle. Instead we bypass it into the X operands. Decode
+marks a consumer whose source is a DTCM load in M and holds it in D until M
+passes the load to W (decode specification, Operands and forwarding, Hazard
+stall). In its first X cycle the consumer takes the marked operand from the
+result of the M-to-W register, through a voted copy in execute that serves
+every use of the operand in X (execute specification, Load bypass). The
+load-use distance is therefore one bubble for every consumer. For ``lw a1``
+followed by ``add a2,a1,a1`` the cycles are:
 
 .. list-table::
    :header-rows: 1
@@ -207,11 +194,9 @@ The load-use distance is therefore one bubble for all of them. For
      - bubble
      - ``lw``
 
-If W holds in cycle 2, the ``add`` stays in D and the ``lw`` stays in M, and
-the pair moves on together in the first cycle without a hold. A consumer two
-or more instructions behind the load finds it in W and takes the value from
-``fwd.w``, as for ``lw a1; lw a2; add a3,a1,a2``, where ``a1`` comes from W and
-``a2`` is bypassed.
+If W holds in cycle 2, the ``add`` stays in D and the ``lw`` stays in M until
+the first cycle without a hold. In ``lw a1; lw a2; add a3,a1,a2``, ``a1``
+comes from W through ``fwd.w`` and ``a2`` is bypassed.
 
 Branch targets and resolution
 -----------------------------
@@ -220,21 +205,14 @@ The D-to-X register sits in ``gs_decode``, so the issue packet reaches
 ``gs_execute`` well into the cycle, and the redirect and its PC must still
 reach the front end in that cycle. X therefore does as little as it can after
 the operands arrive. Everything that depends only on the PC and the
-instruction is formed in D and travels in the issue packet:
+instruction (``sequential_pc``, ``pc_target`` and their compares with the
+predicted target) is formed in D and travels in the issue packet (decode
+specification, Branch targets).
 
-- ``sequential_pc``, the PC plus 2 or 4
-- ``pc_target``, the PC plus the B or J offset, which is cut from the
-  instruction word beside the decoder (opcode bit 3 picks the J offset)
-- ``pc_target_predicted``, ``pc_target_sequential`` and
-  ``prediction_sequential``, the three compares among ``pc_target``,
-  ``sequential_pc`` and the predicted target
-
-Both sums wrap around the address space and their carry out is dropped. The
-execute checker asserts these fields against their definitions.
-
-X then mostly selects. A ``jalr`` target is ``rs1 + imm`` with bit 0 cleared,
-and its compares against the predicted target and ``sequential_pc`` are made
-straight from ``rs1`` and ``imm`` rather than from the sum. For each outcome
+X then mostly selects, and it forms no sum for a branch or ``jal``. A
+``jalr`` target is ``rs1 + imm`` with bit 0 cleared, and its compares against
+the predicted target and ``sequential_pc`` are made straight from ``rs1`` and
+``imm`` rather than from the sum. For each outcome
 of the branch condition X forms whether the next PC differs from the
 predicted one:
 
@@ -243,14 +221,14 @@ predicted one:
 - not taken: only when the front end predicted taken to a target other than
   ``sequential_pc``
 
-The branch condition then picks ``x_taken`` and ``redirect_o`` from these
-two pairs, and the redirect PC is ``pc_target``, the ``jalr`` target or
-``sequential_pc``.
+The branch condition settles last, so it only picks ``x_taken`` (the
+``update_taken`` of training) and ``redirect_o`` from these two pairs, and the
+redirect PC is ``pc_target``, the ``jalr`` target or ``sequential_pc``.
 
 Three small modules do this work, and each carries ``keep_hierarchy``.
-Flattened into a unit, a prefix tree is traded back for a ripple carry
-wherever the unit has a longer path from a flop, because the mapper does not
-see that the operands reach the unit late.
+Flattened into a unit, a prefix tree is traded back for a ripple carry, and a
+wide AND for a chain, wherever the unit has a longer path from a flop, because
+the mapper does not see that the operands reach the unit late.
 
 .. list-table::
    :header-rows: 1
@@ -271,7 +249,8 @@ see that the operands reach the unit late.
      - evaluates the ``branch_e`` condition, and picks ``if_taken_i`` when
        it holds or ``jump_i`` is set, otherwise ``if_not_taken_i``
 
-``u_register_adder`` also forms the load-store address. ``gs_alu`` uses its
+``u_register_adder`` forms ``rs1 + imm`` for the ``jalr`` target,
+``update_target`` and the load-store address. ``gs_alu`` uses its
 adder for add, subtract and the two set-less-than operations, with the
 second operand inverted and a carry in of one for the last three.
 
@@ -285,7 +264,8 @@ one AND tree, with no carry chain.
 
 ``gs_branch_select`` forms the unsigned compare from the carry out of
 ``a - b`` with its own prefix tree, and the signed compare from it and the
-two sign bits, as the ALU does. The select is the last gate on the path.
+two sign bits, as the ALU does. Operands of different sign are ordered by the
+sign of ``a``. The select is the last gate on the path.
 
 Commit and traps
 ----------------
@@ -293,13 +273,10 @@ Commit and traps
 The instruction in W commits at the edge where writeback neither stalls nor
 redirects for a trap. At commit it writes the register file, appends a
 journal entry, lets a store enter the store buffer (``lsu.w_commit``) and
-issues a device load. An instruction whose ``rf_uncorr`` or ``dtcm_uncorr``
-flag is set never commits: writeback raises ``ckpt.rollback_req``.
-
-Interrupts are sampled into a pending register. In the cycle after, the trap
-is taken at W whatever W holds: the instruction in W, if any, does not commit
-and ``mepc`` receives its PC; with W empty, ``mepc`` receives the PC of the
-next instruction to commit. The handler fetch follows one cycle later.
+issues a device load. An instruction with an uncorrectable operand or load
+word requests a rollback instead. Interrupts are sampled into a pending
+register and taken at W one cycle later, whatever W holds. The writeback
+specification gives the rules (Commit, Interrupts and Rollback).
 
 Checkpoints
 -----------
@@ -349,13 +326,11 @@ signals to the safety manager.
 
 The core is stopped in a cycle when ``fetch_enable_i`` is low, the front end
 is empty (``fe_ctrl.empty``) and D, X and W hold no instruction.
-``fe_ctrl.empty`` is high when F2 holds no word, no ITCM read is in flight
-and the parcel queue is empty or halted (front end specification). It is
-formed from voted registers of the front end and adds no flops. With fetch
-stopped, nothing more reaches D once it is high, however long the queue took
-to drain. We do not rely on a bound on the front-end latency, because
-compressed instructions fetched ahead wait in the queue, and a stall of D
-holds them there for any number of cycles.
+``fe_ctrl.empty`` is the front end's signal that nothing is left that can
+reach D (front end specification, Stopped fetch). We use it rather than a
+bound on the front-end latency, because compressed instructions fetched ahead
+wait in the queue, and a stall of D holds them there for any number of
+cycles.
 
 Held core
 ~~~~~~~~~
@@ -364,12 +339,9 @@ A held core must not count as drained while a committed store is still in
 the store buffer, because the store would later overwrite a window write.
 The open interval is therefore closed when the core stops. ``gs_core``
 passes the stopped term to the checkpoint unit (``stopped_i``), which closes
-the open interval without a commit in the second stopped cycle in a row
-(checkpoint specification, Intervals). With X and W empty in the cycle
-before, M is empty then too. The interval commits as usual, its stores are
-released and drain, and only then are ``ckpt.quiesced`` and
-``stores_idle_o`` both high. The close needs fetch stopped, so it never
-costs a cycle while the core runs.
+the open interval without a commit (checkpoint specification, Intervals). The
+interval commits as usual, its stores are released and drain, and only then
+are ``ckpt.quiesced`` and ``stores_idle_o`` both high.
 
 ``quiet_o`` leaves out M, and the safety manager takes the core as drained
 only when ``quiet_o`` has been high for two cycles (safety manager
@@ -384,15 +356,15 @@ and the queue until fetch resumes.
 Quiesced core
 ~~~~~~~~~~~~~
 
-While ``quiesce_i`` is high, W commits and traps nothing, and the checkpoint
-unit closes no interval. ``quiesce_i`` falls only at the end of a controlled
-reset, which resets the core, or at ``rst_ni``. After a drain time-out it
-stays high, so W can keep its instruction for good. The stores of the open
-interval are never released then. They are dropped by the core reset, or
-stay in the buffer until ``rst_ni``. ``quiet_o`` therefore needs only the
+While ``quiesce_i`` is high, W commits and traps nothing and the checkpoint
+unit closes no interval (writeback and checkpoint specifications, Quiesce and
+controlled reset). ``quiesce_i`` falls only at the end of a controlled reset,
+which resets the core, or at ``rst_ni``, and it stays high after a drain
+time-out (safety manager specification, Controlled reset), so the stores of
+the open interval are never released while it is high. ``quiet_o`` therefore needs only the
 released stores drained and no closed interval pending, whatever the
-pipeline holds. A rollback can still be taken under quiesce. It drops
-unreleased stores and restores registers, and it writes no memory.
+pipeline holds. A rollback under quiesce drops unreleased stores and restores
+registers, and it writes no memory.
 
 TCM wrapper
 -----------

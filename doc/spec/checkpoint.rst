@@ -211,7 +211,7 @@ Timing of the rollback port
 
 The figures come from the synthesized netlist at the slow corner, before
 placement, counted from the clock edge (``make pnr-synth UNIT=gs_checkpoint``,
-then ``make pnr-sta UNIT=gs_checkpoint`` with the current SDC).
+then ``make pnr-sta UNIT=gs_checkpoint`` with the SDC).
 
 .. list-table::
    :header-rows: 1
@@ -353,9 +353,8 @@ its data is forgotten, because the load-store unit absorbs its response.
 Models
 ~~~~~~
 
-Two Murphi models were run with rumur before the RTL was written (``make
-model``), and ``wstage.m`` was brought up to the two-stage drain. Both finish
-in about a second.
+Two Murphi models check the checkpoint protocol with rumur (``make model``).
+Both finish in about a second.
 
 .. list-table::
    :header-rows: 1
@@ -389,7 +388,7 @@ values (a register holds the position of its last writer), the bank walker and
 single-bit errors, traps and interrupts, AXI responses and errors, and a
 double-bit error in a device load entry, which is fatal by design.
 
-The models settled these rules:
+These rules come from the models:
 
 - The closed interval of an issued device load must be kept by a rollback and
   becomes its target. Dropping it lets the load data arrive with no reserved
@@ -406,16 +405,16 @@ The models settled these rules:
   the edge of a discard.
 - A clean end entry in the slot commits its interval even in the cycle of a
   W request, and the rollback must then target it. With the committed
-  snapshot as target, a program whose interval ends with a device store and a
-  W request for the next instruction in that cycle restored the registers of
-  the interval before while the store had been released, so the store would
-  have been issued again.
+  snapshot as target, an interval that ends with a device store and a W
+  request for the next instruction in that cycle would restore the registers
+  of the interval before with the store already released, so the store would
+  be issued again.
 - A rollback must keep a device load entry that is in the decode stage or the
-  slot. Dropping it from the slot in the cycle after its data returned left
+  slot. Dropping it from the slot in the cycle after its data returns leaves
   the issued load without an entry.
 - The restore copy must skip the device load register until the entry is
   applied, counting the cycle it is applied. A copy step in that window
-  wrote the stale bank word over the returned value.
+  would write the stale bank word over the returned value.
 
 Each counterexample is a check in the unit testbench (``make
 test-checkpoint``), which compares every output of the unit with a cycle

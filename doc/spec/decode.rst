@@ -286,11 +286,12 @@ words and clears the write-behind register.
 The architectural write port (``rf.wen``, ``rf.waddr``, ``rf.wdata``) does not
 reach the array in the cycle in which writeback drives it. The edge that ends
 that cycle captures it in a voted write-behind register (``u_pending_q``), and
-the next edge encodes the pending data and writes it into the array. We do this
-because writeback forms ``rf.wdata`` late in the cycle and the encode and array
-write no longer fit behind it. The write port therefore ends at the register's
-D pins. The register loads at every edge, so a write is pending for one cycle,
-and back-to-back writes pass through it one after the other.
+the next edge encodes the pending data and writes it into the array. We do
+this because writeback forms ``rf.wdata`` late in the cycle, which leaves no
+time for the encode and the array write behind it. The write port therefore
+ends at the register's D pins. The register loads at every edge, so a write is
+pending for one cycle, and back-to-back writes pass through it one after the
+other.
 
 .. list-table::
    :header-rows: 1
@@ -427,8 +428,8 @@ One single-bit error in a word is one event:
   or a write-back writes the word.
 
 An uncorrectable word is not reported here. The instruction that uses it
-reaches W with ``rf_uncorr``, and writeback reports the rollback under
-``UNIT_DECODE`` with the PC of that instruction. ``reported_q``,
+reaches W with ``rf_uncorr``, and writeback reports the rollback (writeback
+specification, Rollback). ``reported_q``,
 ``u_report_q`` and ``u_pending_q`` flag their replica disagreement on
 ``STAGE_D``.
 

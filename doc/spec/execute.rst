@@ -47,18 +47,18 @@ later stage can hold X longer, but never shorter.
 Load bypass
 ~~~~~~~~~~~
 
-Decode marks a source whose producer is a DTCM load in M (``rs1_bypass``,
-``rs2_bypass`` in the issue packet) and issues the consumer only at an edge
-where M passes the load to W. In the consumer's first X cycle the M-to-W
-register therefore holds the load. X reads each marked source from
-``u_bypass_q`` instead of ``rs1_val`` or ``rs2_val``. This voted register is a
-copy of the result field of the M-to-W register. It loads the packet leaving
-M at every edge where X does not hold, which is the edge where the consumer
-enters X and the load enters W, and it keeps its value while X is held. W can
-pass the load on while X is held by the divider, by a DTCM port refusal or by
-W waiting for the data of a younger AXI load that sat between the two in M, so
-X must not read the M-to-W register itself after the first cycle. Reading the copy in every cycle also keeps a first-cycle
-select off the operand paths.
+A consumer that decode has marked (``rs1_bypass``, ``rs2_bypass`` in the issue
+packet) enters X at the edge where M passes its load to W (decode
+specification, Hazard stall), so in its first X cycle the M-to-W register
+holds the load. X reads each marked source from ``u_bypass_q`` instead of
+``rs1_val`` or ``rs2_val``. This voted register is a copy of the result field
+of the M-to-W register. It loads the packet leaving M at every edge where X
+does not hold, which is the edge where the consumer enters X and the load
+enters W, and it keeps its value while X is held. W can pass the load on while
+X is held by the divider, by a DTCM port refusal or by W waiting for the data
+of a younger AXI load that sat between the two in M, so X must not read the
+M-to-W register itself after the first cycle. Reading the copy in every cycle
+also keeps a first-cycle select off the operand paths.
 
 .. list-table::
    :header-rows: 1
@@ -146,17 +146,17 @@ it.
 Branches and redirects
 ~~~~~~~~~~~~~~~~~~~~~~
 
-X computes the architectural next PC (``npc``). A taken branch and ``jal`` go to
-``pc_target``, ``jalr`` goes to ``rs1 + imm`` with bit 0 cleared, and every
-other instruction goes to ``sequential_pc``. Decode forms ``pc_target``
-(``pc + imm`` for a branch or ``jal``), ``sequential_pc`` (``pc + 2`` or
-``pc + 4``) and their compares with ``pred_target``, as the decode
-specification tables them. The predicted next PC is ``pred_target`` if ``pred_taken`` is set and the sequential PC otherwise. When
-the two differ, X raises ``redirect_o`` with ``redirect_pc_o = npc`` and the
-instruction's ``bp_meta``. The request may stay high while X is held, and the
-pipeline control accepts it only in the cycle the instruction leaves X
-(``redirect_x_taken``). A mispredicted control transfer costs four bubbles,
-as the redirect timing in the microarchitecture note works out.
+X computes the architectural next PC (``npc``). A taken branch and ``jal`` go
+to ``pc_target``, ``jalr`` goes to ``rs1 + imm`` with bit 0 cleared, and every
+other instruction goes to ``sequential_pc``. Decode forms ``pc_target``,
+``sequential_pc`` and their compares with ``pred_target`` (decode
+specification, Branch targets). The predicted next PC is ``pred_target`` if
+``pred_taken`` is set and the sequential PC otherwise. When the two differ, X
+raises ``redirect_o`` with ``redirect_pc_o = npc`` and the instruction's
+``bp_meta``. The request may stay high while X is held, and the pipeline
+control accepts it only in the cycle the instruction leaves X
+(``redirect_x_taken``). The cost of a misprediction is given in the front end
+specification, Fetch timing.
 
 An instruction with an exception, ``rf_uncorr`` or ``itcm_fatal`` set never
 redirects, trains the predictor or sends a load-store request, because W
@@ -167,35 +167,15 @@ Redirect timing
 
 The D-to-X register sits in decode, so the whole X stage lies between the unit
 inputs and ``redirect_o``, ``lsu.x_addr`` and the training port, which their
-receivers need early in the cycle. We keep every carry chain off these paths:
+receivers need early in the cycle. We keep every carry chain off these paths.
+For a branch or ``jal`` no sum is formed in X, the ``jalr`` target is compared
+without an adder, and the branch condition only selects between results formed
+for both outcomes. The three modules that do this (``gs_prefix_adder``,
+``gs_target_equal`` and ``gs_branch_select``) keep their own hierarchy through
+synthesis (microarchitecture, Branch targets and resolution). The upper half
+of ``lsu.x_addr`` settles last (load-store unit specification, Port timing).
 
-- For a branch or ``jal`` no sum is formed in X. The branch outcome selects
-  among the compares that decode placed in the packet.
-- The ``jalr`` target is compared with ``pred_target`` and ``sequential_pc``
-  without an adder (``gs_target_equal``). For ``a + b == c`` the carry into
-  bit *i* must be ``a[i] ^ b[i] ^ c[i]``, and if the sum bit below matches,
-  bit *i-1* sends ``a & b | (a | b) & ~c``. The sum equals ``c`` when the two
-  agree at every bit. Bit 0 of the target is cleared, so bit 1 receives the
-  plain carry of bit 0 and ``c`` must have bit 0 clear.
-- The branch condition (``gs_branch_select``) uses the carry out of
-  ``rs1 + ~rs2 + 1``, which is set when ``rs1 >= rs2`` as unsigned numbers.
-  Operands of different sign are ordered by the sign of ``rs1``. The
-  condition settles last, so the redirect is formed for both outcomes and the
-  condition only selects between them, together with ``update_taken``.
-- ``rs1 + imm`` (the ``jalr`` target, ``update_target`` and ``lsu.x_addr``) and
-  the ALU adder are Kogge-Stone adders (``gs_prefix_adder``). The carry of the
-  branch condition comes from the same kind of tree.
-- The upper half of ``lsu.x_addr`` settles last. The load-store unit only
-  compares it with the DTCM base within the cycle, so the port budgets give
-  it a later arrival than the word address.
-
-The three modules keep their own hierarchy through synthesis. The mapper
-cannot see that the operands arrive late at the unit ports, so inside the
-unit it trades a prefix tree back for a ripple carry, and a wide AND for a
-chain, wherever the unit holds a longer path from a flop.
-
-None of this changes a cycle of the behaviour above. The predictor is still
-trained in X.
+None of this changes a cycle of the behaviour above.
 
 Predictor training
 ~~~~~~~~~~~~~~~~~~

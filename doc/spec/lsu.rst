@@ -362,8 +362,8 @@ It is needed because the load report is decoded from ``dtcm.rdata`` late in
 the cycle, and the safety manager's intake needs most of the next cycle of
 its own.
 
-A rollback of DTCM load data is reported by writeback under ``UNIT_LSU`` with
-the load address, not here.
+A rollback of DTCM load data is reported by writeback (writeback
+specification, Rollback), not here.
 
 Quiesce
 ~~~~~~~
@@ -446,14 +446,14 @@ fault) and ``lsu.m_dtcm_uncorr`` therefore depend on ``dtcm.rdata`` through
 the decoder, and all three end in the M-to-W register of ``gs_execute``. They
 need more than the default share of the cycle on the LSU side, and their
 splits with ``gs_execute`` come from the routed figures of both units (see
-``syn/constraints.sdc``). Load data is
-not forwarded from M into ``gs_decode``. A consumer of a DTCM load takes the
-value from the M-to-W register in X, so ``gs_execute`` needs only a select and
-the register's setup after ``lsu.m_load_data``. Decode marks such a consumer
-from ``lsu.m_region`` alone, so ``lsu.m_data_ready`` must be high for every
-load from the DTCM region in M, which ``gs_lsu_checker`` asserts.
+``syn/constraints.sdc``). A consumer of a DTCM load takes the value from the
+M-to-W register in X (execute specification, Load bypass), so ``gs_execute``
+needs only a select and the register's setup after ``lsu.m_load_data``. Decode
+marks such a consumer from ``lsu.m_region`` alone, so ``lsu.m_data_ready``
+must be high for every load from the DTCM region in M, which
+``gs_lsu_checker`` asserts.
 
-Before placement, with the budgets of the current SDC, the synthesized unit
+Before placement, with the budgets of the SDC, the synthesized unit
 (``make pnr-synth UNIT=gs_lsu``, then ``make pnr-sta UNIT=gs_lsu``) meets
 every port budget:
 
@@ -697,7 +697,7 @@ The harnesses assume what the interfaces promise:
   one,
 - the bus issues only the offered drain, ``drain_done_i`` comes with the
   issue, and a completion names an entry that is owed one,
-- device loads follow the waiting rules of the previous section, and the
+- device loads follow the waiting rules in Device accesses, and the
   device load is committed only after its data has returned,
 - the AXI slave answers only transfers it has accepted and holds ``bvalid``
   and ``rvalid`` until taken, and the device port responds in the cycle of
@@ -712,13 +712,12 @@ into a full buffer overwrites the head, and a reset with an AXI device write
 owed lets a device read go out in the first cycle after it, so two device
 accesses are on the bus together.
 
-We also tried k-induction of the store buffer harness, with the slot-for-slot
-properties as invariants, and PDR. We stopped both unfinished, the induction
-step after nine minutes and PDR after eight, so the store buffer result is
-bounded. The depths are set so that each task takes under three minutes of
-CPU time. Runs of ``make test-formal-lsu`` on a loaded machine took 90 to 120 s for
-``buffer4``, 60 to 80 s for ``buffer2`` and about 40 s for ``bus``, and one step
-deeper ``bus`` took 166 s.
+The store buffer result is bounded, because neither k-induction of its
+harness, with the slot-for-slot properties as invariants, nor PDR finishes
+(the induction step runs past nine minutes and PDR past eight). The depths
+are set so that each task takes under three minutes of CPU time. On a loaded
+machine ``buffer4`` takes 90 to 120 s, ``buffer2`` 60 to 80 s and ``bus``
+about 40 s, and ``bus`` one step deeper takes 166 s.
 
 The same properties run as concurrent assertions in every ``make test-lsu``
 test and in the top-level tests. ``gs_store_buffer_checker`` (bound into

@@ -6,7 +6,7 @@ errors in the subsystem. It counts and logs every error report of the units,
 raises ``fatal_o``, runs a
 windowed watchdog, holds or releases the core, sequences the controlled reset
 of the core and gives APB access to both TCMs while the core is held. It sits
-on the system reset only, so everything in it survives a controlled reset.
+on the system reset only (see Resets).
 
 Every register of the unit is a ``gs_tmr_reg``, the counters and the log
 entries included. ``tmr_err_o`` is the OR of the disagreement flags of all of
@@ -368,9 +368,7 @@ The shortest sequence (``stores_idle`` already high) keeps ``quiesce`` high
 for 5 cycles. DRAIN_LIMIT is compared in every drain cycle with the drain
 cycle number, and the time-out is the first drain cycle whose number is at
 least the limit. A limit of zero therefore acts as one, and a limit written
-below the current drain cycle times out in the next one. The counters, the
-log, the watchdog, the RUN state and every other register of the safety
-manager survive a controlled reset.
+below the current drain cycle times out in the next one.
 
 TCM load window
 ~~~~~~~~~~~~~~~
@@ -394,16 +392,17 @@ in one of two states (microarchitecture, stopping the core):
   cycle and the one before or the front end can load nothing more into D and
   D, X and W hold no instruction.
 
-A held core that still has commits in its open interval closes it once
-nothing is left to commit, so every store it committed has reached its
-memory before it counts as drained. The stores of a quiesced core that were
-not released never reach memory. The controlled reset drops them, or after a
-drain time-out they stay in the store buffer until ``rst_ni``. The front end
-counts an ITCM read in flight, so ``core_quiet`` does not depend on how long
-the front end takes to drain. Without a parked ``wfi``, the two cycles of
-``core_quiet`` cover the instruction in M. Once the core is drained, nothing commits and no interval
-is released while ``core_run`` stays low, so every accepted window write is
-newer than every store of the core.
+A held core that still has commits in its open interval closes it once nothing
+is left to commit (checkpoint specification, Intervals), so every store it
+committed has reached its memory before it counts as drained. The stores of a
+quiesced core that were not released never reach memory. The controlled reset
+drops them, or after a drain time-out they stay in the store buffer until
+``rst_ni``. The front end counts an ITCM read in flight, so ``core_quiet``
+does not depend on how long the front end takes to drain. Without a parked
+``wfi``, the two cycles of ``core_quiet`` cover the instruction in M. Once the
+core is drained, nothing commits and no interval is released while
+``core_run`` stays low, so every accepted window write is newer than every
+store of the core.
 
 Instructions that the core fetched before a fatal error still commit after
 it, the open interval then closes and commits, and its stores drain with
@@ -472,9 +471,10 @@ Where requests meet
 Resets
 ~~~~~~
 
-``rst_ni`` clears every register of the unit, sets DRAIN_LIMIT to 4096 and
-drops events that arrive while it is low. A controlled reset does not reset
-the safety manager.
+``rst_ni`` clears every register of the unit, sets DRAIN_LIMIT to its reset
+value and drops events that arrive while it is low. A controlled reset does
+not reset the safety manager. Its counters, log, watchdog, RUN state and every
+other register survive it.
 
 Timing and area
 ~~~~~~~~~~~~~~~

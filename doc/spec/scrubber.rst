@@ -80,12 +80,11 @@ Pass time and revisit interval
 
 We count the revisit interval of a word from the grant of one walk read of it
 to the grant of the next. The owners grant the walk slot within its window.
-The ITCM owner refuses only in the first cycle after a redirect and in the
-first cycle after the front end leaves reset or hold, so the slot is granted by
-the last cycle of the window as long as no run of refusals is longer than 15
-cycles. The DTCM owner grants once the request has waited three
-cycles. The grant therefore sits 0 to 15 cycles into the window on the ITCM and
-0 to 3 cycles on the DTCM.
+The ITCM owner grants it by the last cycle of the window as long as no run of
+its refusals is longer than 15 cycles (front end specification, ITCM port).
+The DTCM owner grants once the request has waited three cycles (load-store
+unit specification, DTCM port arbitration). The grant therefore sits 0 to 15
+cycles into the window on the ITCM and 0 to 3 cycles on the DTCM.
 
 - Without corrected words, a pass takes 16,384 windows, that is 262,144
   cycles (2^18).
@@ -226,9 +225,7 @@ while a write-back can still be queued.
        so the word does not change.
 
 Window writes are the only new data the ITCM can receive, so its owner does
-not drop write-backs. A write-back always takes the walk slot after its read, and
-no other scrub read comes in between, which is what lets the DTCM owner keep a
-single address.
+not drop write-backs.
 
 The bound checkers assert the rule in the tests of their units and in every
 top-level test.

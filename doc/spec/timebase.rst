@@ -276,9 +276,9 @@ Timer
 ``timer.mtime`` = MTIME(*n*). ``timer.timer_irq`` in cycle *n* is
 (MTIME(*n-1*) >= MTIMECMP(*n-1*)), unsigned 64-bit, from a register. A write
 of MTIMECMP accepted in cycle *p* is seen by the compare from cycle *p+1*, so
-it shows in ``timer_irq`` from cycle *p+2*. The CSR unit traps at W in the
-cycle after the interrupt is pending and the handler fetch request goes out
-one cycle later, which gives the interrupt entry latency stated in the README.
+it shows in ``timer_irq`` from cycle *p+2*. The CSR unit takes the interrupt
+as the writeback specification states (Interrupts), which gives the interrupt
+entry latency stated in the README.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

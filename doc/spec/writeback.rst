@@ -236,19 +236,16 @@ flags alone, and the checkpoint unit answers with ``ckpt.rollback`` in the
 same cycle. A rollback from the journal arrives on the same port from a
 register of the checkpoint unit, in the cycle after the bad entry was decoded,
 and may meet an instruction that W is about to commit, which is then killed.
-At a rollback, from either source, W redirects to ``ckpt.target.pc`` and
-loads every field of ``snapshot_t`` from ``ckpt.target``. W does not choose
-the target. When the interval before the requesting instruction commits in
-the rollback cycle, ``ckpt.target`` is already that interval's snapshot, so a
-device store that ended it is not issued twice. ``mcycle`` and the bus error
-pending bit and address are not restored. ``ckpt.arch_state`` always holds the
-state after every commit so far, with ``pc`` the next PC to commit.
+At a rollback, from either source, W redirects to ``ckpt.target.pc`` and loads
+every field of ``snapshot_t`` from ``ckpt.target``. W does not choose the
+target (checkpoint specification, Rollback and restore). ``mcycle`` and the
+bus error pending bit and address are not restored. ``ckpt.arch_state`` always
+holds the state after every commit so far, with ``pc`` the next PC to commit.
 
-Every rollback gives the redirect in the rollback cycle, a register copy of
-33 cycles counted from that cycle, and the first commit at the earliest 36
-cycles after it, whichever unit started it. An interrupt is taken at its
-usual distance in the rollback cycle and during the register copy that
-follows, under the enables of the restored state.
+Every rollback gives the redirect in the rollback cycle, the register copy of
+the checkpoint specification (Rollback and restore), and the first commit at
+the earliest 36 cycles after it, whichever unit started it. Interrupts keep
+their entry latency through a rollback (see Interrupts).
 
 A rollback that W requested is one ``ERR_ROLLED_BACK`` event on ``event_o``,
 reported in the rollback cycle under the unit whose error caused it. The
@@ -463,11 +460,11 @@ that is not written keeps its value.
 Timing
 ~~~~~~
 
-The figures below come from the synthesized netlist at the slow corner,
-before placement, with the port budgets the common SDC had before the stage's
-own output budgets were set (``make pnr-synth
-UNIT=gs_writeback`` followed by ``make pnr-sta UNIT=gs_writeback``, and the
-output arrivals from ``make pnr-ports UNIT=gs_writeback PNR_STAGE=synth``).
+The figures below come from the synthesized netlist at the slow corner, before
+placement, timed with the common port budgets of the SDC in place of the
+unit's own output budgets (``make pnr-synth UNIT=gs_writeback`` followed by
+``make pnr-sta UNIT=gs_writeback``, and the output arrivals from
+``make pnr-ports UNIT=gs_writeback PNR_STAGE=synth``).
 
 .. list-table::
    :header-rows: 1
@@ -488,7 +485,7 @@ output arrivals from ``make pnr-ports UNIT=gs_writeback PNR_STAGE=synth``).
      - 108.5
      - ``ckpt.rollback`` to ``stall_o``
 
-These figures set the current budgets of ``ckpt.arch_state`` (719.5 ps plus
+These figures set the output budgets of ``ckpt.arch_state`` (719.5 ps plus
 100 ps), ``ckpt.target`` and ``pmp.addr`` (410.3 ps plus 100 ps). With those
 budgets the same netlist meets every path, with a worst slack of 76.9 ps.
 ``ckpt.arch_state`` is the state after the last event, formed from the event
@@ -500,14 +497,14 @@ passes it on to ``ckpt.rollback`` through one gate, because its journal
 decode sits a cycle earlier. With the budgets of that split (the request by
 281.0 ps, ``ckpt.rollback`` at 437.5 ps) the same netlist keeps 1237.8 ps
 on its worst path from ``ckpt.rollback`` (``make pnr-sta
-UNIT=gs_writeback``), and the rest of the unit is unchanged, with a worst
-slack of 76.9 ps from ``irq_i`` to ``rf.wdata``.
+UNIT=gs_writeback``), and its worst slack elsewhere is 76.9 ps, from ``irq_i``
+to ``rf.wdata``.
 
 The trap at a rollback is judged from ``ckpt.target``, which comes last of
 the W inputs, so it only feeds the rollback leg of ``redirect_pc_o`` and
 registers. The reads of ``mip``, ``mxip``, ``time`` and ``timeh`` are merged
 after the select of the local CSRs, because ``irq_i`` and the timer ports
-also come late. With the current budgets the synthesized netlist has these
+also come late. With all of these budgets the synthesized netlist has these
 worst paths (``make pnr-synth UNIT=gs_writeback`` followed by ``make pnr-sta
 UNIT=gs_writeback``, with ``PNR_STA_COUNT=3000`` for the rows below the
 first):

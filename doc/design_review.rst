@@ -1,8 +1,9 @@
 Design review
 =============
 
-Each row is a failing case found by working concrete operations through the
-plan and the design and by recomputing their budgets. The row gives the case,
+Each row is a failing case found in the plan or the design, by working
+concrete operations through it, by recomputing its budgets, or by a layout or
+a test run. The row gives the case,
 its severity, the fix in the design, and the test or run that covers it.
 Severity none marks requests that meet on one state without a fault, and the
 fix column then names the rule that decides the outcome.
@@ -364,8 +365,9 @@ fix column then names the rule that decides the outcome.
    * - 44
      - the W result (CSR read with ``irq_i`` through ``mxip``, load data,
        ALU result) and the SEC-DED encode and write of the register file share
-       one cycle, and the ``gs_writeback`` layout misses by -132.2 ps on
-       ``rf.wdata``, with no split of the cycle that both units meet
+       one cycle, and the ``gs_writeback`` layout at d1c8e37 missed by
+       -132.2 ps on ``rf.wdata``, with no split of the cycle that both units
+       meet
      - timing
      - the register file captures the write port in a voted write-behind
        register and writes the array at the next edge, with both read ports

@@ -341,7 +341,8 @@ The open interval is therefore closed when the core stops. ``gs_core``
 passes the stopped term to the checkpoint unit (``stopped_i``), which closes
 the open interval without a commit (checkpoint specification, Intervals). The
 interval commits as usual, its stores are released and drain, and only then
-are ``ckpt.quiesced`` and ``stores_idle_o`` both high.
+are ``ckpt.quiesced`` and ``stores_idle_o`` both high. The close needs fetch
+stopped, so it never costs a cycle while the core runs.
 
 ``quiet_o`` leaves out M, and the safety manager takes the core as drained
 only when ``quiet_o`` has been high for two cycles (safety manager
@@ -361,9 +362,9 @@ unit closes no interval (writeback and checkpoint specifications, Quiesce and
 controlled reset). ``quiesce_i`` falls only at the end of a controlled reset,
 which resets the core, or at ``rst_ni``, and it stays high after a drain
 time-out (safety manager specification, Controlled reset), so the stores of
-the open interval are never released while it is high. ``quiet_o`` therefore needs only the
-released stores drained and no closed interval pending, whatever the
-pipeline holds. A rollback under quiesce drops unreleased stores and restores
+the open interval are never released while it is high. ``quiet_o`` therefore
+needs only the released stores drained and no closed interval pending,
+whatever the pipeline holds. A rollback under quiesce drops unreleased stores and restores
 registers, and it writes no memory.
 
 TCM wrapper

@@ -353,8 +353,9 @@ its data is forgotten, because the load-store unit absorbs its response.
 Models
 ~~~~~~
 
-Two Murphi models check the checkpoint protocol with rumur (``make model``).
-Both finish in about a second.
+Two Murphi models of the checkpoint protocol were checked with rumur before
+the RTL was written (``make model``), and ``wstage.m`` models the two-stage
+drain. Both finish in about a second.
 
 .. list-table::
    :header-rows: 1

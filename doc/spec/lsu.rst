@@ -713,11 +713,12 @@ owed lets a device read go out in the first cycle after it, so two device
 accesses are on the bus together.
 
 The store buffer result is bounded, because neither k-induction of its
-harness, with the slot-for-slot properties as invariants, nor PDR finishes
-(the induction step runs past nine minutes and PDR past eight). The depths
-are set so that each task takes under three minutes of CPU time. On a loaded
-machine ``buffer4`` takes 90 to 120 s, ``buffer2`` 60 to 80 s and ``bus``
-about 40 s, and ``bus`` one step deeper takes 166 s.
+harness, with the slot-for-slot properties as invariants, nor PDR finished:
+we stopped the induction step after nine minutes and PDR after eight. The
+depths are set so that each task takes under three minutes of CPU time. Runs
+of ``make test-formal-lsu`` on a loaded machine took 90 to 120 s for
+``buffer4``, 60 to 80 s for ``buffer2`` and about 40 s for ``bus``, and one
+step deeper ``bus`` took 166 s.
 
 The same properties run as concurrent assertions in every ``make test-lsu``
 test and in the top-level tests. ``gs_store_buffer_checker`` (bound into

@@ -105,7 +105,8 @@ fix column then names the rule that decides the outcome.
      - 80,000 to 95,000 cells exceed what the layout flow takes in one run
      - medium
      - the whole block is synthesized and timed, layout runs unit by unit
-     - ``synth`` (whole block); ``pnr`` not run
+     - ``synth`` (whole block), ``pnr`` of each unit and ``block-sta`` of
+       the routed units
    * - 14
      - the multiplier's final add in W leaves about 20 ps of slack
      - low

@@ -283,14 +283,16 @@ Checkpoints
 
 Commits are grouped into intervals numbered by a 4-bit sequence. Stores are
 tagged with ``ckpt.open_seq`` when they enter the store buffer and leave it
-only after ``ckpt.release_valid`` names their interval. A device load,
-side-effecting CSR write, ``fence`` or ``wfi`` raises ``ckpt.close_req`` while
-it waits in W, and commits only once ``ckpt.quiesced`` is high. A device
+only after ``ckpt.release_valid`` names their interval. A device load, a
+side-effecting CSR write, a ``fence`` or a ``wfi`` raises ``ckpt.close_req``
+while it waits in W, and all but the ``wfi`` commit only once
+``ckpt.quiesced`` is high (writeback specification, Commit). A device
 store, a side-effecting CSR write and a device load end their own interval
 (``commit_close``).
 
 A rollback is started by the checkpoint unit (``ckpt.rollback``) in the cycle
-writeback requests it or the drain finds an uncorrectable journal entry.
+writeback requests it or the journal slot holds an uncorrectable entry
+(checkpoint specification, Rollback and restore).
 Writeback then redirects to ``ckpt.target.pc`` and loads the CSRs from
 ``ckpt.target``, the store buffer drops every entry not yet released, and
 decode holds while ``ckpt.restore_busy`` is high.

@@ -320,8 +320,8 @@ released in the cycle ``init_done`` rises.
 
 After a fatal error ``core_run`` is low from cycle n+1 and stays low until
 ``rst_ni``, so the core stops fetching and is never released again. What
-the core does with a dropped ``core_run`` is stated in the core
-specification. APB keeps working, the counters and the log keep counting, and
+the core does with a dropped ``core_run`` is stated in the microarchitecture
+notes (Stopping the core). APB keeps working, the counters and the log keep counting, and
 the load window opens once the core has drained (see the load window).
 
 Watchdog
@@ -494,10 +494,10 @@ gated again in the access cycle, by the reset state of that cycle. The
 block relies on APB following every setup cycle with an access cycle, and
 the bound checker asserts it.
 
-The unit has not been through the ASAP7 flow on its own. A Yosys synthesis
-of the unit to generic two-input gates gives about 55,000 cells, 8,412 of
-them flip-flops, and a longest register-to-register path of 47 gates, the
-32-bit LOG_LOST add.
+``make pnr UNIT=gs_safety`` lays the unit out on its own, and the README
+gives its figures. Its longest register-to-register path in a Yosys
+synthesis to generic two-input gates was the 32-bit LOG_LOST add, 47 gates
+long.
 
 Verification
 ~~~~~~~~~~~~

@@ -486,7 +486,9 @@ unit's own output budgets (``make pnr-synth UNIT=gs_writeback`` followed by
      - ``ckpt.rollback`` to ``stall_o``
 
 These figures set the output budgets of ``ckpt.arch_state`` (719.5 ps plus
-100 ps), ``ckpt.target`` and ``pmp.addr`` (410.3 ps plus 100 ps). With those
+100 ps) and ``pmp.addr`` (410.3 ps plus 100 ps). ``ckpt.target`` follows
+``ckpt.arch_state`` through ``gs_checkpoint`` (77.8 ps) and arrives another
+100 ps later. With those
 budgets the same netlist meets every path, with a worst slack of 76.9 ps.
 ``ckpt.arch_state`` is the state after the last event, formed from the event
 register, the state register and the rollback target, so the rollback select

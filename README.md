@@ -411,12 +411,18 @@ the synthesized netlist, before placement, with ideal clocks.
   it. `test-top-window-race` races the DTCM window and six ITCM words, and
   sees releases only through the traced release port.
 - A `wfi` parked in W makes the core quiet with instructions still in the
-  front end, D, X and M. If the strap releases the core after an ITCM window
-  write, they run as fetched before it, which the safety specification
-  states (load window), but no top-level test writes the window under a
-  parked `wfi` and then releases the core. The path from the front end's
-  empty signal through `core_quiet` into the safety manager is timed only in
-  the routed `make block-sta` run, where it meets.
+  front end, D, X and M. If the strap releases the core after a window
+  write, they run as fetched before it, and a DTCM load in M returns the
+  word it read before the window opened (interface specification, Where
+  requests meet). No top-level test writes the window under a parked `wfi`
+  and then releases the core. The reference model applies a window write
+  before every load that commits after it, so it expects the window's word
+  from that load too: a scratch run of the case (strap fall 30 to 60 cycles
+  after the store, one seed) showed the design returning the word read
+  before the window opened and the model reporting a mismatch. A test of
+  the case needs that rule in the model first. The path from the front
+  end's empty signal through `core_quiet` into the safety manager is timed
+  only in the routed `make block-sta` run, where it meets.
 - `test-top-run-hold` drops the strap for 1 to 8 cycles at every edge of a
   program window and checks the commits against Spike and the fault-free
   run, with lone first parcels of 32-bit instructions dropped and fetched

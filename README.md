@@ -417,10 +417,12 @@ the synthesized netlist, before placement, with ideal clocks.
   requests meet). No top-level test writes the window under a parked `wfi`
   and then releases the core. The reference model applies a window write
   before every load that commits after it, so it expects the window's word
-  from that load too: a scratch run of the case (strap fall 30 to 60 cycles
-  after the store, one seed) showed the design returning the word read
-  before the window opened and the model reporting a mismatch. A test of
-  the case needs that rule in the model first. The path from the front
+  from that load too. Scratch runs outside the repository (strap fall 30 to
+  60 cycles after a device marker, two seeds, zero to three instructions
+  between the `wfi` and the load) showed the outcome that the interface
+  specification states, and the model reported a mismatch for the load
+  right behind the `wfi`. A test of the case needs that rule in the model
+  first. The path from the front
   end's empty signal through `core_quiet` into the safety manager is timed
   only in the routed `make block-sta` run, where it meets.
 - `test-top-run-hold` drops the strap for 1 to 8 cycles at every edge of a

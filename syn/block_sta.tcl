@@ -320,8 +320,16 @@ proc crossing {path_end} {
   return [join $regions " -> "]
 }
 
+# A search for one path per group can miss a path under a minimum or maximum
+# delay exception (pps_i), so the path must match OpenSTA's own worst slack
 proc worst_path {corner delay} {
-  lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0
+  set worst [sta::worst_slack -corner $corner -$delay]
+  set path_end [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack \
+                            -group_path_count 20000 -endpoint_path_count 1] 0]
+  if {$path_end eq "" || abs([get_property $path_end slack] - $worst) > 0.05} {
+    error "no path found with the worst $delay slack at $corner ($worst ps)"
+  }
+  return $path_end
 }
 
 proc failing_count {corner delay} {
@@ -350,10 +358,11 @@ proc list_paths {corner delay count args} {
 set count [expr {[info exists ::env(BLOCK_STA_COUNT)] ? $::env(BLOCK_STA_COUNT) : 10}]
 foreach {corner delay check} {WC max setup BC min hold} {
   puts "\nWORST $check PATHS, $corner"
-  report_checks -path_delay $delay -corner $corner -format full_clock_expanded -digits 1
-  foreach path_end [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] {
-    puts "path to [get_full_name [get_property $path_end endpoint]] crosses [crossing $path_end]"
-  }
+  set path_end [worst_path $corner $delay]
+  set endpoint [get_full_name [get_property $path_end endpoint]]
+  report_checks -path_delay $delay -corner $corner -format full_clock_expanded -digits 1 \
+      -through [get_pins $endpoint]
+  puts "path to $endpoint crosses [crossing $path_end]"
   puts "\nWORST $check PATHS BY REGISTER, $corner"
   list_paths $corner $delay $count
   if {$stage eq "mixed" && [llength $routed_names] > 0} {

@@ -2,8 +2,9 @@
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0]
-    puts $report "$corner $check slack [sta::format_time [$path slack] 1] ps"
+    # A search for one path per group can miss a path under a minimum or
+    # maximum delay exception, so the figure is OpenSTA's own worst slack
+    puts $report "$corner $check slack [sta::format_time [sta::worst_slack -corner $corner -$delay] 1] ps"
   }
 }
 

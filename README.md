@@ -198,27 +198,27 @@ unit is checked before it is queued for a layout.
 
 The pipeline decisions that `gs_pipe_ctrl` and `gs_core` form from the W
 stall, the X stall and the X redirect take the latest of their requests plus
-100 ps for the glue. Before placement (`make pnr-sta UNIT=<module>`, on the
-netlist synthesized from the RTL of fee34f5 with the SDC of aa4807d, the
-`gs_lsu` and `gs_checkpoint` rows with the SDC of d9af66d, the other rows
-with the budgets they still have) every unit but `gs_scrubber` meets:
+100 ps for the glue. Before placement (`make pnr-sta UNIT=<module>` on the
+`make pnr-synth` netlist, RTL and SDC of 1fce555) every unit but
+`gs_scrubber` meets:
 
-| unit | RTL | worst setup slack before placement (ps) | worst path |
-| --- | --- | --- | --- |
-| `gs_lsu` | 53c9a4c | +101.5 | `lsu.m_region` from its voted register |
-| `gs_execute` | fee34f5 | +95.1 | `pipe.hold_w` to `wb.m_take` (`fe.update_valid`, `redirect_o` and `stall_o` +100.0) |
-| `gs_decode` | fee34f5 | +79.0 | the issue packet from the D-to-X register |
-| `gs_writeback` | fee34f5 | +98.7 | `ckpt.rollback_req` from the voted W flags |
-| `gs_frontend` | fee34f5 | +88.9 | `fetch.ready` into the parcel queue |
-| `gs_checkpoint` | d9cd6df | +71.0 | `ckpt.commit` into the journal (register to register +901.2, from the walker into a bank word) |
-| `gs_regfile` | fca04c5 | +352.8 | `rf.restore_data` into a register word (the write port into the write-behind register has +902.9) |
-| `gs_safety` | 2d11b24 | +211.5 | the reset sequencer to `safety.quiesce` |
-| `gs_timebase` | 44f49d2 | +255.8 | `pps_i` into the first synchronizer flops, under its spread bound |
+| unit | worst setup slack before placement (ps) | worst path |
+| --- | --- | --- |
+| `gs_lsu` | +101.5 | `lsu.m_region` from its voted register |
+| `gs_execute` | +95.1 | `pipe.hold_w` to `wb.m_take` |
+| `gs_decode` | +79.0 | the issue packet from the D-to-X register |
+| `gs_writeback` | +70.9 | `lsu.w_wait` to `lsu.w_commit` |
+| `gs_frontend` | +88.9 | `fetch.ready` into the parcel queue |
+| `gs_checkpoint` | +71.0 | `ckpt.commit` into the journal (register to register +901.2, from the walker into a bank word) |
+| `gs_regfile` | +100.1 | `rf.wdata` into the write-behind register |
+| `gs_safety` | +217.1 | the reset sequencer to `safety.quiesce` |
+| `gs_timebase` | +255.8 | `pps_i` into the first synchronizer flops, under its spread bound |
+| `gs_scrubber` | -43.9 | the initialization timer to `init_done` of the ITCM scrub port and both window ports (-10.3 to the DTCM scrub port) |
+| `gs_tcm` | +447.0 | RAM macro read data to `port.rdata` |
 
-`gs_scrubber` misses before placement by -43.9 ps on `init_done`, because
-that budget comes from a routed figure. Its layout meets (table below). The
-X request keeps +100.0 ps in `gs_execute`, and +133.8 ps (word address) and
-+104.7 ps (region bits) in `gs_lsu`.
+The `init_done` budget of `gs_scrubber` comes from its routed figure, and its
+layout meets (table below). `make pnr-sta` prints the slack and does not fail
+on a negative one.
 
 Once every unit is routed, `make block-sta` times the whole block in OpenSTA.
 It links the routed netlist of each unit with the glue of `gs_core` and
@@ -242,7 +242,15 @@ tree, so the edge is balanced at the clock root, and its summary names the
 routed and the synthesized units and never goes into the layout table. With
 `BLOCK_STAGE=synth` the run takes the `make pnr-synth` netlists without
 parasitics and with ideal clocks, and marks its summary as a pre-placement
-run.
+run. Every figure is OpenSTA's own worst slack at the corner, and the run
+fails when it finds no path with that slack.
+
+With `BLOCK_STAGE=synth` (RTL and SDC of 1fce555) the whole block meets
+before placement with +255.8 ps of setup slack at the slow corner and
++8.5 ps of hold slack at the fast corner, both on `pps_i` into the first
+synchronizer flops under its maximum and minimum delays. Its worst
+register-to-register path, from the D-to-X register of `gs_decode` into the
+multiplier of `gs_execute`, has +613.6 ps. The run took 45 s.
 
 `make block-sta` on the routed units (every unit at the commit of its row in
 the layout tables, `gs_checkpoint` at d9cd6df, with the SDC of d9af66d)
@@ -255,21 +263,23 @@ the slow corner and +14.0 ps at the fast corner (from `pps_i` into the second
 synchronizer flop of one chain), and setup slack at the fast corner is
 +258.4 ps. The balance delays each unit's clock input by up to 107.1 ps at
 the slow corner (`gs_decode`, whose tree is the shallowest). The run took
-110 s and 4.1 GB.
+110 s and 4.1 GB. Its summary came from a search of one path per group,
+which can miss the `pps_i` paths under their minimum delay, so its hold
+figures can be higher than the worst (see the known issues).
 
-| unit | cells after synthesis (`make pnr-synth`) | commit |
-| --- | --- | --- |
-| `gs_safety` | 46,573 | 2d11b24 |
-| `gs_checkpoint` | 43,713 | 2db17ff |
-| `gs_frontend` | 43,446 | dd4b6c8 |
-| `gs_lsu` | 38,529 | 3a69b52 |
-| `gs_timebase` | 37,190 | 4124aa7 |
-| `gs_execute` | 23,099 | 3a69b52 |
-| `gs_writeback` | 23,777 | 859f821 |
-| `gs_regfile` | 15,594 | ddae796 |
-| `gs_scrubber` | 6,611 | 8ae739e |
-| `gs_decode` | 5,323 | ddae796 |
-| `gs_tcm` | 459 and eight `fakeram7_2048x39` macros | 93590c0 |
+| unit | cells after synthesis (`make pnr-synth`, 1fce555) |
+| --- | --- |
+| `gs_checkpoint` | 50,239 |
+| `gs_safety` | 47,134 |
+| `gs_frontend` | 42,111 |
+| `gs_lsu` | 38,306 |
+| `gs_timebase` | 37,319 |
+| `gs_writeback` | 24,239 |
+| `gs_execute` | 23,099 |
+| `gs_regfile` | 15,278 |
+| `gs_scrubber` | 6,635 |
+| `gs_decode` | 5,358 |
+| `gs_tcm` | 459, eight of them `fakeram7_2048x39` macros |
 
 The rows below were laid out with the port budgets counted from each unit's
 reference register (`make pnr UNIT=<unit>`, figures by `syn/pnr_figures.py`).
@@ -436,6 +446,15 @@ the synthesized netlist, before placement, with ideal clocks.
   timing into a stalled pipeline, so the test's rule is our own reading. The
   test runs as a known issue. Holds through the RUN command or a controlled
   reset are not swept.
+- The unit layouts and the routed `make block-sta` run took their worst
+  slack from a search of one path per group, which can miss a path under a
+  minimum or maximum delay. Only `pps_i` has such delays, so the hold
+  figures of `gs_timebase` (+40.0 and +12.6 ps) and of the routed block
+  (+68.6 and +14.0 ps) can be higher than the worst. On the pre-placement
+  block the same search gave +34.9 ps of fast-corner hold where OpenSTA's
+  worst slack is +8.5 ps. `syn/pnr_corners.tcl` and `syn/block_sta.tcl`
+  take OpenSTA's own worst slack, but the routed results were not read
+  again with them.
 - The neighbour budgets of the unit layouts come from one layout or
   synthesized netlist of the neighbour and go stale when it changes. `make
   block-sta` shows a budget that does not compose once every unit is routed.

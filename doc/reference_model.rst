@@ -132,7 +132,9 @@ adds up the second figure.
 Values the model cannot know are taken from the run. These are the register
 writes of reads of ``time``, ``timeh``, ``mip``, ``mxip`` and ``mhartid``,
 loads from the local device region, and the first reads of ``mcycle`` that
-the next section names.
+the next section names. The model still checks the ``MEIP`` bit of a ``mip``
+read. It is set when a line enabled in ``mxie`` is high as the commit edge
+samples it, and a pending bus error never sets it.
 
 Counters
 --------

@@ -362,7 +362,7 @@ std::optional<uint32_t> Hart::csr_read(uint32_t number, bool &illegal, bool &non
         return c.mtval;
     case CSR_MIP:
         nondeterministic = true;
-        return (timer_pending ? MIE_MTIE : 0) | (((irq_lines & c.mxie) || ((c.buserr & 3u) == 3u)) ? MIE_MEIE : 0);
+        return mip();
     case CSR_MXIE:
         return c.mxie;
     case CSR_MBUSERR:
@@ -567,6 +567,11 @@ Trap Hart::enter_trap(uint32_t cause, uint32_t tval, uint32_t epc)
     return Trap{cause, epc, tval, state.pc};
 }
 
+uint32_t Hart::mip() const
+{
+    return (timer_pending ? MIE_MTIE : 0) | ((irq_lines & state.csr.mxie) ? MIE_MEIE : 0);
+}
+
 bool Hart::interrupts_globally_enabled() const { return state.priv < 3 || (state.csr.mstatus & MSTATUS_MIE); }
 
 std::optional<uint32_t> Hart::highest_enabled_interrupt() const
@@ -576,8 +581,8 @@ std::optional<uint32_t> Hart::highest_enabled_interrupt() const
         uint32_t lines = irq_lines & c.mxie;
         for (uint32_t line = 0; line < 32; line++)
             if ((lines >> line) & 1u) return IRQ_LINE0 + line;
-        if ((c.buserr & 3u) == 3u) return IRQ_BUS_ERROR;
     }
+    if ((c.buserr & 3u) == 3u) return IRQ_BUS_ERROR;
     if ((c.mie & MIE_MTIE) && timer_pending) return IRQ_TIMER;
     return std::nullopt;
 }

@@ -16,6 +16,8 @@ namespace {
 
 constexpr uint64_t WFI_INSTR = 0x10500073;
 constexpr uint64_t UNIT_LSU = 3;
+constexpr uint32_t CSR_MIP = 0x344;
+constexpr uint32_t MIP_MEIP = 1u << 11;
 
 struct Options {
     std::string elf;
@@ -246,6 +248,7 @@ class Checker {
     bool overwritten_behind_write(const Event &event);
     void check_missed_rollback(uint64_t cycle, const Commit &commit);
     void check_commit(const Event &event, const Commit &commit, const std::vector<Event> &events, size_t at);
+    void check_mip_read(const Event &event, const Commit &commit);
     bool replay_matches(const Snapshot &candidate, const std::vector<Event> &events, size_t at);
     void restore(const Snapshot &snapshot);
     void rollback(const std::vector<Event> &events, size_t at);
@@ -351,6 +354,21 @@ void Checker::check_commit(const Event &event, const Commit &commit, const std::
         mismatch(cycle, "register write at " + hex(commit.pc), "none",
                  "x" + std::to_string(*seen_rd) + " " + hex(*seen_data));
     }
+}
+
+// A mip read takes irq_i in the cycle that its commit edge samples, so MEIP is known although MTIP is not
+void Checker::check_mip_read(const Event &event, const Commit &commit)
+{
+    uint32_t insn = commit.insn;
+    bool csr_read = commit.length == 4 && (insn & 0x7F) == 0x73 && ((insn >> 12) & 3) != 0 && commit.rd > 0;
+    if (!csr_read || (insn >> 20) != CSR_MIP || !event.has("rd")) return;
+    uint32_t lines = hart_.irq_lines;
+    hart_.irq_lines = levels_at(event.cycle);
+    bool expected = (hart_.mip() & MIP_MEIP) != 0;
+    hart_.irq_lines = lines;
+    bool seen = (event.number("data") & MIP_MEIP) != 0;
+    if (seen != expected)
+        mismatch(event.cycle, "mip.MEIP at " + hex(commit.pc), expected ? "set" : "clear", seen ? "set" : "clear");
 }
 
 // The next load of a word after its DTCM rollback takes a load access fault instead of a second rollback
@@ -751,6 +769,7 @@ int Checker::run(const std::vector<Event> &events)
             break;
         }
         check_commit(event, result.commit, events, at);
+        check_mip_read(event, result.commit);
         if (log_) std::fprintf(log_, "%s\n", commit_line(result.commit).c_str());
 
         // MISSED ROLLBACK

@@ -174,6 +174,7 @@ class Hart {
     uint32_t pending_interrupts() const;  // bit per cause: lines as 16 + n, bus error 48 as bit 63
     std::optional<uint32_t> highest_enabled_interrupt() const;
     bool interrupts_globally_enabled() const;
+    uint32_t mip() const;  // from irq_lines and timer_pending
 
     ArchState state;
     Devices devices;

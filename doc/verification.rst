@@ -195,7 +195,11 @@ no mismatch and the commits match Spike, unless the row says otherwise.
      - the run passes
    * - ``test-top-isa``
      - every program of ``dv/tests/cases/isa`` (RV32I, M, C, branches, CSRs,
-       exceptions, interrupts, PMP and U mode)
+       exceptions, interrupts, PMP and U mode). The interrupt program takes
+       AXI bus errors with ``mie.MEIE`` set and clear, reads ``mip`` while a
+       bus error is pending and enabled under ``mstatus.MIE`` clear, and makes
+       one with ``mbuserr[0]`` clear, which must record its address and not
+       trap
      - every run passes
    * - ``test-top-directed``
      - 18 runs of the directed programs (store and load, CSR read into a

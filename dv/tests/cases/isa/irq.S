@@ -112,13 +112,77 @@ main:
     csrr    t0, GS_CSR_MBUSERR
     CHECK(t0, 1)
 
+    # BUS ERROR WITH MIE.MEIE CLEAR
+    # Spike takes the old mbuserr from the design's register write, which the
+    # handler's csrsi with rd x0 lacks, so the enable is set again here.
+    csrw    mie, zero
+    csrsi   GS_CSR_MBUSERR, 1
+    li      t2, GS_AXI_DEV_SLVERR + 8
+    sw      zero, 0(t2)
+    WAIT_COUNT(8)
+    LOGGED(7, GS_MCAUSE_IRQ | GS_MCAUSE_BUSERR)
+    csrr    t0, GS_CSR_MBUSERRADDR
+    CHECK(t0, GS_AXI_DEV_SLVERR + 8)
+    csrr    t0, GS_CSR_MBUSERR
+    CHECK(t0, 1)
+
+    # PENDING BUS ERROR LEFT OUT OF MIP.MEIP
+    # The device read waits for the error response of the store, and the add
+    # waits for the read, so the error is pending before the CSR reads.
+    csrci   mstatus, GS_MSTATUS_MIE
+    li      t0, GS_MIE_MEIE
+    csrw    mie, t0
+    csrsi   GS_CSR_MBUSERR, 1
+    li      t2, GS_AXI_DEV_SLVERR + 12
+    sw      zero, 0(t2)
+    lw      t0, 20(s0)
+    addi    t0, t0, 1
+    csrr    t0, GS_CSR_MBUSERR
+    CHECK(t0, 3)
+    csrr    t0, mip
+    li      t1, GS_MIE_MEIE
+    and     t0, t0, t1
+    CHECK(t0, 0)
+    la      t0, irq_count
+    lw      t0, 0(t0)
+    CHECK(t0, 8)
+    csrsi   mstatus, GS_MSTATUS_MIE
+    WAIT_COUNT(9)
+    LOGGED(8, GS_MCAUSE_IRQ | GS_MCAUSE_BUSERR)
+    csrr    t0, GS_CSR_MBUSERRADDR
+    CHECK(t0, GS_AXI_DEV_SLVERR + 12)
+
+    # BUS ERROR NOT ENABLED IN MBUSERR
+    csrwi   GS_CSR_MBUSERR, 0
+    li      t2, GS_AXI_DEV_SLVERR + 16
+    sw      zero, 0(t2)
+    lw      t0, 20(s0)
+    addi    t0, t0, 1
+    li      t1, 40
+7:  addi    t1, t1, -1
+    bnez    t1, 7b
+    la      t0, irq_count
+    lw      t0, 0(t0)
+    CHECK(t0, 9)
+    csrr    t0, GS_CSR_MBUSERR
+    CHECK(t0, 2)
+    csrr    t0, GS_CSR_MBUSERRADDR
+    CHECK(t0, GS_AXI_DEV_SLVERR + 16)
+    csrr    t0, mip
+    li      t1, GS_MIE_MEIE
+    and     t0, t0, t1
+    CHECK(t0, 0)
+    csrwi   GS_CSR_MBUSERR, 2
+    csrr    t0, GS_CSR_MBUSERR
+    CHECK(t0, 0)
+
     # DIRECT MODE
     la      t0, direct_handler
     csrw    mtvec, t0
     li      t0, 1
     sw      t0, 8(s0)
-    WAIT_COUNT(8)
-    LOGGED(7, GS_MCAUSE_IRQ | 17)
+    WAIT_COUNT(10)
+    LOGGED(9, GS_MCAUSE_IRQ | 17)
     la      t0, direct_count
     lw      t0, 0(t0)
     CHECK(t0, 1)

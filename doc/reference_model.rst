@@ -8,6 +8,11 @@ interrupt CSRs, the memory map and the test devices. It is not cycle
 accurate. Where timing matters it takes the cycle of each event from the
 harness and predicts the cycle of the events that follow from it.
 
+Trap causes, ``mtval`` values and interrupt enables follow the writeback
+specification (Traps, Interrupts, CSR map), the decode specification (Illegal
+instructions), the front end specification (Access faults) and the load-store
+unit specification (Access rules).
+
 We build it with ``make model-build`` into ``build/model-ref/gs_ref_model``.
 The test devices are the shared model in ``dv/harness/gs_test_devices.cpp``,
 so the model, Spike and the harness see the same device behaviour.
@@ -265,21 +270,6 @@ one summary line per run, which ``test-top-timetag`` reads:
    * - timer entries
      - cycles from the first cycle with mtime at or above mtimecmp to the
        handler fetch, one cycle after the trap, for each timer interrupt
-
-Assumptions open in the specification
--------------------------------------
-
-The model and the ISA programs assume these points, which the specification
-does not state or does not settle:
-
-- ``mtval`` holds the instruction bits for an illegal instruction (16 bits
-  for a compressed one), the PC for a breakpoint, the address for a fetch,
-  load or store fault, and zero for an environment call.
-- Misaligned loads and stores trap with the address in ``mtval``.
-- The bus-error interrupt is gated by ``mie.MEIE`` like the lines,
-  and ``mip.MEIP`` is set while an enabled line or the bus error is pending.
-- A write of ``mconfigptr`` is an illegal instruction, as for every address
-  whose bits 11:10 are ``11``.
 
 Top-level flow
 --------------

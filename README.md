@@ -363,27 +363,27 @@ the synthesized netlist, before placement, with ideal clocks.
 | figure | result | target | make target |
 | --- | --- | --- | --- |
 | single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record (1aa8ac3) | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) over the 15,727 bits of the 362 voted registers, with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 164 of 164 (48 upsets of the timebase and step registers at a step, 16 at a time-tag edge, 8 at the register file write-behind), the PPS controls of the three programs caught, and the four double-upset controls caught by the voted-register checker (three of them also changed their run). 5,499 s with two jobs on eight shared cores | at least 99.9% of at least 20,000 | `campaign-upsets` |
-| timebase upset at a PPS step (one replica, every bit slice, the step cycle and one either side) | 774 of 774 time-tag traces identical | identical | `test-top-timetag-corner` |
+| timebase upset at a PPS step (one replica, every bit slice of the 6 timebase and step registers, the step cycle and one either side) | 774 of 774 runs with commits, events and time-tag trace identical to the fault-free run; both two-replica controls changed the run | identical | `test-top-timetag-corner` |
 | double-bit errors that roll back and then match the reference (ab90c7e) | 2,001 of 2,001 (100.00%; register file 669 of 669, DTCM 666 of 666, journal 666 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. The harness skips the journal entry that a device load reserves and fails a run whose upset it never placed. About 7 minutes with four jobs on eight shared cores, harness build included | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (ab90c7e) | 0 and 0 (same run as above), no fatal report, 36 cycles from the rollback to the first commit in every run whose first instruction after the rollback can be timed | 0 and 0 | `campaign-rollback` |
-| restore time | 33 cycles, every rollback (36 from the rollback cycle to the first commit after it) | one value, at most 128 | `test-checkpoint`, `test-top-rollback`, `test-top-restore-time` |
-| restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls, in 12 of 12 controlled resets whatever the scrub phase | | `test-top-reset` |
+| restore time | 33 cycles from every state in which a rollback starts (proved in `test-formal-ckpt`); 36 cycles from the rollback cycle to the first commit in every rollback of `test-top-rollback` and in 8 of 8 restore cases (journal, register file, kept device load), and a rollback one cycle early (37) is caught | one value, at most 128 | `test-formal-ckpt`, `test-top-rollback`, `test-top-restore-time` |
+| restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls in 12 of 12 controlled resets (six by COMMAND, six by the watchdog, with the core quiet, an AXI access outstanding, the store buffer full, a device read, an APB access or a scrub write-back at the reset) | | `test-top-reset` |
 | checkpoint stalls on the DCT program (87fd615) | 0 of 46,202 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
-| divider latency for every operand | 34 cycles between back-to-back divides in 52 of 52, with zero, overflow and extreme operands | one latency | `test-top-div-latency` |
-| single-bit errors in the register file, journal and checkpoint banks | 134 of 134 upsets with traces identical to the fault-free run and one correction report each | corrected, no cycle lost | `test-top-ecc-single` |
-| uncorrectable ITCM word | `fatal_o` one cycle after the first fatal report, nothing from the word commits, `FATAL_CAUSE` from the reports, and the trap carries the fetch address in `mtval`, for a fetched word, a second parcel and a word found by the walk | | `test-top-itcm-fatal`, `test-top-itcm-fatal-mtval` |
-| random RV32IMC programs | 50 of 50 seeds (`random-0` to `random-49`) match Spike commit for commit and pass the reference model; a draw of 400 seeds (`RANDOM_COUNT=400`) 400 of 400 | | `test-top-random` |
-| external interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 and the ITCM request for the handler in cycle t+2 | one constant | `test-top-directed`, `test-writeback` |
-| timer interrupt entry latency | 3 cycles from the cycle in which `mtime` equals `mtimecmp` to the handler fetch request (`timer_irq` at +1, trap at +2), in 43 of 43 entries and in 25 of 25 runs with a rollback around the match | one constant | `test-top-timetag`, `test-top-timetag-rollback` |
-| time-tagged edges | every edge at exactly its programmed timebase value: 122 edges and 29 phase steps in the directed programs, 16 edges in each workload, and identical traces across a rollback with entries pending and a step armed | exact | `test-top-timetag`, `test-top-workloads`, `test-top-timetag-rollback` |
+| divider latency for every operand | 34 cycles between back-to-back divides in 52 of 52, with zero, overflow and extreme operands; a divide moved one cycle later is caught | one latency | `test-top-div-latency` |
+| single-bit errors in the register file, journal and checkpoint banks | 134 of 134 upsets (register file 45, checkpoint banks 45, journal 44) with traces identical to the fault-free run and one correction report each | corrected, no cycle lost | `test-top-ecc-single` |
+| uncorrectable ITCM word | `fatal_o` one cycle after the first fatal report, nothing from the word commits, and `FATAL_CAUSE` from the reports (bit 0 for a fetched word and a second parcel, bit 6 for a word found by the walk); the trap of an instruction from the word carries its fetch address in `mtval` (the instruction's own PC when its second parcel is in the word). The walked word is never fetched, so its run has no trap | | `test-top-itcm-fatal`, `test-top-itcm-fatal-mtval` |
+| random RV32IMC programs | 50 of 50 seeds (`random-0` to `random-49`) match Spike commit for commit and pass the reference model; a draw of 400 seeds (`RANDOM_COUNT=400`) 400 of 400; an edited Spike log is rejected | | `test-top-random` |
+| external interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 (720 of 720 entries over three AXI latency settings, and 5,981 checks in the unit bench) and the ITCM request for the handler in cycle t+2 | one constant | `test-top-directed`, `test-writeback` |
+| timer interrupt entry latency | 3 cycles from the cycle in which `mtime` equals `mtimecmp` to the handler fetch request, in 43 of 43 entries and in 25 of 25 runs with a rollback around the match (18 of them trap between the rollback and its first commit) | one constant | `test-top-timetag`, `test-top-timetag-rollback` |
+| time-tagged edges | every fired entry at exactly its programmed timebase value, or flagged late when that value had passed: 122 edges and 29 phase steps in the directed programs (11 of 134 entries late), 2 edges in the DCT run without PPS and 16 in the control loop and in each device exerciser run, and identical traces across a rollback with 4 edges pending and a step armed | exact | `test-top-timetag`, `test-top-workloads`, `test-top-timetag-rollback` |
 | scrub revisit interval and port share (87fd615) | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets, with the PPS train 2500:1000 | under 2^19 cycles, one slot in 16 | `measure-scrub` |
 | single-bit TCM errors, one per 1,000 cycles for two million cycles (87fd615) | 2,000 injected into the DCT and control loop program of 56 rounds with the PPS train 2500:1000; commit, AXI, trap, interrupt and time-tag traces identical to the fault-free run up to TOHOST, 1,998 corrected reports (scrubber 1,925, front end 39, load-store unit 34, some words reported by both a read and the scrubber), 14 errors without a report, all in DTCM stack words between 0x2000fc88 and 0x2000fe78 (a store rewrites a word with new check bits; the stores were not traced, and the count was taken from the injection file and the event log because the target does not print it), no rollback or fatal error, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
-| APB counters and log against the injection record | exact in 13 of 13 runs and in every run of `campaign-rollback` and `campaign-scrub` | exact | `test-top-safety-counts` |
-| checkpoint register file double-bit error to `fatal_o` | 8 to 53 cycles after the upset in the random runs, and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
-| APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 57 first writes accepted and 123 refused until the core has drained, 72 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
+| APB counters and log against the injection record | exact in 13 of 13 runs, and in every run of the `campaign-rollback` and `campaign-scrub` rows | exact | `test-top-safety-counts` |
+| checkpoint register file double-bit error to `fatal_o` | 10 to 66 cycles after the upset in the 8 random runs (66 in two of them), and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
+| APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 2 first writes accepted and 178 refused until the core has drained, 88 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
 | APB window write after a fatal error with a `wfi` in W and a later interrupt with `mstatus.MIE` clear | fatal at edge 17013, write accepted at 17105, interrupt at 18439, read at 19507 returns the write, the `wfi` never commits | performed, never overwritten | `test-top-window-wfi` |
 | APB window accesses around a fatal error against the drained-core rule | 100 runs over six store patterns, double-bit ITCM words, the window write kicks and six ITCM window races: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain, release or AXI write after the first acceptance, no ITCM fetch after the fatal error, and eight planted copies reported | opens only once drained, never late | `test-top-window-race` |
-| APB window accesses with a `wfi` on its way to W at the fatal error | 85 of 85 checks at 622ab12 (runs with the fatal error on a range of edges in five nap builds and in ITCM races, the `wfi` position check and nine planted controls), with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W and nothing behind it committed; the `wfi` reached W 7 to 8 cycles after the last ITCM request | W within the front end's empty bound (8 cycles) + 3 | `test-top-window-nap` |
+| APB window accesses with a `wfi` on its way to W at the fatal error | 85 of 85 checks (70 runs with the fatal error on a range of edges in five nap builds, 5 ITCM races, the `wfi` position check and nine planted controls), with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W, nothing behind it committed, and the `wfi` reached W within 11 cycles of the last ITCM request | W within the front end's empty bound (8 cycles) + 3 | `test-top-window-nap` |
 | gate-level run of the synthesized netlist (d9af66d) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known from cycle 4 to the end; initialization seen at cycle 16,431, 70-word APB load, RUN at cycle 16,988, the gate-level program passed at cycle 17,497 with its expected bus traffic and results; 757 s of Icarus on a shared machine. The four planted programs (`gls-controls`) and the two planted netlist copies (`gls-xcontrol`) were run on the same netlist and all failed as they must | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis (d9af66d) | 15,428 of 15,727 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area (d9af66d) | 275,439 cells, 50,355 flops, 93,781 um2 with the sixteen RAM macros | | `synth` |
@@ -391,13 +391,13 @@ the synthesized netlist, before placement, with ideal clocks.
 | worst hold slack, fast corner (d9af66d) | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
 | coverage of the design files from the runs of `make test` (bc0fdbc) | 545 of 545 line points and 674 of 674 branch points after the line exclusions, 74 of the 77 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the `.ci/run` of bc0fdbc on two cores each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 752 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
-| voted register proof | proved by k-induction; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
-| TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed, and no scrub write-back on a word written since its scrub read (DTCM) or since its scrub read by the window (ITCM); k-induction at depth 20, five must-fail tasks fail | | `test-formal-tcm` |
+| voted register proof | proved by k-induction at depth 20; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
+| TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed, and no scrub write-back on a word written since its scrub read (DTCM) or since its scrub read by the window (ITCM); k-induction at depth 20, five must-fail tasks fail; the wrapper's read select by k-induction at depth 6 | | `test-formal-tcm` |
 | front end empty signal proof | k-induction at depth 10 on `gs_frontend` alone with every input free: while empty, no fetch read in flight or sent while held, nothing loaded into D and D kept while held, empty stays high while held, and empty rises within 8 cycles of the last F1 request when D was not held; five covers reached, four planted copies each fail their assertion | | `test-formal-frontend` |
 | store buffer and AXI path proofs | bounded: store buffer at 4 entries to depth 7 and at 2 entries to depth 10 (release after commit, program order, rollback keeps exactly the released stores, nothing lost or duplicated), load-store bus with a 4-entry buffer to depth 11 (valid and payload held until ready, one device access outstanding, each issued once, across rollbacks and controlled resets); three must-fail tasks fail | | `test-formal-lsu` |
 | checkpoint proofs | k-induction at depth 4: the restore takes 33 cycles from every state in which a rollback starts. With journal upsets, by k-induction at depth 3: an entry with one flipped bit changes no output against a second instance without upsets, apart from its correction report; an entry with two flipped bits rolls back p + 1 cycles after the error first appears, with no bank write, release or interval end, and is reported once; an entry that a W rollback drops is never reported, a filled device load entry is applied as fatal, and the restore takes 33 cycles after a journal rollback too; 13 covers reached, and ten planted copies of `gs_checkpoint.sv` each fail their assertion (`test-formal-ckpt-planted`). A cone check of the flattened block finds no path from the rollback into the timebase's registers except the committed device requests, and finds the planted one | | `test-formal-ckpt` |
 | time-tag channel proof | k-induction at depth 4: the head fires in exactly the cycle the timebase reaches its time, late only when past, push order, no loss without the overflow flag; a timebase that skips a value fails it | | `test-formal-timetag` |
-| safety manager APB proof | bounded at depth 32: every transfer is answered within 7 access cycles, and a write is performed or refused with `pslverr`, never both and never neither | | `test-formal-safety` |
+| safety manager APB proof | bounded at depth 32: every transfer is answered within 7 access cycles, and a write is performed or refused with `pslverr`, never both and never neither; a must-fail task with an unstable transfer fails | | `test-formal-safety` |
 
 ## Known issues
 
@@ -611,6 +611,11 @@ the synthesized netlist, before placement, with ideal clocks.
   neighbours assume 30 ps, so the two hold budgets of a port differ by 10
   ps. The routed outputs arrive at least 51.6 ps after the edge at the fast
   corner (`make pnr-ports`).
+- `test-top-window-write` sweeps its first window write over 180 starts,
+  but only 2 of them are accepted (word 193, at two kick edges). The other
+  178 are refused until the core has drained, so its checks of an accepted
+  write against a later drain rest on those 2 runs and on
+  `test-top-window-race`.
 - `test-top-scrub-drain` counts walk reads that meet a drain coarsely:
   moving the walk by one window still gives 36 meetings, and only a shift of
   two windows is caught.

@@ -281,16 +281,23 @@ The verification notes give the top-level flow (Harness) and its pass rule
 Spike runs with ``--isa=rv32imc``, which does not name Zicntr. Spike then
 builds ``mcounteren`` as a read-only zero and leaves ``cycle``, ``time``,
 ``instret`` and their high halves out of its CSR map, so it cannot hold the
-enable bits that the design keeps. The Spike extension handles this as it
-handles ``mbuserr``:
+enable bits that the design keeps. The Spike extension keeps them itself:
 
-- A read of ``mcounteren`` returns the value the design committed for the
-  same instruction.
-- A write keeps bits 2:0, which decide whether a U-mode read of ``cycle``,
-  ``time`` or ``instret`` (or a high half) traps as an illegal instruction.
+- ``mcounteren`` holds bits 2:0 as written, and every read returns them, so
+  Spike checks the design's reads.
+- A U-mode read of ``cycle``, ``time`` or ``instret`` (or a high half) traps
+  as an illegal instruction when its bit is clear.
 - ``instret`` and ``instreth`` read Spike's own ``minstret`` and
   ``minstreth``, so Spike checks them. ``cycle`` and ``time`` return the
   design's value.
+
+Spike has no ``mbuserr`` either. The extension keeps its enable bit, which
+decides whether a bus-error trap that the design took was allowed, and takes
+the pending bit from the design's read, because it depends on the cycle of
+the error. Both CSRs are kept in the extension because a ``csrs`` or ``csrc``
+with ``rd`` zero commits no register value. The old value that such a set or
+clear starts from, as in ``csrsi mbuserr, 2`` at the end of a bus-error
+handler, must therefore come from the extension and not from the design.
 
 Rollback runs
 -------------

@@ -39,6 +39,8 @@ constexpr reg_t kCauseBusError = 48;
 constexpr unsigned kLines = 32;
 constexpr uint64_t kWfi = 0x10500073;
 constexpr reg_t kCounterEnableBits = 7;  // CY, TM, IR
+constexpr reg_t kBusErrorEnable = 1;
+constexpr reg_t kBusErrorPending = 2;
 constexpr reg_t kSerializeBefore = 3;  // PC_SERIALIZE_BEFORE of Spike, the instruction runs again
 
 struct Hart {
@@ -47,8 +49,8 @@ struct Hart {
   uint64_t commits = 0;
   size_t next_interrupt = 0;
   size_t next_load_fault = 0;
-  reg_t bus_error_enable = 0;
-  reg_t counter_enable = 0;  // mcounteren bits as written
+  reg_t bus_error_enable = 0;  // mbuserr[0]
+  reg_t counter_enable = 0;    // mcounteren
   csr_t_p mxie;
   std::unordered_map<uint64_t, const insn_desc_t *> base;
 };
@@ -67,11 +69,8 @@ Hart hart;
 }
 
 // CSRS SPIKE DOES NOT HAVE
-// Reads of mip, mxip, mbuserr and mbuserraddr depend on the cycle, so they
-// return the value the design committed for the same instruction. Without
-// Zicntr, which --isa=rv32imc does not name, Spike's mcounteren is read-only
-// zero, so its reads come from the design too and its written bits only gate
-// the user counters below.
+// Reads of mip, mxip and mbuserraddr depend on the cycle, so they return the
+// value the design committed for the same instruction.
 uint32_t design_value() {
   uint32_t value = 0;
   return gs::DesignTrace::get().result(hart.commits, value) ? value : 0;
@@ -84,8 +83,26 @@ class design_value_csr_t : public csr_t {
   reg_t read() const noexcept override { return design_value(); }
 
  protected:
+  bool unlogged_write(const reg_t) noexcept override { return false; }
+};
+
+// mbuserr and mcounteren keep their written bits here. A csrs or csrc with
+// rd x0 commits no register value, so the old value of the set or clear
+// cannot come from the design. Only the pending bit of mbuserr depends on the
+// cycle and is taken from the design's read. Without Zicntr, which
+// --isa=rv32imc does not name, Spike's own mcounteren would be read-only zero.
+class kept_csr_t : public csr_t {
+ public:
+  kept_csr_t(processor_t *proc, reg_t address) : csr_t(proc, address) {}
+
+  reg_t read() const noexcept override {
+    if (address == kCsrMbuserr) return (design_value() & kBusErrorPending) | hart.bus_error_enable;
+    return hart.counter_enable;
+  }
+
+ protected:
   bool unlogged_write(const reg_t value) noexcept override {
-    if (address == kCsrMbuserr) hart.bus_error_enable = value & 1;
+    if (address == kCsrMbuserr) hart.bus_error_enable = value & kBusErrorEnable;
     if (address == CSR_MCOUNTEREN) hart.counter_enable = value & kCounterEnableBits;
     return address == kCsrMbuserr;
   }
@@ -283,8 +300,10 @@ void install_csrs(processor_t *p) {
   state_t *state = p->get_state();
   hart.mxie = std::make_shared<basic_csr_t>(p, kCsrMxie, 0);
   state->csrmap[kCsrMxie] = hart.mxie;
-  for (const reg_t address : {reg_t{CSR_MIP}, reg_t{CSR_MCOUNTEREN}, kCsrMbuserr, kCsrMxip, kCsrMbuserraddr})
+  for (const reg_t address : {reg_t{CSR_MIP}, kCsrMxip, kCsrMbuserraddr})
     state->csrmap[address] = std::make_shared<design_value_csr_t>(p, address);
+  for (const reg_t address : {reg_t{CSR_MCOUNTEREN}, kCsrMbuserr})
+    state->csrmap[address] = std::make_shared<kept_csr_t>(p, address);
   state->csrmap[CSR_MIE] =
       std::make_shared<masked_csr_t>(p, CSR_MIE, state->csrmap[CSR_MIE], MIP_MTIP | MIP_MEIP);
 

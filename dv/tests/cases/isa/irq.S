@@ -113,10 +113,7 @@ main:
     CHECK(t0, 1)
 
     # BUS ERROR WITH MIE.MEIE CLEAR
-    # Spike takes the old mbuserr from the design's register write, which the
-    # handler's csrsi with rd x0 lacks, so the enable is set again here.
     csrw    mie, zero
-    csrsi   GS_CSR_MBUSERR, 1
     li      t2, GS_AXI_DEV_SLVERR + 8
     sw      zero, 0(t2)
     WAIT_COUNT(8)
@@ -132,7 +129,6 @@ main:
     csrci   mstatus, GS_MSTATUS_MIE
     li      t0, GS_MIE_MEIE
     csrw    mie, t0
-    csrsi   GS_CSR_MBUSERR, 1
     li      t2, GS_AXI_DEV_SLVERR + 12
     sw      zero, 0(t2)
     lw      t0, 20(s0)

@@ -85,6 +85,20 @@ main:
     li      t0, 0x0B111B1C
     csrw    pmpcfg0, t0
 
+    # COUNTER ENABLES SET AND CLEARED WITH RD X0
+    csrwi   mcounteren, 2
+    csrsi   mcounteren, 4
+    EXPECT_TRAP(1f)
+    ENTER_U(user_counters)
+1:  CHECK_TRAP(GS_MCAUSE_ECALL_U, user_counters_ecall, 0)
+    csrci   mcounteren, 4
+    EXPECT_TRAP(1f)
+    ENTER_U(user_counters)
+1:  CHECK_TRAP(2, user_counters_instret, 0xC02026F3)
+    csrr    a3, mcounteren
+    CHECK(a3, 2)
+    csrwi   mcounteren, 0
+
     # LOCKED REGION BINDS M MODE
     li      t0, (USER_WINDOW + 0x200) >> 2
     csrw    pmpaddr5, t0
@@ -102,7 +116,7 @@ locked_store:
     csrw    pmpaddr5, zero
     csrr    a3, pmpaddr5
     CHECK(a3, (USER_WINDOW + 0x200) >> 2)
-    CHECK_TRAP_COUNT(9)
+    CHECK_TRAP_COUNT(11)
 
     li      a0, 0
     ret
@@ -135,6 +149,12 @@ user_csr:
 user_mret:
     mret
     FAIL_HERE
+user_counters:
+    csrr    a4, time
+user_counters_instret:
+    csrr    a3, instret
+user_counters_ecall:
+    ecall
 
     .data
     .balign 4

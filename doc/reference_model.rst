@@ -89,7 +89,8 @@ expected value and the seen value, and exits with status 1 on any.
   model replays the commits and traps that follow the rollback, up to the
   next rollback or 128 of them, on a copy restored to that boundary. The
   latest candidate whose replay matches is taken, and the model restores its
-  registers, CSRs, memory and device state to it. A rollback that no
+  registers, CSRs, memory and device state to it, except for the bus error
+  state (see Bus errors). A rollback that no
   candidate explains is a mismatch. A rollback and a trap in the same cycle
   are taken in that order. An interrupt due at the edge of a rollback is
   predicted again from the lines sampled at the edge before, under the
@@ -193,14 +194,34 @@ CSR map gives them. A U-mode read of ``hpmcounter3`` to ``hpmcounter31`` or
 of their high halves traps, because their ``mcounteren`` bits are always
 zero.
 
+Bus errors
+----------
+
+An AXI error response to a store or a device load, and an error on the local
+device port, is a bus error. Its cycle depends on the response latency, so
+the model records it at the commit of the access. The first error sets the
+pending bit (``mbuserr[1]``) and places its address in ``mbuserraddr``. A
+later error while the bit is set is not recorded, and the address of the
+first one stays.
+
+The pending bit is cleared by a ``csrrw`` or ``csrrs`` whose source (register
+or immediate) has bit 1 set. A ``csrrs`` whose source has bit 1 clear keeps
+the pending bit, even though the old value that it writes back has bit 1
+set, and ``csrrc`` never clears it. The enable bit (``mbuserr[0]``) is an
+ordinary read-write bit.
+
+A rollback restores the enable bit with the other snapshot fields and keeps
+the pending bit and the address. Only the error of a store that the rollback
+discards is dropped, because such a store never reaches AXI. The pending bit
+and the address then return to their values before that error.
+
 What is not modelled
 --------------------
 
 - Cycle timing of commits, stalls and checkpoint intervals. Interval
   boundaries are not predicted, so a rollback target is checked against the
   window and the replay above.
-- The bus-error interrupt is accepted when the run takes it and the model
-  has it enabled, since its cycle depends on the AXI response latency.
+- The cycle of a bus error and of its interrupt (see Bus errors).
 - The value of a ``time`` or ``timeh`` CSR read, which depends on the cycle
   of the read in W.
 - The scrubber and the safety manager.

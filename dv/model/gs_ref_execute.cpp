@@ -237,8 +237,7 @@ bool Hart::execute(uint32_t insn, int length, StepResult &result)
             bool error = false;
             uint32_t word = devices.read(address, error);
             if (error) {
-                state.csr.buserr |= 2u;
-                state.csr.buserr_address = address;
+                record_bus_error(address);
                 word = 0;
             }
             value = word >> (8 * (address & 3));
@@ -247,10 +246,7 @@ bool Hart::execute(uint32_t insn, int length, StepResult &result)
         } else if (region == Region::LocalDevice) {
             uint32_t strobe = ((1u << size) - 1) << (address & 3);
             auto response = local_access(false, address, 0, strobe);
-            if (response.error) {
-                state.csr.buserr |= 2u;
-                state.csr.buserr_address = address;
-            }
+            if (response.error) record_bus_error(address);
             value = response.error ? 0 : response.data >> (8 * (address & 3));
             commit.device_access = true;
             commit.closes_interval = true;
@@ -287,22 +283,16 @@ bool Hart::execute(uint32_t insn, int length, StepResult &result)
             commit.closes_interval = true;
             if (region == Region::LocalDevice) {
                 uint32_t lane = address & 3;
-                if (local_access(true, address, value << (8 * lane), ((1u << size) - 1) << lane).error) {
-                    state.csr.buserr |= 2u;
-                    state.csr.buserr_address = address;
-                }
+                if (local_access(true, address, value << (8 * lane), ((1u << size) - 1) << lane).error)
+                    record_bus_error(address);
             } else {
                 bool error = false;
                 uint32_t lane = address & 3;
                 devices.write(address, value << (8 * lane), ((1u << size) - 1) << lane, now, error);
-                if (error) {
-                    state.csr.buserr |= 2u;
-                    state.csr.buserr_address = address;
-                }
+                if (error) record_bus_error(address);
             }
         } else if (region == Region::AxiMemory && address - AXI_MEM_BASE >= AXI_MEM_BACKED) {
-            state.csr.buserr |= 2u;
-            state.csr.buserr_address = address;
+            record_bus_error(address);
         } else {
             for (int i = 0; i < size; i++) {
                 undo_log.push_back({commit_count, address + i, read_byte(address + i)});
@@ -429,6 +419,11 @@ bool Hart::execute(uint32_t insn, int length, StepResult &result)
             uint32_t value = operand;
             if ((funct3 & 3) == 2) value = old | operand;
             if ((funct3 & 3) == 3) value = old & ~operand;
+
+            // The mbuserr pending bit clears only on bit 1 of the source of
+            // csrrw or csrrs. The old value that csrrs writes back must not
+            // clear it, and csrrc never does.
+            if (number == 0x7C1) value = (value & 1u) | ((funct3 & 3) == 3 ? 0u : operand & 2u);
 
             // A set or clear of an unknown value is known only in the operand bits
             uint32_t known = (old_known || (funct3 & 3) == 1) ? ~0u : operand;

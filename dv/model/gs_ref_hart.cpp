@@ -1,6 +1,7 @@
 // Instruction-set model of the RV32IMC hart with M and U modes, PMP and the custom interrupt CSRs.
 #include "gs_ref_model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <fstream>
@@ -366,7 +367,7 @@ std::optional<uint32_t> Hart::csr_read(uint32_t number, bool &illegal, bool &non
     case CSR_MXIE:
         return c.mxie;
     case CSR_MBUSERR:
-        return c.buserr;
+        return c.buserr_enable | (bus_error.pending ? 2u : 0u);
     case CSR_MCYCLE:
         nondeterministic = !mcycle.low_known;
         return static_cast<uint32_t>(now + mcycle.offset);
@@ -388,7 +389,7 @@ std::optional<uint32_t> Hart::csr_read(uint32_t number, bool &illegal, bool &non
         nondeterministic = true;
         return irq_lines;
     case CSR_MBUSERRADDR:
-        return c.buserr_address;
+        return bus_error.address;
     default:
         illegal = true;
         return std::nullopt;
@@ -465,8 +466,9 @@ void Hart::csr_write(uint32_t number, uint32_t value, uint32_t known, bool &ille
             c.mxie = value;
             break;
         case CSR_MBUSERR:
-            c.buserr = (value & 1u) | (c.buserr & 2u & ~value);
-            logged = c.buserr;
+            c.buserr_enable = value & 1u;
+            if (value & 2u) bus_error.pending = false;
+            logged = c.buserr_enable | (bus_error.pending ? 2u : 0u);
             break;
         case CSR_MCYCLE:
         case CSR_MCYCLEH:
@@ -567,6 +569,29 @@ Trap Hart::enter_trap(uint32_t cause, uint32_t tval, uint32_t epc)
     return Trap{cause, epc, tval, state.pc};
 }
 
+// BUS ERRORS
+// Only the first error is recorded until the pending bit is cleared
+void Hart::record_bus_error(uint32_t address)
+{
+    if (bus_error.pending) return;
+    bus_error.records.push_back({commit_count, bus_error.address});
+    bus_error.pending = true;
+    bus_error.address = address;
+}
+
+// Every record is the first after a clear, so dropping the oldest discarded
+// one leaves the bit clear with the address it replaced
+void Hart::drop_bus_errors_from(uint64_t commit_index)
+{
+    auto &records = bus_error.records;
+    auto first = std::find_if(records.begin(), records.end(),
+                              [commit_index](const BusError::Record &record) { return record.commit_index >= commit_index; });
+    if (first == records.end()) return;
+    bus_error.pending = false;
+    bus_error.address = first->previous_address;
+    records.erase(first, records.end());
+}
+
 uint32_t Hart::mip() const
 {
     return (timer_pending ? MIE_MTIE : 0) | ((irq_lines & state.csr.mxie) ? MIE_MEIE : 0);
@@ -582,7 +607,7 @@ std::optional<uint32_t> Hart::highest_enabled_interrupt() const
         for (uint32_t line = 0; line < 32; line++)
             if ((lines >> line) & 1u) return IRQ_LINE0 + line;
     }
-    if ((c.buserr & 3u) == 3u) return IRQ_BUS_ERROR;
+    if (bus_error.pending && c.buserr_enable) return IRQ_BUS_ERROR;
     if ((c.mie & MIE_MTIE) && timer_pending) return IRQ_TIMER;
     return std::nullopt;
 }

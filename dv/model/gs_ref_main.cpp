@@ -455,6 +455,9 @@ void Checker::restore(const Snapshot &snapshot)
     hart_.state = snapshot.state;
     hart_.commit_count = snapshot.commits;
 
+    // The bus error pending bit and address are not restored, but a discarded store never reaches AXI
+    hart_.drop_bus_errors_from(snapshot.commits);
+
     // A device store still in the store buffer is dropped, so its effect on the devices is undone
     bool drive_irq = hart_.devices.drive_irq;
     hart_.devices = *snapshot.devices;

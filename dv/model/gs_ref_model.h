@@ -143,8 +143,7 @@ struct CsrFile {
     uint32_t mtval = 0;
     uint32_t mcounteren = 0;
     uint32_t mxie = 0;
-    uint32_t buserr = 0;  // bit 0 enable, bit 1 pending
-    uint32_t buserr_address = 0;
+    uint32_t buserr_enable = 0;  // mbuserr[0], the pending bit is kept in the hart
     uint64_t minstret = 0;
     std::array<uint8_t, 16> pmpcfg{};
     std::array<uint32_t, 16> pmpaddr{};
@@ -211,6 +210,21 @@ class Hart {
         std::optional<Kept> kept[2];  // per half, low first, from the last write that left it unknown
     } mcycle;
     bool instret_written = false;  // this instruction wrote minstret or minstreth
+
+    // The bus error pending bit and address are never restored either. Each
+    // record keeps the address it replaced, so that a rollback can drop the
+    // records of stores it discards, which never reach AXI.
+    struct BusError {
+        struct Record {
+            uint64_t commit_index;
+            uint32_t previous_address;
+        };
+        bool pending = false;
+        uint32_t address = 0;
+        std::vector<Record> records;
+    } bus_error;
+    void record_bus_error(uint32_t address);
+    void drop_bus_errors_from(uint64_t commit_index);
 
     // Memory writes for undo on rollback
     struct MemoryWrite {

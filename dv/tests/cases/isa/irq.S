@@ -172,6 +172,42 @@ main:
     csrr    t0, GS_CSR_MBUSERR
     CHECK(t0, 0)
 
+    # SECOND BUS ERROR WHILE ONE IS PENDING
+    li      t2, GS_AXI_DEV_SLVERR + 20
+    sw      zero, 0(t2)
+    sw      zero, 4(t2)
+    lw      t0, 20(s0)
+    addi    t0, t0, 1
+    csrr    t0, GS_CSR_MBUSERR
+    CHECK(t0, 2)
+    csrr    t0, GS_CSR_MBUSERRADDR
+    CHECK(t0, GS_AXI_DEV_SLVERR + 20)
+
+    # SET AND CLEAR OF MBUSERR WITH THE PENDING BIT SET
+    # Only bit 1 of a csrrw or csrrs source clears the pending bit. The enable
+    # is set here with interrupts off, so the pending error does not trap.
+    csrci   mstatus, GS_MSTATUS_MIE
+    li      t1, 1
+    csrrs   a3, GS_CSR_MBUSERR, t1
+    CHECK(a3, 2)
+    csrrc   a3, GS_CSR_MBUSERR, t1
+    CHECK(a3, 3)
+    li      t1, 2
+    csrrc   a3, GS_CSR_MBUSERR, t1
+    CHECK(a3, 2)
+    csrrwi  a3, GS_CSR_MBUSERR, 0
+    CHECK(a3, 2)
+    csrrsi  a3, GS_CSR_MBUSERR, 2
+    CHECK(a3, 2)
+    csrr    a3, GS_CSR_MBUSERR
+    CHECK(a3, 0)
+    csrr    t0, GS_CSR_MBUSERRADDR
+    CHECK(t0, GS_AXI_DEV_SLVERR + 20)
+    la      t0, irq_count
+    lw      t0, 0(t0)
+    CHECK(t0, 9)
+    csrsi   mstatus, GS_MSTATUS_MIE
+
     # DIRECT MODE
     la      t0, direct_handler
     csrw    mtvec, t0

@@ -215,6 +215,12 @@ the pending bit and the address. Only the error of a store that the rollback
 discards is dropped, because such a store never reaches AXI. The pending bit
 and the address then return to their values before that error.
 
+Lines rank above the bus error, and the bus error ranks above the timer. The
+model predicts line and timer interrupts whether or not a bus error is
+pending. A bus-error trap is accepted at any edge before a predicted trap and
+at the predicted edge of a timer trap, provided that the model holds the error
+pending and enabled.
+
 What is not modelled
 --------------------
 

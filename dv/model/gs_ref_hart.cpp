@@ -599,7 +599,7 @@ uint32_t Hart::mip() const
 
 bool Hart::interrupts_globally_enabled() const { return state.priv < 3 || (state.csr.mstatus & MSTATUS_MIE); }
 
-std::optional<uint32_t> Hart::highest_enabled_interrupt() const
+std::optional<uint32_t> Hart::highest_line_or_timer() const
 {
     const CsrFile &c = state.csr;
     if (c.mie & MIE_MEIE) {
@@ -607,9 +607,17 @@ std::optional<uint32_t> Hart::highest_enabled_interrupt() const
         for (uint32_t line = 0; line < 32; line++)
             if ((lines >> line) & 1u) return IRQ_LINE0 + line;
     }
-    if (bus_error.pending && c.buserr_enable) return IRQ_BUS_ERROR;
     if ((c.mie & MIE_MTIE) && timer_pending) return IRQ_TIMER;
     return std::nullopt;
+}
+
+// Lines rank above the bus error, the timer below it
+std::optional<uint32_t> Hart::highest_enabled_interrupt() const
+{
+    auto cause = highest_line_or_timer();
+    bool bus_error_enabled = bus_error.pending && state.csr.buserr_enable;
+    if (bus_error_enabled && (!cause || *cause == IRQ_TIMER)) return IRQ_BUS_ERROR;
+    return cause;
 }
 
 std::optional<Trap> Hart::take_interrupt()

@@ -203,15 +203,15 @@ class Checker {
         return levels;
     }
 
-    // The edge samples the lines and timer_irq as they were in the cycle before it.
+    // The edge samples the lines and timer_irq as they were in the cycle before it. The bus error is left
+    // out because its cycle is not known, so a timer trap is still predicted while one is pending, and the
+    // bus error, which ranks above the timer, may be taken at the predicted edge instead.
     std::optional<uint32_t> line_interrupt_at(uint64_t edge)
     {
         hart_.irq_lines = levels_at(edge);
         hart_.timer_pending = timebase_.timer_irq(edge - 1);
         if (!hart_.interrupts_globally_enabled()) return std::nullopt;
-        auto cause = hart_.highest_enabled_interrupt();
-        if (cause && ((*cause >= IRQ_LINE0 && *cause < IRQ_LINE0 + 32) || *cause == IRQ_TIMER)) return cause;
-        return std::nullopt;
+        return hart_.highest_line_or_timer();
     }
 
     // The pending register samples the lines at edge k with the enables as they are after the commit at k,
@@ -704,10 +704,12 @@ int Checker::run(const std::vector<Event> &events)
             Trap trap;
             if (interrupt) {
                 // mcause carries the interrupt bit, as the trace reports it
+                bool bus_error = cause == (CAUSE_INTERRUPT | IRQ_BUS_ERROR);
                 if (predicted_trap_ && *predicted_trap_ == event.cycle) {
-                    if (cause != (CAUSE_INTERRUPT | predicted_cause_))
+                    bool outranks = bus_error && predicted_cause_ == IRQ_TIMER;
+                    if (cause != (CAUSE_INTERRUPT | predicted_cause_) && !outranks)
                         mismatch(event.cycle, "interrupt cause", hex(CAUSE_INTERRUPT | predicted_cause_), hex(cause));
-                } else if (cause == (CAUSE_INTERRUPT | IRQ_BUS_ERROR)) {
+                } else if (bus_error) {
                     // Its timing depends on the AXI response latency, so only the enables are checked.
                 } else {
                     mismatch(event.cycle, "interrupt entry", "no interrupt due", "trap cause " + hex(cause));

@@ -170,8 +170,8 @@ class Hart {
     uint32_t decoded(uint32_t insn, int length) const;
     // Takes the highest priority enabled interrupt, if any, instead of an instruction.
     std::optional<Trap> take_interrupt();
-    uint32_t pending_interrupts() const;  // bit per cause: lines as 16 + n, bus error 48 as bit 63
     std::optional<uint32_t> highest_enabled_interrupt() const;
+    std::optional<uint32_t> highest_line_or_timer() const;  // the bus error left out
     bool interrupts_globally_enabled() const;
     uint32_t mip() const;  // from irq_lines and timer_pending
 

@@ -90,11 +90,17 @@ extension also takes a load access fault with a DTCM address at the
 instruction where the design took it, and fails when that instruction is not
 a load of exactly that address. Spike has no Zicntr under ``--isa=rv32imc``,
 so the extension supplies ``cycle``, ``time``, ``instret`` and their high
-halves as the reference model notes describe (Top-level flow). The interrupt
-cycle, the values of ``mip``, ``mxip``, ``mcounteren``, ``mbuserr`` and
-``mbuserraddr``, and device and timebase values are therefore checked
-against the model only. A run with a rollback is checked by Spike on the
-edited commit stream (reference model notes, Rollback runs).
+halves as the reference model notes describe (Top-level flow). It keeps
+``mcounteren`` and the enable bit of ``mbuserr`` itself, so Spike checks
+their reads. Spike does not check the interrupt cycles, the reads of
+``mip``, ``mxip`` and ``mbuserraddr``, the pending bit of ``mbuserr``, or
+device and timebase values. The model checks the cycle of every line and
+timer interrupt, the ``MEIP`` bit of ``mip``, ``mbuserr``, ``mbuserraddr``,
+and the device and timebase register reads. It copies the ``MTIP`` bit of
+``mip`` and the value of ``mxip`` from the run and accepts a bus-error
+interrupt in any cycle in which it holds the error pending and enabled, so
+only the programs' own checks cover these. A run with a rollback is checked
+by Spike on the edited commit stream (reference model notes, Rollback runs).
 
 Upsets are given as a schedule (``+inject``) of cycle, ``gs_tmr_reg`` path,
 replica and bit, inverted right after the edge. Array paths (register file,
@@ -199,7 +205,12 @@ no mismatch and the commits match Spike, unless the row says otherwise.
        AXI bus errors with ``mie.MEIE`` set and clear, reads ``mip`` while a
        bus error is pending and enabled under ``mstatus.MIE`` clear, and makes
        one with ``mbuserr[0]`` clear, which must record its address and not
-       trap
+       trap. A second error while one is pending must keep the first address.
+       With the pending bit set, a ``csrrs`` or ``csrrc`` whose source has bit
+       1 clear, a ``csrrc`` whose source has it set and a ``csrrwi`` of zero
+       must keep the bit, which ``csrrsi mbuserr, 2`` then clears. The U-mode
+       program sets and clears ``mcounteren`` bits with ``rd`` zero before
+       U-mode reads of ``time`` and ``instret``
      - every run passes
    * - ``test-top-directed``
      - 18 runs of the directed programs (store and load, CSR read into a

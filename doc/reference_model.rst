@@ -89,7 +89,8 @@ expected value and the seen value, and exits with status 1 on any.
   model replays the commits and traps that follow the rollback, up to the
   next rollback or 128 of them, on a copy restored to that boundary. The
   latest candidate whose replay matches is taken, and the model restores its
-  registers, CSRs, memory and device state to it. A rollback that no
+  registers, CSRs, memory and device state to it, except for the bus error
+  state (see Bus errors). A rollback that no
   candidate explains is a mismatch. A rollback and a trap in the same cycle
   are taken in that order. An interrupt due at the edge of a rollback is
   predicted again from the lines sampled at the edge before, under the
@@ -193,14 +194,40 @@ CSR map gives them. A U-mode read of ``hpmcounter3`` to ``hpmcounter31`` or
 of their high halves traps, because their ``mcounteren`` bits are always
 zero.
 
+Bus errors
+----------
+
+An AXI error response to a store or a device load, and an error on the local
+device port, is a bus error. Its cycle depends on the response latency, so
+the model records it at the commit of the access. The first error sets the
+pending bit (``mbuserr[1]``) and places its address in ``mbuserraddr``. A
+later error while the bit is set is not recorded, and the address of the
+first one stays.
+
+The pending bit is cleared by a ``csrrw`` or ``csrrs`` whose source (register
+or immediate) has bit 1 set. A ``csrrs`` whose source has bit 1 clear keeps
+the pending bit, even though the old value that it writes back has bit 1
+set, and ``csrrc`` never clears it. The enable bit (``mbuserr[0]``) is an
+ordinary read-write bit.
+
+A rollback restores the enable bit with the other snapshot fields and keeps
+the pending bit and the address. Only the error of a store that the rollback
+discards is dropped, because such a store never reaches AXI. The pending bit
+and the address then return to their values before that error.
+
+Lines rank above the bus error, and the bus error ranks above the timer. The
+model predicts line and timer interrupts whether or not a bus error is
+pending. A bus-error trap is accepted at any edge before a predicted trap and
+at the predicted edge of a timer trap, provided that the model holds the error
+pending and enabled.
+
 What is not modelled
 --------------------
 
 - Cycle timing of commits, stalls and checkpoint intervals. Interval
   boundaries are not predicted, so a rollback target is checked against the
   window and the replay above.
-- The bus-error interrupt is accepted when the run takes it and the model
-  has it enabled, since its cycle depends on the AXI response latency.
+- The cycle of a bus error and of its interrupt (see Bus errors).
 - The value of a ``time`` or ``timeh`` CSR read, which depends on the cycle
   of the read in W.
 - The scrubber and the safety manager.
@@ -281,16 +308,23 @@ The verification notes give the top-level flow (Harness) and its pass rule
 Spike runs with ``--isa=rv32imc``, which does not name Zicntr. Spike then
 builds ``mcounteren`` as a read-only zero and leaves ``cycle``, ``time``,
 ``instret`` and their high halves out of its CSR map, so it cannot hold the
-enable bits that the design keeps. The Spike extension handles this as it
-handles ``mbuserr``:
+enable bits that the design keeps. The Spike extension keeps them itself:
 
-- A read of ``mcounteren`` returns the value the design committed for the
-  same instruction.
-- A write keeps bits 2:0, which decide whether a U-mode read of ``cycle``,
-  ``time`` or ``instret`` (or a high half) traps as an illegal instruction.
+- ``mcounteren`` holds bits 2:0 as written, and every read returns them, so
+  Spike checks the design's reads.
+- A U-mode read of ``cycle``, ``time`` or ``instret`` (or a high half) traps
+  as an illegal instruction when its bit is clear.
 - ``instret`` and ``instreth`` read Spike's own ``minstret`` and
   ``minstreth``, so Spike checks them. ``cycle`` and ``time`` return the
   design's value.
+
+Spike has no ``mbuserr`` either. The extension keeps its enable bit, which
+decides whether a bus-error trap that the design took was allowed, and takes
+the pending bit from the design's read, because it depends on the cycle of
+the error. Both CSRs are kept in the extension because a ``csrs`` or ``csrc``
+with ``rd`` zero commits no register value. The old value that such a set or
+clear starts from, as in ``csrsi mbuserr, 2`` at the end of a bus-error
+handler, must therefore come from the extension and not from the design.
 
 Rollback runs
 -------------

@@ -486,24 +486,25 @@ the synthesized netlist, before placement, with ideal clocks.
   logic reaches all three replicas.
 - `syn/sta.tcl` reports only the worst path of the whole block, so the worst
   register-to-register slack is not reported when a port path is worse.
-- Spike checks every program except the time-tag programs, but not the
-  interrupt cycle and latency, values
-  read from `mip`, `mxip`, `mcounteren`, `mbuserr` and `mbuserraddr` (it
-  takes the design's value), or device and timebase values (it takes the
-  values seen at the port). Those values are checked against the reference
-  model only. Spike under `--isa=rv32imc` has no counter extension, so the
-  harness's extension supplies `cycle`, `time` and `instret` (`instret` from
-  Spike's own `minstret`). A DTCM load access fault is taken by Spike where
-  the design took it, and the reference model checks that it was due. Runs
-  with a rollback are checked by Spike on the edited commit stream, in which
-  the restore point is chosen among at most six candidates ranked by the
-  length of the repeated commits, and `minstret` is not compared there. The
-  time-tag programs are checked by the reference model only. The reference
-  model does not follow
-  a reset after the first commit, so such runs are compared with Spike one
-  segment at a time from the reset PC. Spike has no Zihpm and traps
-  `hpmcounter3` to `hpmcounter31`, so the random programs do not read them,
-  and the design's zero reads there are not checked at the top level.
+- Spike checks every program except the time-tag programs, which the
+  reference model checks alone. Spike does not check the interrupt cycles,
+  the reads of `mip`, `mxip` and `mbuserraddr`, the pending bit of
+  `mbuserr`, or device and timebase values, and the reference model copies
+  the `MTIP` bit of `mip` and the value of `mxip` from the run and accepts a
+  bus-error interrupt in any cycle in which it holds the error pending, so
+  only the programs' own checks cover those (verification notes, Harness).
+  Runs with a rollback are checked by Spike on the edited commit stream, in
+  which the restore point is chosen among at most six candidates ranked by
+  the length of the repeated commits, and `minstret` is not compared there.
+  The reference model does not follow a reset after the first commit, so
+  such runs are compared with Spike one segment at a time from the reset
+  PC. Spike has no Zihpm and traps `hpmcounter3` to `hpmcounter31`, so the
+  random programs do not read them, and the design's zero reads there are
+  not checked at the top level.
+- The reference model records a bus error when its access commits, where
+  the design records it at the AXI response, and it has no rollback program
+  with a bus error, so its rules for a bus error dropped by a rollback and
+  for a timer trap beside a pending bus error are reached by no test.
 - The handler fetch request is not visible in the top-level traces, so the top
   level measures the trap cycle, and the fetch one cycle later is measured in
   the writeback and front-end unit tests.

@@ -358,11 +358,12 @@ proc list_paths {corner delay count args} {
 set count [expr {[info exists ::env(BLOCK_STA_COUNT)] ? $::env(BLOCK_STA_COUNT) : 10}]
 foreach {corner delay check} {WC max setup BC min hold} {
   puts "\nWORST $check PATHS, $corner"
+  # A path search frees the paths of the one before, so read the path first
   set path_end [worst_path $corner $delay]
-  set endpoint [get_full_name [get_property $path_end endpoint]]
-  report_checks -path_delay $delay -corner $corner -format full_clock_expanded -digits 1 \
-      -through [get_pins $endpoint]
-  puts "path to $endpoint crosses [crossing $path_end]"
+  set endpoint [get_property $path_end endpoint]
+  set crossing "path to [get_full_name $endpoint] crosses [crossing $path_end]"
+  report_checks -path_delay $delay -corner $corner -format full_clock_expanded -digits 1 -to $endpoint
+  puts $crossing
   puts "\nWORST $check PATHS BY REGISTER, $corner"
   list_paths $corner $delay $count
   if {$stage eq "mixed" && [llength $routed_names] > 0} {

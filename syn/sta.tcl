@@ -20,8 +20,14 @@ read_sdc $::env(REPO)/syn/constraints.sdc
 # The reset net is unbuffered before placement, so only data pins are timed here
 set_false_path -from [get_ports rst_ni] -comment "reset tree is built at placement"
 
-report_checks -path_delay max -corner slow -format full -digits 1
-report_checks -path_delay min -corner fast -format full -digits 1
+# A search for one path per group can miss a path under a minimum or maximum
+# delay exception (pps_i), so the path reported ends at the worst endpoint
+foreach {delay corner} {max slow min fast} {
+  set path_end [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack \
+                            -group_path_count 20000 -endpoint_path_count 1] 0]
+  set endpoint [get_property $path_end endpoint]
+  report_checks -path_delay $delay -corner $corner -format full -digits 1 -to $endpoint
+}
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1

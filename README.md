@@ -385,10 +385,10 @@ the synthesized netlist, before placement, with ideal clocks.
 | APB window accesses around a fatal error against the drained-core rule | 100 runs over six store patterns, double-bit ITCM words, the window write kicks and six ITCM window races: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain, release or AXI write after the first acceptance, no ITCM fetch after the fatal error, and eight planted copies reported | opens only once drained, never late | `test-top-window-race` |
 | APB window accesses with a `wfi` on its way to W at the fatal error | 85 of 85 checks (70 runs with the fatal error on a range of edges in five nap builds, 5 ITCM races, the `wfi` position check and nine planted controls), with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W, nothing behind it committed, and the `wfi` reached W within 11 cycles of the last ITCM request | W within the front end's empty bound (8 cycles) + 3 | `test-top-window-nap` |
 | gate-level run of the synthesized netlist (d9af66d) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known from cycle 4 to the end; initialization seen at cycle 16,431, 70-word APB load, RUN at cycle 16,988, the gate-level program passed at cycle 17,497 with its expected bus traffic and results; 757 s of Icarus on a shared machine. The four planted programs (`gls-controls`) and the two planted netlist copies (`gls-xcontrol`) were run on the same netlist and all failed as they must | every control output known after reset, one top-level program | `gls` |
-| replicas after synthesis (d9af66d) | 15,428 of 15,727 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
-| cells, flops, area (d9af66d) | 275,439 cells, 50,355 flops, 93,781 um2 with the sixteen RAM macros | | `synth` |
-| worst setup slack at 425 MHz, slow corner (d9af66d) | +183.7 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_prdata` | 0 | `synth` |
-| worst hold slack, fast corner (d9af66d) | +34.8 ps, from `s_apb_pwdata` into the safety manager's write strobe register | 0 | `synth` |
+| replicas after synthesis (cd6515d) | 15,428 of 15,727 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
+| cells, flops, area (cd6515d) | 275,439 cells, 50,355 flops, 93,781 um2 with the sixteen RAM macros; 1,578 s on a shared machine | | `synth` |
+| worst setup slack at 425 MHz, slow corner (cd6515d) | +183.7 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_prdata` | 0 | `synth` |
+| worst hold slack, fast corner (cd6515d) | +8.5 ps, from `pps_i` into the first synchronizer flops under its minimum delay; the worst path without an exception is from `s_apb_pwdata` into the safety manager's write strobe register, +34.8 ps | 0 | `synth` |
 | coverage of the design files from the runs of `make test` (bc0fdbc) | 545 of 545 line points and 674 of 674 branch points after the line exclusions, 74 of the 77 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the `.ci/run` of bc0fdbc on two cores each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 752 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction at depth 20; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |

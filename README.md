@@ -388,7 +388,7 @@ the synthesized netlist, before placement, with ideal clocks.
 | replicas after synthesis (cd6515d) | 15,428 of 15,727 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area (cd6515d) | 275,439 cells, 50,355 flops, 93,781 um2 with the sixteen RAM macros; 1,578 s on a shared machine | | `synth` |
 | worst setup slack at 425 MHz, slow corner (cd6515d) | +183.7 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_prdata` | 0 | `synth` |
-| worst hold slack, fast corner (cd6515d) | +8.5 ps, from `pps_i` into the first synchronizer flops under its minimum delay; the worst path without an exception is from `s_apb_pwdata` into the safety manager's write strobe register, +34.8 ps | 0 | `synth` |
+| worst hold slack, fast corner (cd6515d) | +8.5 ps, from `pps_i` into the first synchronizer flops under its minimum delay | 0 | `synth` |
 | coverage of the design files from the runs of `make test` (bc0fdbc) | 545 of 545 line points and 674 of 674 branch points after the line exclusions, 74 of the 77 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
 | mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the `.ci/run` of bc0fdbc on two cores each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 752 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction at depth 20; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |

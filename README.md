@@ -384,7 +384,7 @@ the synthesized netlist, before placement, with ideal clocks.
 | APB window write after a fatal error with a `wfi` in W and a later interrupt with `mstatus.MIE` clear | fatal at edge 17013, write accepted at 17105, interrupt at 18439, read at 19507 returns the write, the `wfi` never commits | performed, never overwritten | `test-top-window-wfi` |
 | APB window accesses around a fatal error against the drained-core rule | 100 runs over six store patterns, double-bit ITCM words, the window write kicks and six ITCM window races: every access answered by the rule as seen at the ports, each window opening at the first access at or after its bound, no commit, drain, release or AXI write after the first acceptance, no ITCM fetch after the fatal error, and eight planted copies reported | opens only once drained, never late | `test-top-window-race` |
 | APB window accesses with a `wfi` on its way to W at the fatal error | 85 of 85 checks (70 runs with the fatal error on a range of edges in five nap builds, 5 ITCM races, the `wfi` position check and nine planted controls), with the `wfi` not fetched, in flight 1 to 8 cycles from W, in W, flushed by a trap after the fatal error, or woken or trapped before it; the window never opened before the `wfi` reached W, nothing behind it committed, and the `wfi` reached W within 11 cycles of the last ITCM request | W within the front end's empty bound (8 cycles) + 3 | `test-top-window-nap` |
-| gate-level run of the synthesized netlist (d9af66d) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known from cycle 4 to the end; initialization seen at cycle 16,431, 70-word APB load, RUN at cycle 16,988, the gate-level program passed at cycle 17,497 with its expected bus traffic and results; 757 s of Icarus on a shared machine. The four planted programs (`gls-controls`) and the two planted netlist copies (`gls-xcontrol`) were run on the same netlist and all failed as they must | every control output known after reset, one top-level program | `gls` |
+| gate-level run of the synthesized netlist (cd6515d) | pass: from unknown state every control output (AXI valids and readies, `pready`, `pslverr`, `tt_o`, `fatal_o`) is known from cycle 4 to the end; initialization seen at cycle 16,431, 70-word APB load, RUN at cycle 16,988, the gate-level program passed at cycle 17,497 with its expected bus traffic and results; 1,442 s of Icarus on a shared machine. The four planted programs (`gls-controls`) and the two planted netlist copies (`gls-xcontrol`) were run on the same netlist and all failed as they must | every control output known after reset, one top-level program | `gls` |
 | replicas after synthesis (cd6515d) | 15,428 of 15,727 protected bits survive, each as three flops; the other 299 (report registers of the checkpoint unit, the front end, the scrubber lanes and the safety manager's intake, and flag bits that no unit drives, all constant) are removed from all three replicas and named in the synthesis log | three flops for every protected bit | `synth` |
 | cells, flops, area (cd6515d) | 275,439 cells, 50,355 flops, 93,781 um2 with the sixteen RAM macros; 1,578 s on a shared machine | | `synth` |
 | worst setup slack at 425 MHz, slow corner (cd6515d) | +183.7 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_prdata` | 0 | `synth` |

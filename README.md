@@ -103,27 +103,10 @@ packages (`spike`, whose wheel is built for CPython 3.11 only, and `numpy`)
 go into a virtual environment in `build/venv`, made with `python3.11 -m
 venv`, which the Makefile puts first on the PATH.
 
-On two cores (`taskset -c 0,1`, so that `make` runs two jobs), `.ci/run` on
-a clean clone with an empty home folder passed in 43.8 minutes at 36970d8
-(28 minutes of `test`, 12 of `mutants`, 3 of `formal`), inside the
-100-minute aim. That commit predates the load-use and rollback window tests,
-which add about three minutes of runs on three cores. On eight cores with no
-other job, `.ci/run` at f4e35ee passed in 11 minutes, inside the 30-minute
-aim. Since then the window race and window `wfi` tests, the journal upset
-proofs (about four minutes of `formal` on two jobs) and a slower ITCM proof
-were added. At 1f475a3 `.ci/run` passed in 19.5 minutes on eight cores
-that it shared with three unit layouts. At bc0fdbc, with the core hold test,
-the new proofs and the register file write-behind cases, `.ci/run` on a
-clean clone with an empty home folder passed in 54.8 minutes on two cores
-(`taskset -c 6,7`, two jobs) while two unit layouts ran on the other six
-cores: about 35 minutes of `lint`, `elab`, `test` and `coverage`, 7 of
-`formal` and 12.5 of `mutants`. On eight cores with no other job, the
-same code (5e93f59, which differs from bc0fdbc in documents only) passed
-`.ci/run` in 17.9 minutes, `mutants` taking 224 s of it. At 622ab12, with the AXI memory read order, held-core
-close, quiesced quiet rule and PPS synchronizer changes and their tests,
-`.ci/run` on a clean clone with an empty home folder passed in 16.5 minutes
-with `JOBS=3` on eight cores that it shared with a unit layout, `mutants`
-taking 254 s of it.
+At 41f8590, `.ci/run` on a clean clone with an empty home folder passed in
+48.3 minutes on two cores (`taskset -c 6,7`, so that `make` runs two jobs),
+while other runs used the other six cores of the machine. `mutants` took
+562 s of it. That is past the half-hour aim for CI (see the known issues).
 
 `make test` runs
 the unit and top-level tests in coverage-instrumented builds on one job
@@ -164,7 +147,7 @@ the ports, so every program except the time-tag programs is checked by Spike.
 
 ## Layout
 
-The block synthesizes to 275,439 cells (`make synth` at d9af66d), and a
+The block synthesizes to 275,439 cells (`make synth` at cd6515d), and a
 layout of 60,000 cells on ASAP7 takes about 18 GB, so `make pnr` lays the
 block out one unit at a time from one configuration (`syn/config.mk`, the
 unit's module as `UNIT`, which `make synth` uses for the whole block) and one
@@ -339,36 +322,24 @@ Its hold slack, DRC, routing and replica count meet.
 ## Measured results
 
 All figures come from runs of the full block on the default named seeds with
-the make target given. Unless a row names another commit, they were measured
-at a036b0d. The RTL has changed since then (the register file report from a
-voted register, branch targets and compares formed in decode, the load-store
-unit's access checks in X and its sub-word drains through a merge register,
-the W-stage rework, the checkpoint journal select, the TCM wrapper's read
-select, the registered boot strap, the DTCM load bypass into X and the
-checkpoint drain that decodes its head a cycle ahead), so those rows are not
-yet figures of the current RTL. Rows that name 4af380b predate the last two
-changes. Rows that name 87fd615 predate the load window fixes (design
-review, rows 42 and 43), the register file's write-behind register and the
-interrupt rule at a rollback, and the AXI memory read order, the close of a
-held core's interval, the quiet rule under quiesce and the PPS synchronizer
-changes (622ab12). Rows that name 1aa8ac3 were measured on the current RTL
-with one difference: `gs_lsu` then had the load data path that corrects the
-read word after the lane select, which was not kept (see Layout). Its load
-data is the same word, as `test-lsu` and `test-top-load-ecc` check. Rows that
-name d9af66d or ab90c7e were measured on the current RTL. The tests behind the rows
-whose make target is a `test-` target pass on the current RTL in CI. The
-synthesis figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on
-the synthesized netlist, before placement, with ideal clocks.
+the make target given. A row names the commit it was measured at, and the
+rows without one were measured at 1fce555, outside CI and in builds without
+coverage instrumentation. Every commit named in this section has the logic
+of this version's RTL. Later commits change documents, one RTL comment, test
+programs, the reference model, the Spike extension and the report scripts.
+The synthesis
+figures are from the OpenROAD flow's Yosys synthesis and OpenSTA on the
+synthesized netlist, before placement, with ideal clocks.
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record (1aa8ac3) | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) over the 15,727 bits of the 362 voted registers, with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 164 of 164 (48 upsets of the timebase and step registers at a step, 16 at a time-tag edge, 8 at the register file write-behind), the PPS controls of the three programs caught, and the four double-upset controls caught by the voted-register checker (three of them also changed their run). 5,499 s with two jobs on eight shared cores | at least 99.9% of at least 20,000 | `campaign-upsets` |
+| single-replica upsets with identical commit, AXI and time-tag traces, APB counters and log equal to the injection record | 20,000 of 20,000 (100%) on seed `upset-campaign` (6,667 on the DCT, 6,667 on the control loop, 6,666 on the device exerciser) over the 15,727 bits of the 362 voted registers, with the PPS train 2500:1000 and the phase steps of the three programs, corner cases 164 of 164 (48 upsets of the timebase and step registers at a step, 16 at a time-tag edge, 8 at the register file write-behind), the PPS controls of the three programs caught, and the four double-upset controls caught by the voted-register checker (three of them also changed their run). 9,034 s with two jobs on eight shared cores, builds included | at least 99.9% of at least 20,000 | `campaign-upsets` |
 | timebase upset at a PPS step (one replica, every bit slice of the 6 timebase and step registers, the step cycle and one either side) | 774 of 774 runs with commits, events and time-tag trace identical to the fault-free run; both two-replica controls changed the run | identical | `test-top-timetag-corner` |
 | double-bit errors that roll back and then match the reference (ab90c7e) | 2,001 of 2,001 (100.00%; register file 669 of 669, DTCM 666 of 666, journal 666 of 666), seed `rollback-reads`, PPS train 2500:1000 with phase steps armed by the programs; every run and each fault-free run checked against Spike on the edited commit stream and against the reference model, APB counters, PPS steps and every time-tag edge checked in every run, and the PPS controls of the three programs caught. The harness skips the journal entry that a device load reserves and fails a run whose upset it never placed. About 7 minutes with four jobs on eight shared cores, harness build included | at least 99.5% of at least 2,000 | `campaign-rollback` |
 | stores of a discarded interval seen on AXI, device accesses duplicated beyond the reference model's own (ab90c7e) | 0 and 0 (same run as above), no fatal report, 36 cycles from the rollback to the first commit in every run whose first instruction after the rollback can be timed | 0 and 0 | `campaign-rollback` |
 | restore time | 33 cycles from every state in which a rollback starts (proved in `test-formal-ckpt`); 36 cycles from the rollback cycle to the first commit in every rollback of `test-top-rollback` and in 8 of 8 restore cases (journal, register file, kept device load), and a rollback one cycle early (37) is caught | one value, at most 128 | `test-formal-ckpt`, `test-top-rollback`, `test-top-restore-time` |
 | restart after a controlled reset | the reset PC commits 6 cycles after `quiesce` falls in 12 of 12 controlled resets (six by COMMAND, six by the watchdog, with the core quiet, an AXI access outstanding, the store buffer full, a device read, an APB access or a scrub write-back at the reset) | | `test-top-reset` |
-| checkpoint stalls on the DCT program (87fd615) | 0 of 46,202 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
+| checkpoint stalls on the DCT program | 0 of 46,202 cycles (0.00%) | under 4% | `measure-ckpt-stalls` |
 | divider latency for every operand | 34 cycles between back-to-back divides in 52 of 52, with zero, overflow and extreme operands; a divide moved one cycle later is caught | one latency | `test-top-div-latency` |
 | single-bit errors in the register file, journal and checkpoint banks | 134 of 134 upsets (register file 45, checkpoint banks 45, journal 44) with traces identical to the fault-free run and one correction report each | corrected, no cycle lost | `test-top-ecc-single` |
 | uncorrectable ITCM word | `fatal_o` one cycle after the first fatal report, nothing from the word commits, and `FATAL_CAUSE` from the reports (bit 0 for a fetched word and a second parcel, bit 6 for a word found by the walk); the trap of an instruction from the word carries its fetch address in `mtval` (the instruction's own PC when its second parcel is in the word). The walked word is never fetched, so its run has no trap | | `test-top-itcm-fatal`, `test-top-itcm-fatal-mtval` |
@@ -376,8 +347,8 @@ the synthesized netlist, before placement, with ideal clocks.
 | external interrupt entry latency | 2 cycles: a line high in cycle t gives the trap in cycle t+1 (720 of 720 entries over three AXI latency settings, and 5,981 checks in the unit bench) and the ITCM request for the handler in cycle t+2 | one constant | `test-top-directed`, `test-writeback` |
 | timer interrupt entry latency | 3 cycles from the cycle in which `mtime` equals `mtimecmp` to the handler fetch request, in 43 of 43 entries and in 25 of 25 runs with a rollback around the match (18 of them trap between the rollback and its first commit) | one constant | `test-top-timetag`, `test-top-timetag-rollback` |
 | time-tagged edges | every fired entry at exactly its programmed timebase value, or flagged late when that value had passed: 122 edges and 29 phase steps in the directed programs (11 of 134 entries late), 2 edges in the DCT run without PPS and 16 in the control loop and in each device exerciser run, and identical traces across a rollback with 4 edges pending and a step armed | exact | `test-top-timetag`, `test-top-workloads`, `test-top-timetag-rollback` |
-| scrub revisit interval and port share (87fd615) | longest 262,147 cycles (ITCM 262,146), one slot per 16-cycle window on each TCM, across eight controlled resets, with the PPS train 2500:1000 | under 2^19 cycles, one slot in 16 | `measure-scrub` |
-| single-bit TCM errors, one per 1,000 cycles for two million cycles (87fd615) | 2,000 injected into the DCT and control loop program of 56 rounds with the PPS train 2500:1000; commit, AXI, trap, interrupt and time-tag traces identical to the fault-free run up to TOHOST, 1,998 corrected reports (scrubber 1,925, front end 39, load-store unit 34, some words reported by both a read and the scrubber), 14 errors without a report, all in DTCM stack words between 0x2000fc88 and 0x2000fe78 (a store rewrites a word with new check bits; the stores were not traced, and the count was taken from the injection file and the event log because the target does not print it), no rollback or fatal error, counters and log equal to the injection record | no uncorrected read | `campaign-scrub` |
+| scrub revisit interval and port share | longest 262,147 cycles (DTCM word 38; ITCM 262,146, word 1197), one walk slot per 16-cycle window on each TCM (share 0.0625, slot gaps of at most 19 cycles), 76,998 walk reads on each, across eight controlled resets, with the PPS train 2500:1000 | under 2^19 cycles, one slot in 16 | `measure-scrub` |
+| single-bit TCM errors, one per 1,000 cycles for two million cycles | 2,000 injected (1,008 ITCM, 992 DTCM) into the DCT and control loop program of 56 rounds with the PPS train 2500:1000; commit, AXI, trap, interrupt and time-tag traces identical to the fault-free run up to TOHOST, 1,998 corrected reports (scrubber 1,925, front end 39, load-store unit 34) of 1,986 distinct words, 12 words found twice by the scrubber a pass apart after a write-back slot, and 14 errors without a report, all in DTCM stack words between 0x2000fc88 and 0x2000fe78 that a full-word store rewrote before any read; no rollback or fatal error, counters and log equal to the injection record. The split of the reports and the 14 were read from the injection file, the event log and the commit records, because the target prints only the totals | no uncorrected read | `campaign-scrub` |
 | APB counters and log against the injection record | exact in 13 of 13 runs, and in every run of the `campaign-rollback` and `campaign-scrub` rows | exact | `test-top-safety-counts` |
 | checkpoint register file double-bit error to `fatal_o` | 10 to 66 cycles after the upset in the 8 random runs (66 in two of them), and 66 in 4 of 4 runs of the worst case (a walker read beside an overwrite report); the checkpoint specification states one bound of 66 cycles | constant bound | `test-top-safety-counts`, `test-top-ckpt-fatal-bound` |
 | APB window writes after a fatal error around store drains and a scrub read of the same DTCM word | 180 runs at 180 distinct first-write starts (15 listed starts for each of 2 words and 6 watchdog kick positions), 2 first writes accepted and 178 refused until the core has drained, 88 runs with a drain to the word between the scrub read and the end of the first write; every accepted write reaches the DTCM at its grant, no store drains to the word after it, and the read returns the written data; a planted late kick that starts two writes at one edge is reported | performed or refused, never lost | `test-top-window-write` |
@@ -389,8 +360,8 @@ the synthesized netlist, before placement, with ideal clocks.
 | cells, flops, area (cd6515d) | 275,439 cells, 50,355 flops, 93,781 um2 with the sixteen RAM macros; 1,578 s on a shared machine | | `synth` |
 | worst setup slack at 425 MHz, slow corner (cd6515d) | +183.7 ps, no failing endpoint, worst path from `boot_run_i` through the safety manager to `s_apb_prdata` | 0 | `synth` |
 | worst hold slack, fast corner (cd6515d) | +8.5 ps, from `pps_i` into the first synchronizer flops under its minimum delay | 0 | `synth` |
-| coverage of the design files from the runs of `make test` (bc0fdbc) | 545 of 545 line points and 674 of 674 branch points after the line exclusions, 74 of the 77 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
-| mutation table | 49 rows (M03 left the table when the WFI change removed its line). In the `.ci/run` of bc0fdbc on two cores each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 752 s for the whole table | every row killed or proved equivalent, at most two waived | `mutants` |
+| coverage of the design files from the runs of `make test` (41f8590) | 543 of 543 line points and 674 of 674 branch points after the line exclusions, 77 of the 80 cover properties of the bound checkers reached and 3 excluded as unreachable; every exclusion with its reason in `dv/coverage/waivers.txt` | 90% of lines and of branches | `coverage` |
+| mutation table (41f8590) | 49 rows. Each of the ten unit benches first passed unmodified, then 46 rows were killed by their unit tests, M42 was proved equivalent by eqy inside the target, and M18 and M28 survived as waived equivalents (out-of-range loop bound), in 562 s for the whole table on two cores | every row killed or proved equivalent, at most two waived | `mutants` |
 | voted register proof | proved by k-induction at depth 20; the same harness fails when two replicas of one bit flip in one cycle | | `test-formal-tmr` |
 | TCM port owner proofs | ITCM and DTCM owners, each with a real scrubber lane: one access per cycle, scrubber grant within its bound, one walk slot per 16-cycle scrub window, granted window writes performed, and no scrub write-back on a word written since its scrub read (DTCM) or since its scrub read by the window (ITCM); k-induction at depth 20, five must-fail tasks fail; the wrapper's read select by k-induction at depth 6 | | `test-formal-tcm` |
 | front end empty signal proof | k-induction at depth 10 on `gs_frontend` alone with every input free: while empty, no fetch read in flight or sent while held, nothing loaded into D and D kept while held, empty stays high while held, and empty rises within 8 cycles of the last F1 request when D was not held; five covers reached, four planted copies each fail their assertion | | `test-formal-frontend` |
@@ -577,6 +548,8 @@ the synthesized netlist, before placement, with ideal clocks.
   fail. `campaign-rollback` counts a run that matches without a rollback as
   matched, not as a miss, so such a run lowers the rolled-back count without
   failing.
+- `.ci/run` takes 48.3 minutes on two cores (41f8590), past the half-hour
+  aim for CI. It was not timed on idle cores in this version.
 - `make test` runs the top-level tests on one job server of `$(JOBS)` jobs,
   and several of them start `$(JOBS)` runs of their own, so up to the square
   of the job count of harness processes can run at once. Memory stayed

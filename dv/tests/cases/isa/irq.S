@@ -2,6 +2,8 @@
 
 #define WAIT_COUNT(n) 1: la t0, irq_count; lw t0, 0(t0); li t1, n; blt t0, t1, 1b
 #define LOGGED(index, cause) la t0, irq_log; lw t0, 4 * (index)(t0); CHECK(t0, cause)
+#define COUNT_IS(n) la t0, irq_count; lw t0, 0(t0); CHECK(t0, n)
+#define MEIP_IS(bit) csrr t0, mip; li t1, GS_MIE_MEIE; and t0, t0, t1; CHECK(t0, bit)
 
     .text
     .global main
@@ -44,10 +46,7 @@ main:
     bnez    t1, 4b
     csrr    t0, GS_CSR_MXIP
     CHECK(t0, 0x16)
-    csrr    t0, mip
-    li      t1, GS_MIE_MEIE
-    and     t0, t0, t1
-    CHECK(t0, GS_MIE_MEIE)
+    MEIP_IS(GS_MIE_MEIE)
     csrsi   mstatus, GS_MSTATUS_MIE
     WAIT_COUNT(4)
     LOGGED(1, GS_MCAUSE_IRQ | 17)
@@ -63,9 +62,7 @@ main:
     bnez    t1, 5b
     csrr    t0, GS_CSR_MXIP
     CHECK(t0, 0x200)
-    la      t0, irq_count
-    lw      t0, 0(t0)
-    CHECK(t0, 4)
+    COUNT_IS(4)
     li      t0, 9
     sw      t0, 12(s0)
     lw      t0, 20(s0)
@@ -82,9 +79,7 @@ main:
     li      t1, 40
 6:  addi    t1, t1, -1
     bnez    t1, 6b
-    la      t0, irq_count
-    lw      t0, 0(t0)
-    CHECK(t0, 4)
+    COUNT_IS(4)
     li      t0, GS_MIE_MEIE
     csrs    mie, t0
     WAIT_COUNT(5)
@@ -135,13 +130,8 @@ main:
     addi    t0, t0, 1
     csrr    t0, GS_CSR_MBUSERR
     CHECK(t0, 3)
-    csrr    t0, mip
-    li      t1, GS_MIE_MEIE
-    and     t0, t0, t1
-    CHECK(t0, 0)
-    la      t0, irq_count
-    lw      t0, 0(t0)
-    CHECK(t0, 8)
+    MEIP_IS(0)
+    COUNT_IS(8)
     csrsi   mstatus, GS_MSTATUS_MIE
     WAIT_COUNT(9)
     LOGGED(8, GS_MCAUSE_IRQ | GS_MCAUSE_BUSERR)
@@ -157,17 +147,12 @@ main:
     li      t1, 40
 7:  addi    t1, t1, -1
     bnez    t1, 7b
-    la      t0, irq_count
-    lw      t0, 0(t0)
-    CHECK(t0, 9)
+    COUNT_IS(9)
     csrr    t0, GS_CSR_MBUSERR
     CHECK(t0, 2)
     csrr    t0, GS_CSR_MBUSERRADDR
     CHECK(t0, GS_AXI_DEV_SLVERR + 16)
-    csrr    t0, mip
-    li      t1, GS_MIE_MEIE
-    and     t0, t0, t1
-    CHECK(t0, 0)
+    MEIP_IS(0)
     csrwi   GS_CSR_MBUSERR, 2
     csrr    t0, GS_CSR_MBUSERR
     CHECK(t0, 0)
@@ -203,9 +188,7 @@ main:
     CHECK(a3, 0)
     csrr    t0, GS_CSR_MBUSERRADDR
     CHECK(t0, GS_AXI_DEV_SLVERR + 20)
-    la      t0, irq_count
-    lw      t0, 0(t0)
-    CHECK(t0, 9)
+    COUNT_IS(9)
     csrsi   mstatus, GS_MSTATUS_MIE
 
     # DIRECT MODE
